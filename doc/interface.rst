@@ -1,0 +1,645 @@
+Lermano-CC interface specification
+==================================
+
+Lermano-CC is a congestion-control and pacing engine that sits beside a NIC's
+reliable transport. The transport offers one request per packet on
+``s_axis_txreq``. The engine queues each request in its connection's FIFO,
+admits it when the connection's window has room, releases it at its pacing
+time on a path chosen for the connection, and answers with a grant record on
+``m_axis_txgnt``. Feedback records on ``s_axis_fb`` update the connection's
+delay, ECN and window state and its per-path scores. A request that cannot be
+served is answered by a reject record on the same output, so every accepted
+request is answered exactly once.
+
+This document is the contract seen at the ports and registers. It is complete
+enough to write a transaction-level reference model from it. The
+microarchitecture is described in the architecture manual.
+
+Parameters
+----------
+
+=============  =======  ================================================
+Parameter      Default  Meaning
+=============  =======  ================================================
+NUM_CONN       8192     connections, a power of two from 64 to 8192
+NUM_PATHS      16       path slots a connection, 1 to 16 (1 if MP_EN=0)
+NUM_REQ        4096     request pool nodes, a power of two from 64 to 4096
+MP_EN          1        multipath spraying and path selection
+TRIM_EN        1        trim (NACK) handling
+=============  =======  ================================================
+
+The place-and-route build uses NUM_CONN = 1024, NUM_PATHS = 8 and
+NUM_REQ = 1024.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Streams follow the AXI4-Stream valid and
+ready rules: a source holds ``tvalid`` and ``tdata`` stable until ``tready``.
+
+==========================  ===  =====  =======================================
+Port                        Dir  Width  Description
+==========================  ===  =====  =======================================
+clk                         in   1      clock, 2.2 ns
+rst                         in   1      synchronous reset, active high
+time_ns                     in   64     NIC time in nanoseconds
+s_axis_txreq_tvalid         in   1      request valid
+s_axis_txreq_tready         out  1      request ready
+s_axis_txreq_tdata          in   64     request record
+m_axis_txgnt_tvalid         out  1      grant valid
+m_axis_txgnt_tready         in   1      grant ready (may be held low)
+m_axis_txgnt_tdata          out  64     grant, probe or reject record
+s_axis_fb_tvalid            in   1      feedback valid
+s_axis_fb_tready            out  1      feedback ready
+s_axis_fb_tdata             in   128    feedback record
+s_axil_awvalid              in   1      AXI4-Lite write address valid
+s_axil_awready              out  1      AXI4-Lite write address ready
+s_axil_awaddr               in   12     byte address
+s_axil_awprot               in   3      ignored
+s_axil_wvalid               in   1      write data valid
+s_axil_wready               out  1      write data ready
+s_axil_wdata                in   32     write data
+s_axil_wstrb                in   4      byte strobes
+s_axil_bvalid               out  1      write response valid
+s_axil_bready               in   1      write response ready
+s_axil_bresp                out  2      write response
+s_axil_arvalid              in   1      read address valid
+s_axil_arready              out  1      read address ready
+s_axil_araddr               in   12     byte address
+s_axil_arprot               in   3      ignored
+s_axil_rvalid               out  1      read data valid
+s_axil_rready               in   1      read data ready
+s_axil_rdata                out  32     read data
+s_axil_rresp                out  2      read response
+==========================  ===  =====  =======================================
+
+Engine time
+-----------
+
+Engine time ``E`` is the running maximum of ``time_ns``. In every cycle
+``E(t) = max(E(t-1), time_ns(t-1))``, and ``E`` is 0 after reset. A cycle in
+which ``time_ns(t-1)`` is less than ``E(t-1)`` increments the TIME_BACKWARD
+counter and leaves ``E`` unchanged. ``E32`` denotes the low 32 bits of ``E``.
+
+The time of a feedback event is ``E`` in the cycle after its ``s_axis_fb``
+handshake. The time of a connection command is ``E`` in the cycle after the
+write that starts it. The time of a release decision is ``E`` in the cycle in
+which its REL operation issues, which lies between the moment its pacing node
+became due and the grant's handshake on ``m_axis_txgnt``.
+
+Records
+-------
+
+Request (``s_axis_txreq_tdata``, 64 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+=====  ==========  ======================================================
+Bits   Field       Meaning
+=====  ==========  ======================================================
+12:0   connection  connection index
+26:13  length      packet length in bytes
+29:27  class       traffic class, must equal the connection's class
+63:30  reserved    ignored
+=====  ==========  ======================================================
+
+Grant (``m_axis_txgnt_tdata``, 64 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+=====  ============  ====================================================
+Bits   Field         Meaning
+=====  ============  ====================================================
+1:0    kind          0 grant, 1 probe, 2 reject (3 is never sent)
+14:2   connection    connection index of the request
+30:15  entropy       path entropy for a grant or probe; for a reject, bits
+                     22:15 hold the reason code and bits 30:23 are zero
+44:31  length        length of the request
+63:45  release time  low 19 bits of the release time in ns; zero in a
+                     reject
+=====  ============  ====================================================
+
+The release time field carries only low bits. A grant that waits more than
+2^18 ns behind a stalled output therefore cannot be told from one that is
+2^19 ns later. The transport resolves the field against its own clock, which
+is correct while the output is stalled for less than 2^18 ns.
+
+Probe records are sent by the timeout tracker, which is not part of this
+release. No probe is sent.
+
+Reject reasons
+^^^^^^^^^^^^^^
+
+====  =========  ===========================================================
+Code  Name       Cause
+====  =========  ===========================================================
+1     RANGE      connection index at or above NUM_CONN
+2     LENGTH     length 0 or above 9,216 bytes
+3     INACTIVE   connection not open when the request reaches its queue
+4     CLASS      request class differs from the connection's class
+5     OVERSIZE   length above the class's minimum window (CWND_MIN)
+6     PENDING    the connection already holds PENDING_LIMIT requests
+7     WINDOW     head request longer than cwnd while nothing is in flight
+8     CLOSED     request flushed by a close command
+====  =========  ===========================================================
+
+RANGE and LENGTH are decided at intake, RANGE first. The others are decided
+in the connection's queue in the order INACTIVE, CLASS, OVERSIZE, PENDING.
+Each reason increments its own error counter.
+
+Feedback (``s_axis_fb_tdata``, 128 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+========  =============  =================================================
+Bits      Field          Meaning
+========  =============  =================================================
+12:0      connection     connection index
+20:13     generation     generation echoed from the grant's connection
+24:21     path           path slot the acknowledged packets used
+27:25     type           0 ACK, 1 ECN-echo, 2 NACK (trim), 3 to 7 reserved
+47:28     acked bytes    bytes acknowledged (ACK, ECN) or trimmed (NACK)
+55:48     acked packets  packets acknowledged
+63:56     ECN count      packets among them that carried an ECN mark
+95:64     echo           echoed transmit timestamp, ns, 32 bits
+127:96    reserved       ignored
+========  =============  =================================================
+
+An ECN-echo record is processed as an ACK whose ECN count is at least 1.
+A NACK reports trimmed bytes. They leave inflight, but they are not
+acknowledged, so they give no additive increase, no RTT sample and no ECN
+sample.
+
+Feedback validation
+-------------------
+
+Checks run in this order. A check marked *event* drops the whole event. A
+check marked *sample* drops only the RTT sample, and the rest of the event
+proceeds. Every failed check increments its own counter.
+
+==  ================  =======  ==============================================
+#   Counter           Drops    Condition
+==  ================  =======  ==============================================
+1   FB_RANGE          event    connection at or above NUM_CONN
+2   FB_TYPE           event    type 3 to 7
+3   FB_TRIM_DISABLED  event    type NACK when TRIM_EN is 0
+4   FB_TS_FUTURE      sample   ``d = (E32 - echo) mod 2^32`` is 2^31 or more
+5   FB_TS_OLD         sample   otherwise, ``d`` at or above RTT_HORIZON
+6   FB_INACTIVE       event    connection not open
+7   FB_GENERATION     event    generation differs from the connection's
+8   FB_PATH           event    path at or above the class's PATH_COUNT (with
+                               MP_EN = 0, any path other than 0)
+9   FB_ACKED_CLAMP    none     acked bytes above inflight: clamped to inflight
+10  RTT_FLOOR         sample   ``d`` below ``max(RTT_FLOOR, 1)``
+11  RTT_OUTLIER       sample   ``d`` above OUTLIER times the windowed minimum
+==  ================  =======  ==============================================
+
+Checks 4 and 5 apply only to ACK and ECN types, since a NACK carries no
+sample. Checks 4 and 5 are made once an event is known not to fail 1 to 3,
+and checks 6 to 11 once it is known not to fail 1 to 8. A sample dropped by 4
+or 5 is not tested again by 10 or 11. A sample of 0 is always below the
+floor.
+
+Connection state
+----------------
+
+Each connection holds the state below. The reference model keeps exactly
+these fields. The CSR block reads them back through the READ command.
+
+==============  =====  ===================================================
+Field           Bits   Meaning
+==============  =====  ===================================================
+active          1      connection is open
+generation      8      incremented by every open and every close
+class           3      traffic class
+incarnation     1      flipped by every open
+state           2      0 IDLE, 1 SCHEDULED, 2 PARKED
+pending         12     queued requests
+cwnd            22     window in bytes
+inflight        22     granted bytes not yet acknowledged or trimmed
+ai_count        22     bytes counted towards the next additive increase
+srtt            24     smoothed RTT, unsigned Q20.4 ns; 0 means no sample
+min_rtt         20     windowed minimum RTT in ns; 0 means no sample
+min_start       16     bits 25:10 of ``E`` when the minimum window started
+ecn_fraction    16     marked fraction, Q0.16
+last_decrease   24     bits 23:0 of ``E`` at the last decrease
+next_release    32     bits 31:0 of the earliest next release time, ns
+pace            32     pacing interval, unsigned Q16.16 ns per byte
+path slot i     16     score 4, epoch 4, trim count 4, bad count 3,
+                       carried 1, for i below NUM_PATHS
+==============  =====  ===================================================
+
+All connections are closed after reset, with generation 0 and every other
+field 0.
+
+Bounds seen by an operation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every operation first reads the stored values through its class's active
+profile, so a profile change takes effect at the next operation:
+
+- ``cwnd_eff = min(CWND_MAX, max(CWND_MIN, cwnd))``
+- ``pace_eff = min(PACE_MAX, max(PACE_MIN, pace))``
+- ``srtt_eff = srtt`` if srtt is 0, else ``max(srtt, 16 * max(RTT_FLOOR, 1))``
+
+Operations below use only these values. An operation that writes cwnd, pace
+or srtt writes its result, which is itself within the bounds.
+
+Scheduling and the window rule
+------------------------------
+
+A connection is IDLE when it has no pending request, SCHEDULED when its
+pacing node is in the pacing calendar or a ready list, and PARKED when its
+head request is waiting for window. The head fits when
+``inflight + head_length <= cwnd_eff``. A connection with nothing in flight
+is always scheduled when a request is pending, even if the head does not fit,
+so that the release can grant it or reject it.
+
+The rule ``wake`` below reads: the head fits, or inflight is 0.
+
+Request arrival (ENQ)
+^^^^^^^^^^^^^^^^^^^^^
+
+A request that passes intake is checked against the connection (INACTIVE,
+CLASS, OVERSIZE, PENDING) and otherwise appended to the queue. If the
+connection was IDLE, it becomes SCHEDULED with its pacing node due at
+``max(next_release, T)`` when ``wake`` holds, and PARKED otherwise.
+
+Release (REL)
+^^^^^^^^^^^^^
+
+The pacing node of a SCHEDULED connection becomes due, and the release
+operation then runs at time ``T``:
+
+1. If the head fits, it is granted. ``release = max(next_release, T + 64)``
+   (64 ns is the fixed decision latency), inflight grows by its length, the
+   path is selected, and
+   ``next_release = (release + ((length * pace_eff) >> 16)) mod 2^32``.
+   The grant carries ``release`` in its release time field.
+2. Otherwise, if inflight is 0, the head is rejected with WINDOW and
+   next_release is unchanged.
+3. Otherwise the connection becomes PARKED and nothing is popped.
+
+After 1 or 2 the head is popped. The connection becomes IDLE if the queue is
+empty, SCHEDULED with its node due at ``next_release`` if ``wake`` holds for
+the new head, and PARKED otherwise.
+
+A pacing node whose connection is closed, or whose incarnation differs from
+the connection's, is dropped when it comes due, and STALE_NODE counts it.
+
+Feedback (FB)
+^^^^^^^^^^^^^
+
+An event that passes validation updates the delay estimator, the ECN
+estimator, the control law, the pace and the path slot, in that order of
+definition, all from the state before the event. Afterwards, a PARKED
+connection for which ``wake`` holds becomes SCHEDULED with its node due at
+``max(next_release, T)``.
+
+Delay estimator
+---------------
+
+The sample is ``r = d`` from the validation table, 20 bits, present when the
+event is an ACK or ECN and the sample was not dropped. With a sample:
+
+1. ``w = E[25:10]``. The window has expired when min_rtt is 0 or
+   ``(w - min_start) mod 2^16 >= MIN_WINDOW``.
+2. If expired, ``min_rtt = r`` and ``min_start = w``. Otherwise
+   ``min_rtt = min(min_rtt, r)``.
+3. The sample is an outlier when ``r > OUTLIER * min_rtt`` (with the
+   min_rtt of step 2). An outlier increments RTT_OUTLIER and leaves srtt.
+4. Otherwise, if srtt is 0, ``srtt = r << 4``. Else
+   ``srtt = srtt_eff - (srtt_eff >> SRTT_SHIFT) + ((r << 4) >> SRTT_SHIFT)``.
+
+A sample below the floor changes neither min_rtt nor srtt.
+
+ECN estimator
+-------------
+
+An ACK or ECN event with acked packets ``p`` above 0 gives a sample. Let
+``e = min(ecn_count, p)``, raised to 1 for an ECN-echo record. With the
+constant table ``R[p] = floor(65535 / p)``, the sample is ``s = e * R[p]``
+(at most 65535) and
+
+``ecn_fraction = ecn_fraction - (ecn_fraction >> ECN_SHIFT) + (s >> ECN_SHIFT)``.
+
+A NACK increments the trim count of its path slot, saturating at 15.
+
+Control law
+-----------
+
+The law uses ``srtt_pre`` and ``ecn_pre``, the srtt_eff and ecn_fraction
+from before the event, and ``T`` the event time.
+
+1. ``excess = 0`` if srtt_pre is 0, else
+   ``min(65535, max(0, (srtt_pre >> 4) - RTT_TARGET))``.
+2. ``x_d = (excess * GAIN_D) >> 16`` and ``x_e = (ecn_pre * GAIN_E) >> 24``.
+3. ``x = min(MD_MAX, x_d + x_e)`` for ACK and ECN, and ``x = TRIM_MD`` for
+   NACK. x is the cut in units of 1/256.
+4. ``eligible`` holds when srtt_pre is 0 or
+   ``(T[23:0] - last_decrease) mod 2^24 >= srtt_pre >> 4``.
+5. ``credit = min(acked_bytes, inflight)`` and
+   ``inflight = inflight - credit``. FB_ACKED_CLAMP counts acked bytes above
+   inflight.
+6. Decrease, when eligible and x is above 0:
+   ``cwnd = max(CWND_MIN, (cwnd_eff * (256 - x)) >> 8)``, ``ai_count = 0``
+   and ``last_decrease = T[23:0]``.
+7. Otherwise, increase, for an ACK or ECN with x equal to 0 and srtt_pre
+   either 0 or with ``srtt_pre >> 4`` below RTT_TARGET:
+   ``a = ai_count + credit``. If ``a >= cwnd_eff``, then
+   ``cwnd = min(CWND_MAX, cwnd_eff + AI_STEP)`` and
+   ``ai_count = min(a - cwnd_eff, 2^22 - 1)``. Otherwise ``cwnd = cwnd_eff``
+   and ``ai_count = a``.
+8. Otherwise ``cwnd = cwnd_eff`` and ai_count is unchanged.
+
+An event that decreases never increases. The delay excess is never negative,
+so an ECN mark below the delay target can only shrink the window.
+
+Reciprocal and pace
+-------------------
+
+After the law, ``pace = PACE_MIN`` if the new srtt is 0, and otherwise
+
+``pace = min(PACE_MAX, max(PACE_MIN, min(2^32 - 1, (srtt * y1) >> (4 + k))))``
+
+where srtt is the new srtt and ``y1, k`` is the reciprocal of the new cwnd
+``c`` (at least 1):
+
+1. ``k`` is the index of the most significant 1 of c, 0 to 21.
+2. ``m = ((c << (21 - k)) >> 6) mod 2^16``, so ``2^15 <= m < 2^16``.
+3. ``i = m[14:8]`` and ``y0 = floor(2^31 / (2^15 + 2^8 * i + 2^7))``.
+4. ``t = m * y0`` and ``u = (2^32 - t) >> 16``.
+5. ``y1 = min((y0 * u) >> 15, 65535)``.
+
+``y1 * 2^-(16 + k)`` approximates ``1 / c`` with a relative error below
+2^-12 over the whole range of c.
+
+Paths
+-----
+
+A connection uses slots 0 to ``PATH_COUNT - 1`` of its class (slot 0 alone
+when MP_EN is 0). The entropy of slot ``i`` with epoch ``p`` is
+
+``entropy = ((connection * 40503) mod 2^16) xor {p, i, p, i}``
+
+where ``{p, i}`` is the 8-bit concatenation of the 4-bit epoch and slot. The
+slots and epochs of one connection never share an entropy value.
+
+Selection
+^^^^^^^^^
+
+A grant picks a slot by weighted random selection. The weight of slot i is
+its score. If every used slot has score 0, every used slot has weight 1. With
+total weight ``W`` and a 16-bit value ``L`` from the selection LFSR, the draw
+is ``r = (L * W) >> 16`` and the slot is the first whose running weight sum
+exceeds r. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11,
+seeded 0xACE1 by reset and stepped once per grant. A model may check only
+that the slot is in use and has a nonzero score unless all are 0.
+
+Score update
+^^^^^^^^^^^^
+
+A valid feedback event updates the slot named by its path field:
+
+- ACK or ECN with ``e`` equal to 0: ``score = min(15, score + ACK_STEP)``
+  and bad count 0.
+- ACK or ECN with ``e`` above 0: ``score = max(0, score - ECN_PENALTY)`` and
+  bad count plus 1.
+- NACK: ``score = max(0, score - TRIM_PENALTY)``, bad count plus 1 and trim
+  count plus 1 (saturating).
+
+When the bad count reaches BAD_LIMIT the slot is recycled: its epoch
+advances by 1 modulo 16, its score returns to SCORE_INIT and its bad and
+trim counts return to 0.
+
+Connection commands
+-------------------
+
+Software writes CMD_CONN and then CMD_CTRL. The command runs as a
+maintenance operation on the connection and sets CMD_STATUS.busy until it
+completes. A write to CMD_CTRL while busy, or before the reset sweep ends, is
+refused.
+
+======  ===================================================================
+Op      Effect
+======  ===================================================================
+OPEN    Refused if the connection is out of range or open, or if the pacing
+        node of the incarnation it would use is still held by the calendar.
+        Otherwise active = 1, generation + 1, class from CMD_CONN,
+        incarnation flipped, state IDLE, cwnd = CWND_INIT clamped to the
+        class bounds, inflight, ai_count, srtt, min_rtt, min_start and
+        ecn_fraction 0, last_decrease = ``T[23:0] - 2^23``,
+        next_release = ``T[31:0]``, pace = PACE_MIN, every path slot score
+        SCORE_INIT with epoch, trim, bad and carried 0.
+CLOSE   Refused if the connection is not open. Otherwise active = 0,
+        generation + 1, state IDLE, and every pending request is rejected
+        with CLOSED in request order. The command completes after the last
+        reject is queued for the output.
+READ    Copies the connection's state into CONN_DATA0 to CONN_DATA7.
+======  ===================================================================
+
+A refused command sets CMD_STATUS.refused and increments CMD_REFUSED.
+
+Profiles
+--------
+
+Each of the eight classes has an active profile. Software writes the staging
+profile and then writes APPLY with a class. The apply is refused, with
+STATUS.apply_refused set and APPLY_REFUSED incremented, when an earlier apply
+is still draining or when the staging profile is invalid: WEIGHT 0, CWND_MIN
+0, CWND_MIN above CWND_MAX, PATH_COUNT 0 or above NUM_PATHS, PENDING_LIMIT
+0, PACE_MIN above PACE_MAX, OUTLIER below 2, or SRTT_SHIFT or ECN_SHIFT 0.
+An accepted apply makes the staging copy the class's active profile for
+every operation that issues from the next cycle on. Operations already in
+flight finish with the old profile. STATUS.apply_busy stays set for 64
+cycles, after which another apply is accepted.
+
+Register map
+------------
+
+Addresses are byte offsets. Unlisted addresses answer SLVERR, and reads of
+them return 0. Writes to read-only registers are ignored with OKAY. Write
+strobes are honoured byte by byte on read-write registers; a write to a
+counter or a command register acts whatever the strobes.
+
+=======  ===============  ====  ===============================================
+Offset   Name             Type  Fields
+=======  ===============  ====  ===============================================
+0x000    ID               RO    0x4C43_0100
+0x004    CONFIG           RO    [4:0] log2 NUM_CONN, [12:8] NUM_PATHS,
+                                [16] MP_EN, [17] TRIM_EN, [28:24] log2 NUM_REQ
+0x008    STATUS           RO    [0] init_done, [1] cmd_busy, [2] apply_busy,
+                                [3] apply_refused (cleared by the next
+                                accepted apply)
+0x010    LEAD             RW    [15:0] pacing drain lead in ns, reset 64
+0x014    RTT_HORIZON      RW    [19:0] ns, reset 500000
+0x020    CMD_CONN         RW    [12:0] connection, [18:16] class for OPEN
+0x024    CMD_CTRL         WO    [1:0] op: 1 OPEN, 2 CLOSE, 3 READ; reads 0
+0x028    CMD_STATUS       RO    [0] busy, [1] done, [2] refused; done and
+                                refused clear when a command starts
+0x040    CONN_DATA0       RO    [0] active, [8:1] generation, [11:9] class,
+                                [12] incarnation, [14:13] state,
+                                [27:16] pending
+0x044    CONN_DATA1       RO    [21:0] cwnd
+0x048    CONN_DATA2       RO    [21:0] inflight
+0x04C    CONN_DATA3       RO    [23:0] srtt
+0x050    CONN_DATA4       RO    [19:0] min_rtt, [31:20] zero
+0x054    CONN_DATA5       RO    [15:0] ecn_fraction, [31:16] ai_count[15:0]
+0x058    CONN_DATA6       RO    pace
+0x05C    CONN_DATA7       RO    next_release
+0x080    APPLY            WO    [2:0] class; a write applies staging
+0x100    CWND_MIN         RW    [21:0] bytes
+0x104    CWND_MAX         RW    [21:0] bytes
+0x108    CWND_INIT        RW    [21:0] bytes
+0x10C    AI_STEP          RW    [15:0] bytes
+0x110    RTT_FLOOR        RW    [19:0] ns
+0x114    RTT_TARGET       RW    [19:0] ns
+0x118    FILTER           RW    [2:0] SRTT_SHIFT, [6:4] ECN_SHIFT,
+                                [11:8] OUTLIER
+0x11C    DECREASE         RW    [7:0] MD_MAX, [15:8] TRIM_MD (units of 1/256)
+0x120    GAIN             RW    [15:0] GAIN_D, [31:16] GAIN_E
+0x124    MIN_WINDOW       RW    [15:0] units of 1,024 ns
+0x128    PACE_MIN         RW    Q16.16 ns per byte
+0x12C    PACE_MAX         RW    Q16.16 ns per byte
+0x130    SCHED            RW    [7:0] WEIGHT, [12:8] PATH_COUNT,
+                                [27:16] PENDING_LIMIT
+0x134    PATH             RW    [3:0] SCORE_INIT, [7:4] ACK_STEP,
+                                [11:8] ECN_PENALTY, [15:12] TRIM_PENALTY,
+                                [18:16] BAD_LIMIT
+0x200    ACTIVE           RO    class c's active profile at 0x200 + 0x40 * c
+                                plus the staging offset minus 0x100
+0x400    COUNTER          RW    counter n at 0x400 + 4 * n, 32 bits,
+                                saturating; any write clears it
+=======  ===============  ====  ===============================================
+
+The staging registers and every class's active profile reset to these
+values:
+
+==============  ==================  ===========================
+Field           Reset value         Meaning
+==============  ==================  ===========================
+CWND_MIN        9216                one largest request
+CWND_MAX        4194303             the stored maximum
+CWND_INIT       65536
+AI_STEP         4096
+RTT_FLOOR       1000                1 us
+RTT_TARGET      12000               12 us
+SRTT_SHIFT      3                   gain 1/8
+ECN_SHIFT       4                   gain 1/16
+OUTLIER         8
+MD_MAX          128                 cut of at most 1/2
+TRIM_MD         64                  cut of 1/4 on trim
+GAIN_D          262                 about 1/64 a microsecond
+GAIN_E          32768               1/2
+MIN_WINDOW      9766                about 10 ms
+PACE_MIN        328                 about 0.005 ns a byte
+PACE_MAX        6553600             100 ns a byte
+WEIGHT          1
+PATH_COUNT      NUM_PATHS
+PENDING_LIMIT   64
+SCORE_INIT      8
+ACK_STEP        1
+ECN_PENALTY     2
+TRIM_PENALTY    4
+BAD_LIMIT       3
+==============  ==================  ===========================
+
+Error counters
+^^^^^^^^^^^^^^
+
+==  ==================  ==================================================
+n   Name                Counts
+==  ==================  ==================================================
+0   TX_RANGE            requests rejected RANGE
+1   TX_LENGTH           requests rejected LENGTH
+2   TX_INACTIVE         requests rejected INACTIVE
+3   TX_CLASS            requests rejected CLASS
+4   TX_OVERSIZE         requests rejected OVERSIZE
+5   TX_PENDING          requests rejected PENDING
+6   TX_WINDOW           requests rejected WINDOW
+7   TX_CLOSED           requests rejected CLOSED
+8   FB_RANGE            feedback validation check 1
+9   FB_TYPE             check 2
+10  FB_TRIM_DISABLED    check 3
+11  FB_TS_FUTURE        check 4
+12  FB_TS_OLD           check 5
+13  FB_INACTIVE         check 6
+14  FB_GENERATION       check 7
+15  FB_PATH             check 8
+16  FB_ACKED_CLAMP      check 9
+17  RTT_FLOOR           check 10
+18  RTT_OUTLIER         check 11
+19  STALE_NODE          pacing nodes dropped when due
+20  TIME_BACKWARD       cycles in which time_ns stepped backwards
+21  CMD_REFUSED         refused connection commands
+22  APPLY_REFUSED       refused profile applies
+==  ==================  ==================================================
+
+Reset
+-----
+
+The block has one clock domain and one synchronous reset. Reset clears every
+control register, the error counters, the engine time and the output, and
+restores the profiles and registers to their reset values. No stream
+transfer is accepted while ``rst`` is high. The AXI4-Lite port accepts
+transfers from the first cycle after ``rst`` falls.
+
+After reset the engine clears its RAMs with a sweep. While it runs,
+``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done
+is 0 and connection commands are refused. The sweep takes at most
+``2 * NUM_CONN + 64`` cycles. ``s_axis_txreq_tready`` and
+``s_axis_fb_tready`` first rise in the cycle in which STATUS.init_done first
+reads 1, and a transfer presented in that cycle is accepted.
+``m_axis_txgnt_tvalid`` is low from reset until the first record.
+
+Ordering
+--------
+
+Requests of one connection are answered in request order. Each connection's
+operations are applied atomically in the order in which they reach the
+connection store. Where two operations of one connection can reach it
+together, the outcome is stated here.
+
+- Feedback and a release of one connection. The feedback event is applied
+  before any release operation that issues 12 or more cycles after the
+  feedback handshake, and after any release whose grant handshake precedes
+  the feedback handshake. Between those two points the order is free, and
+  either order's result is correct.
+- Feedback and a request of one connection. The order is free in the same
+  window, measured from the two handshakes.
+- Close with a scheduled pacing node. The node stays in the calendar and is
+  dropped when due (STALE_NODE). Requests pending at the close are rejected
+  CLOSED. A request whose handshake follows the start of the close by fewer
+  than 16 cycles may be rejected CLOSED or INACTIVE; later ones are
+  rejected INACTIVE.
+- Close then open of a connection while its old pacing node is held. The
+  new incarnation uses the other node, so the old node is dropped when due
+  and the new connection is not delayed. Open is refused only while the node
+  of the incarnation it would use is still held.
+- Profile apply with operations in flight. Each operation uses entirely the
+  old or entirely the new profile. An operation of a feedback event whose
+  handshake precedes the APPLY write's response by fewer than 16 cycles may
+  use either.
+- Feedback for a closed, or closed and reopened, connection is dropped by
+  check 6 or 7.
+
+Limits
+------
+
+====================================  ========================================
+Limit                                 Value
+====================================  ========================================
+stored next_release                   32 bits, compared within 2^31 ns of E
+stored last_decrease                  24 bits, compared within 2^23 ns of E
+stored min_start                      16 bits of 1,024 ns, within 2^15 units
+RTT sample and srtt                   below 2^20 ns
+cwnd, inflight                        below 2^22 bytes
+forward time step                     no limit in this release (see note)
+largest timer rate, rto_min floor     no timers in this release
+====================================  ========================================
+
+The background scrub that keeps stored times within range of engine time is
+not part of this release. A connection that stays idle, or an engine time
+that steps forward, by more than one of the stored ranges above can
+therefore misjudge that stored time once. The effects are bounded: a late
+next_release delays the next grant by up to 2^31 ns, a stale last_decrease
+blocks one decrease for up to one srtt, and a stale min_start keeps a
+minimum for up to one window. The release bound of the calendar is given in
+the architecture manual.
