@@ -390,8 +390,9 @@ its score. If every used slot has score 0, every used slot has weight 1. With
 total weight ``W`` and a 16-bit value ``L`` from the selection LFSR, the draw
 is ``r = (L * W) >> 16`` and the slot is the first whose running weight sum
 exceeds r. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11,
-seeded 0xACE1 by reset and stepped once per grant. A model may check only
-that the slot is in use and has a nonzero score unless all are 0.
+seeded 0xACE1 by reset and stepped once per release operation, whether or
+not it grants. A model may check only that the slot is in use and has a
+nonzero score unless all are 0.
 
 Score update
 ^^^^^^^^^^^^
@@ -585,14 +586,19 @@ After reset the engine clears its RAMs with a sweep. While it runs,
 ``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done
 is 0 and connection commands are refused. The sweep takes at most
 ``2 * NUM_CONN + 64`` cycles. ``s_axis_txreq_tready`` and
-``s_axis_fb_tready`` first rise in the cycle in which STATUS.init_done first
-reads 1, and a transfer presented in that cycle is accepted.
+``s_axis_fb_tready`` stay low until the sweep ends and rise within two cycles
+of the first cycle in which STATUS.init_done reads 1. A transfer presented in
+the first cycle in which ``tready`` is high is accepted.
 ``m_axis_txgnt_tvalid`` is low from reset until the first record.
 
 Ordering
 --------
 
-Requests of one connection are answered in request order. Each connection's
+Grants of one connection leave in request order, and so do the rejects
+decided in its queue (WINDOW and CLOSED). A reject decided when the request
+arrives (RANGE, LENGTH, INACTIVE, CLASS, OVERSIZE, PENDING) is answered at
+once and may overtake requests of the same connection that are still queued.
+Records of different connections are not ordered. Each connection's
 operations are applied atomically in the order in which they reach the
 connection store. Where two operations of one connection can reach it
 together, the outcome is stated here.
