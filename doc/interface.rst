@@ -410,6 +410,32 @@ When the bad count reaches BAD_LIMIT the slot is recycled: its epoch
 advances by 1 modulo 16, its score returns to SCORE_INIT and its bad and
 trim counts return to 0.
 
+Timeout tracker
+---------------
+
+The timeout tracker is not part of this release. This section fixes the
+rules it must follow, so that the rest of the block and the reference model
+leave room for them.
+
+- Each connection has a timer that fires once per RTO period
+  ``max(RTO_MIN, srtt * RTO_MULTIPLE)``, shifted left by the backoff and
+  capped at RTO_MAX, while inflight is above 0.
+- Inflight is kept in two buckets, one per timer period. An ACK or NACK is
+  credited to the bucket of its echoed timestamp. At each fire the older
+  bucket's remainder is written off, so bytes lost without any feedback
+  leave inflight within two periods even while other paths keep
+  acknowledging. Feedback for a written-off bucket credits nothing.
+- A slot that carried a grant at least one srtt before the previous fire
+  and has had no ACK since is timed out: score 0 and one bad event. Every
+  slot already at score 0 is also charged one bad event, so a dead slot is
+  recycled by the third fire.
+- A recycled slot restarts at score 0 and is sent only a probe on its new
+  entropy. It gets SCORE_INIT when that probe is acknowledged, so a new
+  entropy that leads back to a dead path carries no data.
+- A connection with nothing acknowledged since the last fire drops cwnd to
+  CWND_MIN, increments its backoff, sends a probe on its best live slot, and
+  is scheduled if requests are pending.
+
 Connection commands
 -------------------
 

@@ -1,0 +1,372 @@
+module lcc_top #(
+    parameter NUM_CONN  = 8192,
+    parameter NUM_PATHS = 16,
+    parameter NUM_REQ   = 4096,
+    parameter MP_EN     = 1,
+    parameter TRIM_EN   = 1
+) (
+    input  wire         clk,
+    input  wire         rst,
+    input  wire [ 63:0] time_ns,
+    input  wire         s_axis_txreq_tvalid,
+    output wire         s_axis_txreq_tready,
+    input  wire [ 63:0] s_axis_txreq_tdata,
+    output wire         m_axis_txgnt_tvalid,
+    input  wire         m_axis_txgnt_tready,
+    output wire [ 63:0] m_axis_txgnt_tdata,
+    input  wire         s_axis_fb_tvalid,
+    output wire         s_axis_fb_tready,
+    input  wire [127:0] s_axis_fb_tdata,
+    input  wire         s_axil_awvalid,
+    output wire         s_axil_awready,
+    input  wire [ 11:0] s_axil_awaddr,
+    input  wire [  2:0] s_axil_awprot,
+    input  wire         s_axil_wvalid,
+    output wire         s_axil_wready,
+    input  wire [ 31:0] s_axil_wdata,
+    input  wire [  3:0] s_axil_wstrb,
+    output wire         s_axil_bvalid,
+    input  wire         s_axil_bready,
+    output wire [  1:0] s_axil_bresp,
+    input  wire         s_axil_arvalid,
+    output wire         s_axil_arready,
+    input  wire [ 11:0] s_axil_araddr,
+    input  wire [  2:0] s_axil_arprot,
+    output wire         s_axil_rvalid,
+    input  wire         s_axil_rready,
+    output wire [ 31:0] s_axil_rdata,
+    output wire [  1:0] s_axil_rresp
+);
+
+  `include "lcc_defs.vh"
+
+  localparam NODE_WIDTH = $clog2(NUM_CONN) + 1;
+  localparam POOL_WIDTH = $clog2(NUM_REQ);
+  localparam FB_ENTRY_WIDTH = TIME32_WIDTH + FB_WIDTH;
+  localparam NUM_SOURCES = 4;
+
+  // engine time
+  reg  [63:0] engine_time_reg;
+  wire        time_backward = (time_ns < engine_time_reg);
+  wire [63:0] engine_time_next = time_backward ? engine_time_reg : time_ns;
+  reg         time_backward_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      engine_time_reg   <= 64'd0;
+      time_backward_reg <= 1'b0;
+    end else begin
+      engine_time_reg   <= engine_time_next;
+      time_backward_reg <= time_backward;
+    end
+  end
+
+  // sweep completion
+  wire admit_init_done;
+  wire store_init_done;
+  wire calendar_init_done;
+  reg  init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= admit_init_done & store_init_done & calendar_init_done;
+    end
+  end
+
+  // csr
+  wire [                15:0] lead_ns;
+  wire [                19:0] rtt_horizon;
+  wire [                 7:0] profile_select;
+  wire [8*PROFILE_WIDTH-1:0] profile_buffer0;
+  wire [8*PROFILE_WIDTH-1:0] profile_buffer1;
+  wire [                63:0] class_weights;
+  wire                        cmd_valid;
+  wire                        cmd_ready;
+  wire [                 1:0] cmd_op;
+  wire [                12:0] cmd_conn;
+  wire [                 2:0] cmd_class;
+  wire                        cmd_done;
+  wire                        cmd_refused;
+  wire [               255:0] cmd_read_data;
+  wire [    NUM_COUNTERS-1:0] count_increment;
+  wire [    NUM_COUNTERS-1:0] store_count_increment;
+  wire                        admit_count_range;
+  wire                        admit_count_length;
+
+  assign count_increment = store_count_increment
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_range} << COUNT_TX_RANGE)
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_length} << COUNT_TX_LENGTH)
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, time_backward_reg} << COUNT_TIME_BACKWARD);
+
+  lcc_csr #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN),
+      .TRIM_EN  (TRIM_EN)
+  ) u_csr (
+      .clk            (clk),
+      .rst            (rst),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .init_done      (init_done_reg),
+      .lead_ns        (lead_ns),
+      .rtt_horizon    (rtt_horizon),
+      .profile_select (profile_select),
+      .profile_buffer0(profile_buffer0),
+      .profile_buffer1(profile_buffer1),
+      .class_weights  (class_weights),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd_op         (cmd_op),
+      .cmd_conn       (cmd_conn),
+      .cmd_class      (cmd_class),
+      .cmd_done       (cmd_done),
+      .cmd_refused    (cmd_refused),
+      .cmd_read_data  (cmd_read_data),
+      .count_increment(count_increment)
+  );
+
+  // request intake
+  wire                  request_valid;
+  wire                  request_ready;
+  wire [TXREQ_WIDTH-1:0] request_data;
+
+  lcc_skid #(
+      .WIDTH(TXREQ_WIDTH)
+  ) u_txreq_skid (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (init_done_reg),
+      .s_valid(s_axis_txreq_tvalid),
+      .s_ready(s_axis_txreq_tready),
+      .s_data (s_axis_txreq_tdata),
+      .m_valid(request_valid),
+      .m_ready(request_ready),
+      .m_data (request_data)
+  );
+
+  wire                       enq_valid;
+  wire                       enq_ready;
+  wire [                12:0] enq_conn;
+  wire [    LENGTH_WIDTH-1:0] enq_length;
+  wire [     CLASS_WIDTH-1:0] enq_class;
+  wire [      POOL_WIDTH-1:0] enq_node;
+  wire                       intake_reject_valid;
+  wire                       intake_reject_ready;
+  wire [     TXGNT_WIDTH-1:0] intake_reject_data;
+  wire [                 2:0] free_valid;
+  wire [    3*POOL_WIDTH-1:0] free_node;
+  wire [        POOL_WIDTH:0] free_count;
+
+  lcc_admit #(
+      .NUM_CONN(NUM_CONN),
+      .NUM_REQ (NUM_REQ)
+  ) u_admit (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (admit_init_done),
+      .s_req_valid   (request_valid),
+      .s_req_ready   (request_ready),
+      .s_req_data    (request_data),
+      .m_enq_valid   (enq_valid),
+      .m_enq_ready   (enq_ready),
+      .m_enq_conn    (enq_conn),
+      .m_enq_length  (enq_length),
+      .m_enq_class   (enq_class),
+      .m_enq_node    (enq_node),
+      .m_reject_valid(intake_reject_valid),
+      .m_reject_ready(intake_reject_ready),
+      .m_reject_data (intake_reject_data),
+      .count_range   (admit_count_range),
+      .count_length  (admit_count_length),
+      .free_valid    (free_valid),
+      .free_node     (free_node),
+      .free_count    (free_count)
+  );
+
+  // feedback intake, tagged with the event time
+  wire                      feedback_valid;
+  wire                      feedback_ready;
+  wire [FB_ENTRY_WIDTH-1:0] feedback_data;
+
+  lcc_skid #(
+      .WIDTH(FB_ENTRY_WIDTH)
+  ) u_fb_skid (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (init_done_reg),
+      .s_valid(s_axis_fb_tvalid),
+      .s_ready(s_axis_fb_tready),
+      .s_data ({engine_time_next[TIME32_WIDTH-1:0], s_axis_fb_tdata}),
+      .m_valid(feedback_valid),
+      .m_ready(feedback_ready),
+      .m_data (feedback_data)
+  );
+
+  // release selection
+  wire [           7:0] ready_nonempty;
+  wire                  pop_valid;
+  wire [           2:0] pop_class;
+  wire [NODE_WIDTH-1:0] pop_node;
+  wire                  release_ready;
+  wire [NODE_WIDTH-1:0] calendar_node_count;
+
+  lcc_wrr u_wrr (
+      .clk           (clk),
+      .rst           (rst),
+      .ready_nonempty(ready_nonempty),
+      .weights       (class_weights),
+      .enable        (release_ready),
+      .pop_valid     (pop_valid),
+      .pop_class     (pop_class)
+  );
+
+  // pacing calendar
+  wire                  insert_valid;
+  wire                  insert_ready;
+  wire [NODE_WIDTH-1:0] insert_node;
+  wire [          31:0] insert_time;
+  wire [           2:0] insert_class;
+
+  lcc_calendar #(
+      .NUM_CONN(NUM_CONN)
+  ) u_calendar (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (calendar_init_done),
+      .now_ns        (engine_time_reg),
+      .lead_ns       (lead_ns),
+      .s_insert_valid(insert_valid),
+      .s_insert_ready(insert_ready),
+      .s_insert_node (insert_node),
+      .s_insert_time (insert_time),
+      .s_insert_class(insert_class),
+      .ready_nonempty(ready_nonempty),
+      .pop_valid     (pop_valid),
+      .pop_class     (pop_class),
+      .pop_node      (pop_node),
+      .node_count    (calendar_node_count)
+  );
+
+  // connection store
+  wire [                2:0] store_reserve;
+  wire [                2:0] store_cancel;
+  wire [                2:0] store_push;
+  wire [3*TXGNT_WIDTH-1:0] store_push_data;
+  wire [                2:0] store_credit_ok;
+  wire                       fb_window_valid;
+  wire [               15:0] fb_window_sequence;
+
+  lcc_conn_store #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN),
+      .TRIM_EN  (TRIM_EN)
+  ) u_store (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (store_init_done),
+      .now_ns            (engine_time_reg),
+      .rtt_horizon       (rtt_horizon),
+      .profile_select    (profile_select),
+      .profile_buffer0   (profile_buffer0),
+      .profile_buffer1   (profile_buffer1),
+      .s_enq_valid       (enq_valid),
+      .s_enq_ready       (enq_ready),
+      .s_enq_conn        (enq_conn),
+      .s_enq_length      (enq_length),
+      .s_enq_class       (enq_class),
+      .s_enq_node        (enq_node),
+      .s_fb_valid        (feedback_valid),
+      .s_fb_ready        (feedback_ready),
+      .s_fb_data         (feedback_data),
+      .s_rel_valid       (pop_valid),
+      .s_rel_ready       (release_ready),
+      .s_rel_node        (pop_node),
+      .s_cmd_valid       (cmd_valid),
+      .s_cmd_ready       (cmd_ready),
+      .s_cmd_op          (cmd_op),
+      .s_cmd_conn        (cmd_conn),
+      .s_cmd_class       (cmd_class),
+      .cmd_done          (cmd_done),
+      .cmd_refused       (cmd_refused),
+      .cmd_read_data     (cmd_read_data),
+      .m_insert_valid    (insert_valid),
+      .m_insert_ready    (insert_ready),
+      .m_insert_node     (insert_node),
+      .m_insert_time     (insert_time),
+      .m_insert_class    (insert_class),
+      .out_reserve       (store_reserve),
+      .out_cancel        (store_cancel),
+      .out_push          (store_push),
+      .out_push_data     (store_push_data),
+      .out_credit_ok     (store_credit_ok),
+      .free_valid        (free_valid),
+      .free_node         (free_node),
+      .count_increment   (store_count_increment),
+      .fb_window_valid   (fb_window_valid),
+      .fb_window_sequence(fb_window_sequence)
+  );
+
+  // output merge
+  wire                         output_valid;
+  wire                         output_ready;
+  wire [          TXGNT_WIDTH-1:0] output_data;
+  wire [          NUM_SOURCES-1:0] source_credit_ok;
+
+  assign store_credit_ok = source_credit_ok[NUM_SOURCES-1:1];
+
+  lcc_out #(
+      .DEPTH(16)
+  ) u_out (
+      .clk         (clk),
+      .rst         (rst),
+      .s0_valid    (intake_reject_valid),
+      .s0_ready    (intake_reject_ready),
+      .s0_data     (intake_reject_data),
+      .reserve     (store_reserve),
+      .cancel      (store_cancel),
+      .push        (store_push),
+      .push_data   (store_push_data),
+      .credit_ok   (source_credit_ok),
+      .m_valid     (output_valid),
+      .m_ready     (output_ready),
+      .m_data      (output_data)
+  );
+
+  lcc_skid #(
+      .WIDTH(TXGNT_WIDTH)
+  ) u_txgnt_skid (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (1'b1),
+      .s_valid(output_valid),
+      .s_ready(output_ready),
+      .s_data (output_data),
+      .m_valid(m_axis_txgnt_tvalid),
+      .m_ready(m_axis_txgnt_tready),
+      .m_data (m_axis_txgnt_tdata)
+  );
+
+endmodule
