@@ -1,0 +1,25 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+FLOW_HOME ?= /opt/orfs/flow
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+
+export VERILATOR SEED TEST_TIMEOUT
+
+include mk/test.mk
+include dv/known_fail.mk
+include $(sort $(wildcard dv/unit/*/test.mk))
+include $(sort $(wildcard dv/tests/*.mk))
+include mk/test_run.mk
+include mk/lint.mk
+include mk/syn.mk
+
+.PHONY: all clean
+all: lint elab test
+
+clean:
+	rm -rf build/test build/lint build/elab build/orfs

@@ -1,0 +1,40 @@
+module lcc_axis_checker #(
+    parameter WIDTH = 64
+) (
+    input wire             clk,
+    input wire             rst,
+    input wire             valid,
+    input wire             ready,
+    input wire [WIDTH-1:0] data
+);
+
+  // Values before the first reset are not checked.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  valid_known :
+  assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(valid))
+  else $error("stream valid is unknown after reset");
+
+  ready_known :
+  assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(ready))
+  else $error("stream ready is unknown after reset");
+
+  data_known :
+  assert property (@(posedge clk) disable iff (rst) valid |-> !$isunknown(data))
+  else $error("stream data is unknown while valid");
+
+  valid_held :
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid)
+  else $error("stream valid dropped before ready");
+
+  data_stable :
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(data))
+  else $error("stream data changed while stalled");
+
+endmodule
