@@ -97,6 +97,7 @@ class skid_test;
     vif.s_ready_taken = 1'b0;
     last_rst          = 1'b1;
     last_enable       = 1'b1;
+    @(posedge vif.clk);
     repeat (5) step(0, 0, 1'b1, 1'b1);
 
     // full rate
