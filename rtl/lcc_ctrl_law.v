@@ -1,0 +1,137 @@
+module lcc_ctrl_law (
+    input  wire [23:0] srtt_pre,
+    input  wire [19:0] rtt_target,
+    output wire [15:0] excess,
+    output wire        below_target,
+    input  wire [15:0] ecn_pre,
+    input  wire [15:0] gain_d,
+    input  wire [15:0] gain_e,
+    input  wire [15:0] excess_in,
+    output wire [15:0] term_delay,
+    output wire [ 7:0] term_ecn,
+    input  wire        event_valid,
+    input  wire        is_nack,
+    input  wire [15:0] term_delay_in,
+    input  wire [ 7:0] term_ecn_in,
+    input  wire        below_target_in,
+    input  wire [ 7:0] md_max,
+    input  wire [ 7:0] trim_md,
+    input  wire [23:0] now24,
+    input  wire [23:0] last_decrease_in,
+    output wire        decrease,
+    output wire        increase_allowed,
+    output wire [ 8:0] factor,
+    output wire [23:0] last_decrease_out,
+    input  wire        apply_valid,
+    input  wire        apply_nack,
+    input  wire [19:0] acked_bytes,
+    input  wire        decrease_in,
+    input  wire        increase_allowed_in,
+    input  wire [ 8:0] factor_in,
+    input  wire [21:0] cwnd_in,
+    input  wire [21:0] inflight_in,
+    input  wire [21:0] ai_in,
+    input  wire [21:0] cwnd_min,
+    input  wire [21:0] cwnd_max,
+    input  wire [15:0] ai_step,
+    output wire [21:0] cwnd_out,
+    output wire [21:0] inflight_out,
+    output wire [21:0] ai_out,
+    output wire        acked_clamp
+);
+
+  `include "lcc_defs.vh"
+
+  localparam RTT_DIFF_WIDTH = RTT_WIDTH + 1;
+  localparam EXCESS_WIDTH = GAIN_WIDTH;
+  localparam [EXCESS_WIDTH-1:0] EXCESS_MAX = {EXCESS_WIDTH{1'b1}};
+  localparam TERM_ECN_WIDTH = FACTOR_WIDTH;
+  localparam GAIN_PRODUCT_WIDTH = 2 * GAIN_WIDTH;
+  localparam CUT_WIDTH = FACTOR_WIDTH + 1;
+  localparam CUT_SUM_WIDTH = EXCESS_WIDTH + 2;
+  localparam [CUT_SUM_WIDTH-1:0] CUT_UNITY = 1 << FACTOR_WIDTH;
+  localparam AGE_SUM_WIDTH = LAST_DECREASE_WIDTH + 2;
+  localparam SHRINK_WIDTH = CWND_WIDTH + FACTOR_WIDTH;
+  localparam GROW_WIDTH = CWND_WIDTH + 2;
+  localparam [CWND_WIDTH-1:0] AI_LIMIT = {CWND_WIDTH{1'b1}};
+
+  // excess step
+  wire [RTT_WIDTH-1:0] srtt_whole = srtt_pre[SRTT_WIDTH-1:SRTT_FRACTION_BITS];
+  wire [RTT_DIFF_WIDTH-1:0] rtt_over = {1'b0, srtt_whole} - {1'b0, rtt_target};
+  wire srtt_absent = srtt_pre == {SRTT_WIDTH{1'b0}};
+  wire rtt_under = rtt_over[RTT_DIFF_WIDTH-1];
+  wire rtt_over_max = rtt_over[RTT_DIFF_WIDTH-2:EXCESS_WIDTH] != {(RTT_DIFF_WIDTH - 1 - EXCESS_WIDTH) {1'b0}};
+
+  assign excess = srtt_absent || rtt_under ? {EXCESS_WIDTH{1'b0}} :
+                  rtt_over_max ? EXCESS_MAX : rtt_over[EXCESS_WIDTH-1:0];
+  assign below_target = srtt_absent || rtt_under;
+
+  // terms step
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GAIN_PRODUCT_WIDTH-1:0] delay_product = excess_in * gain_d;
+  wire [GAIN_PRODUCT_WIDTH-1:0] ecn_product = ecn_pre * gain_e;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign term_delay = delay_product[GAIN_PRODUCT_WIDTH-1:GAIN_WIDTH];
+  assign term_ecn   = ecn_product[GAIN_PRODUCT_WIDTH-1:GAIN_PRODUCT_WIDTH-TERM_ECN_WIDTH];
+
+  // decide step
+  // The cut min(MD_MAX, x_d + x_e) and the factor 256 - x come from parallel
+  // three-input sums, so no add waits for another.
+  wire [CUT_SUM_WIDTH-1:0] cut_room = {{(CUT_SUM_WIDTH - FACTOR_WIDTH) {1'b0}}, md_max} - {2'b00, term_delay_in} - {{(CUT_SUM_WIDTH - TERM_ECN_WIDTH) {1'b0}}, term_ecn_in};
+  wire [CUT_WIDTH-1:0] sum_factor = CUT_UNITY[CUT_WIDTH-1:0] - term_delay_in[CUT_WIDTH-1:0] - {1'b0, term_ecn_in};
+  wire [CUT_WIDTH-1:0] max_factor = CUT_UNITY[CUT_WIDTH-1:0] - {1'b0, md_max};
+  wire [CUT_WIDTH-1:0] trim_factor = CUT_UNITY[CUT_WIDTH-1:0] - {1'b0, trim_md};
+  wire cut_capped = cut_room[CUT_SUM_WIDTH-1];
+  wire terms_zero = term_delay_in == {EXCESS_WIDTH{1'b0}} && term_ecn_in == {TERM_ECN_WIDTH{1'b0}};
+  wire cut_zero = is_nack ? trim_md == {FACTOR_WIDTH{1'b0}} : md_max == {FACTOR_WIDTH{1'b0}} || terms_zero;
+
+  // eligibility
+  // Same unwrapped-sum compare as the rtt window: T - last_decrease - srtt/16
+  // decides the wrapped age against the threshold in one add.
+  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24} - {2'b00, last_decrease_in} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, srtt_whole};
+  wire age_wrapped = now24 < last_decrease_in;
+  wire age_done = age_wrapped ? age_sum[LAST_DECREASE_WIDTH] : !age_sum[LAST_DECREASE_WIDTH+1];
+  wire eligible = srtt_absent || age_done;
+
+  assign decrease = event_valid && eligible && !cut_zero;
+  assign increase_allowed = event_valid && !is_nack && cut_zero && below_target_in;
+  assign factor = is_nack ? trim_factor : cut_capped ? max_factor : sum_factor;
+  assign last_decrease_out = decrease ? now24 : last_decrease_in;
+
+  // apply step
+  // Every candidate is formed from the inputs in parallel and one mux level
+  // at the end picks the result. The deepest path runs from cwnd_in through
+  // the 22x9 partial-product tree with the CWND_MIN row (ten rows, five
+  // carry-save levels), one 31-bit carry-propagate add and two mux levels.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SHRINK_WIDTH-1:0] shrink_product = cwnd_in * factor_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SHRINK_WIDTH:0] shrink_room = cwnd_in * factor_in - {cwnd_min, {FACTOR_WIDTH{1'b0}}};
+  wire [CWND_WIDTH-1:0] cwnd_shrunk = shrink_room[SHRINK_WIDTH] ? cwnd_min : shrink_product[SHRINK_WIDTH-1:FACTOR_WIDTH];
+
+  wire [GROW_WIDTH-1:0] grow_room = {2'b00, cwnd_max} - {2'b00, cwnd_in} - {{(GROW_WIDTH - GAIN_WIDTH) {1'b0}}, ai_step};
+  wire [CWND_WIDTH-1:0] cwnd_grown = grow_room[GROW_WIDTH-1] ? cwnd_max : cwnd_in + {{(CWND_WIDTH - GAIN_WIDTH) {1'b0}}, ai_step};
+
+  wire [GROW_WIDTH-1:0] inflight_left = {2'b00, inflight_in} - {{(GROW_WIDTH - ACKED_BYTES_WIDTH) {1'b0}}, acked_bytes};
+  wire clamp = inflight_left[GROW_WIDTH-1];
+
+  wire [CWND_WIDTH-1:0] ai_acked = ai_in + {{(CWND_WIDTH - ACKED_BYTES_WIDTH) {1'b0}}, acked_bytes};
+  wire [CWND_WIDTH-1:0] ai_inflight = ai_in + inflight_in;
+  wire [GROW_WIDTH-1:0] ai_acked_over = {2'b00, ai_in} + {{(GROW_WIDTH - ACKED_BYTES_WIDTH) {1'b0}}, acked_bytes} - {2'b00, cwnd_in};
+  wire [GROW_WIDTH-1:0] ai_inflight_over = {2'b00, ai_in} + {2'b00, inflight_in} - {2'b00, cwnd_in};
+  wire [CWND_WIDTH-1:0] ai_sum = clamp ? ai_inflight : ai_acked;
+  wire [GROW_WIDTH-1:0] ai_over = clamp ? ai_inflight_over : ai_acked_over;
+  wire ai_full = !ai_over[GROW_WIDTH-1];
+  wire ai_over_limit = ai_over[GROW_WIDTH-2:CWND_WIDTH] != 1'b0;
+  wire [CWND_WIDTH-1:0] ai_carried = ai_over_limit ? AI_LIMIT : ai_over[CWND_WIDTH-1:0];
+
+  wire shrink = apply_valid && decrease_in;
+  wire grow = apply_valid && !decrease_in && increase_allowed_in && !apply_nack;
+
+  assign cwnd_out = shrink ? cwnd_shrunk : grow && ai_full ? cwnd_grown : cwnd_in;
+  assign ai_out = shrink ? {CWND_WIDTH{1'b0}} : !grow ? ai_in : ai_full ? ai_carried : ai_sum;
+  assign inflight_out = !apply_valid ? inflight_in : clamp ? {CWND_WIDTH{1'b0}} : inflight_left[CWND_WIDTH-1:0];
+  assign acked_clamp = apply_valid && clamp;
+
+endmodule
