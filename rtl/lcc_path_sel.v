@@ -56,6 +56,8 @@ module lcc_path_sel #(
     end
   endfunction
 
+  // The low half of the scaled draw is dropped by definition.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [SUM_WIDTH-1:0] draw_point;
     input [DRAW_WIDTH-1:0] draw;
     input [SUM_WIDTH-1:0] total;
@@ -65,6 +67,7 @@ module lcc_path_sel #(
       draw_point = scaled[DRAW_WIDTH+:SUM_WIDTH];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // entropy
   assign entropy_value = connection_hash(entropy_conn) ^ slot_tag(entropy_slot, entropy_epoch);
