@@ -1,0 +1,2150 @@
+`ifndef LCC_NUM_CONN
+`define LCC_NUM_CONN 1024
+`endif
+`ifndef LCC_NUM_PATHS
+`define LCC_NUM_PATHS 8
+`endif
+`ifndef LCC_NUM_REQ
+`define LCC_NUM_REQ 1024
+`endif
+`ifndef LCC_MP_EN
+`define LCC_MP_EN 1
+`endif
+`ifndef LCC_TRIM_EN
+`define LCC_TRIM_EN 1
+`endif
+
+interface lcc_clock_if;
+  logic        clk;
+  logic        sample;
+  logic        rst;
+  logic [63:0] time_ns;
+  logic        probe_valid;
+  logic [15:0] probe_sequence;
+endinterface
+
+interface lcc_txreq_if;
+  logic        tvalid;
+  logic        tready;
+  logic [63:0] tdata;
+endinterface
+
+interface lcc_txgnt_if;
+  logic        tvalid;
+  logic        tready;
+  logic [63:0] tdata;
+endinterface
+
+interface lcc_fb_if;
+  logic         tvalid;
+  logic         tready;
+  logic [127:0] tdata;
+endinterface
+
+interface lcc_axil_if;
+  logic        awvalid;
+  logic        awready;
+  logic [11:0] awaddr;
+  logic [ 2:0] awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [11:0] araddr;
+  logic [ 2:0] arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+endinterface
+
+// Stimulus is driven at the falling edge. Every handshake is taken at the
+// rising edge of `sample`, 0.1 ns before the clock edge, when combinational
+// ready and valid have settled.
+package lcc_tb_pkg;
+
+  `include "lcc_defs.vh"
+
+  localparam int NUM_CONN = `LCC_NUM_CONN;
+  localparam int NUM_PATHS = `LCC_NUM_PATHS;
+  localparam int NUM_REQ = `LCC_NUM_REQ;
+  localparam bit MP_EN = `LCC_MP_EN;
+  localparam bit TRIM_EN = `LCC_TRIM_EN;
+
+  // register offsets
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_CONFIG = 12'h004;
+  localparam bit [11:0] REG_STATUS = 12'h008;
+  localparam bit [11:0] REG_LEAD = 12'h010;
+  localparam bit [11:0] REG_RTT_HORIZON = 12'h014;
+  localparam bit [11:0] REG_CMD_CONN = 12'h020;
+  localparam bit [11:0] REG_CMD_CTRL = 12'h024;
+  localparam bit [11:0] REG_CMD_STATUS = 12'h028;
+  localparam bit [11:0] REG_CONN_DATA0 = 12'h040;
+  localparam bit [11:0] REG_APPLY = 12'h080;
+  localparam bit [11:0] REG_STAGING = 12'h100;
+  localparam bit [11:0] REG_ACTIVE = 12'h200;
+  localparam bit [11:0] REG_COUNTER = 12'h400;
+
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+
+  localparam int ID_VALUE = 32'h4C43_0100;
+  localparam int HORIZON_RESET = 500000;
+  localparam int LEAD_RESET = 64;
+
+  // A feedback event and a release of one connection are ordered freely
+  // within this many cycles of the feedback handshake.
+  localparam int FB_ORDER_CYCLES = 12;
+  localparam int CLOSE_WINDOW_CYCLES = 16;
+  localparam int APPLY_WINDOW_CYCLES = 16;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_LOW
+  } ready_mode_e;
+
+  function automatic int log2_of(int value);
+    int result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  function automatic longint unsigned max_u64(longint unsigned a, longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint unsigned min_u64(longint unsigned a, longint unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // modular maximum of two 32-bit times within 2^31 of each other
+  function automatic bit [31:0] max_time32(bit [31:0] a, bit [31:0] b);
+    bit [31:0] difference = a - b;
+    return difference[31] ? b : a;
+  endfunction
+
+  class lcc_request;
+    int unsigned     id;
+    bit       [12:0] conn;
+    bit       [13:0] length;
+    bit       [ 2:0] class_id;
+    bit       [33:0] reserved;
+    int              cycle;
+    longint unsigned engine_time;
+
+    function new(bit [12:0] conn = 0, bit [13:0] length = 0, bit [2:0] class_id = 0);
+      this.conn = conn;
+      this.length = length;
+      this.class_id = class_id;
+    endfunction
+
+    function bit [63:0] pack();
+      return {reserved, class_id, length, conn};
+    endfunction
+
+    function string sprint();
+      return $sformatf("request %0d conn %0d length %0d class %0d", id, conn, length, class_id);
+    endfunction
+  endclass
+
+  class lcc_output_record;
+    bit       [ 1:0] kind;
+    bit       [12:0] conn;
+    bit       [15:0] entropy;
+    bit       [ 7:0] reason;
+    bit       [13:0] length;
+    bit       [18:0] release_time;
+    bit       [63:0] raw;
+    int              cycle;
+    longint unsigned engine_time;
+
+    function void unpack(bit [63:0] data);
+      raw = data;
+      kind = data[TXGNT_KIND_LSB+:KIND_WIDTH];
+      conn = data[TXGNT_CONN_LSB+:CONN_FIELD_WIDTH];
+      entropy = data[TXGNT_ENTROPY_LSB+:ENTROPY_WIDTH];
+      reason = entropy[7:0];
+      length = data[TXGNT_LENGTH_LSB+:LENGTH_WIDTH];
+      release_time = data[TXGNT_RELEASE_LSB+:RELEASE_FIELD_WIDTH];
+    endfunction
+
+    function string sprint();
+      if (kind == KIND_REJECT)
+        return $sformatf("reject conn %0d reason %0d length %0d", conn, reason, length);
+      return $sformatf(
+          "kind %0d conn %0d entropy %h length %0d release %h", kind, conn, entropy, length,
+          release_time);
+    endfunction
+  endclass
+
+  class lcc_feedback;
+    bit       [ 12:0] conn;
+    bit       [  7:0] generation;
+    bit       [  3:0] path;
+    bit       [  2:0] fb_type;
+    bit       [ 19:0] acked_bytes;
+    bit       [  7:0] acked_packets;
+    bit       [  7:0] ecn_count;
+    bit       [ 31:0] echo;
+    bit       [ 31:0] reserved;
+    int unsigned      id;
+    int               cycle;
+    longint unsigned  engine_time;
+
+    function bit [127:0] pack();
+      return {reserved, echo, ecn_count, acked_packets, acked_bytes, fb_type, path, generation, conn};
+    endfunction
+
+    function string sprint();
+      return $sformatf(
+          "feedback %0d conn %0d gen %0d path %0d type %0d bytes %0d packets %0d ecn %0d echo %0d",
+          id, conn, generation, path, fb_type, acked_bytes, acked_packets, ecn_count, echo);
+    endfunction
+  endclass
+
+  class lcc_profile;
+    bit [21:0] cwnd_min = 9216;
+    bit [21:0] cwnd_max = 4194303;
+    bit [21:0] cwnd_init = 65536;
+    bit [15:0] ai_step = 4096;
+    bit [19:0] rtt_floor = 1000;
+    bit [19:0] rtt_target = 12000;
+    bit [ 2:0] srtt_shift = 3;
+    bit [ 2:0] ecn_shift = 4;
+    bit [ 3:0] outlier = 8;
+    bit [ 7:0] md_max = 128;
+    bit [ 7:0] trim_md = 64;
+    bit [15:0] gain_d = 262;
+    bit [15:0] gain_e = 32768;
+    bit [15:0] min_window = 9766;
+    bit [31:0] pace_min = 328;
+    bit [31:0] pace_max = 6553600;
+    bit [ 7:0] weight = 1;
+    bit [ 4:0] path_count = NUM_PATHS;
+    bit [11:0] pending_limit = 64;
+    bit [ 3:0] score_init = 8;
+    bit [ 3:0] ack_step = 1;
+    bit [ 3:0] ecn_penalty = 2;
+    bit [ 3:0] trim_penalty = 4;
+    bit [ 2:0] bad_limit = 3;
+
+    function lcc_profile copy();
+      lcc_profile other = new();
+      other.from_words(to_words());
+      return other;
+    endfunction
+
+    // register images, staging offsets 0x100 to 0x134
+    function void to_words_array(output bit [31:0] words[PROFILE_WORDS]);
+      words[0]  = 32'(cwnd_min);
+      words[1]  = 32'(cwnd_max);
+      words[2]  = 32'(cwnd_init);
+      words[3]  = 32'(ai_step);
+      words[4]  = 32'(rtt_floor);
+      words[5]  = 32'(rtt_target);
+      words[6]  = {20'd0, outlier, 1'b0, ecn_shift, 1'b0, srtt_shift};
+      words[7]  = {16'd0, trim_md, md_max};
+      words[8]  = {gain_e, gain_d};
+      words[9]  = 32'(min_window);
+      words[10] = pace_min;
+      words[11] = pace_max;
+      words[12] = {4'd0, pending_limit, 3'd0, path_count, weight};
+      words[13] = {13'd0, bad_limit, trim_penalty, ecn_penalty, ack_step, score_init};
+    endfunction
+
+    function bit [PROFILE_WORDS*32-1:0] to_words();
+      bit [31:0] words[PROFILE_WORDS];
+      bit [PROFILE_WORDS*32-1:0] flat;
+      to_words_array(words);
+      for (int i = 0; i < PROFILE_WORDS; i++) flat[i*32+:32] = words[i];
+      return flat;
+    endfunction
+
+    function void from_words(bit [PROFILE_WORDS*32-1:0] flat);
+      bit [31:0] word;
+      cwnd_min = flat[0*32+:22];
+      cwnd_max = flat[1*32+:22];
+      cwnd_init = flat[2*32+:22];
+      ai_step = flat[3*32+:16];
+      rtt_floor = flat[4*32+:20];
+      rtt_target = flat[5*32+:20];
+      word = flat[6*32+:32];
+      srtt_shift = word[2:0];
+      ecn_shift = word[6:4];
+      outlier = word[11:8];
+      word = flat[7*32+:32];
+      md_max = word[7:0];
+      trim_md = word[15:8];
+      word = flat[8*32+:32];
+      gain_d = word[15:0];
+      gain_e = word[31:16];
+      min_window = flat[9*32+:16];
+      pace_min = flat[10*32+:32];
+      pace_max = flat[11*32+:32];
+      word = flat[12*32+:32];
+      weight = word[7:0];
+      path_count = word[12:8];
+      pending_limit = word[27:16];
+      word = flat[13*32+:32];
+      score_init = word[3:0];
+      ack_step = word[7:4];
+      ecn_penalty = word[11:8];
+      trim_penalty = word[15:12];
+      bad_limit = word[18:16];
+    endfunction
+
+    // readable mask of each staging word
+    static function bit [31:0] word_mask(int index);
+      case (index)
+        0, 1, 2: return 32'h003F_FFFF;
+        3: return 32'h0000_FFFF;
+        4, 5: return 32'h000F_FFFF;
+        6: return 32'h0000_0F77;
+        7: return 32'h0000_FFFF;
+        8: return 32'hFFFF_FFFF;
+        9: return 32'h0000_FFFF;
+        10, 11: return 32'hFFFF_FFFF;
+        12: return 32'h0FFF_1FFF;
+        13: return 32'h0007_FFFF;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit valid();
+      return weight != 0 && cwnd_min != 0 && cwnd_min <= cwnd_max && path_count != 0 &&
+          path_count <= NUM_PATHS && pending_limit != 0 && pace_min <= pace_max && outlier >= 2 &&
+          srtt_shift != 0 && ecn_shift != 0;
+    endfunction
+
+    // slots a connection of this class uses
+    function int used_paths();
+      if (!MP_EN) return 1;
+      return (path_count > NUM_PATHS) ? NUM_PATHS : int'(path_count);
+    endfunction
+  endclass
+
+  // connection record as read back through READ
+  class lcc_conn_record;
+    bit [31:0] data[8];
+
+    function bit active();
+      return data[0][0];
+    endfunction
+    function bit [7:0] generation();
+      return data[0][8:1];
+    endfunction
+    function bit [2:0] class_id();
+      return data[0][11:9];
+    endfunction
+    function bit incarnation();
+      return data[0][12];
+    endfunction
+    function bit [1:0] state();
+      return data[0][14:13];
+    endfunction
+    function bit [11:0] pending();
+      return data[0][27:16];
+    endfunction
+    function bit [21:0] cwnd();
+      return data[1][21:0];
+    endfunction
+    function bit [21:0] inflight();
+      return data[2][21:0];
+    endfunction
+    function bit [23:0] srtt();
+      return data[3][23:0];
+    endfunction
+    function bit [19:0] min_rtt();
+      return data[4][19:0];
+    endfunction
+    function bit [15:0] ecn_fraction();
+      return data[5][15:0];
+    endfunction
+    function bit [15:0] ai_count_low();
+      return data[5][31:16];
+    endfunction
+    function bit [31:0] pace();
+      return data[6];
+    endfunction
+    function bit [31:0] next_release();
+      return data[7];
+    endfunction
+
+    function string sprint();
+      return $sformatf(
+          "active %0d gen %0d class %0d inc %0d state %0d pending %0d cwnd %0d inflight %0d srtt %0d min_rtt %0d ecn %0d ai %0d pace %0d next_release %0d",
+          active(), generation(), class_id(), incarnation(), state(), pending(), cwnd(), inflight(),
+          srtt(), min_rtt(), ecn_fraction(), ai_count_low(), pace(), next_release());
+    endfunction
+  endclass
+
+  // Hooks called by the environment. A test overrides the ones it needs.
+  virtual class lcc_observer;
+    // a request handshake on s_axis_txreq
+    virtual function void on_request(lcc_request request);
+    endfunction
+    // a feedback handshake on s_axis_fb, with the event time set
+    virtual function void on_feedback(lcc_feedback feedback);
+    endfunction
+    // a grant, probe or reject handshake on m_axis_txgnt
+    virtual function void on_output(lcc_output_record record);
+    endfunction
+    // the store probe: a feedback event's window became final in the
+    // cycle ending at this sample point
+    virtual function void on_window_final(int cycle, bit [15:0] fb_sequence);
+    endfunction
+    // once per cycle after all handshakes of the cycle were taken
+    virtual function void on_cycle(int cycle);
+    endfunction
+  endclass
+
+  // feedback event as applied to one connection
+  class lcc_fb_event;
+    lcc_feedback     feedback;
+    longint unsigned event_time;
+    lcc_profile      profile;
+    bit              sample_valid;
+    bit       [31:0] sample;
+    int              stall_at_handshake;
+  endclass
+
+  // One candidate state of a connection, the fields of the spec's
+  // connection state table plus the bookkeeping of this candidate.
+  class lcc_conn_state;
+    bit                   active;
+    bit            [ 7:0] generation;
+    bit            [ 2:0] class_id;
+    bit                   incarnation;
+    bit            [21:0] cwnd;
+    bit            [21:0] inflight;
+    bit            [21:0] ai_count;
+    bit            [23:0] srtt;
+    bit            [19:0] min_rtt;
+    bit            [15:0] min_start;
+    bit            [15:0] ecn_fraction;
+    bit            [23:0] last_decrease;
+    bit            [31:0] next_release;
+    bit            [31:0] pace;
+    bit            [15:0] slot                [16];
+
+    // window of next_release values left by OPEN, whose time is known
+    // only between the write handshake and the observed completion
+    bit                   next_release_loose;
+    bit            [31:0] next_release_low;
+    bit            [31:0] next_release_high;
+    // lower bound of the next release decision time
+    longint unsigned      release_lower;
+    // feedback events this candidate orders after a release in flight
+    lcc_fb_event          deferred            [$];
+    // feedback counters 13 to 18 charged by this candidate
+    int unsigned          fb_counts           [6];
+
+    function lcc_conn_state copy();
+      lcc_conn_state other = new();
+      other.active = active;
+      other.generation = generation;
+      other.class_id = class_id;
+      other.incarnation = incarnation;
+      other.cwnd = cwnd;
+      other.inflight = inflight;
+      other.ai_count = ai_count;
+      other.srtt = srtt;
+      other.min_rtt = min_rtt;
+      other.min_start = min_start;
+      other.ecn_fraction = ecn_fraction;
+      other.last_decrease = last_decrease;
+      other.next_release = next_release;
+      other.pace = pace;
+      other.slot = slot;
+      other.next_release_loose = next_release_loose;
+      other.next_release_low = next_release_low;
+      other.next_release_high = next_release_high;
+      other.release_lower = release_lower;
+      other.deferred = deferred;
+      other.fb_counts = fb_counts;
+      return other;
+    endfunction
+
+    function bit same(lcc_conn_state other);
+      if (active != other.active || generation != other.generation ||
+          class_id != other.class_id || incarnation != other.incarnation || cwnd != other.cwnd ||
+          inflight != other.inflight || ai_count != other.ai_count || srtt != other.srtt ||
+          min_rtt != other.min_rtt || min_start != other.min_start ||
+          ecn_fraction != other.ecn_fraction || last_decrease != other.last_decrease ||
+          next_release != other.next_release || pace != other.pace ||
+          next_release_loose != other.next_release_loose || slot != other.slot ||
+          fb_counts != other.fb_counts || deferred.size() != other.deferred.size())
+        return 0;
+      foreach (deferred[i]) if (deferred[i] != other.deferred[i]) return 0;
+      return 1;
+    endfunction
+
+    function string sprint();
+      return $sformatf(
+          "active %0d gen %0d class %0d inc %0d cwnd %0d inflight %0d ai %0d srtt %0d min_rtt %0d min_start %0d ecn %0d last_dec %0d next_release %0d pace %0d deferred %0d",
+          active, generation, class_id, incarnation, cwnd, inflight, ai_count, srtt, min_rtt,
+          min_start, ecn_fraction, last_decrease, next_release, pace, deferred.size());
+    endfunction
+  endclass
+
+  // Transaction-level reference model: the integer recipes of the spec.
+  class lcc_ref_model;
+
+    static function bit [21:0] cwnd_eff(lcc_conn_state state, lcc_profile profile);
+      bit [21:0] value = state.cwnd;
+      if (value < profile.cwnd_min) value = profile.cwnd_min;
+      if (value > profile.cwnd_max) value = profile.cwnd_max;
+      return value;
+    endfunction
+
+    static function bit [31:0] pace_eff(lcc_conn_state state, lcc_profile profile);
+      bit [31:0] value = state.pace;
+      if (value < profile.pace_min) value = profile.pace_min;
+      if (value > profile.pace_max) value = profile.pace_max;
+      return value;
+    endfunction
+
+    static function bit [19:0] rtt_floor(lcc_profile profile);
+      return (profile.rtt_floor == 0) ? 20'd1 : profile.rtt_floor;
+    endfunction
+
+    static function bit [23:0] srtt_eff(lcc_conn_state state, lcc_profile profile);
+      longint unsigned floor16 = 16 * longint'(rtt_floor(profile));
+      if (state.srtt == 0) return 0;
+      return (state.srtt < floor16) ? 24'(floor16) : state.srtt;
+    endfunction
+
+    static function bit fits(lcc_conn_state state, lcc_profile profile, int length);
+      return longint'(state.inflight) + length <= longint'(cwnd_eff(state, profile));
+    endfunction
+
+    // wake: the head fits, or nothing is in flight
+    static function bit wake(lcc_conn_state state, lcc_profile profile, int head_length);
+      return state.inflight == 0 || fits(state, profile, head_length);
+    endfunction
+
+    // reciprocal of c as y1 and k, y1 * 2^-(16 + k) close to 1 / c
+    static function void reciprocal(bit [21:0] cwnd, output bit [15:0] y1, output int k);
+      longint unsigned c = (cwnd == 0) ? 1 : cwnd;
+      longint unsigned m, i, y0, t, u, y;
+      k = 0;
+      for (int b = 0; b < 22; b++) if (c[b]) k = b;
+      m = ((c << (21 - k)) >> 6) & 64'hFFFF;
+      i = (m >> 8) & 64'h7F;
+      y0 = (64'd1 << 31) / ((64'd1 << 15) + (i << 8) + 64'd128);
+      t = m * y0;
+      u = ((64'd1 << 32) - t) >> 16;
+      y = (y0 * u) >> 15;
+      y1 = (y > 65535) ? 16'hFFFF : 16'(y);
+    endfunction
+
+    // relative error of the reciprocal recipe, in double precision
+    static function real reciprocal_error(bit [21:0] cwnd);
+      bit [15:0] y1;
+      int k;
+      real approximate, exact;
+      reciprocal(cwnd, y1, k);
+      approximate = real'(y1) / (2.0 ** (16 + k));
+      exact = 1.0 / real'((cwnd == 0) ? 1 : cwnd);
+      return (approximate > exact) ? (approximate - exact) / exact : (exact - approximate) / exact;
+    endfunction
+
+    static function bit reciprocal_within_bound(bit [21:0] cwnd);
+      return reciprocal_error(cwnd) < 2.0 ** -12;
+    endfunction
+
+    static function bit [31:0] pace_for(bit [23:0] srtt, bit [21:0] cwnd, lcc_profile profile);
+      bit [15:0] y1;
+      int k;
+      longint unsigned value;
+      if (srtt == 0) return profile.pace_min;
+      reciprocal(cwnd, y1, k);
+      value = (longint'(srtt) * longint'(y1)) >> (4 + k);
+      if (value > 64'hFFFF_FFFF) value = 64'hFFFF_FFFF;
+      if (value < profile.pace_min) value = profile.pace_min;
+      if (value > profile.pace_max) value = profile.pace_max;
+      return 32'(value);
+    endfunction
+
+    static function bit [15:0] entropy(int conn, int slot_index, int epoch);
+      bit [15:0] base = 16'((conn * 40503) & 32'hFFFF);
+      bit [7:0] pair = {4'(epoch), 4'(slot_index)};
+      return base ^ {pair, pair};
+    endfunction
+
+    static function bit [15:0] lfsr_step(bit [15:0] value);
+      bit out = value[0];
+      value = value >> 1;
+      if (out) value = value ^ 16'hB400;
+      return value;
+    endfunction
+
+    // validation checks 4 and 5, connection independent
+    static function void sample_check(lcc_feedback feedback, longint unsigned event_time,
+                                      bit [19:0] horizon, output bit future, output bit old,
+                                      output bit [31:0] sample);
+      bit [31:0] e32 = event_time[31:0];
+      sample = e32 - feedback.echo;
+      future = sample[31];
+      old = !future && sample >= horizon;
+    endfunction
+
+    // connection checks 6 to 8; returns 1 when the event proceeds
+    static function bit connection_checks(lcc_conn_state state, lcc_feedback feedback,
+                                          lcc_profile profile);
+      if (!state.active) begin
+        state.fb_counts[COUNT_FB_INACTIVE-13]++;
+        return 0;
+      end
+      if (feedback.generation != state.generation) begin
+        state.fb_counts[COUNT_FB_GENERATION-13]++;
+        return 0;
+      end
+      if (feedback.path >= profile.used_paths()) begin
+        state.fb_counts[COUNT_FB_PATH-13]++;
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // Applies a feedback event that passed checks 1 to 3. Returns 1 when
+    // the event proceeded past check 8.
+    static function bit apply_feedback(lcc_conn_state state, lcc_fb_event event_item);
+      lcc_feedback feedback = event_item.feedback;
+      lcc_profile profile = event_item.profile;
+      bit is_ack = feedback.fb_type != FB_TYPE_NACK;
+      bit is_ecn = feedback.fb_type == FB_TYPE_ECN;
+      bit [23:0] srtt_pre;
+      bit [15:0] ecn_pre;
+      bit [21:0] cwnd_pre;
+      bit [23:0] srtt_new;
+      bit [19:0] min_rtt_new;
+      bit [15:0] min_start_new;
+      bit [15:0] ecn_new;
+      bit [21:0] cwnd_new;
+      bit [21:0] ai_new;
+      bit [23:0] last_decrease_new;
+      bit [21:0] credit;
+      longint unsigned excess, x_d, x_e, x, e, p, a;
+      bit eligible;
+      bit [15:0] window_now;
+      bit [15:0] slot_value;
+      int slot_index;
+      bit [3:0] score, epoch, trim;
+      bit [2:0] bad;
+
+      if (!connection_checks(state, feedback, profile)) return 0;
+
+      srtt_pre = srtt_eff(state, profile);
+      ecn_pre = state.ecn_fraction;
+      cwnd_pre = cwnd_eff(state, profile);
+
+      // delay estimator
+      srtt_new = srtt_pre;
+      min_rtt_new = state.min_rtt;
+      min_start_new = state.min_start;
+      if (is_ack && event_item.sample_valid) begin
+        bit [19:0] r = 20'(event_item.sample);
+        if (event_item.sample < rtt_floor(profile)) begin
+          state.fb_counts[COUNT_RTT_FLOOR-13]++;
+        end else begin
+          window_now = event_item.event_time[25:10];
+          if (state.min_rtt == 0 || 16'(window_now - state.min_start) >= profile.min_window) begin
+            min_rtt_new   = r;
+            min_start_new = window_now;
+          end else if (r < state.min_rtt) begin
+            min_rtt_new = r;
+          end
+          if (longint'(r) > longint'(profile.outlier) * longint'(min_rtt_new)) begin
+            state.fb_counts[COUNT_RTT_OUTLIER-13]++;
+          end else if (state.srtt == 0) begin
+            srtt_new = {r, 4'd0};
+          end else begin
+            srtt_new = srtt_pre - (srtt_pre >> profile.srtt_shift) +
+                ({r, 4'd0} >> profile.srtt_shift);
+          end
+        end
+      end
+
+      // ECN estimator
+      p = feedback.acked_packets;
+      e = (feedback.ecn_count < p) ? feedback.ecn_count : p;
+      if (is_ecn && e == 0) e = 1;
+      ecn_new = ecn_pre;
+      if (is_ack && p > 0) begin
+        longint unsigned sample_value = e * (65535 / p);
+        ecn_new = ecn_pre - (ecn_pre >> profile.ecn_shift) + 16'(sample_value >> profile.ecn_shift);
+      end
+
+      // control law
+      if (srtt_pre == 0) excess = 0;
+      else if ((srtt_pre >> 4) <= profile.rtt_target) excess = 0;
+      else excess = min_u64((srtt_pre >> 4) - profile.rtt_target, 65535);
+      x_d = (excess * profile.gain_d) >> 16;
+      x_e = (longint'(ecn_pre) * profile.gain_e) >> 24;
+      x = is_ack ? min_u64(profile.md_max, x_d + x_e) : profile.trim_md;
+      eligible = srtt_pre == 0 ||
+          24'(event_item.event_time[23:0] - state.last_decrease) >= (srtt_pre >> 4);
+      if (feedback.acked_bytes > state.inflight) begin
+        state.fb_counts[COUNT_FB_ACKED_CLAMP-13]++;
+        credit = state.inflight;
+      end else begin
+        credit = 22'(feedback.acked_bytes);
+      end
+      ai_new = state.ai_count;
+      last_decrease_new = state.last_decrease;
+      if (eligible && x > 0) begin
+        longint unsigned cut = (longint'(cwnd_pre) * (256 - x)) >> 8;
+        cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
+        ai_new = 0;
+        last_decrease_new = event_item.event_time[23:0];
+      end else if (is_ack && x == 0 && (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
+        a = longint'(state.ai_count) + credit;
+        if (a >= cwnd_pre) begin
+          cwnd_new = 22'(min_u64(profile.cwnd_max, longint'(cwnd_pre) + profile.ai_step));
+          ai_new   = 22'(min_u64(a - cwnd_pre, (1 << 22) - 1));
+        end else begin
+          cwnd_new = cwnd_pre;
+          ai_new   = 22'(a);
+        end
+      end else begin
+        cwnd_new = cwnd_pre;
+      end
+
+      // path slot
+      slot_index = feedback.path;
+      slot_value = state.slot[slot_index];
+      score = slot_value[SLOT_SCORE_LSB+:4];
+      epoch = slot_value[SLOT_EPOCH_LSB+:4];
+      trim = slot_value[SLOT_TRIM_LSB+:4];
+      bad = slot_value[SLOT_BAD_LSB+:3];
+      if (is_ack && e == 0) begin
+        score = 4'(min_u64(15, longint'(score) + profile.ack_step));
+        bad   = 0;
+      end else begin
+        bit [3:0] penalty = is_ack ? profile.ecn_penalty : profile.trim_penalty;
+        score = (score > penalty) ? score - penalty : 4'd0;
+        if (bad != 3'd7) bad = bad + 1;
+        if (!is_ack && trim != 4'd15) trim = trim + 1;
+        if (bad >= profile.bad_limit) begin
+          epoch = epoch + 1;
+          score = profile.score_init;
+          bad   = 0;
+          trim  = 0;
+        end
+      end
+      slot_value[SLOT_SCORE_LSB+:4] = score;
+      slot_value[SLOT_EPOCH_LSB+:4] = epoch;
+      slot_value[SLOT_TRIM_LSB+:4] = trim;
+      slot_value[SLOT_BAD_LSB+:3] = bad;
+      state.slot[slot_index] = slot_value;
+
+      state.inflight = state.inflight - credit;
+      state.srtt = srtt_new;
+      state.min_rtt = min_rtt_new;
+      state.min_start = min_start_new;
+      state.ecn_fraction = ecn_new;
+      state.cwnd = cwnd_new;
+      state.ai_count = ai_new;
+      state.last_decrease = last_decrease_new;
+      state.pace = pace_for(srtt_new, cwnd_new, profile);
+      return 1;
+    endfunction
+
+    // Release of a head of `length` granted with release time `release_time`.
+    static function void apply_grant(lcc_conn_state state, lcc_profile profile, int length,
+                                     bit [31:0] release_time);
+      longint unsigned step = (longint'(length) * pace_eff(state, profile)) >> 16;
+      state.inflight = state.inflight + 22'(length);
+      state.next_release = release_time + 32'(step);
+      state.next_release_loose = 1'b0;
+    endfunction
+
+    static function void open_connection(lcc_conn_state state, int class_id, lcc_profile profile,
+                                         longint unsigned command_time);
+      bit [21:0] init = profile.cwnd_init;
+      if (init < profile.cwnd_min) init = profile.cwnd_min;
+      if (init > profile.cwnd_max) init = profile.cwnd_max;
+      state.active = 1'b1;
+      state.generation++;
+      state.class_id = 3'(class_id);
+      state.incarnation = !state.incarnation;
+      state.cwnd = init;
+      state.inflight = 0;
+      state.ai_count = 0;
+      state.srtt = 0;
+      state.min_rtt = 0;
+      state.min_start = 0;
+      state.ecn_fraction = 0;
+      state.last_decrease = command_time[23:0] - 24'h80_0000;
+      state.next_release = command_time[31:0];
+      state.pace = profile.pace_min;
+      foreach (state.slot[i]) state.slot[i] = 16'(profile.score_init);
+    endfunction
+  endclass
+
+  // expected answer of one request
+  class lcc_expected;
+    lcc_request request;
+    // immediate reasons it may be rejected with, as a bit mask by code
+    bit [15:0]  reject_mask;
+    // it may instead sit in the queue and be answered in order
+    bit         may_queue;
+    // engine time of its arrival
+    longint unsigned arrival_time;
+  endclass
+
+  class lcc_conn_entry;
+    lcc_conn_state candidates[$];
+    lcc_expected   queue     [$];
+    lcc_expected   immediate [$];
+    bit            closing;
+    int            close_cycle;
+    int            command_cycle;
+    int            command_done_cycle;
+    bit            loose;
+    int            last_feedback_cycle;
+    longint unsigned last_release_time;
+    bit            has_release;
+  endclass
+
+  // Scoreboard around the reference model. It keeps, per connection, the
+  // candidate states that the spec's free orderings allow, prunes them by
+  // what the outputs and READ show, and checks every answer.
+  class lcc_scoreboard;
+    int              cycle;
+    longint unsigned engine_time;
+    int              errors;
+    int              warnings;
+
+    lcc_conn_entry   entries[int];
+    lcc_profile      staging;
+    lcc_profile      active_profile[NUM_CLASSES];
+    lcc_profile      previous_profile[NUM_CLASSES];
+    int              apply_cycle[NUM_CLASSES];
+    int              last_apply_accept_cycle;
+    bit              apply_written;
+    bit [2:0]        apply_written_class;
+    bit [31:0]       lead;
+    bit [31:0]       horizon;
+    bit [31:0]       staging_words[PROFILE_WORDS];
+
+    // error counters as a range of allowed values
+    longint unsigned count_low[NUM_COUNTERS];
+    longint unsigned count_high[NUM_COUNTERS];
+
+    // command in progress
+    bit              command_busy;
+    int              command_conn;
+    int              command_op;
+    bit [31:0]       command_conn_register;
+    lcc_conn_state   command_saved[$];
+    bit              command_predicted_refused;
+    bit              command_refusal_loose;
+    longint unsigned command_time;
+
+    int              stall_cycles;
+    int              outstanding_count;
+    int unsigned     grants;
+    int unsigned     rejects;
+    int unsigned     max_candidates;
+
+    function new();
+      staging = new();
+      reset();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= 40) $display("SCOREBOARD ERROR cycle %0d E %0d: %s", cycle, engine_time, text);
+    endfunction
+
+    function void reset();
+      entries.delete();
+      staging = new();
+      staging.to_words_array(staging_words);
+      foreach (active_profile[i]) begin
+        active_profile[i] = new();
+        previous_profile[i] = active_profile[i];
+        apply_cycle[i] = -1000;
+      end
+      last_apply_accept_cycle = -1000;
+      lead = LEAD_RESET;
+      horizon = HORIZON_RESET;
+      foreach (count_low[i]) begin
+        count_low[i]  = 0;
+        count_high[i] = 0;
+      end
+      command_busy = 1'b0;
+      command_conn_register = 0;
+      outstanding_count = 0;
+      apply_written = 1'b0;
+    endfunction
+
+    function lcc_conn_entry entry(int conn);
+      if (!entries.exists(conn)) begin
+        lcc_conn_entry item = new();
+        lcc_conn_state state = new();
+        item.candidates.push_back(state);
+        item.command_cycle = -1000;
+        item.command_done_cycle = -1000;
+        item.close_cycle = -1000;
+        item.last_feedback_cycle = -1000;
+        entries[conn] = item;
+      end
+      return entries[conn];
+    endfunction
+
+    function bit [7:0] generation_of(int conn);
+      return entry(conn).candidates[0].generation;
+    endfunction
+
+    function int outstanding();
+      return outstanding_count;
+    endfunction
+
+    function void count(int index, int amount = 1);
+      count_low[index] += amount;
+      count_high[index] += amount;
+    endfunction
+
+    // profiles an operation of this class may use, issued in the cycles
+    // from `first_cycle` on
+    function void profiles_for(int class_id, int first_cycle, output lcc_profile list[$]);
+      list.delete();
+      list.push_back(active_profile[class_id]);
+      if (apply_cycle[class_id] >= first_cycle - APPLY_WINDOW_CYCLES &&
+          previous_profile[class_id] != active_profile[class_id])
+        list.push_back(previous_profile[class_id]);
+    endfunction
+
+    function void prune_duplicates(lcc_conn_entry item);
+      lcc_conn_state kept[$];
+      foreach (item.candidates[i]) begin
+        bit duplicate = 0;
+        foreach (kept[j]) if (kept[j].same(item.candidates[i])) duplicate = 1;
+        if (!duplicate) kept.push_back(item.candidates[i]);
+      end
+      if (kept.size() > 16) begin
+        warnings++;
+        if (warnings <= 10) $display("WARNING cycle %0d: more than 16 candidate states", cycle);
+        while (kept.size() > 16) void'(kept.pop_back());
+      end
+      if (kept.size() > max_candidates) max_candidates = kept.size();
+      item.candidates = kept;
+    endfunction
+
+    // A deferred feedback event can only stay deferred while a release
+    // issued before its ordering window can still be in the output path.
+    function void expire_deferred(lcc_conn_entry item, bit force_all);
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        if (state.deferred.size() == 0) continue;
+        if (force_all ||
+            cycle - state.deferred[0].feedback.cycle - (stall_cycles - state.deferred[0].stall_at_handshake) >
+            FB_ORDER_CYCLES + 64) begin
+          foreach (state.deferred[j]) void'(lcc_ref_model::apply_feedback(state, state.deferred[j]));
+          state.deferred.delete();
+        end
+      end
+      prune_duplicates(item);
+    endfunction
+
+    // per-cycle housekeeping
+    function void tick(bit time_backward, bit output_stalled);
+      if (time_backward) count(COUNT_TIME_BACKWARD);
+      if (output_stalled) stall_cycles++;
+    endfunction
+
+    // requests
+
+    function void request(lcc_request request);
+      lcc_expected expected = new();
+      lcc_conn_entry item;
+      bit queued_possible = 0;
+      bit [15:0] mask = 0;
+      lcc_profile profiles[$];
+      expected.request = request;
+      expected.arrival_time = request.engine_time;
+      outstanding_count++;
+      if (request.conn >= NUM_CONN) begin
+        expected.reject_mask = 16'(1) << REJECT_RANGE;
+        entry(request.conn).immediate.push_back(expected);
+        return;
+      end
+      if (request.length == 0 || request.length > LENGTH_MAX) begin
+        expected.reject_mask = 16'(1) << REJECT_LENGTH;
+        entry(request.conn).immediate.push_back(expected);
+        return;
+      end
+      item = entry(request.conn);
+      expire_deferred(item, 0);
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        bit active_possible = state.active;
+        bit inactive_possible = !state.active;
+        // a command on this connection in progress may or may not have run
+        if (command_busy && command_conn == request.conn) begin
+          active_possible   = 1;
+          inactive_possible = 1;
+        end
+        if (item.closing && cycle - item.close_cycle < CLOSE_WINDOW_CYCLES) begin
+          mask[REJECT_CLOSED] = 1;
+          queued_possible = 1;
+        end
+        if (inactive_possible) mask[REJECT_INACTIVE] = 1;
+        if (!active_possible) continue;
+        profiles_for(state.class_id, cycle, profiles);
+        if (request.class_id != state.class_id) begin
+          mask[REJECT_CLASS] = 1;
+          continue;
+        end
+        foreach (profiles[p]) begin
+          bit pending_low, pending_high;
+          if (request.length > profiles[p].cwnd_min) begin
+            mask[REJECT_OVERSIZE] = 1;
+            continue;
+          end
+          pending_high = item.queue.size() >= profiles[p].pending_limit;
+          // releases the output has not shown yet may have emptied the queue
+          pending_low = pending_high && !exact_pending(item, profiles[p]);
+          if (pending_high) mask[REJECT_PENDING] = 1;
+          if (!pending_high || pending_low) queued_possible = 1;
+        end
+      end
+      if (!queued_possible) begin
+        expected.reject_mask = mask;
+        item.immediate.push_back(expected);
+        return;
+      end
+      expected.reject_mask = mask;
+      expected.may_queue = 1;
+      if (item.queue.size() == 0) begin
+        foreach (item.candidates[i])
+        if (item.candidates[i].release_lower < request.engine_time)
+          item.candidates[i].release_lower = request.engine_time;
+      end
+      item.queue.push_back(expected);
+    endfunction
+
+    // the DUT's pending count equals the model's when no release can pop
+    function bit exact_pending(lcc_conn_entry item, lcc_profile profile);
+      if (item.queue.size() == 0) return 1;
+      foreach (item.queue[i]) if (item.queue[i].reject_mask != 0) return 0;
+      foreach (item.candidates[i])
+      if (lcc_ref_model::wake(item.candidates[i], profile, item.queue[0].request.length)) return 0;
+      return 1;
+    endfunction
+
+    // feedback
+
+    function void feedback(lcc_feedback feedback);
+      lcc_fb_event event_item = new();
+      bit future, old;
+      bit [31:0] sample;
+      lcc_conn_entry item;
+      lcc_profile profiles[$];
+      lcc_conn_state next[$];
+      event_item.feedback = feedback;
+      event_item.event_time = feedback.engine_time;
+      event_item.stall_at_handshake = stall_cycles;
+      if (feedback.conn >= NUM_CONN) begin
+        count(COUNT_FB_RANGE);
+        return;
+      end
+      if (feedback.fb_type > FB_TYPE_NACK) begin
+        count(COUNT_FB_TYPE);
+        return;
+      end
+      if (feedback.fb_type == FB_TYPE_NACK && !TRIM_EN) begin
+        count(COUNT_FB_TRIM_DISABLED);
+        return;
+      end
+      if (feedback.fb_type != FB_TYPE_NACK) begin
+        lcc_ref_model::sample_check(feedback, feedback.engine_time, 20'(horizon), future, old,
+                                    sample);
+        if (future) count(COUNT_FB_TS_FUTURE);
+        if (old) count(COUNT_FB_TS_OLD);
+        event_item.sample_valid = !future && !old;
+        event_item.sample = sample;
+      end
+      item = entry(feedback.conn);
+      expire_deferred(item, 0);
+      // a command on this connection near the handshake leaves the order open
+      if (cycle - item.command_cycle < CLOSE_WINDOW_CYCLES ||
+          (command_busy && command_conn == feedback.conn)) begin
+        loosen(item, "feedback next to a command");
+      end
+      item.last_feedback_cycle = cycle;
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        profiles_for(state.class_id, cycle, profiles);
+        foreach (profiles[p]) begin
+          lcc_fb_event use_item = new();
+          use_item.feedback = feedback;
+          use_item.event_time = event_item.event_time;
+          use_item.sample_valid = event_item.sample_valid;
+          use_item.sample = event_item.sample;
+          use_item.stall_at_handshake = stall_cycles;
+          use_item.profile = profiles[p];
+          // a release of this connection may be in flight ahead of the event
+          if (item.queue.size() != 0 &&
+              (state.deferred.size() != 0 ||
+               lcc_ref_model::wake(state, profiles[p], item.queue[0].request.length))) begin
+            lcc_conn_state later = state.copy();
+            later.deferred.push_back(use_item);
+            next.push_back(later);
+          end
+          if (state.deferred.size() == 0) begin
+            lcc_conn_state now = state.copy();
+            void'(lcc_ref_model::apply_feedback(now, use_item));
+            check_bounds(now, profiles[p], "feedback");
+            next.push_back(now);
+          end
+        end
+      end
+      item.candidates = next;
+      prune_duplicates(item);
+    endfunction
+
+    function void check_bounds(lcc_conn_state state, lcc_profile profile, string where);
+      if (!state.active) return;
+      if (state.cwnd < profile.cwnd_min || state.cwnd > profile.cwnd_max)
+        error($sformatf("model cwnd %0d outside bounds after %s", state.cwnd, where));
+      if (state.pace < profile.pace_min || state.pace > profile.pace_max)
+        error($sformatf("model pace %0d outside bounds after %s", state.pace, where));
+      if (state.srtt != 0 && state.srtt < 16 * lcc_ref_model::rtt_floor(profile))
+        error($sformatf("model srtt %0d below the floor after %s", state.srtt, where));
+    endfunction
+
+    function void loosen(lcc_conn_entry item, string why);
+      if (!item.loose) begin
+        warnings++;
+        if (warnings <= 10) $display("NOTE cycle %0d: connection checks relaxed: %s", cycle, why);
+      end
+      item.loose = 1;
+      foreach (count_high[i]) if (i >= COUNT_FB_INACTIVE && i <= COUNT_RTT_OUTLIER) count_high[i]++;
+    endfunction
+
+    // outputs
+
+    function void output_record(lcc_output_record record);
+      lcc_conn_entry item;
+      if (record.kind == KIND_PROBE || record.kind == 2'd3) begin
+        error($sformatf("unexpected record %s", record.sprint()));
+        return;
+      end
+      item = entry(record.conn);
+      expire_deferred(item, 0);
+      if (record.kind == KIND_REJECT) begin
+        rejects++;
+        if (record.release_time != 0 || record.entropy[15:8] != 0)
+          error($sformatf("reject with nonzero release or entropy high byte: %s", record.sprint()));
+        if (record.reason >= REJECT_RANGE && record.reason <= REJECT_CLOSED)
+          count(COUNT_TX_RANGE + int'(record.reason) - 1);
+        case (record.reason)
+          REJECT_RANGE, REJECT_LENGTH, REJECT_INACTIVE, REJECT_CLASS, REJECT_OVERSIZE,
+            REJECT_PENDING:
+          match_immediate(item, record);
+          REJECT_WINDOW: release_head(item, record);
+          REJECT_CLOSED: begin
+            if (item.queue.size() != 0 && item.closing && item.queue[0].may_queue &&
+                item.queue[0].request.length == record.length)
+              pop_queue(item);
+            else match_immediate(item, record);
+          end
+          default: error($sformatf("unknown reject reason: %s", record.sprint()));
+        endcase
+      end else begin
+        grants++;
+        release_head(item, record);
+      end
+    endfunction
+
+    function void pop_queue(lcc_conn_entry item);
+      void'(item.queue.pop_front());
+      outstanding_count--;
+    endfunction
+
+    function void match_immediate(lcc_conn_entry item, lcc_output_record record);
+      foreach (item.immediate[i]) begin
+        if (item.immediate[i].reject_mask[record.reason] &&
+            item.immediate[i].request.length == record.length) begin
+          item.immediate.delete(i);
+          outstanding_count--;
+          return;
+        end
+      end
+      foreach (item.queue[i]) begin
+        if (item.queue[i].reject_mask[record.reason] &&
+            item.queue[i].request.length == record.length) begin
+          item.queue.delete(i);
+          outstanding_count--;
+          return;
+        end
+      end
+      error($sformatf("no request expects %s", record.sprint()));
+    endfunction
+
+    // A grant or WINDOW reject answers the head of the connection's queue.
+    function void release_head(lcc_conn_entry item, lcc_output_record record);
+      lcc_expected head;
+      lcc_conn_state next[$];
+      lcc_profile profiles[$];
+      string reasons[$];
+      if (record.conn >= NUM_CONN) begin
+        error($sformatf("record for a connection out of range: %s", record.sprint()));
+        return;
+      end
+      // heads that may have been rejected at once do not block the order
+      while (item.queue.size() != 0 && item.queue[0].reject_mask != 0 &&
+             item.queue[0].request.length != record.length) begin
+        lcc_expected moved = item.queue.pop_front();
+        moved.may_queue = 0;
+        item.immediate.push_back(moved);
+      end
+      if (item.queue.size() == 0) begin
+        error($sformatf("%s with nothing queued on the connection", record.sprint()));
+        return;
+      end
+      head = item.queue[0];
+      if (head.request.length != record.length) begin
+        error($sformatf("%s out of order: head is %s", record.sprint(), head.request.sprint()));
+        pop_queue(item);
+        return;
+      end
+      if (!head.may_queue) error($sformatf("%s for a request rejected at once", record.sprint()));
+      pop_queue(item);
+      if (item.loose) return;
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        profiles_for(state.class_id, cycle - 200, profiles);
+        foreach (profiles[p]) begin
+          lcc_conn_state trial = state.copy();
+          string why;
+          if (try_release(trial, profiles[p], record, head, why)) begin
+            foreach (trial.deferred[j])
+            void'(lcc_ref_model::apply_feedback(trial, trial.deferred[j]));
+            trial.deferred.delete();
+            next.push_back(trial);
+          end else begin
+            reasons.push_back(why);
+          end
+        end
+      end
+      if (next.size() == 0) begin
+        error($sformatf("%s does not match the model: %s (state %s)", record.sprint(), reasons[0],
+                        item.candidates[0].sprint()));
+        return;
+      end
+      item.candidates = next;
+      prune_duplicates(item);
+    endfunction
+
+    function bit try_release(lcc_conn_state state, lcc_profile profile, lcc_output_record record,
+                             lcc_expected head, output string why);
+      bit fit = lcc_ref_model::fits(state, profile, record.length);
+      longint unsigned low = max_u64(state.release_lower, head.arrival_time);
+      longint unsigned high = record.engine_time;
+      bit closing_allowed = entries[record.conn].closing;
+      if (!state.active && !closing_allowed) begin
+        why = "connection closed";
+        return 0;
+      end
+      if (record.kind == KIND_REJECT) begin
+        if (fit || state.inflight != 0) begin
+          why = $sformatf("WINDOW reject with fit %0d inflight %0d cwnd_eff %0d", fit,
+                          state.inflight, lcc_ref_model::cwnd_eff(state, profile));
+          return 0;
+        end
+        return 1;
+      end
+      if (!fit) begin
+        why = $sformatf("grant above the window: inflight %0d length %0d cwnd_eff %0d",
+                        state.inflight, record.length, lcc_ref_model::cwnd_eff(state, profile));
+        return 0;
+      end
+      if (!entropy_ok(record.conn, state, profile, record.entropy)) begin
+        why = $sformatf("entropy %h matches no used slot with a score", record.entropy);
+        return 0;
+      end
+      begin
+        bit [31:0] release_time;
+        bit [31:0] next_release = state.next_release;
+        bit found = 0;
+        // release equal to next_release, when it is not below the earliest T + 64
+        if (state.next_release_loose) begin
+          // OPEN time known only within a window: next_release lies in it
+          next_release = state.next_release_high;
+        end
+        if (record.release_time == next_release[18:0] &&
+            max_time32(next_release, 32'(low + DECISION_LATENCY_NS)) == next_release) begin
+          release_time = next_release;
+          found = 1;
+        end else begin
+          longint unsigned base = low + DECISION_LATENCY_NS;
+          longint unsigned offset = 19'(record.release_time - base[18:0]);
+          longint unsigned decision = low + offset;
+          if (decision <= high &&
+              max_time32(next_release, 32'(decision + DECISION_LATENCY_NS)) ==
+              32'(decision + DECISION_LATENCY_NS)) begin
+            release_time = 32'(decision + DECISION_LATENCY_NS);
+            found = 1;
+            state.release_lower = decision;
+          end
+        end
+        if (!found) begin
+          why = $sformatf(
+              "release field %h: next_release %0d, decision window %0d to %0d", record.release_time,
+              next_release, low, high);
+          return 0;
+        end
+        if (state.release_lower < low) state.release_lower = low;
+        lcc_ref_model::apply_grant(state, profile, record.length, release_time);
+        entries[record.conn].last_release_time = release_time;
+        entries[record.conn].has_release = 1;
+      end
+      return 1;
+    endfunction
+
+    function bit entropy_ok(int conn, lcc_conn_state state, lcc_profile profile,
+                            bit [15:0] entropy);
+      int used = profile.used_paths();
+      bit any_score = 0;
+      for (int i = 0; i < used; i++) if (state.slot[i][3:0] != 0) any_score = 1;
+      for (int i = 0; i < used; i++) begin
+        if (any_score && state.slot[i][3:0] == 0) continue;
+        if (lcc_ref_model::entropy(conn, i, state.slot[i][7:4]) == entropy) return 1;
+      end
+      return 0;
+    endfunction
+
+    // registers and commands
+
+    function void register_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobes);
+      bit [31:0] merged;
+      if (address >= REG_STAGING && address < REG_STAGING + 4 * PROFILE_WORDS &&
+          address[1:0] == 0) begin
+        int index = (address - REG_STAGING) / 4;
+        merged = staging_words[index];
+        for (int b = 0; b < 4; b++) if (strobes[b]) merged[b*8+:8] = data[b*8+:8];
+        staging_words[index] = merged & lcc_profile::word_mask(index);
+        return;
+      end
+      if (address >= REG_COUNTER && address < REG_COUNTER + 4 * NUM_COUNTERS &&
+          address[1:0] == 0) begin
+        forget_counter((address - REG_COUNTER) / 4);
+        return;
+      end
+      case (address)
+        REG_LEAD: for (int b = 0; b < 2; b++) if (strobes[b]) lead[b*8+:8] = data[b*8+:8];
+        REG_RTT_HORIZON: begin
+          for (int b = 0; b < 3; b++) if (strobes[b]) horizon[b*8+:8] = data[b*8+:8];
+          horizon[31:20] = 0;
+        end
+        REG_CMD_CONN: begin
+          for (int b = 0; b < 3; b++)
+          if (strobes[b]) command_conn_register[b*8+:8] = data[b*8+:8];
+          command_conn_register = command_conn_register & 32'h0007_1FFF;
+        end
+        REG_CMD_CTRL: start_command(data[1:0]);
+        REG_APPLY: apply(data[2:0]);
+        default: ;
+      endcase
+    endfunction
+
+    function void write_response();
+    endfunction
+
+    function void apply(bit [2:0] class_id);
+      bit [PROFILE_WORDS*32-1:0] flat;
+      lcc_profile candidate = new();
+      for (int i = 0; i < PROFILE_WORDS; i++) flat[i*32+:32] = staging_words[i];
+      candidate.from_words(flat);
+      if (!candidate.valid() || cycle - last_apply_accept_cycle < APPLY_DRAIN_CYCLES) begin
+        count(COUNT_APPLY_REFUSED);
+        return;
+      end
+      last_apply_accept_cycle = cycle;
+      // feedback just before the apply may use either profile
+      foreach (entries[conn])
+      if (entries[conn].candidates.size() != 0 &&
+          entries[conn].candidates[0].class_id == class_id &&
+          cycle - entries[conn].last_feedback_cycle < APPLY_WINDOW_CYCLES)
+        loosen(entries[conn], "feedback next to an apply");
+      previous_profile[class_id] = active_profile[class_id];
+      active_profile[class_id] = candidate;
+      apply_cycle[class_id] = cycle;
+    endfunction
+
+    function void start_command(bit [1:0] op);
+      int conn = command_conn_register[12:0];
+      int class_id = command_conn_register[18:16];
+      lcc_conn_entry item;
+      command_op = op;
+      command_conn = conn;
+      command_time = engine_time;
+      command_refusal_loose = 0;
+      if (op == CMD_NONE) return;
+      if (command_busy) begin
+        count(COUNT_CMD_REFUSED);
+        command_predicted_refused = 1;
+        return;
+      end
+      command_busy = 1;
+      command_predicted_refused = 0;
+      if (op == CMD_READ) return;
+      if (conn >= NUM_CONN) begin
+        count(COUNT_CMD_REFUSED);
+        command_predicted_refused = 1;
+        return;
+      end
+      item = entry(conn);
+      expire_deferred(item, 0);
+      item.command_cycle = cycle;
+      command_saved.delete();
+      foreach (item.candidates[i]) command_saved.push_back(item.candidates[i].copy());
+      if (op == CMD_OPEN) begin
+        if (item.candidates[0].active) begin
+          count(COUNT_CMD_REFUSED);
+          command_predicted_refused = 1;
+          return;
+        end
+        // the node of the incarnation it would use may still be held
+        if (item.closing && item.has_release) command_refusal_loose = 1;
+        foreach (item.candidates[i]) begin
+          lcc_ref_model::open_connection(item.candidates[i], class_id, active_profile[class_id],
+                                         engine_time);
+          item.candidates[i].next_release_loose = 1;
+          item.candidates[i].next_release_low = engine_time[31:0];
+          item.candidates[i].next_release_high = engine_time[31:0];
+          item.candidates[i].release_lower = engine_time;
+        end
+        item.closing = 0;
+      end else if (op == CMD_CLOSE) begin
+        if (!item.candidates[0].active) begin
+          count(COUNT_CMD_REFUSED);
+          command_predicted_refused = 1;
+          return;
+        end
+        // the pacing node, if any, is dropped when due
+        if (item.queue.size() != 0) count_high[COUNT_STALE_NODE]++;
+        foreach (item.candidates[i]) begin
+          item.candidates[i].active = 0;
+          item.candidates[i].generation++;
+        end
+        item.closing = 1;
+        item.close_cycle = cycle;
+      end
+    endfunction
+
+    // called by the environment when CMD_STATUS shows the command done
+    function void command_done(int conn, int op, bit refused, int done_cycle,
+                               longint unsigned done_time);
+      lcc_conn_entry item;
+      command_busy = 0;
+      if (op == CMD_READ || conn >= NUM_CONN) begin
+        if (refused != command_predicted_refused)
+          error($sformatf("command %0d on conn %0d refused %0d, model %0d", op, conn, refused,
+                          command_predicted_refused));
+        return;
+      end
+      item = entry(conn);
+      item.command_done_cycle = done_cycle;
+      if (op == CMD_OPEN && !command_predicted_refused) begin
+        foreach (item.candidates[i]) item.candidates[i].next_release_high = done_time[31:0];
+      end
+      if (refused != command_predicted_refused) begin
+        if (command_refusal_loose && op == CMD_OPEN && refused) begin
+          // node still held: undo the predicted open
+          item.candidates = command_saved;
+          item.closing = 1;
+          count(COUNT_CMD_REFUSED);
+        end else begin
+          error($sformatf("command %0d on conn %0d refused %0d, model %0d", op, conn, refused,
+                          command_predicted_refused));
+        end
+      end
+    endfunction
+
+    // comparisons with the design
+
+    function void compare_record(int conn, lcc_conn_record record, longint unsigned now);
+      lcc_conn_entry item = entry(conn);
+      lcc_conn_state kept[$];
+      string first_difference;
+      expire_deferred(item, 1);
+      if (item.loose) begin
+        // adopt what the design shows, checking only the bounds
+        return;
+      end
+      foreach (item.candidates[i]) begin
+        string difference = record_difference(conn, item, item.candidates[i], record);
+        if (difference == "") kept.push_back(item.candidates[i]);
+        else if (first_difference == "") first_difference = difference;
+      end
+      if (kept.size() == 0) begin
+        error($sformatf("conn %0d read back differs from the model: %s\n  read  %s\n  model %s",
+                        conn, first_difference, record.sprint(), item.candidates[0].sprint()));
+        return;
+      end
+      item.candidates = kept;
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        if (state.next_release_loose) begin
+          state.next_release_loose = 0;
+          state.next_release = record.next_release();
+        end
+      end
+    endfunction
+
+    function string record_difference(int conn, lcc_conn_entry item, lcc_conn_state state,
+                                      lcc_conn_record record);
+      lcc_profile profile = active_profile[state.class_id];
+      int pending = item.queue.size();
+      bit [1:0] state_low, state_high;
+      if (record.active() != state.active) return "active";
+      if (record.generation() != state.generation) return "generation";
+      if (record.active() && record.class_id() != state.class_id) return "class";
+      if (record.incarnation() != state.incarnation) return "incarnation";
+      if (record.pending() != pending) return "pending";
+      if (pending == 0) begin
+        state_low  = STATE_IDLE;
+        state_high = STATE_IDLE;
+      end else if (lcc_ref_model::wake(state, profile, item.queue[0].request.length)) begin
+        state_low  = STATE_SCHEDULED;
+        state_high = STATE_SCHEDULED;
+      end else begin
+        state_low  = STATE_SCHEDULED;
+        state_high = STATE_PARKED;
+      end
+      if (record.state() < state_low || record.state() > state_high) return "state";
+      if (record.cwnd() != state.cwnd) return "cwnd";
+      if (record.inflight() != state.inflight) return "inflight";
+      if (record.srtt() != state.srtt) return "srtt";
+      if (record.min_rtt() != state.min_rtt) return "min_rtt";
+      if (record.data[4][31:20] != 0) return "CONN_DATA4 upper bits";
+      if (record.ecn_fraction() != state.ecn_fraction) return "ecn_fraction";
+      if (record.ai_count_low() != state.ai_count[15:0]) return "ai_count";
+      if (record.pace() != state.pace) return "pace";
+      if (state.next_release_loose) begin
+        bit [31:0] offset = record.next_release() - state.next_release_low;
+        if (offset > state.next_release_high - state.next_release_low) return "next_release";
+      end else if (record.next_release() != state.next_release) begin
+        return "next_release";
+      end
+      return "";
+    endfunction
+
+    function void compare_counter(int index, bit [31:0] value);
+      longint unsigned low = count_low[index];
+      longint unsigned high = count_high[index];
+      if (index >= COUNT_FB_INACTIVE && index <= COUNT_RTT_OUTLIER) begin
+        foreach (entries[conn]) begin
+          longint unsigned entry_low = 64'hFFFF_FFFF;
+          longint unsigned entry_high = 0;
+          foreach (entries[conn].candidates[i]) begin
+            longint unsigned amount = entries[conn].candidates[i].fb_counts[index-13];
+            entry_low  = min_u64(entry_low, amount);
+            entry_high = max_u64(entry_high, amount);
+          end
+          if (entries[conn].candidates.size() != 0) begin
+            low  += entry_low;
+            high += entry_high;
+          end
+        end
+      end
+      if (low > 64'hFFFF_FFFF) low = 64'hFFFF_FFFF;
+      if (high > 64'hFFFF_FFFF) high = 64'hFFFF_FFFF;
+      if (value < low || value > high)
+        error($sformatf("counter %0d reads %0d, model %0d to %0d", index, value, low, high));
+    endfunction
+
+    // A counter the test clears: forget what the candidates charged.
+    function void forget_counter(int index);
+      count_low[index]  = 0;
+      count_high[index] = 0;
+      if (index >= COUNT_FB_INACTIVE && index <= COUNT_RTT_OUTLIER)
+        foreach (entries[conn])
+        foreach (entries[conn].candidates[i]) entries[conn].candidates[i].fb_counts[index-13] = 0;
+    endfunction
+
+    function void final_checks();
+      foreach (entries[conn]) begin
+        if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0)
+          error($sformatf("conn %0d: %0d queued and %0d immediate answers missing", conn,
+                          entries[conn].queue.size(), entries[conn].immediate.size()));
+        if (entries[conn].candidates.size() == 0) error($sformatf("conn %0d: no model state", conn));
+      end
+      $display("scoreboard: %0d grants, %0d rejects, at most %0d candidate states", grants,
+               rejects, max_candidates);
+    endfunction
+  endclass
+
+  class lcc_axil_driver;
+    virtual lcc_clock_if clock_vif;
+    virtual lcc_axil_if  axil_vif;
+    semaphore            lock;
+
+    function new(virtual lcc_clock_if clock_vif, virtual lcc_axil_if axil_vif);
+      this.clock_vif = clock_vif;
+      this.axil_vif = axil_vif;
+      lock = new(1);
+    endfunction
+
+    task idle();
+      axil_vif.awvalid = 1'b0;
+      axil_vif.awaddr  = '0;
+      axil_vif.awprot  = '0;
+      axil_vif.wvalid  = 1'b0;
+      axil_vif.wdata   = '0;
+      axil_vif.wstrb   = '0;
+      axil_vif.bready  = 1'b0;
+      axil_vif.arvalid = 1'b0;
+      axil_vif.araddr  = '0;
+      axil_vif.arprot  = '0;
+      axil_vif.rready  = 1'b0;
+    endtask
+
+    task write(bit [11:0] address, bit [31:0] data, output bit [1:0] response,
+               input bit [3:0] strobes = 4'hF);
+      bit address_done = 1'b0;
+      bit data_done = 1'b0;
+      bit response_done = 1'b0;
+      lock.get();
+      @(negedge clock_vif.clk);
+      axil_vif.awvalid = 1'b1;
+      axil_vif.awaddr  = address;
+      axil_vif.awprot  = 3'($urandom);
+      axil_vif.wvalid  = 1'b1;
+      axil_vif.wdata   = data;
+      axil_vif.wstrb   = strobes;
+      axil_vif.bready  = 1'b1;
+      while (!response_done) begin
+        @(posedge clock_vif.sample);
+        if (axil_vif.awvalid && axil_vif.awready) address_done = 1'b1;
+        if (axil_vif.wvalid && axil_vif.wready) data_done = 1'b1;
+        if (axil_vif.bvalid && axil_vif.bready) begin
+          response = axil_vif.bresp;
+          response_done = 1'b1;
+        end
+        @(negedge clock_vif.clk);
+        if (address_done) axil_vif.awvalid = 1'b0;
+        if (data_done) axil_vif.wvalid = 1'b0;
+        if (response_done) axil_vif.bready = 1'b0;
+      end
+      lock.put();
+    endtask
+
+    task read(bit [11:0] address, output bit [31:0] data, output bit [1:0] response);
+      bit address_done = 1'b0;
+      bit data_done = 1'b0;
+      lock.get();
+      @(negedge clock_vif.clk);
+      axil_vif.arvalid = 1'b1;
+      axil_vif.araddr  = address;
+      axil_vif.arprot  = 3'($urandom);
+      axil_vif.rready  = 1'b1;
+      while (!data_done) begin
+        @(posedge clock_vif.sample);
+        if (axil_vif.arvalid && axil_vif.arready) address_done = 1'b1;
+        if (axil_vif.rvalid && axil_vif.rready) begin
+          data = axil_vif.rdata;
+          response = axil_vif.rresp;
+          data_done = 1'b1;
+        end
+        @(negedge clock_vif.clk);
+        if (address_done) axil_vif.arvalid = 1'b0;
+        if (data_done) axil_vif.rready = 1'b0;
+      end
+      lock.put();
+    endtask
+  endclass
+
+  class lcc_env;
+    virtual lcc_clock_if clock_vif;
+    virtual lcc_txreq_if txreq_vif;
+    virtual lcc_txgnt_if txgnt_vif;
+    virtual lcc_fb_if    fb_vif;
+    virtual lcc_axil_if  axil_vif;
+
+    lcc_axil_driver      axil;
+    lcc_scoreboard       scoreboard;
+    lcc_observer         observers[$];
+
+    // cycles since the start, counted at each sample point
+    int                  cycle;
+    // engine time E after the coming clock edge, and before it
+    longint unsigned     engine_time;
+    longint unsigned     engine_time_before;
+    int unsigned         time_backward_cycles;
+
+    // stimulus queues and knobs
+    lcc_request          request_queue[$];
+    lcc_feedback         feedback_queue[$];
+    int                  request_gap_percent = 0;
+    int                  feedback_gap_percent = 0;
+    ready_mode_e         ready_mode = READY_ALWAYS;
+    int                  ready_percent = 100;
+    int                  time_step_min = 2;
+    int                  time_step_max = 3;
+    longint unsigned     time_jump;
+    bit                  time_override_valid;
+    longint unsigned     time_override;
+    int                  watchdog_cycles = 200000;
+    bit                  in_reset;
+
+    // counts of transfers
+    int unsigned         requests_sent;
+    int unsigned         feedback_sent;
+    int unsigned         outputs_seen;
+    int unsigned         next_request_id;
+    int unsigned         next_feedback_id;
+    int                  last_progress_cycle;
+    bit                  request_taken;
+    bit                  feedback_taken;
+
+    // AXI4-Lite write in progress, seen by the monitor
+    bit                  write_address_seen;
+    bit                  write_data_seen;
+    bit [11:0]           write_address;
+    bit [31:0]           write_data;
+    bit [3:0]            write_strobes;
+
+    int                  errors;
+    bit                  stopped;
+
+    function new(virtual lcc_clock_if clock_vif, virtual lcc_txreq_if txreq_vif,
+                 virtual lcc_txgnt_if txgnt_vif, virtual lcc_fb_if fb_vif,
+                 virtual lcc_axil_if axil_vif);
+      this.clock_vif = clock_vif;
+      this.txreq_vif = txreq_vif;
+      this.txgnt_vif = txgnt_vif;
+      this.fb_vif = fb_vif;
+      this.axil_vif = axil_vif;
+      axil = new(clock_vif, axil_vif);
+      scoreboard = new();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= 30) $display("ERROR cycle %0d E %0d: %s", cycle, engine_time, text);
+    endfunction
+
+    function void add_observer(lcc_observer observer);
+      observers.push_back(observer);
+    endfunction
+
+    // stimulus
+
+    function lcc_request send_request(int conn, int length, int class_id, bit [33:0] reserved = 0);
+      lcc_request request = new(13'(conn), 14'(length), 3'(class_id));
+      request.reserved = reserved;
+      request.id = next_request_id++;
+      request_queue.push_back(request);
+      return request;
+    endfunction
+
+    function void send_feedback(lcc_feedback feedback);
+      feedback.id = next_feedback_id++;
+      feedback_queue.push_back(feedback);
+    endfunction
+
+    function lcc_feedback make_feedback(int conn, int path, int fb_type, int acked_bytes,
+                                        int acked_packets, int ecn_count, bit [31:0] echo);
+      lcc_feedback feedback = new();
+      feedback.conn = 13'(conn);
+      feedback.generation = scoreboard.generation_of(conn);
+      feedback.path = 4'(path);
+      feedback.fb_type = 3'(fb_type);
+      feedback.acked_bytes = 20'(acked_bytes);
+      feedback.acked_packets = 8'(acked_packets);
+      feedback.ecn_count = 8'(ecn_count);
+      feedback.echo = echo;
+      return feedback;
+    endfunction
+
+    // echo for an RTT sample of `rtt` ns at the current engine time
+    function bit [31:0] echo_for_rtt(longint unsigned rtt);
+      return 32'(engine_time - rtt);
+    endfunction
+
+    function void jump_time(longint unsigned delta);
+      time_jump += delta;
+    endfunction
+
+    function void force_time(longint unsigned value);
+      time_override_valid = 1'b1;
+      time_override = value;
+    endfunction
+
+    task wait_cycles(int count);
+      repeat (count) @(posedge clock_vif.sample);
+    endtask
+
+    task wait_inputs_sent(int limit = 100000);
+      int start = cycle;
+      while ((request_queue.size() != 0 || feedback_queue.size() != 0 ||
+              txreq_vif.tvalid || fb_vif.tvalid) && cycle - start < limit)
+      @(posedge clock_vif.sample);
+      if (cycle - start >= limit) error("inputs not accepted in time");
+    endtask
+
+    // Waits until every request is answered, or the limit passes.
+    task wait_answered(int limit = 200000);
+      int start = cycle;
+      wait_inputs_sent(limit);
+      while (scoreboard.outstanding() != 0 && cycle - start < limit) @(posedge clock_vif.sample);
+      if (scoreboard.outstanding() != 0)
+        error($sformatf("%0d requests unanswered after %0d cycles", scoreboard.outstanding(),
+                        cycle - start));
+      // let the store settle
+      wait_cycles(40);
+    endtask
+
+    // reset and sweep
+
+    task reset(int cycles = 8);
+      in_reset = 1'b1;
+      @(negedge clock_vif.clk);
+      clock_vif.rst = 1'b1;
+      txreq_vif.tvalid = 1'b0;
+      fb_vif.tvalid = 1'b0;
+      request_queue.delete();
+      feedback_queue.delete();
+      axil.idle();
+      repeat (cycles) @(negedge clock_vif.clk);
+      clock_vif.rst = 1'b0;
+      in_reset = 1'b0;
+      scoreboard.reset();
+      last_progress_cycle = cycle;
+    endtask
+
+    task wait_init_done(int limit = 2 * NUM_CONN + 200);
+      bit [31:0] status;
+      bit [1:0] response;
+      int start = cycle;
+      do begin
+        axil.read(REG_STATUS, status, response);
+      end while (!status[0] && cycle - start < limit);
+      if (!status[0]) error($sformatf("init_done not set %0d cycles after reset", cycle - start));
+    endtask
+
+    // registers
+
+    task write_register(bit [11:0] address, bit [31:0] data, bit [3:0] strobes = 4'hF);
+      bit [1:0] response;
+      axil.write(address, data, response, strobes);
+      if (response != RESP_OKAY)
+        error($sformatf("write %h answered %0d", address, response));
+    endtask
+
+    task read_register(bit [11:0] address, output bit [31:0] data);
+      bit [1:0] response;
+      axil.read(address, data, response);
+      if (response != RESP_OKAY)
+        error($sformatf("read %h answered %0d", address, response));
+    endtask
+
+    task read_counter(int index, output bit [31:0] value);
+      read_register(REG_COUNTER + 12'(4 * index), value);
+    endtask
+
+    task clear_counter(int index);
+      write_register(REG_COUNTER + 12'(4 * index), 0);
+    endtask
+
+    // Writes the staging profile and applies it. refused returns the
+    // status bit read after the write.
+    task apply_profile(int class_id, lcc_profile profile, output bit refused);
+      bit [31:0] words[PROFILE_WORDS];
+      bit [31:0] status;
+      profile.to_words_array(words);
+      for (int i = 0; i < PROFILE_WORDS; i++)
+      write_register(REG_STAGING + 12'(4 * i), words[i]);
+      write_register(REG_APPLY, 32'(class_id));
+      read_register(REG_STATUS, status);
+      refused = status[3];
+    endtask
+
+    task wait_apply_idle(int limit = 400);
+      bit [31:0] status;
+      int start = cycle;
+      do read_register(REG_STATUS, status); while (status[2] && cycle - start < limit);
+      if (status[2]) error("apply_busy stuck");
+    endtask
+
+    // Runs a connection command and waits for it to complete. status is
+    // CMD_STATUS at completion.
+    task command(int conn, int op, int class_id, output bit [31:0] status, input int limit = 20000);
+      int start;
+      write_register(REG_CMD_CONN, {13'd0, 3'(class_id), 3'd0, 13'(conn)});
+      write_register(REG_CMD_CTRL, 32'(op));
+      start = cycle;
+      do read_register(REG_CMD_STATUS, status); while (status[0] && cycle - start < limit);
+      if (status[0]) error($sformatf("command %0d on conn %0d still busy", op, conn));
+      scoreboard.command_done(conn, op, status[2], cycle, engine_time);
+    endtask
+
+    task open_connection(int conn, int class_id, output bit refused);
+      bit [31:0] status;
+      command(conn, CMD_OPEN, class_id, status);
+      refused = status[2];
+    endtask
+
+    task close_connection(int conn, output bit refused);
+      bit [31:0] status;
+      command(conn, CMD_CLOSE, 0, status);
+      refused = status[2];
+    endtask
+
+    task read_connection(int conn, output lcc_conn_record record);
+      bit [31:0] status;
+      record = new();
+      command(conn, CMD_READ, 0, status);
+      for (int i = 0; i < 8; i++) read_register(REG_CONN_DATA0 + 12'(4 * i), record.data[i]);
+    endtask
+
+    // Reads a connection and compares it with the model. Call it only when
+    // no operation of the connection is in flight.
+    task check_connection(int conn);
+      lcc_conn_record record;
+      read_connection(conn, record);
+      scoreboard.compare_record(conn, record, engine_time);
+    endtask
+
+    // Reads every error counter and compares it with the model.
+    task check_counters();
+      bit [31:0] value;
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        read_counter(i, value);
+        scoreboard.compare_counter(i, value);
+      end
+    endtask
+
+    // monitor and drivers, one thread
+
+    task run();
+      fork
+        forever begin
+          @(posedge clock_vif.sample);
+          observe();
+          @(negedge clock_vif.clk);
+          drive();
+        end
+      join_none
+    endtask
+
+    function void observe();
+      bit request_handshake;
+      bit feedback_handshake;
+      bit output_handshake;
+      cycle++;
+      scoreboard.cycle = cycle;
+      engine_time_before = engine_time;
+      if (clock_vif.rst) begin
+        engine_time = 0;
+        time_backward_cycles = 0;
+      end else begin
+        if (clock_vif.time_ns < engine_time) time_backward_cycles++;
+        engine_time = max_u64(engine_time, clock_vif.time_ns);
+      end
+      scoreboard.engine_time = engine_time;
+      if (clock_vif.rst) return;
+
+      request_handshake = txreq_vif.tvalid && txreq_vif.tready;
+      feedback_handshake = fb_vif.tvalid && fb_vif.tready;
+      output_handshake = txgnt_vif.tvalid && txgnt_vif.tready;
+      request_taken = request_handshake;
+      feedback_taken = feedback_handshake;
+
+      // feedback first, then outputs, then requests, see the ordering notes
+      // in the scoreboard
+      if (feedback_handshake) begin
+        lcc_feedback feedback = feedback_queue[0];
+        feedback.cycle = cycle;
+        feedback.engine_time = engine_time;
+        if (feedback.pack() != fb_vif.tdata) error("feedback data differs from the queued record");
+        scoreboard.feedback(feedback);
+        foreach (observers[i]) observers[i].on_feedback(feedback);
+        feedback_sent++;
+      end
+      if (output_handshake) begin
+        lcc_output_record record = new();
+        record.unpack(txgnt_vif.tdata);
+        record.cycle = cycle;
+        record.engine_time = engine_time_before;
+        scoreboard.output_record(record);
+        foreach (observers[i]) observers[i].on_output(record);
+        outputs_seen++;
+      end
+      if (request_handshake) begin
+        lcc_request request = request_queue[0];
+        request.cycle = cycle;
+        request.engine_time = engine_time;
+        if (request.pack() != txreq_vif.tdata) error("request data differs from the queued record");
+        scoreboard.request(request);
+        foreach (observers[i]) observers[i].on_request(request);
+        requests_sent++;
+      end
+      if (request_handshake || feedback_handshake || output_handshake) last_progress_cycle = cycle;
+      observe_axil();
+      if (clock_vif.probe_valid === 1'b1)
+        foreach (observers[i]) observers[i].on_window_final(cycle, clock_vif.probe_sequence);
+      scoreboard.tick(clock_vif.time_ns < engine_time_before,
+                      txgnt_vif.tvalid && !txgnt_vif.tready);
+      foreach (observers[i]) observers[i].on_cycle(cycle);
+
+      // watchdog: held-low output is the test's choice, not a hang
+      if (ready_mode == READY_LOW) last_progress_cycle = cycle;
+      if (scoreboard.outstanding() == 0 && request_queue.size() == 0 &&
+          feedback_queue.size() == 0)
+        last_progress_cycle = cycle;
+      if (cycle - last_progress_cycle > watchdog_cycles && !stopped) begin
+        error($sformatf(
+              "watchdog: no record moved for %0d cycles with %0d requests unanswered",
+              watchdog_cycles, scoreboard.outstanding()));
+        stopped = 1'b1;
+      end
+    endfunction
+
+    function void observe_axil();
+      if (axil_vif.awvalid && axil_vif.awready) begin
+        write_address_seen = 1'b1;
+        write_address = axil_vif.awaddr;
+      end
+      if (axil_vif.wvalid && axil_vif.wready) begin
+        write_data_seen = 1'b1;
+        write_data = axil_vif.wdata;
+        write_strobes = axil_vif.wstrb;
+      end
+      if (write_address_seen && write_data_seen) begin
+        scoreboard.register_write(write_address, write_data, write_strobes);
+        write_address_seen = 1'b0;
+        write_data_seen = 1'b0;
+      end
+      if (axil_vif.bvalid && axil_vif.bready) scoreboard.write_response();
+    endfunction
+
+    function void drive();
+      longint unsigned next_time;
+      if (in_reset) begin
+        txreq_vif.tvalid = 1'b0;
+        fb_vif.tvalid = 1'b0;
+      end else begin
+        if (request_taken) begin
+          void'(request_queue.pop_front());
+          txreq_vif.tvalid = 1'b0;
+        end
+        if (!txreq_vif.tvalid && request_queue.size() != 0 &&
+            $urandom_range(99) >= request_gap_percent) begin
+          txreq_vif.tvalid = 1'b1;
+          txreq_vif.tdata  = request_queue[0].pack();
+        end
+        if (feedback_taken) begin
+          void'(feedback_queue.pop_front());
+          fb_vif.tvalid = 1'b0;
+        end
+        if (!fb_vif.tvalid && feedback_queue.size() != 0 &&
+            $urandom_range(99) >= feedback_gap_percent) begin
+          fb_vif.tvalid = 1'b1;
+          fb_vif.tdata  = feedback_queue[0].pack();
+        end
+      end
+      request_taken  = 1'b0;
+      feedback_taken = 1'b0;
+      case (ready_mode)
+        READY_ALWAYS: txgnt_vif.tready = 1'b1;
+        READY_RANDOM: txgnt_vif.tready = ($urandom_range(99) < ready_percent);
+        default: txgnt_vif.tready = 1'b0;
+      endcase
+
+      // time
+      if (time_override_valid) begin
+        next_time = time_override;
+        time_override_valid = 1'b0;
+      end else begin
+        next_time = clock_vif.time_ns + longint'($urandom_range(time_step_max, time_step_min)) +
+            time_jump;
+      end
+      time_jump = 0;
+      clock_vif.time_ns = next_time;
+    endfunction
+
+    // checks at the end of a test
+    task finish_checks();
+      scoreboard.final_checks();
+      check_counters();
+    endtask
+
+    function int total_errors();
+      return errors + scoreboard.errors;
+    endfunction
+  endclass
+
+  // Base test. A test overrides body() and the observer hooks it needs.
+  class lcc_base_test extends lcc_observer;
+    lcc_env env;
+    string  name = "base";
+    int     errors;
+    int     seed = 1;
+    int     reset_cycles = 8;
+
+    function new(lcc_env env);
+      this.env = env;
+      env.add_observer(this);
+      void'($value$plusargs("SEED=%d", seed));
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= 30) $display("ERROR cycle %0d: %s: %s", env.cycle, name, text);
+    endfunction
+
+    function void check(bit condition, string text);
+      if (!condition) error(text);
+    endfunction
+
+    // reset, sweep and the default bring-up
+    virtual task start();
+      env.clock_vif.time_ns = 64'd1000;
+      env.run();
+      env.reset(reset_cycles);
+      env.wait_init_done();
+    endtask
+
+    virtual task body();
+    endtask
+
+    // drain and end-of-test checks
+    virtual task finish();
+      env.ready_mode = READY_ALWAYS;
+      env.wait_answered();
+      env.finish_checks();
+    endtask
+
+    task run();
+      process::self().srandom(seed);
+      void'($urandom(seed));
+      start();
+      body();
+      finish();
+      if (errors == 0 && env.total_errors() == 0) $display("TEST PASSED");
+      else
+        $display(
+            "TEST FAILED (%0d test errors, %0d env errors, %0d scoreboard errors)",
+            errors,
+            env.errors,
+            env.scoreboard.errors
+        );
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,158 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import lcc_tb_pkg::*;
+
+  lcc_clock_if clock_bus ();
+  lcc_txreq_if txreq_bus ();
+  lcc_txgnt_if txgnt_bus ();
+  lcc_fb_if fb_bus ();
+  lcc_axil_if axil_bus ();
+
+  // 2.2 ns clock, sample point 0.1 ns before each rising edge
+  initial begin
+    clock_bus.clk = 1'b0;
+    clock_bus.sample = 1'b0;
+    clock_bus.rst = 1'b1;
+    clock_bus.time_ns = 64'd0;
+    txreq_bus.tvalid = 1'b0;
+    txreq_bus.tdata = '0;
+    txgnt_bus.tready = 1'b0;
+    fb_bus.tvalid = 1'b0;
+    fb_bus.tdata = '0;
+    forever begin
+      #1.0;
+      clock_bus.sample = 1'b1;
+      #0.1;
+      clock_bus.clk = 1'b1;
+      #1.0;
+      clock_bus.sample = 1'b0;
+      #0.1;
+      clock_bus.clk = 1'b0;
+    end
+  end
+
+  lcc_top #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN),
+      .TRIM_EN  (TRIM_EN)
+  ) dut (
+      .clk                (clock_bus.clk),
+      .rst                (clock_bus.rst),
+      .time_ns            (clock_bus.time_ns),
+      .s_axis_txreq_tvalid(txreq_bus.tvalid),
+      .s_axis_txreq_tready(txreq_bus.tready),
+      .s_axis_txreq_tdata (txreq_bus.tdata),
+      .m_axis_txgnt_tvalid(txgnt_bus.tvalid),
+      .m_axis_txgnt_tready(txgnt_bus.tready),
+      .m_axis_txgnt_tdata (txgnt_bus.tdata),
+      .s_axis_fb_tvalid   (fb_bus.tvalid),
+      .s_axis_fb_tready   (fb_bus.tready),
+      .s_axis_fb_tdata    (fb_bus.tdata),
+      .s_axil_awvalid     (axil_bus.awvalid),
+      .s_axil_awready     (axil_bus.awready),
+      .s_axil_awaddr      (axil_bus.awaddr),
+      .s_axil_awprot      (axil_bus.awprot),
+      .s_axil_wvalid      (axil_bus.wvalid),
+      .s_axil_wready      (axil_bus.wready),
+      .s_axil_wdata       (axil_bus.wdata),
+      .s_axil_wstrb       (axil_bus.wstrb),
+      .s_axil_bvalid      (axil_bus.bvalid),
+      .s_axil_bready      (axil_bus.bready),
+      .s_axil_bresp       (axil_bus.bresp),
+      .s_axil_arvalid     (axil_bus.arvalid),
+      .s_axil_arready     (axil_bus.arready),
+      .s_axil_araddr      (axil_bus.araddr),
+      .s_axil_arprot      (axil_bus.arprot),
+      .s_axil_rvalid      (axil_bus.rvalid),
+      .s_axil_rready      (axil_bus.rready),
+      .s_axil_rdata       (axil_bus.rdata),
+      .s_axil_rresp       (axil_bus.rresp)
+  );
+
+  lcc_axis_checker #(
+      .WIDTH(64)
+  ) u_txreq_protocol (
+      .clk  (clock_bus.clk),
+      .rst  (clock_bus.rst),
+      .valid(txreq_bus.tvalid),
+      .ready(txreq_bus.tready),
+      .data (txreq_bus.tdata)
+  );
+
+  lcc_axis_checker #(
+      .WIDTH(64)
+  ) u_txgnt_protocol (
+      .clk  (clock_bus.clk),
+      .rst  (clock_bus.rst),
+      .valid(txgnt_bus.tvalid),
+      .ready(txgnt_bus.tready),
+      .data (txgnt_bus.tdata)
+  );
+
+  lcc_axis_checker #(
+      .WIDTH(128)
+  ) u_fb_protocol (
+      .clk  (clock_bus.clk),
+      .rst  (clock_bus.rst),
+      .valid(fb_bus.tvalid),
+      .ready(fb_bus.tready),
+      .data (fb_bus.tdata)
+  );
+
+  lcc_axil_checker #(
+      .ADDR_WIDTH(12),
+      .DATA_WIDTH(32)
+  ) u_axil_protocol (
+      .clk    (clock_bus.clk),
+      .rst    (clock_bus.rst),
+      .awvalid(axil_bus.awvalid),
+      .awready(axil_bus.awready),
+      .awaddr (axil_bus.awaddr),
+      .wvalid (axil_bus.wvalid),
+      .wready (axil_bus.wready),
+      .wdata  (axil_bus.wdata),
+      .wstrb  (axil_bus.wstrb),
+      .bvalid (axil_bus.bvalid),
+      .bready (axil_bus.bready),
+      .bresp  (axil_bus.bresp),
+      .arvalid(axil_bus.arvalid),
+      .arready(axil_bus.arready),
+      .araddr (axil_bus.araddr),
+      .rvalid (axil_bus.rvalid),
+      .rready (axil_bus.rready),
+      .rdata  (axil_bus.rdata),
+      .rresp  (axil_bus.rresp)
+  );
+
+  // store probe, for measurement only
+`ifdef LCC_NO_STORE_PROBE
+  assign clock_bus.probe_valid = 1'b0;
+  assign clock_bus.probe_sequence = '0;
+`else
+  assign clock_bus.probe_valid = dut.u_store.fb_window_valid;
+  assign clock_bus.probe_sequence = dut.u_store.fb_window_sequence[15:0];
+`endif
+
+  initial begin
+    string test_name;
+    lcc_base_test test;
+    lcc_env env;
+    env = new(clock_bus, txreq_bus, txgnt_bus, fb_bus, axil_bus);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
+    test = lcc_create_directed_test(test_name, env);
+`ifdef LCC_SYSTEM_TESTS
+    if (test == null) test = lcc_create_system_test(test_name, env);
+`endif
+    if (test == null) begin
+      $display("unknown test %s", test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+    test.name = test_name;
+    test.run();
+    $finish;
+  end
+endmodule
