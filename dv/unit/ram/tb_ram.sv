@@ -1,0 +1,202 @@
+interface ram_bus #(
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 64
+) (
+    input logic clk
+);
+  logic                     rd_en;
+  logic [$clog2(DEPTH)-1:0] rd_addr;
+  logic [        WIDTH-1:0] rd_data;
+  logic                     wr_en;
+  logic [$clog2(DEPTH)-1:0] wr_addr;
+  logic [        WIDTH-1:0] wr_data;
+endinterface
+
+class ram_test #(
+    int DEPTH = 128,
+    int WIDTH = 64
+);
+  localparam int ADDR_WIDTH = $clog2(DEPTH);
+  localparam int WORDS = (WIDTH + 31) / 32;
+  localparam int LATENCY = 2;
+  localparam int HOT_ADDRESSES = 4;
+
+  virtual ram_bus #(DEPTH, WIDTH) vif;
+  string name;
+  bit [WIDTH-1:0] model[DEPTH];
+  bit written[DEPTH];
+  bit [ADDR_WIDTH-1:0] hot[HOT_ADDRESSES];
+
+  // expected read data by issue cycle
+  bit pending_valid[LATENCY+1];
+  bit [WIDTH-1:0] pending_data[LATENCY+1];
+
+  int errors;
+  int cycle;
+  int reads_checked;
+  int same_cycle_collisions;
+  int next_cycle_reads;
+  bit [ADDR_WIDTH-1:0] last_wr_addr;
+  bit last_wr_en;
+
+  function new(virtual ram_bus #(DEPTH, WIDTH) vif, string name);
+    this.vif  = vif;
+    this.name = name;
+  endfunction
+
+  function void fail(string what);
+    errors++;
+    if (errors <= 10) $display("%s cycle %0d: %s", name, cycle, what);
+  endfunction
+
+  function bit [WIDTH-1:0] random_data();
+    bit [WORDS*32-1:0] wide;
+    for (int word = 0; word < WORDS; word++) wide[word*32+:32] = $urandom;
+    return wide[WIDTH-1:0];
+  endfunction
+
+  function bit [ADDR_WIDTH-1:0] random_address();
+    if ($urandom_range(1) == 0) return hot[$urandom_range(HOT_ADDRESSES-1)];
+    return ADDR_WIDTH'($urandom_range(DEPTH - 1));
+  endfunction
+
+  // One cycle: check the read issued LATENCY cycles ago, then drive this
+  // cycle and record what its read must return.
+  task step(bit rd_en, bit [ADDR_WIDTH-1:0] rd_addr, bit wr_en, bit [ADDR_WIDTH-1:0] wr_addr,
+            bit [WIDTH-1:0] wr_data);
+    @(negedge vif.clk);
+    cycle++;
+    if (pending_valid[LATENCY]) begin
+      reads_checked++;
+      if (vif.rd_data !== pending_data[LATENCY])
+        fail($sformatf("rd_data %h expected %h", vif.rd_data, pending_data[LATENCY]));
+    end
+    for (int stage = LATENCY; stage > 0; stage--) begin
+      pending_valid[stage] = pending_valid[stage-1];
+      pending_data[stage]  = pending_data[stage-1];
+    end
+
+    vif.rd_en = rd_en;
+    vif.rd_addr = rd_addr;
+    vif.wr_en = wr_en;
+    vif.wr_addr = wr_addr;
+    vif.wr_data = wr_data;
+
+    // the read sees every earlier write and not the one of this cycle
+    pending_valid[1] = rd_en && written[rd_addr];
+    pending_data[1] = model[rd_addr];
+    if (rd_en && wr_en && rd_addr == wr_addr && written[rd_addr]) same_cycle_collisions++;
+    if (rd_en && last_wr_en && rd_addr == last_wr_addr) next_cycle_reads++;
+    if (wr_en) begin
+      model[wr_addr]   = wr_data;
+      written[wr_addr] = 1'b1;
+    end
+    last_wr_en   = wr_en;
+    last_wr_addr = wr_addr;
+  endtask
+
+  task run(int random_cycles);
+    foreach (hot[index]) hot[index] = ADDR_WIDTH'($urandom_range(DEPTH - 1));
+    step(1'b0, '0, 1'b0, '0, '0);
+
+    // write every word, reading back the one written the cycle before
+    for (int address = 0; address < DEPTH; address++)
+      step(address > 0, ADDR_WIDTH'(address > 0 ? address - 1 : 0), 1'b1, ADDR_WIDTH'(address),
+           random_data());
+
+    // read every word back to back
+    for (int address = 0; address < DEPTH; address++)
+      step(1'b1, ADDR_WIDTH'(address), 1'b0, '0, '0);
+
+    // random traffic around a few hot words
+    repeat (random_cycles)
+      step($urandom_range(99) < 70, random_address(), $urandom_range(99) < 60, random_address(),
+           random_data());
+    repeat (LATENCY + 1) step(1'b0, '0, 1'b0, '0, '0);
+
+    if (same_cycle_collisions == 0) fail("no read met a write of the same word in one cycle");
+    if (next_cycle_reads == 0) fail("no read followed a write of the same word");
+    $display(
+        "%s: %0d reads checked, %0d same-cycle collisions, %0d reads right after a write, %0d errors",
+        name, reads_checked, same_cycle_collisions, next_cycle_reads, errors);
+  endtask
+endclass
+
+module ram_harness #(
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 64,
+    parameter int RANDOM_CYCLES = 20000
+) (
+    input  logic clk,
+    output int   errors,
+    output int   reads_checked,
+    output logic done
+);
+  ram_bus #(DEPTH, WIDTH) bus (.clk(clk));
+
+  lcc_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_dut (
+      .clk    (clk),
+      .rd_en  (bus.rd_en),
+      .rd_addr(bus.rd_addr),
+      .rd_data(bus.rd_data),
+      .wr_en  (bus.wr_en),
+      .wr_addr(bus.wr_addr),
+      .wr_data(bus.wr_data)
+  );
+
+  initial begin
+    ram_test #(DEPTH, WIDTH) test = new(bus, $sformatf("%0dx%0d", DEPTH, WIDTH));
+    done = 1'b0;
+    test.run(RANDOM_CYCLES);
+    errors = test.errors;
+    reads_checked = test.reads_checked;
+    done = 1'b1;
+  end
+endmodule
+
+module tb_ram;
+  localparam int SIZES = 10;
+  localparam int DEPTHS[SIZES] = '{8192, 8192, 8192, 8192, 4096, 16384, 300, 64, 16, 128};
+  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32};
+
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+
+  int   errors       [SIZES];
+  int   reads_checked[SIZES];
+  logic done         [SIZES];
+
+  for (genvar index = 0; index < SIZES; index++) begin : g_size
+    ram_harness #(
+        .DEPTH(DEPTHS[index]),
+        .WIDTH(WIDTHS[index])
+    ) u_harness (
+        .clk          (clk),
+        .errors       (errors[index]),
+        .reads_checked(reads_checked[index]),
+        .done         (done[index])
+    );
+  end
+
+  initial begin
+    int total_errors = 0;
+    int too_few = 0;
+    @(posedge clk);
+    wait (done.and() == 1'b1);
+    foreach (errors[index]) begin
+      total_errors += errors[index];
+      if (reads_checked[index] < DEPTHS[index]) too_few++;
+    end
+`ifdef LCC_RAM_MACRO
+    $display("built from platform macro models");
+`else
+    $display("built from behavioural arrays");
+`endif
+    if (total_errors == 0 && too_few == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+endmodule
