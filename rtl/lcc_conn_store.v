@@ -1,0 +1,1964 @@
+module lcc_conn_store #(
+    parameter NUM_CONN  = 8192,
+    parameter NUM_PATHS = 16,
+    parameter NUM_REQ   = 4096,
+    parameter MP_EN     = 1,
+    parameter TRIM_EN   = 1
+) (
+    input  wire                                 clk,
+    input  wire                                 rst,
+    output wire                                 init_done,
+    input  wire [                         63:0] now_ns,
+    input  wire [                         19:0] rtt_horizon,
+    input  wire [                          7:0] profile_select,
+    input  wire [         8*PROFILE_WIDTH-1:0] profile_buffer0,
+    input  wire [         8*PROFILE_WIDTH-1:0] profile_buffer1,
+    input  wire                                 s_enq_valid,
+    output wire                                 s_enq_ready,
+    input  wire [                         12:0] s_enq_conn,
+    input  wire [                         13:0] s_enq_length,
+    input  wire [                          2:0] s_enq_class,
+    input  wire [       $clog2(NUM_REQ)-1:0] s_enq_node,
+    input  wire                                 s_fb_valid,
+    output wire                                 s_fb_ready,
+    input  wire [                        159:0] s_fb_data,
+    input  wire                                 s_rel_valid,
+    output wire                                 s_rel_ready,
+    input  wire [        $clog2(NUM_CONN):0] s_rel_node,
+    input  wire                                 s_cmd_valid,
+    output wire                                 s_cmd_ready,
+    input  wire [                          1:0] s_cmd_op,
+    input  wire [                         12:0] s_cmd_conn,
+    input  wire [                          2:0] s_cmd_class,
+    output wire                                 cmd_done,
+    output wire                                 cmd_refused,
+    output wire [                        255:0] cmd_read_data,
+    output wire                                 m_insert_valid,
+    input  wire                                 m_insert_ready,
+    output wire [        $clog2(NUM_CONN):0] m_insert_node,
+    output wire [                         31:0] m_insert_time,
+    output wire [                          2:0] m_insert_class,
+    output wire [                          2:0] out_reserve,
+    output wire [                          2:0] out_cancel,
+    output wire [                          2:0] out_push,
+    output wire [                        191:0] out_push_data,
+    input  wire [                          2:0] out_credit_ok,
+    output wire [                          2:0] free_valid,
+    output wire [     3*$clog2(NUM_REQ)-1:0] free_node,
+    output wire [                         22:0] count_increment,
+    output wire                                 fb_window_valid,
+    output wire [                         15:0] fb_window_sequence
+);
+
+  `include "lcc_defs.vh"
+
+  localparam CONN_BITS = $clog2(NUM_CONN);
+  localparam NODE_WIDTH = CONN_BITS + 1;
+  localparam POOL_WIDTH = $clog2(NUM_REQ);
+  localparam NUM_BANKS = 4;
+  localparam BANK_WIDTH = 2;
+  localparam ADDR_WIDTH = CONN_BITS - BANK_WIDTH;
+  localparam BANK_DEPTH = NUM_CONN / NUM_BANKS;
+  localparam ROW_WIDTH = NUM_PATHS * SLOT_WIDTH;
+  localparam PW = PROFILE_WIDTH;
+
+  // stage plan
+  localparam ISSUE_STAGE = 0;
+  localparam DATA_STAGE = 2;
+  localparam PACE_LATENCY = 9;
+  localparam PRODUCT_LATENCY = 2;
+  localparam SELECT_LATENCY = 3;
+  localparam FB_MIN_STAGE = 3;
+  localparam FB_PATH_STAGE = 4;
+  localparam FB_SRTT_STAGE = 5;
+  localparam FB_TERMS_STAGE = 6;
+  localparam FB_DECIDE_STAGE = 7;
+  localparam APPLY_STAGE = 8;
+  localparam SCHED_STAGE = 9;
+  localparam INSERT_STAGE = 10;
+  localparam FB_PACE_STAGE = SCHED_STAGE + PACE_LATENCY;
+  localparam REL_PACE_STAGE = 3;
+  localparam REL_PATH_STAGE = 4;
+  localparam REL_SELECT_DONE = REL_PATH_STAGE + SELECT_LATENCY;
+  localparam ENQ_RECORD_STAGE = 3;
+  localparam RECORD_WRITE_STAGE = 10;
+  localparam QUEUE_WRITE_STAGE = 9;
+  localparam PACING_WRITE_STAGE = FB_PACE_STAGE + 1;
+  localparam PATH_WRITE_STAGE = 5;
+  localparam LAST_STAGE = SCHED_STAGE + PACING_WRITE_STAGE;
+  localparam HISTORY_DEPTH = LAST_STAGE;
+
+  // issue holds: stages within which a younger op of the same connection waits
+  localparam HOLD_ENQ_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
+  localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
+  localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
+  localparam HOLD_CMD = PACING_WRITE_STAGE;
+
+  localparam TYPE_FB = 2'd0;
+  localparam TYPE_ENQ = 2'd1;
+  localparam TYPE_REL = 2'd2;
+  localparam TYPE_CMD = 2'd3;
+
+  // record layout
+  localparam IDENT_WIDTH = 13;
+  localparam MIN_WIDTH = 36;
+  localparam DELAY_WIDTH = 40;
+  localparam DECREASE_WIDTH = 24;
+  localparam WINDOW_WIDTH = 66;
+  localparam SCHED_WIDTH = 4;
+  localparam IDENT_LSB = 0;
+  localparam MIN_LSB = IDENT_LSB + IDENT_WIDTH;
+  localparam DELAY_LSB = MIN_LSB + MIN_WIDTH;
+  localparam DECREASE_LSB = DELAY_LSB + DELAY_WIDTH;
+  localparam WINDOW_LSB = DECREASE_LSB + DECREASE_WIDTH;
+  localparam SCHED_LSB = WINDOW_LSB + WINDOW_WIDTH;
+  localparam RECORD_WIDTH = SCHED_LSB + SCHED_WIDTH;
+  localparam HEAD_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
+  localparam QUEUE_WIDTH = HEAD_WIDTH + POOL_WIDTH + COUNT_WIDTH;
+  localparam PACING_WIDTH = 64;
+  localparam LINK_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
+
+  localparam CLIENT_DEPTH = 4;
+  localparam FB_QUEUE_DEPTH = 2;
+  localparam INSERT_DEPTH = 32;
+  localparam INSERT_FB_RESERVE = 12;
+  localparam CMD_SHARE_PERIOD = 16;
+
+  integer s;
+  integer b;
+
+  // reset sweep
+  reg  [ADDR_WIDTH:0] sweep_reg;
+  reg                 init_done_reg;
+  wire                sweeping = !init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg     <= {(ADDR_WIDTH + 1) {1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (sweeping) begin
+      sweep_reg <= sweep_reg + 1'b1;
+      if (sweep_reg == BANK_DEPTH - 1) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // issue history per bank
+  reg                  history_valid_reg[0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg [           1:0] history_type_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg [ADDR_WIDTH-1:0] history_addr_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg [           7:0] history_select_reg[0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+
+  function hold_needed;
+    input [1:0] op_type;
+    input [BANK_WIDTH-1:0] op_bank;
+    input [ADDR_WIDTH-1:0] op_addr;
+    integer age;
+    integer slot;
+    integer limit;
+    begin
+      hold_needed = 1'b0;
+      for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
+        slot = op_bank * (HISTORY_DEPTH + 1) + age;
+        limit = 0;
+        if (op_type == TYPE_CMD || history_type_reg[slot] == TYPE_CMD) limit = HOLD_CMD;
+        else if (op_type == TYPE_ENQ && history_type_reg[slot] == TYPE_REL) limit = HOLD_ENQ_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_REL) limit = HOLD_REL_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_FB) limit = HOLD_REL_BEHIND_FB;
+        if (history_select_reg[slot] != profile_select) limit = HISTORY_DEPTH;
+        if (history_valid_reg[slot] && history_addr_reg[slot] == op_addr && age <= limit) begin
+          hold_needed = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // client queues
+  reg  [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg  [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
+  reg  [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
+  reg  [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
+  reg  [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg  [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
+  reg  [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
+  reg  [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
+  reg  [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
+  reg  [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
+  reg  [15:0] fb_accept_count_reg;
+  reg  [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
+  reg         enq_ready_reg;
+  reg         rel_ready_reg;
+  reg         fb_ready_reg;
+  reg         cmd_busy_reg;
+  reg         cmd_pending_reg;
+  reg  [1:0]  cmd_op_reg;
+  reg  [CONN_BITS-1:0] cmd_conn_reg;
+  reg  [2:0]  cmd_class_reg;
+  reg  [31:0] cmd_time_reg;
+
+  assign s_enq_ready = enq_ready_reg;
+  assign s_rel_ready = rel_ready_reg;
+  assign s_fb_ready  = fb_ready_reg;
+  assign s_cmd_ready = !cmd_busy_reg && init_done_reg;
+
+  wire enq_accept_in = s_enq_valid && enq_ready_reg;
+  wire rel_accept_in = s_rel_valid && rel_ready_reg;
+  wire fb_accept_in = s_fb_valid && fb_ready_reg;
+  wire cmd_accept_in = s_cmd_valid && s_cmd_ready;
+  wire cmd_in_range = s_cmd_conn < NUM_CONN;
+
+  // credits
+  reg  [$clog2(INSERT_DEPTH):0] insert_free_reg;
+  wire insert_ok_fb = insert_free_reg >= 3;
+  wire insert_ok_grant = insert_free_reg >= 3 + INSERT_FB_RESERVE;
+
+  // candidates
+  reg [NUM_BANKS-1:0] enq_can;
+  reg [NUM_BANKS-1:0] rel_can;
+  reg [2:0] fb_cand_valid;
+  reg [159:0] fb_cand_data[0:2];
+  reg [15:0] fb_cand_sequence[0:2];
+  reg [2:0] fb_cand_ok;
+  reg [NUM_BANKS-1:0] fb_wants;
+  reg [NUM_BANKS-1:0] grant_wants;
+  reg [NUM_BANKS-1:0] fb_priority_reg;
+  reg rel_first_reg;
+  reg [1:0] enq_pointer_reg;
+  reg [1:0] rel_pointer_reg;
+  reg [3:0] cmd_share_reg;
+  reg cmd_can;
+  wire cmd_force = cmd_can && cmd_share_reg == CMD_SHARE_PERIOD - 1;
+  wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
+
+  reg fb_issue;
+  reg [1:0] fb_pick;
+  reg [BANK_WIDTH-1:0] fb_issue_bank;
+  reg enq_issue;
+  reg [BANK_WIDTH-1:0] enq_issue_bank;
+  reg rel_issue;
+  reg [BANK_WIDTH-1:0] rel_issue_bank;
+  reg cmd_issue;
+  reg [NUM_BANKS-1:0] bank_taken;
+  reg [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
+  reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
+  integer c;
+  integer k;
+  integer pick_bank;
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      enq_head[b] = enq_queue_reg[b*CLIENT_DEPTH+enq_read_reg[b]];
+      rel_head[b] = rel_queue_reg[b*CLIENT_DEPTH+rel_read_reg[b]];
+      enq_can[b] = init_done_reg && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
+          !hold_needed(TYPE_ENQ, b[1:0], enq_head[b][BANK_WIDTH+:ADDR_WIDTH]);
+      rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
+          !hold_needed(TYPE_REL, b[1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]);
+      grant_wants[b] = enq_can[b] || rel_can[b];
+    end
+    fb_cand_valid[0] = fb_count_reg > 0;
+    fb_cand_valid[1] = fb_count_reg > 1;
+    fb_cand_valid[2] = fb_accept_in;
+    fb_cand_data[0] = fb_queue_reg[0];
+    fb_cand_data[1] = fb_queue_reg[1];
+    fb_cand_data[2] = s_fb_data;
+    fb_cand_sequence[0] = fb_queue_sequence_reg[0];
+    fb_cand_sequence[1] = fb_queue_sequence_reg[1];
+    fb_cand_sequence[2] = fb_accept_count_reg;
+    cmd_can = cmd_pending_reg && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
+    fb_wants = {NUM_BANKS{1'b0}};
+    fb_issue = 1'b0;
+    fb_pick = 2'd0;
+    fb_issue_bank = {BANK_WIDTH{1'b0}};
+    for (c = 2; c >= 0; c = c - 1) begin
+      fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
+          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]);
+      if (fb_cand_ok[c]) begin
+        fb_wants[fb_cand_data[c][1:0]] = 1'b1;
+      end
+      if (fb_cand_ok[c] && (fb_priority_reg[fb_cand_data[c][1:0]] || !grant_wants[fb_cand_data[c][1:0]])) begin
+        fb_issue = 1'b1;
+        fb_pick = c[1:0];
+        fb_issue_bank = fb_cand_data[c][1:0];
+      end
+    end
+    bank_taken = {NUM_BANKS{1'b0}};
+    if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
+    if (cmd_force && !bank_taken[cmd_bank]) bank_taken[cmd_bank] = 1'b1;
+    enq_issue = 1'b0;
+    enq_issue_bank = {BANK_WIDTH{1'b0}};
+    rel_issue = 1'b0;
+    rel_issue_bank = {BANK_WIDTH{1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      if ((k == 0) == rel_first_reg) begin
+        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+          pick_bank = (c + rel_pointer_reg) % NUM_BANKS;
+          if (rel_can[pick_bank] && !bank_taken[pick_bank]) begin
+            rel_issue = 1'b1;
+            rel_issue_bank = pick_bank[1:0];
+          end
+        end
+        if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
+      end else begin
+        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+          pick_bank = (c + enq_pointer_reg) % NUM_BANKS;
+          if (enq_can[pick_bank] && !bank_taken[pick_bank]) begin
+            enq_issue = 1'b1;
+            enq_issue_bank = pick_bank[1:0];
+          end
+        end
+        if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
+      end
+    end
+    cmd_issue = cmd_can && (cmd_force ? !(fb_issue && fb_issue_bank == cmd_bank) : !bank_taken[cmd_bank]);
+  end
+
+  // issued ops
+  wire [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_issue_entry = enq_head[enq_issue_bank];
+  wire [NODE_WIDTH-1:0] rel_issue_node = rel_head[rel_issue_bank];
+  wire [159:0] fb_issue_data = fb_cand_data[fb_pick];
+  wire [15:0] fb_issue_sequence = fb_cand_sequence[fb_pick];
+
+  // client queue and arbitration state
+  always @(posedge clk) begin
+    if (rst) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        enq_count_reg[b] <= 0;
+        enq_read_reg[b]  <= 0;
+        enq_write_reg[b] <= 0;
+        rel_count_reg[b] <= 0;
+        rel_read_reg[b]  <= 0;
+        rel_write_reg[b] <= 0;
+      end
+      fb_count_reg    <= 0;
+      fb_accept_count_reg <= 16'd0;
+      enq_ready_reg   <= 1'b0;
+      rel_ready_reg   <= 1'b0;
+      fb_ready_reg    <= 1'b0;
+      fb_priority_reg <= {NUM_BANKS{1'b1}};
+      rel_first_reg   <= 1'b1;
+      enq_pointer_reg <= 2'd0;
+      rel_pointer_reg <= 2'd0;
+      cmd_share_reg   <= 4'd0;
+      cmd_busy_reg    <= 1'b0;
+      cmd_pending_reg <= 1'b0;
+    end else begin : l_queues
+      reg [$clog2(CLIENT_DEPTH):0] count_next;
+      reg all_enq_room;
+      reg all_rel_room;
+      reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
+      all_enq_room = 1'b1;
+      all_rel_room = 1'b1;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        count_next = enq_count_reg[b];
+        if (enq_accept_in && s_enq_conn[1:0] == b) begin
+          enq_queue_reg[b*CLIENT_DEPTH+enq_write_reg[b]] <=
+              {s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:0]};
+          enq_write_reg[b] <= enq_write_reg[b] + 1'b1;
+          count_next = count_next + 1'b1;
+        end
+        if (enq_issue && enq_issue_bank == b) begin
+          enq_read_reg[b] <= enq_read_reg[b] + 1'b1;
+          count_next = count_next - 1'b1;
+        end
+        enq_count_reg[b] <= count_next;
+        if (count_next >= CLIENT_DEPTH) all_enq_room = 1'b0;
+        count_next = rel_count_reg[b];
+        if (rel_accept_in && s_rel_node[1:0] == b) begin
+          rel_queue_reg[b*CLIENT_DEPTH+rel_write_reg[b]] <= s_rel_node;
+          rel_write_reg[b] <= rel_write_reg[b] + 1'b1;
+          count_next = count_next + 1'b1;
+        end
+        if (rel_issue && rel_issue_bank == b) begin
+          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
+          count_next = count_next - 1'b1;
+        end
+        rel_count_reg[b] <= count_next;
+        if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
+        if (fb_issue && fb_issue_bank == b) fb_priority_reg[b] <= 1'b0;
+        else if (fb_wants[b] && grant_wants[b]) fb_priority_reg[b] <= 1'b1;
+      end
+      enq_ready_reg <= init_done_reg && all_enq_room;
+      rel_ready_reg <= init_done_reg && all_rel_room;
+      // feedback queue keeps the records that did not issue, oldest first
+      fb_next = 0;
+      for (c = 0; c < 3; c = c + 1) begin
+        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c)) begin
+          fb_queue_reg[fb_next[0]] <= fb_cand_data[c];
+          fb_queue_sequence_reg[fb_next[0]] <= fb_cand_sequence[c];
+          fb_next = fb_next + 1'b1;
+        end
+      end
+      fb_count_reg <= fb_next;
+      fb_ready_reg <= init_done_reg && fb_next < FB_QUEUE_DEPTH;
+      if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
+      if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
+        rel_first_reg <= !rel_first_reg;
+      end
+      if (enq_issue) enq_pointer_reg <= enq_issue_bank + 1'b1;
+      if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
+      if (cmd_issue || !cmd_pending_reg) cmd_share_reg <= 4'd0;
+      else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      if (cmd_accept_in && cmd_in_range) begin
+        cmd_pending_reg <= 1'b1;
+      end else if (cmd_issue) begin
+        cmd_pending_reg <= 1'b0;
+      end
+      if (cmd_accept_in) cmd_busy_reg <= 1'b1;
+      else if (cmd_done || cmd_refused) cmd_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_accept_in) begin
+      cmd_op_reg    <= s_cmd_op;
+      cmd_conn_reg  <= s_cmd_conn[CONN_BITS-1:0];
+      cmd_class_reg <= s_cmd_class;
+      cmd_time_reg  <= now_ns[31:0];
+    end
+  end
+
+  // history
+  always @(posedge clk) begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
+        history_valid_reg[b*(HISTORY_DEPTH+1)+s]  <= history_valid_reg[b*(HISTORY_DEPTH+1)+s-1];
+        history_type_reg[b*(HISTORY_DEPTH+1)+s]   <= history_type_reg[b*(HISTORY_DEPTH+1)+s-1];
+        history_addr_reg[b*(HISTORY_DEPTH+1)+s]   <= history_addr_reg[b*(HISTORY_DEPTH+1)+s-1];
+        history_select_reg[b*(HISTORY_DEPTH+1)+s] <= history_select_reg[b*(HISTORY_DEPTH+1)+s-1];
+      end
+      history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b0;
+      history_select_reg[b*(HISTORY_DEPTH+1)+1] <= profile_select;
+      if (fb_issue && fb_issue_bank == b) begin
+        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
+        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_FB;
+        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (enq_issue && enq_issue_bank == b) begin
+        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
+        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_ENQ;
+        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (rel_issue && rel_issue_bank == b) begin
+        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
+        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_REL;
+        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (cmd_issue && cmd_bank == b) begin
+        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
+        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_CMD;
+        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+      end
+      if (rst) begin
+        for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
+          history_valid_reg[b*(HISTORY_DEPTH+1)+s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // bank arrays
+  wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
+  wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_rd_data;
+  wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_rd_data;
+  wire [NUM_BANKS*ROW_WIDTH-1:0] path_rd_data;
+  wire [NUM_BANKS-1:0] record_wr_valid;
+  wire [NUM_BANKS*ADDR_WIDTH-1:0] record_wr_addr;
+  wire [NUM_BANKS*RECORD_WIDTH-1:0] record_wr_data;
+  wire [NUM_BANKS-1:0] queue_wr_valid;
+  wire [NUM_BANKS*ADDR_WIDTH-1:0] queue_wr_addr;
+  wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_wr_data;
+  wire [NUM_BANKS-1:0] pacing_wr_valid;
+  wire [NUM_BANKS*ADDR_WIDTH-1:0] pacing_wr_addr;
+  wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_wr_data;
+  wire [NUM_BANKS-1:0] path_wr_valid;
+  wire [NUM_BANKS*ADDR_WIDTH-1:0] path_wr_addr;
+  wire [NUM_BANKS*ROW_WIDTH-1:0] path_wr_data;
+
+  reg [NUM_BANKS-1:0] bank_rd_en;
+  reg [ADDR_WIDTH-1:0] bank_rd_addr[0:NUM_BANKS-1];
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      bank_rd_en[b] = 1'b0;
+      bank_rd_addr[b] = {ADDR_WIDTH{1'b0}};
+      if (fb_issue && fb_issue_bank == b) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b] = fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (enq_issue && enq_issue_bank == b) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b] = enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (rel_issue && rel_issue_bank == b) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b] = rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (cmd_issue && cmd_bank == b) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b] = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
+      wire [ADDR_WIDTH-1:0] sweep_addr = sweep_reg[ADDR_WIDTH-1:0];
+      lcc_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(RECORD_WIDTH)
+      ) u_record (
+          .clk    (clk),
+          .rd_en  (bank_rd_en[g]),
+          .rd_addr(bank_rd_addr[g]),
+          .rd_data(record_rd_data[g*RECORD_WIDTH+:RECORD_WIDTH]),
+          .wr_en  (sweeping || record_wr_valid[g]),
+          .wr_addr(sweeping ? sweep_addr : record_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
+          .wr_data(sweeping ? {RECORD_WIDTH{1'b0}} : record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH])
+      );
+      lcc_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(QUEUE_WIDTH)
+      ) u_queue (
+          .clk    (clk),
+          .rd_en  (bank_rd_en[g]),
+          .rd_addr(bank_rd_addr[g]),
+          .rd_data(queue_rd_data[g*QUEUE_WIDTH+:QUEUE_WIDTH]),
+          .wr_en  (sweeping || queue_wr_valid[g]),
+          .wr_addr(sweeping ? sweep_addr : queue_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
+          .wr_data(sweeping ? {QUEUE_WIDTH{1'b0}} : queue_wr_data[g*QUEUE_WIDTH+:QUEUE_WIDTH])
+      );
+      lcc_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(PACING_WIDTH)
+      ) u_pacing (
+          .clk    (clk),
+          .rd_en  (bank_rd_en[g]),
+          .rd_addr(bank_rd_addr[g]),
+          .rd_data(pacing_rd_data[g*PACING_WIDTH+:PACING_WIDTH]),
+          .wr_en  (sweeping || pacing_wr_valid[g]),
+          .wr_addr(sweeping ? sweep_addr : pacing_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
+          .wr_data(sweeping ? {PACING_WIDTH{1'b0}} : pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH])
+      );
+      lcc_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(ROW_WIDTH)
+      ) u_path (
+          .clk    (clk),
+          .rd_en  (bank_rd_en[g]),
+          .rd_addr(bank_rd_addr[g]),
+          .rd_data(path_rd_data[g*ROW_WIDTH+:ROW_WIDTH]),
+          .wr_en  (sweeping || path_wr_valid[g]),
+          .wr_addr(sweeping ? sweep_addr : path_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
+          .wr_data(sweeping ? {ROW_WIDTH{1'b0}} : path_wr_data[g*ROW_WIDTH+:ROW_WIDTH])
+      );
+    end
+  endgenerate
+
+  // profile lookup
+  function [PW-1:0] profile_of;
+    input [2:0] class_index;
+    input [7:0] select;
+    begin
+      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
+          profile_buffer0[class_index*PW+:PW];
+    end
+  endfunction
+
+  function [21:0] clamp_cwnd;
+    input [21:0] value;
+    input [PW-1:0] profile;
+    reg [21:0] low;
+    reg [21:0] high;
+    begin
+      low = profile[PROFILE_CWND_MIN_LSB+:CWND_WIDTH];
+      high = profile[PROFILE_CWND_MAX_LSB+:CWND_WIDTH];
+      clamp_cwnd = value < low ? low : value;
+      if (clamp_cwnd > high) clamp_cwnd = high;
+    end
+  endfunction
+
+  function [31:0] clamp_pace;
+    input [31:0] value;
+    input [PW-1:0] profile;
+    reg [31:0] low;
+    reg [31:0] high;
+    begin
+      low = profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
+      high = profile[PROFILE_PACE_MAX_LSB+:PACE_WIDTH];
+      clamp_pace = value < low ? low : value;
+      if (clamp_pace > high) clamp_pace = high;
+    end
+  endfunction
+
+  function [23:0] clamp_srtt;
+    input [23:0] value;
+    input [PW-1:0] profile;
+    reg [19:0] floor_value;
+    reg [23:0] low;
+    begin
+      floor_value = profile[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH];
+      if (floor_value == 0) floor_value = 20'd1;
+      low = {floor_value, 4'd0};
+      clamp_srtt = (value != 0 && value < low) ? low : value;
+    end
+  endfunction
+
+  // wrap-safe later of two 32-bit times
+  function [31:0] later_time;
+    input [31:0] stored;
+    input [31:0] now;
+    reg [31:0] difference;
+    begin
+      difference = stored - now;
+      later_time = difference[31] ? now : stored;
+    end
+  endfunction
+
+  // pipeline stage registers
+  reg                    fb_valid_reg   [1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0]   fb_bank_reg    [1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0]   fb_addr_reg    [1:LAST_STAGE];
+  reg [127:0]            fb_record_reg  [1:LAST_STAGE];
+  reg [31:0]             fb_time_reg    [1:LAST_STAGE];
+  reg [7:0]              fb_select_reg  [1:LAST_STAGE];
+  reg [15:0]             fb_sequence_reg[1:LAST_STAGE];
+  reg                    fb_ok_reg      [2:LAST_STAGE];
+  reg                    fb_sample_valid_reg[2:LAST_STAGE];
+  reg [19:0]             fb_sample_reg  [2:LAST_STAGE];
+  reg                    fb_ecn_valid_reg[2:LAST_STAGE];
+  reg [15:0]             fb_ecn_sample_reg[2:LAST_STAGE];
+  reg                    fb_marked_reg  [2:LAST_STAGE];
+  reg                    fb_event_reg   [3:LAST_STAGE];
+  reg [2:0]              fb_class_reg   [3:LAST_STAGE];
+  reg                    fb_incarnation_reg[3:LAST_STAGE];
+  reg [RECORD_WIDTH-1:0] fb_raw_record_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0]  fb_raw_queue_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] fb_raw_pacing_reg[3:LAST_STAGE];
+  reg [ROW_WIDTH-1:0]    fb_raw_path_reg[3:LAST_STAGE];
+  reg [19:0]             fb_min_reg     [4:LAST_STAGE];
+  reg                    fb_pass_reg    [4:LAST_STAGE];
+  reg                    fb_srtt_valid_reg[5:LAST_STAGE];
+  reg [15:0]             fb_excess_reg  [6:LAST_STAGE];
+  reg                    fb_below_reg   [6:LAST_STAGE];
+  reg [23:0]             fb_srtt_pre_reg[6:LAST_STAGE];
+  reg [15:0]             fb_ecn_pre_reg [6:LAST_STAGE];
+  reg [23:0]             fb_srtt_new_reg[6:LAST_STAGE];
+  reg [15:0]             fb_term_delay_reg[7:LAST_STAGE];
+  reg [7:0]              fb_term_ecn_reg[7:LAST_STAGE];
+  reg                    fb_decrease_reg[8:LAST_STAGE];
+  reg                    fb_increase_reg[8:LAST_STAGE];
+  reg [8:0]              fb_factor_reg  [8:LAST_STAGE];
+  reg [21:0]             fb_cwnd_new_reg[9:LAST_STAGE];
+  reg [21:0]             fb_inflight_new_reg[9:LAST_STAGE];
+  reg                    fb_insert_reg  [10:LAST_STAGE];
+  reg [31:0]             fb_next_release_reg[10:LAST_STAGE];
+
+  reg                    enq_valid_reg  [1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0]   enq_bank_reg   [1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0]   enq_addr_reg   [1:LAST_STAGE];
+  reg [LENGTH_WIDTH-1:0] enq_length_reg [1:LAST_STAGE];
+  reg [2:0]              enq_class_reg  [1:LAST_STAGE];
+  reg [POOL_WIDTH-1:0]   enq_node_reg   [1:LAST_STAGE];
+  reg [31:0]             enq_time_reg   [1:LAST_STAGE];
+  reg [7:0]              enq_select_reg [1:LAST_STAGE];
+  reg                    enq_accept_reg [3:LAST_STAGE];
+  reg [7:0]              enq_reason_reg [3:LAST_STAGE];
+  reg                    enq_incarnation_reg[3:LAST_STAGE];
+  reg                    enq_was_empty_reg[3:LAST_STAGE];
+  reg [RECORD_WIDTH-1:0] enq_raw_record_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] enq_raw_pacing_reg[3:LAST_STAGE];
+  reg [21:0]             enq_cwnd_eff_reg[9:LAST_STAGE];
+  reg [21:0]             enq_inflight_reg[9:LAST_STAGE];
+  reg                    enq_insert_reg [10:LAST_STAGE];
+  reg [31:0]             enq_next_release_reg[10:LAST_STAGE];
+
+  reg                    rel_valid_reg  [1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0]   rel_bank_reg   [1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0]   rel_addr_reg   [1:LAST_STAGE];
+  reg                    rel_node_incarnation_reg[1:LAST_STAGE];
+  reg [31:0]             rel_time_reg   [1:LAST_STAGE];
+  reg [7:0]              rel_select_reg [1:LAST_STAGE];
+  reg                    rel_stale_reg  [3:LAST_STAGE];
+  reg [2:0]              rel_class_reg  [3:LAST_STAGE];
+  reg [HEAD_WIDTH-1:0]   rel_head_reg   [3:LAST_STAGE];
+  reg [RECORD_WIDTH-1:0] rel_raw_record_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0]  rel_raw_queue_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] rel_raw_pacing_reg[3:LAST_STAGE];
+  reg [ROW_WIDTH-1:0]    rel_raw_path_reg[3:LAST_STAGE];
+  reg [LINK_WIDTH-1:0]   rel_link_reg   [5:LAST_STAGE];
+  reg [29:0]             rel_product_reg[6:LAST_STAGE];
+  reg [15:0]             rel_entropy_reg[8:LAST_STAGE];
+  reg                    rel_grant_reg  [9:LAST_STAGE];
+  reg                    rel_reject_reg [9:LAST_STAGE];
+  reg                    rel_pop_reg    [9:LAST_STAGE];
+  reg                    rel_insert_reg [9:LAST_STAGE];
+  reg [1:0]              rel_state_reg  [9:LAST_STAGE];
+  reg [31:0]             rel_release_reg[10:LAST_STAGE];
+  reg [31:0]             rel_next_release_reg[10:LAST_STAGE];
+
+  reg                    cmd_valid_reg  [1:3];
+  reg [1:0]              cmd_stage_op_reg[1:3];
+  reg                    cmd_refuse_reg;
+  reg [255:0]            cmd_read_reg;
+
+  // bank read data by pipeline
+  wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] fb_rd_queue = queue_rd_data[fb_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] fb_rd_pacing = pacing_rd_data[fb_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] fb_rd_path = path_rd_data[fb_bank_reg[2]*ROW_WIDTH+:ROW_WIDTH];
+  wire [RECORD_WIDTH-1:0] enq_rd_record = record_rd_data[enq_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] enq_rd_queue = queue_rd_data[enq_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] enq_rd_pacing = pacing_rd_data[enq_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [RECORD_WIDTH-1:0] rel_rd_record = record_rd_data[rel_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] rel_rd_queue = queue_rd_data[rel_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] rel_rd_pacing = pacing_rd_data[rel_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] rel_rd_path = path_rd_data[rel_bank_reg[2]*ROW_WIDTH+:ROW_WIDTH];
+  wire [BANK_WIDTH-1:0] cmd_stage_bank = cmd_conn_reg[BANK_WIDTH-1:0];
+  wire [ADDR_WIDTH-1:0] cmd_stage_addr = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+  wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
+
+  // field views of the raw arrays carried by each pipeline
+  wire [PW-1:0] cmd_profile = profile_of(cmd_class_reg, profile_select);
+
+  // forwarding groups
+  localparam [31:0] STAGES_2222 = {8'd2, 8'd2, 8'd2, 8'd2};
+  localparam [31:0] STAGES_3332 = {8'd2, 8'd3, 8'd3, 8'd3};
+  localparam [31:0] STAGES_5552 = {8'd2, 8'd5, 8'd5, 8'd5};
+  localparam [31:0] STAGES_7772 = {8'd2, 8'd7, 8'd7, 8'd7};
+  localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
+  localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
+
+  wire [2:0] ident_hit;
+  wire [3*IDENT_WIDTH-1:0] ident_value;
+  wire [2:0] min_hit;
+  wire [3*MIN_WIDTH-1:0] min_value;
+  wire [2:0] delay_hit;
+  wire [3*64-1:0] delay_value;
+  wire [2:0] decrease_hit;
+  wire [3*DECREASE_WIDTH-1:0] decrease_value;
+  wire [2:0] window_hit;
+  wire [3*88-1:0] window_value;
+  wire [2:0] sched_hit;
+  wire [3*SCHED_WIDTH-1:0] sched_value;
+  wire [2:0] head_hit;
+  wire [3*HEAD_WIDTH-1:0] head_value;
+  wire [1:0] tail_hit;
+  wire [2*POOL_WIDTH-1:0] tail_value;
+  wire [2:0] pending_hit;
+  wire [3*COUNT_WIDTH-1:0] pending_value;
+  wire pace_hit;
+  wire [63:0] pace_value;
+  wire [2:0] release_hit;
+  wire [3*32-1:0] release_value;
+  wire [1:0] path_hit;
+  wire [2*ROW_WIDTH-1:0] path_value;
+
+  // pushes, port order FB, ENQ, REL, CMD
+  wire [3:0] record_push_valid;
+  wire [4*BANK_WIDTH-1:0] record_push_bank_2 = {cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]};
+  wire [4*ADDR_WIDTH-1:0] record_push_addr_2 = {cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]};
+
+  // FB stage 1: stateless validation and ECN sample
+  wire fb_drop_range;
+  wire fb_drop_type;
+  wire fb_drop_trim;
+  wire fb_event_drop;
+  wire fb_ts_future;
+  wire fb_ts_old;
+  wire fb_sample_valid;
+  wire [19:0] fb_sample;
+  wire fb_drop_inactive;
+  wire fb_drop_generation;
+  wire fb_drop_path;
+  wire fb_state_drop;
+  wire fb_ecn_sample_valid;
+  wire [15:0] fb_ecn_sample;
+  wire fb_marked;
+  wire [15:0] fb_fraction_out;
+
+  wire [PW-1:0] fb_profile_2 = profile_of(ident_value[IDENT_LSB+9+:3], fb_select_reg[2]);
+  wire fb_rec_active = ident_value[0];
+  wire [7:0] fb_rec_generation = ident_value[8:1];
+
+  lcc_fb_validate #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .MP_EN    (MP_EN),
+      .TRIM_EN  (TRIM_EN)
+  ) u_fb_validate (
+      .fb_data        (fb_record_reg[1]),
+      .now32          (fb_time_reg[1]),
+      .rtt_horizon    (rtt_horizon),
+      .drop_range     (fb_drop_range),
+      .drop_type      (fb_drop_type),
+      .drop_trim      (fb_drop_trim),
+      .event_drop     (fb_event_drop),
+      .ts_future      (fb_ts_future),
+      .ts_old         (fb_ts_old),
+      .sample_valid   (fb_sample_valid),
+      .sample         (fb_sample),
+      .event_valid    (fb_valid_reg[2] && fb_ok_reg[2]),
+      .rec_active     (fb_rec_active),
+      .rec_generation (fb_rec_generation),
+      .path_count     (fb_profile_2[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
+      .fb_generation  (fb_record_reg[2][FB_GENERATION_LSB+:GENERATION_WIDTH]),
+      .fb_path        (fb_record_reg[2][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
+      .drop_inactive  (fb_drop_inactive),
+      .drop_generation(fb_drop_generation),
+      .drop_path      (fb_drop_path),
+      .state_drop     (fb_state_drop)
+  );
+
+  wire [PW-1:0] fb_profile_5 = profile_of(fb_class_reg[5], fb_select_reg[5]);
+
+  lcc_ecn_est u_ecn_est (
+      .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .acked_packets   (fb_record_reg[1][FB_ACKED_PACKETS_LSB+:ACKED_PACKETS_WIDTH]),
+      .ecn_count       (fb_record_reg[1][FB_ECN_COUNT_LSB+:ECN_COUNT_WIDTH]),
+      .ecn_sample_valid(fb_ecn_sample_valid),
+      .ecn_sample      (fb_ecn_sample),
+      .marked          (fb_marked),
+      .average_valid   (fb_event_reg[5] && fb_ecn_valid_reg[5]),
+      .average_sample  (fb_ecn_sample_reg[5]),
+      .fraction_in     (delay_value[24+:16]),
+      .ecn_shift       (fb_profile_5[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH]),
+      .fraction_out    (fb_fraction_out)
+  );
+
+  wire fb_event_2 = fb_valid_reg[2] && fb_ok_reg[2] && !fb_state_drop;
+
+  // FB stages 3 to 5: delay estimator and path slot
+  wire [PW-1:0] fb_profile_3 = profile_of(fb_class_reg[3], fb_select_reg[3]);
+  wire [PW-1:0] fb_profile_4 = profile_of(fb_class_reg[4], fb_select_reg[4]);
+  wire fb_floor_reject;
+  wire fb_sample_pass;
+  wire [19:0] fb_min_out;
+  wire [15:0] fb_min_start_out;
+  wire fb_outlier;
+  wire fb_srtt_sample_valid;
+  wire [23:0] fb_srtt_out;
+
+  lcc_delay_est u_delay_est (
+      .sample_valid     (fb_event_reg[3] && fb_sample_valid_reg[3]),
+      .sample           (fb_sample_reg[3]),
+      .rtt_floor        (fb_profile_3[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH]),
+      .now_window       (fb_time_reg[3][25:10]),
+      .min_window       (fb_profile_3[PROFILE_MIN_WINDOW_LSB+:WINDOW_TIME_WIDTH]),
+      .min_rtt_in       (min_value[0+:20]),
+      .min_start_in     (min_value[20+:16]),
+      .floor_reject     (fb_floor_reject),
+      .sample_pass      (fb_sample_pass),
+      .min_rtt_out      (fb_min_out),
+      .min_start_out    (fb_min_start_out),
+      .outlier_valid    (fb_pass_reg[4]),
+      .outlier_sample   (fb_sample_reg[4]),
+      .outlier_min      (fb_min_reg[4]),
+      .outlier_mult     (fb_profile_4[PROFILE_OUTLIER_LSB+:MULTIPLE_WIDTH]),
+      .outlier          (fb_outlier),
+      .srtt_sample_valid(fb_srtt_sample_valid),
+      .srtt_valid       (fb_srtt_valid_reg[5]),
+      .srtt_sample      (fb_sample_reg[5]),
+      .srtt_in          (delay_value[40+:24]),
+      .srtt_shift       (fb_profile_5[PROFILE_SRTT_SHIFT_LSB+:SHIFT_WIDTH]),
+      .srtt_out         (fb_srtt_out)
+  );
+
+  wire [3:0] fb_path_index = fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH];
+  wire [ROW_WIDTH-1:0] fb_row_in = path_value[0+:ROW_WIDTH];
+  wire [15:0] fb_slot_in = fb_row_in[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH];
+  wire [15:0] fb_slot_out;
+  reg [ROW_WIDTH-1:0] fb_row_out;
+
+  always @* begin
+    fb_row_out = fb_row_in;
+    fb_row_out[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH] = fb_slot_out;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcc_path_sel #(
+      .NUM_PATHS(NUM_PATHS),
+      .MP_EN    (MP_EN)
+  ) u_fb_path (
+      .clk            (clk),
+      .rst            (rst),
+      .in_valid       (1'b0),
+      .in_row         ({ROW_WIDTH{1'b0}}),
+      .in_path_count  (5'd0),
+      .in_conn        (13'd0),
+      .out_valid      (),
+      .out_slot       (),
+      .out_entropy    (),
+      .update_valid   (fb_event_reg[4]),
+      .update_slot_in (fb_slot_in),
+      .update_type    (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .update_marked  (fb_marked_reg[4]),
+      .ack_step       (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
+      .ecn_penalty    (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
+      .trim_penalty   (fb_profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
+      .bad_limit      (fb_profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
+      .score_init     (fb_profile_4[PROFILE_SCORE_INIT_LSB+:4]),
+      .update_slot_out(fb_slot_out),
+      .update_recycled(),
+      .entropy_conn   (13'd0),
+      .entropy_slot   (4'd0),
+      .entropy_epoch  (4'd0),
+      .entropy_value  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [23:0] fb_srtt_pre = delay_value[40+:24];
+  wire [23:0] fb_srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : delay_value[0+:24];
+  wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
+
+  // FB stages 5 to 8: control law
+  wire [PW-1:0] fb_profile_6 = profile_of(fb_class_reg[6], fb_select_reg[6]);
+  wire [PW-1:0] fb_profile_7 = profile_of(fb_class_reg[7], fb_select_reg[7]);
+  wire [PW-1:0] fb_profile_8 = profile_of(fb_class_reg[8], fb_select_reg[8]);
+  wire [PW-1:0] fb_profile_9 = profile_of(fb_class_reg[9], fb_select_reg[9]);
+  wire [15:0] fb_excess;
+  wire fb_below_target;
+  wire [15:0] fb_term_delay;
+  wire [7:0] fb_term_ecn;
+  wire fb_decrease;
+  wire fb_increase_allowed;
+  wire [8:0] fb_factor;
+  wire [23:0] fb_last_decrease_out;
+  wire [21:0] fb_cwnd_out;
+  wire [21:0] fb_inflight_out;
+  wire [21:0] fb_ai_out;
+  wire fb_acked_clamp;
+
+  // the decide step shares the srtt_pre port with the excess step, so the law has one
+  // instance for stages 5 and 6 and another for stages 7 and 8
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcc_ctrl_law u_law_terms (
+      .srtt_pre           (fb_srtt_pre),
+      .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
+      .excess             (fb_excess),
+      .below_target       (fb_below_target),
+      .ecn_pre            (fb_ecn_pre_reg[6]),
+      .gain_d             (fb_profile_6[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
+      .gain_e             (fb_profile_6[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
+      .excess_in          (fb_excess_reg[6]),
+      .term_delay         (fb_term_delay),
+      .term_ecn           (fb_term_ecn),
+      .event_valid        (1'b0),
+      .is_nack            (1'b0),
+      .term_delay_in      (16'd0),
+      .term_ecn_in        (8'd0),
+      .below_target_in    (1'b0),
+      .md_max             (8'd0),
+      .trim_md            (8'd0),
+      .now24              (24'd0),
+      .last_decrease_in   (24'd0),
+      .decrease           (),
+      .increase_allowed   (),
+      .factor             (),
+      .last_decrease_out  (),
+      .apply_valid        (1'b0),
+      .apply_nack         (1'b0),
+      .acked_bytes        (20'd0),
+      .decrease_in        (1'b0),
+      .increase_allowed_in(1'b0),
+      .factor_in          (9'd0),
+      .cwnd_in            (22'd0),
+      .inflight_in        (22'd0),
+      .ai_in              (22'd0),
+      .cwnd_min           (22'd0),
+      .cwnd_max           (22'd0),
+      .ai_step            (16'd0),
+      .cwnd_out           (),
+      .inflight_out       (),
+      .ai_out             (),
+      .acked_clamp        ()
+  );
+
+  lcc_ctrl_law u_law_apply (
+      .event_valid        (fb_event_reg[7]),
+      .is_nack            (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .term_delay_in      (fb_term_delay_reg[7]),
+      .term_ecn_in        (fb_term_ecn_reg[7]),
+      .below_target_in    (fb_below_reg[7]),
+      .md_max             (fb_profile_7[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
+      .trim_md            (fb_profile_7[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
+      .now24              (fb_time_reg[7][23:0]),
+      .last_decrease_in   (decrease_value[0+:24]),
+      .srtt_pre           (fb_srtt_pre_reg[7]),
+      .decrease           (fb_decrease),
+      .increase_allowed   (fb_increase_allowed),
+      .factor             (fb_factor),
+      .last_decrease_out  (fb_last_decrease_out),
+      .apply_valid        (fb_event_reg[8]),
+      .apply_nack         (fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .acked_bytes        (fb_record_reg[8][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
+      .decrease_in        (fb_decrease_reg[8]),
+      .increase_allowed_in(fb_increase_reg[8]),
+      .factor_in          (fb_factor_reg[8]),
+      .cwnd_in            (window_value[66+:22]),
+      .inflight_in        (window_value[22+:22]),
+      .ai_in              (window_value[44+:22]),
+      .cwnd_min           (fb_profile_8[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
+      .cwnd_max           (fb_profile_8[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
+      .ai_step            (fb_profile_8[PROFILE_AI_STEP_LSB+:16]),
+      .cwnd_out           (fb_cwnd_out),
+      .inflight_out       (fb_inflight_out),
+      .ai_out             (fb_ai_out),
+      .acked_clamp        (fb_acked_clamp),
+      .rtt_target         (20'd0),
+      .excess             (),
+      .below_target       (),
+      .ecn_pre            (16'd0),
+      .gain_d             (16'd0),
+      .gain_e             (16'd0),
+      .excess_in          (16'd0),
+      .term_delay         (),
+      .term_ecn           ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // scheduling steps for ENQ, REL and FB
+  wire [PW-1:0] enq_profile_2 = profile_of(enq_class_reg[2], enq_select_reg[2]);
+  wire [PW-1:0] rel_profile_3 = profile_of(rel_class_reg[3], rel_select_reg[3]);
+  wire [PW-1:0] rel_profile_4 = profile_of(rel_class_reg[4], rel_select_reg[4]);
+  wire [PW-1:0] rel_profile_8 = profile_of(rel_class_reg[8], rel_select_reg[8]);
+  wire [IDENT_WIDTH-1:0] enq_ident = ident_value[IDENT_WIDTH+:IDENT_WIDTH];
+  wire [IDENT_WIDTH-1:0] rel_ident = ident_value[2*IDENT_WIDTH+:IDENT_WIDTH];
+  wire [HEAD_WIDTH-1:0] enq_head_now = head_value[0+:HEAD_WIDTH];
+  wire [POOL_WIDTH-1:0] enq_tail_now = tail_value[0+:POOL_WIDTH];
+  wire [COUNT_WIDTH-1:0] enq_pending_now = pending_value[0+:COUNT_WIDTH];
+  wire enq_accept;
+  wire [7:0] enq_reason;
+  wire [1:0] enq_state_out;
+  wire enq_insert;
+  wire rel_grant;
+  wire rel_reject_window;
+  wire rel_park;
+  wire rel_pop;
+  wire [21:0] rel_inflight_out;
+  wire [11:0] rel_pending_out;
+  wire [1:0] rel_state_out;
+  wire rel_insert;
+  wire [1:0] fb_state_out;
+  wire fb_insert;
+
+  lcc_sched u_sched (
+      .enq_active       (enq_ident[0]),
+      .enq_conn_class   (enq_ident[9+:3]),
+      .enq_class        (enq_class_reg[2]),
+      .enq_length       (enq_length_reg[2]),
+      .enq_cwnd_min     (enq_profile_2[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
+      .enq_pending      (enq_pending_now),
+      .enq_pending_limit(enq_profile_2[PROFILE_PENDING_LIMIT_LSB+:COUNT_WIDTH]),
+      .enq_accept       (enq_accept),
+      .enq_reason       (enq_reason),
+      .sched_state_in   (sched_value[SCHED_WIDTH+:2]),
+      .sched_inflight   (enq_inflight_reg[9]),
+      .sched_cwnd       (enq_cwnd_eff_reg[9]),
+      .sched_length     (enq_length_reg[9]),
+      .sched_state_out  (enq_state_out),
+      .sched_insert     (enq_insert),
+      .rel_inflight_in  (window_value[2*88+22+:22]),
+      .rel_cwnd         (window_value[2*88+66+:22]),
+      .rel_head_length  (rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
+      .rel_pending_in   (pending_value[COUNT_WIDTH+:COUNT_WIDTH]),
+      .rel_next_length  (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
+      .rel_grant        (rel_grant),
+      .rel_reject_window(rel_reject_window),
+      .rel_park         (rel_park),
+      .rel_pop          (rel_pop),
+      .rel_inflight_out (rel_inflight_out),
+      .rel_pending_out  (rel_pending_out),
+      .rel_state_out    (rel_state_out),
+      .rel_insert       (rel_insert),
+      .wake_state_in    (sched_value[0+:2]),
+      .wake_pending     (pending_value[2*COUNT_WIDTH+:COUNT_WIDTH]),
+      .wake_inflight    (fb_inflight_new_reg[9]),
+      .wake_cwnd        (fb_cwnd_new_reg[9]),
+      .wake_head_length (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
+      .wake_state_out   (fb_state_out),
+      .wake_insert      (fb_insert)
+  );
+
+  // FB pace
+  wire fb_pace_valid;
+  wire [31:0] fb_pace;
+
+  lcc_pace u_pace (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (fb_valid_reg[SCHED_STAGE] && fb_event_reg[SCHED_STAGE]),
+      .srtt     (fb_srtt_new_reg[SCHED_STAGE]),
+      .cwnd     (fb_cwnd_new_reg[SCHED_STAGE]),
+      .pace_min (fb_profile_9[PROFILE_PACE_MIN_LSB+:PACE_WIDTH]),
+      .pace_max (fb_profile_9[PROFILE_PACE_MAX_LSB+:PACE_WIDTH]),
+      .out_valid(fb_pace_valid),
+      .pace     (fb_pace)
+  );
+
+  // REL: release product, path selection, release time
+  wire rel_stale_2 = !rel_ident[0] || rel_ident[12] != rel_node_incarnation_reg[2];
+  wire [HEAD_WIDTH-1:0] rel_head_now = head_value[HEAD_WIDTH+:HEAD_WIDTH];
+  wire rel_product_valid;
+  wire [29:0] rel_product;
+  wire rel_select_valid;
+  wire [3:0] rel_select_slot;
+  wire [15:0] rel_select_entropy;
+  wire [31:0] rel_release_time;
+  wire [31:0] rel_next_release_out;
+
+  lcc_release_product u_release_product (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (rel_valid_reg[REL_PACE_STAGE]),
+      .length   (rel_head_reg[REL_PACE_STAGE][POOL_WIDTH+:LENGTH_WIDTH]),
+      .pace     (pace_value[32+:32]),
+      .out_valid(rel_product_valid),
+      .product  (rel_product)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcc_path_sel #(
+      .NUM_PATHS(NUM_PATHS),
+      .MP_EN    (MP_EN)
+  ) u_rel_path (
+      .clk            (clk),
+      .rst            (rst),
+      .in_valid       (rel_valid_reg[REL_PATH_STAGE]),
+      .in_row         (path_value[ROW_WIDTH+:ROW_WIDTH]),
+      .in_path_count  (rel_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
+      .in_conn        ({{(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]}),
+      .out_valid      (rel_select_valid),
+      .out_slot       (rel_select_slot),
+      .out_entropy    (rel_select_entropy),
+      .update_valid   (1'b0),
+      .update_slot_in (16'd0),
+      .update_type    (3'd0),
+      .update_marked  (1'b0),
+      .ack_step       (4'd0),
+      .ecn_penalty    (4'd0),
+      .trim_penalty   (4'd0),
+      .bad_limit      (3'd0),
+      .score_init     (4'd0),
+      .update_slot_out(),
+      .update_recycled(),
+      .entropy_conn   (13'd0),
+      .entropy_slot   (4'd0),
+      .entropy_epoch  (4'd0),
+      .entropy_value  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  lcc_release_time u_release_time (
+      .next_release_in (release_value[32+:32]),
+      .now32           (rel_time_reg[SCHED_STAGE]),
+      .product         (rel_product_reg[SCHED_STAGE]),
+      .release_time    (rel_release_time),
+      .next_release_out(rel_next_release_out)
+  );
+
+  // pool link array
+  wire link_wr_en = enq_valid_reg[2] && enq_accept && enq_pending_now != 0;
+  wire walk_read;
+  reg  [POOL_WIDTH-1:0] walk_node_reg;
+  wire link_rd_en = (rel_valid_reg[2] && !rel_stale_2) || walk_read;
+  wire [POOL_WIDTH-1:0] link_rd_addr = rel_valid_reg[2] ? rel_head_now[0+:POOL_WIDTH] : walk_node_reg;
+  wire [LINK_WIDTH-1:0] link_rd_data;
+
+  lcc_ram_1r1w #(
+      .DEPTH(NUM_REQ),
+      .WIDTH(LINK_WIDTH)
+  ) u_link (
+      .clk    (clk),
+      .rd_en  (link_rd_en),
+      .rd_addr(link_rd_addr),
+      .rd_data(link_rd_data),
+      .wr_en  (link_wr_en),
+      .wr_addr(enq_tail_now),
+      .wr_data({enq_length_reg[2], enq_node_reg[2]})
+  );
+
+  // CMD stage 2
+  wire [RECORD_WIDTH-1:0] cmd_rec = cmd_rd_record;
+  wire cmd_active = cmd_rec[0];
+  wire [7:0] cmd_generation = cmd_rec[8:1];
+  wire cmd_incarnation = cmd_rec[12];
+  wire [1:0] cmd_linked = cmd_rec[SCHED_LSB+2+:2];
+  wire [COUNT_WIDTH-1:0] cmd_pending = cmd_rd_queue[2*POOL_WIDTH+LENGTH_WIDTH+:COUNT_WIDTH];
+  wire cmd_at_data = cmd_valid_reg[2];
+  wire cmd_is_open = cmd_stage_op_reg[2] == CMD_OPEN;
+  wire cmd_is_close = cmd_stage_op_reg[2] == CMD_CLOSE;
+  wire cmd_open_ok = cmd_is_open && !cmd_active && !cmd_linked[!cmd_incarnation];
+  wire cmd_close_ok = cmd_is_close && cmd_active;
+  wire cmd_refuse_2 = cmd_at_data && ((cmd_is_open && !cmd_open_ok) || (cmd_is_close && !cmd_close_ok) ||
+      cmd_stage_op_reg[2] == CMD_NONE);
+  wire [21:0] cmd_cwnd_init = clamp_cwnd(cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile);
+  wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
+  wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
+  wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
+      {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
+      {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
+  reg [ROW_WIDTH-1:0] cmd_row;
+  integer slot_index;
+
+  always @* begin
+    cmd_row = {ROW_WIDTH{1'b0}};
+    for (slot_index = 0; slot_index < NUM_PATHS; slot_index = slot_index + 1) begin
+      cmd_row[slot_index*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] =
+          cmd_profile[PROFILE_SCORE_INIT_LSB+:SCORE_WIDTH];
+    end
+  end
+
+  wire cmd_write_record = cmd_at_data && (cmd_open_ok || cmd_close_ok);
+  wire cmd_write_all = cmd_at_data && cmd_open_ok;
+  wire [MIN_WIDTH-1:0] cmd_min_new = cmd_is_open ? {MIN_WIDTH{1'b0}} : cmd_rec[MIN_LSB+:MIN_WIDTH];
+  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 :
+      {clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_profile), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
+  wire [DECREASE_WIDTH-1:0] cmd_decrease_new = cmd_is_open ? cmd_last_decrease :
+      cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
+  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} :
+      {clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_profile), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
+  wire [SCHED_WIDTH-1:0] cmd_sched_new = {cmd_linked, STATE_IDLE};
+  wire [HEAD_WIDTH-1:0] cmd_head_new = cmd_rd_queue[0+:HEAD_WIDTH];
+  wire [POOL_WIDTH-1:0] cmd_tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
+
+  wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
+  wire [255:0] cmd_read_value = {
+    cmd_rd_pacing[32+:32],
+    cmd_rd_pacing[0+:32],
+    cmd_rec[WINDOW_LSB+44+:16],
+    cmd_rec[DELAY_LSB+24+:16],
+    12'd0,
+    cmd_rec[MIN_LSB+:20],
+    8'd0,
+    cmd_rec[DELAY_LSB+:24],
+    10'd0,
+    cmd_rec[WINDOW_LSB+22+:22],
+    10'd0,
+    cmd_rec[WINDOW_LSB+:22],
+    cmd_word0
+  };
+
+  // stored values seen by each reader, bounded through the reader's profile
+  wire [PW-1:0] enq_profile_5 = profile_of(enq_class_reg[5], enq_select_reg[5]);
+  wire [PW-1:0] rel_profile_5 = profile_of(rel_class_reg[5], rel_select_reg[5]);
+  wire [PW-1:0] enq_profile_8 = profile_of(enq_class_reg[8], enq_select_reg[8]);
+
+  function [63:0] delay_view;
+    input [RECORD_WIDTH-1:0] record;
+    input [PW-1:0] profile;
+    begin
+      delay_view = {clamp_srtt(record[DELAY_LSB+:24], profile), record[DELAY_LSB+:DELAY_WIDTH]};
+    end
+  endfunction
+
+  function [87:0] window_view;
+    input [RECORD_WIDTH-1:0] record;
+    input [PW-1:0] profile;
+    begin
+      window_view = {clamp_cwnd(record[WINDOW_LSB+:22], profile), record[WINDOW_LSB+:WINDOW_WIDTH]};
+    end
+  endfunction
+
+  // final values pushed by each op
+  wire [1:0] fb_linked_new = sched_value[2+:2] | ({1'b0, fb_insert} << fb_incarnation_reg[9]);
+  wire [1:0] enq_linked_new = sched_value[SCHED_WIDTH+2+:2] | ({1'b0, enq_insert} << enq_incarnation_reg[9]);
+  wire rel_stale_9 = rel_stale_reg[9];
+  wire [1:0] rel_linked_cleared = sched_value[2*SCHED_WIDTH+2+:2] &
+      ~(2'b01 << rel_node_incarnation_reg[9]);
+  wire [1:0] rel_linked_new = rel_linked_cleared |
+      ({1'b0, rel_insert_reg[9] && !rel_stale_9} << rel_node_incarnation_reg[9]);
+  wire [1:0] rel_state_new = rel_stale_9 ? sched_value[2*SCHED_WIDTH+:2] : rel_state_reg[9];
+  wire enq_push_2 = enq_valid_reg[2] && enq_accept;
+  wire [HEAD_WIDTH-1:0] enq_head_new = enq_pending_now == 0 ? {enq_length_reg[2], enq_node_reg[2]} : enq_head_now;
+  wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
+  wire [87:0] rel_window_new = {window_value[2*88+44+:44], rel_stale_reg[8] ? window_value[2*88+22+:22] :
+                                rel_inflight_out, window_value[2*88+:22]};
+  wire [HEAD_WIDTH-1:0] rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
+  wire [31:0] rel_release_new = rel_grant_reg[9] ? rel_next_release_out : release_value[32+:32];
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(IDENT_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(2 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_2222), .SEARCH_STAGES(STAGES_2222[23:0])
+  ) u_ident (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_data({cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
+      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
+      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .search_stored({rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]}),
+      .search_hit(ident_hit), .search_data(ident_value),
+      .write_valid(record_wr_valid), .write_addr(record_wr_addr), .write_data(ident_write)
+  );
+
+  wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
+  wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
+  wire [NUM_BANKS*64-1:0] delay_write;
+  wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
+  wire [NUM_BANKS*88-1:0] window_write;
+  wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
+  wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
+  wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
+  wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
+  wire [NUM_BANKS*64-1:0] pace_write;
+  wire [NUM_BANKS*32-1:0] release_write;
+  wire [4*7-1:0] aux_write_valid;
+  wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(MIN_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(3 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_3332), .SEARCH_STAGES(STAGES_3332[23:0])
+  ) u_min (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[3], enq_valid_reg[3] && enq_accept_reg[3], fb_event_reg[3]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
+      .push_data({cmd_min_new, min_value[2*MIN_WIDTH+:MIN_WIDTH], min_value[MIN_WIDTH+:MIN_WIDTH],
+                  fb_min_start_out, fb_min_out}),
+      .search_bank({rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
+      .search_addr({rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
+      .search_stored({rel_raw_record_reg[3][MIN_LSB+:MIN_WIDTH], enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
+                      fb_raw_record_reg[3][MIN_LSB+:MIN_WIDTH]}),
+      .search_hit(min_hit), .search_data(min_value),
+      .write_valid(aux_write_valid[0+:4]), .write_addr(aux_write_addr[0+:4*ADDR_WIDTH]), .write_data(min_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(64), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(5 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_5552), .SEARCH_STAGES(STAGES_5552[23:0])
+  ) u_delay (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[5], enq_valid_reg[5] && enq_accept_reg[5], fb_event_reg[5]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
+      .push_data({cmd_delay_new, delay_value[2*64+:64], delay_value[64+:64],
+                  fb_srtt_eff_new, fb_fraction_out, fb_srtt_raw_new}),
+      .search_bank({rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
+      .search_addr({rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
+      .search_stored({delay_view(rel_raw_record_reg[5], rel_profile_5), delay_view(enq_raw_record_reg[5], enq_profile_5),
+                      delay_view(fb_raw_record_reg[5], fb_profile_5)}),
+      .search_hit(delay_hit), .search_data(delay_value),
+      .write_valid(aux_write_valid[4+:4]), .write_addr(aux_write_addr[4*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(delay_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(DECREASE_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(7 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_7772), .SEARCH_STAGES(STAGES_7772[23:0])
+  ) u_decrease (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[7], enq_valid_reg[7] && enq_accept_reg[7], fb_event_reg[7]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
+      .push_data({cmd_decrease_new, decrease_value[2*DECREASE_WIDTH+:DECREASE_WIDTH],
+                  decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH], fb_last_decrease_out}),
+      .search_bank({rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
+      .search_addr({rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
+      .search_stored({rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
+                      enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
+                      fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]}),
+      .search_hit(decrease_hit), .search_data(decrease_value),
+      .write_valid(aux_write_valid[8+:4]), .write_addr(aux_write_addr[8*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(decrease_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(88), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(8 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_8882), .SEARCH_STAGES(STAGES_8882[23:0])
+  ) u_window (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[8], enq_valid_reg[8] && enq_accept_reg[8], fb_event_reg[8]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .push_data({cmd_window_new, rel_window_new, window_value[88+:88],
+                  fb_cwnd_out, fb_ai_out, fb_inflight_out, fb_cwnd_out}),
+      .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
+      .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .search_stored({window_view(rel_raw_record_reg[8], rel_profile_8), window_view(enq_raw_record_reg[8], enq_profile_8),
+                      window_view(fb_raw_record_reg[8], fb_profile_8)}),
+      .search_hit(window_hit), .search_data(window_value),
+      .write_valid(aux_write_valid[12+:4]), .write_addr(aux_write_addr[12*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(window_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(SCHED_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(9 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_9992), .SEARCH_STAGES(STAGES_9992[23:0])
+  ) u_sched_state (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_valid_reg[9], enq_valid_reg[9] && enq_accept_reg[9], fb_event_reg[9]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
+      .push_data({cmd_sched_new, rel_linked_new, rel_state_new, enq_linked_new, enq_state_out,
+                  fb_linked_new, fb_state_out}),
+      .search_bank({rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
+      .search_addr({rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
+      .search_stored({rel_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH], enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
+                      fb_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH]}),
+      .search_hit(sched_hit), .search_data(sched_value),
+      .write_valid(aux_write_valid[16+:4]), .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(sched_write)
+  );
+
+  // queue groups, ports ENQ, REL, CMD
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(HEAD_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(9 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd9, 8'd2, 8'd2})
+  ) u_head (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_data({cmd_head_new, rel_head_new, enq_head_new}),
+      .search_bank({fb_bank_reg[9], rel_bank_reg[2], enq_bank_reg[2]}),
+      .search_addr({fb_addr_reg[9], rel_addr_reg[2], enq_addr_reg[2]}),
+      .search_stored({fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]}),
+      .search_hit(head_hit), .search_data(head_value),
+      .write_valid(queue_wr_valid), .write_addr(queue_wr_addr), .write_data(head_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(POOL_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(8 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(2),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd8, 8'd2})
+  ) u_tail (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_node_reg[2]}),
+      .search_bank({rel_bank_reg[8], enq_bank_reg[2]}),
+      .search_addr({rel_addr_reg[8], enq_addr_reg[2]}),
+      .search_stored({rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]}),
+      .search_hit(tail_hit), .search_data(tail_value),
+      .write_valid(aux_write_valid[20+:4]), .write_addr(aux_write_addr[20*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(tail_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(COUNT_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(9 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd9, 8'd8, 8'd2})
+  ) u_pending (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_now + 1'b1}),
+      .search_bank({fb_bank_reg[9], rel_bank_reg[8], enq_bank_reg[2]}),
+      .search_addr({fb_addr_reg[9], rel_addr_reg[8], enq_addr_reg[2]}),
+      .search_stored({fb_raw_queue_reg[9][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
+                      rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
+                      enq_rd_queue[HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH]}),
+      .search_hit(pending_hit), .search_data(pending_value),
+      .write_valid(aux_write_valid[24+:4]), .write_addr(aux_write_addr[24*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .write_data(pending_write)
+  );
+
+  // pacing groups, ports FB, REL, CMD
+  wire [3:0] pacing_aux_valid;
+  wire [4*ADDR_WIDTH-1:0] pacing_aux_addr;
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(64), .WRITE_STAGE(PACING_WRITE_STAGE),
+      .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(1),
+      .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}), .SEARCH_STAGES(8'd3)
+  ) u_pace_value (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_all, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[3], fb_bank_reg[FB_PACE_STAGE]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[3], fb_addr_reg[FB_PACE_STAGE]}),
+      .push_data({cmd_pace_min, cmd_pace_min, pace_value, fb_pace, fb_pace}),
+      .search_bank(rel_bank_reg[3]),
+      .search_addr(rel_addr_reg[3]),
+      .search_stored({clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]}),
+      .search_hit(pace_hit), .search_data(pace_value),
+      .write_valid(pacing_wr_valid), .write_addr(pacing_wr_addr), .write_data(pace_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(32), .WRITE_STAGE(PACING_WRITE_STAGE),
+      .LAST_STAGE(SCHED_STAGE + PACING_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd9, 8'd9}), .SEARCH_STAGES({8'd9, 8'd9, 8'd9})
+  ) u_release (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_all, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
+      .push_bank({cmd_stage_bank, rel_bank_reg[9], fb_bank_reg[9]}),
+      .push_addr({cmd_stage_addr, rel_addr_reg[9], fb_addr_reg[9]}),
+      .push_data({cmd_time_reg, rel_release_new, release_value[0+:32]}),
+      .search_bank({enq_bank_reg[9], rel_bank_reg[9], fb_bank_reg[9]}),
+      .search_addr({enq_addr_reg[9], rel_addr_reg[9], fb_addr_reg[9]}),
+      .search_stored({enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]}),
+      .search_hit(release_hit), .search_data(release_value),
+      .write_valid(pacing_aux_valid), .write_addr(pacing_aux_addr), .write_data(release_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(ROW_WIDTH), .WRITE_STAGE(PATH_WRITE_STAGE),
+      .LAST_STAGE(4 + PATH_WRITE_STAGE), .NUM_PUSH(2), .NUM_SEARCH(2),
+      .PUSH_STAGES({8'd2, 8'd4}), .SEARCH_STAGES({8'd4, 8'd4})
+  ) u_path_row (
+      .clk(clk), .rst(rst),
+      .push_valid({cmd_write_all, fb_event_reg[4]}),
+      .push_bank({cmd_stage_bank, fb_bank_reg[4]}),
+      .push_addr({cmd_stage_addr, fb_addr_reg[4]}),
+      .push_data({cmd_row, fb_row_out}),
+      .search_bank({rel_bank_reg[4], fb_bank_reg[4]}),
+      .search_addr({rel_addr_reg[4], fb_addr_reg[4]}),
+      .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
+      .search_hit(path_hit), .search_data(path_value),
+      .write_valid(path_wr_valid), .write_addr(path_wr_addr), .write_data(path_wr_data)
+  );
+
+  // array write data
+  generate
+    for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_gather
+      assign record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH] = {
+        sched_write[g*SCHED_WIDTH+:SCHED_WIDTH],
+        window_write[g*88+:WINDOW_WIDTH],
+        decrease_write[g*DECREASE_WIDTH+:DECREASE_WIDTH],
+        delay_write[g*64+:DELAY_WIDTH],
+        min_write[g*MIN_WIDTH+:MIN_WIDTH],
+        ident_write[g*IDENT_WIDTH+:IDENT_WIDTH]
+      };
+      assign queue_wr_data[g*QUEUE_WIDTH+:QUEUE_WIDTH] = {
+        pending_write[g*COUNT_WIDTH+:COUNT_WIDTH],
+        tail_write[g*POOL_WIDTH+:POOL_WIDTH],
+        head_write[g*HEAD_WIDTH+:HEAD_WIDTH]
+      };
+      assign pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH] = {
+        release_write[g*32+:32], pace_write[g*64+:32]
+      };
+    end
+  endgenerate
+
+  // pipeline registers
+  always @(posedge clk) begin
+    for (s = LAST_STAGE; s >= 2; s = s - 1) begin
+      fb_valid_reg[s]    <= fb_valid_reg[s-1];
+      fb_bank_reg[s]     <= fb_bank_reg[s-1];
+      fb_addr_reg[s]     <= fb_addr_reg[s-1];
+      fb_record_reg[s]   <= fb_record_reg[s-1];
+      fb_time_reg[s]     <= fb_time_reg[s-1];
+      fb_select_reg[s]   <= fb_select_reg[s-1];
+      fb_sequence_reg[s] <= fb_sequence_reg[s-1];
+      enq_valid_reg[s]   <= enq_valid_reg[s-1];
+      enq_bank_reg[s]    <= enq_bank_reg[s-1];
+      enq_addr_reg[s]    <= enq_addr_reg[s-1];
+      enq_length_reg[s]  <= enq_length_reg[s-1];
+      enq_class_reg[s]   <= enq_class_reg[s-1];
+      enq_node_reg[s]    <= enq_node_reg[s-1];
+      enq_time_reg[s]    <= enq_time_reg[s-1];
+      enq_select_reg[s]  <= enq_select_reg[s-1];
+      rel_valid_reg[s]   <= rel_valid_reg[s-1];
+      rel_bank_reg[s]    <= rel_bank_reg[s-1];
+      rel_addr_reg[s]    <= rel_addr_reg[s-1];
+      rel_node_incarnation_reg[s] <= rel_node_incarnation_reg[s-1];
+      rel_time_reg[s]    <= rel_time_reg[s-1];
+      rel_select_reg[s]  <= rel_select_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 3; s = s - 1) begin
+      fb_ok_reg[s]           <= fb_ok_reg[s-1];
+      fb_sample_valid_reg[s] <= fb_sample_valid_reg[s-1];
+      fb_sample_reg[s]       <= fb_sample_reg[s-1];
+      fb_ecn_valid_reg[s]    <= fb_ecn_valid_reg[s-1];
+      fb_ecn_sample_reg[s]   <= fb_ecn_sample_reg[s-1];
+      fb_marked_reg[s]       <= fb_marked_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 4; s = s - 1) begin
+      fb_event_reg[s]       <= fb_event_reg[s-1];
+      fb_class_reg[s]       <= fb_class_reg[s-1];
+      fb_incarnation_reg[s] <= fb_incarnation_reg[s-1];
+      fb_raw_record_reg[s]  <= fb_raw_record_reg[s-1];
+      fb_raw_queue_reg[s]   <= fb_raw_queue_reg[s-1];
+      fb_raw_pacing_reg[s]  <= fb_raw_pacing_reg[s-1];
+      fb_raw_path_reg[s]    <= fb_raw_path_reg[s-1];
+      enq_accept_reg[s]     <= enq_accept_reg[s-1];
+      enq_reason_reg[s]     <= enq_reason_reg[s-1];
+      enq_incarnation_reg[s] <= enq_incarnation_reg[s-1];
+      enq_was_empty_reg[s]  <= enq_was_empty_reg[s-1];
+      enq_raw_record_reg[s] <= enq_raw_record_reg[s-1];
+      enq_raw_pacing_reg[s] <= enq_raw_pacing_reg[s-1];
+      rel_stale_reg[s]      <= rel_stale_reg[s-1];
+      rel_class_reg[s]      <= rel_class_reg[s-1];
+      rel_head_reg[s]       <= rel_head_reg[s-1];
+      rel_raw_record_reg[s] <= rel_raw_record_reg[s-1];
+      rel_raw_queue_reg[s]  <= rel_raw_queue_reg[s-1];
+      rel_raw_pacing_reg[s] <= rel_raw_pacing_reg[s-1];
+      rel_raw_path_reg[s]   <= rel_raw_path_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 5; s = s - 1) begin
+      fb_min_reg[s]  <= fb_min_reg[s-1];
+      fb_pass_reg[s] <= fb_pass_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 6; s = s - 1) begin
+      fb_srtt_valid_reg[s] <= fb_srtt_valid_reg[s-1];
+      rel_link_reg[s]      <= rel_link_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 7; s = s - 1) begin
+      fb_excess_reg[s]   <= fb_excess_reg[s-1];
+      fb_below_reg[s]    <= fb_below_reg[s-1];
+      fb_srtt_pre_reg[s] <= fb_srtt_pre_reg[s-1];
+      fb_ecn_pre_reg[s]  <= fb_ecn_pre_reg[s-1];
+      fb_srtt_new_reg[s] <= fb_srtt_new_reg[s-1];
+      rel_product_reg[s] <= rel_product_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 8; s = s - 1) begin
+      fb_term_delay_reg[s] <= fb_term_delay_reg[s-1];
+      fb_term_ecn_reg[s]   <= fb_term_ecn_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 9; s = s - 1) begin
+      fb_decrease_reg[s] <= fb_decrease_reg[s-1];
+      fb_increase_reg[s] <= fb_increase_reg[s-1];
+      fb_factor_reg[s]   <= fb_factor_reg[s-1];
+      rel_entropy_reg[s] <= rel_entropy_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 10; s = s - 1) begin
+      fb_cwnd_new_reg[s]     <= fb_cwnd_new_reg[s-1];
+      fb_inflight_new_reg[s] <= fb_inflight_new_reg[s-1];
+      enq_cwnd_eff_reg[s]    <= enq_cwnd_eff_reg[s-1];
+      enq_inflight_reg[s]    <= enq_inflight_reg[s-1];
+      rel_grant_reg[s]       <= rel_grant_reg[s-1];
+      rel_reject_reg[s]      <= rel_reject_reg[s-1];
+      rel_pop_reg[s]         <= rel_pop_reg[s-1];
+      rel_insert_reg[s]      <= rel_insert_reg[s-1];
+      rel_state_reg[s]       <= rel_state_reg[s-1];
+    end
+    for (s = LAST_STAGE; s >= 11; s = s - 1) begin
+      fb_insert_reg[s]        <= fb_insert_reg[s-1];
+      fb_next_release_reg[s]  <= fb_next_release_reg[s-1];
+      enq_insert_reg[s]       <= enq_insert_reg[s-1];
+      enq_next_release_reg[s] <= enq_next_release_reg[s-1];
+      rel_release_reg[s]      <= rel_release_reg[s-1];
+      rel_next_release_reg[s] <= rel_next_release_reg[s-1];
+    end
+
+    // stage 1
+    fb_valid_reg[1]    <= fb_issue;
+    fb_bank_reg[1]     <= fb_issue_bank;
+    fb_addr_reg[1]     <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+    fb_record_reg[1]   <= fb_issue_data[127:0];
+    fb_time_reg[1]     <= fb_issue_data[159:128];
+    fb_select_reg[1]   <= profile_select;
+    fb_sequence_reg[1] <= fb_issue_sequence;
+    enq_valid_reg[1]   <= enq_issue;
+    enq_bank_reg[1]    <= enq_issue_bank;
+    enq_addr_reg[1]    <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+    enq_length_reg[1]  <= enq_issue_entry[CONN_BITS+:LENGTH_WIDTH];
+    enq_class_reg[1]   <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+:CLASS_WIDTH];
+    enq_node_reg[1]    <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
+    enq_time_reg[1]    <= now_ns[31:0];
+    enq_select_reg[1]  <= profile_select;
+    rel_valid_reg[1]   <= rel_issue;
+    rel_bank_reg[1]    <= rel_issue_bank;
+    rel_addr_reg[1]    <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+    rel_node_incarnation_reg[1] <= rel_issue_node[CONN_BITS];
+    rel_time_reg[1]    <= now_ns[31:0];
+    rel_select_reg[1]  <= profile_select;
+
+    // FB stage 1 results
+    fb_ok_reg[2]           <= !fb_event_drop;
+    fb_sample_valid_reg[2] <= fb_sample_valid;
+    fb_sample_reg[2]       <= fb_sample;
+    fb_ecn_valid_reg[2]    <= fb_ecn_sample_valid;
+    fb_ecn_sample_reg[2]   <= fb_ecn_sample;
+    fb_marked_reg[2]       <= fb_marked;
+
+    // stage 2 results
+    fb_event_reg[3]        <= fb_event_2;
+    fb_class_reg[3]        <= ident_value[9+:3];
+    fb_incarnation_reg[3]  <= ident_value[12];
+    fb_raw_record_reg[3]   <= fb_rd_record;
+    fb_raw_queue_reg[3]    <= fb_rd_queue;
+    fb_raw_pacing_reg[3]   <= fb_rd_pacing;
+    fb_raw_path_reg[3]     <= fb_rd_path;
+    enq_accept_reg[3]      <= enq_accept;
+    enq_reason_reg[3]      <= enq_reason;
+    enq_incarnation_reg[3] <= enq_ident[12];
+    enq_was_empty_reg[3]   <= enq_pending_now == 0;
+    enq_raw_record_reg[3]  <= enq_rd_record;
+    enq_raw_pacing_reg[3]  <= enq_rd_pacing;
+    rel_stale_reg[3]       <= rel_stale_2;
+    rel_class_reg[3]       <= rel_ident[9+:3];
+    rel_head_reg[3]        <= rel_head_now;
+    rel_raw_record_reg[3]  <= rel_rd_record;
+    rel_raw_queue_reg[3]   <= rel_rd_queue;
+    rel_raw_pacing_reg[3]  <= rel_rd_pacing;
+    rel_raw_path_reg[3]    <= rel_rd_path;
+
+    fb_min_reg[4]         <= fb_min_out;
+    fb_pass_reg[4]        <= fb_sample_pass;
+    fb_srtt_valid_reg[5]  <= fb_srtt_sample_valid;
+    rel_link_reg[5]       <= link_rd_data;
+    fb_excess_reg[6]      <= fb_excess;
+    fb_below_reg[6]       <= fb_below_target;
+    fb_srtt_pre_reg[6]    <= fb_srtt_pre;
+    fb_ecn_pre_reg[6]     <= delay_value[24+:16];
+    fb_srtt_new_reg[6]    <= fb_srtt_eff_new;
+    rel_product_reg[6]    <= rel_product;
+    fb_term_delay_reg[7]  <= fb_term_delay;
+    fb_term_ecn_reg[7]    <= fb_term_ecn;
+    fb_decrease_reg[8]    <= fb_decrease;
+    fb_increase_reg[8]    <= fb_increase_allowed;
+    fb_factor_reg[8]      <= fb_factor;
+    rel_entropy_reg[8]    <= rel_select_entropy;
+    fb_cwnd_new_reg[9]    <= fb_cwnd_out;
+    fb_inflight_new_reg[9] <= fb_inflight_out;
+    enq_cwnd_eff_reg[9]   <= window_value[88+66+:22];
+    enq_inflight_reg[9]   <= window_value[88+22+:22];
+    rel_grant_reg[9]      <= rel_live_8 && rel_grant;
+    rel_reject_reg[9]     <= rel_live_8 && rel_reject_window;
+    rel_pop_reg[9]        <= rel_live_8 && rel_pop;
+    rel_insert_reg[9]     <= rel_live_8 && rel_insert;
+    rel_state_reg[9]      <= rel_state_out;
+    fb_insert_reg[10]     <= fb_event_reg[9] && fb_insert;
+    fb_next_release_reg[10] <= release_value[0+:32];
+    enq_insert_reg[10]    <= enq_accept_reg[9] && enq_insert;
+    enq_next_release_reg[10] <= release_value[64+:32];
+    rel_release_reg[10]   <= rel_release_time;
+    rel_next_release_reg[10] <= rel_release_new;
+
+    if (rst) begin
+      for (s = 1; s <= LAST_STAGE; s = s + 1) begin
+        fb_valid_reg[s]  <= 1'b0;
+        enq_valid_reg[s] <= 1'b0;
+        rel_valid_reg[s] <= 1'b0;
+      end
+    end
+  end
+
+  // CMD stages
+  always @(posedge clk) begin
+    cmd_valid_reg[1]    <= cmd_issue;
+    cmd_valid_reg[2]    <= cmd_valid_reg[1];
+    cmd_valid_reg[3]    <= cmd_valid_reg[2];
+    cmd_stage_op_reg[1] <= cmd_op_reg;
+    cmd_stage_op_reg[2] <= cmd_stage_op_reg[1];
+    cmd_stage_op_reg[3] <= cmd_stage_op_reg[2];
+    cmd_refuse_reg      <= (cmd_accept_in && !cmd_in_range) || cmd_refuse_2;
+    if (cmd_valid_reg[2]) cmd_read_reg <= cmd_read_value;
+    if (rst) begin
+      cmd_valid_reg[1] <= 1'b0;
+      cmd_valid_reg[2] <= 1'b0;
+      cmd_valid_reg[3] <= 1'b0;
+      cmd_refuse_reg   <= 1'b0;
+    end
+  end
+
+  // close flush walker
+  reg                    walk_active_reg;
+  reg [CONN_BITS-1:0]    walk_conn_reg;
+  reg [LENGTH_WIDTH-1:0] walk_length_reg;
+  reg [COUNT_WIDTH-1:0]  walk_remaining_reg;
+  reg [1:0]              walk_wait_reg;
+  reg                    walk_done_reg;
+  reg                    cmd_close_done_reg;
+  wire walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
+  wire walk_data = walk_wait_reg == 2'd2;
+
+  assign walk_read = walk_active_reg && walk_wait_reg == 2'd0 && !rel_valid_reg[2] && out_credit_ok[2];
+
+  always @(posedge clk) begin
+    walk_done_reg <= 1'b0;
+    if (rst) begin
+      walk_active_reg <= 1'b0;
+      walk_wait_reg   <= 2'd0;
+    end else if (walk_start) begin
+      walk_active_reg    <= 1'b1;
+      walk_conn_reg      <= cmd_conn_reg;
+      walk_node_reg      <= cmd_rd_queue[0+:POOL_WIDTH];
+      walk_length_reg    <= cmd_rd_queue[POOL_WIDTH+:LENGTH_WIDTH];
+      walk_remaining_reg <= cmd_pending;
+      walk_wait_reg      <= 2'd0;
+    end else if (walk_active_reg) begin
+      if (walk_read) begin
+        walk_wait_reg <= 2'd1;
+      end else if (walk_wait_reg == 2'd1) begin
+        walk_wait_reg <= 2'd2;
+      end else if (walk_data) begin
+        walk_wait_reg      <= 2'd0;
+        walk_node_reg      <= link_rd_data[0+:POOL_WIDTH];
+        walk_length_reg    <= link_rd_data[POOL_WIDTH+:LENGTH_WIDTH];
+        walk_remaining_reg <= walk_remaining_reg - 1'b1;
+        if (walk_remaining_reg == 1) begin
+          walk_active_reg <= 1'b0;
+          walk_done_reg   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cmd_close_done_reg <= cmd_at_data && cmd_close_ok && cmd_pending == 0;
+    if (rst) cmd_close_done_reg <= 1'b0;
+  end
+
+  assign cmd_done = (cmd_valid_reg[3] && !cmd_refuse_reg && cmd_stage_op_reg[3] != CMD_CLOSE) ||
+      cmd_close_done_reg || walk_done_reg;
+  assign cmd_refused = cmd_refuse_reg;
+  assign cmd_read_data = cmd_read_reg;
+
+  // records
+  function [63:0] grant_record;
+    input [1:0] kind;
+    input [CONN_BITS-1:0] conn;
+    input [15:0] entropy;
+    input [13:0] length;
+    input [18:0] release_field;
+    begin
+      grant_record = {release_field, length, entropy, {(13 - CONN_BITS) {1'b0}}, conn, kind};
+    end
+  endfunction
+
+  wire enq_at_record = enq_valid_reg[ENQ_RECORD_STAGE];
+  wire enq_reject = enq_at_record && !enq_accept_reg[ENQ_RECORD_STAGE];
+  wire [CONN_BITS-1:0] enq_record_conn = {enq_addr_reg[ENQ_RECORD_STAGE], enq_bank_reg[ENQ_RECORD_STAGE]};
+  wire rel_at_record = rel_valid_reg[INSERT_STAGE];
+  wire rel_record = rel_at_record && (rel_grant_reg[INSERT_STAGE] || rel_reject_reg[INSERT_STAGE]);
+  wire [CONN_BITS-1:0] rel_record_conn = {rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]};
+  wire [LENGTH_WIDTH-1:0] rel_record_length = rel_head_reg[INSERT_STAGE][POOL_WIDTH+:LENGTH_WIDTH];
+
+  assign out_reserve = {walk_read, rel_issue, enq_issue};
+  assign out_cancel = {1'b0, rel_at_record && !rel_record, enq_at_record && !enq_reject};
+  assign out_push = {walk_data, rel_record, enq_reject};
+  assign out_push_data = {
+    grant_record(KIND_REJECT, walk_conn_reg, {8'd0, REJECT_CLOSED}, walk_length_reg, 19'd0),
+    rel_grant_reg[INSERT_STAGE] ?
+        grant_record(KIND_GRANT, rel_record_conn, rel_entropy_reg[INSERT_STAGE], rel_record_length,
+                     rel_release_reg[INSERT_STAGE][18:0]) :
+        grant_record(KIND_REJECT, rel_record_conn, {8'd0, REJECT_WINDOW}, rel_record_length, 19'd0),
+    grant_record(KIND_REJECT, enq_record_conn, {8'd0, enq_reason_reg[ENQ_RECORD_STAGE]},
+                 enq_length_reg[ENQ_RECORD_STAGE], 19'd0)
+  };
+
+  // pool nodes returned
+  assign free_valid = {walk_data, enq_reject, rel_at_record && rel_pop_reg[INSERT_STAGE]};
+  assign free_node = {walk_node_reg, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]};
+
+  // error counters
+  reg [NUM_COUNTERS-1:0] count_reg;
+
+  always @* begin
+    count_reg = {NUM_COUNTERS{1'b0}};
+    if (enq_reject) begin
+      count_reg[COUNT_TX_INACTIVE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_INACTIVE;
+      count_reg[COUNT_TX_CLASS]    = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_CLASS;
+      count_reg[COUNT_TX_OVERSIZE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_OVERSIZE;
+      count_reg[COUNT_TX_PENDING]  = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_PENDING;
+    end
+    count_reg[COUNT_TX_WINDOW] = rel_at_record && rel_reject_reg[INSERT_STAGE];
+    count_reg[COUNT_TX_CLOSED] = walk_data;
+    count_reg[COUNT_STALE_NODE] = rel_at_record && rel_stale_reg[INSERT_STAGE];
+    count_reg[COUNT_FB_RANGE] = fb_valid_reg[2] && fb_drop_range_reg;
+    count_reg[COUNT_FB_TYPE] = fb_valid_reg[2] && fb_drop_type_reg;
+    count_reg[COUNT_FB_TRIM_DISABLED] = fb_valid_reg[2] && fb_drop_trim_reg;
+    count_reg[COUNT_FB_TS_FUTURE] = fb_valid_reg[2] && fb_ts_future_reg;
+    count_reg[COUNT_FB_TS_OLD] = fb_valid_reg[2] && fb_ts_old_reg;
+    count_reg[COUNT_FB_INACTIVE] = fb_valid_reg[2] && fb_drop_inactive;
+    count_reg[COUNT_FB_GENERATION] = fb_valid_reg[2] && fb_drop_generation;
+    count_reg[COUNT_FB_PATH] = fb_valid_reg[2] && fb_drop_path;
+    count_reg[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
+    count_reg[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
+    count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp;
+  end
+
+  reg fb_drop_range_reg;
+  reg fb_drop_type_reg;
+  reg fb_drop_trim_reg;
+  reg fb_ts_future_reg;
+  reg fb_ts_old_reg;
+
+  always @(posedge clk) begin
+    fb_drop_range_reg <= fb_drop_range;
+    fb_drop_type_reg  <= fb_drop_type;
+    fb_drop_trim_reg  <= fb_drop_trim;
+    fb_ts_future_reg  <= fb_ts_future;
+    fb_ts_old_reg     <= fb_ts_old;
+  end
+
+  assign count_increment = count_reg;
+  assign fb_window_valid = fb_valid_reg[APPLY_STAGE];
+  assign fb_window_sequence = fb_sequence_reg[APPLY_STAGE];
+
+  // wheel insert merge
+  reg  [NODE_WIDTH+32+3-1:0] insert_entry_reg[0:INSERT_DEPTH-1];
+  reg  [$clog2(INSERT_DEPTH)-1:0] insert_read_reg;
+  reg  [$clog2(INSERT_DEPTH)-1:0] insert_write_reg;
+  reg  [$clog2(INSERT_DEPTH):0] insert_count_reg;
+  wire [2:0] insert_push = {
+    rel_at_record && rel_insert_reg[INSERT_STAGE],
+    enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE],
+    fb_valid_reg[INSERT_STAGE] && fb_insert_reg[INSERT_STAGE]
+  };
+  wire [2:0] insert_cancel = {
+    rel_at_record && !rel_insert_reg[INSERT_STAGE],
+    enq_valid_reg[INSERT_STAGE] && !enq_insert_reg[INSERT_STAGE],
+    fb_valid_reg[INSERT_STAGE] && !fb_insert_reg[INSERT_STAGE]
+  };
+  wire [NODE_WIDTH+32+3-1:0] insert_data[0:2];
+  assign insert_data[0] = {
+    fb_class_reg[INSERT_STAGE],
+    later_time(fb_next_release_reg[INSERT_STAGE], fb_time_reg[INSERT_STAGE]),
+    fb_incarnation_reg[INSERT_STAGE], fb_addr_reg[INSERT_STAGE], fb_bank_reg[INSERT_STAGE]
+  };
+  assign insert_data[1] = {
+    enq_class_reg[INSERT_STAGE],
+    later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
+    enq_incarnation_reg[INSERT_STAGE], enq_addr_reg[INSERT_STAGE], enq_bank_reg[INSERT_STAGE]
+  };
+  assign insert_data[2] = {
+    rel_class_reg[INSERT_STAGE],
+    rel_next_release_reg[INSERT_STAGE],
+    rel_node_incarnation_reg[INSERT_STAGE], rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]
+  };
+  wire insert_pop = insert_count_reg != 0 && m_insert_ready;
+  wire [NODE_WIDTH+32+3-1:0] insert_head = insert_entry_reg[insert_read_reg];
+
+  assign m_insert_valid = insert_count_reg != 0;
+  assign m_insert_node  = insert_head[0+:NODE_WIDTH];
+  assign m_insert_time  = insert_head[NODE_WIDTH+:32];
+  assign m_insert_class = insert_head[NODE_WIDTH+32+:3];
+
+  always @(posedge clk) begin : l_insert
+    reg [$clog2(INSERT_DEPTH)-1:0] write_pointer;
+    reg [$clog2(INSERT_DEPTH):0] pushes;
+    reg [$clog2(INSERT_DEPTH):0] returns;
+    write_pointer = insert_write_reg;
+    pushes = 0;
+    for (c = 0; c < 3; c = c + 1) begin
+      if (insert_push[c]) begin
+        insert_entry_reg[write_pointer] <= insert_data[c];
+        write_pointer = write_pointer + 1'b1;
+        pushes = pushes + 1'b1;
+      end
+    end
+    returns = {{$clog2(INSERT_DEPTH) {1'b0}}, insert_pop} + insert_cancel[0] + insert_cancel[1] +
+        insert_cancel[2];
+    if (rst) begin
+      insert_read_reg  <= 0;
+      insert_write_reg <= 0;
+      insert_count_reg <= 0;
+      insert_free_reg  <= INSERT_DEPTH;
+    end else begin
+      insert_write_reg <= write_pointer;
+      if (insert_pop) insert_read_reg <= insert_read_reg + 1'b1;
+      insert_count_reg <= insert_count_reg + pushes - insert_pop;
+      insert_free_reg <= insert_free_reg + returns - fb_issue - enq_issue - rel_issue;
+    end
+  end
+
+endmodule
