@@ -1,0 +1,24 @@
+// rtl/lcc_defs.vh is read through the include path
++incdir+rtl
+rtl/lcc_top.v
+rtl/lcc_skid.v
+rtl/lcc_fifo.v
+rtl/lcc_ram_1r1w.v
+rtl/lcc_ram_tile.v
+rtl/lcc_csr.v
+rtl/lcc_conn_store.v
+rtl/lcc_store_forward.v
+rtl/lcc_fb_validate.v
+rtl/lcc_delay_est.v
+rtl/lcc_ecn_est.v
+rtl/lcc_ctrl_law.v
+rtl/lcc_recip.v
+rtl/lcc_pace.v
+rtl/lcc_release_product.v
+rtl/lcc_release_time.v
+rtl/lcc_sched.v
+rtl/lcc_admit.v
+rtl/lcc_wrr.v
+rtl/lcc_path_sel.v
+rtl/lcc_calendar.v
+rtl/lcc_out.v

@@ -1,0 +1,2 @@
+-f rtl/lcc.f
+-GMP_EN=0

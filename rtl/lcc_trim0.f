@@ -1,0 +1,2 @@
+-f rtl/lcc.f
+-GTRIM_EN=0
