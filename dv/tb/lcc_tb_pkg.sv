@@ -131,13 +131,13 @@ package lcc_tb_pkg;
   endfunction
 
   class lcc_request;
-    int unsigned     id;
-    bit       [12:0] conn;
-    bit       [13:0] length;
-    bit       [ 2:0] class_id;
-    bit       [33:0] reserved;
-    int              cycle;
-    longint unsigned engine_time;
+    int unsigned            id;
+    bit              [12:0] conn;
+    bit              [13:0] length;
+    bit              [ 2:0] class_id;
+    bit              [33:0] reserved;
+    int                     cycle;
+    longint unsigned        engine_time;
 
     function new(bit [12:0] conn = 0, bit [13:0] length = 0, bit [2:0] class_id = 0);
       this.conn = conn;
@@ -155,15 +155,15 @@ package lcc_tb_pkg;
   endclass
 
   class lcc_output_record;
-    bit       [ 1:0] kind;
-    bit       [12:0] conn;
-    bit       [15:0] entropy;
-    bit       [ 7:0] reason;
-    bit       [13:0] length;
-    bit       [18:0] release_time;
-    bit       [63:0] raw;
-    int              cycle;
-    longint unsigned engine_time;
+    bit              [ 1:0] kind;
+    bit              [12:0] conn;
+    bit              [15:0] entropy;
+    bit              [ 7:0] reason;
+    bit              [13:0] length;
+    bit              [18:0] release_time;
+    bit              [63:0] raw;
+    int                     cycle;
+    longint unsigned        engine_time;
 
     function void unpack(bit [63:0] data);
       raw = data;
@@ -179,33 +179,49 @@ package lcc_tb_pkg;
       if (kind == KIND_REJECT)
         return $sformatf("reject conn %0d reason %0d length %0d", conn, reason, length);
       return $sformatf(
-          "kind %0d conn %0d entropy %h length %0d release %h", kind, conn, entropy, length,
-          release_time);
+          "kind %0d conn %0d entropy %h length %0d release %h",
+          kind,
+          conn,
+          entropy,
+          length,
+          release_time
+      );
     endfunction
   endclass
 
   class lcc_feedback;
-    bit       [ 12:0] conn;
-    bit       [  7:0] generation;
-    bit       [  3:0] path;
-    bit       [  2:0] fb_type;
-    bit       [ 19:0] acked_bytes;
-    bit       [  7:0] acked_packets;
-    bit       [  7:0] ecn_count;
-    bit       [ 31:0] echo;
-    bit       [ 31:0] reserved;
-    int unsigned      id;
-    int               cycle;
-    longint unsigned  engine_time;
+    bit              [12:0] conn;
+    bit              [ 7:0] generation;
+    bit              [ 3:0] path;
+    bit              [ 2:0] fb_type;
+    bit              [19:0] acked_bytes;
+    bit              [ 7:0] acked_packets;
+    bit              [ 7:0] ecn_count;
+    bit              [31:0] echo;
+    bit              [31:0] reserved;
+    int unsigned            id;
+    int                     cycle;
+    longint unsigned        engine_time;
 
     function bit [127:0] pack();
-      return {reserved, echo, ecn_count, acked_packets, acked_bytes, fb_type, path, generation, conn};
+      return {
+        reserved, echo, ecn_count, acked_packets, acked_bytes, fb_type, path, generation, conn
+      };
     endfunction
 
     function string sprint();
       return $sformatf(
           "feedback %0d conn %0d gen %0d path %0d type %0d bytes %0d packets %0d ecn %0d echo %0d",
-          id, conn, generation, path, fb_type, acked_bytes, acked_packets, ecn_count, echo);
+          id,
+          conn,
+          generation,
+          path,
+          fb_type,
+          acked_bytes,
+          acked_packets,
+          ecn_count,
+          echo
+      );
     endfunction
   endclass
 
@@ -216,24 +232,24 @@ package lcc_tb_pkg;
     bit [15:0] ai_step = 4096;
     bit [19:0] rtt_floor = 1000;
     bit [19:0] rtt_target = 12000;
-    bit [ 2:0] srtt_shift = 3;
-    bit [ 2:0] ecn_shift = 4;
-    bit [ 3:0] outlier = 8;
-    bit [ 7:0] md_max = 128;
-    bit [ 7:0] trim_md = 64;
+    bit [2:0] srtt_shift = 3;
+    bit [2:0] ecn_shift = 4;
+    bit [3:0] outlier = 8;
+    bit [7:0] md_max = 128;
+    bit [7:0] trim_md = 64;
     bit [15:0] gain_d = 262;
     bit [15:0] gain_e = 32768;
     bit [15:0] min_window = 9766;
     bit [31:0] pace_min = 328;
     bit [31:0] pace_max = 6553600;
-    bit [ 7:0] weight = 1;
-    bit [ 4:0] path_count = NUM_PATHS;
+    bit [7:0] weight = 1;
+    bit [4:0] path_count = NUM_PATHS;
     bit [11:0] pending_limit = 64;
-    bit [ 3:0] score_init = 8;
-    bit [ 3:0] ack_step = 1;
-    bit [ 3:0] ecn_penalty = 2;
-    bit [ 3:0] trim_penalty = 4;
-    bit [ 2:0] bad_limit = 3;
+    bit [3:0] score_init = 8;
+    bit [3:0] ack_step = 1;
+    bit [3:0] ecn_penalty = 2;
+    bit [3:0] trim_penalty = 4;
+    bit [2:0] bad_limit = 3;
 
     function lcc_profile copy();
       lcc_profile other = new();
@@ -380,8 +396,21 @@ package lcc_tb_pkg;
     function string sprint();
       return $sformatf(
           "active %0d gen %0d class %0d inc %0d state %0d pending %0d cwnd %0d inflight %0d srtt %0d min_rtt %0d ecn %0d ai %0d pace %0d next_release %0d",
-          active(), generation(), class_id(), incarnation(), state(), pending(), cwnd(), inflight(),
-          srtt(), min_rtt(), ecn_fraction(), ai_count_low(), pace(), next_release());
+          active(),
+          generation(),
+          class_id(),
+          incarnation(),
+          state(),
+          pending(),
+          cwnd(),
+          inflight(),
+          srtt(),
+          min_rtt(),
+          ecn_fraction(),
+          ai_count_low(),
+          pace(),
+          next_release()
+      );
     endfunction
   endclass
 
@@ -407,44 +436,44 @@ package lcc_tb_pkg;
 
   // feedback event as applied to one connection
   class lcc_fb_event;
-    lcc_feedback     feedback;
-    longint unsigned event_time;
-    lcc_profile      profile;
-    bit              sample_valid;
-    bit       [31:0] sample;
-    int              stall_at_handshake;
+    lcc_feedback            feedback;
+    longint unsigned        event_time;
+    lcc_profile             profile;
+    bit                     sample_valid;
+    bit              [31:0] sample;
+    int                     stall_at_handshake;
   endclass
 
   // One candidate state of a connection, the fields of the spec's
   // connection state table plus the bookkeeping of this candidate.
   class lcc_conn_state;
-    bit                   active;
-    bit            [ 7:0] generation;
-    bit            [ 2:0] class_id;
-    bit                   incarnation;
-    bit            [21:0] cwnd;
-    bit            [21:0] inflight;
-    bit            [21:0] ai_count;
-    bit            [23:0] srtt;
-    bit            [19:0] min_rtt;
-    bit            [15:0] min_start;
-    bit            [15:0] ecn_fraction;
-    bit            [23:0] last_decrease;
-    bit            [31:0] next_release;
-    bit            [31:0] pace;
-    bit            [15:0] slot                [16];
+    bit                     active;
+    bit              [ 7:0] generation;
+    bit              [ 2:0] class_id;
+    bit                     incarnation;
+    bit              [21:0] cwnd;
+    bit              [21:0] inflight;
+    bit              [21:0] ai_count;
+    bit              [23:0] srtt;
+    bit              [19:0] min_rtt;
+    bit              [15:0] min_start;
+    bit              [15:0] ecn_fraction;
+    bit              [23:0] last_decrease;
+    bit              [31:0] next_release;
+    bit              [31:0] pace;
+    bit              [15:0] slot               [16];
 
     // window of next_release values left by OPEN, whose time is known
     // only between the write handshake and the observed completion
-    bit                   next_release_loose;
-    bit            [31:0] next_release_low;
-    bit            [31:0] next_release_high;
+    bit                     next_release_loose;
+    bit              [31:0] next_release_low;
+    bit              [31:0] next_release_high;
     // lower bound of the next release decision time
-    longint unsigned      release_lower;
+    longint unsigned        release_lower;
     // feedback events this candidate orders after a release in flight
-    lcc_fb_event          deferred            [$];
+    lcc_fb_event            deferred           [ $];
     // feedback counters 13 to 18 charged by this candidate
-    int unsigned          fb_counts           [6];
+    int unsigned            fb_counts          [ 6];
 
     function lcc_conn_state copy();
       lcc_conn_state other = new();
@@ -489,8 +518,22 @@ package lcc_tb_pkg;
     function string sprint();
       return $sformatf(
           "active %0d gen %0d class %0d inc %0d cwnd %0d inflight %0d ai %0d srtt %0d min_rtt %0d min_start %0d ecn %0d last_dec %0d next_release %0d pace %0d deferred %0d",
-          active, generation, class_id, incarnation, cwnd, inflight, ai_count, srtt, min_rtt,
-          min_start, ecn_fraction, last_decrease, next_release, pace, deferred.size());
+          active,
+          generation,
+          class_id,
+          incarnation,
+          cwnd,
+          inflight,
+          ai_count,
+          srtt,
+          min_rtt,
+          min_start,
+          ecn_fraction,
+          last_decrease,
+          next_release,
+          pace,
+          deferred.size()
+      );
     endfunction
   endclass
 
@@ -536,12 +579,12 @@ package lcc_tb_pkg;
       longint unsigned m, i, y0, t, u, y;
       k = 0;
       for (int b = 0; b < 22; b++) if (c[b]) k = b;
-      m = ((c << (21 - k)) >> 6) & 64'hFFFF;
-      i = (m >> 8) & 64'h7F;
+      m  = ((c << (21 - k)) >> 6) & 64'hFFFF;
+      i  = (m >> 8) & 64'h7F;
       y0 = (64'd1 << 31) / ((64'd1 << 15) + (i << 8) + 64'd128);
-      t = m * y0;
-      u = ((64'd1 << 32) - t) >> 16;
-      y = (y0 * u) >> 15;
+      t  = m * y0;
+      u  = ((64'd1 << 32) - t) >> 16;
+      y  = (y0 * u) >> 15;
       y1 = (y > 65535) ? 16'hFFFF : 16'(y);
     endfunction
 
@@ -575,7 +618,7 @@ package lcc_tb_pkg;
 
     static function bit [15:0] entropy(int conn, int slot_index, int epoch);
       bit [15:0] base = 16'((conn * 40503) & 32'hFFFF);
-      bit [7:0] pair = {4'(epoch), 4'(slot_index)};
+      bit [ 7:0] pair = {4'(epoch), 4'(slot_index)};
       return base ^ {pair, pair};
     endfunction
 
@@ -792,69 +835,70 @@ package lcc_tb_pkg;
 
   // expected answer of one request
   class lcc_expected;
-    lcc_request request;
+    lcc_request             request;
     // immediate reasons it may be rejected with, as a bit mask by code
-    bit [15:0]  reject_mask;
+    bit              [15:0] reject_mask;
     // it may instead sit in the queue and be answered in order
-    bit         may_queue;
+    bit                     may_queue;
     // engine time of its arrival
-    longint unsigned arrival_time;
+    longint unsigned        arrival_time;
   endclass
 
   class lcc_conn_entry;
-    lcc_conn_state candidates[$];
-    lcc_expected   queue     [$];
-    lcc_expected   immediate [$];
-    bit            closing;
-    int            close_cycle;
-    int            command_cycle;
-    int            command_done_cycle;
-    bit            loose;
-    int            last_feedback_cycle;
+    lcc_conn_state   candidates          [$];
+    lcc_expected     queue               [$];
+    lcc_expected     immediate           [$];
+    bit              closing;
+    int              close_cycle;
+    int              command_cycle;
+    int              command_done_cycle;
+    bit              loose;
+    int              last_feedback_cycle;
     longint unsigned last_release_time;
-    bit            has_release;
+    bit              has_release;
   endclass
 
   // Scoreboard around the reference model. It keeps, per connection, the
   // candidate states that the spec's free orderings allow, prunes them by
   // what the outputs and READ show, and checks every answer.
   class lcc_scoreboard;
-    int              cycle;
-    longint unsigned engine_time;
-    int              errors;
-    int              warnings;
+    int                     cycle;
+    longint unsigned        engine_time;
+    int                     errors;
+    int                     warnings;
 
-    lcc_conn_entry   entries[int];
-    lcc_profile      staging;
-    lcc_profile      active_profile[NUM_CLASSES];
-    lcc_profile      previous_profile[NUM_CLASSES];
-    int              apply_cycle[NUM_CLASSES];
-    int              last_apply_accept_cycle;
-    bit              apply_written;
-    bit [2:0]        apply_written_class;
-    bit [31:0]       lead;
-    bit [31:0]       horizon;
-    bit [31:0]       staging_words[PROFILE_WORDS];
+    lcc_conn_entry          entries[int];
+    lcc_profile             staging;
+    lcc_profile             active_profile            [  NUM_CLASSES];
+    lcc_profile             previous_profile          [  NUM_CLASSES];
+    int                     apply_cycle               [  NUM_CLASSES];
+    int                     last_apply_accept_cycle;
+    bit                     apply_written;
+    bit              [ 2:0] apply_written_class;
+    bit              [31:0] lead;
+    bit              [31:0] horizon;
+    bit              [31:0] staging_words             [PROFILE_WORDS];
 
     // error counters as a range of allowed values
-    longint unsigned count_low[NUM_COUNTERS];
-    longint unsigned count_high[NUM_COUNTERS];
+    longint unsigned        count_low                 [ NUM_COUNTERS];
+    longint unsigned        count_high                [ NUM_COUNTERS];
 
     // command in progress
-    bit              command_busy;
-    int              command_conn;
-    int              command_op;
-    bit [31:0]       command_conn_register;
-    lcc_conn_state   command_saved[$];
-    bit              command_predicted_refused;
-    bit              command_refusal_loose;
-    longint unsigned command_time;
+    bit                     command_busy;
+    bit                     init_done;
+    int                     command_conn;
+    int                     command_op;
+    bit              [31:0] command_conn_register;
+    lcc_conn_state          command_saved             [            $];
+    bit                     command_predicted_refused;
+    bit                     command_refusal_loose;
+    longint unsigned        command_time;
 
-    int              stall_cycles;
-    int              outstanding_count;
-    int unsigned     grants;
-    int unsigned     rejects;
-    int unsigned     max_candidates;
+    int                     stall_cycles;
+    int                     outstanding_count;
+    int unsigned            grants;
+    int unsigned            rejects;
+    int unsigned            max_candidates;
 
     function new();
       staging = new();
@@ -883,6 +927,7 @@ package lcc_tb_pkg;
         count_high[i] = 0;
       end
       command_busy = 1'b0;
+      init_done = 1'b0;
       command_conn_register = 0;
       outstanding_count = 0;
       apply_written = 1'b0;
@@ -903,7 +948,8 @@ package lcc_tb_pkg;
     endfunction
 
     function bit [7:0] generation_of(int conn);
-      return entry(conn).candidates[0].generation;
+      lcc_conn_entry item = entry(conn);
+      return item.candidates[0].generation;
     endfunction
 
     function int outstanding();
@@ -950,7 +996,8 @@ package lcc_tb_pkg;
         if (force_all ||
             cycle - state.deferred[0].feedback.cycle - (stall_cycles - state.deferred[0].stall_at_handshake) >
             FB_ORDER_CYCLES + 64) begin
-          foreach (state.deferred[j]) void'(lcc_ref_model::apply_feedback(state, state.deferred[j]));
+          foreach (state.deferred[j])
+          void'(lcc_ref_model::apply_feedback(state, state.deferred[j]));
           state.deferred.delete();
         end
       end
@@ -1014,7 +1061,7 @@ package lcc_tb_pkg;
           end
           pending_high = item.queue.size() >= profiles[p].pending_limit;
           // releases the output has not shown yet may have emptied the queue
-          pending_low = pending_high && !exact_pending(item, profiles[p]);
+          pending_low  = pending_high && !exact_pending(item, profiles[p]);
           if (pending_high) mask[REJECT_PENDING] = 1;
           if (!pending_high || pending_low) queued_possible = 1;
         end
@@ -1025,7 +1072,7 @@ package lcc_tb_pkg;
         return;
       end
       expected.reject_mask = mask;
-      expected.may_queue = 1;
+      expected.may_queue   = 1;
       if (item.queue.size() == 0) begin
         foreach (item.candidates[i])
         if (item.candidates[i].release_lower < request.engine_time)
@@ -1095,9 +1142,9 @@ package lcc_tb_pkg;
           use_item.stall_at_handshake = stall_cycles;
           use_item.profile = profiles[p];
           // a release of this connection may be in flight ahead of the event
-          if (item.queue.size() != 0 &&
-              (state.deferred.size() != 0 ||
-               lcc_ref_model::wake(state, profiles[p], item.queue[0].request.length))) begin
+          if (item.queue.size() != 0 && (state.deferred.size() != 0 || lcc_ref_model::wake(
+                  state, profiles[p], item.queue[0].request.length
+              ))) begin
             lcc_conn_state later = state.copy();
             later.deferred.push_back(use_item);
             next.push_back(later);
@@ -1240,8 +1287,12 @@ package lcc_tb_pkg;
         end
       end
       if (next.size() == 0) begin
-        error($sformatf("%s does not match the model: %s (state %s)", record.sprint(), reasons[0],
-                        item.candidates[0].sprint()));
+        error($sformatf(
+              "%s does not match the model: %s (state %s)",
+              record.sprint(),
+              reasons[0],
+              item.candidates[0].sprint()
+              ));
         return;
       end
       item.candidates = next;
@@ -1260,15 +1311,27 @@ package lcc_tb_pkg;
       end
       if (record.kind == KIND_REJECT) begin
         if (fit || state.inflight != 0) begin
-          why = $sformatf("WINDOW reject with fit %0d inflight %0d cwnd_eff %0d", fit,
-                          state.inflight, lcc_ref_model::cwnd_eff(state, profile));
+          why = $sformatf(
+              "WINDOW reject with fit %0d inflight %0d cwnd_eff %0d",
+              fit,
+              state.inflight,
+              lcc_ref_model::cwnd_eff(
+                  state, profile
+              )
+          );
           return 0;
         end
         return 1;
       end
       if (!fit) begin
-        why = $sformatf("grant above the window: inflight %0d length %0d cwnd_eff %0d",
-                        state.inflight, record.length, lcc_ref_model::cwnd_eff(state, profile));
+        why = $sformatf(
+            "grant above the window: inflight %0d length %0d cwnd_eff %0d",
+            state.inflight,
+            record.length,
+            lcc_ref_model::cwnd_eff(
+                state, profile
+            )
+        );
         return 0;
       end
       if (!entropy_ok(record.conn, state, profile, record.entropy)) begin
@@ -1284,17 +1347,18 @@ package lcc_tb_pkg;
           // OPEN time known only within a window: next_release lies in it
           next_release = state.next_release_high;
         end
-        if (record.release_time == next_release[18:0] &&
-            max_time32(next_release, 32'(low + DECISION_LATENCY_NS)) == next_release) begin
+        if (record.release_time == next_release[18:0] && max_time32(
+                next_release, 32'(low + DECISION_LATENCY_NS)
+            ) == next_release) begin
           release_time = next_release;
           found = 1;
         end else begin
           longint unsigned base = low + DECISION_LATENCY_NS;
           longint unsigned offset = 19'(record.release_time - base[18:0]);
           longint unsigned decision = low + offset;
-          if (decision <= high &&
-              max_time32(next_release, 32'(decision + DECISION_LATENCY_NS)) ==
-              32'(decision + DECISION_LATENCY_NS)) begin
+          if (decision <= high && max_time32(
+                  next_release, 32'(decision + DECISION_LATENCY_NS)
+              ) == 32'(decision + DECISION_LATENCY_NS)) begin
             release_time = 32'(decision + DECISION_LATENCY_NS);
             found = 1;
             state.release_lower = decision;
@@ -1302,8 +1366,12 @@ package lcc_tb_pkg;
         end
         if (!found) begin
           why = $sformatf(
-              "release field %h: next_release %0d, decision window %0d to %0d", record.release_time,
-              next_release, low, high);
+              "release field %h: next_release %0d, decision window %0d to %0d",
+              record.release_time,
+              next_release,
+              low,
+              high
+          );
           return 0;
         end
         if (state.release_lower < low) state.release_lower = low;
@@ -1350,8 +1418,7 @@ package lcc_tb_pkg;
           horizon[31:20] = 0;
         end
         REG_CMD_CONN: begin
-          for (int b = 0; b < 3; b++)
-          if (strobes[b]) command_conn_register[b*8+:8] = data[b*8+:8];
+          for (int b = 0; b < 3; b++) if (strobes[b]) command_conn_register[b*8+:8] = data[b*8+:8];
           command_conn_register = command_conn_register & 32'h0007_1FFF;
         end
         REG_CMD_CTRL: start_command(data[1:0]);
@@ -1388,16 +1455,15 @@ package lcc_tb_pkg;
       int conn = command_conn_register[12:0];
       int class_id = command_conn_register[18:16];
       lcc_conn_entry item;
+      if (op == CMD_NONE) return;
+      if (command_busy || !init_done) begin
+        count(COUNT_CMD_REFUSED);
+        return;
+      end
       command_op = op;
       command_conn = conn;
       command_time = engine_time;
       command_refusal_loose = 0;
-      if (op == CMD_NONE) return;
-      if (command_busy) begin
-        count(COUNT_CMD_REFUSED);
-        command_predicted_refused = 1;
-        return;
-      end
       command_busy = 1;
       command_predicted_refused = 0;
       if (op == CMD_READ) return;
@@ -1452,8 +1518,13 @@ package lcc_tb_pkg;
       command_busy = 0;
       if (op == CMD_READ || conn >= NUM_CONN) begin
         if (refused != command_predicted_refused)
-          error($sformatf("command %0d on conn %0d refused %0d, model %0d", op, conn, refused,
-                          command_predicted_refused));
+          error($sformatf(
+                "command %0d on conn %0d refused %0d, model %0d",
+                op,
+                conn,
+                refused,
+                command_predicted_refused
+                ));
         return;
       end
       item = entry(conn);
@@ -1468,8 +1539,13 @@ package lcc_tb_pkg;
           item.closing = 1;
           count(COUNT_CMD_REFUSED);
         end else begin
-          error($sformatf("command %0d on conn %0d refused %0d, model %0d", op, conn, refused,
-                          command_predicted_refused));
+          error($sformatf(
+                "command %0d on conn %0d refused %0d, model %0d",
+                op,
+                conn,
+                refused,
+                command_predicted_refused
+                ));
         end
       end
     endfunction
@@ -1491,8 +1567,13 @@ package lcc_tb_pkg;
         else if (first_difference == "") first_difference = difference;
       end
       if (kept.size() == 0) begin
-        error($sformatf("conn %0d read back differs from the model: %s\n  read  %s\n  model %s",
-                        conn, first_difference, record.sprint(), item.candidates[0].sprint()));
+        error($sformatf(
+              "conn %0d read back differs from the model: %s\n  read  %s\n  model %s",
+              conn,
+              first_difference,
+              record.sprint(),
+              item.candidates[0].sprint()
+              ));
         return;
       end
       item.candidates = kept;
@@ -1556,7 +1637,7 @@ package lcc_tb_pkg;
             entry_high = max_u64(entry_high, amount);
           end
           if (entries[conn].candidates.size() != 0) begin
-            low  += entry_low;
+            low += entry_low;
             high += entry_high;
           end
         end
@@ -1579,9 +1660,14 @@ package lcc_tb_pkg;
     function void final_checks();
       foreach (entries[conn]) begin
         if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0)
-          error($sformatf("conn %0d: %0d queued and %0d immediate answers missing", conn,
-                          entries[conn].queue.size(), entries[conn].immediate.size()));
-        if (entries[conn].candidates.size() == 0) error($sformatf("conn %0d: no model state", conn));
+          error($sformatf(
+                "conn %0d: %0d queued and %0d immediate answers missing",
+                conn,
+                entries[conn].queue.size(),
+                entries[conn].immediate.size()
+                ));
+        if (entries[conn].candidates.size() == 0)
+          error($sformatf("conn %0d: no model state", conn));
       end
       $display("scoreboard: %0d grants, %0d rejects, at most %0d candidate states", grants,
                rejects, max_candidates);
@@ -1669,57 +1755,57 @@ package lcc_tb_pkg;
   endclass
 
   class lcc_env;
-    virtual lcc_clock_if clock_vif;
-    virtual lcc_txreq_if txreq_vif;
-    virtual lcc_txgnt_if txgnt_vif;
-    virtual lcc_fb_if    fb_vif;
-    virtual lcc_axil_if  axil_vif;
+    virtual lcc_clock_if        clock_vif;
+    virtual lcc_txreq_if        txreq_vif;
+    virtual lcc_txgnt_if        txgnt_vif;
+    virtual lcc_fb_if           fb_vif;
+    virtual lcc_axil_if         axil_vif;
 
-    lcc_axil_driver      axil;
-    lcc_scoreboard       scoreboard;
-    lcc_observer         observers[$];
+    lcc_axil_driver             axil;
+    lcc_scoreboard              scoreboard;
+    lcc_observer                observers            [$];
 
     // cycles since the start, counted at each sample point
-    int                  cycle;
+    int                         cycle;
     // engine time E after the coming clock edge, and before it
-    longint unsigned     engine_time;
-    longint unsigned     engine_time_before;
-    int unsigned         time_backward_cycles;
+    longint unsigned            engine_time;
+    longint unsigned            engine_time_before;
+    int unsigned                time_backward_cycles;
 
     // stimulus queues and knobs
-    lcc_request          request_queue[$];
-    lcc_feedback         feedback_queue[$];
-    int                  request_gap_percent = 0;
-    int                  feedback_gap_percent = 0;
-    ready_mode_e         ready_mode = READY_ALWAYS;
-    int                  ready_percent = 100;
-    int                  time_step_min = 2;
-    int                  time_step_max = 3;
-    longint unsigned     time_jump;
-    bit                  time_override_valid;
-    longint unsigned     time_override;
-    int                  watchdog_cycles = 200000;
-    bit                  in_reset;
+    lcc_request                 request_queue        [$];
+    lcc_feedback                feedback_queue       [$];
+    int                         request_gap_percent       = 0;
+    int                         feedback_gap_percent      = 0;
+    ready_mode_e                ready_mode                = READY_ALWAYS;
+    int                         ready_percent             = 100;
+    int                         time_step_min             = 2;
+    int                         time_step_max             = 3;
+    longint unsigned            time_jump;
+    bit                         time_override_valid;
+    longint unsigned            time_override;
+    int                         watchdog_cycles           = 200000;
+    bit                         in_reset;
 
     // counts of transfers
-    int unsigned         requests_sent;
-    int unsigned         feedback_sent;
-    int unsigned         outputs_seen;
-    int unsigned         next_request_id;
-    int unsigned         next_feedback_id;
-    int                  last_progress_cycle;
-    bit                  request_taken;
-    bit                  feedback_taken;
+    int unsigned                requests_sent;
+    int unsigned                feedback_sent;
+    int unsigned                outputs_seen;
+    int unsigned                next_request_id;
+    int unsigned                next_feedback_id;
+    int                         last_progress_cycle;
+    bit                         request_taken;
+    bit                         feedback_taken;
 
     // AXI4-Lite write in progress, seen by the monitor
-    bit                  write_address_seen;
-    bit                  write_data_seen;
-    bit [11:0]           write_address;
-    bit [31:0]           write_data;
-    bit [3:0]            write_strobes;
+    bit                         write_address_seen;
+    bit                         write_data_seen;
+    bit                  [11:0] write_address;
+    bit                  [31:0] write_data;
+    bit                  [ 3:0] write_strobes;
 
-    int                  errors;
-    bit                  stopped;
+    int                         errors;
+    bit                         stopped;
 
     function new(virtual lcc_clock_if clock_vif, virtual lcc_txreq_if txreq_vif,
                  virtual lcc_txgnt_if txgnt_vif, virtual lcc_fb_if fb_vif,
@@ -1793,7 +1879,7 @@ package lcc_tb_pkg;
       int start = cycle;
       while ((request_queue.size() != 0 || feedback_queue.size() != 0 ||
               txreq_vif.tvalid || fb_vif.tvalid) && cycle - start < limit)
-      @(posedge clock_vif.sample);
+        @(posedge clock_vif.sample);
       if (cycle - start >= limit) error("inputs not accepted in time");
     endtask
 
@@ -1803,8 +1889,8 @@ package lcc_tb_pkg;
       wait_inputs_sent(limit);
       while (scoreboard.outstanding() != 0 && cycle - start < limit) @(posedge clock_vif.sample);
       if (scoreboard.outstanding() != 0)
-        error($sformatf("%0d requests unanswered after %0d cycles", scoreboard.outstanding(),
-                        cycle - start));
+        error($sformatf(
+              "%0d requests unanswered after %0d cycles", scoreboard.outstanding(), cycle - start));
       // let the store settle
       wait_cycles(40);
     endtask
@@ -1835,6 +1921,7 @@ package lcc_tb_pkg;
         axil.read(REG_STATUS, status, response);
       end while (!status[0] && cycle - start < limit);
       if (!status[0]) error($sformatf("init_done not set %0d cycles after reset", cycle - start));
+      scoreboard.init_done = status[0];
     endtask
 
     // registers
@@ -1842,15 +1929,13 @@ package lcc_tb_pkg;
     task write_register(bit [11:0] address, bit [31:0] data, bit [3:0] strobes = 4'hF);
       bit [1:0] response;
       axil.write(address, data, response, strobes);
-      if (response != RESP_OKAY)
-        error($sformatf("write %h answered %0d", address, response));
+      if (response != RESP_OKAY) error($sformatf("write %h answered %0d", address, response));
     endtask
 
     task read_register(bit [11:0] address, output bit [31:0] data);
       bit [1:0] response;
       axil.read(address, data, response);
-      if (response != RESP_OKAY)
-        error($sformatf("read %h answered %0d", address, response));
+      if (response != RESP_OKAY) error($sformatf("read %h answered %0d", address, response));
     endtask
 
     task read_counter(int index, output bit [31:0] value);
@@ -1864,11 +1949,10 @@ package lcc_tb_pkg;
     // Writes the staging profile and applies it. refused returns the
     // status bit read after the write.
     task apply_profile(int class_id, lcc_profile profile, output bit refused);
-      bit [31:0] words[PROFILE_WORDS];
+      bit [31:0] words  [PROFILE_WORDS];
       bit [31:0] status;
       profile.to_words_array(words);
-      for (int i = 0; i < PROFILE_WORDS; i++)
-      write_register(REG_STAGING + 12'(4 * i), words[i]);
+      for (int i = 0; i < PROFILE_WORDS; i++) write_register(REG_STAGING + 12'(4 * i), words[i]);
       write_register(REG_APPLY, 32'(class_id));
       read_register(REG_STATUS, status);
       refused = status[3];
@@ -1947,7 +2031,7 @@ package lcc_tb_pkg;
       bit feedback_handshake;
       bit output_handshake;
       cycle++;
-      scoreboard.cycle = cycle;
+      scoreboard.cycle   = cycle;
       engine_time_before = engine_time;
       if (clock_vif.rst) begin
         engine_time = 0;
@@ -2004,13 +2088,14 @@ package lcc_tb_pkg;
 
       // watchdog: held-low output is the test's choice, not a hang
       if (ready_mode == READY_LOW) last_progress_cycle = cycle;
-      if (scoreboard.outstanding() == 0 && request_queue.size() == 0 &&
-          feedback_queue.size() == 0)
+      if (scoreboard.outstanding() == 0 && request_queue.size() == 0 && feedback_queue.size() == 0)
         last_progress_cycle = cycle;
       if (cycle - last_progress_cycle > watchdog_cycles && !stopped) begin
         error($sformatf(
               "watchdog: no record moved for %0d cycles with %0d requests unanswered",
-              watchdog_cycles, scoreboard.outstanding()));
+              watchdog_cycles,
+              scoreboard.outstanding()
+              ));
         stopped = 1'b1;
       end
     endfunction
@@ -2043,8 +2128,9 @@ package lcc_tb_pkg;
           void'(request_queue.pop_front());
           txreq_vif.tvalid = 1'b0;
         end
-        if (!txreq_vif.tvalid && request_queue.size() != 0 &&
-            $urandom_range(99) >= request_gap_percent) begin
+        if (!txreq_vif.tvalid && request_queue.size() != 0 && $urandom_range(
+                99
+            ) >= request_gap_percent) begin
           txreq_vif.tvalid = 1'b1;
           txreq_vif.tdata  = request_queue[0].pack();
         end
@@ -2052,8 +2138,9 @@ package lcc_tb_pkg;
           void'(feedback_queue.pop_front());
           fb_vif.tvalid = 1'b0;
         end
-        if (!fb_vif.tvalid && feedback_queue.size() != 0 &&
-            $urandom_range(99) >= feedback_gap_percent) begin
+        if (!fb_vif.tvalid && feedback_queue.size() != 0 && $urandom_range(
+                99
+            ) >= feedback_gap_percent) begin
           fb_vif.tvalid = 1'b1;
           fb_vif.tdata  = feedback_queue[0].pack();
         end
@@ -2092,9 +2179,9 @@ package lcc_tb_pkg;
   // Base test. A test overrides body() and the observer hooks it needs.
   class lcc_base_test extends lcc_observer;
     lcc_env env;
-    string  name = "base";
+    string  name         = "base";
     int     errors;
-    int     seed = 1;
+    int     seed         = 1;
     int     reset_cycles = 8;
 
     function new(lcc_env env);

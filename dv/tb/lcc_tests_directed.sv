@@ -34,9 +34,51 @@ class lcc_directed_test extends lcc_base_test;
     lcc_feedback feedback;
     env.wait_inputs_sent();
     feedback = env.make_feedback(conn, path, fb_type, acked_bytes, packets, ecn, 0);
-    feedback.echo = 32'(env.clock_vif.time_ns + 3 - rtt);
+    feedback.echo = 32'(env.clock_vif.time_ns + env.time_step_max - rtt);
     env.send_feedback(feedback);
     env.wait_inputs_sent();
+  endtask
+
+
+  task apply_checked(int class_id, lcc_profile profile);
+    bit refused;
+    env.wait_apply_idle();
+    env.apply_profile(class_id, profile, refused);
+    check(!refused, $sformatf("apply of class %0d refused", class_id));
+  endtask
+
+  // a profile whose window is fixed at `window` bytes
+  function lcc_profile fixed_window(int window, int pending_limit = 64);
+    lcc_profile profile = new();
+    profile.cwnd_min = 22'(window);
+    profile.cwnd_max = 22'(window);
+    profile.cwnd_init = 22'(window);
+    profile.pending_limit = 12'(pending_limit);
+    return profile;
+  endfunction
+
+  task wait_outputs(int conn, int kind, int total, int limit = 20000);
+    int start = env.cycle;
+    while (count_outputs(conn, kind) < total && env.cycle - start < limit) env.wait_cycles(1);
+    check(count_outputs(conn, kind) >= total, $sformatf(
+          "conn %0d: %0d records of kind %0d, expected %0d",
+          conn,
+          count_outputs(
+              conn, kind
+          ),
+          kind,
+          total
+          ));
+  endtask
+
+  function void check_exact(int conn);
+    check(!env.scoreboard.entry(conn).loose, $sformatf("conn %0d left bit-exact checking", conn));
+  endfunction
+
+  virtual task start();
+    super.start();
+    env.time_step_min = 2;
+    env.time_step_max = 2;
   endtask
 
   // the last grant seen of a connection
@@ -129,11 +171,839 @@ class test_reset_values extends lcc_directed_test;
   endtask
 endclass
 
+
+// open, read, close and the refused commands
+class test_open_close_read extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit refused;
+    bit [31:0] status;
+    lcc_conn_record record;
+    env.read_connection(5, record);
+    check(record.data[0] == 0 && record.cwnd() == 0 && record.next_release() == 0, $sformatf(
+          "closed conn after reset reads %s", record.sprint()));
+    open_checked(5, 3);
+    env.read_connection(5, record);
+    check(
+        record.active() && record.generation() == 1 && record.class_id() == 3 &&
+              record.incarnation() && record.state() == STATE_IDLE && record.cwnd() == 65536 &&
+              record.pace() == 328,
+        $sformatf("open conn reads %s", record.sprint()));
+    env.check_connection(5);
+    env.open_connection(5, 3, refused);
+    check(refused, "open of an open connection not refused");
+    env.open_connection(NUM_CONN, 0, refused);
+    if (NUM_CONN < 8192) check(refused, "open out of range not refused");
+    close_checked(5);
+    env.close_connection(5, refused);
+    check(refused, "close of a closed connection not refused");
+    env.check_connection(5);
+    open_checked(5, 6);
+    env.read_connection(5, record);
+    check(record.generation() == 3 && record.class_id() == 6 && !record.incarnation(), $sformatf(
+          "reopened conn reads %s", record.sprint()));
+    env.check_connection(5);
+    // a command written while one is busy is refused
+    env.write_register(REG_CMD_CONN, 32'd9);
+    env.write_register(REG_CMD_CTRL, CMD_OPEN);
+    env.write_register(REG_CMD_CTRL, CMD_READ);
+    env.read_register(REG_CMD_STATUS, status);
+    check(status[2], $sformatf("command while busy not refused, CMD_STATUS %h", status));
+    do env.read_register(REG_CMD_STATUS, status); while (status[0]);
+    env.scoreboard.command_done(9, CMD_OPEN, 1'b0, env.cycle, env.engine_time);
+    env.check_connection(9);
+    expect_counter(COUNT_CMD_REFUSED, (NUM_CONN < 8192) ? 4 : 3);
+  endtask
+endclass
+
+// RANGE, LENGTH, INACTIVE, CLASS and OVERSIZE
+class test_reject_intake extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile small_min = new();
+    small_min.cwnd_min = 4000;
+    apply_checked(3, small_min);
+    open_checked(1, 0);
+    open_checked(2, 3);
+    if (NUM_CONN < 8192) void'(env.send_request(NUM_CONN, 100, 0));
+    void'(env.send_request(1, 0, 0));
+    void'(env.send_request(1, LENGTH_MAX + 1, 0));
+    void'(env.send_request(1, 16383, 0));
+    void'(env.send_request(7, 100, 0));
+    void'(env.send_request(1, 100, 4));
+    void'(env.send_request(2, 4001, 3));
+    void'(env.send_request(2, 4000, 3));
+    void'(env.send_request(1, LENGTH_MAX, 0));
+    env.wait_answered();
+    if (NUM_CONN < 8192)
+      check(count_outputs(NUM_CONN % 8192, KIND_REJECT, REJECT_RANGE) == 1, "no RANGE reject");
+    check(count_outputs(1, KIND_REJECT, REJECT_LENGTH) == 3, "LENGTH rejects missing");
+    check(count_outputs(7, KIND_REJECT, REJECT_INACTIVE) == 1, "INACTIVE reject missing");
+    check(count_outputs(1, KIND_REJECT, REJECT_CLASS) == 1, "CLASS reject missing");
+    check(count_outputs(2, KIND_REJECT, REJECT_OVERSIZE) == 1, "OVERSIZE reject missing");
+    check(count_outputs(2, KIND_GRANT) == 1 && count_outputs(1, KIND_GRANT) == 1, "grants missing");
+    expect_counter(COUNT_TX_RANGE, (NUM_CONN < 8192) ? 1 : 0);
+    expect_counter(COUNT_TX_LENGTH, 3);
+    expect_counter(COUNT_TX_INACTIVE, 1);
+    expect_counter(COUNT_TX_CLASS, 1);
+    expect_counter(COUNT_TX_OVERSIZE, 1);
+  endtask
+endclass
+
+// PENDING on a parked connection, then the queue drains by feedback
+class test_reject_pending extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    apply_checked(2, fixed_window(9216, 4));
+    open_checked(3, 2);
+    void'(env.send_request(3, 9000, 2));
+    env.wait_answered();
+    for (int i = 0; i < 6; i++) void'(env.send_request(3, 9000 - i, 2));
+    env.wait_inputs_sent();
+    env.wait_cycles(200);
+    check(count_outputs(3, KIND_REJECT, REJECT_PENDING) == 2, $sformatf(
+          "%0d PENDING rejects, expected 2", count_outputs(3, KIND_REJECT, REJECT_PENDING)));
+    env.check_connection(3);
+    for (int i = 0; i < 4; i++) begin
+      send_ack(3, 0, 9000 - (i == 0 ? 0 : i - 1), 5000);
+      wait_outputs(3, KIND_GRANT, i + 2);
+    end
+    send_ack(3, 0, 9000 - 3, 5000);
+    env.wait_answered();
+    env.check_connection(3);
+    check_exact(3);
+    expect_counter(COUNT_TX_PENDING, 2);
+  endtask
+endclass
+
+// a parked head longer than a lowered window is rejected WINDOW once
+// nothing is in flight
+class test_reject_window extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile lowered = new();
+    apply_checked(1, fixed_window(20000));
+    open_checked(4, 1);
+    for (int i = 0; i < 4; i++) void'(env.send_request(4, 9000, 1));
+    wait_outputs(4, KIND_GRANT, 2);
+    env.wait_cycles(100);
+    check(count_outputs(4, KIND_GRANT) == 2, "more than two grants in a 20000-byte window");
+    lowered.cwnd_min = 4000;
+    lowered.cwnd_max = 8000;
+    apply_checked(1, lowered);
+    send_ack(4, 0, 9000, 5000);
+    env.wait_cycles(100);
+    check(count_outputs(4, KIND_REJECT) == 0, "reject while bytes are in flight");
+    send_ack(4, 0, 9000, 5000);
+    env.wait_answered();
+    check(count_outputs(4, KIND_REJECT, REJECT_WINDOW) == 2, $sformatf(
+          "%0d WINDOW rejects, expected 2", count_outputs(4, KIND_REJECT, REJECT_WINDOW)));
+    env.check_connection(4);
+    check_exact(4);
+    expect_counter(COUNT_TX_WINDOW, 2);
+  endtask
+endclass
+
+// close flushes the queue with CLOSED in request order
+class test_reject_closed extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    apply_checked(2, fixed_window(9216));
+    open_checked(6, 2);
+    for (int i = 0; i < 5; i++) void'(env.send_request(6, 9000 - 10 * i, 2));
+    wait_outputs(6, KIND_GRANT, 1);
+    env.wait_cycles(100);
+    close_checked(6);
+    env.wait_answered();
+    check(count_outputs(6, KIND_REJECT, REJECT_CLOSED) == 4, "CLOSED rejects missing");
+    for (int i = 0, n = 0; i < outputs.size(); i++) begin
+      if (outputs[i].conn == 6 && outputs[i].kind == KIND_REJECT) begin
+        check(outputs[i].length == 9000 - 10 * (n + 1), "CLOSED rejects out of request order");
+        n++;
+      end
+    end
+    void'(env.send_request(6, 100, 2));
+    env.wait_answered();
+    check(count_outputs(6, KIND_REJECT, REJECT_INACTIVE) == 1, "request after close not INACTIVE");
+    env.check_connection(6);
+    expect_counter(COUNT_TX_CLOSED, 4);
+  endtask
+endclass
+
+// feedback validation checks 1 to 9 on an open connection
+class test_fb_validation extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_feedback feedback;
+    lcc_profile two_paths = new();
+    bit [31:0] value;
+    bit [7:0] old_generation;
+    two_paths.path_count = (NUM_PATHS >= 2) ? 2 : 1;
+    apply_checked(5, two_paths);
+    open_checked(10, 5);
+    open_checked(11, 5);
+    void'(env.send_request(10, 3000, 5));
+    env.wait_answered();
+    // 1 range, 2 reserved types
+    if (NUM_CONN < 8192) send_ack(NUM_CONN, 0, 100, 5000);
+    for (int t = 3; t < 8; t++) send_ack(10, 0, 100, 5000, t);
+    // 4 future timestamp, 5 at and past the horizon
+    send_ack(10, 0, 100, -5);
+    env.write_register(REG_RTT_HORIZON, 100000);
+    send_ack(10, 0, 100, 100000);
+    send_ack(10, 0, 100, 100001);
+    send_ack(10, 0, 100, 99999);
+    env.write_register(REG_RTT_HORIZON, HORIZON_RESET);
+    // 6 inactive, 7 stale generation, 8 path
+    send_ack(12, 0, 100, 5000);
+    old_generation = env.scoreboard.generation_of(11);
+    close_checked(11);
+    open_checked(11, 5);
+    feedback = env.make_feedback(11, 0, FB_TYPE_ACK, 100, 1, 0, env.echo_for_rtt(5000));
+    feedback.generation = old_generation;
+    env.send_feedback(feedback);
+    env.wait_inputs_sent();
+    send_ack(11, two_paths.used_paths(), 100, 5000);
+    send_ack(11, 15, 100, 5000);
+    // 9 acked above inflight, the RTT sample still counts
+    send_ack(10, 0, 5000, 7000);
+    env.wait_cycles(40);
+    env.read_counter(COUNT_FB_ACKED_CLAMP, value);
+    check(value >= 1, "FB_ACKED_CLAMP not counted");
+    env.check_connection(10);
+    env.check_connection(11);
+    check_exact(10);
+    expect_counter(COUNT_FB_RANGE, (NUM_CONN < 8192) ? 1 : 0);
+    expect_counter(COUNT_FB_TYPE, 5);
+    expect_counter(COUNT_FB_TS_FUTURE, 1);
+    expect_counter(COUNT_FB_INACTIVE, 1);
+    expect_counter(COUNT_FB_GENERATION, 1);
+    expect_counter(COUNT_FB_PATH, 2);
+    expect_counter(COUNT_FB_TS_OLD, 2);
+  endtask
+endclass
+
+// echo taken earlier E32 wraps, event after: a valid sample
+class test_fb_timestamp_wrap extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    open_checked(20, 0);
+    env.force_time(64'hFFFF_F000);
+    env.wait_cycles(4);
+    void'(env.send_request(20, 2000, 0));
+    env.wait_answered();
+    env.force_time(64'h1_0000_0800);
+    env.wait_cycles(4);
+    send_ack(20, 0, 2000, 6000);
+    env.wait_cycles(40);
+    env.read_connection(20, record);
+    check(record.min_rtt() >= 5990 && record.min_rtt() <= 6010, $sformatf(
+          "min_rtt %0d across the wrap", record.min_rtt()));
+    env.check_connection(20);
+    check_exact(20);
+    expect_counter(COUNT_FB_TS_FUTURE, 0);
+    expect_counter(COUNT_FB_TS_OLD, 0);
+  endtask
+endclass
+
+// zero and sub-floor samples are dropped and counted
+class test_rtt_floor extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record earlier, after;
+    open_checked(21, 0);
+    void'(env.send_request(21, 3000, 0));
+    env.wait_answered();
+    send_ack(21, 0, 1000, 4000);
+    env.wait_cycles(40);
+    env.read_connection(21, earlier);
+    send_ack(21, 0, 1000, 0);
+    send_ack(21, 0, 1000, 500);
+    env.wait_cycles(40);
+    env.read_connection(21, after);
+    check(after.min_rtt() == earlier.min_rtt() && after.srtt() == earlier.srtt(), $sformatf(
+          "floor samples changed the estimator: %s", after.sprint()));
+    env.check_connection(21);
+    check_exact(21);
+    expect_counter(COUNT_RTT_FLOOR, 2);
+  endtask
+endclass
+
+// a sample above OUTLIER times the minimum leaves srtt
+class test_rtt_outlier extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record earlier, after;
+    open_checked(22, 0);
+    void'(env.send_request(22, 3000, 0));
+    env.wait_answered();
+    send_ack(22, 0, 500, 2000);
+    env.wait_cycles(40);
+    env.read_connection(22, earlier);
+    send_ack(22, 0, 500, 17000);
+    env.wait_cycles(40);
+    env.read_connection(22, after);
+    check(after.srtt() == earlier.srtt() && after.min_rtt() == earlier.min_rtt(), $sformatf(
+          "outlier changed the estimator: %s", after.sprint()));
+    send_ack(22, 0, 500, 15000);
+    env.check_connection(22);
+    check_exact(22);
+    expect_counter(COUNT_RTT_OUTLIER, 1);
+  endtask
+endclass
+
+// ECN marks below the delay target shrink the window, once per srtt
+class test_ecn_decrease extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record first, second, third;
+    open_checked(23, 0);
+    for (int i = 0; i < 4; i++) void'(env.send_request(23, 8000, 0));
+    env.wait_answered();
+    send_ack(23, 0, 1000, 3000);
+    send_ack(23, 0, 1000, 3000, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    env.read_connection(23, first);
+    check(first.ecn_fraction() != 0 && first.cwnd() == 65536, $sformatf(
+          "first mark: %s", first.sprint()));
+    send_ack(23, 0, 1000, 3000, FB_TYPE_ECN, 2, 2);
+    env.wait_cycles(40);
+    env.read_connection(23, second);
+    check(second.cwnd() < first.cwnd(), $sformatf(
+          "no decrease below the target: %s", second.sprint()));
+    // within one srtt, no second cut
+    send_ack(23, 0, 1000, 3000, FB_TYPE_ECN, 2, 2);
+    env.wait_cycles(20);
+    env.read_connection(23, third);
+    check(third.cwnd() == second.cwnd(), $sformatf("second cut within one srtt: %s", third.sprint()
+          ));
+    env.jump_time(20000);
+    env.wait_cycles(4);
+    send_ack(23, 0, 1000, 3000, FB_TYPE_ECN, 2, 2);
+    env.wait_cycles(40);
+    env.read_connection(23, third);
+    check(third.cwnd() < second.cwnd(), $sformatf("no cut after one srtt: %s", third.sprint()));
+    env.check_connection(23);
+    check_exact(23);
+  endtask
+endclass
+
+// acknowledged bytes of one window add AI_STEP
+class test_additive_increase extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = new();
+    lcc_conn_record record;
+    profile.cwnd_init = 20000;
+    apply_checked(0, profile);
+    open_checked(24, 0);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 2; i++) void'(env.send_request(24, 9000, 0));
+      env.wait_answered();
+      for (int i = 0; i < 2; i++) send_ack(24, 0, 9000, 2000);
+      env.wait_cycles(40);
+      env.check_connection(24);
+    end
+    env.read_connection(24, record);
+    check(record.cwnd() == 20000 + 4096, $sformatf(
+          "cwnd %0d after 36000 acknowledged bytes", record.cwnd()));
+    check_exact(24);
+  endtask
+endclass
+
+// grants of one connection spaced by its pace, bit-exact
+class test_pace_spacing extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  bit [31:0] releases[$];
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.conn == 25 && record.kind == KIND_GRANT) releases.push_back(record.release_time);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    open_checked(25, 0);
+    void'(env.send_request(25, 1000, 0));
+    env.wait_answered();
+    send_ack(25, 0, 1000, 40000);
+    env.wait_cycles(40);
+    env.read_connection(25, record);
+    check(record.pace() > 328, $sformatf("pace %0d after a 40 us sample", record.pace()));
+    releases.delete();
+    for (int i = 0; i < 8; i++) void'(env.send_request(25, 9000, 0));
+    wait_outputs(25, KIND_GRANT, 8, 60000);
+    env.wait_cycles(3000);
+    check(releases.size() == 7, $sformatf("%0d grants in a 65536-byte window", releases.size()));
+    for (int i = 1; i < releases.size(); i++) begin
+      bit [18:0] step = 19'(releases[i] - releases[i-1]);
+      bit [18:0] expected = 19'((64'd9000 * record.pace()) >> 16);
+      check(step == expected, $sformatf("grant %0d spaced %0d ns, expected %0d", i, step, expected
+            ));
+    end
+    send_ack(25, 0, 9000, 40000);
+    env.wait_answered();
+    env.check_connection(25);
+    check_exact(25);
+  endtask
+endclass
+
+// a parked connection is woken by feedback
+class test_parked_wake extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    apply_checked(1, fixed_window(20000));
+    open_checked(26, 1);
+    for (int i = 0; i < 3; i++) void'(env.send_request(26, 9000, 1));
+    wait_outputs(26, KIND_GRANT, 2);
+    env.wait_cycles(200);
+    check(count_outputs(26, KIND_GRANT) == 2, "third request granted above the window");
+    env.read_connection(26, record);
+    check(record.state() == STATE_PARKED, $sformatf("not parked: %s", record.sprint()));
+    env.check_connection(26);
+    send_ack(26, 0, 9000, 3000);
+    env.wait_answered();
+    check(count_outputs(26, KIND_GRANT) == 3, "parked request not woken by feedback");
+    env.check_connection(26);
+    check_exact(26);
+  endtask
+endclass
+
+// requests arriving back to back on one connection while it releases
+class test_back_to_back extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    open_checked(27, 0);
+    open_checked(28, 0);
+    for (int i = 0; i < 40; i++) begin
+      void'(env.send_request(27, 64 + i, 0));
+      if (i % 4 == 0) void'(env.send_request(28, 100 + i, 0));
+    end
+    env.wait_answered();
+    for (int i = 0; i < 40; i++) send_ack(27, 0, 64 + i, 3000);
+    env.wait_answered();
+    env.check_connection(27);
+    env.check_connection(28);
+    check(count_outputs(27, KIND_GRANT) == 40, "grants missing on the busy connection");
+  endtask
+endclass
+
+// feedback and grants of one connection close together in time
+class test_fb_grant_same_cycle extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  int same_cycle;
+  int last_feedback_cycle = -1;
+
+  virtual function void on_feedback(lcc_feedback feedback);
+    if (feedback.conn == 29) last_feedback_cycle = feedback.cycle;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.conn == 29 && record.kind == KIND_GRANT && record.cycle == last_feedback_cycle)
+      same_cycle++;
+  endfunction
+
+  task body();
+    open_checked(29, 0);
+    void'(env.send_request(29, 1000, 0));
+    env.wait_answered();
+    for (int round = 0; round < 40; round++) begin
+      void'(env.send_request(29, 1000, 0));
+      for (int i = 0; i < 3; i++) begin
+        lcc_feedback feedback = env.make_feedback(
+            29, 0, FB_TYPE_ACK, 300, 1, 0, env.echo_for_rtt(3000)
+        );
+        env.send_feedback(feedback);
+      end
+      env.wait_cycles(round % 13);
+    end
+    env.wait_answered();
+    $display("feedback and grant in the same cycle %0d times", same_cycle);
+    check(same_cycle > 0, "no feedback handshake fell in a grant's cycle");
+    env.check_connection(29);
+  endtask
+endclass
+
+// close with a scheduled node, reopen at once on the other node
+class test_close_reopen_stale extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile slow = new();
+    bit [31:0] value;
+    longint unsigned reopen_time;
+    slow.pace_min = 32'd6553600;
+    slow.pace_max = 32'd6553600;
+    apply_checked(4, slow);
+    open_checked(30, 4);
+    for (int i = 0; i < 3; i++) void'(env.send_request(30, 1000, 4));
+    wait_outputs(30, KIND_GRANT, 1);
+    env.wait_cycles(50);
+    close_checked(30);
+    wait_outputs(30, KIND_REJECT, 2);
+    open_checked(30, 4);
+    reopen_time = env.engine_time;
+    void'(env.send_request(30, 1000, 4));
+    wait_outputs(30, KIND_GRANT, 2);
+    check(last_grant[30].engine_time < reopen_time + 2000,
+          "reopened connection delayed by the old node");
+    env.read_counter(COUNT_STALE_NODE, value);
+    check(value == 0, "stale node counted earlier it is due");
+    env.jump_time(200000);
+    env.wait_cycles(400);
+    env.read_counter(COUNT_STALE_NODE, value);
+    check(value == 1, $sformatf("STALE_NODE %0d after the old node came due", value));
+    env.wait_answered();
+    env.check_connection(30);
+  endtask
+endclass
+
+// a profile swap lowers the window of open connections
+class test_profile_swap extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile lowered = new();
+    int grants_before;
+    open_checked(31, 0);
+    open_checked(32, 0);
+    for (int i = 0; i < 4; i++) begin
+      void'(env.send_request(31, 9000, 0));
+      void'(env.send_request(32, 9000, 0));
+    end
+    env.wait_answered();
+    lowered.cwnd_min = 9216;
+    lowered.cwnd_max = 40000;
+    apply_checked(0, lowered);
+    for (int i = 0; i < 2; i++) void'(env.send_request(31, 9000, 0));
+    env.wait_cycles(300);
+    check(count_outputs(31, KIND_GRANT) == 4, "grant above the lowered window");
+    for (int i = 0; i < 4; i++) send_ack(31, 0, 9000, 3000);
+    env.wait_answered();
+    for (int i = 0; i < 4; i++) send_ack(32, 0, 9000, 3000);
+    env.wait_cycles(40);
+    env.check_connection(31);
+    env.check_connection(32);
+  endtask
+endclass
+
+// the output held low for long: records intact, release field low bits
+class test_long_backpressure extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    open_checked(33, 0);
+    open_checked(34, 0);
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < 6; i++) begin
+      void'(env.send_request(33, 1000 + i, 0));
+      void'(env.send_request(34, 2000 + i, 0));
+    end
+    void'(env.send_request(35, 10, 0));
+    env.wait_inputs_sent();
+    env.wait_cycles(3000);
+    env.jump_time(300000);
+    env.wait_cycles(3000);
+    env.ready_mode = READY_RANDOM;
+    env.ready_percent = 30;
+    env.wait_answered();
+    check(count_outputs(33, KIND_GRANT) == 6 && count_outputs(34, KIND_GRANT) == 6,
+          "grants lost behind the stalled output");
+    env.check_connection(33);
+    env.check_connection(34);
+  endtask
+endclass
+
+// transfers in the first accepted cycle after reset, and reset mid-traffic
+class test_reset_traffic extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  int first_request_cycle = -1;
+
+  virtual function void on_request(lcc_request request);
+    if (first_request_cycle < 0) first_request_cycle = request.cycle;
+  endfunction
+
+  // no sweep wait: the first transfers are presented during the sweep
+  virtual task start();
+    env.clock_vif.time_ns = 64'd1000;
+    env.time_step_min = 2;
+    env.time_step_max = 2;
+    env.run();
+    env.reset(reset_cycles);
+  endtask
+
+  task body();
+    bit [31:0] status;
+    bit [1:0] response;
+    int first_ready = -1;
+    int done_cycle = -1;
+    int last_zero_cycle = -1;
+    lcc_conn_record record;
+    // the AXI4-Lite port answers from the first cycle, commands are refused
+    env.axil.write(REG_CMD_CTRL, CMD_READ, response);
+    env.read_register(REG_CMD_STATUS, status);
+    check(status[2], "command during the sweep not refused");
+    void'(env.send_request(0, 100, 0));
+    env.send_feedback(env.make_feedback(0, 0, FB_TYPE_ACK, 0, 0, 0, 0));
+    fork
+      begin
+        while (first_ready < 0) begin
+          @(posedge env.clock_vif.sample);
+          if (env.txreq_vif.tready === 1'b1) first_ready = env.cycle + 1;
+        end
+      end
+      begin
+        do begin
+          env.axil.read(REG_STATUS, status, response);
+          if (!status[0]) last_zero_cycle = env.cycle;
+        end while (!status[0]);
+        done_cycle = env.cycle;
+        env.scoreboard.init_done = 1;
+      end
+    join
+    env.wait_answered();
+    check(first_ready >= 0 && first_ready <= done_cycle + 2, $sformatf(
+          "tready first high in cycle %0d, init_done read in %0d", first_ready, done_cycle));
+    check(first_ready > last_zero_cycle, $sformatf(
+          "tready high in cycle %0d, init_done read 0 in %0d", first_ready, last_zero_cycle));
+    check(first_request_cycle == first_ready, $sformatf(
+          "request taken in cycle %0d, tready first high in %0d", first_request_cycle, first_ready
+          ));
+    check(count_outputs(0, KIND_REJECT, REJECT_INACTIVE) == 1, "first request not answered");
+    // reset in the middle of traffic
+    open_checked(40, 0);
+    for (int i = 0; i < 30; i++) void'(env.send_request(40, 500, 0));
+    env.ready_mode = READY_RANDOM;
+    env.ready_percent = 50;
+    env.wait_cycles(20);
+    env.reset(reset_cycles);
+    outputs.delete();
+    env.wait_init_done();
+    env.ready_mode = READY_ALWAYS;
+    env.read_connection(40, record);
+    check(!record.active() && record.generation() == 0, "connection survived reset");
+    open_checked(40, 0);
+    for (int i = 0; i < 5; i++) void'(env.send_request(40, 500, 0));
+    env.wait_answered();
+    check(count_outputs(40, KIND_GRANT) == 5, "traffic after reset");
+    env.check_connection(40);
+  endtask
+endclass
+
+// with TRIM_EN = 0 a NACK is dropped by check 3
+class test_trim_disabled extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    open_checked(41, 0);
+    void'(env.send_request(41, 3000, 0));
+    env.wait_answered();
+    send_ack(41, 0, 3000, 0, FB_TYPE_NACK);
+    env.wait_cycles(40);
+    env.check_connection(41);
+    check_exact(41);
+    expect_counter(COUNT_FB_TRIM_DISABLED, TRIM_EN ? 0 : 1);
+  endtask
+endclass
+
+// NACK and the path scores: trims recycle a slot to a new epoch
+class test_trim_recycle extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile one_path = new();
+    one_path.path_count = 1;
+    apply_checked(7, one_path);
+    open_checked(42, 7);
+    for (int i = 0; i < 4; i++) begin
+      void'(env.send_request(42, 2000, 7));
+      env.wait_answered();
+      check(last_grant[42].entropy == lcc_ref_model::entropy(42, 0, i), $sformatf(
+            "grant %0d entropy %h, expected epoch %0d", i, last_grant[42].entropy, i));
+      for (int k = 0; k < 3; k++) send_ack(42, 0, (k == 0) ? 2000 : 0, 0, FB_TYPE_NACK);
+      env.wait_cycles(20);
+    end
+    env.check_connection(42);
+    check_exact(42);
+  endtask
+endclass
+
+// the reciprocal recipe against double precision over every window value
+class test_reciprocal_bound extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    real worst = 0.0;
+    int  worst_cwnd = 0;
+    for (int c = 1; c < (1 << CWND_WIDTH); c++) begin
+      real error_value = lcc_ref_model::reciprocal_error(22'(c));
+      if (error_value > worst) begin
+        worst = error_value;
+        worst_cwnd = c;
+      end
+    end
+    $display("reciprocal: worst relative error %g at cwnd %0d", worst, worst_cwnd);
+    check(worst < 2.0 ** -12, "reciprocal recipe above 2^-12");
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env env);
+  lcc_directed_test test;
   case (name)
     "reset_values": begin
-      test_reset_values test = new(env);
-      return test;
+      test_reset_values item = new(env);
+      return item;
+    end
+    "open_close_read": begin
+      test_open_close_read item = new(env);
+      return item;
+    end
+    "reject_intake": begin
+      test_reject_intake item = new(env);
+      return item;
+    end
+    "reject_pending": begin
+      test_reject_pending item = new(env);
+      return item;
+    end
+    "reject_window": begin
+      test_reject_window item = new(env);
+      return item;
+    end
+    "reject_closed": begin
+      test_reject_closed item = new(env);
+      return item;
+    end
+    "fb_validation": begin
+      test_fb_validation item = new(env);
+      return item;
+    end
+    "fb_timestamp_wrap": begin
+      test_fb_timestamp_wrap item = new(env);
+      return item;
+    end
+    "rtt_floor": begin
+      test_rtt_floor item = new(env);
+      return item;
+    end
+    "rtt_outlier": begin
+      test_rtt_outlier item = new(env);
+      return item;
+    end
+    "ecn_decrease": begin
+      test_ecn_decrease item = new(env);
+      return item;
+    end
+    "additive_increase": begin
+      test_additive_increase item = new(env);
+      return item;
+    end
+    "pace_spacing": begin
+      test_pace_spacing item = new(env);
+      return item;
+    end
+    "parked_wake": begin
+      test_parked_wake item = new(env);
+      return item;
+    end
+    "back_to_back": begin
+      test_back_to_back item = new(env);
+      return item;
+    end
+    "fb_grant_same_cycle": begin
+      test_fb_grant_same_cycle item = new(env);
+      return item;
+    end
+    "close_reopen_stale": begin
+      test_close_reopen_stale item = new(env);
+      return item;
+    end
+    "profile_swap": begin
+      test_profile_swap item = new(env);
+      return item;
+    end
+    "long_backpressure": begin
+      test_long_backpressure item = new(env);
+      return item;
+    end
+    "reset_traffic": begin
+      test_reset_traffic item = new(env);
+      return item;
+    end
+    "trim_disabled": begin
+      test_trim_disabled item = new(env);
+      return item;
+    end
+    "trim_recycle": begin
+      test_trim_recycle item = new(env);
+      return item;
+    end
+    "reciprocal_bound": begin
+      test_reciprocal_bound item = new(env);
+      return item;
     end
     default: return null;
   endcase

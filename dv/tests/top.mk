@@ -1,18 +1,28 @@
 # Top-level tests: the harness dv/tb/tb_top.sv with one test class chosen by
 # +TEST=<name>. System tests register through lcc_top_test as well, from a
-# file sorted after this one (for example dv/tests/top_system.mk), and
-# compile dv/tb/lcc_plant.sv and dv/tb/lcc_tests_system.sv with the define
-# LCC_SYSTEM_TESTS.
+# file sorted after this one (for example dv/tests/top_system.mk), passing
+# dv/tb/lcc_plant.sv and dv/tb/lcc_tests_system.sv as extra files and the
+# define LCC_SYSTEM_TESTS.
 LCC_TOP_RTL = $(sort $(wildcard rtl/*.v))
 LCC_TOP_CHECKERS = $(sort $(wildcard dv/checkers/*.sv))
-LCC_TOP_TB = dv/tb/lcc_tb_pkg.sv dv/tb/lcc_tests_directed.sv
-LCC_TOP_FILES = $(LCC_TOP_RTL) $(LCC_TOP_CHECKERS) $(LCC_TOP_TB)
+LCC_TOP_FILES = $(LCC_TOP_RTL) $(LCC_TOP_CHECKERS) dv/tb/lcc_tb_pkg.sv
 
 # $(call lcc_top_test,NAME,TEST_CLASS,PLUSARGS,DEFINES,EXTRA_FILES)
 define lcc_top_test
-$(call lcc_test,$(1),tb_top,$(LCC_TOP_FILES) $(5) dv/tb/tb_top.sv,+TEST=$(2) $(3),$(4))
+$(call lcc_test,$(1),tb_top,$(LCC_TOP_FILES) $(5) dv/tb/lcc_tests_directed.sv dv/tb/tb_top.sv,+TEST=$(2) $(3),$(4))
 endef
 
-LCC_TOP_DIRECTED = reset_values
+# default build: NUM_CONN 1024, NUM_PATHS 8, NUM_REQ 1024
+LCC_TOP_DIRECTED = reset_values open_close_read reject_intake reject_pending \
+  reject_window reject_closed fb_validation fb_timestamp_wrap rtt_floor rtt_outlier \
+  ecn_decrease additive_increase pace_spacing parked_wake back_to_back \
+  fb_grant_same_cycle close_reopen_stale profile_swap long_backpressure reset_traffic \
+  trim_recycle reciprocal_bound
 
 $(foreach name,$(LCC_TOP_DIRECTED),$(eval $(call lcc_top_test,top_$(name),$(name),,)))
+
+# other builds
+$(eval $(call lcc_top_test,top_trim_disabled,trim_disabled,,LCC_TRIM_EN=0))
+$(eval $(call lcc_top_test,top_mp_disabled_fb_validation,fb_validation,,LCC_MP_EN=0 LCC_NUM_PATHS=1))
+$(eval $(call lcc_top_test,top_mp_disabled_trim_recycle,trim_recycle,,LCC_MP_EN=0 LCC_NUM_PATHS=1))
+$(eval $(call lcc_top_test,top_full_size_open_close_read,open_close_read,,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
