@@ -176,7 +176,6 @@ module lcc_top #(
   wire [     TXGNT_WIDTH-1:0] intake_reject_data;
   wire [                 2:0] free_valid;
   wire [    3*POOL_WIDTH-1:0] free_node;
-  wire [        POOL_WIDTH:0] free_count;
 
   lcc_admit #(
       .NUM_CONN(NUM_CONN),
@@ -201,7 +200,7 @@ module lcc_top #(
       .count_length  (admit_count_length),
       .free_valid    (free_valid),
       .free_node     (free_node),
-      .free_count    (free_count)
+      .free_count    ()
   );
 
   // feedback intake, tagged with the event time
@@ -229,7 +228,6 @@ module lcc_top #(
   wire [           2:0] pop_class;
   wire [NODE_WIDTH-1:0] pop_node;
   wire                  release_ready;
-  wire [NODE_WIDTH-1:0] calendar_node_count;
 
   lcc_wrr u_wrr (
       .clk           (clk),
@@ -265,7 +263,7 @@ module lcc_top #(
       .pop_valid     (pop_valid),
       .pop_class     (pop_class),
       .pop_node      (pop_node),
-      .node_count    (calendar_node_count)
+      .node_count    ()
   );
 
   // connection store
@@ -274,8 +272,6 @@ module lcc_top #(
   wire [                2:0] store_push;
   wire [3*TXGNT_WIDTH-1:0] store_push_data;
   wire [                2:0] store_credit_ok;
-  wire                       fb_window_valid;
-  wire [               15:0] fb_window_sequence;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -325,8 +321,8 @@ module lcc_top #(
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (store_count_increment),
-      .fb_window_valid   (fb_window_valid),
-      .fb_window_sequence(fb_window_sequence)
+      .fb_window_valid   (),
+      .fb_window_sequence()
   );
 
   // output merge
