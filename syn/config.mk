@@ -1,0 +1,42 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= lcc_top
+export DESIGN_NICKNAME = lcc
+
+LCC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# sources and parameters from the build file lists
+export FLOW_VARIANT ?= full
+ifeq ($(FLOW_VARIANT),pnr)
+LCC_FILE_LIST ?= rtl/lcc_pnr.f
+else
+LCC_FILE_LIST ?= rtl/lcc.f
+endif
+LCC_SOURCES := $(shell sed -n 's/^\(rtl\/[A-Za-z0-9_]*\.v\)$$/\1/p' $(LCC_ROOT)/rtl/lcc.f)
+LCC_OVERRIDES := $(patsubst -G%,%,$(filter -G%,$(shell cat $(LCC_ROOT)/$(LCC_FILE_LIST))))
+
+export VERILOG_FILES ?= $(addprefix $(LCC_ROOT)/,$(LCC_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(LCC_ROOT)/rtl
+export VERILOG_TOP_PARAMS ?= $(subst =, ,$(LCC_OVERRIDES))
+export SDC_FILE = $(LCC_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register file macros
+LCC_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LCC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LCC_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.55
