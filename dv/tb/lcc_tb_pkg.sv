@@ -1124,9 +1124,8 @@ package lcc_tb_pkg;
       end
       item = entry(feedback.conn);
       expire_deferred(item, 0);
-      // a command on this connection near the handshake leaves the order open
-      if (cycle - item.command_cycle < CLOSE_WINDOW_CYCLES ||
-          (command_busy && command_conn == feedback.conn)) begin
+      // a command on this connection in progress leaves the order open
+      if (command_busy && command_conn == feedback.conn) begin
         loosen(item, "feedback next to a command");
       end
       item.last_feedback_cycle = cycle;
@@ -1475,6 +1474,8 @@ package lcc_tb_pkg;
       item = entry(conn);
       expire_deferred(item, 0);
       item.command_cycle = cycle;
+      if (cycle - item.last_feedback_cycle < CLOSE_WINDOW_CYCLES)
+        loosen(item, "feedback next to a command");
       command_saved.delete();
       foreach (item.candidates[i]) command_saved.push_back(item.candidates[i].copy());
       if (op == CMD_OPEN) begin

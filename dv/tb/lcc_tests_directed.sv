@@ -409,9 +409,10 @@ class test_fb_timestamp_wrap extends lcc_directed_test;
 
   task body();
     lcc_conn_record record;
-    open_checked(20, 0);
+    // open after the step, so that next_release lies within 2^31 of E
     env.force_time(64'hFFFF_F000);
     env.wait_cycles(4);
+    open_checked(20, 0);
     void'(env.send_request(20, 2000, 0));
     env.wait_answered();
     env.force_time(64'h1_0000_0800);
