@@ -1,104 +1,63 @@
 package lcc_plant_pkg;
-
-  `include "lcc_defs.vh"
+  import lcc_tb_pkg::*;
 
   localparam int PLANT_PATHS = 8;
   localparam longint unsigned PICOSECONDS = 1000;
 
-  // Feedback validation reasons, numbered as their error counters.
-  localparam int REASON_NONE = -1;
+  // feedback validation reasons, numbered as their error counters
   localparam int MALFORMED_REASONS[11] = '{
-      COUNT_FB_RANGE,
-      COUNT_FB_TYPE,
-      COUNT_FB_TRIM_DISABLED,
-      COUNT_FB_TS_FUTURE,
-      COUNT_FB_TS_OLD,
-      COUNT_FB_INACTIVE,
-      COUNT_FB_GENERATION,
-      COUNT_FB_PATH,
-      COUNT_FB_ACKED_CLAMP,
-      COUNT_RTT_FLOOR,
-      COUNT_RTT_OUTLIER
+      int'(COUNT_FB_RANGE),
+      int'(COUNT_FB_TYPE),
+      int'(COUNT_FB_TRIM_DISABLED),
+      int'(COUNT_FB_TS_FUTURE),
+      int'(COUNT_FB_TS_OLD),
+      int'(COUNT_FB_INACTIVE),
+      int'(COUNT_FB_GENERATION),
+      int'(COUNT_FB_PATH),
+      int'(COUNT_FB_ACKED_CLAMP),
+      int'(COUNT_RTT_FLOOR),
+      int'(COUNT_RTT_OUTLIER)
   };
 
-  typedef struct {
-    int unsigned connection;
-    int unsigned slot;
-    int unsigned epoch;
-    int unsigned length;
-    longint unsigned release_ns;
-  } lcc_grant_info;
-
-  typedef struct {
-    longint unsigned due;
-    bit [FB_WIDTH-1:0] record;
-    int unsigned connection;
-    int unsigned length;
-  } lcc_plant_feedback;
-
-  function automatic bit [FB_WIDTH-1:0] feedback_record(
-      int unsigned connection, int unsigned generation, int unsigned slot, int unsigned kind,
-      int unsigned acked_bytes, int unsigned acked_packets, int unsigned ecn_count,
-      bit [31:0] echo);
-    bit [FB_WIDTH-1:0] record;
-    record = '0;
-    record[FB_CONN_LSB+:CONN_FIELD_WIDTH] = connection[CONN_FIELD_WIDTH-1:0];
-    record[FB_GENERATION_LSB+:GENERATION_WIDTH] = generation[GENERATION_WIDTH-1:0];
-    record[FB_PATH_LSB+:PATH_FIELD_WIDTH] = slot[PATH_FIELD_WIDTH-1:0];
-    record[FB_TYPE_LSB+:FB_TYPE_WIDTH] = kind[FB_TYPE_WIDTH-1:0];
-    record[FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH] = acked_bytes[ACKED_BYTES_WIDTH-1:0];
-    record[FB_ACKED_PACKETS_LSB+:ACKED_PACKETS_WIDTH] = acked_packets[ACKED_PACKETS_WIDTH-1:0];
-    record[FB_ECN_COUNT_LSB+:ECN_COUNT_WIDTH] = ecn_count[ECN_COUNT_WIDTH-1:0];
-    record[FB_ECHO_LSB+:ECHO_WIDTH] = echo;
-    return record;
-  endfunction
-
-  function automatic bit [TXREQ_WIDTH-1:0] request_record(
-      int unsigned connection, int unsigned length, int unsigned traffic_class);
-    bit [TXREQ_WIDTH-1:0] record;
-    record = '0;
-    record[TXREQ_CONN_LSB+:CONN_FIELD_WIDTH] = connection[CONN_FIELD_WIDTH-1:0];
-    record[TXREQ_LENGTH_LSB+:LENGTH_WIDTH] = length[LENGTH_WIDTH-1:0];
-    record[TXREQ_CLASS_LSB+:CLASS_WIDTH] = traffic_class[CLASS_WIDTH-1:0];
-    return record;
-  endfunction
-
-  // The release field holds 19 bits. The grant leaves within 2^18 ns of its
-  // release time, so the nearest value to the engine time is the right one.
-  function automatic longint unsigned release_time(bit [TXGNT_WIDTH-1:0] grant,
-                                                   longint unsigned engine_time);
-    bit [RELEASE_FIELD_WIDTH-1:0] difference;
+  // The release field holds 19 bits. A grant leaves within 2^18 ns of its
+  // release time, so the value nearest the engine time is the right one.
+  function automatic longint unsigned full_release_time(bit [18:0] field,
+                                                        longint unsigned engine_time);
+    bit [18:0] difference;
     longint signed offset;
-    difference = grant[TXGNT_RELEASE_LSB+:RELEASE_FIELD_WIDTH] -
-        engine_time[RELEASE_FIELD_WIDTH-1:0];
+    difference = field - engine_time[18:0];
     offset = longint'(difference);
-    if (difference[RELEASE_FIELD_WIDTH-1]) offset -= longint'(1) << RELEASE_FIELD_WIDTH;
+    if (difference[18]) offset -= longint'(1) << 19;
     return longint'(engine_time) + offset;
   endfunction
 
-  function automatic int unsigned entropy_base(int unsigned connection);
-    return (connection * 40503) & 16'hffff;
+  // 32-bit stored time placed next to the engine time
+  function automatic longint unsigned full_time32(bit [31:0] value, longint unsigned engine_time);
+    bit [31:0] difference;
+    longint signed offset;
+    difference = value - engine_time[31:0];
+    offset = longint'(difference);
+    if (difference[31]) offset -= longint'(1) << 32;
+    return longint'(engine_time) + offset;
   endfunction
 
-  // slot and epoch from a grant's entropy, or 0 when it is not one of the
-  // connection's entropy values
-  function automatic bit decode_entropy(bit [TXGNT_WIDTH-1:0] grant, output lcc_grant_info info);
+  // slot and epoch of a grant's entropy; 0 when the entropy is not one of
+  // the connection's values
+  function automatic bit decode_entropy(bit [12:0] conn, bit [15:0] entropy, output int slot,
+                                        output int epoch);
     bit [15:0] folded;
-    info.connection = grant[TXGNT_CONN_LSB+:CONN_FIELD_WIDTH];
-    info.length = grant[TXGNT_LENGTH_LSB+:LENGTH_WIDTH];
-    folded = grant[TXGNT_ENTROPY_LSB+:ENTROPY_WIDTH] ^ entropy_base(info.connection);
-    info.slot = folded[3:0];
-    info.epoch = folded[7:4];
-    info.release_ns = 0;
+    folded = entropy ^ 16'((32'(conn) * 40503) & 32'hffff);
+    slot   = int'(folded[3:0]);
+    epoch  = int'(folded[7:4]);
     return folded[15:8] == folded[7:0];
   endfunction
 
-  // ECMP hash of the entropy onto a network path, mixing every bit so that a
-  // new epoch can move a slot to another path.
-  function automatic int unsigned network_path(bit [15:0] entropy);
+  // ECMP hash of the entropy onto a network path. Every bit is mixed in, so
+  // a new epoch can move a slot to another path.
+  function automatic int network_path(bit [15:0] entropy);
     bit [31:0] mixed;
-    mixed = entropy * 32'h9e37_79b1;
-    return mixed[31:29];
+    mixed = 32'(entropy) * 32'h9e37_79b1;
+    return int'(mixed[31:29]);
   endfunction
 
   function automatic real jain_index(real values[$]);
@@ -111,44 +70,43 @@ package lcc_plant_pkg;
       squares += values[i] * values[i];
     end
     if (squares == 0.0) return 0.0;
-    return (sum * sum) / (values.size() * squares);
+    return (sum * sum) / (real'(values.size()) * squares);
   endfunction
 
-  // Switch queues between the NIC and the receivers, one a network path, and
-  // the return path carrying ACK, ECN-echo and NACK records.
-  class lcc_plant;
-    int unsigned path_rate[PLANT_PATHS];
-    longint unsigned path_free_ps[PLANT_PATHS];
-    bit blackholed[PLANT_PATHS];
-    longint unsigned one_way_ns;
-    int unsigned jitter_ns;
-    int unsigned reorder_percent;
-    int unsigned reorder_ns;
-    int unsigned ecn_threshold;
-    int unsigned trim_threshold;
-    int unsigned ecn_echo_percent;
-    int unsigned bin_ns;
+  class lcc_plant_item;
+    longint unsigned due;
+    lcc_feedback     feedback;
+  endclass
 
-    int unsigned generation[int unsigned];
-    lcc_plant_feedback pending[$];
+  // Switch queues between the NIC and the receivers, one a network path,
+  // and the return path that carries ACK, ECN-echo and NACK records.
+  class lcc_plant;
+    int unsigned           path_rate                              [PLANT_PATHS];
+    longint unsigned       path_free_ps                           [PLANT_PATHS];
+    bit                    blackholed                             [PLANT_PATHS];
+    longint unsigned       one_way_ns;
+    int unsigned           jitter_ns;
+    int unsigned           reorder_percent;
+    int unsigned           reorder_ns;
+    int unsigned           ecn_threshold;
+    int unsigned           trim_threshold;
+    int unsigned           ecn_echo_percent;
+    longint unsigned       bin_ns;
+
+    bit              [7:0] generation[int];
+    lcc_plant_item         pending                                [          $];
 
     // statistics
-    longint unsigned sent_packets;
-    longint unsigned marked_packets;
-    longint unsigned trimmed_packets;
-    longint unsigned dropped_packets;
-    longint unsigned entropy_errors;
-    longint unsigned delivered_bytes[int unsigned][int unsigned];
-    longint unsigned path_packets[PLANT_PATHS][int unsigned];
-    int unsigned peak_depth[PLANT_PATHS];
+    longint unsigned       sent_packets;
+    longint unsigned       marked_packets;
+    longint unsigned       trimmed_packets;
+    longint unsigned       dropped_packets;
+    longint unsigned       entropy_errors;
+    longint unsigned       delivered_bytes[int][longint unsigned];
+    longint unsigned       path_packets                           [PLANT_PATHS][longint unsigned];
+    int unsigned           peak_depth                             [PLANT_PATHS];
 
     function new();
-      foreach (path_rate[p]) begin
-        path_rate[p] = 12500;
-        path_free_ps[p] = 0;
-        blackholed[p] = 0;
-        peak_depth[p] = 0;
-      end
       one_way_ns = 3000;
       jitter_ns = 2000;
       reorder_percent = 0;
@@ -157,6 +115,18 @@ package lcc_plant_pkg;
       trim_threshold = 192 * 1024;
       ecn_echo_percent = 50;
       bin_ns = 1000;
+      set_capacity(100000);
+      reset();
+    endfunction
+
+    // after a DUT reset every connection is closed with generation 0
+    function void reset();
+      foreach (path_free_ps[p]) begin
+        path_free_ps[p] = 0;
+        blackholed[p]   = 0;
+      end
+      generation.delete();
+      pending.delete();
     endfunction
 
     // total bottleneck in bytes a microsecond, spread evenly over the paths
@@ -164,61 +134,71 @@ package lcc_plant_pkg;
       foreach (path_rate[p]) path_rate[p] = bytes_per_us / PLANT_PATHS;
     endfunction
 
-    function void connection_opened(int unsigned connection);
-      if (!generation.exists(connection)) generation[connection] = 0;
-      generation[connection] = (generation[connection] + 1) & 8'hff;
+    // every open and every close increments the generation
+    function void generation_step(int conn);
+      if (!generation.exists(conn)) generation[conn] = 0;
+      generation[conn] = generation[conn] + 8'd1;
     endfunction
 
-    function void connection_closed(int unsigned connection);
-      connection_opened(connection);
-    endfunction
-
-    function int unsigned queue_depth(int unsigned path, longint unsigned now_ps);
+    function int unsigned queue_depth(int path, longint unsigned now_ps);
       if (path_free_ps[path] <= now_ps) return 0;
       return int'(((path_free_ps[path] - now_ps) * path_rate[path]) / (1000 * PICOSECONDS));
     endfunction
 
-    function void schedule(lcc_plant_feedback item);
-      int low;
-      int high;
-      int middle;
-      low  = 0;
-      high = pending.size();
+    function void schedule(longint unsigned due, lcc_feedback feedback);
+      lcc_plant_item item = new();
+      int low = 0;
+      int high = pending.size();
+      item.due = due;
+      item.feedback = feedback;
       while (low < high) begin
-        middle = (low + high) / 2;
-        if (pending[middle].due <= item.due) low = middle + 1;
+        int middle = (low + high) / 2;
+        if (pending[middle].due <= due) low = middle + 1;
         else high = middle;
       end
       pending.insert(low, item);
     endfunction
 
-    function longint signed return_delay();
-      longint signed delay;
-      delay = longint'(one_way_ns);
-      if (jitter_ns != 0) delay += longint'($urandom_range(2 * jitter_ns)) - longint'(jitter_ns);
+    function longint unsigned return_delay();
+      longint unsigned delay = one_way_ns;
+      if (jitter_ns != 0) delay = delay + $urandom_range(2 * jitter_ns) - jitter_ns;
       if (reorder_percent != 0 && $urandom_range(99) < reorder_percent)
-        delay += longint'($urandom_range(reorder_ns));
+        delay += $urandom_range(reorder_ns);
       return delay;
     endfunction
 
-    // A grant becomes a packet that leaves the NIC at its release time, or at
-    // once when the grant arrives after it.
-    function void take_grant(bit [TXGNT_WIDTH-1:0] grant, longint unsigned now_ns);
-      lcc_grant_info info;
-      lcc_plant_feedback item;
+    function lcc_feedback make(bit [12:0] conn, int slot, bit [2:0] fb_type, int bytes, int packets,
+                               int ecn, bit [31:0] echo);
+      lcc_feedback feedback = new();
+      if (!generation.exists(conn)) generation[conn] = 0;
+      feedback.conn = conn;
+      feedback.generation = generation[conn];
+      feedback.path = 4'(slot);
+      feedback.fb_type = fb_type;
+      feedback.acked_bytes = 20'(bytes);
+      feedback.acked_packets = 8'(packets);
+      feedback.ecn_count = 8'(ecn);
+      feedback.echo = echo;
+      return feedback;
+    endfunction
+
+    // A grant becomes a packet that leaves the NIC at its release time, or
+    // at once when the grant arrives after it.
+    function void take_grant(lcc_output_record grant);
+      longint unsigned release_ns;
       longint unsigned departure;
       longint unsigned arrival_ps;
       longint unsigned done_ps;
-      int unsigned path;
+      int slot;
+      int epoch;
+      int path;
       int unsigned depth;
       bit marked;
-      bit [31:0] echo;
-      if (grant[TXGNT_KIND_LSB+:KIND_WIDTH] != KIND_GRANT) return;
-      if (!decode_entropy(grant, info)) entropy_errors++;
-      info.release_ns = release_time(grant, now_ns);
-      echo = info.release_ns[31:0];
-      departure = info.release_ns > now_ns ? info.release_ns : now_ns;
-      path = network_path(grant[TXGNT_ENTROPY_LSB+:ENTROPY_WIDTH]);
+      if (grant.kind != KIND_GRANT) return;
+      if (!decode_entropy(grant.conn, grant.entropy, slot, epoch)) entropy_errors++;
+      release_ns = full_release_time(grant.release_time, grant.engine_time);
+      departure = max_u64(release_ns, grant.engine_time);
+      path = network_path(grant.entropy);
       sent_packets++;
       path_packets[path][departure/bin_ns]++;
       if (blackholed[path]) begin
@@ -228,262 +208,293 @@ package lcc_plant_pkg;
       arrival_ps = (departure + one_way_ns / 2) * PICOSECONDS;
       depth = queue_depth(path, arrival_ps);
       if (depth > peak_depth[path]) peak_depth[path] = depth;
-      item.connection = info.connection;
-      item.length = info.length;
       if (depth > trim_threshold) begin
         trimmed_packets++;
-        item.due = arrival_ps / PICOSECONDS + one_way_ns / 2 + return_delay();
-        item.record = feedback_record(
-            info.connection,
-            generation[info.connection],
-            info.slot,
-            FB_TYPE_NACK,
-            info.length,
-            1,
-            0,
-            echo
-        );
-        schedule(item);
+        schedule(arrival_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
+                 grant.conn, slot, FB_TYPE_NACK, grant.length, 1, 0, release_ns[31:0]));
         return;
       end
       marked = depth > ecn_threshold;
       if (marked) marked_packets++;
-      done_ps = (path_free_ps[path] > arrival_ps ? path_free_ps[path] : arrival_ps) +
-          (longint'(info.length) * 1000 * PICOSECONDS) / path_rate[path];
+      done_ps = max_u64(path_free_ps[path], arrival_ps) +
+          (longint'(grant.length) * 1000 * PICOSECONDS) / path_rate[path];
       path_free_ps[path] = done_ps;
-      delivered_bytes[info.connection][(done_ps/PICOSECONDS)/bin_ns] += info.length;
-      item.due = done_ps / PICOSECONDS + one_way_ns / 2 + return_delay();
+      delivered_bytes[grant.conn][(done_ps/PICOSECONDS)/bin_ns] += grant.length;
       if (marked && $urandom_range(99) < ecn_echo_percent)
-        item.record = feedback_record(
-            info.connection,
-            generation[info.connection],
-            info.slot,
-            FB_TYPE_ECN,
-            info.length,
-            1,
-            1,
-            echo
-        );
+        schedule(done_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
+                 grant.conn, slot, FB_TYPE_ECN, grant.length, 1, 1, release_ns[31:0]));
       else
-        item.record = feedback_record(
-            info.connection,
-            generation[info.connection],
-            info.slot,
-            FB_TYPE_ACK,
-            info.length,
-            1,
-            marked,
-            echo
-        );
-      schedule(item);
+        schedule(done_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
+                 grant.conn, slot, FB_TYPE_ACK, grant.length, 1, marked, release_ns[31:0]));
     endfunction
 
     // feedback whose time has come, oldest first
-    function void collect(longint unsigned now_ns, ref bit [FB_WIDTH-1:0] ready[$]);
+    function void collect(longint unsigned now_ns, ref lcc_feedback ready[$]);
       while (pending.size() != 0 && pending[0].due <= now_ns) begin
-        ready.push_back(pending[0].record);
-        void'(pending.pop_front());
+        lcc_plant_item item = pending.pop_front();
+        ready.push_back(item.feedback);
       end
     endfunction
 
-    function longint unsigned bytes_in(int unsigned connection, int unsigned first_bin,
-                                       int unsigned last_bin);
-      longint unsigned total;
-      total = 0;
-      if (!delivered_bytes.exists(connection)) return 0;
-      for (int unsigned b = first_bin; b < last_bin; b++)
-      if (delivered_bytes[connection].exists(b)) total += delivered_bytes[connection][b];
+    // bytes of a connection that left the bottleneck in [first, last) ns
+    function longint unsigned bytes_between(int conn, longint unsigned first,
+                                            longint unsigned last);
+      longint unsigned total = 0;
+      if (!delivered_bytes.exists(conn)) return 0;
+      for (longint unsigned b = first / bin_ns; b < last / bin_ns; b++)
+      if (delivered_bytes[conn].exists(b)) total += delivered_bytes[conn][b];
       return total;
     endfunction
 
-    function longint unsigned packets_on(int unsigned path, int unsigned first_bin,
-                                         int unsigned last_bin);
-      longint unsigned total;
-      total = 0;
-      for (int unsigned b = first_bin; b < last_bin; b++)
+    // packets sent on a network path in [first, last) ns
+    function longint unsigned packets_between(int path, longint unsigned first,
+                                              longint unsigned last);
+      longint unsigned total = 0;
+      for (longint unsigned b = first / bin_ns; b < last / bin_ns; b++)
       if (path_packets[path].exists(b)) total += path_packets[path][b];
       return total;
+    endfunction
+
+    function void print();
+      $display("plant: %0d packets sent, %0d marked, %0d trimmed, %0d blackholed, %0d bad entropy",
+               sent_packets, marked_packets, trimmed_packets, dropped_packets, entropy_errors);
+      foreach (peak_depth[p]) $display("plant: path %0d peak queue %0d bytes", p, peak_depth[p]);
     endfunction
   endclass
 
   // Turns a valid feedback record into one that fails a chosen validation
   // check and passes every earlier one.
   class lcc_malformer;
-    int unsigned num_conn;
-    bit trim_enable;
-    int unsigned path_count;
-    int unsigned rtt_horizon;
-    int unsigned rtt_floor;
-    int unsigned outlier;
-    int unsigned closed_connection;
+    int unsigned     rtt_horizon;
+    int unsigned     rtt_floor;
+    int              closed_conn;
+    int              path_count;
     longint unsigned made[int];
 
-    function new(int unsigned num_conn, bit trim_enable, int unsigned path_count);
-      this.num_conn = num_conn;
-      this.trim_enable = trim_enable;
-      this.path_count = path_count;
-      rtt_horizon = 500000;
-      rtt_floor = 1000;
-      outlier = 8;
-      closed_connection = num_conn - 1;
+    function new();
+      rtt_horizon = HORIZON_RESET;
+      rtt_floor   = 1000;
+      closed_conn = NUM_CONN - 1;
+      path_count  = NUM_PATHS;
     endfunction
 
     // reasons this build can produce
     function void reasons(output int list[$]);
       list.delete();
       foreach (MALFORMED_REASONS[i]) begin
-        if (MALFORMED_REASONS[i] == COUNT_FB_RANGE && num_conn >= (1 << CONN_FIELD_WIDTH)) continue;
-        if (MALFORMED_REASONS[i] == COUNT_FB_TRIM_DISABLED && trim_enable) continue;
+        if (MALFORMED_REASONS[i] == COUNT_FB_RANGE && NUM_CONN >= (1 << CONN_FIELD_WIDTH)) continue;
+        if (MALFORMED_REASONS[i] == COUNT_FB_TRIM_DISABLED && TRIM_EN) continue;
         if (MALFORMED_REASONS[i] == COUNT_FB_PATH && path_count >= (1 << PATH_FIELD_WIDTH))
           continue;
         list.push_back(MALFORMED_REASONS[i]);
       end
     endfunction
 
-    // Reasons that drop the whole event make a record of their own. Reasons
-    // that drop only the sample rewrite the echo of a real ACK, so that the
-    // acknowledged bytes still leave inflight. The clamp needs bytes above
-    // inflight and is made from a real ACK with its bytes raised.
-    function bit [FB_WIDTH-1:0] corrupt(int reason, bit [FB_WIDTH-1:0] record,
-                                        bit [31:0] engine_time32);
-      bit [FB_WIDTH-1:0] bad;
-      bit [31:0] distance;
-      bad = record;
+    // Reasons that drop the whole event get a record of their own, sent next
+    // to the real one.
+    function bit drops_event(int reason);
+      return reason == COUNT_FB_RANGE || reason == COUNT_FB_TYPE ||
+          reason == COUNT_FB_TRIM_DISABLED || reason == COUNT_FB_INACTIVE ||
+          reason == COUNT_FB_GENERATION || reason == COUNT_FB_PATH;
+    endfunction
+
+    // A copy of `feedback` that fails check `reason`. The sample reasons
+    // rewrite the echo of a real ACK so that its bytes still leave inflight.
+    // The floor echo leaves half the floor for the wait in the input queue.
+    // The outlier echo lies half the horizon back, an outlier once the
+    // connection's minimum is below a sixteenth of the horizon.
+    function lcc_feedback corrupt(int reason, lcc_feedback feedback, longint unsigned engine_time);
+      lcc_feedback bad = new();
+      bit [31:0] now32 = engine_time[31:0];
+      bad.conn = feedback.conn;
+      bad.generation = feedback.generation;
+      bad.path = feedback.path;
+      bad.fb_type = feedback.fb_type;
+      bad.acked_bytes = feedback.acked_bytes;
+      bad.acked_packets = feedback.acked_packets;
+      bad.ecn_count = feedback.ecn_count;
+      bad.echo = feedback.echo;
+      bad.reserved = $urandom;
       made[reason]++;
       case (reason)
-        COUNT_FB_RANGE:
-        bad[FB_CONN_LSB+:CONN_FIELD_WIDTH] =
-            CONN_FIELD_WIDTH'(num_conn + $urandom_range((1 << CONN_FIELD_WIDTH) - 1 - num_conn));
-        COUNT_FB_TYPE: bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_WIDTH'($urandom_range(7, 3));
-        COUNT_FB_TRIM_DISABLED: bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_NACK;
+        COUNT_FB_RANGE: bad.conn = 13'($urandom_range((1 << CONN_FIELD_WIDTH) - 1, NUM_CONN));
+        COUNT_FB_TYPE: bad.fb_type = 3'($urandom_range(7, 3));
+        COUNT_FB_TRIM_DISABLED: bad.fb_type = FB_TYPE_NACK;
         COUNT_FB_TS_FUTURE: begin
-          distance = 32'h8000_0000 + $urandom_range(32'h7fff_ffff);
-          bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_ACK;
-          bad[FB_ECHO_LSB+:ECHO_WIDTH] = engine_time32 - distance;
+          if (bad.fb_type == FB_TYPE_NACK) bad.fb_type = FB_TYPE_ACK;
+          bad.echo = now32 + 32'($urandom_range(32'h7ff0_0000, 32'h0010_0000));
         end
         COUNT_FB_TS_OLD: begin
-          distance = rtt_horizon + $urandom_range(1 << 20);
-          bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_ACK;
-          bad[FB_ECHO_LSB+:ECHO_WIDTH] = engine_time32 - distance;
+          if (bad.fb_type == FB_TYPE_NACK) bad.fb_type = FB_TYPE_ACK;
+          bad.echo = now32 - rtt_horizon - 32'($urandom_range(1 << 20));
         end
-        COUNT_FB_INACTIVE: bad[FB_CONN_LSB+:CONN_FIELD_WIDTH] = closed_connection;
-        COUNT_FB_GENERATION:
-        bad[FB_GENERATION_LSB+:GENERATION_WIDTH] = record[FB_GENERATION_LSB+:GENERATION_WIDTH] +
-            GENERATION_WIDTH'($urandom_range(255, 1));
-        COUNT_FB_PATH:
-        bad[FB_PATH_LSB+:PATH_FIELD_WIDTH] = PATH_FIELD_WIDTH
-            '(path_count + $urandom_range((1 << PATH_FIELD_WIDTH) - 1 - path_count));
-        COUNT_FB_ACKED_CLAMP: bad[FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH] = '1;
+        COUNT_FB_INACTIVE: bad.conn = 13'(closed_conn);
+        COUNT_FB_GENERATION: bad.generation = feedback.generation + 8'($urandom_range(255, 1));
+        COUNT_FB_PATH: bad.path = 4'($urandom_range((1 << PATH_FIELD_WIDTH) - 1, path_count));
+        COUNT_FB_ACKED_CLAMP: bad.acked_bytes = 20'hf_ffff;
         COUNT_RTT_FLOOR: begin
-          bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_ACK;
-          bad[FB_ECHO_LSB+:ECHO_WIDTH] = engine_time32 - $urandom_range(rtt_floor - 1);
+          if (bad.fb_type == FB_TYPE_NACK) bad.fb_type = FB_TYPE_ACK;
+          bad.echo = now32 - 32'($urandom_range(rtt_floor / 2));
         end
         COUNT_RTT_OUTLIER: begin
-          bad[FB_TYPE_LSB+:FB_TYPE_WIDTH] = FB_TYPE_ACK;
-          bad[FB_ECHO_LSB+:ECHO_WIDTH] = engine_time32 - (rtt_horizon - 1);
+          if (bad.fb_type == FB_TYPE_NACK) bad.fb_type = FB_TYPE_ACK;
+          bad.echo = now32 - rtt_horizon / 2;
         end
         default: ;
       endcase
       return bad;
     endfunction
 
-    // whether a reason drops the event, so the record is sent in addition to
-    // the real one
-    function bit drops_event(int reason);
-      return reason inside {COUNT_FB_RANGE, COUNT_FB_TYPE, COUNT_FB_TRIM_DISABLED,
-                            COUNT_FB_INACTIVE, COUNT_FB_GENERATION, COUNT_FB_PATH};
+    function void print();
+      foreach (made[reason])
+      $display("malformed feedback: reason %0d made %0d", reason, made[reason]);
     endfunction
   endclass
 
-  // Requests a connection at a time, keeping each connection's queue in the
-  // engine topped up while its backlog lasts.
+  // The transport: a backlog of packets per connection, offered one request
+  // at a time while the connection has fewer than a limit unanswered.
   class lcc_transport;
-    int unsigned connections[$];
-    int unsigned traffic_class[int unsigned];
-    longint signed backlog[int unsigned];
-    int unsigned outstanding[int unsigned];
-    int unsigned outstanding_limit;
-    int unsigned length_min;
-    int unsigned length_max;
-    int unsigned next_index;
-    longint unsigned requested;
-    longint unsigned answered;
+    int              connections      [$];
+    int              class_of[int];
+    longint signed   backlog[int];
+    int              unanswered[int];
+    int              unanswered_limit;
+    int              length_min;
+    int              length_max;
+    int              next_index;
+    longint unsigned offered;
 
     function new();
-      outstanding_limit = 32;
+      unanswered_limit = 16;
       length_min = 4096;
       length_max = 4096;
+      next_index = 0;
+      offered = 0;
+    endfunction
+
+    function void reset();
+      connections.delete();
+      class_of.delete();
+      backlog.delete();
+      unanswered.delete();
       next_index = 0;
     endfunction
 
     // a backlog below 0 never runs out
-    function void add(int unsigned connection, int unsigned traffic_class_value,
-                      longint signed packets);
-      connections.push_back(connection);
-      traffic_class[connection] = traffic_class_value;
-      backlog[connection] = packets;
-      outstanding[connection] = 0;
+    function void add(int conn, int class_id, longint signed packets);
+      connections.push_back(conn);
+      class_of[conn] = class_id;
+      backlog[conn] = packets;
+      unanswered[conn] = 0;
     endfunction
 
-    function bit next_request(output bit [TXREQ_WIDTH-1:0] record);
-      int unsigned connection;
+    function void stop();
+      foreach (backlog[conn]) backlog[conn] = 0;
+    endfunction
+
+    function bit next(output int conn, output int length, output int class_id);
       for (int tried = 0; tried < connections.size(); tried++) begin
-        connection = connections[next_index];
+        int candidate = connections[next_index];
         next_index = (next_index + 1) % connections.size();
-        if (backlog[connection] != 0 && outstanding[connection] < outstanding_limit) begin
-          if (backlog[connection] > 0) backlog[connection]--;
-          outstanding[connection]++;
-          requested++;
-          record = request_record(connection, $urandom_range(length_max, length_min),
-                                  traffic_class[connection]);
+        if (backlog[candidate] != 0 && unanswered[candidate] < unanswered_limit) begin
+          if (backlog[candidate] > 0) backlog[candidate]--;
+          unanswered[candidate]++;
+          offered++;
+          conn = candidate;
+          length = $urandom_range(length_max, length_min);
+          class_id = class_of[candidate];
           return 1;
         end
       end
       return 0;
     endfunction
 
-    function void answer(bit [TXGNT_WIDTH-1:0] record);
-      int unsigned connection;
-      connection = record[TXGNT_CONN_LSB+:CONN_FIELD_WIDTH];
-      if (outstanding.exists(connection) && outstanding[connection] != 0) begin
-        outstanding[connection]--;
-        answered++;
-      end
+    function void answered(int conn);
+      if (unanswered.exists(conn) && unanswered[conn] > 0) unanswered[conn]--;
     endfunction
   endclass
 
   // counts of a value, printed as a histogram
   class lcc_histogram;
-    string name;
+    string           title;
     longint unsigned counts[int];
     longint unsigned samples;
-    int maximum;
+    int              maximum;
 
-    function new(string name);
-      this.name = name;
-      maximum   = 0;
-      samples   = 0;
+    function new(string title);
+      this.title = title;
+      samples = 0;
+      maximum = 0;
     endfunction
 
     function void add(int value);
       counts[value]++;
+      if (samples == 0 || value > maximum) maximum = value;
       samples++;
-      if (samples == 1 || value > maximum) maximum = value;
     endfunction
 
+    // smallest value at or above which lies no more than 1 - fraction
     function int percentile(real fraction);
-      longint unsigned running;
-      running = 0;
-      foreach (counts[v]) begin
-        running += counts[v];
-        if (real'(running) >= fraction * real'(samples)) return v;
+      longint unsigned running = 0;
+      foreach (counts[value]) begin
+        running += counts[value];
+        if (real'(running) >= fraction * real'(samples)) return value;
       end
       return maximum;
     endfunction
 
-    function void print();
-      $display("%s: %0d samples, maximum %0d", name, samples, maximum);
-      foreach (counts[v]) $display("  %6d  %0d", v, counts[v]);
+    function longint unsigned at_most(int limit);
+      longint unsigned total = 0;
+      foreach (counts[value]) if (value <= limit) total += counts[value];
+      return total;
+    endfunction
+
+    function void print(int bucket = 1);
+      longint unsigned grouped[int];
+      $display("%s: %0d samples, maximum %0d", title, samples, maximum);
+      foreach (counts[value]) grouped[(value/bucket)*bucket] += counts[value];
+      foreach (grouped[value]) $display("  %8d  %0d", value, grouped[value]);
+    endfunction
+  endclass
+
+  // Latency from a feedback handshake to the store probe of the same
+  // event, matched by the event's index among the accepted records.
+  class lcc_latency_meter extends lcc_observer;
+    lcc_histogram    latency;
+    int              handshake_cycle[int];
+    int unsigned     accepted;
+    longint unsigned unmatched;
+    bit              enabled;
+
+    function new();
+      latency = new("feedback latency, cycles from handshake to window final");
+      reset();
+    endfunction
+
+    function void reset();
+      handshake_cycle.delete();
+      accepted  = 0;
+      unmatched = 0;
+      enabled   = 1'b1;
+    endfunction
+
+    virtual function void on_feedback(lcc_feedback feedback);
+      if (handshake_cycle.exists(int'(accepted[15:0]))) unmatched++;
+      handshake_cycle[int'(accepted[15:0])] = feedback.cycle;
+      accepted++;
+    endfunction
+
+    virtual function void on_window_final(int cycle, bit [15:0] fb_sequence);
+      if (!handshake_cycle.exists(int'(fb_sequence))) begin
+        unmatched++;
+        return;
+      end
+      if (enabled) latency.add(cycle - handshake_cycle[int'(fb_sequence)]);
+      handshake_cycle.delete(int'(fb_sequence));
+    endfunction
+
+    function int waiting();
+      return handshake_cycle.size();
     endfunction
   endclass
 

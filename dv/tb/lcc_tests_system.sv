@@ -1,0 +1,713 @@
+import lcc_tb_pkg::*;
+import lcc_plant_pkg::*;
+
+// System tests. The plant closes the loop from grants to feedback, or, in
+// the open-loop measurements, every grant is acknowledged after a fixed
+// delay. The scoreboard checks every answer in every test.
+
+typedef struct {
+  longint unsigned due;
+  int              conn;
+  int              slot;
+  int              length;
+  bit [31:0]       echo;
+} lcc_open_ack;
+
+class lcc_system_test extends lcc_base_test;
+  lcc_plant        plant;
+  lcc_malformer    malformer;
+  lcc_transport    transport;
+  int              malformed_reasons   [$];
+  int              malformed_percent;
+  int              bad_request_percent;
+  int              request_depth;
+  int              feedback_depth;
+  bit              traffic;
+  bit              closed_loop;
+  int              open_conns          [$];
+  int              class_of[int];
+  int              bad_unanswered[int];
+  longint unsigned acks_sent[int];
+
+  // open-loop acknowledgement of every grant after a fixed delay
+  lcc_open_ack     open_acks           [$];
+  longint unsigned ack_delay_ns;
+  bit              harmless_fill;
+  int              same_conn_percent;
+  int              last_feedback_conn;
+
+  // counts over the measured window
+  int              window_first;
+  int              window_last;
+  longint unsigned window_grants;
+  longint unsigned window_feedback;
+  longint unsigned window_requests;
+  longint unsigned window_rejects;
+
+  function new(lcc_env env);
+    super.new(env);
+    plant = new();
+    malformer = new();
+    transport = new();
+    malformed_percent = 0;
+    bad_request_percent = 0;
+    request_depth = 2;
+    feedback_depth = 2;
+    traffic = 0;
+    closed_loop = 1;
+    ack_delay_ns = 3000;
+    harmless_fill = 0;
+    same_conn_percent = 0;
+    last_feedback_conn = 0;
+    window_first = 0;
+    window_last = -1;
+  endfunction
+
+  function bit in_window(int cycle);
+    return cycle >= window_first && cycle <= window_last;
+  endfunction
+
+  task apply_checked(int class_id, lcc_profile profile);
+    bit refused;
+    env.wait_apply_idle();
+    env.apply_profile(class_id, profile, refused);
+    check(!refused, $sformatf("apply of class %0d refused", class_id));
+    env.wait_apply_idle();
+  endtask
+
+  task open_checked(int conn, int class_id);
+    bit refused;
+    env.open_connection(conn, class_id, refused);
+    check(!refused, $sformatf("open of conn %0d refused", conn));
+    if (!refused) begin
+      plant.generation_step(conn);
+      open_conns.push_back(conn);
+      class_of[conn] = class_id;
+    end
+  endtask
+
+  task close_checked(int conn);
+    bit refused;
+    env.close_connection(conn, refused);
+    check(!refused, $sformatf("close of conn %0d refused", conn));
+    if (!refused) plant.generation_step(conn);
+  endtask
+
+  // one feedback record into the input queue, malformed at the set rate
+  function void offer_feedback(lcc_feedback feedback);
+    int reason;
+    if (malformed_reasons.size() != 0 && $urandom_range(99) < malformed_percent) begin
+      reason = malformed_reasons[$urandom_range(malformed_reasons.size()-1)];
+      // an outlier needs a minimum below a sixteenth of the horizon first
+      if (reason == COUNT_RTT_OUTLIER && acks_sent[feedback.conn] < 8) reason = COUNT_FB_TYPE;
+      if (malformer.drops_event(reason)) begin
+        env.send_feedback(malformer.corrupt(reason, feedback, env.engine_time));
+      end else begin
+        feedback = malformer.corrupt(reason, feedback, env.engine_time);
+      end
+    end
+    acks_sent[feedback.conn]++;
+    last_feedback_conn = feedback.conn;
+    env.send_feedback(feedback);
+  endfunction
+
+  // an ACK that passes validation and changes no byte count
+  function lcc_feedback harmless_ack(int conn);
+    return plant.make(13'(conn), $urandom_range(NUM_PATHS - 1), FB_TYPE_ACK, 0, 0, 0,
+                      32'(env.engine_time - 3000));
+  endfunction
+
+  function void open_loop_feedback();
+    while (env.feedback_queue.size() < feedback_depth) begin
+      if (same_conn_percent != 0 && $urandom_range(99) < same_conn_percent) begin
+        offer_feedback(harmless_ack(last_feedback_conn));
+      end else if (open_acks.size() != 0 && open_acks[0].due <= env.engine_time) begin
+        lcc_open_ack ack = open_acks.pop_front();
+        offer_feedback(plant.make(13'(ack.conn), ack.slot, FB_TYPE_ACK, ack.length, 1, 0, ack.echo
+                       ));
+      end else if (harmless_fill) begin
+        offer_feedback(harmless_ack(open_conns[$urandom_range(open_conns.size()-1)]));
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  virtual function int oversize_conn();
+    return -1;
+  endfunction
+
+  // requests that fail intake or the queue checks, each reason in turn
+  function void bad_request();
+    int conn = open_conns[$urandom_range(open_conns.size()-1)];
+    case ($urandom_range(
+        4
+    ))
+      0: begin
+        if (NUM_CONN < (1 << CONN_FIELD_WIDTH)) begin
+          conn = $urandom_range((1 << CONN_FIELD_WIDTH) - 1, NUM_CONN);
+          void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 1), 0));
+        end else begin
+          void'(env.send_request(conn, 0, class_of[conn]));
+        end
+      end
+      1:
+      void'(env.send_request(
+          conn, $urandom_range(1) ? 0 : $urandom_range(16383, LENGTH_MAX + 1), class_of[conn]
+      ));
+      2: begin
+        conn = malformer.closed_conn;
+        void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 1), 0));
+      end
+      3: void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 1), (class_of[conn] + 1) % 8));
+      default: begin
+        // only a class whose CWND_MIN is below the largest length can see it
+        conn = oversize_conn();
+        if (conn < 0) return;
+        void'(env.send_request(conn, LENGTH_MAX, class_of[conn]));
+      end
+    endcase
+    bad_unanswered[conn]++;
+  endfunction
+
+  function void offer_requests();
+    int conn;
+    int length;
+    int class_id;
+    while (env.request_queue.size() < request_depth) begin
+      if (bad_request_percent != 0 && $urandom_range(99) < bad_request_percent) begin
+        bad_request();
+        continue;
+      end
+      if (!transport.next(conn, length, class_id)) break;
+      void'(env.send_request(conn, length, class_id));
+    end
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    lcc_feedback ready[$];
+    if (env.in_reset) return;
+    if (closed_loop) begin
+      plant.collect(env.engine_time, ready);
+      foreach (ready[i]) offer_feedback(ready[i]);
+    end else if (traffic || open_acks.size() != 0) begin
+      open_loop_feedback();
+    end
+    if (traffic) offer_requests();
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    if (in_window(record.cycle)) begin
+      if (record.kind == KIND_GRANT) window_grants++;
+      else window_rejects++;
+    end
+    if (record.kind == KIND_GRANT) begin
+      if (closed_loop) begin
+        plant.take_grant(record);
+      end else begin
+        lcc_open_ack ack;
+        int epoch;
+        if (!decode_entropy(record.conn, record.entropy, ack.slot, epoch))
+          error($sformatf("grant entropy %h is not one of conn %0d's", record.entropy, record.conn
+                ));
+        ack.conn = record.conn;
+        ack.length = record.length;
+        ack.echo = full_release_time(record.release_time, record.engine_time);
+        ack.due = max_u64(64'(ack.echo), record.engine_time) + ack_delay_ns;
+        open_acks.push_back(ack);
+      end
+    end
+    if (record.kind == KIND_REJECT && record.reason <= REJECT_OVERSIZE && bad_unanswered.exists(
+            record.conn
+        ) && bad_unanswered[record.conn] > 0)
+      bad_unanswered[record.conn]--;
+    else transport.answered(record.conn);
+  endfunction
+
+  virtual function void on_feedback(lcc_feedback feedback);
+    if (in_window(feedback.cycle)) window_feedback++;
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    if (in_window(request.cycle)) window_requests++;
+  endfunction
+
+  // Stops new requests and lets the plant return feedback until every
+  // request is answered.
+  task drain(int limit = 400000);
+    int start = env.cycle;
+    transport.stop();
+    bad_request_percent = 0;
+    while (env.cycle - start < limit &&
+           (env.scoreboard.outstanding() != 0 || env.request_queue.size() != 0 ||
+            env.feedback_queue.size() != 0 || plant.pending.size() != 0 || open_acks.size() != 0))
+      env.wait_cycles(1);
+    traffic = 0;
+  endtask
+
+  function void report_window(string title);
+    int cycles = window_last - window_first + 1;
+    $display(
+        "%s: %0d cycles, %0d grants (%.4f a cycle), %0d feedback (%.4f a cycle), %0d requests, %0d rejects",
+        title, cycles, window_grants, real'(window_grants) / real'(cycles), window_feedback,
+        real'(window_feedback) / real'(cycles), window_requests, window_rejects);
+  endfunction
+endclass
+
+// Grants and feedback events a cycle at full offered load on both streams,
+// and the latency of every feedback event to its final window.
+class test_system_throughput extends lcc_system_test;
+  localparam int CONNECTIONS = 512;
+  localparam int WARMUP_CYCLES = 2000;
+  localparam int MEASURE_CYCLES = 200000;
+  lcc_latency_meter meter;
+  int last_request_conn;
+
+  function new(lcc_env env);
+    super.new(env);
+    meter = new();
+    env.add_observer(meter);
+    closed_loop = 0;
+    harmless_fill = 1;
+    same_conn_percent = 10;
+    request_depth = 4;
+    feedback_depth = 4;
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    super.on_cycle(cycle);
+    if (env.in_reset || !traffic) return;
+    while (env.request_queue.size() < request_depth) begin
+      int conn;
+      if ($urandom_range(99) < 10) conn = last_request_conn;
+      else conn = open_conns[$urandom_range(CONNECTIONS-1)];
+      void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 64), 0));
+      last_request_conn = conn;
+    end
+  endfunction
+
+  task body();
+    for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
+    last_request_conn = 0;
+    meter.reset();
+    traffic = 1;
+    env.wait_cycles(WARMUP_CYCLES);
+    window_first = env.cycle + 1;
+    window_last  = window_first + MEASURE_CYCLES - 1;
+    env.wait_cycles(MEASURE_CYCLES);
+    traffic = 0;
+    harmless_fill = 0;
+    same_conn_percent = 0;
+    drain();
+    env.wait_cycles(100);
+    report_window("throughput");
+    meter.latency.print();
+    check(real'(window_grants) / MEASURE_CYCLES >= 0.95, $sformatf(
+          "%0d grants in %0d cycles, below 0.95 a cycle", window_grants, MEASURE_CYCLES));
+    check(real'(window_feedback) / MEASURE_CYCLES >= 0.95, $sformatf(
+          "%0d feedback events in %0d cycles, below 0.95 a cycle", window_feedback, MEASURE_CYCLES
+          ));
+    check(meter.latency.samples != 0, "no feedback event reached the store probe");
+    check(meter.latency.maximum <= 12, $sformatf(
+          "feedback latency reaches %0d cycles, above 12", meter.latency.maximum));
+    check(meter.unmatched == 0, $sformatf(
+          "%0d store probe pulses matched no accepted feedback record", meter.unmatched));
+    check(meter.waiting() == 0, $sformatf(
+          "%0d valid feedback events never reached the store probe", meter.waiting()));
+  endtask
+endclass
+
+// Pacing accuracy of backlogged connections at 80% grant load.
+class test_system_pacing extends lcc_system_test;
+  localparam int CONNECTIONS = 64;
+  localparam int LENGTH = 4096;
+  localparam int WARMUP_CYCLES = 5000;
+  localparam int MEASURE_CYCLES = 60000;
+  localparam int PACE = 3200;
+  localparam int TOLERANCE_NS = 32;
+  lcc_histogram    error_ns;
+  longint unsigned scheduled[int];
+  longint unsigned arrivals[int]  [$];
+  longint unsigned model_disagree;
+  longint unsigned late_requests;
+  longint unsigned early_grants;
+
+  function new(lcc_env env);
+    super.new(env);
+    error_ns = new("paced release error, ns after the scheduled time");
+    closed_loop = 0;
+    ack_delay_ns = 3000;
+    feedback_depth = 2;
+    request_depth = 2;
+    transport.unanswered_limit = 8;
+    transport.length_min = LENGTH;
+    transport.length_max = LENGTH;
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    super.on_request(request);
+    arrivals[request.conn].push_back(request.engine_time);
+  endfunction
+
+  // The scheduled time of a connection's next grant is the model's
+  // next_release after its last grant. A grant counts as paced when its
+  // request was queued at least the decision latency before that time.
+  virtual function void on_output(lcc_output_record record);
+    longint unsigned release_ns;
+    longint unsigned arrival;
+    lcc_conn_entry item;
+    bit [31:0] model_next;
+    super.on_output(record);
+    if (arrivals[record.conn].size() != 0) arrival = arrivals[record.conn].pop_front();
+    if (record.kind != KIND_GRANT) return;
+    release_ns = full_release_time(record.release_time, record.engine_time);
+    if (in_window(record.cycle) && scheduled.exists(record.conn)) begin
+      if (arrival + DECISION_LATENCY_NS <= scheduled[record.conn]) begin
+        longint unsigned effective = max_u64(release_ns, record.engine_time);
+        if (effective < scheduled[record.conn]) begin
+          early_grants++;
+          error_ns.add(-int'(scheduled[record.conn] - effective));
+        end else begin
+          error_ns.add(int'(effective - scheduled[record.conn]));
+        end
+      end else begin
+        late_requests++;
+      end
+    end
+    item = env.scoreboard.entry(record.conn);
+    model_next = item.candidates[0].next_release;
+    foreach (item.candidates[i])
+    if (item.candidates[i].next_release != model_next) model_disagree++;
+    if (model_next != 32'(release_ns + ((LENGTH * PACE) >> 16))) model_disagree++;
+    scheduled[record.conn] = full_time32(model_next, record.engine_time);
+  endfunction
+
+  task body();
+    lcc_profile profile = new();
+    profile.cwnd_min  = 22'd1048576;
+    profile.cwnd_max  = 22'd1048576;
+    profile.cwnd_init = 22'd1048576;
+    profile.pace_min  = PACE;
+    profile.pace_max  = PACE;
+    apply_checked(0, profile);
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      open_checked(conn, 0);
+      transport.add(conn, 0, -1);
+    end
+    traffic = 1;
+    env.wait_cycles(WARMUP_CYCLES);
+    window_first = env.cycle + 1;
+    window_last  = window_first + MEASURE_CYCLES - 1;
+    env.wait_cycles(MEASURE_CYCLES);
+    drain();
+    report_window("pacing");
+    error_ns.print(4);
+    $display("pacing: 99th percentile %0d ns, %0d of %0d within %0d ns, %0d early, %0d not paced",
+             error_ns.percentile(0.99), error_ns.at_most(TOLERANCE_NS), error_ns.samples,
+             TOLERANCE_NS, early_grants, late_requests);
+    check(error_ns.samples > MEASURE_CYCLES / 2, $sformatf(
+          "only %0d paced releases measured", error_ns.samples));
+    check(real'(error_ns.at_most(TOLERANCE_NS)) >= 0.99 * real'(error_ns.samples), $sformatf(
+          "%0d of %0d paced releases within %0d ns, below 99%%",
+          error_ns.at_most(
+              TOLERANCE_NS
+          ),
+          error_ns.samples,
+          TOLERANCE_NS
+          ));
+    check(early_grants == 0, $sformatf(
+          "%0d grants released before their scheduled time", early_grants));
+    check(model_disagree == 0, $sformatf(
+          "model next_release differs from release plus length times pace %0d times", model_disagree
+          ));
+  endtask
+endclass
+
+// Connections sharing an emulated bottleneck through the plant, with
+// jitter, reordering and malformed feedback.
+class lcc_network_test extends lcc_system_test;
+  localparam longint unsigned BASE_RTT_NS = 6000;
+  localparam int CONNECTIONS = 16;
+  localparam int BOTTLENECK_BYTES_PER_US = 100000;
+
+  function new(lcc_env env);
+    super.new(env);
+    plant.set_capacity(BOTTLENECK_BYTES_PER_US);
+    plant.one_way_ns = BASE_RTT_NS / 2;
+    plant.jitter_ns = 2000;
+    plant.reorder_percent = 2;
+    plant.reorder_ns = 3000;
+    malformed_percent = 5;
+    malformer.reasons(malformed_reasons);
+    transport.unanswered_limit = 16;
+  endfunction
+
+  task wait_until(longint unsigned time_ns);
+    while (env.engine_time < time_ns) env.wait_cycles(1);
+  endtask
+
+  function real fairness(longint unsigned first, longint unsigned last, output real gbps);
+    real shares[$];
+    longint unsigned total = 0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      longint unsigned bytes = plant.bytes_between(conn, first, last);
+      shares.push_back(real'(bytes));
+      total += bytes;
+    end
+    gbps = real'(total) * 8.0 / real'(last - first);
+    return jain_index(shares);
+  endfunction
+
+  // every request answered, then feedback settled, then the model checks
+  virtual task finish();
+    drain();
+    plant.print();
+    malformer.print();
+    super.finish();
+  endtask
+endclass
+
+class test_system_noisy extends lcc_network_test;
+  localparam int LATE_START_RTTS = 5;
+  localparam int WINDOW_RTTS = 5;
+  localparam int TOTAL_RTTS = 50;
+
+  function new(lcc_env env);
+    super.new(env);
+    // the clamp zeroes inflight with packets still in the network, which the
+    // plant cannot follow; the random tests cover it
+    malformed_reasons = malformed_reasons.find(reason) with (reason != COUNT_FB_ACKED_CLAMP);
+  endfunction
+
+  task body();
+    longint unsigned origin;
+    int first_fair = -1;
+    real last_index = 0.0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
+    traffic = 1;
+    origin  = env.engine_time;
+    for (int conn = 0; conn < CONNECTIONS / 2; conn++) transport.add(conn, 0, -1);
+    wait_until(origin + LATE_START_RTTS * BASE_RTT_NS);
+    for (int conn = CONNECTIONS / 2; conn < CONNECTIONS; conn++) transport.add(conn, 0, -1);
+    wait_until(origin + TOTAL_RTTS * BASE_RTT_NS + 4 * BASE_RTT_NS);
+    for (int w = LATE_START_RTTS; w + WINDOW_RTTS <= TOTAL_RTTS; w += WINDOW_RTTS) begin
+      real gbps;
+      real index = fairness(
+          origin + w * BASE_RTT_NS, origin + (w + WINDOW_RTTS) * BASE_RTT_NS, gbps
+      );
+      $display("noisy: RTTs %0d to %0d: Jain index %.4f, %.1f Gb/s", w, w + WINDOW_RTTS, index,
+               gbps);
+      if (index >= 0.9 && first_fair < 0) first_fair = w + WINDOW_RTTS;
+      last_index = index;
+    end
+    $display("noisy: fairness 0.9 first reached by RTT %0d, final window %.4f", first_fair,
+             last_index);
+    check(first_fair > 0, "Jain index of 16 connections below 0.9 in every window up to 50 RTTs");
+    check(last_index >= 0.9, $sformatf("Jain index %.4f in the window ending at 50 RTTs", last_index
+          ));
+  endtask
+endclass
+
+// One network path turns into a black hole. Every slot on it must be left
+// within three timeouts while the other paths keep carrying traffic.
+class test_system_dead_path extends lcc_network_test;
+  localparam int DEAD_PATH = 3;
+  localparam int BLACKHOLE_RTTS = 10;
+  localparam longint unsigned TIMEOUT_NS = 50000;
+  localparam int CHECK_RTTS = 5;
+
+  function new(lcc_env env);
+    super.new(env);
+    malformed_percent = 0;
+  endfunction
+
+  task body();
+    longint unsigned origin;
+    longint unsigned dead_at;
+    longint unsigned check_from;
+    longint unsigned check_to;
+    longint unsigned on_dead;
+    longint unsigned live_bytes;
+    real gbps;
+    real live_gbps;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      open_checked(conn, 0);
+      transport.add(conn, 0, -1);
+    end
+    traffic = 1;
+    origin = env.engine_time;
+    dead_at = origin + BLACKHOLE_RTTS * BASE_RTT_NS;
+    check_from = dead_at + 3 * TIMEOUT_NS;
+    check_to = check_from + CHECK_RTTS * BASE_RTT_NS;
+    wait_until(dead_at);
+    plant.blackholed[DEAD_PATH] = 1;
+    wait_until(check_to + 2 * BASE_RTT_NS);
+    on_dead = plant.packets_between(DEAD_PATH, check_from, check_to);
+    live_bytes = 0;
+    for (int conn = 0; conn < CONNECTIONS; conn++)
+      live_bytes += plant.bytes_between(conn, check_from, check_to);
+    live_gbps = real'(live_bytes) * 8.0 / real'(check_to - check_from);
+    void'(fairness(origin, dead_at, gbps));
+    $display("dead path: %.1f Gb/s before the black hole, %.1f Gb/s after three timeouts", gbps,
+             live_gbps);
+    $display("dead path: %0d packets sent on the dead path after three timeouts", on_dead);
+    check(on_dead == 0, $sformatf(
+          "%0d packets sent on the dead path more than three timeouts after it died", on_dead));
+    check(
+        live_gbps >= 0.5 * 800.0 * 7.0 / 8.0, $sformatf(
+        "%.1f Gb/s on the live paths after three timeouts, below half of their 700 Gb/s", live_gbps
+        ));
+  endtask
+
+  // Requests on a connection whose window is full of lost bytes are never
+  // answered without timers, so the connections are closed to flush them.
+  virtual task finish();
+    transport.stop();
+    env.wait_cycles(4 * BASE_RTT_NS / 2);
+    for (int conn = 0; conn < CONNECTIONS; conn++) close_checked(conn);
+    super.finish();
+  endtask
+endclass
+
+// Random closed-loop traffic over two classes with output backpressure,
+// malformed feedback of every reason the build can produce, bad requests,
+// a close and reopen, and a reset in the middle of the traffic.
+class test_system_random extends lcc_network_test;
+  localparam int RUN_CYCLES = 30000;
+  localparam int FIRST_CONN = 100;
+
+  function new(lcc_env env);
+    super.new(env);
+    plant.ecn_threshold   = 16 * 1024;
+    plant.trim_threshold  = TRIM_EN ? 64 * 1024 : 32'hffff_ffff;
+    plant.reorder_percent = 5;
+    malformer.reasons(malformed_reasons);
+    bad_request_percent  = 3;
+    transport.length_min = 64;
+    transport.length_max = 8192;
+  endfunction
+
+  // class 1 is narrower: four slots, a smaller window, a shorter queue
+  function lcc_profile narrow_profile();
+    lcc_profile profile = new();
+    profile.cwnd_min = 22'd8192;
+    profile.cwnd_max = 22'd262144;
+    profile.cwnd_init = 22'd32768;
+    profile.path_count = 5'd4;
+    profile.pending_limit = 12'd8;
+    profile.rtt_target = 20'd9000;
+    profile.bad_limit = 3'd2;
+    return profile;
+  endfunction
+
+  virtual function int oversize_conn();
+    int narrow[$];
+    foreach (open_conns[i]) if (class_of[open_conns[i]] == 1) narrow.push_back(open_conns[i]);
+    if (narrow.size() == 0) return -1;
+    return narrow[$urandom_range(narrow.size()-1)];
+  endfunction
+
+  task bring_up();
+    open_conns.delete();
+    transport.reset();
+    apply_checked(1, narrow_profile());
+    for (int i = 0; i < CONNECTIONS; i++) begin
+      int conn = FIRST_CONN + 37 * i;
+      int class_id = i % 2;
+      open_checked(conn, class_id);
+      transport.add(conn, class_id, -1);
+    end
+  endtask
+
+  // Reset with traffic in flight. A request, a feedback record and a
+  // register read wait at the ports so that each is taken in the first
+  // cycle in which its port accepts it.
+  task reset_in_traffic();
+    bit [31:0] value;
+    bit first_cycle_accept;
+    traffic = 0;
+    env.axil.lock.get();
+    env.reset(reset_cycles);
+    plant.reset();
+    transport.reset();
+    bad_unanswered.delete();
+    acks_sent.delete();
+    void'(env.send_request(FIRST_CONN, 1500, 0));
+    env.send_feedback(plant.make(13'(FIRST_CONN), 0, FB_TYPE_ACK, 1500, 1, 0, 32'(env.engine_time)
+                      ));
+    env.axil_vif.arvalid = 1'b1;
+    env.axil_vif.araddr  = REG_ID;
+    env.axil_vif.rready  = 1'b1;
+    @(posedge env.clock_vif.sample);
+    first_cycle_accept = env.axil_vif.arready;
+    while (!env.axil_vif.arready) @(posedge env.clock_vif.sample);
+    @(negedge env.clock_vif.clk);
+    env.axil_vif.arvalid = 1'b0;
+    while (!env.axil_vif.rvalid) @(posedge env.clock_vif.sample);
+    value = env.axil_vif.rdata;
+    @(negedge env.clock_vif.clk);
+    env.axil_vif.rready = 1'b0;
+    env.axil.lock.put();
+    check(first_cycle_accept, "register read not accepted in the first cycle after reset");
+    check(value == ID_VALUE, $sformatf("ID reads %h right after reset", value));
+    env.wait_init_done();
+    env.wait_inputs_sent();
+    bring_up();
+    traffic = 1;
+  endtask
+
+  task body();
+    int reset_at = RUN_CYCLES / 3 + $urandom_range(RUN_CYCLES / 3);
+    int reopen_at = $urandom_range(RUN_CYCLES / 4);
+    int start;
+    env.ready_mode = READY_RANDOM;
+    env.ready_percent = 70;
+    bring_up();
+    traffic = 1;
+    start   = env.cycle;
+    env.wait_cycles(reopen_at);
+    begin
+      int conn = open_conns[$urandom_range(open_conns.size()-1)];
+      close_checked(conn);
+      env.wait_cycles($urandom_range(40));
+      open_checked(conn, class_of[conn]);
+    end
+    while (env.cycle - start < reset_at) env.wait_cycles(1);
+    reset_in_traffic();
+    start = env.cycle;
+    env.wait_cycles(RUN_CYCLES - reset_at);
+    env.ready_mode = READY_ALWAYS;
+    drain();
+    env.wait_cycles(200);
+    foreach (open_conns[i]) env.check_connection(open_conns[i]);
+    $display("random: %0d grants and %0d rejects checked", env.scoreboard.grants,
+             env.scoreboard.rejects);
+    check(env.scoreboard.grants > 1000, $sformatf("only %0d grants", env.scoreboard.grants));
+  endtask
+endclass
+
+function automatic lcc_base_test lcc_create_system_test(string name, lcc_env env);
+  case (name)
+    "system_throughput": begin
+      test_system_throughput item = new(env);
+      return item;
+    end
+    "system_pacing": begin
+      test_system_pacing item = new(env);
+      return item;
+    end
+    "system_noisy": begin
+      test_system_noisy item = new(env);
+      return item;
+    end
+    "system_dead_path": begin
+      test_system_dead_path item = new(env);
+      return item;
+    end
+    "system_random": begin
+      test_system_random item = new(env);
+      return item;
+    end
+    default: return null;
+  endcase
+endfunction
