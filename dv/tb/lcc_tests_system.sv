@@ -206,14 +206,16 @@ class lcc_system_test extends lcc_base_test;
         plant.take_grant(record);
       end else begin
         lcc_open_ack ack;
+        longint unsigned release_ns;
         int epoch;
         if (!decode_entropy(record.conn, record.entropy, ack.slot, epoch))
           error($sformatf("grant entropy %h is not one of conn %0d's", record.entropy, record.conn
                 ));
         ack.conn = record.conn;
         ack.length = record.length;
-        ack.echo = full_release_time(record.release_time, record.engine_time);
-        ack.due = max_u64(64'(ack.echo), record.engine_time) + ack_delay_ns;
+        release_ns = full_release_time(record.release_time, record.engine_time);
+        ack.echo = release_ns[31:0];
+        ack.due = max_u64(release_ns, record.engine_time) + ack_delay_ns;
         open_acks.push_back(ack);
       end
     end
@@ -234,7 +236,7 @@ class lcc_system_test extends lcc_base_test;
 
   // Stops new requests and lets the plant return feedback until every
   // request is answered.
-  task drain(int limit = 400000);
+  task drain(int limit = 100000);
     int start = env.cycle;
     transport.stop();
     bad_request_percent = 0;
@@ -243,6 +245,12 @@ class lcc_system_test extends lcc_base_test;
             env.feedback_queue.size() != 0 || plant.pending.size() != 0 || open_acks.size() != 0))
       env.wait_cycles(1);
     traffic = 0;
+    check(env.cycle - start < limit, $sformatf(
+          "traffic not drained in %0d cycles: %0d requests unanswered, %0d feedback in the plant",
+          limit,
+          env.scoreboard.outstanding(),
+          plant.pending.size()
+          ));
   endtask
 
   function void report_window(string title);
