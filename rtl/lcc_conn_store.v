@@ -164,7 +164,7 @@ module lcc_conn_store #(
       for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
         slot = op_bank * (HISTORY_DEPTH + 1) + age;
         limit = 0;
-        if (op_type == TYPE_CMD || history_type_reg[slot] == TYPE_CMD) limit = HOLD_CMD;
+        if (op_type == TYPE_CMD) limit = HOLD_CMD;
         else if (op_type == TYPE_ENQ && history_type_reg[slot] == TYPE_REL) limit = HOLD_ENQ_BEHIND_REL;
         else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_REL) limit = HOLD_REL_BEHIND_REL;
         else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_FB) limit = HOLD_REL_BEHIND_FB;

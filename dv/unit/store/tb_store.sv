@@ -1,0 +1,785 @@
+`timescale 1ns / 1ps
+
+class store_model;
+  int num_conn;
+  int num_paths;
+  int trim_en;
+  int mp_en;
+  bit [303:0] profile;
+
+  bit active[];
+  bit [7:0] generation[];
+  bit [2:0] class_index[];
+  bit incarnation[];
+  bit [1:0] state[];
+  bit [1:0] linked[];
+  int unsigned pending[];
+  bit [21:0] cwnd[];
+  bit [21:0] inflight[];
+  bit [21:0] ai_count[];
+  bit [23:0] srtt[];
+  bit [19:0] min_rtt[];
+  bit [15:0] min_start[];
+  bit [15:0] ecn_fraction[];
+  bit [23:0] last_decrease[];
+  bit [31:0] next_release[];
+  bit [31:0] pace[];
+  bit [15:0] slots[][];
+  int queue_node[][$];
+  int queue_length[][$];
+  int counts[23];
+
+  // expected outputs
+  bit [63:0] expect_record[3][$];
+  bit [47:0] expect_insert[$];
+  int expect_free[3][$];
+
+  function new(int conns, int paths, int trim, int mp, bit [303:0] prof);
+    num_conn = conns;
+    num_paths = paths;
+    trim_en = trim;
+    mp_en = mp;
+    profile = prof;
+    active = new[conns];
+    generation = new[conns];
+    class_index = new[conns];
+    incarnation = new[conns];
+    state = new[conns];
+    linked = new[conns];
+    pending = new[conns];
+    cwnd = new[conns];
+    inflight = new[conns];
+    ai_count = new[conns];
+    srtt = new[conns];
+    min_rtt = new[conns];
+    min_start = new[conns];
+    ecn_fraction = new[conns];
+    last_decrease = new[conns];
+    next_release = new[conns];
+    pace = new[conns];
+    slots = new[conns];
+    queue_node = new[conns];
+    queue_length = new[conns];
+    foreach (slots[c]) slots[c] = new[paths];
+  endfunction
+
+  function bit [31:0] field(int lsb, int width);
+    return 32'(profile >> lsb) & ((64'd1 << width) - 1);
+  endfunction
+
+  function bit [21:0] cwnd_eff(int c);
+    bit [21:0] v = cwnd[c];
+    if (v < field(0, 22)) v = field(0, 22);
+    if (v > field(22, 22)) v = field(22, 22);
+    return v;
+  endfunction
+
+  function bit [31:0] pace_eff(int c);
+    bit [31:0] v = pace[c];
+    if (v < field(196, 32)) v = field(196, 32);
+    if (v > field(228, 32)) v = field(228, 32);
+    return v;
+  endfunction
+
+  function bit [23:0] srtt_eff(int c);
+    bit [19:0] f = field(82, 20);
+    if (f == 0) f = 1;
+    if (srtt[c] != 0 && srtt[c] < {f, 4'd0}) return {f, 4'd0};
+    return srtt[c];
+  endfunction
+
+  function bit [31:0] later(bit [31:0] stored, bit [31:0] now);
+    bit [31:0] d = stored - now;
+    return d[31] ? now : stored;
+  endfunction
+
+  function bit wake(int c);
+    return inflight[c] == 0 || (inflight[c] + queue_length[c][0] <= cwnd_eff(c));
+  endfunction
+
+  function bit [63:0] record(bit [1:0] kind, int c, bit [15:0] entropy, int length, bit [18:0] rel);
+    return {rel, 14'(length), entropy, 13'(c), kind};
+  endfunction
+
+  function void add_insert(int c, bit inc, bit [31:0] t);
+    expect_insert.push_back({class_index[c], t, inc, 12'(c)});
+    linked[c][inc] = 1'b1;
+  endfunction
+
+  function void enq(int c, int length, bit [2:0] cls, int node, bit [31:0] now);
+    bit [7:0] reason = 0;
+    if (!active[c]) reason = 3;
+    else if (cls != class_index[c]) reason = 4;
+    else if (length > field(0, 22)) reason = 5;
+    else if (pending[c] >= field(273, 12)) reason = 6;
+    if (reason != 0) begin
+      expect_record[0].push_back(record(2, c, {8'd0, reason}, length, 0));
+      expect_free[1].push_back(node);
+      counts[reason - 1]++;
+      return;
+    end
+    queue_node[c].push_back(node);
+    queue_length[c].push_back(length);
+    pending[c]++;
+    if (state[c] == 0) begin
+      if (wake(c)) begin
+        state[c] = 1;
+        add_insert(c, incarnation[c], later(next_release[c], now));
+      end else begin
+        state[c] = 2;
+      end
+    end
+  endfunction
+
+  function void rel(int c, bit inc, bit [31:0] now);
+    int length;
+    if (!active[c] || inc != incarnation[c]) begin
+      counts[19]++;
+      linked[c][inc] = 1'b0;
+      return;
+    end
+    linked[c][inc] = 1'b0;
+    length = queue_length[c][0];
+    if (inflight[c] + length <= cwnd_eff(c)) begin
+      bit [31:0] release_time = later(next_release[c], now + 64);
+      bit [31:0] product = 32'((64'(length) * pace_eff(c)) >> 16);
+      inflight[c] += length;
+      next_release[c] = release_time + product;
+      expect_record[1].push_back(record(0, c, 16'hxxxx, length, release_time[18:0]));
+    end else if (inflight[c] == 0) begin
+      expect_record[1].push_back(record(2, c, 16'd7, length, 0));
+      counts[6]++;
+    end else begin
+      state[c] = 2;
+      return;
+    end
+    expect_free[0].push_back(queue_node[c].pop_front());
+    void'(queue_length[c].pop_front());
+    pending[c]--;
+    if (pending[c] == 0) state[c] = 0;
+    else if (wake(c)) begin
+      state[c] = 1;
+      add_insert(c, incarnation[c], next_release[c]);
+    end else state[c] = 2;
+  endfunction
+
+  function bit [31:0] pace_of(bit [23:0] s, bit [21:0] c);
+    int k;
+    bit [15:0] m;
+    bit [6:0] i;
+    longint unsigned y0;
+    longint unsigned t;
+    longint unsigned u;
+    longint unsigned y1;
+    longint unsigned p;
+    if (s == 0) return field(196, 32);
+    k = $clog2(64'(c) + 1) - 1;
+    m = 16'(((64'(c) << (21 - k)) >> 6));
+    i = m[14:8];
+    y0 = (64'd1 << 31) / ((64'd1 << 15) + 256 * i + 128);
+    t = m * y0;
+    u = ((64'd1 << 32) - t) >> 16;
+    y1 = (y0 * u) >> 15;
+    if (y1 > 65535) y1 = 65535;
+    p = (64'(s) * y1) >> (4 + k);
+    if (p > 64'hffffffff) p = 64'hffffffff;
+    if (p < field(196, 32)) p = field(196, 32);
+    if (p > field(228, 32)) p = field(228, 32);
+    return 32'(p);
+  endfunction
+
+  function void fb(bit [127:0] r, bit [31:0] now, bit [19:0] horizon);
+    int c = r[12:0];
+    bit [2:0] kind = r[27:25];
+    int path = r[24:21];
+    bit [19:0] acked = r[47:28];
+    int packets = r[55:48];
+    int marks = r[63:56];
+    bit [31:0] d = now - r[95:64];
+    bit sample_ok;
+    bit [19:0] sample;
+    bit [23:0] srtt_pre;
+    bit [15:0] ecn_pre;
+    bit [21:0] ce;
+    bit [21:0] credit;
+    int x;
+    bit [15:0] slot;
+    int e;
+    if (c >= num_conn) begin counts[8]++; return; end
+    if (kind > 2) begin counts[9]++; return; end
+    if (kind == 2 && !trim_en) begin counts[10]++; return; end
+    sample_ok = 0;
+    if (kind != 2) begin
+      if (d[31]) counts[11]++;
+      else if (d >= horizon) counts[12]++;
+      else begin sample_ok = 1; sample = d[19:0]; end
+    end
+    if (!active[c]) begin counts[13]++; return; end
+    if (r[20:13] != generation[c]) begin counts[14]++; return; end
+    if (path >= (mp_en ? field(268, 5) : 1)) begin counts[15]++; return; end
+    srtt_pre = srtt_eff(c);
+    ecn_pre = ecn_fraction[c];
+    // delay
+    if (sample_ok) begin
+      bit [19:0] f = field(82, 20);
+      if (f == 0) f = 1;
+      if (sample < f) begin counts[17]++; sample_ok = 0; end
+    end
+    if (sample_ok) begin
+      bit [15:0] w = now[25:10];
+      if (min_rtt[c] == 0 || 16'(w - min_start[c]) >= field(180, 16)) begin
+        min_rtt[c] = sample;
+        min_start[c] = w;
+      end else if (sample < min_rtt[c]) min_rtt[c] = sample;
+      if (64'(sample) > 64'(field(128, 4)) * min_rtt[c]) counts[18]++;
+      else if (srtt[c] == 0) srtt[c] = {sample, 4'd0};
+      else srtt[c] = srtt_pre - (srtt_pre >> field(122, 3)) + ({sample, 4'd0} >> field(122, 3));
+    end
+    // ecn
+    e = marks < packets ? marks : packets;
+    if (kind == 1 && e == 0) e = 1;
+    if (kind != 2 && packets > 0) begin
+      int s = e * (65535 / packets);
+      ecn_fraction[c] = ecn_fraction[c] - (ecn_fraction[c] >> field(125, 3)) + 16'(s >> field(125, 3));
+    end
+    // path slot
+    slot = slots[c][path];
+    begin
+      int score = slot[3:0];
+      int bad = slot[14:12];
+      int trim = slot[11:8];
+      bit bad_event = (kind == 2) || e > 0;
+      if (!bad_event) begin
+        score = score + field(289, 4);
+        if (score > 15) score = 15;
+        bad = 0;
+      end else begin
+        score = score - (kind == 2 ? field(297, 4) : field(293, 4));
+        if (score < 0) score = 0;
+        if (bad < 7) bad++;
+        if (kind == 2 && trim < 15) trim++;
+      end
+      if (bad_event && bad >= field(301, 3)) begin
+        slot[7:4] = slot[7:4] + 1;
+        score = field(285, 4);
+        bad = 0;
+        trim = 0;
+      end
+      slot[3:0] = score;
+      slot[14:12] = bad;
+      slot[11:8] = trim;
+      slots[c][path] = slot;
+    end
+    // law
+    begin
+      int excess;
+      int xd;
+      int xe;
+      bit eligible;
+      bit decrease;
+      bit below;
+      excess = 0;
+      if (srtt_pre != 0) begin
+        excess = int'(srtt_pre >> 4) - int'(field(102, 20));
+        if (excess < 0) excess = 0;
+        if (excess > 65535) excess = 65535;
+      end
+      below = srtt_pre == 0 || (srtt_pre >> 4) < field(102, 20);
+      xd = (excess * longint'(field(148, 16))) >> 16;
+      xe = (longint'(ecn_pre) * field(164, 16)) >> 24;
+      if (kind == 2) x = field(140, 8);
+      else begin
+        x = xd + xe;
+        if (x > field(132, 8)) x = field(132, 8);
+      end
+      eligible = srtt_pre == 0 || 24'(now[23:0] - last_decrease[c]) >= (srtt_pre >> 4);
+      ce = cwnd_eff(c);
+      credit = acked < inflight[c] ? acked : inflight[c];
+      if (acked > inflight[c]) counts[16]++;
+      inflight[c] -= credit;
+      decrease = eligible && x > 0;
+      if (decrease) begin
+        longint unsigned v = (longint'(ce) * (256 - x)) >> 8;
+        if (v < field(0, 22)) v = field(0, 22);
+        cwnd[c] = 22'(v);
+        ai_count[c] = 0;
+        last_decrease[c] = now[23:0];
+      end else if (kind != 2 && x == 0 && below) begin
+        longint unsigned a = longint'(ai_count[c]) + credit;
+        if (a >= ce) begin
+          longint unsigned n = longint'(ce) + field(66, 16);
+          if (n > field(22, 22)) n = field(22, 22);
+          cwnd[c] = 22'(n);
+          a = a - ce;
+          if (a > 22'h3fffff) a = 22'h3fffff;
+          ai_count[c] = 22'(a);
+        end else begin
+          cwnd[c] = ce;
+          ai_count[c] = 22'(a);
+        end
+      end else cwnd[c] = ce;
+    end
+    pace[c] = pace_of(srtt_eff(c), cwnd[c]);
+    if (state[c] == 2 && pending[c] > 0 && wake(c)) begin
+      state[c] = 1;
+      add_insert(c, incarnation[c], later(next_release[c], now));
+    end
+  endfunction
+
+  function bit cmd(bit [1:0] op, int c, bit [2:0] cls, bit [31:0] now, output bit [255:0] data);
+    if (op == 3) begin
+      data = {next_release[c], pace[c], ai_count[c][15:0], ecn_fraction[c], 12'd0, min_rtt[c], 8'd0, srtt[c],
+              10'd0, inflight[c], 10'd0, cwnd[c], 4'd0, 12'(pending[c]), 1'b0, state[c], incarnation[c],
+              class_index[c], generation[c], active[c]};
+      return 1;
+    end
+    if (op == 1) begin
+      if (active[c] || linked[c][!incarnation[c]]) return 0;
+      active[c] = 1;
+      generation[c]++;
+      class_index[c] = cls;
+      incarnation[c] = !incarnation[c];
+      state[c] = 0;
+      cwnd[c] = field(44, 22);
+      cwnd[c] = cwnd_eff(c);
+      inflight[c] = 0;
+      ai_count[c] = 0;
+      srtt[c] = 0;
+      min_rtt[c] = 0;
+      min_start[c] = 0;
+      ecn_fraction[c] = 0;
+      last_decrease[c] = now[23:0] - 24'h800000;
+      next_release[c] = now;
+      pace[c] = field(196, 32);
+      foreach (slots[c][i]) slots[c][i] = {12'd0, 4'(field(285, 4))};
+      pending[c] = 0;
+      return 1;
+    end
+    if (op == 2) begin
+      if (!active[c]) return 0;
+      active[c] = 0;
+      generation[c]++;
+      state[c] = 0;
+      while (queue_node[c].size() > 0) begin
+        expect_record[2].push_back(record(2, c, 16'd8, queue_length[c].pop_front(), 0));
+        expect_free[2].push_back(queue_node[c].pop_front());
+        counts[7]++;
+      end
+      pending[c] = 0;
+      return 1;
+    end
+    return 0;
+  endfunction
+endclass
+
+module tb_store;
+  localparam NUM_CONN = 64;
+  localparam NUM_PATHS = 4;
+  localparam NUM_REQ = 64;
+  localparam CONN_BITS = $clog2(NUM_CONN);
+  localparam POOL_WIDTH = $clog2(NUM_REQ);
+  localparam NODE_WIDTH = CONN_BITS + 1;
+  localparam HORIZON = 20'd500000;
+
+  bit clk;
+  bit rst;
+  always #1 clk = !clk;
+
+  logic [63:0] now_ns;
+  logic s_enq_valid;
+  wire s_enq_ready;
+  logic [12:0] s_enq_conn;
+  logic [13:0] s_enq_length;
+  logic [2:0] s_enq_class;
+  logic [POOL_WIDTH-1:0] s_enq_node;
+  logic s_fb_valid;
+  wire s_fb_ready;
+  logic [159:0] s_fb_data;
+  logic s_rel_valid;
+  wire s_rel_ready;
+  logic [NODE_WIDTH-1:0] s_rel_node;
+  logic s_cmd_valid;
+  wire s_cmd_ready;
+  logic [1:0] s_cmd_op;
+  logic [12:0] s_cmd_conn;
+  logic [2:0] s_cmd_class;
+  wire cmd_done;
+  wire cmd_refused;
+  wire [255:0] cmd_read_data;
+  wire m_insert_valid;
+  logic m_insert_ready;
+  wire [NODE_WIDTH-1:0] m_insert_node;
+  wire [31:0] m_insert_time;
+  wire [2:0] m_insert_class;
+  wire [2:0] out_reserve;
+  wire [2:0] out_cancel;
+  wire [2:0] out_push;
+  wire [191:0] out_push_data;
+  logic [2:0] out_credit_ok;
+  wire [2:0] free_valid;
+  wire [3*POOL_WIDTH-1:0] free_node;
+  wire [22:0] count_increment;
+  wire fb_window_valid;
+  wire [15:0] fb_window_sequence;
+  wire init_done;
+  bit [303:0] profile;
+
+  lcc_conn_store #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (init_done),
+      .now_ns            (now_ns),
+      .rtt_horizon       (HORIZON),
+      .profile_select    (8'd0),
+      .profile_buffer0   ({8{profile}}),
+      .profile_buffer1   ({8{profile}}),
+      .s_enq_valid       (s_enq_valid),
+      .s_enq_ready       (s_enq_ready),
+      .s_enq_conn        (s_enq_conn),
+      .s_enq_length      (s_enq_length),
+      .s_enq_class       (s_enq_class),
+      .s_enq_node        (s_enq_node),
+      .s_fb_valid        (s_fb_valid),
+      .s_fb_ready        (s_fb_ready),
+      .s_fb_data         (s_fb_data),
+      .s_rel_valid       (s_rel_valid),
+      .s_rel_ready       (s_rel_ready),
+      .s_rel_node        (s_rel_node),
+      .s_cmd_valid       (s_cmd_valid),
+      .s_cmd_ready       (s_cmd_ready),
+      .s_cmd_op          (s_cmd_op),
+      .s_cmd_conn        (s_cmd_conn),
+      .s_cmd_class       (s_cmd_class),
+      .cmd_done          (cmd_done),
+      .cmd_refused       (cmd_refused),
+      .cmd_read_data     (cmd_read_data),
+      .m_insert_valid    (m_insert_valid),
+      .m_insert_ready    (m_insert_ready),
+      .m_insert_node     (m_insert_node),
+      .m_insert_time     (m_insert_time),
+      .m_insert_class    (m_insert_class),
+      .out_reserve       (out_reserve),
+      .out_cancel        (out_cancel),
+      .out_push          (out_push),
+      .out_push_data     (out_push_data),
+      .out_credit_ok     (out_credit_ok),
+      .free_valid        (free_valid),
+      .free_node         (free_node),
+      .count_increment   (count_increment),
+      .fb_window_valid   (fb_window_valid),
+      .fb_window_sequence(fb_window_sequence)
+  );
+
+  store_model model;
+  int errors;
+  int cycle;
+  int checked[string];
+  int dut_counts[23];
+  int node_pool[$];
+  int calendar_node[$];
+  int calendar_due[$];
+  bit expect_cmd_refused[$];
+  bit expect_cmd_read[$];
+  bit [255:0] expect_cmd_data[$];
+  bit [63:0] expect_row[$];
+  int fb_accept_cycle[int];
+  int fb_latency_max;
+  int fb_latency_hist[int];
+  int hot[8];
+  int run_cycles;
+  int credit_mode;
+  bit [31:0] seed;
+
+  function automatic void error(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int rnd(int n);
+    return $urandom % n;
+  endfunction
+
+  function automatic int pick_conn();
+    if (rnd(10) < 8) return hot[rnd(8)];
+    return rnd(NUM_CONN);
+  endfunction
+
+  // stimulus and checks, sampled at the clock edge before it updates the design
+  task automatic step_checks();
+    bit [255:0] data;
+    // model application in issue order
+    if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
+    if (dut.enq_issue) begin
+      bit [CONN_BITS+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
+      model.enq(e[CONN_BITS-1:0], e[CONN_BITS+:14], e[CONN_BITS+14+:3], e[CONN_BITS+17+:POOL_WIDTH], now_ns[31:0]);
+    end
+    if (dut.rel_issue) begin
+      int c = dut.rel_issue_node[CONN_BITS-1:0];
+      int count_before = model.expect_record[1].size();
+      bit [63:0] row;
+      for (int i = 0; i < NUM_PATHS; i++) row[16*i+:16] = model.slots[c][i];
+      model.rel(c, dut.rel_issue_node[CONN_BITS], now_ns[31:0]);
+      if (model.expect_record[1].size() > count_before) expect_row.push_back(row);
+    end
+    if (dut.cmd_issue) begin
+      bit ok = model.cmd(dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data);
+      expect_cmd_refused.push_back(!ok);
+      expect_cmd_read.push_back(dut.cmd_op_reg == 3);
+      expect_cmd_data.push_back(data);
+    end
+    // records
+    for (int i = 0; i < 3; i++) begin
+      if (out_push[i]) begin
+        bit [63:0] got = out_push_data[64*i+:64];
+        if (model.expect_record[i].size() == 0) error($sformatf("unexpected record on source %0d: %h", i + 1, got));
+        else begin
+          bit [63:0] want = model.expect_record[i].pop_front();
+          if (i == 1 && want[1:0] == 0) begin
+            bit [63:0] row = expect_row.pop_front();
+            bit [15:0] entropy = got[30:15] ^ 16'(got[14:2] * 40503);
+            int slot = entropy[3:0];
+            bit all_zero = 1;
+            for (int k = 0; k < NUM_PATHS; k++) if (row[16*k+:4] != 0) all_zero = 0;
+            if (entropy[7:0] != entropy[15:8] || slot >= NUM_PATHS || entropy[7:4] != row[16*slot+4+:4] ||
+                (!all_zero && row[16*slot+:4] == 0))
+              error($sformatf("grant entropy %h names no usable slot (row %h)", got[30:15], row));
+            want[30:15] = got[30:15];
+            checked["grant"]++;
+          end
+          if (got !== want) error($sformatf("source %0d record %h, expected %h", i + 1, got, want));
+          checked["record"]++;
+        end
+      end
+      if (free_valid[i]) begin
+        int node = free_node[POOL_WIDTH*i+:POOL_WIDTH];
+        if (model.expect_free[i].size() == 0) error($sformatf("unexpected free %0d on port %0d", node, i));
+        else if (model.expect_free[i].pop_front() != node) error($sformatf("free port %0d node %0d", i, node));
+        node_pool.push_back(node);
+        checked["free"]++;
+      end
+    end
+    // wheel inserts
+    if (m_insert_valid && m_insert_ready) begin
+      bit [47:0] got = {m_insert_class, m_insert_time, m_insert_node[CONN_BITS], 12'(m_insert_node[CONN_BITS-1:0])};
+      if (model.expect_insert.size() == 0) error("unexpected insert");
+      else begin
+        bit [47:0] want = model.expect_insert.pop_front();
+        if (got != want) error($sformatf("insert %h, expected %h", got, want));
+      end
+      calendar_node.push_back(m_insert_node);
+      calendar_due.push_back(cycle + 2 + rnd(40));
+      checked["insert"]++;
+    end
+    // commands
+    if (cmd_done || cmd_refused) begin
+      if (expect_cmd_refused.size() == 0) begin
+        if (!cmd_refused) error("unexpected command completion");
+      end else begin
+        bit want_refused = expect_cmd_refused.pop_front();
+        bit want_read = expect_cmd_read.pop_front();
+        bit [255:0] want_data = expect_cmd_data.pop_front();
+        if (cmd_refused != want_refused) error($sformatf("command refused %0d, expected %0d", cmd_refused, want_refused));
+        if (want_read && cmd_done && cmd_read_data != want_data)
+          error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data, want_data));
+        checked["command"]++;
+      end
+    end
+    for (int i = 0; i < 23; i++) dut_counts[i] += count_increment[i];
+    // feedback latency from the handshake on s_fb
+    if (s_fb_valid && s_fb_ready) fb_accept_cycle[dut.fb_accept_count_reg] = cycle;
+    if (fb_window_valid) begin
+      int latency = cycle - fb_accept_cycle[fb_window_sequence];
+      fb_latency_hist[latency]++;
+      if (latency > fb_latency_max) fb_latency_max = latency;
+      if (latency > 11) error($sformatf("feedback %0d took %0d cycles to its window update", fb_window_sequence, latency));
+    end
+  endtask
+
+  task automatic drive(bit traffic, bit commands);
+    // arrival client
+    if (!s_enq_valid || s_enq_ready) begin
+      s_enq_valid <= 0;
+      if (traffic && rnd(10) < 5 && node_pool.size() > 0) begin
+        int c = pick_conn();
+        int idx = rnd(node_pool.size());
+        s_enq_valid <= 1;
+        s_enq_conn <= 13'(c);
+        s_enq_length <= 14'(rnd(10) == 0 ? 8193 + rnd(1000) : 64 + rnd(9000));
+        s_enq_class <= rnd(20) == 0 ? 3'(rnd(8)) : model.class_index[c];
+        s_enq_node <= POOL_WIDTH'(node_pool[idx]);
+        node_pool.delete(idx);
+      end
+    end
+    // feedback client
+    if (!s_fb_valid || s_fb_ready) begin
+      s_fb_valid <= 0;
+      if (traffic && rnd(10) < 6) begin
+        int c = pick_conn();
+        bit [127:0] r;
+        int kind = rnd(100);
+        r = '0;
+        r[12:0] = 13'(rnd(50) == 0 ? NUM_CONN + rnd(100) : c);
+        r[20:13] = rnd(10) == 0 ? 8'(rnd(256)) : model.generation[c];
+        r[24:21] = rnd(20) == 0 ? 4'(rnd(16)) : 4'(rnd(NUM_PATHS));
+        r[27:25] = kind < 70 ? 0 : kind < 85 ? 1 : kind < 97 ? 2 : 3'(3 + rnd(5));
+        r[47:28] = 20'(rnd(12000));
+        r[55:48] = 8'(rnd(9));
+        r[63:56] = 8'(rnd(4) == 0 ? rnd(10) : 0);
+        r[95:64] = now_ns[31:0] + 1 - 32'(rnd(20) == 0 ? rnd(800000) : 500 + rnd(30000));
+        s_fb_valid <= 1;
+        s_fb_data <= {now_ns[31:0] + 32'd1, r};
+      end
+    end
+    // release client: the testbench stands in for the calendar
+    if (!s_rel_valid || s_rel_ready) begin
+      s_rel_valid <= 0;
+      foreach (calendar_due[i]) begin
+        if (calendar_due[i] <= cycle && rnd(4) != 0) begin
+          s_rel_valid <= 1;
+          s_rel_node <= NODE_WIDTH'(calendar_node[i]);
+          calendar_node.delete(i);
+          calendar_due.delete(i);
+          break;
+        end
+      end
+    end
+    // maintenance client
+    if (!s_cmd_valid || s_cmd_ready) begin
+      s_cmd_valid <= 0;
+      if (commands && rnd(60) == 0) begin
+        int c = pick_conn();
+        int op = rnd(10);
+        s_cmd_valid <= 1;
+        s_cmd_op <= op < 3 ? 2'd2 : op < 7 ? 2'd1 : 2'd3;
+        s_cmd_conn <= 13'(c);
+        s_cmd_class <= 3'(rnd(8));
+      end
+    end
+    m_insert_ready <= rnd(20) != 0;
+    // credits: long stretches low, then restored
+    if (cycle % 500 == 0) credit_mode = rnd(4);
+    case (credit_mode)
+      0: out_credit_ok <= 3'b111;
+      1: out_credit_ok <= 3'(rnd(8));
+      2: out_credit_ok <= 3'b000;
+      default: out_credit_ok <= {rnd(4) != 0, rnd(4) != 0, rnd(4) != 0};
+    endcase
+  endtask
+
+  task automatic command(bit [1:0] op, int c, bit [2:0] cls);
+    @(posedge clk);
+    while (!s_cmd_ready) @(posedge clk);
+    s_cmd_valid <= 1;
+    s_cmd_op <= op;
+    s_cmd_conn <= 13'(c);
+    s_cmd_class <= cls;
+  endtask
+
+  initial begin
+    profile = '0;
+    profile[0+:22] = 8192;  // CWND_MIN
+    profile[22+:22] = 4194303;
+    profile[44+:22] = 40000;
+    profile[66+:16] = 4096;
+    profile[82+:20] = 1000;
+    profile[102+:20] = 12000;
+    profile[122+:3] = 3;
+    profile[125+:3] = 4;
+    profile[128+:4] = 8;
+    profile[132+:8] = 128;
+    profile[140+:8] = 64;
+    profile[148+:16] = 262;
+    profile[164+:16] = 32768;
+    profile[180+:16] = 9766;
+    profile[196+:32] = 328;
+    profile[228+:32] = 6553600;
+    profile[260+:8] = 1;
+    profile[268+:5] = NUM_PATHS;
+    profile[273+:12] = 6;  // PENDING_LIMIT
+    profile[285+:4] = 8;
+    profile[289+:4] = 1;
+    profile[293+:4] = 2;
+    profile[297+:4] = 4;
+    profile[301+:3] = 3;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    model = new(NUM_CONN, NUM_PATHS, 1, 1, profile);
+    for (int i = 0; i < NUM_REQ; i++) node_pool.push_back(i);
+    // hot connections share bank 1
+    for (int i = 0; i < 8; i++) hot[i] = (i < 5) ? 4 * i + 1 : rnd(NUM_CONN);
+    s_enq_valid = 0;
+    s_fb_valid = 0;
+    s_rel_valid = 0;
+    s_cmd_valid = 0;
+    m_insert_ready = 1;
+    out_credit_ok = 3'b111;
+    now_ns = 64'd5000;
+    rst = 1;
+    repeat (4) @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+    while (!init_done) begin
+      @(posedge clk);
+      cycle++;
+    end
+    $display("sweep finished after %0d cycles", cycle);
+    if (cycle > 2 * NUM_CONN + 64) error("reset sweep too long");
+    fork
+      begin
+        forever begin
+          @(posedge clk);
+          cycle++;
+          now_ns <= now_ns + 64'(rnd(5));
+          step_checks();
+          if (s_cmd_valid && s_cmd_ready) s_cmd_valid <= 0;
+        end
+      end
+    join_none
+    // open every connection
+    for (int c = 0; c < NUM_CONN; c++) command(1, c, 3'(rnd(8)));
+    @(posedge clk);
+    s_cmd_valid <= 0;
+    repeat (30) @(posedge clk);
+    // random traffic
+    repeat (run_cycles) begin
+      @(posedge clk);
+      drive(1, 1);
+    end
+    // drain: stop arrivals and feedback, keep releasing
+    repeat (3000) begin
+      @(posedge clk);
+      drive(0, 0);
+    end
+    s_rel_valid <= 0;
+    repeat (50) @(posedge clk);
+    // final contents through READ
+    for (int c = 0; c < NUM_CONN; c++) command(3, c, 0);
+    @(posedge clk);
+    s_cmd_valid <= 0;
+    repeat (60) @(posedge clk);
+    for (int i = 0; i < 23; i++) begin
+      if (i != 0 && i != 1 && i < 20 && dut_counts[i] != model.counts[i])
+        error($sformatf("counter %0d is %0d, expected %0d", i, dut_counts[i], model.counts[i]));
+    end
+    for (int i = 0; i < 3; i++)
+      if (model.expect_record[i].size() != 0) error($sformatf("%0d records missing on source %0d",
+                                                               model.expect_record[i].size(), i + 1));
+    if (expect_cmd_refused.size() != 0) error("commands not completed");
+    $display("checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d",
+             checked["record"], checked["grant"], checked["free"], checked["insert"], checked["command"],
+             fb_latency_max);
+    $write("counters:");
+    for (int i = 2; i < 20; i++) $write(" %0d", dut_counts[i]);
+    $display("");
+    foreach (fb_latency_hist[l]) $display("fb latency %0d: %0d", l, fb_latency_hist[l]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+endmodule
