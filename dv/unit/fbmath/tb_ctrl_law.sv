@@ -552,6 +552,13 @@ module tb_ctrl_law;
       .acked_clamp        (bus.acked_clamp)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      force u_dut.increase_allowed = u_dut.decrease;
+    end
+  end
+
   initial begin
     ctrl_law_test test;
     test = new(bus);

@@ -261,6 +261,13 @@ module tb_delay_est;
       .srtt_out         (bus.srtt_out)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      force u_dut.srtt_out = 24'd0;
+    end
+  end
+
   initial begin
     delay_est_test test;
     test = new(bus);

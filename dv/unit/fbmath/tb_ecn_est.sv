@@ -164,6 +164,13 @@ module tb_ecn_est;
       .fraction_out    (bus.fraction_out)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      force u_dut.marked = 1'b0;
+    end
+  end
+
   initial begin
     ecn_est_test test;
     test = new(bus);

@@ -292,6 +292,13 @@ module tb_fb_validate;
       .state_drop     (bus.state_drop)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      force u_dut.event_drop = 1'b1;
+    end
+  end
+
   initial begin
     fb_validate_test test;
     test = new(bus, `TB_NUM_CONN, `TB_NUM_PATHS, `TB_MP_EN, `TB_TRIM_EN);

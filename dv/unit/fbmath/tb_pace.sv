@@ -198,6 +198,14 @@ module tb_pace;
       .pace     (bus.pace)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      #100;
+      force u_dut.out_valid = 1'b1;
+    end
+  end
+
   initial begin
     pace_test test;
     test = new(bus);

@@ -137,6 +137,14 @@ module tb_recip;
       .out_shift   (bus.out_shift)
   );
 
+  // fault for showing that the bound checker fires
+  initial begin
+    if ($test$plusargs("inject_fault")) begin
+      #100;
+      force u_dut.out_valid = 1'b0;
+    end
+  end
+
   initial begin
     recip_test test;
     test = new(bus);
