@@ -216,12 +216,10 @@ module lcc_admit #(
   // group pick, then word pick
   reg pick_valid_reg;
   reg [GROUP_INDEX_WIDTH-1:0] pick_reg;
-  reg [NUM_GROUPS-1:0] group_open;
+  wire [NUM_GROUPS-1:0] group_open;
   reg [NUM_GROUPS-1:0] group_seen;
   reg [NUM_GROUPS-1:0] group_first;
   reg [GROUP_INDEX_WIDTH-1:0] group_choice;
-  reg [GROUP_WIDTH-1:0] tree_any;
-  reg [GROUP_WIDTH-1:0] tree_several;
   reg [GROUP_WIDTH-1:0] word;
   reg [GROUP_WIDTH-1:0] word_seen;
   reg [GROUP_WIDTH-1:0] word_first;
@@ -235,20 +233,31 @@ module lcc_admit #(
   // two. The group under the word pick gives up one node this cycle, so it
   // is offered again only if it holds two; the word pick then never finds
   // an empty word.
-  always @* begin
-    for (group = 0; group < NUM_GROUPS; group = group + 1) begin
-      tree_any     = free_map_reg[group*GROUP_WIDTH+:GROUP_WIDTH];
-      tree_several = {GROUP_WIDTH{1'b0}};
-      for (span = 1; span < GROUP_WIDTH; span = span * 2) begin
-        for (position = 0; position < GROUP_WIDTH; position = position + 2 * span) begin
-          tree_several[position] = tree_several[position] || tree_several[position+span]
-              || (tree_any[position] && tree_any[position+span]);
-          tree_any[position] = tree_any[position] || tree_any[position+span];
+  genvar group_index;
+  generate
+    for (group_index = 0; group_index < NUM_GROUPS; group_index = group_index + 1) begin : g_group
+      reg [GROUP_WIDTH-1:0] tree_any;
+      reg [GROUP_WIDTH-1:0] tree_several;
+      integer step;
+      integer node;
+
+      always @* begin
+        tree_any     = free_map_reg[group_index*GROUP_WIDTH+:GROUP_WIDTH];
+        tree_several = {GROUP_WIDTH{1'b0}};
+        for (step = 1; step < GROUP_WIDTH; step = step * 2) begin
+          for (node = 0; node < GROUP_WIDTH; node = node + 2 * step) begin
+            tree_several[node] = tree_several[node] || tree_several[node+step]
+                || (tree_any[node] && tree_any[node+step]);
+            tree_any[node] = tree_any[node] || tree_any[node+step];
+          end
         end
       end
-      group_open[group] = (pick_valid_reg && pick_reg == group[GROUP_INDEX_WIDTH-1:0]) ? tree_several[0] : tree_any[0];
-    end
 
+      assign group_open[group_index] = (pick_valid_reg && pick_reg == group_index) ? tree_several[0] : tree_any[0];
+    end
+  endgenerate
+
+  always @* begin
     // first open group
     group_seen = group_open;
     for (span = 1; span < NUM_GROUPS; span = span * 2) begin

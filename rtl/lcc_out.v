@@ -46,8 +46,6 @@ module lcc_out #(
   reg found;
   reg [SOURCE_WIDTH-1:0] candidate;
   reg [NUM_SOURCES-1:0] pop;
-  integer source;
-  integer step;
 
   // Source 0 is a plain valid/ready input: its credit is its ready, and a
   // transfer reserves and pushes in the same cycle.
@@ -64,7 +62,9 @@ module lcc_out #(
   assign m_data    = m_data_reg;
 
   // round robin over nonempty sources
-  always @* begin
+  always @* begin : arbitrate
+    integer source;
+    integer step;
     for (source = 0; source < NUM_SOURCES; source = source + 1) begin
       nonempty[source] = held_reg[source] != {USED_WIDTH{1'b0}};
     end
@@ -82,7 +82,8 @@ module lcc_out #(
   end
 
   // credits, occupancy included
-  always @* begin
+  always @* begin : count
+    integer source;
     for (source = 0; source < NUM_SOURCES; source = source + 1) begin
       used_next[source] = used_reg[source] + {{(USED_WIDTH - 1) {1'b0}}, source_reserve[source]}
           - {{(USED_WIDTH - 1) {1'b0}}, source_cancel[source]} - {{(USED_WIDTH - 1) {1'b0}}, pop[source]};
@@ -90,7 +91,8 @@ module lcc_out #(
   end
 
   // control state
-  always @(posedge clk) begin
+  always @(posedge clk) begin : control
+    integer source;
     if (rst) begin
       for (source = 0; source < NUM_SOURCES; source = source + 1) begin
         write_ptr_reg[source] <= {ADDR_WIDTH{1'b0}};
@@ -127,7 +129,8 @@ module lcc_out #(
   end
 
   // record storage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : store
+    integer source;
     for (source = 0; source < NUM_SOURCES; source = source + 1) begin
       if (source_push[source]) begin
         entry_reg[{

@@ -134,22 +134,21 @@ module lcc_path_sel #(
   reg [NUM_PATHS-1:0] scored;
   reg [SCORE_WIDTH-1:0] weight[0:NUM_PATHS-1];
   reg [SUM_WIDTH-1:0] prefix[0:NUM_PATHS-1];
-  reg [SUM_WIDTH-1:0] running;
   reg [NUM_PATHS*EPOCH_WIDTH-1:0] row_epochs;
   reg [NUM_PATHS-1:0] beyond;
   reg [NUM_PATHS-1:0] chosen;
   reg previous;
   reg [SLOT_INDEX_WIDTH-1:0] chosen_slot;
   reg [EPOCH_WIDTH-1:0] chosen_epoch;
-  integer path;
-  integer term;
 
   assign out_valid   = valid_reg[SELECT_LATENCY-1];
   assign out_slot    = out_slot_reg;
   assign out_entropy = out_entropy_reg;
 
   // stage 1 weights and running sums
-  always @* begin
+  always @* begin : weigh
+    integer path;
+    integer span;
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
       used[path] = (MP_EN == 0) ? (path == 0) : ({27'd0, in_path_count} > path);
       scored[path] = used[path] && in_row[SLOT_WIDTH*path+SLOT_SCORE_LSB+:SCORE_WIDTH] != {SCORE_WIDTH{1'b0}};
@@ -162,17 +161,23 @@ module lcc_path_sel #(
         weight[path] = {{(SCORE_WIDTH - 1) {1'b0}}, used[path]};
       end
     end
+    // Running sums by a Sklansky prefix network, so the adds stack in
+    // log2(NUM_PATHS) levels and their ripples overlap.
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
-      running = {SUM_WIDTH{1'b0}};
-      for (term = 0; term <= path; term = term + 1) begin
-        running = running + {{(SUM_WIDTH - SCORE_WIDTH) {1'b0}}, weight[term]};
+      prefix[path] = {{(SUM_WIDTH - SCORE_WIDTH) {1'b0}}, weight[path]};
+    end
+    for (span = 1; span < NUM_PATHS; span = span * 2) begin
+      for (path = 0; path < NUM_PATHS; path = path + 1) begin
+        if ((path & span) != 0) begin
+          prefix[path] = prefix[path] + prefix[(path&~(2*span-1))+span-1];
+        end
       end
-      prefix[path] = running;
     end
   end
 
   // stage 3 slot and entropy
-  always @* begin
+  always @* begin : choose
+    integer path;
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
       beyond[path] = stage2_prefix_reg[path] > stage2_point_reg;
     end
@@ -200,7 +205,8 @@ module lcc_path_sel #(
   end
 
   // pipeline data
-  always @(posedge clk) begin
+  always @(posedge clk) begin : carry
+    integer path;
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
       stage1_prefix_reg[path] <= prefix[path];
       stage2_prefix_reg[path] <= stage1_prefix_reg[path];

@@ -78,8 +78,8 @@ module lcc_out_checker #(
         if (loaded_q.size() != 0) void'(loaded_q.pop_front());
       end
       for (int source = 0; source < NUM_SOURCES; source++) begin
-        int available = reserved[source] + int'(source_reserve[source]);
-        int consumed = int'(source_push[source]) + int'(source_cancel[source]);
+        automatic int available = reserved[source] + int'(source_reserve[source]);
+        automatic int consumed = int'(source_push[source]) + int'(source_cancel[source]);
         no_push_without_reservation :
         assert (consumed <= available)
         else $error("source %0d pushed or cancelled without a reservation", source);

@@ -9,7 +9,13 @@ module lcc_wrr_checker (
 
   pop_when_work :
   assert property (@(posedge clk) disable iff (rst) pop_valid == (enable && ready_nonempty != 8'd0))
-  else $error("round robin pop_valid %0b with enable %0b and nonempty %b", pop_valid, enable, ready_nonempty);
+  else
+    $error(
+        "round robin pop_valid %0b with enable %0b and nonempty %b",
+        pop_valid,
+        enable,
+        ready_nonempty
+    );
 
   pop_from_nonempty :
   assert property (@(posedge clk) disable iff (rst) pop_valid |-> ready_nonempty[pop_class])

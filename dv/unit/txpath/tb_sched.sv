@@ -58,8 +58,8 @@ class sched_model;
   localparam int SCHEDULED = 1;
   localparam int PARKED = 2;
 
-  static function int enq_reason(bit active, int conn_class, int request_class, int length, int cwnd_min,
-                                 int pending, int pending_limit);
+  static function int enq_reason(bit active, int conn_class, int request_class, int length,
+                                 int cwnd_min, int pending, int pending_limit);
     if (!active) return 3;
     if (conn_class != request_class) return 4;
     if (length > cwnd_min) return 5;
@@ -90,7 +90,9 @@ class sched_test;
 
   // values near the edges come up often
   function int pick(int limit, int target);
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return 0;
       1: return limit;
       2: return (target > limit) ? limit : target;
@@ -115,13 +117,23 @@ class sched_test;
       vif.enq_pending = pending;
       vif.enq_pending_limit = limit;
       #1;
-      expected = sched_model::enq_reason(vif.enq_active, vif.enq_conn_class, vif.enq_class, length, cwnd_min,
-                                         pending, limit);
+      expected = sched_model::enq_reason(vif.enq_active, vif.enq_conn_class, vif.enq_class, length,
+                                         cwnd_min, pending, limit);
       checks++;
       if (vif.enq_reason != expected || vif.enq_accept != (expected == 0))
-        fail($sformatf("enqueue check active %0b class %0d/%0d length %0d cwnd_min %0d pending %0d/%0d: reason %0d accept %0b, expected %0d",
-                       vif.enq_active, vif.enq_conn_class, vif.enq_class, length, cwnd_min, pending, limit,
-                       vif.enq_reason, vif.enq_accept, expected));
+        fail($sformatf(
+             "enqueue check active %0b class %0d/%0d length %0d cwnd_min %0d pending %0d/%0d: reason %0d accept %0b, expected %0d",
+             vif.enq_active,
+             vif.enq_conn_class,
+             vif.enq_class,
+             length,
+             cwnd_min,
+             pending,
+             limit,
+             vif.enq_reason,
+             vif.enq_accept,
+             expected
+             ));
     end
   endtask
 
@@ -144,9 +156,17 @@ class sched_test;
       end
       checks++;
       if (vif.sched_state_out != expected_state || vif.sched_insert != expected_insert)
-        fail($sformatf("schedule state %0d inflight %0d cwnd %0d length %0d: state %0d insert %0b, expected %0d %0b",
-                       state, inflight, cwnd, length, vif.sched_state_out, vif.sched_insert, expected_state,
-                       expected_insert));
+        fail($sformatf(
+             "schedule state %0d inflight %0d cwnd %0d length %0d: state %0d insert %0b, expected %0d %0b",
+             state,
+             inflight,
+             cwnd,
+             length,
+             vif.sched_state_out,
+             vif.sched_insert,
+             expected_state,
+             expected_insert
+             ));
     end
   endtask
 
@@ -156,8 +176,13 @@ class sched_test;
       int head = pick(16383, $urandom_range(9216));
       int next = pick(16383, $urandom_range(9216));
       int inflight_edge = (cwnd > head) ? cwnd - head : 0;
-      int inflight = ($urandom_range(1) == 0) ? pick(22'h3fffff, inflight_edge)
-          : pick(22'h3fffff, (inflight_edge > next) ? inflight_edge - next : 0);
+      int inflight = ($urandom_range(
+          1
+      ) == 0) ? pick(
+          22'h3fffff, inflight_edge
+      ) : pick(
+          22'h3fffff, (inflight_edge > next) ? inflight_edge - next : 0
+      );
       int pending = ($urandom_range(2) == 0) ? 1 : pick(4095, 2);
       bit grant, reject, park, pop, insert;
       int inflight_out, pending_out, state_out;
@@ -185,10 +210,30 @@ class sched_test;
       if (vif.rel_grant != grant || vif.rel_reject_window != reject || vif.rel_park != park || vif.rel_pop != pop
           || vif.rel_inflight_out != inflight_out || vif.rel_pending_out != pending_out
           || vif.rel_state_out != state_out || vif.rel_insert != insert)
-        fail($sformatf("release inflight %0d cwnd %0d head %0d next %0d pending %0d: got %0b%0b%0b%0b %0d %0d %0d %0b, expected %0b%0b%0b%0b %0d %0d %0d %0b",
-                       inflight, cwnd, head, next, pending, vif.rel_grant, vif.rel_reject_window, vif.rel_park,
-                       vif.rel_pop, vif.rel_inflight_out, vif.rel_pending_out, vif.rel_state_out, vif.rel_insert,
-                       grant, reject, park, pop, inflight_out, pending_out, state_out, insert));
+        fail($sformatf(
+             "release inflight %0d cwnd %0d head %0d next %0d pending %0d: got %0b%0b%0b%0b %0d %0d %0d %0b, expected %0b%0b%0b%0b %0d %0d %0d %0b",
+             inflight,
+             cwnd,
+             head,
+             next,
+             pending,
+             vif.rel_grant,
+             vif.rel_reject_window,
+             vif.rel_park,
+             vif.rel_pop,
+             vif.rel_inflight_out,
+             vif.rel_pending_out,
+             vif.rel_state_out,
+             vif.rel_insert,
+             grant,
+             reject,
+             park,
+             pop,
+             inflight_out,
+             pending_out,
+             state_out,
+             insert
+             ));
     end
   endtask
 
@@ -207,15 +252,26 @@ class sched_test;
       vif.wake_cwnd = cwnd;
       vif.wake_head_length = head;
       #1;
-      if (state == sched_model::PARKED && pending != 0 && sched_model::wake(inflight, cwnd, head)) begin
+      if (state == sched_model::PARKED && pending != 0 && sched_model::wake(
+              inflight, cwnd, head
+          )) begin
         expected_state  = sched_model::SCHEDULED;
         expected_insert = 1;
       end
       checks++;
       if (vif.wake_state_out != expected_state || vif.wake_insert != expected_insert)
-        fail($sformatf("wake state %0d pending %0d inflight %0d cwnd %0d head %0d: state %0d insert %0b, expected %0d %0b",
-                       state, pending, inflight, cwnd, head, vif.wake_state_out, vif.wake_insert, expected_state,
-                       expected_insert));
+        fail($sformatf(
+             "wake state %0d pending %0d inflight %0d cwnd %0d head %0d: state %0d insert %0b, expected %0d %0b",
+             state,
+             pending,
+             inflight,
+             cwnd,
+             head,
+             vif.wake_state_out,
+             vif.wake_insert,
+             expected_state,
+             expected_insert
+             ));
     end
   endtask
 
@@ -227,7 +283,9 @@ class sched_test;
       bit [29:0] product = ($urandom_range(3) == 0) ? 30'h3fff_ffff - $urandom_range(10) : $urandom;
       bit [31:0] expected_release;
       bit [31:0] distance;
-      case ($urandom_range(4))
+      case ($urandom_range(
+          4
+      ))
         0: next = earliest + $urandom_range(3) - 1;
         1: next = earliest + 32'h7fff_ffff - $urandom_range(2);
         2: next = earliest + 32'h8000_0000 + $urandom_range(2);
@@ -242,8 +300,16 @@ class sched_test;
       expected_release = (distance < 32'h8000_0000) ? next : earliest;
       checks++;
       if (vif.release_time != expected_release || vif.next_release_out != expected_release + product)
-        fail($sformatf("release time next %h now %h product %h: %h %h, expected %h %h", next, now, product,
-                       vif.release_time, vif.next_release_out, expected_release, expected_release + product));
+        fail($sformatf(
+             "release time next %h now %h product %h: %h %h, expected %h %h",
+             next,
+             now,
+             product,
+             vif.release_time,
+             vif.next_release_out,
+             expected_release,
+             expected_release + product
+             ));
     end
   endtask
 
@@ -265,7 +331,8 @@ class sched_test;
           int start = in_flight.pop_front();
           bit [29:0] expected = expected_q.pop_front();
           if (cycle - start != 2) fail($sformatf("product latency %0d", cycle - start));
-          if (pif.product != expected) fail($sformatf("product %h expected %h", pif.product, expected));
+          if (pif.product != expected)
+            fail($sformatf("product %h expected %h", pif.product, expected));
         end
       end
       pif.in_valid = (round < rounds) && $urandom_range(3) != 0;
@@ -346,7 +413,8 @@ module tb_sched;
   );
 
   initial begin
-    sched_test test = new(bus, pbus);
+    sched_test test;
+    test = new(bus, pbus);
     test.check_enqueue(20000);
     test.check_schedule(20000);
     test.check_release(40000);

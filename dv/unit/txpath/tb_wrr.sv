@@ -19,8 +19,8 @@ class wrr_model;
 
   function void reset();
     current = 7;
-    served = 0;
-    quota = 0;
+    served  = 0;
+    quota   = 0;
   endfunction
 
   function int choose(bit [7:0] nonempty, bit [63:0] weights);
@@ -36,8 +36,8 @@ class wrr_model;
     if (chosen == current && served < quota) served++;
     else begin
       current = chosen;
-      served = 1;
-      quota = weights[8*chosen+:8];
+      served  = 1;
+      quota   = weights[8*chosen+:8];
     end
   endfunction
 endclass
@@ -71,7 +71,8 @@ class wrr_test;
       fail($sformatf("pop_valid %0b with nonempty %b enable %0b", vif.pop_valid, nonempty, enable));
     else if (expected >= 0) begin
       if (vif.pop_class != expected)
-        fail($sformatf("pop class %0d, expected %0d (nonempty %b)", vif.pop_class, expected, nonempty));
+        fail($sformatf(
+             "pop class %0d, expected %0d (nonempty %b)", vif.pop_class, expected, nonempty));
       if (!nonempty[vif.pop_class]) fail($sformatf("pop of empty class %0d", vif.pop_class));
       model.take(expected, vif.weights);
       pops++;
@@ -105,8 +106,10 @@ class wrr_test;
     clear_counts();
     while (pops < total) step(8'(1 << first) | 8'(1 << second), 1'b1);
     ratio = real'(class_pops[first]) / real'(class_pops[second]);
-    $display("share: class %0d weight %0d got %0d, class %0d weight %0d got %0d, ratio %f expected %f", first,
-             first_weight, class_pops[first], second, second_weight, class_pops[second], ratio, expected_ratio);
+    $display(
+        "share: class %0d weight %0d got %0d, class %0d weight %0d got %0d, ratio %f expected %f",
+        first, first_weight, class_pops[first], second, second_weight, class_pops[second], ratio,
+        expected_ratio);
     if (ratio < expected_ratio * 0.98 || ratio > expected_ratio * 1.02)
       fail($sformatf("share ratio %f outside 2%% of %f", ratio, expected_ratio));
     if (class_pops[first] + class_pops[second] != total) fail("pops went to idle classes");
@@ -169,7 +172,8 @@ module tb_wrr;
   );
 
   initial begin
-    wrr_test test = new(bus);
+    wrr_test test;
+    test = new(bus);
     test.share(2, 5, 3, 7, 100000);
     test.share(0, 7, 255, 1, 100000);
     test.share(6, 1, 16, 15, 100000);
