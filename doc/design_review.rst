@@ -1,0 +1,117 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+no part in it and who were given only the requirements and the plan. They
+worked concrete cases through it and reported faults that they could show.
+A second reading of the plan and the requirements added rows R14 to R19.
+Nothing was run for either review; the cases were worked by hand.
+
+Each row gives the failing case, its severity, the fix (or why there is
+none yet) and the test or run that covers it. A row whose test does not
+exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Every connection in flight with a 40 us RTO: timer nodes fired about 0.45 a cycle and each took a pacing-drain slot, so grants and feedback fell to about 0.55 a cycle.
+     - high
+     - Timers get their own wheel and a maintenance client that takes idle bank cycles with a guaranteed share. The store's maintenance client has that share already.
+     - Not built. The timeout tracker is not part of this release, so the throughput test with every timer armed does not exist yet.
+   * - R2
+     - A connection idles 3 s, or engine time steps forward 3 s. Stored 32-bit times then look 1.3 s in the future and the next grant waits that long.
+     - high
+     - SCRUB operations that keep stored times within half their range of engine time, and large steps followed in bounded increments.
+     - Not built. The limits and the bounded effects are stated in the specification (Limits), and the case is a known issue.
+   * - R3
+     - A profile apply lowers the minimum window below a queued request, or the maximum window. The stored cwnd stays out of bounds and a connection with nothing in flight parks forever.
+     - high
+     - Every operation clamps the cwnd, pace and srtt it reads to its profile. REL rejects a head longer than cwnd when inflight is 0 (WINDOW).
+     - top_profile_swap, top_reject_window
+   * - R4
+     - A class weight of 0, or a full per-class ready FIFO, stalled the drain for every class. Under overload the weights had no effect.
+     - high
+     - Per-class ready lists linked through a ready-link array in the calendar. An apply of weight 0 is refused.
+     - txpath_wrr (shares of two oversubscribed classes), calendar_pops, csr_apply (weight 0 refused)
+   * - R5
+     - Close then open while the pacing node is 1.3 ms ahead. Re-using the linked node delays the new connection; clearing the flag relinks a node still in a list.
+     - medium
+     - Two pacing nodes per connection, picked by an incarnation bit. A stale node is dropped when due. Open is refused only while the node it would use is held.
+     - top_close_reopen_stale, store unit test
+   * - R6
+     - Calendar arrays at 1R1W had no bandwidth to cascade a crowded coarse slot, and the fine head table needed about 1.9 reads a cycle.
+     - high
+     - Per-array port budget for one insert, one release and the cascade each cycle, heads of the current and next slot in registers.
+     - calendar_crowded_coarse, calendar_random (release bound asserted in the calendar checker)
+   * - R7
+     - The 12-cycle feedback-to-window budget had no room for a lost issue cycle or a same-connection hold.
+     - high
+     - Stateless checks in the skid stage, the law beside the estimators on pre-event values, 9 cycles without waiting.
+     - system_throughput (maximum latency over every event)
+   * - R8
+     - The record as first listed needed over 300 bits plus a 256-bit path row.
+     - medium
+     - Record of at most 192 bits, with the queue entry, path row and pacing words in separate arrays read in the same op slot.
+     - Record layout in the architecture manual; make synth was not run in this release.
+   * - R9
+     - With a registered RAM output, a slot's list drains at one node every two cycles.
+     - high
+     - Slots split into sub-lists by node index, drained in rotation.
+     - calendar_crowded
+   * - R10
+     - ENQ of B and REL of head A one cycle apart: REL reads A's stale link, B is lost and another node is granted twice.
+     - high
+     - ENQ writes the pool link at a fixed early stage that precedes every read of it by a later REL.
+     - top_back_to_back, store unit test; the formal forwarding proof does not exist yet.
+   * - R11
+     - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
+     - medium
+     - Every score-0 slot is charged a bad event at each timer fire.
+     - Not built (timeout tracker).
+   * - R12
+     - A grant sent just before a timer fire times out a healthy slot.
+     - medium
+     - A slot times out only for a grant at least one srtt older than the previous fire.
+     - Not built (timeout tracker).
+   * - R13
+     - The 19-bit release time wraps when the output is stalled for more than 2^18 ns.
+     - low
+     - The specification states that the field holds low bits and when it is ambiguous.
+     - top_long_backpressure
+   * - R14
+     - Bytes lost without any feedback stay in inflight while other paths keep ACKing, so the window shrinks for good.
+     - high
+     - Inflight kept in two timer-period buckets, the older written off at each fire.
+     - Not built (timeout tracker). The rule is in the specification.
+   * - R15
+     - A parked connection whose head exceeds a lowered window when inflight reaches 0 is never released.
+     - high
+     - ENQ, REL and FB schedule a connection whenever requests are pending and inflight is 0; REL then grants or rejects WINDOW.
+     - top_reject_window
+   * - R16
+     - One near-zero RTT sample becomes the windowed minimum, and the outlier filter then rejects every genuine sample.
+     - high
+     - A sample below the floor is dropped and counted without touching the minimum or srtt.
+     - top_rtt_floor, fbmath_delay
+   * - R17
+     - An ECN mark below the delay target enlarges the window, because the delay excess was negative.
+     - high
+     - The delay excess is max(0, srtt - target), and an event that decreases makes no increase.
+     - top_ecn_decrease, fbmath_law
+   * - R18
+     - Recycled slots put traffic back on a dead path, since a new entropy can lead there again.
+     - medium
+     - A recycled slot restarts at score 0 and gets its initial score only when a probe on it is ACKed.
+     - Not built (needs the probe of the timeout tracker). The rule is in the specification.
+   * - R19
+     - A run of same-connection feedback records exceeds 12 cycles through two-cycle holds and bank waits.
+     - high
+     - No same-connection hold for feedback: every field that feedback updates is a one-cycle recurrence forwarded stage to stage, and feedback is accepted only while at most one record waits for its bank.
+     - system_throughput (maximum latency over every event)
