@@ -121,6 +121,7 @@ fb_validation           checks 1, 2, 4 to 9: range, reserved types, future
                         path outside the class set, acked above inflight with
                         the RTT sample still taken
 fb_timestamp_wrap       echo before E32 wraps, event after: valid sample
+time_forward_step       a request after a forward step of 2^32 ns is granted
 rtt_floor               zero and sub-floor samples counted, minimum and srtt
                         unchanged
 rtt_outlier             outlier counted, srtt and minimum unchanged

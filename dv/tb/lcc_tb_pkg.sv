@@ -978,10 +978,10 @@ package lcc_tb_pkg;
         foreach (kept[j]) if (kept[j].same(item.candidates[i])) duplicate = 1;
         if (!duplicate) kept.push_back(item.candidates[i]);
       end
-      if (kept.size() > 16) begin
+      if (kept.size() > 64) begin
         warnings++;
-        if (warnings <= 10) $display("WARNING cycle %0d: more than 16 candidate states", cycle);
-        while (kept.size() > 16) void'(kept.pop_back());
+        if (warnings <= 10) $display("WARNING cycle %0d: more than 64 candidate states", cycle);
+        while (kept.size() > 64) void'(kept.pop_back());
       end
       if (kept.size() > max_candidates) max_candidates = kept.size();
       item.candidates = kept;

@@ -407,11 +407,15 @@ class test_fb_timestamp_wrap extends lcc_directed_test;
     super.new(env);
   endfunction
 
+  // E starts just below 2^32, so no large step follows the open
+  virtual task start();
+    super.start();
+    env.force_time(64'hFFFF_E000);
+    env.wait_cycles(4);
+  endtask
+
   task body();
     lcc_conn_record record;
-    // open after the step, so that next_release lies within 2^31 of E
-    env.force_time(64'hFFFF_F000);
-    env.wait_cycles(4);
     open_checked(20, 0);
     void'(env.send_request(20, 2000, 0));
     env.wait_answered();
@@ -426,6 +430,24 @@ class test_fb_timestamp_wrap extends lcc_directed_test;
     check_exact(20);
     expect_counter(COUNT_FB_TS_FUTURE, 0);
     expect_counter(COUNT_FB_TS_OLD, 0);
+  endtask
+endclass
+
+// a large forward step of time_ns between open and request
+class test_time_forward_step extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    open_checked(19, 0);
+    env.force_time(64'hFFFF_F000);
+    env.wait_cycles(4);
+    open_checked(18, 0);
+    void'(env.send_request(18, 2000, 0));
+    env.wait_answered(20000);
+    check(count_outputs(18, KIND_GRANT) == 1, "no grant after a forward step of 2^32 ns");
+    env.check_connection(18);
   endtask
 endclass
 
@@ -579,7 +601,7 @@ class test_pace_spacing extends lcc_directed_test;
       check(step == expected, $sformatf("grant %0d spaced %0d ns, expected %0d", i, step, expected
             ));
     end
-    send_ack(25, 0, 9000, 40000);
+    for (int i = 0; i < 7; i++) send_ack(25, 0, 9000, 2000);
     env.wait_answered();
     env.check_connection(25);
     check_exact(25);
@@ -656,15 +678,13 @@ class test_fb_grant_same_cycle extends lcc_directed_test;
     open_checked(29, 0);
     void'(env.send_request(29, 1000, 0));
     env.wait_answered();
-    for (int round = 0; round < 40; round++) begin
+    for (int round = 0; round < 48; round++) begin
+      lcc_feedback feedback;
       void'(env.send_request(29, 1000, 0));
-      for (int i = 0; i < 3; i++) begin
-        lcc_feedback feedback = env.make_feedback(
-            29, 0, FB_TYPE_ACK, 300, 1, 0, env.echo_for_rtt(3000)
-        );
-        env.send_feedback(feedback);
-      end
-      env.wait_cycles(round % 13);
+      env.wait_cycles(round % 24);
+      feedback = env.make_feedback(29, 0, FB_TYPE_ACK, 1000, 1, 0, env.echo_for_rtt(3000));
+      env.send_feedback(feedback);
+      env.wait_inputs_sent();
     end
     env.wait_answered();
     $display("feedback and grant in the same cycle %0d times", same_cycle);
@@ -944,6 +964,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "fb_timestamp_wrap": begin
       test_fb_timestamp_wrap item = new(env);
+      return item;
+    end
+    "time_forward_step": begin
+      test_time_forward_step item = new(env);
       return item;
     end
     "rtt_floor": begin
