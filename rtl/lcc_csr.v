@@ -368,9 +368,11 @@ module lcc_csr #(
     input [STRB_WIDTH-1:0] strobe;
     integer byte_index;
     begin
+      strobe_merge = current;
       for (byte_index = 0; byte_index < STRB_WIDTH; byte_index = byte_index + 1) begin
-        strobe_merge[8*byte_index+:8] =
-            strobe[byte_index] ? data[8*byte_index+:8] : current[8*byte_index+:8];
+        if (strobe[byte_index]) begin
+          strobe_merge[8*byte_index+:8] = data[8*byte_index+:8];
+        end
       end
     end
   endfunction
@@ -410,6 +412,7 @@ module lcc_csr #(
   reg [CONN_FIELD_WIDTH-1:0] cmd_conn_reg;
   reg [CLASS_WIDTH-1:0] cmd_class_reg;
   reg cmd_refusal_pulse_reg;
+  reg cmd_refusal_pending_reg;
 
   // apply state
   reg apply_request_reg;
@@ -451,6 +454,7 @@ module lcc_csr #(
   wire cmd_start = cmd_write && !cmd_busy_reg && init_done && write_op != CMD_NONE && conn_in_range;
   wire cmd_refusal = cmd_write && !cmd_start;
   wire cmd_finish = cmd_busy_reg && cmd_done;
+  wire store_refusal = cmd_finish && cmd_refused;
 
   // apply decision
   wire staging_invalid =
@@ -653,17 +657,22 @@ module lcc_csr #(
   // connection commands
   always @(posedge clk) begin
     if (rst) begin
-      cmd_busy_reg          <= 1'b0;
-      cmd_done_flag_reg     <= 1'b0;
-      cmd_refused_flag_reg  <= 1'b0;
-      cmd_valid_reg         <= 1'b0;
-      cmd_op_reg            <= CMD_NONE;
-      cmd_conn_reg          <= {CONN_FIELD_WIDTH{1'b0}};
-      cmd_class_reg         <= {CLASS_WIDTH{1'b0}};
-      cmd_refusal_pulse_reg <= 1'b0;
-      conn_data_reg         <= {CONN_DATA_WIDTH{1'b0}};
+      cmd_busy_reg            <= 1'b0;
+      cmd_done_flag_reg       <= 1'b0;
+      cmd_refused_flag_reg    <= 1'b0;
+      cmd_valid_reg           <= 1'b0;
+      cmd_op_reg              <= CMD_NONE;
+      cmd_conn_reg            <= {CONN_FIELD_WIDTH{1'b0}};
+      cmd_class_reg           <= {CLASS_WIDTH{1'b0}};
+      cmd_refusal_pulse_reg   <= 1'b0;
+      cmd_refusal_pending_reg <= 1'b0;
+      conn_data_reg           <= {CONN_DATA_WIDTH{1'b0}};
     end else begin
-      cmd_refusal_pulse_reg <= cmd_refusal;
+      // A refusal while busy can meet the store's refusal of the running
+      // command in one cycle. The second count is taken in the next cycle,
+      // in which neither kind of refusal can occur.
+      cmd_refusal_pulse_reg   <= cmd_refusal || store_refusal || cmd_refusal_pending_reg;
+      cmd_refusal_pending_reg <= cmd_refusal && store_refusal;
       if (cmd_valid_reg && cmd_ready) begin
         cmd_valid_reg <= 1'b0;
       end
@@ -684,7 +693,7 @@ module lcc_csr #(
         end else if (cmd_refusal && !cmd_busy_reg) begin
           cmd_done_flag_reg <= 1'b1;
         end
-        if (cmd_refusal || (cmd_finish && cmd_refused)) begin
+        if (cmd_refusal || store_refusal) begin
           cmd_refused_flag_reg <= 1'b1;
         end
       end

@@ -166,20 +166,19 @@ module lcc_csr_checker #(
   else $error("apply drain not started by a flip");
 
   // double buffers
+  // The loops below index the port vectors directly. A net declared inside
+  // such a loop is sampled from another iteration by the assertions of this
+  // simulator release.
   genvar class_index;
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index++) begin : class_check
-      wire [PROFILE_WIDTH-1:0] buffer0 = profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH];
-      wire [PROFILE_WIDTH-1:0] buffer1 = profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH];
-      wire select = profile_select[class_index];
-
       active_buffer0_stable :
       assert property (@(posedge clk) disable iff (rst) !$past(
           rst
       ) && !$past(
-          select
+          profile_select[class_index]
       ) |-> $stable(
-          buffer0
+          profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
       ))
       else $error("class %0d buffer 0 changed while active", class_index);
 
@@ -187,9 +186,9 @@ module lcc_csr_checker #(
       assert property (@(posedge clk) disable iff (rst) !$past(
           rst
       ) && $past(
-          select
+          profile_select[class_index]
       ) |-> $stable(
-          buffer1
+          profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
       ))
       else $error("class %0d buffer 1 changed while active", class_index);
 
@@ -197,11 +196,11 @@ module lcc_csr_checker #(
       assert property (@(posedge clk) disable iff (rst) !$past(
           rst
       ) && !($stable(
-          buffer0
+          profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
       ) && $stable(
-          buffer1
+          profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
       )) |-> $changed(
-          select
+          profile_select[class_index]
       ))
       else $error("class %0d buffer changed without a flip", class_index);
     end
@@ -211,25 +210,29 @@ module lcc_csr_checker #(
   genvar counter_index;
   generate
     for (counter_index = 0; counter_index < NUM_COUNTERS; counter_index++) begin : counter_check
-      wire [31:0] value = counter_values[32*counter_index+:32];
-      wire increment = count_increment[counter_index] || internal_increment[counter_index];
-
       clear_wins :
-      assert property (@(posedge clk) disable iff (rst) counter_clear[counter_index] |=> value == 0)
+      assert property (@(posedge clk) disable iff (rst)
+          counter_clear[counter_index] |=> counter_values[32*counter_index+:32] == 0)
       else $error("counter %0d not zero after a clear", counter_index);
 
       increments_by_one :
       assert property (@(posedge clk) disable iff (rst)
-          !counter_clear[counter_index] && increment && value != COUNTER_MAX
-          |=> value == $past(
-          value
+          !counter_clear[counter_index]
+          && (count_increment[counter_index] || internal_increment[counter_index])
+          && counter_values[32*counter_index+:32] != COUNTER_MAX
+          |=> counter_values[32*counter_index+:32]
+          == $past(
+          counter_values[32*counter_index+:32]
       ) + 32'd1)
       else $error("counter %0d missed an increment", counter_index);
 
       holds_without_event :
       assert property (@(posedge clk) disable iff (rst)
-          !counter_clear[counter_index] && (!increment || value == COUNTER_MAX) |=> $stable(
-          value
+          !counter_clear[counter_index]
+          && (!(count_increment[counter_index] || internal_increment[counter_index])
+          || counter_values[32*counter_index+:32] == COUNTER_MAX)
+          |=> $stable(
+          counter_values[32*counter_index+:32]
       ))
       else $error("counter %0d changed without an event", counter_index);
     end
