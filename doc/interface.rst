@@ -163,6 +163,8 @@ Bits      Field          Meaning
 ========  =============  =================================================
 
 An ECN-echo record is processed as an ACK whose ECN count is at least 1.
+It therefore always counts as marked for the path score, even with 0 acked
+packets, when it gives no ECN sample.
 A NACK reports trimmed bytes. They leave inflight, but they are not
 acknowledged, so they give no additive increase, no RTT sample and no ECN
 sample.
@@ -462,7 +464,19 @@ CLOSE   Refused if the connection is not open. Otherwise active = 0,
 READ    Copies the connection's state into CONN_DATA0 to CONN_DATA7.
 ======  ===================================================================
 
-A refused command sets CMD_STATUS.refused and increments CMD_REFUSED.
+A command refused by the connection store (the conditions in the table)
+completes with CMD_STATUS.done and CMD_STATUS.refused both set and
+increments CMD_REFUSED. A write to CMD_CTRL while a command is busy
+increments CMD_REFUSED and changes nothing else, so CMD_STATUS keeps
+describing the running command. A write before the reset sweep ends, with
+op 0, or with a connection at or above NUM_CONN sets done and refused and
+increments CMD_REFUSED.
+
+READ returns the values as an operation of the connection reads them:
+cwnd_eff, srtt_eff and pace_eff with the connection's class profile, and
+the other fields as stored. A feedback event stores the cwnd, srtt and pace
+it computed, which are within the bounds. Other operations leave cwnd, srtt
+and pace as they found them.
 
 Profiles
 --------
@@ -495,7 +509,7 @@ Offset   Name             Type  Fields
 0x008    STATUS           RO    [0] init_done, [1] cmd_busy, [2] apply_busy,
                                 [3] apply_refused (cleared by the next
                                 accepted apply)
-0x010    LEAD             RW    [15:0] pacing drain lead in ns, reset 64
+0x010    LEAD             RW    [15:0] pacing drain lead in ns, reset 96
 0x014    RTT_HORIZON      RW    [19:0] ns, reset 500000
 0x020    CMD_CONN         RW    [12:0] connection, [18:16] class for OPEN
 0x024    CMD_CTRL         WO    [1:0] op: 1 OPEN, 2 CLOSE, 3 READ; reads 0
@@ -651,6 +665,15 @@ together, the outcome is stated here.
   use either.
 - Feedback for a closed, or closed and reopened, connection is dropped by
   check 6 or 7.
+- Feedback or a request of a connection whose handshake is within 16 cycles
+  of the CMD_CTRL write that starts a command on that connection may be
+  applied before or after the command.
+- Pacing lead. A pacing node is drained LEAD ns before the start of its
+  16 ns slot. The release operation of a node due at next_release issues
+  before ``next_release - 64`` when LEAD covers the decision latency of
+  64 ns plus the drain-to-issue time, which the reset value of 96 does with
+  the output unstalled, so a paced grant's release time equals its
+  next_release.
 
 Limits
 ------
