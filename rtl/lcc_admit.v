@@ -224,10 +224,6 @@ module lcc_admit #(
   reg [GROUP_WIDTH-1:0] word_seen;
   reg [GROUP_WIDTH-1:0] word_first;
   reg [BIT_WIDTH-1:0] bit_choice;
-  integer group;
-  integer position;
-  integer span;
-  integer slot;
 
   // Each group reports whether it holds any free node and whether it holds
   // two. The group under the word pick gives up one node this cycle, so it
@@ -257,7 +253,10 @@ module lcc_admit #(
     end
   endgenerate
 
-  always @* begin
+  always @* begin : pick
+    integer group;
+    integer position;
+    integer span;
     // first open group
     group_seen = group_open;
     for (span = 1; span < NUM_GROUPS; span = span * 2) begin
@@ -290,11 +289,16 @@ module lcc_admit #(
   assign prefetch_in_node  = {pick_reg, bit_choice};
 
   // map update, frees one cycle after they arrive
-  always @* begin
+  always @* begin : update
+    integer group;
+    integer slot;
     free_map_next   = free_map_reg;
     free_count_next = free_count_reg;
-    if (prefetch_push) begin
-      free_map_next[prefetch_in_node] = 1'b0;
+    // the taken node is cleared from the one-hot pick, not the encoded node
+    for (group = 0; group < NUM_GROUPS; group = group + 1) begin
+      if (prefetch_push && pick_reg == group[GROUP_INDEX_WIDTH-1:0]) begin
+        free_map_next[group*GROUP_WIDTH+:GROUP_WIDTH] = free_map_reg[group*GROUP_WIDTH+:GROUP_WIDTH] & ~word_first;
+      end
     end
     for (slot = 0; slot < NUM_FREES; slot = slot + 1) begin
       if (release_valid_reg[slot]) begin
