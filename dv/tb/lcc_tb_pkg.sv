@@ -96,13 +96,22 @@ package lcc_tb_pkg;
 
   localparam int ID_VALUE = 32'h4C43_0100;
   localparam int HORIZON_RESET = 500000;
-  localparam int LEAD_RESET = 64;
+  localparam int LEAD_RESET = 96;
 
   // A feedback event and a release of one connection are ordered freely
   // within this many cycles of the feedback handshake.
   localparam int FB_ORDER_CYCLES = 12;
   localparam int CLOSE_WINDOW_CYCLES = 16;
   localparam int APPLY_WINDOW_CYCLES = 16;
+  localparam int COMMAND_WINDOW_CYCLES = 16;
+
+  // A paced grant must carry exactly next_release when its node was
+  // inserted at least this long before next_release. The figure is the
+  // decision latency, the reset LEAD, one 16 ns slot and 200 ns for the
+  // insert itself, which the specification does not bound.
+  localparam int PACED_MARGIN_NS = 64 + 96 + 16 + 200;
+  // stall-free time before the insert that an exact paced grant needs
+  localparam int PACED_QUIET_NS = 2000;
 
   typedef enum int {
     READY_ALWAYS,
@@ -442,6 +451,22 @@ package lcc_tb_pkg;
     bit                     sample_valid;
     bit              [31:0] sample;
     int                     stall_at_handshake;
+    // the connection's queue at the handshake, for the release ordering
+    bit                     queued;
+    int                     head_length;
+
+    function lcc_fb_event with_profile(lcc_profile profile);
+      lcc_fb_event other = new();
+      other.feedback = feedback;
+      other.event_time = event_time;
+      other.profile = profile;
+      other.sample_valid = sample_valid;
+      other.sample = sample;
+      other.stall_at_handshake = stall_at_handshake;
+      other.queued = queued;
+      other.head_length = head_length;
+      return other;
+    endfunction
   endclass
 
   // One candidate state of a connection, the fields of the spec's
@@ -844,19 +869,55 @@ package lcc_tb_pkg;
     longint unsigned        arrival_time;
   endclass
 
+  typedef enum int {
+    HISTORY_FEEDBACK,
+    HISTORY_RELEASE,
+    HISTORY_COMMAND
+  } history_kind_e;
+
+  // One operation of a connection, kept for a few cycles so that a command
+  // or an apply can be tried at each place the ordering rules allow.
+  class lcc_history_item;
+    history_kind_e    kind;
+    int               cycle;
+    lcc_fb_event      event_item;
+    lcc_output_record record;
+    lcc_expected      head;
+    int               op;
+    int               class_id;
+    longint unsigned  command_time;
+    // candidate states before a feedback or a command
+    lcc_conn_state    states_before[$];
+  endclass
+
   class lcc_conn_entry;
-    lcc_conn_state   candidates          [$];
-    lcc_expected     queue               [$];
-    lcc_expected     immediate           [$];
+    lcc_conn_state   candidates             [$];
+    lcc_expected     queue                  [$];
+    lcc_expected     immediate              [$];
     bit              closing;
     int              close_cycle;
     int              command_cycle;
     int              command_done_cycle;
     bit              loose;
     int              last_feedback_cycle;
+    longint unsigned last_feedback_time;
     longint unsigned last_release_time;
+    longint unsigned last_release_handshake;
     bit              has_release;
+    lcc_history_item history                [$];
+    // states without the running command while its window is open
+    lcc_history_item command_item;
+    lcc_conn_state   command_pre            [$];
+    // states a READ may show besides the current ones
+    bit              read_open;
+    int              read_cycle;
+    lcc_conn_state   read_alternatives      [$];
   endclass
+
+  function automatic void copy_states(lcc_conn_state from[$], output lcc_conn_state to[$]);
+    to.delete();
+    foreach (from[i]) to.push_back(from[i].copy());
+  endfunction
 
   // Scoreboard around the reference model. It keeps, per connection, the
   // candidate states that the spec's free orderings allow, prunes them by
@@ -892,7 +953,13 @@ package lcc_tb_pkg;
     lcc_conn_state          command_saved             [            $];
     bit                     command_predicted_refused;
     bit                     command_refusal_loose;
+    bit                     command_immediate;
     longint unsigned        command_time;
+
+    // paced grants must carry next_release exactly when this is set
+    bit                     exact_paced_release;
+    bit                     stalled_ever;
+    longint unsigned        last_stall_time;
 
     int                     stall_cycles;
     int                     outstanding_count;
@@ -927,7 +994,9 @@ package lcc_tb_pkg;
         count_high[i] = 0;
       end
       command_busy = 1'b0;
+      command_immediate = 1'b0;
       init_done = 1'b0;
+      stalled_ever = 1'b0;
       command_conn_register = 0;
       outstanding_count = 0;
       apply_written = 1'b0;
@@ -942,6 +1011,7 @@ package lcc_tb_pkg;
         item.command_done_cycle = -1000;
         item.close_cycle = -1000;
         item.last_feedback_cycle = -1000;
+        item.read_cycle = -1000;
         entries[conn] = item;
       end
       return entries[conn];
@@ -979,8 +1049,7 @@ package lcc_tb_pkg;
         if (!duplicate) kept.push_back(item.candidates[i]);
       end
       if (kept.size() > 64) begin
-        warnings++;
-        if (warnings <= 10) $display("WARNING cycle %0d: more than 64 candidate states", cycle);
+        loosen(item, "more than 64 candidate states");
         while (kept.size() > 64) void'(kept.pop_back());
       end
       if (kept.size() > max_candidates) max_candidates = kept.size();
@@ -1007,7 +1076,53 @@ package lcc_tb_pkg;
     // per-cycle housekeeping
     function void tick(bit time_backward, bit output_stalled);
       if (time_backward) count(COUNT_TIME_BACKWARD);
-      if (output_stalled) stall_cycles++;
+      if (output_stalled) begin
+        stall_cycles++;
+        stalled_ever = 1'b1;
+        last_stall_time = engine_time;
+      end
+    endfunction
+
+    // Drops history entries that no ordering window can reach any more.
+    function void trim_history(lcc_conn_entry item);
+      while (item.history.size() != 0 && (item.history[0].kind != HISTORY_FEEDBACK ||
+                                          cycle - item.history[0].cycle > APPLY_WINDOW_CYCLES + 4))
+      void'(item.history.pop_front());
+      if (item.command_item != null && cycle - item.command_item.cycle > COMMAND_WINDOW_CYCLES) begin
+        item.command_item = null;
+        item.command_pre.delete();
+      end
+    endfunction
+
+    // index of the first feedback in the history at or after `first_cycle`
+    function int history_from(lcc_conn_entry item, int first_cycle);
+      foreach (item.history[k])
+      if (item.history[k].kind == HISTORY_FEEDBACK && item.history[k].cycle >= first_cycle)
+        return k;
+      return -1;
+    endfunction
+
+    // Replays the history from entry `first` with `insert` applied ahead of it.
+    function void replay(lcc_conn_entry item, int first, lcc_history_item insert,
+                         output lcc_conn_state result[$]);
+      lcc_conn_state states[$];
+      lcc_conn_state next[$];
+      string reasons[$];
+      copy_states(item.history[first].states_before, states);
+      if (insert != null) begin
+        command_states(insert, states, next);
+        states = next;
+      end
+      for (int k = first; k < item.history.size(); k++) begin
+        lcc_history_item step = item.history[k];
+        case (step.kind)
+          HISTORY_FEEDBACK: feedback_states(states, step.event_item, next);
+          HISTORY_RELEASE: release_states(states, step.record, step.head, next, reasons);
+          default: command_states(step, states, next);
+        endcase
+        states = next;
+      end
+      result = states;
     endfunction
 
     // requests
@@ -1037,8 +1152,8 @@ package lcc_tb_pkg;
         lcc_conn_state state = item.candidates[i];
         bit active_possible = state.active;
         bit inactive_possible = !state.active;
-        // a command on this connection in progress may or may not have run
-        if (command_busy && command_conn == request.conn) begin
+        // a command written within the window may or may not have run
+        if (cycle - item.command_cycle <= COMMAND_WINDOW_CYCLES) begin
           active_possible   = 1;
           inactive_possible = 1;
         end
@@ -1097,7 +1212,7 @@ package lcc_tb_pkg;
       bit future, old;
       bit [31:0] sample;
       lcc_conn_entry item;
-      lcc_profile profiles[$];
+      lcc_history_item history;
       lcc_conn_state next[$];
       event_item.feedback = feedback;
       event_item.event_time = feedback.engine_time;
@@ -1124,25 +1239,46 @@ package lcc_tb_pkg;
       end
       item = entry(feedback.conn);
       expire_deferred(item, 0);
-      // a command on this connection in progress leaves the order open
-      if (command_busy && command_conn == feedback.conn) begin
-        loosen(item, "feedback next to a command");
+      trim_history(item);
+      event_item.queued = item.queue.size() != 0;
+      if (event_item.queued) event_item.head_length = item.queue[0].request.length;
+      if (item.read_open && cycle - item.read_cycle <= COMMAND_WINDOW_CYCLES)
+        foreach (item.candidates[i]) item.read_alternatives.push_back(item.candidates[i].copy());
+      history = new();
+      history.kind = HISTORY_FEEDBACK;
+      history.cycle = cycle;
+      history.event_item = event_item;
+      copy_states(item.candidates, history.states_before);
+      feedback_states(item.candidates, event_item, next);
+      // the running command may follow this event
+      if (item.command_item != null) begin
+        lcc_conn_state pre_next[$];
+        lcc_conn_state swapped [$];
+        feedback_states(item.command_pre, event_item, pre_next);
+        command_states(item.command_item, pre_next, swapped);
+        foreach (swapped[i]) next.push_back(swapped[i]);
+        item.command_pre = pre_next;
       end
+      item.history.push_back(history);
       item.last_feedback_cycle = cycle;
-      foreach (item.candidates[i]) begin
-        lcc_conn_state state = item.candidates[i];
-        profiles_for(state.class_id, cycle, profiles);
+      item.last_feedback_time = event_item.event_time;
+      item.candidates = next;
+      prune_duplicates(item);
+    endfunction
+
+    // A feedback event applied to each state, with each profile it may use,
+    // and held behind a release that may be in flight.
+    function void feedback_states(lcc_conn_state states[$], lcc_fb_event event_item,
+                                  output lcc_conn_state next[$]);
+      lcc_profile profiles[$];
+      next.delete();
+      foreach (states[i]) begin
+        lcc_conn_state state = states[i];
+        profiles_for(state.class_id, event_item.feedback.cycle, profiles);
         foreach (profiles[p]) begin
-          lcc_fb_event use_item = new();
-          use_item.feedback = feedback;
-          use_item.event_time = event_item.event_time;
-          use_item.sample_valid = event_item.sample_valid;
-          use_item.sample = event_item.sample;
-          use_item.stall_at_handshake = stall_cycles;
-          use_item.profile = profiles[p];
-          // a release of this connection may be in flight ahead of the event
-          if (item.queue.size() != 0 && (state.deferred.size() != 0 || lcc_ref_model::wake(
-                  state, profiles[p], item.queue[0].request.length
+          lcc_fb_event use_item = event_item.with_profile(profiles[p]);
+          if (event_item.queued && (state.deferred.size() != 0 || lcc_ref_model::wake(
+                  state, profiles[p], event_item.head_length
               ))) begin
             lcc_conn_state later = state.copy();
             later.deferred.push_back(use_item);
@@ -1156,8 +1292,6 @@ package lcc_tb_pkg;
           end
         end
       end
-      item.candidates = next;
-      prune_duplicates(item);
     endfunction
 
     function void check_bounds(lcc_conn_state state, lcc_profile profile, string where);
@@ -1243,7 +1377,6 @@ package lcc_tb_pkg;
     function void release_head(lcc_conn_entry item, lcc_output_record record);
       lcc_expected head;
       lcc_conn_state next[$];
-      lcc_profile profiles[$];
       string reasons[$];
       if (record.conn >= NUM_CONN) begin
         error($sformatf("record for a connection out of range: %s", record.sprint()));
@@ -1269,8 +1402,45 @@ package lcc_tb_pkg;
       if (!head.may_queue) error($sformatf("%s for a request rejected at once", record.sprint()));
       pop_queue(item);
       if (item.loose) return;
-      foreach (item.candidates[i]) begin
-        lcc_conn_state state = item.candidates[i];
+      trim_history(item);
+      release_states(item.candidates, record, head, next, reasons);
+      if (item.command_item != null) begin
+        lcc_conn_state pre_next[$];
+        string pre_reasons[$];
+        release_states(item.command_pre, record, head, pre_next, pre_reasons);
+        item.command_pre = pre_next;
+      end
+      if (item.history.size() != 0) begin
+        lcc_history_item history = new();
+        history.kind   = HISTORY_RELEASE;
+        history.cycle  = cycle;
+        history.record = record;
+        history.head   = head;
+        item.history.push_back(history);
+      end
+      entries[record.conn].last_release_handshake = record.engine_time;
+      if (next.size() == 0) begin
+        error($sformatf(
+              "%s does not match the model: %s (state %s)",
+              record.sprint(),
+              reasons[0],
+              item.candidates[0].sprint()
+              ));
+        return;
+      end
+      item.candidates = next;
+      prune_duplicates(item);
+    endfunction
+
+    // A grant or WINDOW reject applied to each state and profile that allow it.
+    function void release_states(lcc_conn_state states[$], lcc_output_record record,
+                                 lcc_expected head, output lcc_conn_state next[$],
+                                 output string reasons[$]);
+      lcc_profile profiles[$];
+      next.delete();
+      reasons.delete();
+      foreach (states[i]) begin
+        lcc_conn_state state = states[i];
         profiles_for(state.class_id, cycle - 200, profiles);
         foreach (profiles[p]) begin
           lcc_conn_state trial = state.copy();
@@ -1285,17 +1455,6 @@ package lcc_tb_pkg;
           end
         end
       end
-      if (next.size() == 0) begin
-        error($sformatf(
-              "%s does not match the model: %s (state %s)",
-              record.sprint(),
-              reasons[0],
-              item.candidates[0].sprint()
-              ));
-        return;
-      end
-      item.candidates = next;
-      prune_duplicates(item);
     endfunction
 
     function bit try_release(lcc_conn_state state, lcc_profile profile, lcc_output_record record,
@@ -1345,6 +1504,26 @@ package lcc_tb_pkg;
         if (state.next_release_loose) begin
           // OPEN time known only within a window: next_release lies in it
           next_release = state.next_release_high;
+        end else if (exact_paced_release && lead == LEAD_RESET) begin
+          // the node went in no later than these, so it was drained in time
+          longint unsigned insert_time = max_u64(
+              low,
+              max_u64(
+                  entries[record.conn].last_feedback_time,
+                  entries[record.conn].last_release_handshake)
+          );
+          bit [31:0] room = next_release - 32'(insert_time);
+          bit quiet = !stalled_ever || last_stall_time + PACED_QUIET_NS < insert_time;
+          if (!room[31] && room >= PACED_MARGIN_NS && quiet &&
+              record.release_time != next_release[18:0]) begin
+            why = $sformatf(
+                "paced grant released at %h, next_release %0d (%0d ns after the insert)",
+                record.release_time,
+                next_release,
+                room
+            );
+            return 0;
+          end
         end
         if (record.release_time == next_release[18:0] && max_time32(
                 next_release, 32'(low + DECISION_LATENCY_NS)
@@ -1439,23 +1618,57 @@ package lcc_tb_pkg;
         return;
       end
       last_apply_accept_cycle = cycle;
-      // feedback just before the apply may use either profile
-      foreach (entries[conn])
-      if (entries[conn].candidates.size() != 0 &&
-          entries[conn].candidates[0].class_id == class_id &&
-          cycle - entries[conn].last_feedback_cycle < APPLY_WINDOW_CYCLES)
-        loosen(entries[conn], "feedback next to an apply");
       previous_profile[class_id] = active_profile[class_id];
       active_profile[class_id] = candidate;
       apply_cycle[class_id] = cycle;
+      // Feedback shortly before the write response may use either profile.
+      // Its history is replayed, where each event may take either.
+      foreach (entries[conn]) begin
+        lcc_conn_entry item = entries[conn];
+        int first;
+        lcc_conn_state others[$];
+        if (item.candidates.size() == 0 || item.candidates[0].class_id != class_id || item.loose)
+          continue;
+        trim_history(item);
+        first = history_from(item, cycle - APPLY_WINDOW_CYCLES - 4);
+        if (first < 0) continue;
+        replay(item, first, null, others);
+        foreach (others[i]) item.candidates.push_back(others[i]);
+        prune_duplicates(item);
+      end
+    endfunction
+
+    // The effect of an OPEN or CLOSE on each state.
+    function void command_states(lcc_history_item command_item, lcc_conn_state states[$],
+                                 output lcc_conn_state next[$]);
+      lcc_profile profile = active_profile[command_item.class_id];
+      next.delete();
+      foreach (states[i]) begin
+        lcc_conn_state state = states[i].copy();
+        if (command_item.op == CMD_OPEN) begin
+          lcc_ref_model::open_connection(state, command_item.class_id, profile,
+                                         command_item.command_time);
+          state.next_release_loose = 1;
+          state.next_release_low = command_item.command_time[31:0];
+          state.next_release_high = command_item.command_time[31:0];
+          state.release_lower = command_item.command_time;
+        end else begin
+          state.active = 0;
+          state.generation++;
+        end
+        next.push_back(state);
+      end
     endfunction
 
     function void start_command(bit [1:0] op);
       int conn = command_conn_register[12:0];
       int class_id = command_conn_register[18:16];
       lcc_conn_entry item;
-      if (op == CMD_NONE) return;
-      if (command_busy || !init_done) begin
+      lcc_history_item command_item;
+      lcc_conn_state next[$];
+      int first;
+      // a write while busy only counts
+      if (command_busy) begin
         count(COUNT_CMD_REFUSED);
         return;
       end
@@ -1463,80 +1676,123 @@ package lcc_tb_pkg;
       command_conn = conn;
       command_time = engine_time;
       command_refusal_loose = 0;
-      command_busy = 1;
       command_predicted_refused = 0;
-      if (op == CMD_READ) return;
-      if (conn >= NUM_CONN) begin
+      command_immediate = 0;
+      if (!init_done || op == CMD_NONE || conn >= NUM_CONN) begin
+        count(COUNT_CMD_REFUSED);
+        command_predicted_refused = 1;
+        command_immediate = 1;
+        return;
+      end
+      command_busy = 1;
+      item = entry(conn);
+      expire_deferred(item, 0);
+      trim_history(item);
+      if (op == CMD_READ) begin
+        // the READ may come before feedback of the window
+        item.read_open  = 1;
+        item.read_cycle = cycle;
+        item.read_alternatives.delete();
+        first = history_from(item, cycle - COMMAND_WINDOW_CYCLES);
+        if (first >= 0)
+          foreach (item.history[k])
+          if (k >= first && item.history[k].kind == HISTORY_FEEDBACK)
+            foreach (item.history[k].states_before[i])
+            item.read_alternatives.push_back(item.history[k].states_before[i].copy());
+        return;
+      end
+      command_saved.delete();
+      foreach (item.candidates[i]) command_saved.push_back(item.candidates[i].copy());
+      if (op == CMD_OPEN && item.candidates[0].active) begin
         count(COUNT_CMD_REFUSED);
         command_predicted_refused = 1;
         return;
       end
-      item = entry(conn);
-      expire_deferred(item, 0);
+      if (op == CMD_CLOSE && !item.candidates[0].active) begin
+        count(COUNT_CMD_REFUSED);
+        command_predicted_refused = 1;
+        return;
+      end
       item.command_cycle = cycle;
-      if (cycle - item.last_feedback_cycle < CLOSE_WINDOW_CYCLES)
-        loosen(item, "feedback next to a command");
-      command_saved.delete();
-      foreach (item.candidates[i]) command_saved.push_back(item.candidates[i].copy());
+      command_item = new();
+      command_item.kind = HISTORY_COMMAND;
+      command_item.cycle = cycle;
+      command_item.op = op;
+      command_item.class_id = class_id;
+      command_item.command_time = engine_time;
+      copy_states(item.candidates, command_item.states_before);
+      command_states(command_item, item.candidates, next);
+      // feedback of the window may come after the command
+      first = history_from(item, cycle - COMMAND_WINDOW_CYCLES);
+      if (first >= 0) begin
+        lcc_conn_state others[$];
+        replay(item, first, command_item, others);
+        foreach (others[i]) next.push_back(others[i]);
+      end
+      item.candidates = next;
+      prune_duplicates(item);
+      if (item.history.size() != 0) item.history.push_back(command_item);
+      item.command_item = command_item;
+      copy_states(command_item.states_before, item.command_pre);
       if (op == CMD_OPEN) begin
-        if (item.candidates[0].active) begin
-          count(COUNT_CMD_REFUSED);
-          command_predicted_refused = 1;
-          return;
-        end
+        lcc_expected kept[$];
         // the node of the incarnation it would use may still be held
         if (item.closing && item.has_release) command_refusal_loose = 1;
-        foreach (item.candidates[i]) begin
-          lcc_ref_model::open_connection(item.candidates[i], class_id, active_profile[class_id],
-                                         engine_time);
-          item.candidates[i].next_release_loose = 1;
-          item.candidates[i].next_release_low = engine_time[31:0];
-          item.candidates[i].next_release_high = engine_time[31:0];
-          item.candidates[i].release_lower = engine_time;
-        end
         item.closing = 0;
-      end else if (op == CMD_CLOSE) begin
-        if (!item.candidates[0].active) begin
-          count(COUNT_CMD_REFUSED);
-          command_predicted_refused = 1;
-          return;
+        // requests of the window rejected INACTIVE may instead follow the open
+        foreach (item.immediate[i]) begin
+          lcc_expected expected = item.immediate[i];
+          if (expected.reject_mask[REJECT_INACTIVE] &&
+              cycle - expected.request.cycle <= COMMAND_WINDOW_CYCLES) begin
+            expected.may_queue = 1;
+            item.queue.push_back(expected);
+          end else begin
+            kept.push_back(expected);
+          end
         end
+        item.immediate = kept;
+      end else begin
         // the pacing node, if any, is dropped when due
         if (item.queue.size() != 0) count_high[COUNT_STALE_NODE]++;
-        foreach (item.candidates[i]) begin
-          item.candidates[i].active = 0;
-          item.candidates[i].generation++;
-        end
+        // queued requests of the window may follow the close
+        foreach (item.queue[i])
+        if (cycle - item.queue[i].request.cycle <= COMMAND_WINDOW_CYCLES)
+          item.queue[i].reject_mask[REJECT_INACTIVE] = 1;
         item.closing = 1;
         item.close_cycle = cycle;
       end
     endfunction
 
-    // called by the environment when CMD_STATUS shows the command done
+    // Called by the environment when CMD_STATUS shows the command done.
     function void command_done(int conn, int op, bit refused, int done_cycle,
                                longint unsigned done_time);
       lcc_conn_entry item;
+      if (command_immediate) begin
+        command_immediate = 0;
+        if (!refused)
+          error($sformatf("command %0d on conn %0d not refused, model refuses it", op, conn));
+        return;
+      end
       command_busy = 0;
-      if (op == CMD_READ || conn >= NUM_CONN) begin
-        if (refused != command_predicted_refused)
-          error($sformatf(
-                "command %0d on conn %0d refused %0d, model %0d",
-                op,
-                conn,
-                refused,
-                command_predicted_refused
-                ));
+      if (op == CMD_READ) begin
+        if (refused) error($sformatf("READ of conn %0d refused", conn));
         return;
       end
       item = entry(conn);
       item.command_done_cycle = done_cycle;
       if (op == CMD_OPEN && !command_predicted_refused) begin
-        foreach (item.candidates[i]) item.candidates[i].next_release_high = done_time[31:0];
+        foreach (item.candidates[i])
+        if (item.candidates[i].next_release_loose)
+          item.candidates[i].next_release_high = done_time[31:0];
       end
       if (refused != command_predicted_refused) begin
         if (command_refusal_loose && op == CMD_OPEN && refused) begin
           // node still held: undo the predicted open
-          item.candidates = command_saved;
+          item.candidates   = command_saved;
+          item.command_item = null;
+          item.command_pre.delete();
+          item.history.delete();
+          item.command_cycle = -1000;
           item.closing = 1;
           count(COUNT_CMD_REFUSED);
         end else begin
@@ -1557,9 +1813,11 @@ package lcc_tb_pkg;
       lcc_conn_entry item = entry(conn);
       lcc_conn_state kept[$];
       string first_difference;
+      bit other_order = 0;
       expire_deferred(item, 1);
+      item.read_open = 0;
       if (item.loose) begin
-        // adopt what the design shows, checking only the bounds
+        item.read_alternatives.delete();
         return;
       end
       foreach (item.candidates[i]) begin
@@ -1567,6 +1825,19 @@ package lcc_tb_pkg;
         if (difference == "") kept.push_back(item.candidates[i]);
         else if (first_difference == "") first_difference = difference;
       end
+      // a READ placed before feedback of its window shows an earlier state
+      if (kept.size() == 0)
+        foreach (item.read_alternatives[i]) begin
+          foreach (item.read_alternatives[i].deferred[j])
+          void'(lcc_ref_model::apply_feedback(
+              item.read_alternatives[i], item.read_alternatives[i].deferred[j]
+          ));
+          item.read_alternatives[i].deferred.delete();
+          if (record_difference(conn, item, item.read_alternatives[i], record) == "")
+            other_order = 1;
+        end
+      item.read_alternatives.delete();
+      if (other_order) return;
       if (kept.size() == 0) begin
         error($sformatf(
               "conn %0d read back differs from the model: %s\n  read  %s\n  model %s",
@@ -1589,8 +1860,10 @@ package lcc_tb_pkg;
 
     function string record_difference(int conn, lcc_conn_entry item, lcc_conn_state state,
                                       lcc_conn_record record);
+      lcc_profile profiles[$];
       lcc_profile profile = active_profile[state.class_id];
       int pending = item.queue.size();
+      bit bounded_match = 0;
       bit [1:0] state_low, state_high;
       if (record.active() != state.active) return "active";
       if (record.generation() != state.generation) return "generation";
@@ -1608,14 +1881,27 @@ package lcc_tb_pkg;
         state_high = STATE_PARKED;
       end
       if (record.state() < state_low || record.state() > state_high) return "state";
-      if (record.cwnd() != state.cwnd) return "cwnd";
+      // READ shows cwnd, srtt and pace through the profile of its issue
+      profiles_for(state.class_id, item.read_cycle, profiles);
+      foreach (profiles[p])
+      if (record.cwnd() == lcc_ref_model::cwnd_eff(
+              state, profiles[p]
+          ) && record.srtt() == lcc_ref_model::srtt_eff(
+              state, profiles[p]
+          ) && record.pace() == lcc_ref_model::pace_eff(
+              state, profiles[p]
+          ))
+        bounded_match = 1;
+      if (!bounded_match) begin
+        if (record.cwnd() != lcc_ref_model::cwnd_eff(state, profile)) return "cwnd";
+        if (record.srtt() != lcc_ref_model::srtt_eff(state, profile)) return "srtt";
+        return "pace";
+      end
       if (record.inflight() != state.inflight) return "inflight";
-      if (record.srtt() != state.srtt) return "srtt";
       if (record.min_rtt() != state.min_rtt) return "min_rtt";
       if (record.data[4][31:20] != 0) return "CONN_DATA4 upper bits";
       if (record.ecn_fraction() != state.ecn_fraction) return "ecn_fraction";
       if (record.ai_count_low() != state.ai_count[15:0]) return "ai_count";
-      if (record.pace() != state.pace) return "pace";
       if (state.next_release_loose) begin
         bit [31:0] offset = record.next_release() - state.next_release_low;
         if (offset > state.next_release_high - state.next_release_low) return "next_release";
@@ -1975,6 +2261,7 @@ package lcc_tb_pkg;
       start = cycle;
       do read_register(REG_CMD_STATUS, status); while (status[0] && cycle - start < limit);
       if (status[0]) error($sformatf("command %0d on conn %0d still busy", op, conn));
+      else if (!status[1]) error($sformatf("command %0d on conn %0d ended without done", op, conn));
       scoreboard.command_done(conn, op, status[2], cycle, engine_time);
     endtask
 

@@ -79,6 +79,7 @@ class lcc_directed_test extends lcc_base_test;
     super.start();
     env.time_step_min = 2;
     env.time_step_max = 2;
+    env.scoreboard.exact_paced_release = 1;
   endtask
 
   // the last grant seen of a connection
@@ -182,9 +183,16 @@ class test_open_close_read extends lcc_directed_test;
     bit refused;
     bit [31:0] status;
     lcc_conn_record record;
+    lcc_profile defaults = new();
+    int expected_refused = 0;
+    // a closed connection reads its stored zeros through the class bounds
     env.read_connection(5, record);
-    check(record.data[0] == 0 && record.cwnd() == 0 && record.next_release() == 0, $sformatf(
-          "closed conn after reset reads %s", record.sprint()));
+    check(
+        record.data[0] == 0 && record.cwnd() == defaults.cwnd_min && record.inflight() == 0 &&
+              record.srtt() == 0 && record.pace() == defaults.pace_min &&
+              record.next_release() == 0,
+        $sformatf("closed conn after reset reads %s", record.sprint()));
+    env.check_connection(5);
     open_checked(5, 3);
     env.read_connection(5, record);
     check(
@@ -193,29 +201,54 @@ class test_open_close_read extends lcc_directed_test;
               record.pace() == 328,
         $sformatf("open conn reads %s", record.sprint()));
     env.check_connection(5);
+
+    // refusals by the store
     env.open_connection(5, 3, refused);
     check(refused, "open of an open connection not refused");
-    env.open_connection(NUM_CONN, 0, refused);
-    if (NUM_CONN < 8192) check(refused, "open out of range not refused");
+    expected_refused++;
     close_checked(5);
     env.close_connection(5, refused);
     check(refused, "close of a closed connection not refused");
+    expected_refused++;
     env.check_connection(5);
     open_checked(5, 6);
     env.read_connection(5, record);
     check(record.generation() == 3 && record.class_id() == 6 && !record.incarnation(), $sformatf(
           "reopened conn reads %s", record.sprint()));
     env.check_connection(5);
-    // a command written while one is busy is refused
+
+    // refusals at the write: op 0 and a connection out of range
+    env.command(5, CMD_NONE, 0, status);
+    check(status[2:0] == 3'b110, $sformatf("op 0 gives CMD_STATUS %h", status));
+    expected_refused++;
+    if (NUM_CONN < 8192) begin
+      env.open_connection(NUM_CONN, 0, refused);
+      check(refused, "open out of range not refused");
+      env.read_connection(NUM_CONN, record);
+      expected_refused += 2;
+    end
+
+    // a write while a close is flushing 63 requests only counts
+    apply_checked(2, fixed_window(9216));
+    open_checked(9, 2);
+    for (int i = 0; i < 64; i++) void'(env.send_request(9, 9000 - i, 2));
+    wait_outputs(9, KIND_GRANT, 1);
+    env.wait_inputs_sent();
+    env.wait_cycles(50);
     env.write_register(REG_CMD_CONN, 32'd9);
-    env.write_register(REG_CMD_CTRL, CMD_OPEN);
+    env.write_register(REG_CMD_CTRL, CMD_CLOSE);
     env.write_register(REG_CMD_CTRL, CMD_READ);
+    expected_refused++;
     env.read_register(REG_CMD_STATUS, status);
-    check(status[2], $sformatf("command while busy not refused, CMD_STATUS %h", status));
+    check(!status[2], $sformatf("write while busy changed CMD_STATUS to %h", status));
     do env.read_register(REG_CMD_STATUS, status); while (status[0]);
-    env.scoreboard.command_done(9, CMD_OPEN, 1'b0, env.cycle, env.engine_time);
+    check(status[2:0] == 3'b010, $sformatf("close ends with CMD_STATUS %h", status));
+    env.scoreboard.command_done(9, CMD_CLOSE, status[2], env.cycle, env.engine_time);
+    env.wait_answered();
+    check(count_outputs(9, KIND_REJECT, REJECT_CLOSED) == 63, $sformatf(
+          "%0d CLOSED rejects, expected 63", count_outputs(9, KIND_REJECT, REJECT_CLOSED)));
     env.check_connection(9);
-    expect_counter(COUNT_CMD_REFUSED, (NUM_CONN < 8192) ? 4 : 3);
+    expect_counter(COUNT_CMD_REFUSED, expected_refused);
   endtask
 endclass
 
@@ -931,6 +964,306 @@ class test_reciprocal_bound extends lcc_directed_test;
   endtask
 endclass
 
+// Random traffic over 64 connections with the scoreboard on: random gaps,
+// random output backpressure, malformed feedback of every validator reason
+// and a profile apply half way.
+class test_random extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  localparam int CONNS = 64;
+  localparam int REQUESTS = 3000;
+  localparam int STALE_CONNS = 8;
+
+  typedef enum int {
+    BAD_RANGE,
+    BAD_TYPE,
+    BAD_TRIM_DISABLED,
+    BAD_TS_FUTURE,
+    BAD_TS_OLD,
+    BAD_INACTIVE,
+    BAD_GENERATION,
+    BAD_PATH,
+    BAD_ACKED_CLAMP,
+    BAD_RTT_FLOOR,
+    BAD_RTT_OUTLIER,
+    BAD_KINDS
+  } bad_kind_e;
+
+  // acknowledgements waiting for their return time
+  lcc_feedback waiting        [        $];
+  int          due_cycle      [        $];
+  int          bad_sent       [BAD_KINDS];
+  int          feedback_total;
+  bit          sending;
+
+  function int class_of(int conn);
+    return conn % 4;
+  endfunction
+
+  function int used_paths(int conn);
+    return env.scoreboard.active_profile[class_of(conn)].used_paths();
+  endfunction
+
+  // slot of a granted entropy, by search over the slots and epochs
+  function int slot_of(int conn, bit [15:0] entropy);
+    for (int i = 0; i < NUM_PATHS; i++)
+    for (int epoch = 0; epoch < 16; epoch++)
+    if (lcc_ref_model::entropy(conn, i, epoch) == entropy) return i;
+    return 0;
+  endfunction
+
+  function void schedule(lcc_feedback feedback, int delay);
+    waiting.push_back(feedback);
+    due_cycle.push_back(env.cycle + delay);
+  endfunction
+
+  function lcc_feedback malformed(bad_kind_e kind);
+    int conn = $urandom_range(CONNS - 1);
+    lcc_feedback feedback = env.make_feedback(
+        conn, 0, FB_TYPE_ACK, 0, 1, 0, env.echo_for_rtt(3000)
+    );
+    case (kind)
+      BAD_RANGE: feedback.conn = 13'(NUM_CONN + $urandom_range(8191 - NUM_CONN));
+      BAD_TYPE: feedback.fb_type = 3'($urandom_range(7, 3));
+      BAD_TRIM_DISABLED: feedback.fb_type = FB_TYPE_NACK;
+      BAD_TS_FUTURE: feedback.echo = 32'(env.engine_time + 1000 + $urandom_range(100000));
+      BAD_TS_OLD: feedback.echo = env.echo_for_rtt(HORIZON_RESET + 1000 + $urandom_range(100000));
+      BAD_INACTIVE: begin
+        feedback.conn = 13'(CONNS + $urandom_range(63));
+        feedback.generation = 0;
+      end
+      BAD_GENERATION: begin
+        feedback.conn = 13'($urandom_range(STALE_CONNS - 1));
+        feedback.generation = env.scoreboard.generation_of(feedback.conn) -
+            8'($urandom_range(2, 1));
+      end
+      BAD_PATH: feedback.path = 4'($urandom_range(15, used_paths(feedback.conn)));
+      BAD_ACKED_CLAMP: feedback.acked_bytes = 20'(1000000 + $urandom_range(40000));
+      BAD_RTT_FLOOR: feedback.echo = env.echo_for_rtt($urandom_range(999));
+      default: feedback.echo = env.echo_for_rtt(400000 + $urandom_range(90000));
+    endcase
+    return feedback;
+  endfunction
+
+  function bad_kind_e pick_bad();
+    bad_kind_e kind;
+    do
+    kind = bad_kind_e'($urandom_range(BAD_KINDS - 1));
+    while ((kind == BAD_RANGE && NUM_CONN == 8192) || (kind == BAD_TRIM_DISABLED && TRIM_EN) ||
+           (kind == BAD_PATH && NUM_PATHS >= 16));
+    return kind;
+  endfunction
+
+  // each grant is acknowledged after a random round trip
+  virtual function void on_output(lcc_output_record record);
+    lcc_feedback feedback;
+    int roll = $urandom_range(99);
+    int fb_type = FB_TYPE_ACK;
+    int packets = 1 + $urandom_range(3);
+    int ecn = 0;
+    int rtt = 2000 + $urandom_range(10000);
+    super.on_output(record);
+    if (record.kind != KIND_GRANT) return;
+    if (roll < 10) begin
+      fb_type = FB_TYPE_ECN;
+      ecn = $urandom_range(packets);
+    end else if (roll < 15 && TRIM_EN) begin
+      fb_type = FB_TYPE_NACK;
+    end else if (roll < 20) begin
+      ecn = 1 + $urandom_range(packets - 1);
+    end
+    feedback = env.make_feedback(
+        record.conn,
+        slot_of(
+            record.conn, record.entropy
+        ),
+        fb_type,
+        record.length,
+        packets,
+        ecn,
+        32'(env.engine_time)
+    );
+    schedule(feedback, rtt / 2 + $urandom_range(20));
+    if ($urandom_range(99) < 5) begin
+      bad_kind_e kind = pick_bad();
+      bad_sent[kind]++;
+      schedule(malformed(kind), $urandom_range(200));
+    end
+  endfunction
+
+  // release the acknowledgements that are due, echo kept from the grant
+  virtual function void on_cycle(int cycle);
+    for (int i = 0; i < waiting.size();) begin
+      if (due_cycle[i] <= cycle) begin
+        env.send_feedback(waiting[i]);
+        feedback_total++;
+        waiting.delete(i);
+        due_cycle.delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  task open_all();
+    bit refused;
+    for (int conn = 0; conn < CONNS; conn++) open_checked(conn, class_of(conn));
+    // older generations for check 7
+    for (int conn = 0; conn < STALE_CONNS; conn++) begin
+      close_checked(conn);
+      open_checked(conn, class_of(conn));
+    end
+  endtask
+
+  task random_requests(int total);
+    for (int sent = 0; sent < total;) begin
+      if (env.request_queue.size() < 4) begin
+        int conn = $urandom_range(CONNS - 1);
+        int length = 64 + $urandom_range(LENGTH_MAX - 64);
+        int class_id = class_of(conn);
+        int roll = $urandom_range(199);
+        if (roll == 0) length = 0;
+        else if (roll == 1) class_id = (class_id + 1) % NUM_CLASSES;
+        else if (roll == 2) conn = CONNS + $urandom_range(63);
+        void'(env.send_request(conn, length, class_id));
+        sent++;
+      end
+      if (sent % 500 == 0) begin
+        env.request_gap_percent  = $urandom_range(60);
+        env.feedback_gap_percent = $urandom_range(60);
+        if ($urandom_range(2) == 0) begin
+          env.ready_mode = READY_ALWAYS;
+        end else begin
+          env.ready_mode = READY_RANDOM;
+          env.ready_percent = 20 + $urandom_range(80);
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task body();
+    lcc_profile changed = new();
+    int start;
+    open_all();
+    random_requests(REQUESTS / 2);
+    changed.cwnd_max = 131072;
+    changed.rtt_target = 8000;
+    changed.ai_step = 2048;
+    changed.path_count = (NUM_PATHS >= 4) ? 4 : NUM_PATHS;
+    changed.pending_limit = 32;
+    changed.score_init = 6;
+    changed.pace_max = 3276800;
+    apply_checked(1, changed);
+    random_requests(REQUESTS - REQUESTS / 2);
+    // drain: every request answered and every acknowledgement returned
+    env.ready_mode = READY_ALWAYS;
+    start = env.cycle;
+    while ((env.scoreboard.outstanding() != 0 || waiting.size() != 0 ||
+            env.request_queue.size() != 0 || env.feedback_queue.size() != 0) &&
+           env.cycle - start < 400000)
+      env.wait_cycles(16);
+    check(waiting.size() == 0 && env.scoreboard.outstanding() == 0, $sformatf(
+          "not drained: %0d requests unanswered, %0d acknowledgements waiting",
+          env.scoreboard.outstanding(),
+          waiting.size()
+          ));
+    env.wait_cycles(100);
+    for (int conn = 0; conn < CONNS; conn++) env.check_connection(conn);
+    for (int conn = 0; conn < CONNS; conn++) check_exact(conn);
+    for (int kind = 0; kind < BAD_KINDS; kind++)
+      $display("malformed kind %0d: %0d records", kind, bad_sent[kind]);
+    $display("random: %0d requests, %0d feedback records, %0d grants, %0d rejects", REQUESTS,
+             feedback_total, env.scoreboard.grants, env.scoreboard.rejects);
+    check(env.scoreboard.grants > REQUESTS / 2, "too few grants");
+  endtask
+endclass
+
+// The store's window probe follows each accepted feedback record within
+// 12 cycles, in order, at a moderate load.
+class test_latency_probe extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  localparam int CONNS = 16;
+  localparam int LIMIT_CYCLES = 12;
+
+  int          handshake_cycle[             $];
+  int unsigned accepted;
+  int unsigned finals;
+  int          worst;
+  int          latency_count  [LIMIT_CYCLES+2];
+
+  virtual function void on_feedback(lcc_feedback feedback);
+    handshake_cycle.push_back(feedback.cycle);
+    accepted++;
+  endfunction
+
+  virtual function void on_window_final(int cycle, bit [15:0] fb_sequence);
+    int latency;
+    if (handshake_cycle.size() == 0) begin
+      error($sformatf("window final for sequence %0d with no feedback outstanding", fb_sequence));
+      return;
+    end
+    if (fb_sequence != 16'(finals)) begin
+      error($sformatf("window final for sequence %0d, expected %0d", fb_sequence, 16'(finals)));
+    end
+    latency = cycle - handshake_cycle.pop_front();
+    finals++;
+    if (latency > worst) worst = latency;
+    latency_count[(latency>LIMIT_CYCLES)?LIMIT_CYCLES+1 : latency]++;
+    if (latency > LIMIT_CYCLES)
+      error($sformatf("feedback %0d final %0d cycles after its handshake", finals - 1, latency));
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    if (handshake_cycle.size() != 0 && cycle - handshake_cycle[0] > LIMIT_CYCLES + 20) begin
+      error($sformatf("feedback %0d never became final", finals));
+      void'(handshake_cycle.pop_front());
+      finals++;
+    end
+  endfunction
+
+  task body();
+    for (int conn = 0; conn < CONNS; conn++) open_checked(conn, 0);
+    env.request_gap_percent  = 60;
+    env.feedback_gap_percent = 50;
+    for (int round = 0; round < 200; round++) begin
+      for (int i = 0; i < 4; i++) begin
+        int conn = $urandom_range(CONNS - 1);
+        int path = $urandom_range(NUM_PATHS - 1);
+        void'(env.send_request(conn, 64 + $urandom_range(2000), 0));
+        env.send_feedback(env.make_feedback(
+                          conn,
+                          path,
+                          ($urandom_range(
+                              9
+                          ) == 0) ? FB_TYPE_ECN : FB_TYPE_ACK,
+                          $urandom_range(
+                              1500
+                          ),
+                          1,
+                          0,
+                          env.echo_for_rtt(
+                              3000 + $urandom_range(5000))
+                          ));
+      end
+      env.wait_cycles(8 + $urandom_range(8));
+    end
+    env.wait_inputs_sent();
+    env.wait_cycles(LIMIT_CYCLES + 40);
+    $display("latency probe: %0d records accepted, %0d finals, worst %0d cycles", accepted, finals,
+             worst);
+    foreach (latency_count[i])
+      if (latency_count[i] != 0) $display("  %0d cycles: %0d", i, latency_count[i]);
+    check(accepted == 800 && finals == accepted, $sformatf(
+          "%0d records accepted and %0d finals", accepted, finals));
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env env);
   lcc_directed_test test;
   case (name)
@@ -1028,6 +1361,14 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "reciprocal_bound": begin
       test_reciprocal_bound item = new(env);
+      return item;
+    end
+    "random": begin
+      test_random item = new(env);
+      return item;
+    end
+    "latency_probe": begin
+      test_latency_probe item = new(env);
       return item;
     end
     default: return null;

@@ -21,6 +21,11 @@ LCC_TOP_DIRECTED = reset_values open_close_read reject_intake reject_pending \
 
 $(foreach name,$(LCC_TOP_DIRECTED),$(eval $(call lcc_top_test,top_$(name),$(name),,)))
 
+# random traffic and the feedback latency probe, default build
+$(eval $(call lcc_top_test,top_random_seed1,random,+SEED=1,))
+$(eval $(call lcc_top_test,top_random_seed2,random,+SEED=2,))
+$(eval $(call lcc_top_test,top_latency_probe,latency_probe,+SEED=3,))
+
 # other builds
 $(eval $(call lcc_top_test,top_trim_disabled,trim_disabled,,LCC_TRIM_EN=0))
 $(eval $(call lcc_top_test,top_mp_disabled_fb_validation,fb_validation,,LCC_MP_EN=0 LCC_NUM_PATHS=1))
