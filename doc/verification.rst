@@ -50,21 +50,40 @@ produce and removes those that an output record or a READ contradicts.
   the event held until after that release. The held event is applied when
   the next grant or WINDOW reject of the connection is seen, or once the
   output path can no longer hold such a release.
-- A request that reaches a connection while a command on it is running, or
-  within 16 cycles of a close, may be rejected INACTIVE or CLOSED or be
-  queued, and either answer is accepted.
+- Each connection keeps a history of its last 20 cycles of operations, with
+  the candidate states before each feedback event. An OPEN or CLOSE written
+  within 16 cycles after feedback of its connection is also tried ahead of
+  that feedback, by replaying the history with the command first. Feedback
+  within 16 cycles after the write is applied both to the states with the
+  command and to the states without it, which then take the command.
+- A READ is compared with the current states and with the states before
+  each feedback event within 16 cycles of its write.
+- A request within 16 cycles of an OPEN or CLOSE write may be rejected
+  INACTIVE or be queued, and a request queued within 16 cycles before a
+  CLOSE may be rejected INACTIVE or CLOSED.
 - A request that meets a full queue while releases of the connection may be
   in flight may be rejected PENDING or queued.
-- An operation near a profile apply is tried with both profiles.
-- A feedback event within 16 cycles of a command or an apply on its
-  connection stops bit-exact checking of that connection for the rest of
-  the test, and the feedback counters it could touch get a wider range. The
-  affected connection is reported in the log.
+- An operation whose handshake precedes the APPLY write's response may use
+  either profile. Feedback in the 20 cycles before the APPLY write is
+  replayed with each event free to take either profile. After the response
+  every new operation uses the new profile. A release may use the old
+  profile when its request arrived before the response.
+- A connection whose candidates exceed 64 leaves bit-exact checking for the
+  rest of the test and is reported in the log. ``check_exact`` in a
+  directed test fails when that happens.
 
 Release times are checked against the model's next_release. A grant's
 release equals next_release, or equals ``T + 64`` for a decision time ``T``
 between the request's arrival and the grant's handshake. The model then
-advances next_release bit-exactly with the connection's pace.
+advances next_release bit-exactly with the connection's pace. Directed and
+random tests also require a paced grant to carry exactly next_release, as
+the Pacing lead rule states. A grant counts as paced when LEAD has its reset
+value, the output has not stalled in the 2 us before its node's latest
+possible insert, and that insert lies at least 376 ns before next_release.
+The 376 ns are the decision latency, LEAD, one 16 ns slot and 200 ns for
+the insert, which the specification does not bound. The latest possible
+insert is the latest of the head's arrival, the connection's last feedback
+and its previous grant's handshake.
 
 Checks in every test
 --------------------
@@ -85,12 +104,15 @@ zero release and reason byte in rejects     scoreboard, each reject
 no probe and no kind 3                      scoreboard, each record
 model cwnd, pace and srtt inside the        scoreboard, each feedback event
 profile's bounds
-READ record equal to the model              ``check_connection``
+READ record equal to the model, with cwnd,  ``check_connection``
+srtt and pace through the class bounds
 all 23 error counters within the model's    end of test
 range
 stream and AXI4-Lite handshake rules        bound checkers, every cycle
 no record moved for the watchdog period     environment, every cycle
 while requests are unanswered
+command completion sets CMD_STATUS.done and ``lcc_env::command``
+refused as the model predicts
 ==========================================  ==================================
 
 Directed tests
@@ -107,8 +129,11 @@ reset_values            ID, CONFIG, STATUS, LEAD, RTT_HORIZON, staging and
                         active profiles and counters after reset, field masks,
                         byte strobes, read-only writes, SLVERR on unlisted
                         addresses
-open_close_read         OPEN, CLOSE and READ results, refusals (open twice,
-                        out of range, close closed, command while busy)
+open_close_read         OPEN, CLOSE and READ results, READ of a closed
+                        connection through the class bounds, refusals by the
+                        store (open twice, close closed), at the write (op 0,
+                        out of range) and a write while a CLOSE flushes 63
+                        requests, which counts and leaves CMD_STATUS
 reject_intake           RANGE, LENGTH (0, 9217, 16383), INACTIVE, CLASS,
                         OVERSIZE after a lowered CWND_MIN
 reject_pending          PENDING on a parked connection, drain by feedback
@@ -128,7 +153,8 @@ rtt_outlier             outlier counted, srtt and minimum unchanged
 ecn_decrease            ECN marks below the delay target shrink the window,
                         at most one decrease per srtt
 additive_increase       one AI_STEP per window of acknowledged bytes
-pace_spacing            grant spacing equal to ``(length * pace) >> 16``
+pace_spacing            grant spacing equal to ``(length * pace) >> 16`` and
+                        each paced release equal to next_release
 parked_wake             parked connection woken by feedback
 back_to_back            back-to-back ENQ and REL on one connection
 fb_grant_same_cycle     feedback and grant of one connection in one cycle
@@ -148,13 +174,53 @@ mp_disabled_*           fb_validation and trim_recycle with MP_EN = 0 and one
                         path
 full_size_*             open_close_read at NUM_CONN 8192, NUM_PATHS 16,
                         NUM_REQ 4096
+random_seed1, _seed2    3,000 random requests over 64 connections of four
+                        classes with 1.5% malformed requests, random valid
+                        gaps and output backpressure, each grant
+                        acknowledged (ACK, ECN, NACK) after 2 to 12 us, 5%
+                        extra feedback of every validator reason, an apply
+                        on class 1 half way, every connection read back at
+                        the end
+latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
+                        accepted feedback records, in order, at a moderate
+                        load and in runs of one connection back to back
 ======================  =====================================================
+
+Design review coverage
+----------------------
+
+Each row of the design review is covered at the top level by the test
+below, or is not built in this release.
+
+===  ==============================================================
+Row  Top-level test
+===  ==============================================================
+R1   not built (no timeout tracker)
+R2   not built (no scrub); top_time_forward_step shows the case
+R3   top_profile_swap, top_reject_window, top_random_* (apply with
+     traffic)
+R4   not built at the top level (no class weight test)
+R5   top_close_reopen_stale
+R6   not built at the top level (no crowded slot test)
+R7   top_latency_probe
+R8   not built (a layout fact, no test)
+R9   not built at the top level (no crowded slot test)
+R10  top_back_to_back
+R11  not built (no timeout tracker)
+R12  not built (no timeout tracker)
+R13  top_long_backpressure
+R14  not built (no timeout tracker)
+R15  top_reject_window
+R16  top_rtt_floor
+R17  top_ecn_decrease
+R18  not built (no probe without the timeout tracker)
+R19  top_latency_probe (runs of one connection back to back)
+===  ==============================================================
 
 Not covered
 -----------
 
 The model does not predict the slot chosen by the selection LFSR. It checks
-only that the slot is used and has a score. The order of feedback and a
-command or an apply on the same connection is not specified, so those
-connections leave bit-exact checking, as described above. The
-``fb_window_valid`` probe is passed to the hooks and is not checked here.
+only that the slot is used and has a score. The exact paced release is not
+required while the output has stalled, and its 200 ns insert allowance is
+the environment's choice, since the specification gives no bound.

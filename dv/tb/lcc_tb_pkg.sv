@@ -933,6 +933,10 @@ package lcc_tb_pkg;
     lcc_profile             active_profile            [  NUM_CLASSES];
     lcc_profile             previous_profile          [  NUM_CLASSES];
     int                     apply_cycle               [  NUM_CLASSES];
+    // cycle of the APPLY write's response, or the largest int until it comes
+    int                     apply_response_cycle      [  NUM_CLASSES];
+    bit                     apply_waiting;
+    bit              [ 2:0] apply_waiting_class;
     int                     last_apply_accept_cycle;
     bit                     apply_written;
     bit              [ 2:0] apply_written_class;
@@ -985,8 +989,10 @@ package lcc_tb_pkg;
         active_profile[i] = new();
         previous_profile[i] = active_profile[i];
         apply_cycle[i] = -1000;
+        apply_response_cycle[i] = -1000;
       end
       last_apply_accept_cycle = -1000;
+      apply_waiting = 1'b0;
       lead = LEAD_RESET;
       horizon = HORIZON_RESET;
       foreach (count_low[i]) begin
@@ -1036,7 +1042,7 @@ package lcc_tb_pkg;
     function void profiles_for(int class_id, int first_cycle, output lcc_profile list[$]);
       list.delete();
       list.push_back(active_profile[class_id]);
-      if (apply_cycle[class_id] >= first_cycle - APPLY_WINDOW_CYCLES &&
+      if (first_cycle <= apply_response_cycle[class_id] &&
           previous_profile[class_id] != active_profile[class_id])
         list.push_back(previous_profile[class_id]);
     endfunction
@@ -1441,7 +1447,8 @@ package lcc_tb_pkg;
       reasons.delete();
       foreach (states[i]) begin
         lcc_conn_state state = states[i];
-        profiles_for(state.class_id, cycle - 200, profiles);
+        // the decision may lie anywhere from the head's arrival on
+        profiles_for(state.class_id, head.request.cycle, profiles);
         foreach (profiles[p]) begin
           lcc_conn_state trial = state.copy();
           string why;
@@ -1606,6 +1613,8 @@ package lcc_tb_pkg;
     endfunction
 
     function void write_response();
+      if (apply_waiting) apply_response_cycle[apply_waiting_class] = cycle;
+      apply_waiting = 1'b0;
     endfunction
 
     function void apply(bit [2:0] class_id);
@@ -1621,6 +1630,9 @@ package lcc_tb_pkg;
       previous_profile[class_id] = active_profile[class_id];
       active_profile[class_id] = candidate;
       apply_cycle[class_id] = cycle;
+      apply_response_cycle[class_id] = 32'h7FFF_FFFF;
+      apply_waiting = 1'b1;
+      apply_waiting_class = class_id;
       // Feedback shortly before the write response may use either profile.
       // Its history is replayed, where each event may take either.
       foreach (entries[conn]) begin

@@ -1254,12 +1254,18 @@ class test_latency_probe extends lcc_directed_test;
       env.wait_cycles(8 + $urandom_range(8));
     end
     env.wait_inputs_sent();
+    // runs of one connection's records back to back, then two alternating
+    env.feedback_gap_percent = 0;
+    for (int i = 0; i < 128; i++)
+      env.send_feedback(env.make_feedback(
+                        (i < 64) ? 0 : (i % 2), 0, FB_TYPE_ACK, 100, 1, 0, env.echo_for_rtt(4000)));
+    env.wait_inputs_sent();
     env.wait_cycles(LIMIT_CYCLES + 40);
     $display("latency probe: %0d records accepted, %0d finals, worst %0d cycles", accepted, finals,
              worst);
     foreach (latency_count[i])
       if (latency_count[i] != 0) $display("  %0d cycles: %0d", i, latency_count[i]);
-    check(accepted == 800 && finals == accepted, $sformatf(
+    check(accepted == 928 && finals == accepted, $sformatf(
           "%0d records accepted and %0d finals", accepted, finals));
   endtask
 endclass
