@@ -1267,6 +1267,14 @@ class test_latency_probe extends lcc_directed_test;
       if (latency_count[i] != 0) $display("  %0d cycles: %0d", i, latency_count[i]);
     check(accepted == 928 && finals == accepted, $sformatf(
           "%0d records accepted and %0d finals", accepted, finals));
+    // return every byte in flight so that the parked requests drain
+    for (int pass = 0; pass < 50 && env.scoreboard.outstanding() != 0; pass++) begin
+      for (int conn = 0; conn < CONNS; conn++)
+      env.send_feedback(env.make_feedback(
+                        conn, 0, FB_TYPE_ACK, 1000000, 1, 0, env.echo_for_rtt(4000)));
+      env.wait_inputs_sent();
+      env.wait_cycles(200);
+    end
   endtask
 endclass
 
