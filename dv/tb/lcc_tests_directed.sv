@@ -440,11 +440,16 @@ class test_fb_timestamp_wrap extends lcc_directed_test;
     super.new(env);
   endfunction
 
-  // E starts just below 2^32, so no large step follows the open
+  // time_ns starts just below 2^32 before reset, so the one large step of
+  // E falls in the sweep, and none follows the open
   virtual task start();
-    super.start();
-    env.force_time(64'hFFFF_E000);
-    env.wait_cycles(4);
+    env.clock_vif.time_ns = 64'hFFFF_C000;
+    env.time_step_min = 2;
+    env.time_step_max = 2;
+    env.scoreboard.exact_paced_release = 1;
+    env.run();
+    env.reset(reset_cycles);
+    env.wait_init_done();
   endtask
 
   task body();
