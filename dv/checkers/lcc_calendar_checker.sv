@@ -1,0 +1,213 @@
+module lcc_calendar_checker #(
+    parameter NODE_WIDTH = 14
+) (
+    input wire                clk,
+    input wire                rst,
+    input wire                init_done,
+    input wire                s_insert_valid,
+    input wire                s_insert_ready,
+    input wire [         7:0] ready_nonempty,
+    input wire                pop_valid,
+    input wire [         2:0] pop_class,
+    input wire [NODE_WIDTH:0] node_count,
+    input wire [        59:0] drain_slot,
+    input wire [        59:0] drain_limit,
+    input wire [        49:0] cascade_slot,
+    input wire                overflow_any,
+    input wire [        49:0] overflow_min,
+    input wire                drain_load,
+    input wire                drain_load_cascade,
+    input wire [        11:0] drain_position,
+    input wire                insert_fine_set,
+    input wire [        11:0] insert_fine_position,
+    input wire                insert_coarse_set,
+    input wire [        11:0] insert_coarse_position,
+    input wire                insert_coarse_read,
+    input wire                engine_place_fine,
+    input wire [        11:0] engine_fine_position,
+    input wire                engine_fine_occupied,
+    input wire                engine_place_coarse,
+    input wire [        11:0] engine_coarse_position,
+    input wire                engine_coarse_occupied,
+    input wire                cascade_load,
+    input wire                cascade_load_direct,
+    input wire                cascade_load_rescan,
+    input wire [        11:0] cascade_position,
+    input wire                overflow_push,
+    input wire                engine_overflow_write
+);
+
+  // nodes held, counted from the ports
+  logic [NODE_WIDTH:0] held;
+
+  always_ff @(posedge clk) begin
+    if (rst) held <= '0;
+    else
+      held <= held + (NODE_WIDTH + 1)'(s_insert_valid && s_insert_ready) - (NODE_WIDTH + 1)'(pop_valid);
+  end
+
+  insert_ready_follows_init :
+  assert property (@(posedge clk) disable iff (rst) s_insert_ready == init_done)
+  else $error("calendar insert ready %0b with init_done %0b", s_insert_ready, init_done);
+
+  node_count_conserved :
+  assert property (@(posedge clk) disable iff (rst) node_count == held)
+  else $error("calendar node_count %0d, inserts minus pops %0d", node_count, held);
+
+  pop_from_nonempty :
+  assert property (@(posedge clk) disable iff (rst) pop_valid |-> ready_nonempty[pop_class])
+  else $error("calendar popped empty class %0d", pop_class);
+
+  no_pop_beyond_held :
+  assert property (@(posedge clk) disable iff (rst) pop_valid |-> held != '0)
+  else $error("calendar pop with no node held");
+
+  // wheel pointers
+  drain_not_ahead_of_time :
+  assert property (@(posedge clk) disable iff (rst) drain_slot <= drain_limit)
+  else $error("calendar drain slot %0d beyond the limit %0d", drain_slot, drain_limit);
+
+  drain_below_cascade :
+  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, 10'd0})
+  else $error("calendar drain slot %0d beyond cascade slot %0d", drain_slot, cascade_slot);
+
+  cascade_within_fine_wheel :
+  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:10] + 50'd3)
+  else
+    $error(
+        "calendar cascade slot %0d more than three ahead of drain slot %0d",
+        cascade_slot,
+        drain_slot
+    );
+
+  cascade_not_past_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+      overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:10])
+  else
+    $error(
+        "calendar cascade slot %0d passed overflow slot %0d before it was due",
+        cascade_slot,
+        overflow_min
+    );
+
+  load_only_due :
+  assert property (@(posedge clk) disable iff (rst) drain_load |-> drain_slot < drain_limit)
+  else $error("calendar loaded slot %0d not below the limit %0d", drain_slot, drain_limit);
+
+  // shared head table read ports
+  fine_cascade_heads_one_read :
+  assert property (@(posedge clk) disable iff (rst) !(drain_load_cascade && engine_place_fine && engine_fine_occupied))
+  else $error("calendar cascade fine heads read twice in a cycle");
+
+  coarse_direct_heads_one_read :
+  assert property (@(posedge clk) disable iff (rst) !(cascade_load_direct && insert_coarse_read))
+  else $error("calendar direct coarse heads read twice in a cycle");
+
+  coarse_rescan_heads_one_read :
+  assert property (@(posedge clk) disable iff (rst)
+      !(cascade_load_rescan && engine_place_coarse && engine_coarse_occupied))
+  else $error("calendar rescan coarse heads read twice in a cycle");
+
+  overflow_links_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(overflow_push && engine_overflow_write))
+  else $error("calendar overflow links written twice in a cycle");
+
+  // a slot is never placed into while it is loaded
+  fine_set_not_loaded :
+  assert property (@(posedge clk) disable iff (rst)
+      drain_load |-> !(insert_fine_set && insert_fine_position == drain_position)
+                     && !(engine_place_fine && engine_fine_position == drain_position))
+  else $error("calendar fine slot %0d placed into while loaded", drain_position);
+
+  coarse_set_not_loaded :
+  assert property (@(posedge clk) disable iff (rst)
+      cascade_load |-> !(insert_coarse_set && insert_coarse_position == cascade_position)
+                       && !(engine_place_coarse && engine_coarse_position == cascade_position))
+  else $error("calendar coarse slot %0d placed into while loaded", cascade_position);
+
+endmodule
+
+bind lcc_calendar lcc_calendar_checker #(
+    .NODE_WIDTH(NODE_WIDTH)
+) u_lcc_calendar_checker (
+    .clk                   (clk),
+    .rst                   (rst),
+    .init_done             (init_done),
+    .s_insert_valid        (s_insert_valid),
+    .s_insert_ready        (s_insert_ready),
+    .ready_nonempty        (ready_nonempty),
+    .pop_valid             (pop_valid),
+    .pop_class             (pop_class),
+    .node_count            (node_count),
+    .drain_slot            (drain_slot_reg),
+    .drain_limit           (drain_limit),
+    .cascade_slot          (cascade_slot_reg),
+    .overflow_any          (overflow_any),
+    .overflow_min          (overflow_min),
+    .drain_load            (drain_load_next),
+    .drain_load_cascade    (drain_load_reg && !drain_load_due_reg && drain_load_cascade_reg),
+    .drain_position        (drain_position),
+    .insert_fine_set       (insert_fine_set),
+    .insert_fine_position  (insert_fine_position),
+    .insert_coarse_set     (insert_coarse_set),
+    .insert_coarse_position(insert_coarse_position),
+    .insert_coarse_read    (insert_coarse_read),
+    .engine_place_fine     (engine_place_fine),
+    .engine_fine_position  (engine_fine_position),
+    .engine_fine_occupied  (fine_cascade_reg[engine_fine_position]),
+    .engine_place_coarse   (engine_place_coarse),
+    .engine_coarse_position(engine_coarse_position),
+    .engine_coarse_occupied(coarse_rescan_reg[engine_coarse_position]),
+    .cascade_load          (cascade_load),
+    .cascade_load_direct   (cascade_load_direct),
+    .cascade_load_rescan   (cascade_load_rescan),
+    .cascade_position      (cascade_position),
+    .overflow_push         (insert5_overflow),
+    .engine_overflow_write (u_engine.place2_coarse || u_engine.place2_overflow)
+);
+
+module lcc_cal_heads_checker #(
+    parameter COPIES = 1
+) (
+    input wire        clk,
+    input wire        rst,
+    input wire        rmw_valid,
+    input wire [11:0] rmw_slot,
+    input wire        rmw_occupied,
+    input wire        stage1_valid,
+    input wire [11:0] stage1_slot,
+    input wire        stage2_valid,
+    input wire [11:0] stage2_slot,
+    input wire        load_valid,
+    input wire [11:0] load_slot
+);
+
+  // a load must see every insert to its slot and must not race a new one
+  load_after_inserts :
+  assert property (@(posedge clk) disable iff (rst)
+      load_valid |-> !(rmw_valid && rmw_slot == load_slot) && !(stage1_valid && stage1_slot == load_slot)
+                     && !(stage2_valid && stage2_slot == load_slot))
+  else $error("calendar head table slot %0d loaded with an insert in flight", load_slot);
+
+  one_read_a_cycle :
+  assert property (@(posedge clk) disable iff (rst)
+      COPIES == 1 |-> !(load_valid && rmw_valid && rmw_occupied))
+  else $error("calendar head table read twice in a cycle");
+
+endmodule
+
+bind lcc_cal_heads lcc_cal_heads_checker #(
+    .COPIES(COPIES)
+) u_lcc_cal_heads_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .rmw_valid   (rmw_valid),
+    .rmw_slot    (rmw_slot),
+    .rmw_occupied(rmw_occupied),
+    .stage1_valid(stage1_valid_reg),
+    .stage1_slot (stage1_slot_reg),
+    .stage2_valid(stage2_valid_reg),
+    .stage2_slot (stage2_slot_reg),
+    .load_valid  (load_valid),
+    .load_slot   (load_slot)
+);

@@ -1,0 +1,14 @@
+CALENDAR_FILES := rtl/lcc_calendar.v rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v \
+  rtl/lcc_cal_drain.v rtl/lcc_cal_engine.v rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v \
+  dv/checkers/lcc_calendar_checker.sv dv/unit/calendar/tb_calendar.sv
+
+$(eval $(call lcc_test,calendar_crowded,tb_calendar,$(CALENDAR_FILES),+calendar_test=crowded))
+$(eval $(call lcc_test,calendar_crowded_coarse,tb_calendar,$(CALENDAR_FILES),+calendar_test=crowded_coarse))
+$(eval $(call lcc_test,calendar_overflow,tb_calendar,$(CALENDAR_FILES),+calendar_test=overflow))
+$(eval $(call lcc_test,calendar_jump,tb_calendar,$(CALENDAR_FILES),+calendar_test=jump))
+$(eval $(call lcc_test,calendar_jump_far,tb_calendar,$(CALENDAR_FILES),+calendar_test=jump_far))
+$(eval $(call lcc_test,calendar_past,tb_calendar,$(CALENDAR_FILES),+calendar_test=past))
+$(eval $(call lcc_test,calendar_pops,tb_calendar,$(CALENDAR_FILES),+calendar_test=pops))
+$(eval $(call lcc_test,calendar_random,tb_calendar,$(CALENDAR_FILES),+calendar_test=random))
+$(eval $(call lcc_test,calendar_all_pnr,tb_calendar,$(CALENDAR_FILES),+calendar_test=all,TB_NUM_CONN=1024))
+$(eval $(call lcc_test,calendar_pop_empty,tb_calendar,$(CALENDAR_FILES),+calendar_test=random +fault_pop_empty,,popped empty class))

@@ -1,0 +1,291 @@
+module lcc_cal_drain #(
+    parameter NODE_WIDTH = 14
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    output wire                    load_ready,
+    input  wire                    load_valid,
+    input  wire                    load_direct,
+    input  wire                    load_cascade,
+    input  wire                    load_due,
+    output wire                    due_waiting,
+    input  wire [             3:0] direct_heads_valid,
+    input  wire [4*NODE_WIDTH-1:0] direct_heads,
+    input  wire [             3:0] cascade_heads_valid,
+    input  wire [4*NODE_WIDTH-1:0] cascade_heads,
+    input  wire                    direct_write_valid,
+    input  wire                    direct_write_due,
+    input  wire [  NODE_WIDTH-1:0] direct_write_node,
+    input  wire [  NODE_WIDTH+3:0] direct_write_link,
+    input  wire                    cascade_write_valid,
+    input  wire                    cascade_write_due,
+    input  wire [  NODE_WIDTH-1:0] cascade_write_node,
+    input  wire [  NODE_WIDTH+3:0] cascade_write_link,
+    output wire                    release_valid,
+    output wire [  NODE_WIDTH-1:0] release_node,
+    output wire [             2:0] release_class
+);
+
+  `include "lcc_defs.vh"
+
+  localparam NUM_NODES = 1 << NODE_WIDTH;
+  localparam LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
+  localparam LINK_NEXT_LSB = CLASS_WIDTH;
+  localparam LINK_VALID_BIT = CLASS_WIDTH + NODE_WIDTH;
+  localparam SUBLISTS = 4;
+  localparam BANK_LANES = 2 * SUBLISTS;
+  localparam LANES = 2 * BANK_LANES;
+  localparam LANE_WIDTH = 4;
+  localparam PICK_WIDTH = 3;
+
+  function [PICK_WIDTH-1:0] lowest_set;
+    input [BANK_LANES-1:0] word;
+    integer bit_index;
+    begin
+      lowest_set = {PICK_WIDTH{1'b0}};
+      for (bit_index = BANK_LANES - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (word[bit_index]) lowest_set = bit_index[PICK_WIDTH-1:0];
+      end
+    end
+  endfunction
+
+  // Two banks of eight lanes, one slot each. Lanes 0 to 3 of a bank follow
+  // the direct sub-lists, lanes 4 to 7 the cascade sub-lists.
+  reg  [     LANES-1:0] lane_valid_reg;
+  reg  [     LANES-1:0] lane_busy_reg;
+  reg  [NODE_WIDTH-1:0] lane_head_reg                                [0:LANES-1];
+  reg  [           1:0] bank_reserved_reg;
+  reg                   older_bank_reg;
+  reg                   load_bank_reg;
+  reg  [PICK_WIDTH-1:0] bank_turn_reg                                [      0:1];
+  wire [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
+  wire [           1:0] bank_free;
+
+  assign bank_free[0] = !bank_reserved_reg[0] && ~|(lane_valid_reg[BANK_LANES-1:0] | lane_busy_reg[BANK_LANES-1:0]);
+  assign bank_free[1] = !bank_reserved_reg[1]
+      && ~|(lane_valid_reg[LANES-1:BANK_LANES] | lane_busy_reg[LANES-1:BANK_LANES]);
+
+  // A load decided now is issued next cycle, after the one issued now.
+  assign load_ready = load_valid ? bank_free[!load_bank_reg] : bank_free[load_bank_reg];
+
+  // round robin inside the older bank, then the newer bank
+  wire [BANK_LANES-1:0] older_ready = older_bank_reg ? lane_ready[LANES-1:BANK_LANES] : lane_ready[BANK_LANES-1:0];
+  wire [BANK_LANES-1:0] newer_ready = older_bank_reg ? lane_ready[BANK_LANES-1:0] : lane_ready[LANES-1:BANK_LANES];
+  wire pick_older = |older_ready;
+  wire issue = pick_older || (|newer_ready);
+  wire pick_bank = pick_older ? older_bank_reg : !older_bank_reg;
+  wire [BANK_LANES-1:0] pick_ready = pick_older ? older_ready : newer_ready;
+  wire [PICK_WIDTH-1:0] pick_turn = bank_turn_reg[pick_bank];
+  wire [2*BANK_LANES-1:0] pick_twice = {pick_ready, pick_ready};
+  wire [BANK_LANES-1:0] pick_rotated = pick_twice[{1'b0, pick_turn}+:BANK_LANES];
+  wire [PICK_WIDTH-1:0] pick_lane = pick_turn + lowest_set(pick_rotated);
+  wire [LANE_WIDTH-1:0] pick_index = {pick_bank, pick_lane};
+  wire pick_cascade = pick_lane[2];
+  wire [NODE_WIDTH-1:0] pick_node = lane_head_reg[pick_index];
+
+  // Nodes found due while the first future slot is beyond the fine wheel go
+  // on the due lists, whose heads are in registers. A due load takes both
+  // lists into a bank like a slot.
+  reg [SUBLISTS-1:0] due_direct_valid_reg;
+  reg [NODE_WIDTH-1:0] due_direct_head_reg[0:SUBLISTS-1];
+  reg [1:0] due_direct_turn_reg;
+  reg [SUBLISTS-1:0] due_cascade_valid_reg;
+  reg [NODE_WIDTH-1:0] due_cascade_head_reg[0:SUBLISTS-1];
+  reg [1:0] due_cascade_turn_reg;
+  wire take_due = load_valid && load_due;
+  wire direct_due_push = direct_write_valid && direct_write_due;
+  wire cascade_due_push = cascade_write_valid && cascade_write_due;
+  wire [LINK_WIDTH-1:0] direct_due_link = {
+    due_direct_valid_reg[due_direct_turn_reg] && !take_due,
+    due_direct_head_reg[due_direct_turn_reg],
+    direct_write_link[CLASS_WIDTH-1:0]
+  };
+  wire [LINK_WIDTH-1:0] cascade_due_link = {
+    due_cascade_valid_reg[due_cascade_turn_reg] && !take_due,
+    due_cascade_head_reg[due_cascade_turn_reg],
+    cascade_write_link[CLASS_WIDTH-1:0]
+  };
+  integer sublist;
+
+  assign due_waiting = (|due_direct_valid_reg) || (|due_cascade_valid_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      due_direct_valid_reg  <= {SUBLISTS{1'b0}};
+      due_direct_turn_reg   <= 2'd0;
+      due_cascade_valid_reg <= {SUBLISTS{1'b0}};
+      due_cascade_turn_reg  <= 2'd0;
+    end else begin
+      if (take_due) begin
+        due_direct_valid_reg  <= {SUBLISTS{1'b0}};
+        due_cascade_valid_reg <= {SUBLISTS{1'b0}};
+      end
+      if (direct_due_push) begin
+        due_direct_valid_reg[due_direct_turn_reg] <= 1'b1;
+        due_direct_head_reg[due_direct_turn_reg] <= direct_write_node;
+        due_direct_turn_reg <= due_direct_turn_reg + 2'd1;
+      end
+      if (cascade_due_push) begin
+        due_cascade_valid_reg[due_cascade_turn_reg] <= 1'b1;
+        due_cascade_head_reg[due_cascade_turn_reg] <= cascade_write_node;
+        due_cascade_turn_reg <= due_cascade_turn_reg + 2'd1;
+      end
+    end
+  end
+
+  // link reads
+  wire [LINK_WIDTH-1:0] direct_link;
+  wire [LINK_WIDTH-1:0] cascade_link;
+
+  lcc_ram_1r1w #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(LINK_WIDTH)
+  ) u_direct_links (
+      .clk    (clk),
+      .rd_en  (issue && !pick_cascade),
+      .rd_addr(pick_node),
+      .rd_data(direct_link),
+      .wr_en  (direct_write_valid),
+      .wr_addr(direct_write_node),
+      .wr_data(direct_write_due ? direct_due_link : direct_write_link)
+  );
+
+  lcc_ram_1r1w #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(LINK_WIDTH)
+  ) u_cascade_links (
+      .clk    (clk),
+      .rd_en  (issue && pick_cascade),
+      .rd_addr(pick_node),
+      .rd_data(cascade_link),
+      .wr_en  (cascade_write_valid),
+      .wr_addr(cascade_write_node),
+      .wr_data(cascade_write_due ? cascade_due_link : cascade_write_link)
+  );
+
+  reg                  read1_valid_reg;
+  reg [LANE_WIDTH-1:0] read1_lane_reg;
+  reg [NODE_WIDTH-1:0] read1_node_reg;
+  reg                  read2_valid_reg;
+  reg [LANE_WIDTH-1:0] read2_lane_reg;
+  reg [NODE_WIDTH-1:0] read2_node_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read1_valid_reg <= 1'b0;
+      read2_valid_reg <= 1'b0;
+    end else begin
+      read1_valid_reg <= issue;
+      read2_valid_reg <= read1_valid_reg;
+    end
+    read1_lane_reg <= pick_index;
+    read1_node_reg <= pick_node;
+    read2_lane_reg <= read1_lane_reg;
+    read2_node_reg <= read1_node_reg;
+  end
+
+  wire [           LINK_WIDTH-1:0] read_link = read2_lane_reg[2] ? cascade_link : direct_link;
+
+  // slot loads
+  reg                              load1_valid_reg;
+  reg                              load1_bank_reg;
+  reg  [                      1:0] load1_sources_reg;
+  reg                              load1_due_reg;
+  reg  [           BANK_LANES-1:0] load1_due_valid_reg;
+  reg  [BANK_LANES*NODE_WIDTH-1:0] load1_due_heads_reg;
+  reg                              load2_valid_reg;
+  reg                              load2_bank_reg;
+  reg  [                      1:0] load2_sources_reg;
+  reg                              load2_due_reg;
+  reg  [           BANK_LANES-1:0] load2_due_valid_reg;
+  reg  [BANK_LANES*NODE_WIDTH-1:0] load2_due_heads_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load1_valid_reg <= 1'b0;
+      load2_valid_reg <= 1'b0;
+    end else begin
+      load1_valid_reg <= load_valid;
+      load2_valid_reg <= load1_valid_reg;
+    end
+    load1_bank_reg      <= load_bank_reg;
+    load1_sources_reg   <= {load_cascade, load_direct};
+    load1_due_reg       <= load_due;
+    load1_due_valid_reg <= {due_cascade_valid_reg, due_direct_valid_reg};
+    for (sublist = 0; sublist < SUBLISTS; sublist = sublist + 1) begin
+      load1_due_heads_reg[sublist*NODE_WIDTH+:NODE_WIDTH] <= due_direct_head_reg[sublist];
+      load1_due_heads_reg[(SUBLISTS+sublist)*NODE_WIDTH+:NODE_WIDTH] <= due_cascade_head_reg[sublist];
+    end
+    load2_bank_reg      <= load1_bank_reg;
+    load2_sources_reg   <= load1_sources_reg;
+    load2_due_reg       <= load1_due_reg;
+    load2_due_valid_reg <= load1_due_valid_reg;
+    load2_due_heads_reg <= load1_due_heads_reg;
+  end
+
+  wire [BANK_LANES-1:0] loaded_valid = load2_due_reg ? load2_due_valid_reg : {
+    cascade_heads_valid & {SUBLISTS{load2_sources_reg[1]}},
+    direct_heads_valid & {SUBLISTS{load2_sources_reg[0]}}
+  };
+  wire [BANK_LANES*NODE_WIDTH-1:0] loaded_heads = load2_due_reg ? load2_due_heads_reg : {cascade_heads, direct_heads};
+  integer lane;
+
+  // lane state
+  always @(posedge clk) begin
+    if (rst) begin
+      lane_valid_reg    <= {LANES{1'b0}};
+      lane_busy_reg     <= {LANES{1'b0}};
+      bank_reserved_reg <= 2'b00;
+      older_bank_reg    <= 1'b0;
+      load_bank_reg     <= 1'b0;
+      bank_turn_reg[0]  <= {PICK_WIDTH{1'b0}};
+      bank_turn_reg[1]  <= {PICK_WIDTH{1'b0}};
+    end else begin
+      if (issue) begin
+        lane_busy_reg[pick_index] <= 1'b1;
+        bank_turn_reg[pick_bank]  <= pick_lane + 3'd1;
+      end
+      if (read2_valid_reg) begin
+        lane_busy_reg[read2_lane_reg]  <= 1'b0;
+        lane_valid_reg[read2_lane_reg] <= read_link[LINK_VALID_BIT];
+        lane_head_reg[read2_lane_reg]  <= read_link[LINK_NEXT_LSB+:NODE_WIDTH];
+      end
+      if (load_valid) begin
+        bank_reserved_reg[load_bank_reg] <= 1'b1;
+        load_bank_reg <= !load_bank_reg;
+      end
+      if (load2_valid_reg) begin
+        bank_reserved_reg[load2_bank_reg] <= 1'b0;
+        for (lane = 0; lane < BANK_LANES; lane = lane + 1) begin
+          lane_valid_reg[{load2_bank_reg, lane[PICK_WIDTH-1:0]}] <= loaded_valid[lane];
+          lane_head_reg[{
+            load2_bank_reg, lane[PICK_WIDTH-1:0]
+          }] <= loaded_heads[lane*NODE_WIDTH+:NODE_WIDTH];
+        end
+      end
+      if (bank_free[older_bank_reg] && !bank_free[!older_bank_reg]) begin
+        older_bank_reg <= !older_bank_reg;
+      end
+    end
+  end
+
+  // release
+  reg                   release_valid_reg;
+  reg [ NODE_WIDTH-1:0] release_node_reg;
+  reg [CLASS_WIDTH-1:0] release_class_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      release_valid_reg <= 1'b0;
+    end else begin
+      release_valid_reg <= read2_valid_reg;
+    end
+    release_node_reg  <= read2_node_reg;
+    release_class_reg <= read_link[CLASS_WIDTH-1:0];
+  end
+
+  assign release_valid = release_valid_reg;
+  assign release_node  = release_node_reg;
+  assign release_class = release_class_reg;
+
+endmodule

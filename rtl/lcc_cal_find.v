@@ -1,0 +1,132 @@
+module lcc_cal_find #(
+    parameter BASE_WIDTH = 60
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [        4095:0] occupied,
+    input  wire [BASE_WIDTH-1:0] base,
+    output wire                  found,
+    output wire [BASE_WIDTH-1:0] first
+);
+
+  localparam GROUPS = 64;
+  localparam GROUP_SIZE = 64;
+  localparam INDEX_WIDTH = 6;
+  localparam DELTA_WIDTH = 13;
+  localparam [DELTA_WIDTH-1:0] SPAN = 13'd4096;
+  localparam [GROUP_SIZE-1:0] ALL_BUT_START = {1'b0, {(GROUP_SIZE - 1) {1'b1}}};
+
+  function [INDEX_WIDTH-1:0] lowest_set;
+    input [GROUP_SIZE-1:0] word;
+    integer bit_index;
+    begin
+      lowest_set = {INDEX_WIDTH{1'b0}};
+      for (bit_index = GROUP_SIZE - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (word[bit_index]) lowest_set = bit_index[INDEX_WIDTH-1:0];
+      end
+    end
+  endfunction
+
+  // group summary
+  reg     [    GROUPS-1:0] summary_reg;
+  reg     [BASE_WIDTH-1:0] base_summary_reg;
+  integer                  group;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      summary_reg <= {GROUPS{1'b0}};
+    end else begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        summary_reg[group] <= |occupied[group*GROUP_SIZE+:GROUP_SIZE];
+      end
+    end
+    base_summary_reg <= base;
+  end
+
+  // start group and the next occupied group after it
+  wire [INDEX_WIDTH-1:0] start_group = base_summary_reg[11:6];
+  wire [INDEX_WIDTH-1:0] start_bit = base_summary_reg[5:0];
+  wire [GROUP_SIZE-1:0] start_word = occupied[{start_group, 6'd0}+:GROUP_SIZE];
+  wire [GROUP_SIZE-1:0] at_or_above = {GROUP_SIZE{1'b1}} << start_bit;
+  wire [2*GROUPS-1:0] summary_twice = {summary_reg, summary_reg};
+  wire [GROUPS-1:0] after_start = summary_twice[{1'b0, start_group}+7'd1+:GROUPS] & ALL_BUT_START;
+  wire [INDEX_WIDTH-1:0] after_index = lowest_set(after_start);
+  wire [DELTA_WIDTH-1:0] after_offset =
+      {{1'b0, after_index} + 7'd1, 6'd0} - {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit};
+
+  reg [GROUP_SIZE-1:0] upper_word_reg;
+  reg [GROUP_SIZE-1:0] lower_word_reg;
+  reg later_any_reg;
+  reg [INDEX_WIDTH-1:0] later_group_reg;
+  reg [DELTA_WIDTH-1:0] later_offset_reg;
+  reg [INDEX_WIDTH-1:0] start_bit_reg;
+  reg [BASE_WIDTH-1:0] base_group_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      upper_word_reg <= {GROUP_SIZE{1'b0}};
+      lower_word_reg <= {GROUP_SIZE{1'b0}};
+      later_any_reg  <= 1'b0;
+    end else begin
+      upper_word_reg <= start_word & at_or_above;
+      lower_word_reg <= start_word & ~at_or_above;
+      later_any_reg  <= |after_start;
+    end
+    later_group_reg  <= start_group + 6'd1 + after_index;
+    later_offset_reg <= after_offset;
+    start_bit_reg    <= start_bit;
+    base_group_reg   <= base_summary_reg;
+  end
+
+  // The later group is read again from the current bits. A group emptied
+  // since the summary gives its first slot, which is still a safe stop.
+  wire [GROUP_SIZE-1:0] later_word = occupied[{later_group_reg, 6'd0}+:GROUP_SIZE];
+  wire [DELTA_WIDTH-1:0] start_bit_wide = {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit_reg};
+  reg [DELTA_WIDTH-1:0] delta;
+  reg delta_found;
+
+  always @* begin
+    delta_found = 1'b1;
+    if (|upper_word_reg) begin
+      delta = {7'd0, lowest_set(upper_word_reg)} - start_bit_wide;
+    end else if (later_any_reg) begin
+      delta = later_offset_reg + {7'd0, lowest_set(later_word)};
+    end else if (|lower_word_reg) begin
+      delta = SPAN - start_bit_wide + {7'd0, lowest_set(lower_word_reg)};
+    end else begin
+      delta       = SPAN;
+      delta_found = 1'b0;
+    end
+  end
+
+  reg [DELTA_WIDTH-1:0] delta_reg;
+  reg delta_found_reg;
+  reg [BASE_WIDTH-1:0] base_delta_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      delta_found_reg <= 1'b0;
+    end else begin
+      delta_found_reg <= delta_found;
+    end
+    delta_reg      <= delta;
+    base_delta_reg <= base_group_reg;
+  end
+
+  // absolute position
+  reg found_reg;
+  reg [BASE_WIDTH-1:0] first_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      found_reg <= 1'b0;
+    end else begin
+      found_reg <= delta_found_reg;
+    end
+    first_reg <= base_delta_reg + {{(BASE_WIDTH - DELTA_WIDTH) {1'b0}}, delta_reg};
+  end
+
+  assign found = found_reg;
+  assign first = first_reg;
+
+endmodule
