@@ -30,6 +30,7 @@ module lcc_cal_find #(
   // group summary
   reg     [    GROUPS-1:0] summary_reg;
   reg     [BASE_WIDTH-1:0] base_summary_reg;
+  reg     [ INDEX_WIDTH:0] to_next_group_reg;
   integer                  group;
 
   always @(posedge clk) begin
@@ -40,7 +41,8 @@ module lcc_cal_find #(
         summary_reg[group] <= |occupied[group*GROUP_SIZE+:GROUP_SIZE];
       end
     end
-    base_summary_reg <= base;
+    base_summary_reg  <= base;
+    to_next_group_reg <= 7'd64 - {1'b0, base[5:0]};
   end
 
   // start group and the next occupied group after it
@@ -52,13 +54,15 @@ module lcc_cal_find #(
   wire [GROUPS-1:0] after_start = summary_twice[{1'b0, start_group}+7'd1+:GROUPS] & ALL_BUT_START;
   wire [INDEX_WIDTH-1:0] after_index = lowest_set(after_start);
   wire [DELTA_WIDTH-1:0] after_offset =
-      {{1'b0, after_index} + 7'd1, 6'd0} - {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit};
+      {1'b0, after_index, 6'd0} + {{(DELTA_WIDTH - INDEX_WIDTH - 1) {1'b0}}, to_next_group_reg};
+  wire [DELTA_WIDTH-1:0] wrap_offset = SPAN - {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit};
 
   reg [GROUP_SIZE-1:0] upper_word_reg;
   reg [GROUP_SIZE-1:0] lower_word_reg;
   reg later_any_reg;
   reg [INDEX_WIDTH-1:0] later_group_reg;
   reg [DELTA_WIDTH-1:0] later_offset_reg;
+  reg [DELTA_WIDTH-1:0] wrap_offset_reg;
   reg [INDEX_WIDTH-1:0] start_bit_reg;
   reg [BASE_WIDTH-1:0] base_group_reg;
 
@@ -74,6 +78,7 @@ module lcc_cal_find #(
     end
     later_group_reg  <= start_group + 6'd1 + after_index;
     later_offset_reg <= after_offset;
+    wrap_offset_reg  <= wrap_offset;
     start_bit_reg    <= start_bit;
     base_group_reg   <= base_summary_reg;
   end
@@ -92,7 +97,7 @@ module lcc_cal_find #(
     end else if (later_any_reg) begin
       delta = later_offset_reg + {7'd0, lowest_set(later_word)};
     end else if (|lower_word_reg) begin
-      delta = SPAN - start_bit_wide + {7'd0, lowest_set(lower_word_reg)};
+      delta = wrap_offset_reg + {7'd0, lowest_set(lower_word_reg)};
     end else begin
       delta       = SPAN;
       delta_found = 1'b0;

@@ -520,7 +520,7 @@ module lcc_calendar #(
   wire cascade_move = cascade_jump || cascade_step;
   wire [COARSE_WIDTH-1:0] cascade_next = cascade_jump ? jump_target_reg : cascade_slot_reg + ONE_COARSE;
 
-  assign caught_up = {cascade_slot_reg + ONE_COARSE, SLOT_START} > drain_limit;
+  assign caught_up = fine_bound_reg > drain_limit;
 
   // The cascade slot may pass overflow nodes only where they are already
   // due, since the rescan then places them in the first future slot.

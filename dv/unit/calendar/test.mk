@@ -12,3 +12,4 @@ $(eval $(call lcc_test,calendar_pops,tb_calendar,$(CALENDAR_FILES),+calendar_tes
 $(eval $(call lcc_test,calendar_random,tb_calendar,$(CALENDAR_FILES),+calendar_test=random))
 $(eval $(call lcc_test,calendar_all_pnr,tb_calendar,$(CALENDAR_FILES),+calendar_test=all,TB_NUM_CONN=1024))
 $(eval $(call lcc_test,calendar_pop_empty,tb_calendar,$(CALENDAR_FILES),+calendar_test=random +fault_pop_empty,,popped empty class))
+$(eval $(call lcc_test,calendar_find,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv))
