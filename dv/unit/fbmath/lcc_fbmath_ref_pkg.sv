@@ -4,9 +4,9 @@ package lcc_fbmath_ref_pkg;
   localparam longint TWO24 = 64'd1 << 24;
   localparam longint TWO16 = 64'd1 << 16;
 
-  localparam int TYPE_ACK = 0;
-  localparam int TYPE_ECN = 1;
-  localparam int TYPE_NACK = 2;
+  localparam longint TYPE_ACK = 0;
+  localparam longint TYPE_ECN = 1;
+  localparam longint TYPE_NACK = 2;
 
   function automatic longint min64(longint a, longint b);
     return a < b ? a : b;
@@ -31,9 +31,9 @@ package lcc_fbmath_ref_pkg;
   function automatic front_checks_t front_checks(bit [127:0] fb, longint now32, longint horizon,
                                                  longint num_conn, bit trim_en);
     front_checks_t result = '{default: 0};
-    longint conn = fb[12:0];
-    int fb_type = fb[27:25];
-    longint echo = fb[95:64];
+    longint conn = longint'(fb[12:0]);
+    longint fb_type = longint'(fb[27:25]);
+    longint echo = longint'(fb[95:64]);
     longint d;
     if (conn >= num_conn) result.drop_range = 1;
     else if (fb_type > TYPE_NACK) result.drop_type = 1;
@@ -59,9 +59,9 @@ package lcc_fbmath_ref_pkg;
     bit state_drop;
   } record_checks_t;
 
-  function automatic record_checks_t record_checks(bit event_valid, bit active, int rec_generation,
-                                                   int path_count, int fb_generation, int fb_path,
-                                                   bit mp_en);
+  function automatic record_checks_t record_checks(
+      bit event_valid, bit active, longint rec_generation, longint path_count,
+      longint fb_generation, longint fb_path, bit mp_en);
     record_checks_t result = '{default: 0};
     if (event_valid) begin
       if (!active) result.drop_inactive = 1;
@@ -106,7 +106,7 @@ package lcc_fbmath_ref_pkg;
   endfunction
 
   // delay estimator, step 4
-  function automatic longint srtt_update(longint srtt_eff, longint r, int srtt_shift);
+  function automatic longint srtt_update(longint srtt_eff, longint r, longint srtt_shift);
     if (srtt_eff == 0) return r << 4;
     return srtt_eff - (srtt_eff >> srtt_shift) + ((r << 4) >> srtt_shift);
   endfunction
@@ -118,7 +118,7 @@ package lcc_fbmath_ref_pkg;
     bit marked;
   } ecn_sample_t;
 
-  function automatic ecn_sample_t ecn_sample(int fb_type, longint p, longint ecn_count);
+  function automatic ecn_sample_t ecn_sample(longint fb_type, longint p, longint ecn_count);
     ecn_sample_t result = '{default: 0};
     longint e;
     if (fb_type == TYPE_ACK || fb_type == TYPE_ECN) begin
@@ -133,7 +133,7 @@ package lcc_fbmath_ref_pkg;
     return result;
   endfunction
 
-  function automatic longint ecn_average(longint fraction, longint s, int ecn_shift);
+  function automatic longint ecn_average(longint fraction, longint s, longint ecn_shift);
     return fraction - (fraction >> ecn_shift) + (s >> ecn_shift);
   endfunction
 

@@ -62,6 +62,18 @@ class law_event;
   longint cwnd_max;
   longint ai_step;
 
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
+  function longint jitter(int unsigned span);
+    return longint'($urandom_range(2 * span)) - longint'(span);
+  endfunction
+
+  function bit coin();
+    return bit'($urandom_range(1));
+  endfunction
+
   function longint spread(int width);
     int bits = $urandom_range(width);
     longint value = {$urandom, $urandom};
@@ -71,49 +83,49 @@ class law_event;
   // Operands stay inside the contract of the store: cwnd already bounded,
   // CWND_MIN at least 1 and at most CWND_MAX, srtt either 0 or at least 16.
   function void randomize_event();
-    is_nack = $urandom_range(4) == 0;
-    rtt_target = $urandom_range(3) == 0 ? 12000 : spread(20);
-    case ($urandom_range(
+    is_nack = pick(4) == 0;
+    rtt_target = pick(3) == 0 ? 12000 : spread(20);
+    case (pick(
         3
     ))
       0: srtt_pre = 0;
-      1: srtt_pre = ((rtt_target + $signed($urandom_range(4)) - 2) << 4) + $urandom_range(15);
-      2: srtt_pre = ((rtt_target + 65535 + $signed($urandom_range(4)) - 2) << 4);
+      1: srtt_pre = ((rtt_target + jitter(2)) << 4) + pick(15);
+      2: srtt_pre = ((rtt_target + 65535 + jitter(2)) << 4);
       default: srtt_pre = spread(24);
     endcase
     if (srtt_pre < 0 || srtt_pre >= (1 << 24)) srtt_pre = spread(24);
     if (srtt_pre != 0 && srtt_pre < 16) srtt_pre = 16;
-    ecn_pre = $urandom_range(1) ? 0 : spread(16);
-    gain_d = $urandom_range(3) == 0 ? 262 : spread(16);
-    gain_e = $urandom_range(3) == 0 ? 32768 : spread(16);
-    md_max = $urandom_range(3) == 0 ? 128 : $urandom_range(255);
-    trim_md = $urandom_range(3) == 0 ? 64 : $urandom_range(255);
-    now24 = $urandom_range((1 << 24) - 1);
-    last_decrease = $urandom_range(1) ? $urandom_range((1 << 24) - 1) :
-        (now24 - (srtt_pre >> 4) + $signed($urandom_range(4)) - 2 + 2 * TWO24) % TWO24;
-    cwnd_min = $urandom_range(3) == 0 ? 9216 : 1 + spread(21);
-    cwnd_max = $urandom_range(3) == 0 ? (1 << 22) - 1 : cwnd_min + spread(22);
+    ecn_pre = coin() ? 0 : spread(16);
+    gain_d = pick(3) == 0 ? 262 : spread(16);
+    gain_e = pick(3) == 0 ? 32768 : spread(16);
+    md_max = pick(3) == 0 ? 128 : pick(255);
+    trim_md = pick(3) == 0 ? 64 : pick(255);
+    now24 = pick((1 << 24) - 1);
+    last_decrease = coin() ?
+        pick((1 << 24) - 1) : (now24 - (srtt_pre >> 4) + jitter(2) + 2 * TWO24) % TWO24;
+    cwnd_min = pick(3) == 0 ? 9216 : 1 + spread(21);
+    cwnd_max = pick(3) == 0 ? (1 << 22) - 1 : cwnd_min + spread(22);
     if (cwnd_max >= (1 << 22)) cwnd_max = (1 << 22) - 1;
-    case ($urandom_range(
+    case (pick(
         3
     ))
       0: cwnd = cwnd_min;
       1: cwnd = cwnd_max;
       default: cwnd = cwnd_min + ({$urandom, $urandom} & 64'h7fff_ffff) % (cwnd_max - cwnd_min + 1);
     endcase
-    ai_step = $urandom_range(3) == 0 ? 4096 : spread(16);
-    if ($urandom_range(3) == 0) cwnd = cwnd_max - ai_step + $signed($urandom_range(2)) - 1;
+    ai_step = pick(3) == 0 ? 4096 : spread(16);
+    if (pick(3) == 0) cwnd = cwnd_max - ai_step + jitter(1);
     if (cwnd < cwnd_min) cwnd = cwnd_min;
     if (cwnd > cwnd_max) cwnd = cwnd_max;
     inflight = spread(22);
-    acked_bytes = $urandom_range(3) == 0 ? inflight + $signed($urandom_range(2)) - 1 : spread(20);
+    acked_bytes = pick(3) == 0 ? inflight + jitter(1) : spread(20);
     if (acked_bytes < 0) acked_bytes = 0;
     if (acked_bytes >= (1 << 20)) acked_bytes = (1 << 20) - 1;
-    case ($urandom_range(
+    case (pick(
         3
     ))
-      0: ai_count = cwnd - acked_bytes + $signed($urandom_range(2)) - 1;
-      1: ai_count = (1 << 22) - 1 - $urandom_range(3);
+      0: ai_count = cwnd - acked_bytes + jitter(1);
+      1: ai_count = (1 << 22) - 1 - pick(3);
       default: ai_count = spread(22);
     endcase
     if (ai_count < 0) ai_count = 0;
@@ -126,6 +138,14 @@ class ctrl_law_test;
   int errors;
   int checked;
   int outcome_count[string];
+
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
+  function bit coin();
+    return bit'($urandom_range(1));
+  endfunction
 
   function new(virtual ctrl_law_bus vif);
     this.vif = vif;
@@ -334,12 +354,13 @@ class ctrl_law_test;
         ev.ai_step
     );
     check_excess(ev.srtt_pre, ev.rtt_target, {label, ", excess"});
-    check_terms(vif.excess, ev.ecn_pre, ev.gain_d, ev.gain_e, {label, ", terms"});
-    check_decide(1, ev.is_nack, vif.term_delay, vif.term_ecn, vif.below_target, ev.md_max,
-                 ev.trim_md, ev.now24, ev.last_decrease, ev.srtt_pre, {label, ", decide"});
-    check_apply(1, ev.is_nack, ev.acked_bytes, vif.decrease, vif.increase_allowed, vif.factor,
-                ev.cwnd, ev.inflight, ev.ai_count, ev.cwnd_min, ev.cwnd_max, ev.ai_step, {
-                label, ", apply"});
+    check_terms(longint'(vif.excess), ev.ecn_pre, ev.gain_d, ev.gain_e, {label, ", terms"});
+    check_decide(1, ev.is_nack, longint'(vif.term_delay), longint'(vif.term_ecn), vif.below_target,
+                 ev.md_max, ev.trim_md, ev.now24, ev.last_decrease, ev.srtt_pre, {label, ", decide"
+                 });
+    check_apply(1, ev.is_nack, ev.acked_bytes, vif.decrease, vif.increase_allowed,
+                longint'(vif.factor), ev.cwnd, ev.inflight, ev.ai_count, ev.cwnd_min, ev.cwnd_max,
+                ev.ai_step, {label, ", apply"});
     if (vif.cwnd_out !== expect_value.cwnd[21:0] ||
         vif.inflight_out !== expect_value.inflight[21:0] ||
         vif.ai_out !== expect_value.ai_count[21:0] ||
@@ -395,13 +416,13 @@ class ctrl_law_test;
     check_decide(1, 0, 0, 0, 0, 128, 64, 5000, 0, 16000, "no cut, above target");
     check_decide(0, 0, 10, 0, 0, 128, 64, 5000, 0, 0, "not valid");
     // eligibility with 24-bit wrap
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h000010, 24'hfffff0, 24'h20 << 4, "wrapped age equal");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h000010, 24'hfffff0, 24'h21 << 4, "wrapped age short");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h000100, 24'h0000f0, 24'h10 << 4, "age equal");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h000100, 24'h0000f0, 24'h11 << 4, "age short");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h7fffff, 24'h800000, (1 << 24) - 1, "largest age");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h800000, 24'h800000, 0, "srtt zero always eligible");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 24'h800000, 24'h800000, 16, "age zero");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h20 << 4, "wrapped age equal");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h21 << 4, "wrapped age short");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h10 << 4, "age equal");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h11 << 4, "age short");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h7fffff, 'h800000, (1 << 24) - 1, "largest age");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h800000, 'h800000, 0, "srtt zero always eligible");
+    check_decide(1, 0, 10, 0, 0, 128, 64, 'h800000, 'h800000, 16, "age zero");
     // decrease clamp at CWND_MIN
     check_apply(1, 0, 100, 1, 0, 128, 10000, 5000, 700, 9216, 100000, 4096, "decrease to min");
     check_apply(1, 0, 100, 1, 0, 128, 18432, 5000, 700, 9216, 100000, 4096,
@@ -469,10 +490,10 @@ class ctrl_law_test;
     for (int n = 0; n < count; n++) begin
       bit decrease;
       ev.randomize_event();
-      decrease = $urandom_range(2) == 0;
-      check_apply($urandom_range(7) != 0, ev.is_nack, ev.acked_bytes, decrease,
-                  !decrease && $urandom_range(1), decrease ? 1 + $urandom_range(254) : 256, ev.cwnd,
-                  ev.inflight, ev.ai_count, ev.cwnd_min, ev.cwnd_max, ev.ai_step, "random apply");
+      decrease = pick(2) == 0;
+      check_apply(pick(7) != 0, ev.is_nack, ev.acked_bytes, decrease, !decrease && coin(),
+                  decrease ? 1 + pick(254) : 256, ev.cwnd, ev.inflight, ev.ai_count, ev.cwnd_min,
+                  ev.cwnd_max, ev.ai_step, "random apply");
     end
   endtask
 

@@ -31,6 +31,18 @@ class delay_est_test;
   int checked;
   int outcome_count[string];
 
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
+  function longint jitter(int unsigned span);
+    return longint'($urandom_range(2 * span)) - longint'(span);
+  endfunction
+
+  function bit coin();
+    return bit'($urandom_range(1));
+  endfunction
+
   function new(virtual delay_est_bus vif);
     this.vif = vif;
   endfunction
@@ -116,7 +128,7 @@ class delay_est_test;
     else if (valid) tally("inlier");
   endtask
 
-  task check_srtt(bit valid, longint r, longint srtt, int shift, string label);
+  task check_srtt(bit valid, longint r, longint srtt, longint shift, string label);
     longint expect_srtt = valid ? srtt_update(srtt, r, shift) : srtt;
     vif.srtt_valid = valid;
     vif.srtt_sample = r[19:0];
@@ -153,12 +165,12 @@ class delay_est_test;
     check_min(1, 5000, 1000, 105, 100, 3000, 5, "age equal to window");
     check_min(1, 5000, 1000, 104, 100, 3000, 5, "age below window");
     check_min(1, 2000, 1000, 104, 100, 3000, 5, "new minimum in window");
-    check_min(1, 5000, 1000, 16'h0010, 16'h0020, 3000, 16'hfff0, "wrapped age equal to window");
-    check_min(1, 5000, 1000, 16'h0010, 16'h0021, 3000, 16'hfff0, "wrapped age below window");
-    check_min(1, 5000, 1000, 16'h7fff, 16'hffff, 3000, 16'h8000, "largest wrapped age");
-    check_min(1, 5000, 1000, 16'h8000, 16'hffff, 3000, 16'h8000, "age zero, largest window");
-    check_min(1, 5000, 1000, 16'h8000, 0, 3000, 16'h8000, "zero window");
-    check_min(1, 5000, 1000, 16'h8000, 16'hffff, 0, 16'h8000, "no minimum yet");
+    check_min(1, 5000, 1000, 'h0010, 'h0020, 3000, 'hfff0, "wrapped age equal to window");
+    check_min(1, 5000, 1000, 'h0010, 'h0021, 3000, 'hfff0, "wrapped age below window");
+    check_min(1, 5000, 1000, 'h7fff, 'hffff, 3000, 'h8000, "largest wrapped age");
+    check_min(1, 5000, 1000, 'h8000, 'hffff, 3000, 'h8000, "age zero, largest window");
+    check_min(1, 5000, 1000, 'h8000, 0, 3000, 'h8000, "zero window");
+    check_min(1, 5000, 1000, 'h8000, 'hffff, 0, 'h8000, "no minimum yet");
     // outlier at exactly OUTLIER times the minimum
     check_outlier(1, 8000, 1000, 8, "at outlier bound");
     check_outlier(1, 8001, 1000, 8, "above outlier bound");
@@ -178,33 +190,32 @@ class delay_est_test;
 
   task run_random(int count);
     for (int n = 0; n < count; n++) begin
-      longint w = $urandom_range(65535);
-      longint min_window = $urandom_range(3) == 0 ? 9766 : spread(16);
+      longint w = pick(65535);
+      longint min_window = pick(3) == 0 ? 9766 : spread(16);
       longint min_start;
-      longint min_rtt = $urandom_range(7) == 0 ? 0 : spread(20);
-      longint r = $urandom_range(3) == 0 ? min_rtt + $signed($urandom_range(4)) - 2 : spread(20);
-      longint rtt_floor = $urandom_range(3) == 0 ? 1000 : spread(20);
-      case ($urandom_range(
+      longint min_rtt = pick(7) == 0 ? 0 : spread(20);
+      longint r = pick(3) == 0 ? min_rtt + jitter(2) : spread(20);
+      longint rtt_floor = pick(3) == 0 ? 1000 : spread(20);
+      case (pick(
           2
       ))
-        0: min_start = (w - min_window + $signed($urandom_range(4)) - 2 + 2 * TWO16) % TWO16;
+        0: min_start = (w - min_window + jitter(2) + 2 * TWO16) % TWO16;
         1: min_start = (w - spread(16) + TWO16) % TWO16;
-        default: min_start = $urandom_range(65535);
+        default: min_start = pick(65535);
       endcase
-      check_min($urandom_range(7) != 0, (r + (1 << 20)) % (1 << 20), rtt_floor, w, min_window,
-                min_rtt, min_start, "random min");
+      check_min(pick(7) != 0, (r + (1 << 20)) % (1 << 20), rtt_floor, w, min_window, min_rtt,
+                min_start, "random min");
     end
     for (int n = 0; n < count; n++) begin
       longint min_rtt = spread(20);
-      longint mult = $urandom_range(15);
-      longint r = $urandom_range(1) ? mult * min_rtt + $signed($urandom_range(4)) - 2 : spread(20);
+      longint mult = pick(15);
+      longint r = coin() ? mult * min_rtt + jitter(2) : spread(20);
       if (r < 0) r = 0;
       if (r >= (1 << 20)) r = (1 << 20) - 1;
-      check_outlier($urandom_range(7) != 0, r, min_rtt, mult, "random outlier");
+      check_outlier(pick(7) != 0, r, min_rtt, mult, "random outlier");
     end
     for (int n = 0; n < count; n++) begin
-      check_srtt($urandom_range(7) != 0, spread(20), $urandom_range(7) == 0 ? 0 : spread(24),
-                 $urandom_range(7), "random srtt");
+      check_srtt(pick(7) != 0, spread(20), pick(7) == 0 ? 0 : spread(24), pick(7), "random srtt");
     end
   endtask
 

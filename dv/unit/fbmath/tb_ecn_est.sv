@@ -20,6 +20,10 @@ class ecn_est_test;
   int checked;
   int outcome_count[string];
 
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
   function new(virtual ecn_est_bus vif);
     this.vif = vif;
   endfunction
@@ -34,7 +38,7 @@ class ecn_est_test;
     else outcome_count[outcome] = 1;
   endfunction
 
-  task check_sample(int fb_type, longint p, longint ecn_count, string label);
+  task check_sample(longint fb_type, longint p, longint ecn_count, string label);
     ecn_sample_t expect_value = ecn_sample(fb_type, p, ecn_count);
     vif.fb_type = fb_type[2:0];
     vif.acked_packets = p[7:0];
@@ -65,7 +69,7 @@ class ecn_est_test;
     else tally("part marked");
   endtask
 
-  task check_average(bit valid, longint s, longint fraction, int shift, string label);
+  task check_average(bit valid, longint s, longint fraction, longint shift, string label);
     longint expect_fraction = valid ? ecn_average(fraction, s, shift) : fraction;
     vif.average_valid = valid;
     vif.average_sample = s[15:0];
@@ -91,7 +95,7 @@ class ecn_est_test;
 
   task run_directed();
     // every p against the table, with no marks, some and all
-    for (int p = 0; p < 256; p++) begin
+    for (longint p = 0; p < 256; p++) begin
       check_sample(TYPE_ACK, p, 0, "table, no marks");
       check_sample(TYPE_ACK, p, p, "table, all marked");
       check_sample(TYPE_ACK, p, p / 2, "table, half marked");
@@ -104,7 +108,7 @@ class ecn_est_test;
     check_sample(TYPE_ACK, 3, 200, "e above p");
     check_sample(TYPE_ECN, 1, 0, "echo, one packet, count zero");
     check_sample(TYPE_NACK, 10, 10, "nack");
-    for (int t = 3; t < 8; t++) check_sample(t, 10, 10, "reserved type");
+    for (longint t = 3; t < 8; t++) check_sample(t, 10, 10, "reserved type");
     check_average(1, 65535, 65535, 1, "full stays full");
     check_average(1, 0, 65535, 7, "decay");
     check_average(1, 65535, 0, 4, "rise");
@@ -114,14 +118,13 @@ class ecn_est_test;
 
   task run_random(int count);
     for (int n = 0; n < count; n++) begin
-      int fb_type = $urandom_range(9) < 8 ? $urandom_range(2) : $urandom_range(7);
-      longint p = $urandom_range(3) == 0 ? $urandom_range(4) : $urandom_range(255);
-      longint ecn_count = $urandom_range(3) == 0 ? $urandom_range(255) : $urandom_range(p);
+      longint fb_type = pick(9) < 8 ? pick(2) : pick(7);
+      longint p = pick(3) == 0 ? pick(4) : pick(255);
+      longint ecn_count = pick(3) == 0 ? pick(255) : pick(int'(p));
       check_sample(fb_type, p, ecn_count, "random sample");
     end
     for (int n = 0; n < count; n++) begin
-      check_average($urandom_range(7) != 0, $urandom_range(65535), $urandom_range(65535),
-                    $urandom_range(7), "random average");
+      check_average(pick(7) != 0, pick(65535), pick(65535), pick(7), "random average");
     end
   endtask
 

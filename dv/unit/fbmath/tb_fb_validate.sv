@@ -40,7 +40,7 @@ endinterface
 class fb_validate_test;
   virtual fb_validate_bus vif;
   longint num_conn;
-  int num_paths;
+  longint num_paths;
   bit mp_en;
   bit trim_en;
   int errors;
@@ -48,7 +48,19 @@ class fb_validate_test;
   int record_checked;
   int outcome_count[string];
 
-  function new(virtual fb_validate_bus vif, longint num_conn, int num_paths, bit mp_en,
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
+  function longint jitter(int unsigned span);
+    return longint'($urandom_range(2 * span)) - longint'(span);
+  endfunction
+
+  function bit coin();
+    return bit'($urandom_range(1));
+  endfunction
+
+  function new(virtual fb_validate_bus vif, longint num_conn, longint num_paths, bit mp_en,
                bit trim_en);
     this.vif = vif;
     this.num_conn = num_conn;
@@ -67,7 +79,7 @@ class fb_validate_test;
     else outcome_count[outcome] = 1;
   endfunction
 
-  function bit [127:0] make_fb(longint conn, int fb_type, longint echo);
+  function bit [127:0] make_fb(longint conn, longint fb_type, longint echo);
     bit [127:0] fb = {$urandom, $urandom, $urandom, $urandom};
     fb[12:0]  = conn[12:0];
     fb[27:25] = fb_type[2:0];
@@ -126,8 +138,8 @@ class fb_validate_test;
     else tally("nack");
   endtask
 
-  task check_record(bit event_valid, bit active, int rec_generation, int path_count,
-                    int fb_generation, int fb_path, string label);
+  task check_record(bit event_valid, bit active, longint rec_generation, longint path_count,
+                    longint fb_generation, longint fb_path, string label);
     record_checks_t expect_value = record_checks(
         event_valid, active, rec_generation, path_count, fb_generation, fb_path, mp_en
     );
@@ -173,7 +185,7 @@ class fb_validate_test;
     check_front(make_fb(num_conn % 8192, TYPE_ACK, 100), 200, 500000, "first out of range");
     check_front(make_fb(8191, 5, 100), 200, 500000, "range before type");
     // type and trim
-    for (int t = 0; t < 8; t++) check_front(make_fb(0, t, 100), 200, 500000, "each type");
+    for (longint t = 0; t < 8; t++) check_front(make_fb(0, t, 100), 200, 500000, "each type");
     // timestamp wrap: echo near 2^32, now just past 0
     check_front(make_fb(1, TYPE_ACK, TWO32 - 100), 50, 500000, "echo wrap");
     check_front(make_fb(1, TYPE_ECN, TWO32 - 1), 0, 500000, "echo wrap by one");
@@ -194,39 +206,38 @@ class fb_validate_test;
     // record checks
     for (int v = 0; v < 2; v++)
       for (int a = 0; a < 2; a++) begin
-        check_record(v, a, 5, 4, 5, 3, "last path");
-        check_record(v, a, 5, 4, 5, 4, "path at count");
-        check_record(v, a, 5, 4, 6, 9, "generation before path");
-        check_record(v, a, 255, num_paths, 0, 0, "generation wrap");
-        check_record(v, a, 0, num_paths, 0, 15, "path 15");
-        check_record(v, a, 0, 0, 0, 0, "count 0");
-        check_record(v, a, 0, 1, 0, 0, "count 1");
+        check_record(bit'(v), bit'(a), 5, 4, 5, 3, "last path");
+        check_record(bit'(v), bit'(a), 5, 4, 5, 4, "path at count");
+        check_record(bit'(v), bit'(a), 5, 4, 6, 9, "generation before path");
+        check_record(bit'(v), bit'(a), 255, num_paths, 0, 0, "generation wrap");
+        check_record(bit'(v), bit'(a), 0, num_paths, 0, 15, "path 15");
+        check_record(bit'(v), bit'(a), 0, 0, 0, 0, "count 0");
+        check_record(bit'(v), bit'(a), 0, 1, 0, 0, "count 1");
       end
   endtask
 
   task run_random(int count);
     for (int n = 0; n < count; n++) begin
-      longint now = {$urandom};
-      longint horizon = $urandom_range(3) == 0 ? 500000 : spread(20);
-      longint conn = $urandom_range(1) ? $urandom_range(num_conn - 1) : spread(13);
-      int fb_type = $urandom_range(9) < 8 ? $urandom_range(2) : $urandom_range(7);
+      longint now = longint'($urandom);
+      longint horizon = pick(3) == 0 ? 500000 : spread(20);
+      longint conn = coin() ? pick(int'(num_conn - 1)) : spread(13);
+      longint fb_type = pick(9) < 8 ? pick(2) : pick(7);
       longint echo;
-      case ($urandom_range(
+      case (pick(
           4
       ))
         0: echo = now - spread(20);
-        1: echo = now - horizon + $signed($urandom_range(4)) - 2;
-        2: echo = now - (TWO32 / 2) + $signed($urandom_range(4)) - 2;
-        3: echo = now + $urandom_range(3);
-        default: echo = {$urandom};
+        1: echo = now - horizon + jitter(2);
+        2: echo = now - (TWO32 / 2) + jitter(2);
+        3: echo = now + pick(3);
+        default: echo = longint'($urandom);
       endcase
       check_front(make_fb(conn, fb_type, (echo + TWO32) % TWO32), now, horizon, "random front");
     end
     for (int n = 0; n < count; n++) begin
-      int generation = $urandom_range(255);
-      check_record($urandom_range(7) != 0, $urandom_range(7) != 0, generation, $urandom_range(
-                   num_paths), $urandom_range(3) == 0 ? $urandom_range(255) : generation,
-                   $urandom_range(15), "random record");
+      longint generation = pick(255);
+      check_record(pick(7) != 0, pick(7) != 0, generation, pick(int'(num_paths)), pick(3
+                   ) == 0 ? pick(255) : generation, pick(15), "random record");
     end
   endtask
 

@@ -32,6 +32,14 @@ class pace_test;
   pace_input_t sent[$];
   int outcome_count[string];
 
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
+  function bit coin();
+    return bit'($urandom_range(1));
+  endfunction
+
   function new(virtual pace_bus vif);
     this.vif = vif;
   endfunction
@@ -100,7 +108,7 @@ class pace_test;
     vif.pace_min = pace_min[31:0];
     vif.pace_max = pace_max[31:0];
     in = '{
-        state: cycle == 1 ? 2 : valid && !rst,
+        state: cycle == 1 ? 2 : int'(valid && !rst),
         srtt: srtt,
         cwnd: cwnd,
         pace_min: pace_min,
@@ -110,12 +118,12 @@ class pace_test;
   endtask
 
   task random_step(bit valid);
-    longint srtt = $urandom_range(7) == 0 ? 0 : spread(24);
+    longint srtt = pick(7) == 0 ? 0 : spread(24);
     longint cwnd = 1 + spread(22);
     longint pace_min;
     longint pace_max;
     if (cwnd >= (1 << 22)) cwnd = (1 << 22) - 1;
-    case ($urandom_range(
+    case (pick(
         3
     ))
       0: begin
@@ -167,7 +175,7 @@ class pace_test;
     // a new input every cycle
     repeat (200000) random_step(1);
     // idle cycles between inputs
-    repeat (20000) random_step($urandom_range(1));
+    repeat (20000) random_step(coin());
     repeat (LATENCY + 2) step(0, 0, 1, 0, 0, 0);
     foreach (expected_outcomes[i])
       if (!outcome_count.exists(expected_outcomes[i]))

@@ -27,6 +27,10 @@ class recip_test;
   longint worst_mantissa;
   int worst_shift;
 
+  function longint pick(int unsigned high, int unsigned low = 0);
+    return longint'($urandom_range(high, low));
+  endfunction
+
   function new(virtual recip_bus vif);
     this.vif = vif;
   endfunction
@@ -62,7 +66,7 @@ class recip_test;
                expect_value.y1,
                expect_value.k
                ));
-        error = reciprocal_error(c, '{y1: vif.out_mantissa, k: vif.out_shift});
+        error = reciprocal_error(c, '{y1: longint'(vif.out_mantissa), k: int'(vif.out_shift)});
         if (!(error <= ERROR_BOUND))
           fail($sformatf(
                "c %0d gives y1 %0d k %0d, relative error %e above 2^-12",
@@ -74,15 +78,15 @@ class recip_test;
         if (error > worst_error) begin
           worst_error = error;
           worst_value = c;
-          worst_mantissa = vif.out_mantissa;
-          worst_shift = vif.out_shift;
+          worst_mantissa = longint'(vif.out_mantissa);
+          worst_shift = int'(vif.out_shift);
         end
       end
     end
     vif.rst = rst;
     vif.in_valid = valid;
     vif.in_value = value[21:0];
-    sent_state.push_back(cycle == 1 ? 2 : valid && !rst);
+    sent_state.push_back(cycle == 1 ? 2 : int'(valid && !rst));
     sent_value.push_back(value);
   endtask
 
@@ -107,9 +111,9 @@ class recip_test;
     end
     // random c, with idle cycles in the second half
     for (int n = 0; n < 100000; n++) begin
-      longint c = $urandom_range((1 << 22) - 1, 1);
-      if (n % 4 == 0) c = $urandom_range((1 << $urandom_range(22, 1)) - 1, 1);
-      step(n < 50000 || $urandom_range(2) != 0, c, 0);
+      longint c = pick((1 << 22) - 1, 1);
+      if (n % 4 == 0) c = pick((1 << pick(22, 1)) - 1, 1);
+      step(n < 50000 || pick(2) != 0, c, 0);
     end
     repeat (LATENCY + 2) step(0, 0, 0);
     $display(
