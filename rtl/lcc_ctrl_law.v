@@ -100,10 +100,9 @@ module lcc_ctrl_law (
   assign last_decrease_out = decrease ? now24 : last_decrease_in;
 
   // apply step
-  // Every candidate is formed from the inputs in parallel and one mux level
-  // at the end picks the result. The deepest path runs from cwnd_in through
-  // the 22x9 partial-product tree with the CWND_MIN row (ten rows, five
-  // carry-save levels), one 31-bit carry-propagate add and two mux levels.
+  // Every candidate is formed from the inputs in parallel and a final mux
+  // picks one.
+  // depth: 22x9 tree with the CWND_MIN row (5 carry-save levels), 31-bit add, 2 muxes
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SHRINK_WIDTH-1:0] shrink_product = cwnd_in * factor_in;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -35,10 +35,9 @@ module lcc_delay_est (
   assign sample_pass  = sample_valid && !below_floor;
 
   // window expiry
-  // The wrapped age (w - min_start) mod 2^16 is compared with MIN_WINDOW
-  // through the unwrapped sum w - min_start - MIN_WINDOW, so one add decides
-  // it. Without a wrap the age is at least the window when that sum is not
-  // negative, and with a wrap when it is at least -2^16.
+  // The wrapped age is compared through the unwrapped sum w - min_start -
+  // MIN_WINDOW, so one add decides it. The window has run when that sum is
+  // not negative, or at least -2^16 when w has wrapped past min_start.
   wire [WINDOW_SUM_WIDTH-1:0] window_sum = {2'b00, now_window} - {2'b00, min_start_in} - {2'b00, min_window};
   wire window_wrapped = now_window < min_start_in;
   wire window_done = window_wrapped ? window_sum[MIN_START_WIDTH] : !window_sum[MIN_START_WIDTH+1];

@@ -50,10 +50,9 @@ module lcc_fb_validate #(
   assign event_drop = range_bad || type_bad || trim_bad;
 
   // sample age
-  // The horizon compare takes echo and the horizon in one three-input sum
-  // instead of comparing the difference, so the age and the compare are
-  // parallel adds. Since d is below 2^31 whenever it is tested and the
-  // horizon is below 2^20, bit 31 of d minus the horizon is its sign.
+  // d minus the horizon is a three-input sum beside d itself, so neither add
+  // waits for the other. Its bit 31 is the sign because d is below 2^31
+  // whenever it is tested and the horizon is below 2^20.
   wire [DIFF_WIDTH-1:0] age = now32 - echo;
   wire [DIFF_WIDTH-1:0] age_past_horizon = now32 - echo - {{(DIFF_WIDTH - RTT_WIDTH) {1'b0}}, rtt_horizon};
   wire has_sample = !event_drop && (fb_type == FB_TYPE_ACK || fb_type == FB_TYPE_ECN);
