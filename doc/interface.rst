@@ -393,7 +393,8 @@ total weight ``W`` and a 16-bit value ``L`` from the selection LFSR, the draw
 is ``r = (L * W) >> 16`` and the slot is the first whose running weight sum
 exceeds r. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11,
 seeded 0xACE1 by reset and stepped once per release operation, whether or
-not it grants. A model may check only that the slot is in use and has a
+not it grants. A draw uses the LFSR value before its step, so the first draw
+after reset uses 0xACE1. A model may check only that the slot is in use and has a
 nonzero score unless all are 0.
 
 Score update
@@ -408,7 +409,8 @@ A valid feedback event updates the slot named by its path field:
 - NACK: ``score = max(0, score - TRIM_PENALTY)``, bad count plus 1 and trim
   count plus 1 (saturating).
 
-When the bad count reaches BAD_LIMIT the slot is recycled: its epoch
+The bad count saturates at 7. When the incremented bad count is at or
+above BAD_LIMIT the slot is recycled: its epoch
 advances by 1 modulo 16, its score returns to SCORE_INIT and its bad and
 trim counts return to 0.
 

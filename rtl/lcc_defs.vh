@@ -174,3 +174,10 @@ localparam PROFILE_ECN_PENALTY_LSB = 293;
 localparam PROFILE_TRIM_PENALTY_LSB = 297;
 localparam PROFILE_BAD_LIMIT_LSB = 301;
 localparam PROFILE_WIDTH = 304;
+
+// path selection
+localparam PATH_SELECT_LATENCY = 3;
+localparam RELEASE_PRODUCT_LATENCY = 2;
+localparam ENTROPY_MULTIPLIER = 40503;
+localparam LFSR_SEED = 16'hACE1;
+localparam LFSR_TAPS = 16'hB400;
