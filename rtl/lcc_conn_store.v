@@ -1228,19 +1228,20 @@ module lcc_conn_store #(
   wire [POOL_WIDTH-1:0] cmd_tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
 
   wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
+  wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
   wire [255:0] cmd_read_value = {
     cmd_rd_pacing[32+:32],
-    cmd_rd_pacing[0+:32],
+    clamp_pace(cmd_rd_pacing[0+:32], cmd_conn_profile),
     cmd_rec[WINDOW_LSB+44+:16],
     cmd_rec[DELAY_LSB+24+:16],
     12'd0,
     cmd_rec[MIN_LSB+:20],
     8'd0,
-    cmd_rec[DELAY_LSB+:24],
+    clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_conn_profile),
     10'd0,
     cmd_rec[WINDOW_LSB+22+:22],
     10'd0,
-    cmd_rec[WINDOW_LSB+:22],
+    clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_conn_profile),
     cmd_word0
   };
 
@@ -1807,7 +1808,8 @@ module lcc_conn_store #(
     if (rst) cmd_close_done_reg <= 1'b0;
   end
 
-  assign cmd_done = (cmd_valid_reg[3] && !cmd_refuse_reg && cmd_stage_op_reg[3] != CMD_CLOSE) ||
+  // a refused command completes with done and refused together
+  assign cmd_done = (cmd_valid_reg[3] && cmd_stage_op_reg[3] != CMD_CLOSE) || cmd_refuse_reg ||
       cmd_close_done_reg || walk_done_reg;
   assign cmd_refused = cmd_refuse_reg;
   assign cmd_read_data = cmd_read_reg;

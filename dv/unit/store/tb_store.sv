@@ -31,7 +31,7 @@ class store_model;
 
   // expected outputs
   bit [63:0] expect_record[3][$];
-  bit [47:0] expect_insert[$];
+  bit [48:0] expect_insert[$];
   int expect_free[3][$];
 
   function new(int conns, int paths, int trim, int mp, bit [303:0] prof);
@@ -102,7 +102,7 @@ class store_model;
   endfunction
 
   function void add_insert(int c, bit inc, bit [31:0] t);
-    expect_insert.push_back({class_index[c], t, inc, 12'(c)});
+    expect_insert.push_back({class_index[c], t, inc, 13'(c)});
     linked[c][inc] = 1'b1;
   endfunction
 
@@ -328,8 +328,8 @@ class store_model;
 
   function bit cmd(bit [1:0] op, int c, bit [2:0] cls, bit [31:0] now, output bit [255:0] data);
     if (op == 3) begin
-      data = {next_release[c], pace[c], ai_count[c][15:0], ecn_fraction[c], 12'd0, min_rtt[c], 8'd0, srtt[c],
-              10'd0, inflight[c], 10'd0, cwnd[c], 4'd0, 12'(pending[c]), 1'b0, state[c], incarnation[c],
+      data = {next_release[c], pace_eff(c), ai_count[c][15:0], ecn_fraction[c], 12'd0, min_rtt[c], 8'd0,
+              srtt_eff(c), 10'd0, inflight[c], 10'd0, cwnd_eff(c), 4'd0, 12'(pending[c]), 1'b0, state[c], incarnation[c],
               class_index[c], generation[c], active[c]};
       return 1;
     end
@@ -373,9 +373,15 @@ class store_model;
 endclass
 
 module tb_store;
+`ifdef STORE_FULL_SIZE
+  localparam NUM_CONN = 8192;
+  localparam NUM_PATHS = 16;
+  localparam NUM_REQ = 4096;
+`else
   localparam NUM_CONN = 64;
   localparam NUM_PATHS = 4;
   localparam NUM_REQ = 64;
+`endif
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam POOL_WIDTH = $clog2(NUM_REQ);
   localparam NODE_WIDTH = CONN_BITS + 1;
@@ -485,7 +491,7 @@ module tb_store;
   bit expect_cmd_refused[$];
   bit expect_cmd_read[$];
   bit [255:0] expect_cmd_data[$];
-  bit [63:0] expect_row[$];
+  bit [255:0] expect_row[$];
   int fb_accept_cycle[int];
   int fb_latency_max;
   int fb_latency_hist[int];
@@ -520,7 +526,7 @@ module tb_store;
     if (dut.rel_issue) begin
       int c = dut.rel_issue_node[CONN_BITS-1:0];
       int count_before = model.expect_record[1].size();
-      bit [63:0] row;
+      bit [255:0] row = '0;
       for (int i = 0; i < NUM_PATHS; i++) row[16*i+:16] = model.slots[c][i];
       model.rel(c, dut.rel_issue_node[CONN_BITS], now_ns[31:0]);
       if (model.expect_record[1].size() > count_before) expect_row.push_back(row);
@@ -539,7 +545,7 @@ module tb_store;
         else begin
           bit [63:0] want = model.expect_record[i].pop_front();
           if (i == 1 && want[1:0] == 0) begin
-            bit [63:0] row = expect_row.pop_front();
+            bit [255:0] row = expect_row.pop_front();
             bit [15:0] entropy = got[30:15] ^ 16'(got[14:2] * 40503);
             int slot = entropy[3:0];
             bit all_zero = 1;
@@ -564,10 +570,10 @@ module tb_store;
     end
     // wheel inserts
     if (m_insert_valid && m_insert_ready) begin
-      bit [47:0] got = {m_insert_class, m_insert_time, m_insert_node[CONN_BITS], 12'(m_insert_node[CONN_BITS-1:0])};
+      bit [48:0] got = {m_insert_class, m_insert_time, m_insert_node[CONN_BITS], 13'(m_insert_node[CONN_BITS-1:0])};
       if (model.expect_insert.size() == 0) error("unexpected insert");
       else begin
-        bit [47:0] want = model.expect_insert.pop_front();
+        bit [48:0] want = model.expect_insert.pop_front();
         if (got != want) error($sformatf("insert %h, expected %h", got, want));
       end
       calendar_node.push_back(m_insert_node);
@@ -575,7 +581,8 @@ module tb_store;
       checked["insert"]++;
     end
     // commands
-    if (cmd_done || cmd_refused) begin
+    if (cmd_refused && !cmd_done) error("command refused without done");
+    if (cmd_done) begin
       if (expect_cmd_refused.size() == 0) begin
         if (!cmd_refused) error("unexpected command completion");
       end else begin
@@ -629,7 +636,7 @@ module tb_store;
         r[47:28] = 20'(rnd(12000));
         r[55:48] = 8'(rnd(9));
         r[63:56] = 8'(rnd(4) == 0 ? rnd(10) : 0);
-        r[95:64] = now_ns[31:0] + 1 - 32'(rnd(20) == 0 ? rnd(800000) : 500 + rnd(30000));
+        r[95:64] = now_ns[31:0] + 1 - 32'(rnd(20) == 0 ? rnd(800000) : 500 + rnd(30000)) + (rnd(40) == 0 ? 32'd40000 : 32'd0);
         s_fb_valid <= 1;
         s_fb_data <= {now_ns[31:0] + 32'd1, r};
       end
