@@ -58,19 +58,19 @@ module lcc_cal_engine #(
   localparam [COARSE_WIDTH-1:0] NO_SLOT = {COARSE_WIDTH{1'b1}};
   localparam [TALLY_WIDTH-1:0] ONE = 1;
 
-  // direct coarse link: valid, next, class, fine offset
+  // direct coarse link of valid, next, class and fine offset
   localparam COARSE_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH + OFFSET_WIDTH;
   localparam COARSE_CLASS_LSB = OFFSET_WIDTH;
   localparam COARSE_NEXT_LSB = OFFSET_WIDTH + CLASS_WIDTH;
   localparam COARSE_VALID_BIT = COARSE_NEXT_LSB + NODE_WIDTH;
 
-  // overflow link, also used by rescanned coarse lists: valid, next, class, slot
+  // overflow link of valid, next, class and slot, also for rescanned lists
   localparam OVERFLOW_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH + SLOT_WIDTH60;
   localparam OVERFLOW_CLASS_LSB = SLOT_WIDTH60;
   localparam OVERFLOW_NEXT_LSB = SLOT_WIDTH60 + CLASS_WIDTH;
   localparam OVERFLOW_VALID_BIT = OVERFLOW_NEXT_LSB + NODE_WIDTH;
 
-  // placement entry: rescan flag, node, class, slot
+  // placement entry of rescan flag, node, class and slot
   localparam ENTRY_WIDTH = 1 + NODE_WIDTH + CLASS_WIDTH + SLOT_WIDTH60;
   localparam ENTRY_CLASS_LSB = SLOT_WIDTH60;
   localparam ENTRY_NODE_LSB = SLOT_WIDTH60 + CLASS_WIDTH;
@@ -306,7 +306,8 @@ module lcc_cal_engine #(
   end
 
   // A rescan takes the whole overflow list and sorts each node again. It
-  // starts once the earliest overflow node is within half a coarse turn.
+  // starts once the earliest overflow node is due or within half a coarse
+  // turn of the cascade slot.
   wire scan_start = !scan_active_reg && fill_any && !push_any
       && (fill_min_reg < rescan_bound || fill_min_reg < first_future[59:10]);
   wire scan_end = scan_active_reg && !(|scan_valid_reg) && !(|scan_busy_reg) && rescan_count_reg == 0;

@@ -87,17 +87,20 @@ module lcc_cal_find #(
   // since the summary gives its first slot, which is still a safe stop.
   wire [GROUP_SIZE-1:0] later_word = occupied[{later_group_reg, 6'd0}+:GROUP_SIZE];
   wire [DELTA_WIDTH-1:0] start_bit_wide = {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit_reg};
+  wire [INDEX_WIDTH-1:0] upper_bit = lowest_set(upper_word_reg);
+  wire [INDEX_WIDTH-1:0] later_bit = lowest_set(later_word);
+  wire [INDEX_WIDTH-1:0] lower_bit = lowest_set(lower_word_reg);
   reg [DELTA_WIDTH-1:0] delta;
   reg delta_found;
 
   always @* begin
     delta_found = 1'b1;
     if (|upper_word_reg) begin
-      delta = {7'd0, lowest_set(upper_word_reg)} - start_bit_wide;
+      delta = {7'd0, upper_bit} - start_bit_wide;
     end else if (later_any_reg) begin
-      delta = later_offset_reg + {7'd0, lowest_set(later_word)};
+      delta = later_offset_reg + {7'd0, later_bit};
     end else if (|lower_word_reg) begin
-      delta = wrap_offset_reg + {7'd0, lowest_set(lower_word_reg)};
+      delta = wrap_offset_reg + {7'd0, lower_bit};
     end else begin
       delta       = SPAN;
       delta_found = 1'b0;

@@ -27,7 +27,8 @@ module lcc_cal_ready #(
   reg [NODE_WIDTH-1:0] tail_reg[0:NUM_LISTS-1];
   reg [TURN_WIDTH-1:0] append_turn_reg[0:NUM_CLASSES-1];
   reg [TURN_WIDTH-1:0] pop_turn_reg[0:NUM_CLASSES-1];
-  integer index;
+  integer class_index;
+  integer reset_index;
 
   wire [LIST_WIDTH-1:0] append_list = {append_class, append_turn_reg[append_class]};
   wire [LIST_WIDTH-1:0] pop_list = {pop_class, pop_turn_reg[pop_class]};
@@ -39,9 +40,9 @@ module lcc_cal_ready #(
   reg [NUM_CLASSES-1:0] ready;
 
   always @* begin
-    for (index = 0; index < NUM_CLASSES; index = index + 1) begin
-      ready[index] = has_reg[{index[CLASS_WIDTH-1:0], pop_turn_reg[index]}]
-          && !fetch_reg[{index[CLASS_WIDTH-1:0], pop_turn_reg[index]}];
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      ready[class_index] = has_reg[{class_index[CLASS_WIDTH-1:0], pop_turn_reg[class_index]}]
+          && !fetch_reg[{class_index[CLASS_WIDTH-1:0], pop_turn_reg[class_index]}];
     end
   end
 
@@ -92,9 +93,9 @@ module lcc_cal_ready #(
     if (rst) begin
       has_reg   <= {NUM_LISTS{1'b0}};
       fetch_reg <= {NUM_LISTS{1'b0}};
-      for (index = 0; index < NUM_CLASSES; index = index + 1) begin
-        append_turn_reg[index] <= {TURN_WIDTH{1'b0}};
-        pop_turn_reg[index]    <= {TURN_WIDTH{1'b0}};
+      for (reset_index = 0; reset_index < NUM_CLASSES; reset_index = reset_index + 1) begin
+        append_turn_reg[reset_index] <= {TURN_WIDTH{1'b0}};
+        pop_turn_reg[reset_index]    <= {TURN_WIDTH{1'b0}};
       end
     end else begin
       if (fetch3_valid_reg) begin

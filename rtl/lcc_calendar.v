@@ -37,11 +37,11 @@ module lcc_calendar #(
   localparam [OFFSET_WIDTH-1:0] SLOT_START = {OFFSET_WIDTH{1'b0}};
 
   // Placements never target a slot below the first future slot of the cycle
-  // they are made in. The drain may load or pass a slot only once the first
-  // future slot of DUE_DELAY cycles earlier is beyond it, which covers the
-  // three cycles from placement to head write and the five cycles of the
-  // occupancy hint and jump target, so no placement is ever in flight for a
-  // slot the drain touches.
+  // they are sorted in. The drain may load or pass a slot only once the first
+  // future slot of DUE_DELAY cycles earlier is beyond it. That covers the
+  // three cycles from sorting to the head write and the six cycles by which
+  // the occupancy hint and the jump target trail the occupancy bits, so the
+  // drain never touches a slot with a placement in flight.
   localparam DUE_DELAY = 8;
   // A coarse slot is loaded, or passed as empty, no sooner than this many
   // cycles after it became the cascade slot. The bounds follow the slot one
@@ -161,8 +161,8 @@ module lcc_calendar #(
     insert2_slot_reg  <= insert1_time[63:4];
   end
 
-  // sort: a due slot becomes the first future slot, then fine, coarse or
-  // overflow by its distance
+  // A due node goes to the first future slot, or to the due list when that
+  // slot is beyond the fine wheel. Other nodes go by distance.
   wire insert_before_future = insert2_slot_reg < first_future_reg;
   wire insert_slot_fine = insert2_slot_reg < fine_bound_reg;
   wire insert_slot_coarse = insert2_slot_reg[59:10] < coarse_bound_reg;
@@ -472,7 +472,7 @@ module lcc_calendar #(
       .first   (coarse_first)
   );
 
-  // drain pointer: load the slot if occupied, else skip towards the hint
+  // drain pointer
   reg [FINE_WIDTH-1:0] drain_cap_reg;
   wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[11:0];
   wire drain_has_direct = fine_direct_reg[drain_position];

@@ -1,0 +1,206 @@
+Pacing calendar
+===============
+
+The pacing calendar holds each scheduled pacing node until its release time
+is due and then appends it to the ready list of its class, from which the
+weighted round robin pops one node a cycle. A node index is the connection
+number with the incarnation bit below it, so the calendar holds up to
+``2 * NUM_CONN`` nodes. It accepts one insert and makes one node ready every
+cycle, and it pops one node every cycle, all at the same time.
+
+Structure
+---------
+
+Time is counted in fine slots of 16 ns, the engine time in nanoseconds
+shifted right by four. A coarse slot is 1,024 fine slots, or 16.384 us.
+
+===================  =========  ==================  =================
+Wheel                Slots      Slot width          Span
+===================  =========  ==================  =================
+Fine wheel           4,096      16 ns               65.5 us
+Coarse wheel         4,096      16.384 us           67.1 ms
+Overflow list        one list   any                 beyond the coarse
+===================  =========  ==================  =================
+
+Three pointers place the wheels in absolute time. The drain slot is the next
+fine slot the drain will load, and the cascade slot is the next coarse slot
+whose nodes are moved into the fine wheel. The first future slot is the first
+fine slot whose start is later than ``now_ns + lead_ns``. The fine wheel
+holds the fine slots from the drain slot up to the end of the cascade slot,
+and the coarse wheel holds the 4,095 coarse slots after the cascade slot. The
+cascade slot stays at most three coarse slots ahead of the drain slot, so
+neither wheel ever holds two slots at one position.
+
+Each slot keeps its nodes in linked lists whose links are stored per node.
+A list is split into four sub-lists filled in rotation, and the head of each
+sub-list is kept in a head table entry per slot together with the rotation.
+An insert pushes its node on the head of the next sub-list, so an entry is
+read and written once per insert and the sub-lists of a slot differ in length
+by one at most. Since a link read takes three cycles before the next read of
+the same sub-list can be issued, four sub-lists let the drain release one
+node a cycle from one slot.
+
+Slots are filled from two sides with separate arrays. The direct side takes
+inserts from the port, and the engine side takes the nodes moved by the
+cascade and by the rescan. A fine slot therefore has up to eight sub-lists,
+four direct and four from the engine, and so has a coarse slot, four direct
+and four from the rescan. An occupancy bit per slot and side marks the head
+table entries that are in use. No RAM content needs clearing after reset,
+because every entry that is read is qualified by an occupancy bit, a list
+head or a lane register, all of which are reset.
+
+Inserts
+-------
+
+The insert time is the low 32 bits of an absolute time. The calendar adds the
+signed difference ``s_insert_time - now_ns[31:0]`` to ``now_ns`` to get the
+absolute time and its fine slot. The node then goes to the first place in
+this table whose condition holds.
+
+==============================================  ============================
+Condition on the fine slot F                    Destination
+==============================================  ============================
+F is due and the first future slot is beyond    due list
+the fine wheel
+F is due                                        fine slot at the first
+                                                future slot
+F is before the end of the cascade slot         fine slot F
+F is within 4,095 coarse slots after the        coarse slot of F
+cascade slot
+otherwise                                       overflow list
+==============================================  ============================
+
+A due node is thus placed in the first slot that is not yet due, and reaches
+its ready list one fine slot and a few cycles later. The due list only takes
+nodes while the wheels lag behind time after a forward jump, and the drain
+takes it in turns with due slots.
+
+Drain
+-----
+
+A fine slot is due when its start is at or before ``now_ns + lead_ns``. The
+drain compares slots against the first future slot of eight cycles earlier.
+This delay is what keeps the drain away from slots that are still being
+written, since an insert never targets a slot below the first future slot of
+its own cycle and finishes its writes three cycles later.
+
+When the drain slot is due and occupied, the drain reads its two head table
+entries and gives the up to eight sub-list heads to a bank of eight lanes.
+There are two banks, so the next slot is loaded while the current one drains.
+Each cycle the drain picks a lane in round robin, older bank first, reads the
+node's link and class and appends the node to its ready list three cycles
+later. An empty drain slot is skipped up to the next occupied slot using a
+two-level search over the occupancy bits, 64 groups of 64, which takes four
+cycles and is never trusted beyond the delayed first future slot.
+
+Cascade
+-------
+
+The engine loads the cascade slot once it is at most three coarse slots ahead
+of the drain slot and four cycles have passed since the cascade slot moved. It
+reads each node's link and fine offset and places the node in the fine wheel
+by the insert rules, one node a cycle. The cascade slot then moves on by one
+slot, or, when the drain slot has reached it, straight to the next occupied
+coarse slot, never beyond the delayed first future slot.
+
+A coarse slot may start its cascade three coarse slot times before the drain
+slot reaches it, which is 49.152 us or 22,341 cycles of 2.2 ns. The worst
+case is every node in one coarse slot. The cascade then takes at most 16,384
+cycles for the nodes, at most 3,072 cycles in which the drain reads the
+engine-side fine head table, and a fixed 20 cycles or so, 19,476 in all. The
+wait for the coarse head table read, which inserts to occupied coarse slots
+take first, only delays it by one cycle per node inserted into a later coarse
+slot, and those nodes are then missing from the crowded slot, so the total
+stays within 16,384 node cycles.
+
+Overflow
+--------
+
+The overflow list holds nodes more than one coarse turn ahead, with their
+full 60-bit slot. It is kept as four sub-lists filled in rotation. A rescan
+takes the whole list and sorts every node again by the insert rules, one node
+a cycle, when the earliest overflow node comes within 2,048 coarse slots of
+the cascade slot or is already due. Nodes still beyond the coarse wheel go
+back on a new overflow list. A rescan thus runs at most once per half coarse
+turn in steady operation and has 33.5 ms to finish, which it does in a few
+tens of microseconds.
+
+Ready lists and pops
+--------------------
+
+Each class has a ready list of four sub-lists in registers, appended and
+popped in the same rotation, so each class list is first in first out. A pop
+takes the head of the class's current sub-list, and the next head of that
+sub-list is read in the three cycles before the rotation comes back to it.
+Pops of one class can thus follow each other every cycle.
+``ready_nonempty[c]`` is high exactly when class c holds a released node
+that has not been popped, from the cycle after its release. ``pop_node`` is
+the head of the popped class in the same cycle, taken from registers.
+
+Arrays and port use
+-------------------
+
+Every array is an ``lcc_ram_1r1w`` with one read and one write a cycle. W is
+the node index width and N the number of nodes.
+
+==============================  ===============  ====================  =========================
+Array                           Size             Write per cycle       Read per cycle
+==============================  ===============  ====================  =========================
+Fine direct heads, insert copy  4,096 x (4W+6)   insert                insert
+Fine direct heads, load copy    4,096 x (4W+4)   insert                drain load
+Fine engine heads               4,096 x (4W+6)   engine placement      drain load, else engine
+                                                                       placement
+Coarse direct heads             4,096 x (4W+6)   insert                insert, else engine load
+Coarse rescan heads             4,096 x (4W+6)   engine placement      engine load, else engine
+                                                                       placement
+Fine direct links               N x (W+4)        insert                drain
+Fine engine links               N x (W+4)        engine placement      drain
+Coarse direct links             N x (W+14)       insert                engine
+Overflow links                  N x (W+64)       insert, else engine   engine
+                                                 placement
+Ready links                     N x W            release               pop
+==============================  ===============  ====================  =========================
+
+At 8,192 connections this is 3.82 Mbit, or 928 macros of 128 x 64 with the
+RAM wrapper's tiling. The fine direct heads are kept twice because both the
+insert and the drain read them every cycle. Where a port is shared, the side
+named first has it, and the other waits in a queue that cannot stall the
+insert port.
+
+Release bound
+-------------
+
+In steady operation, with ``now_ns`` following the clock and ``lead_ns``
+constant, a node is appended to its ready list no later than 48 cycles plus
+6 cycles for each node appended to any ready list in the meantime, counted
+from the cycle in which it becomes due or is inserted, whichever is later.
+The fixed part is the due pipeline, the delay of eight cycles, the search and
+the two reads. The drain is busy whenever it holds a due node, so the second
+part covers the nodes ahead of it. In a crowded slot these follow one a
+cycle, and a run of slots with one node each takes up to six cycles a slot.
+With every node ahead of it, a node is ready within 48 + 6 * 16,384 cycles,
+or 216 us.
+
+After a forward step of ``now_ns`` the wheels catch up by visiting every
+occupied slot once, and every node held is ready within
+``18 * min(4096, N) + 3 * N + 4000`` cycles, 126,000 cycles at 8,192
+connections.
+
+The unit tests check every release against these bounds. The largest
+surplus over the steady bound seen is 26 cycles, and the longest catch-up
+seen is 63,043 cycles, with time running at 4 us a cycle.
+
+Reset
+-----
+
+After reset the calendar waits 32 cycles for its time pipeline to fill and
+for the pointers to reach the present, then raises ``init_done`` and
+``s_insert_ready``, both from flops. Inserts are accepted every cycle from
+then on.
+
+Notes
+-----
+
+``node_count`` is ``NODE_WIDTH + 1`` bits wide, since both nodes of every
+connection can be held at once. Lowering ``lead_ns`` takes effect once time
+has passed the slots already made due, since the due slot never moves back.
