@@ -21,4 +21,9 @@ rtl/lcc_admit.v
 rtl/lcc_wrr.v
 rtl/lcc_path_sel.v
 rtl/lcc_calendar.v
+rtl/lcc_cal_find.v
+rtl/lcc_cal_heads.v
+rtl/lcc_cal_ready.v
+rtl/lcc_cal_drain.v
+rtl/lcc_cal_engine.v
 rtl/lcc_out.v
