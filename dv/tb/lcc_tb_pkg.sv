@@ -962,6 +962,10 @@ package lcc_tb_pkg;
 
     // paced grants must carry next_release exactly when this is set
     bit                     exact_paced_release;
+    // set by try_release when the grant fits the model but is not exact
+    bit                     trial_late;
+    string                  late_text;
+    int unsigned            paced_late;
     bit                     stalled_ever;
     longint unsigned        last_stall_time;
 
@@ -1123,7 +1127,7 @@ package lcc_tb_pkg;
         lcc_history_item step = item.history[k];
         case (step.kind)
           HISTORY_FEEDBACK: feedback_states(states, step.event_item, next);
-          HISTORY_RELEASE: release_states(states, step.record, step.head, next, reasons);
+          HISTORY_RELEASE: release_states(states, step.record, step.head, next, reasons, 0);
           default: command_states(step, states, next);
         endcase
         states = next;
@@ -1413,7 +1417,7 @@ package lcc_tb_pkg;
       if (item.command_item != null) begin
         lcc_conn_state pre_next[$];
         string pre_reasons[$];
-        release_states(item.command_pre, record, head, pre_next, pre_reasons);
+        release_states(item.command_pre, record, head, pre_next, pre_reasons, 0);
         item.command_pre = pre_next;
       end
       if (item.history.size() != 0) begin
@@ -1441,8 +1445,9 @@ package lcc_tb_pkg;
     // A grant or WINDOW reject applied to each state and profile that allow it.
     function void release_states(lcc_conn_state states[$], lcc_output_record record,
                                  lcc_expected head, output lcc_conn_state next[$],
-                                 output string reasons[$]);
+                                 output string reasons[$], input bit report_late = 1);
       lcc_profile profiles[$];
+      bit all_late = 1;
       next.delete();
       reasons.delete();
       foreach (states[i]) begin
@@ -1452,7 +1457,9 @@ package lcc_tb_pkg;
         foreach (profiles[p]) begin
           lcc_conn_state trial = state.copy();
           string why;
+          trial_late = 0;
           if (try_release(trial, profiles[p], record, head, why)) begin
+            if (!trial_late) all_late = 0;
             foreach (trial.deferred[j])
             void'(lcc_ref_model::apply_feedback(trial, trial.deferred[j]));
             trial.deferred.delete();
@@ -1461,6 +1468,12 @@ package lcc_tb_pkg;
             reasons.push_back(why);
           end
         end
+      end
+      // The model goes on with the late grant, so one late release is
+      // one error and does not derail later checks.
+      if (next.size() != 0 && all_late && report_late) begin
+        paced_late++;
+        error(late_text);
       end
     endfunction
 
@@ -1523,13 +1536,14 @@ package lcc_tb_pkg;
           bit quiet = !stalled_ever || last_stall_time + PACED_QUIET_NS < insert_time;
           if (!room[31] && room >= PACED_MARGIN_NS && quiet &&
               record.release_time != next_release[18:0]) begin
-            why = $sformatf(
-                "paced grant released at %h, next_release %0d (%0d ns after the insert)",
+            trial_late = 1;
+            late_text = $sformatf(
+                "paced %s released at %h, next_release %0d (%0d ns after the insert)",
+                record.sprint(),
                 record.release_time,
                 next_release,
                 room
             );
-            return 0;
           end
         end
         if (record.release_time == next_release[18:0] && max_time32(
@@ -1970,6 +1984,7 @@ package lcc_tb_pkg;
       end
       $display("scoreboard: %0d grants, %0d rejects, at most %0d candidate states", grants,
                rejects, max_candidates);
+      if (paced_late != 0) $display("scoreboard: %0d paced grants not exact", paced_late);
     endfunction
   endclass
 
