@@ -1206,41 +1206,52 @@ class test_latency_probe extends lcc_directed_test;
   localparam int CONNS = 16;
   localparam int LIMIT_CYCLES = 12;
 
-  int          handshake_cycle[             $];
+  // handshake cycle of each outstanding record by its sequence number
+  int          handshake_cycle[int];
   int unsigned accepted;
   int unsigned finals;
   int          worst;
-  int          latency_count  [LIMIT_CYCLES+2];
+  int          latency_count        [LIMIT_CYCLES+2];
 
   virtual function void on_feedback(lcc_feedback feedback);
-    handshake_cycle.push_back(feedback.cycle);
+    handshake_cycle[accepted%65536] = feedback.cycle;
     accepted++;
   endfunction
 
+  // Records of different connections may become final out of order.
   virtual function void on_window_final(int cycle, bit [15:0] fb_sequence);
     int latency;
-    if (handshake_cycle.size() == 0) begin
-      error($sformatf("window final for sequence %0d with no feedback outstanding", fb_sequence));
+    if (!handshake_cycle.exists(fb_sequence)) begin
+      error($sformatf("window final for sequence %0d, which is not outstanding", fb_sequence));
       return;
     end
-    if (fb_sequence != 16'(finals)) begin
-      error($sformatf("window final for sequence %0d, expected %0d", fb_sequence, 16'(finals)));
-    end
-    latency = cycle - handshake_cycle.pop_front();
+    latency = cycle - handshake_cycle[fb_sequence];
+    handshake_cycle.delete(fb_sequence);
     finals++;
     if (latency > worst) worst = latency;
     latency_count[(latency>LIMIT_CYCLES)?LIMIT_CYCLES+1 : latency]++;
     if (latency > LIMIT_CYCLES)
-      error($sformatf("feedback %0d final %0d cycles after its handshake", finals - 1, latency));
+      error($sformatf("feedback %0d final %0d cycles after its handshake", fb_sequence, latency));
   endfunction
 
   virtual function void on_cycle(int cycle);
-    if (handshake_cycle.size() != 0 && cycle - handshake_cycle[0] > LIMIT_CYCLES + 20) begin
-      error($sformatf("feedback %0d never became final", finals));
-      void'(handshake_cycle.pop_front());
-      finals++;
+    int late[$];
+    foreach (handshake_cycle[sequence_number])
+    if (cycle - handshake_cycle[sequence_number] > LIMIT_CYCLES + 20)
+      late.push_back(sequence_number);
+    foreach (late[i]) begin
+      error($sformatf("feedback %0d never became final", late[i]));
+      handshake_cycle.delete(late[i]);
     end
   endfunction
+
+  task compare_clamps(string when);
+    bit [31:0] value;
+    env.wait_cycles(40);
+    env.read_counter(COUNT_FB_ACKED_CLAMP, value);
+    $display("latency probe: FB_ACKED_CLAMP %0d %s", value, when);
+    env.scoreboard.compare_counter(COUNT_FB_ACKED_CLAMP, value);
+  endtask
 
   task body();
     for (int conn = 0; conn < CONNS; conn++) open_checked(conn, 0);
@@ -1269,12 +1280,14 @@ class test_latency_probe extends lcc_directed_test;
       env.wait_cycles(8 + $urandom_range(8));
     end
     env.wait_inputs_sent();
+    compare_clamps("after the random phase");
     // runs of one connection's records back to back, then two alternating
     env.feedback_gap_percent = 0;
     for (int i = 0; i < 128; i++)
       env.send_feedback(env.make_feedback(
                         (i < 64) ? 0 : (i % 2), 0, FB_TYPE_ACK, 100, 1, 0, env.echo_for_rtt(4000)));
     env.wait_inputs_sent();
+    compare_clamps("after the runs");
     env.wait_cycles(LIMIT_CYCLES + 40);
     $display("latency probe: %0d records accepted, %0d finals, worst %0d cycles", accepted, finals,
              worst);
@@ -1290,6 +1303,8 @@ class test_latency_probe extends lcc_directed_test;
       env.wait_inputs_sent();
       env.wait_cycles(200);
     end
+    compare_clamps("after the drain");
+    for (int conn = 0; conn < CONNS; conn++) env.check_connection(conn);
   endtask
 endclass
 
