@@ -7,8 +7,9 @@ YOSYS ?= yosys
 FLOW_HOME ?= /opt/orfs/flow
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+TEST_DIR ?= build/test
 
-export VERILATOR SEED TEST_TIMEOUT
+export VERILATOR SEED TEST_TIMEOUT TEST_DIR
 
 include mk/test.mk
 include dv/known_fail.mk
@@ -22,4 +23,4 @@ include mk/syn.mk
 all: lint elab test
 
 clean:
-	rm -rf build/test build/lint build/elab build/orfs
+	rm -rf $(TEST_DIR) build/lint build/elab build/orfs

@@ -2,7 +2,7 @@ LCC_SELECTED := $(if $(T),$(T),$(LCC_TESTS))
 LCC_UNKNOWN := $(filter-out $(LCC_TESTS),$(LCC_SELECTED))
 
 .PHONY: test test-list
-test: $(addprefix build/test/,$(addsuffix /result,$(if $(LCC_UNKNOWN),,$(LCC_SELECTED))))
+test: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(if $(LCC_UNKNOWN),,$(LCC_SELECTED))))
 ifneq ($(LCC_UNKNOWN),)
 	@echo "unknown test: $(LCC_UNKNOWN)"
 	@exit 1
