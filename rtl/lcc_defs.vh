@@ -178,6 +178,6 @@ localparam PROFILE_WIDTH = 304;
 // path selection
 localparam PATH_SELECT_LATENCY = 3;
 localparam RELEASE_PRODUCT_LATENCY = 2;
-localparam ENTROPY_MULTIPLIER = 40503;
-localparam LFSR_SEED = 16'hACE1;
-localparam LFSR_TAPS = 16'hB400;
+localparam [15:0] ENTROPY_MULTIPLIER = 16'd40503;
+localparam [15:0] LFSR_SEED = 16'hACE1;
+localparam [15:0] LFSR_TAPS = 16'hB400;

@@ -33,13 +33,9 @@ module lcc_path_sel #(
 
   `include "lcc_defs.vh"
 
-  localparam SELECT_LATENCY = 3;
   localparam SLOT_INDEX_WIDTH = PATH_FIELD_WIDTH;
   localparam SUM_WIDTH = 8;
   localparam DRAW_WIDTH = 16;
-  localparam [ENTROPY_WIDTH-1:0] ENTROPY_MULTIPLIER = 16'd40503;
-  localparam [DRAW_WIDTH-1:0] LFSR_SEED = 16'hACE1;
-  localparam [DRAW_WIDTH-1:0] LFSR_TAPS = 16'hB400;
 
   function [ENTROPY_WIDTH-1:0] connection_hash;
     input [CONN_FIELD_WIDTH-1:0] connection;
@@ -117,7 +113,7 @@ module lcc_path_sel #(
   end
 
   // selection pipeline
-  reg [SELECT_LATENCY-1:0] valid_reg;
+  reg [PATH_SELECT_LATENCY-1:0] valid_reg;
   reg [SUM_WIDTH-1:0] stage1_prefix_reg[0:NUM_PATHS-1];
   reg [SUM_WIDTH-1:0] stage2_prefix_reg[0:NUM_PATHS-1];
   reg [SUM_WIDTH-1:0] stage1_total_reg;
@@ -141,7 +137,7 @@ module lcc_path_sel #(
   reg [SLOT_INDEX_WIDTH-1:0] chosen_slot;
   reg [EPOCH_WIDTH-1:0] chosen_epoch;
 
-  assign out_valid   = valid_reg[SELECT_LATENCY-1];
+  assign out_valid   = valid_reg[PATH_SELECT_LATENCY-1];
   assign out_slot    = out_slot_reg;
   assign out_entropy = out_entropy_reg;
 
@@ -198,9 +194,9 @@ module lcc_path_sel #(
   // pipeline control
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg <= {SELECT_LATENCY{1'b0}};
+      valid_reg <= {PATH_SELECT_LATENCY{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[SELECT_LATENCY-2:0], in_valid};
+      valid_reg <= {valid_reg[PATH_SELECT_LATENCY-2:0], in_valid};
     end
   end
 
