@@ -25,7 +25,9 @@ module lcc_skid #(
 
   wire             s_fire = s_valid && s_ready_reg;
 
-  assign s_ready = s_ready_reg;
+  // Gating with reset keeps a ready left high by the last cycle before reset from
+  // taking a transfer that the reset then drops.
+  assign s_ready = s_ready_reg && !rst;
   assign m_valid = m_valid_reg;
   assign m_data  = m_data_reg;
 

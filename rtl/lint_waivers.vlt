@@ -3,3 +3,16 @@
 // The last column of a tiled array is narrower than the macro, so the upper
 // bits of the macro read port have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_ram_tile.v" -match "*'macro_rdata'*"
+
+// The shared definitions are included in every module, and each module uses
+// only some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/lcc_defs.vh"
+
+// Observation outputs (pool free count, calendar node count and the feedback
+// window probe) are left open at the top on purpose; the testbenches read them
+// hierarchically.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lcc_top.v"
+
+// Source 0 of the output merge uses valid and ready, so its credit bit has no
+// load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_top.v" -match "*'source_credit_ok'*"
