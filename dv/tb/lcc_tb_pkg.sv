@@ -1199,11 +1199,49 @@ package lcc_tb_pkg;
       expected.reject_mask = mask;
       expected.may_queue   = 1;
       if (item.queue.size() == 0) begin
+        defer_recent_feedback(item);
         foreach (item.candidates[i])
         if (item.candidates[i].release_lower < request.engine_time)
           item.candidates[i].release_lower = request.engine_time;
       end
       item.queue.push_back(expected);
+    endfunction
+
+    // A request whose handshake follows feedback of its connection within
+    // the ordering window may be enqueued and released ahead of it. Each
+    // trailing run of such feedback is tried held behind that release.
+    function void defer_recent_feedback(lcc_conn_entry item);
+      int first;
+      trim_history(item);
+      first = item.history.size();
+      while (first > 0 && item.history[first-1].kind == HISTORY_FEEDBACK &&
+             cycle - item.history[first-1].cycle <= FB_ORDER_CYCLES)
+      first--;
+      for (int j = first; j < item.history.size(); j++) begin
+        lcc_conn_state states[$];
+        copy_states(item.history[j].states_before, states);
+        for (int k = j; k < item.history.size(); k++) begin
+          lcc_conn_state next[$];
+          defer_states(states, item.history[k].event_item, next);
+          states = next;
+        end
+        foreach (states[i]) item.candidates.push_back(states[i]);
+      end
+      prune_duplicates(item);
+    endfunction
+
+    function void defer_states(lcc_conn_state states[$], lcc_fb_event event_item,
+                               output lcc_conn_state next[$]);
+      lcc_profile profiles[$];
+      next.delete();
+      foreach (states[i]) begin
+        profiles_for(states[i].class_id, event_item.feedback.cycle, profiles);
+        foreach (profiles[p]) begin
+          lcc_conn_state later = states[i].copy();
+          later.deferred.push_back(event_item.with_profile(profiles[p]));
+          next.push_back(later);
+        end
+      end
     endfunction
 
     // the DUT's pending count equals the model's when no release can pop
