@@ -50,6 +50,10 @@ module lcc_csr_checker #(
   bit command_accepted;
   int unsigned cycles_since_flip;
   logic [NUM_CLASSES-1:0] previous_select;
+  logic previous_rst;
+  logic [NUM_CLASSES*PROFILE_WIDTH-1:0] previous_buffer0;
+  logic [NUM_CLASSES*PROFILE_WIDTH-1:0] previous_buffer1;
+  wire [NUM_CLASSES-1:0] flipped;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,41 +132,35 @@ module lcc_csr_checker #(
   // apply drain
   always @(posedge clk) begin
     previous_select <= profile_select;
+    previous_rst <= rst;
+    previous_buffer0 <= profile_buffer0;
+    previous_buffer1 <= profile_buffer1;
     if (rst) begin
       cycles_since_flip <= DRAIN_CYCLES;
-    end else if (profile_select != previous_select) begin
+    end else if (flipped != 0) begin
       cycles_since_flip <= 0;
     end else if (cycles_since_flip < DRAIN_CYCLES) begin
       cycles_since_flip <= cycles_since_flip + 1;
     end
   end
 
+  assign flipped = previous_rst ? '0 : profile_select ^ previous_select;
+
   drain_bound :
   assert property (@(posedge clk) disable iff (rst) apply_drain <= DRAIN_CYCLES)
   else $error("apply drain count %0d out of range", apply_drain);
 
   one_class_flips :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
-      profile_select ^ $past(profile_select)
-  ) || $past(
-      rst
-  ))
-  else $error("more than one class flipped in one cycle");
+  assert property (@(posedge clk) disable iff (rst) $onehot0(flipped))
+  else $error("classes %b flipped in one cycle", flipped);
 
   flip_after_drain :
-  assert property (@(posedge clk) disable iff (rst) profile_select != $past(
-      profile_select
-  ) && !$past(
-      rst
-  ) |-> cycles_since_flip >= DRAIN_CYCLES)
+  assert property (@(posedge clk) disable iff (rst)
+      flipped != 0 |-> cycles_since_flip >= DRAIN_CYCLES)
   else $error("profile flipped %0d cycles after the previous flip", cycles_since_flip + 1);
 
   busy_after_flip :
-  assert property (@(posedge clk) disable iff (rst) profile_select != $past(
-      profile_select
-  ) && !$past(
-      rst
-  ) |-> apply_drain == DRAIN_CYCLES)
+  assert property (@(posedge clk) disable iff (rst) flipped != 0 |-> apply_drain == DRAIN_CYCLES)
   else $error("apply drain not started by a flip");
 
   // double buffers
@@ -173,35 +171,27 @@ module lcc_csr_checker #(
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index++) begin : class_check
       active_buffer0_stable :
-      assert property (@(posedge clk) disable iff (rst) !$past(
-          rst
-      ) && !$past(
-          profile_select[class_index]
-      ) |-> $stable(
-          profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
-      ))
+      assert property (@(posedge clk) disable iff (rst)
+          !previous_rst && !previous_select[class_index]
+          |-> profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
+          == previous_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH])
       else $error("class %0d buffer 0 changed while active", class_index);
 
       active_buffer1_stable :
-      assert property (@(posedge clk) disable iff (rst) !$past(
-          rst
-      ) && $past(
-          profile_select[class_index]
-      ) |-> $stable(
-          profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
-      ))
+      assert property (@(posedge clk) disable iff (rst)
+          !previous_rst && previous_select[class_index]
+          |-> profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
+          == previous_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH])
       else $error("class %0d buffer 1 changed while active", class_index);
 
       inactive_written_at_flip :
-      assert property (@(posedge clk) disable iff (rst) !$past(
-          rst
-      ) && !($stable(
-          profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
-      ) && $stable(
-          profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
-      )) |-> $changed(
-          profile_select[class_index]
-      ))
+      assert property (@(posedge clk) disable iff (rst)
+          !previous_rst
+          && (profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
+          != previous_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
+          || profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
+          != previous_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH])
+          |-> flipped[class_index])
       else $error("class %0d buffer changed without a flip", class_index);
     end
   endgenerate

@@ -46,4 +46,7 @@ interface lcc_csr_tb_if (
 
   logic        [             NUM_COUNTERS-1:0] count_increment;
 
+  // write commit inside the block, for stimulus that must meet it
+  logic                                        write_commit_probe;
+
 endinterface

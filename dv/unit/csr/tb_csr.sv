@@ -31,6 +31,8 @@ module tb_csr;
 
   always @(posedge clk) bus.cycle <= bus.cycle + 1;
 
+  assign bus.write_commit_probe = dut.write_commit;
+
   lcc_csr #(
       .NUM_CONN (NUM_CONN),
       .NUM_PATHS(NUM_PATHS),
@@ -534,7 +536,31 @@ module tb_csr;
       end
     end
     read_check(COUNTER + 12'(4 * COUNT_CMD_REFUSED));
+
+    // a busy refusal in the cycle in which the store refuses the running command
+    store.refuse_percent = 100;
+    store.max_done_delay = 0;
+    for (int iteration = 0; iteration < 5; iteration++) begin
+      int unsigned received_before = store.received;
+      store.hold = 1;
+      store.release_on_write = 1;
+      write(CMD_CONN, {13'd0, 3'($urandom), 3'd0, 13'($urandom_range(0, NUM_CONN - 1))});
+      issue_command(CMD_OPEN);
+      while (store.received == received_before) @(negedge clk);
+      issue_command(CMD_CLOSE);
+      wait_command_done();
+      check(store.completed == received_before + 1, "store did not complete the held command");
+      store.hold = 0;
+      store.release_on_write = 0;
+      model.cmd_busy = 0;
+      model.cmd_done = 1;
+      model.cmd_refused = 1;
+      model.counter[COUNT_CMD_REFUSED] += 2;
+      read_check(CMD_STATUS);
+      read_check(COUNTER + 12'(4 * COUNT_CMD_REFUSED));
+    end
     store.refuse_percent = 0;
+    store.max_done_delay = 12;
   endtask
 
   // profile applies
@@ -588,12 +614,52 @@ module tb_csr;
     end
   endtask
 
+  // A read returns the registers of one cycle, a fixed number of cycles
+  // after its address handshake. The offset is found from STATUS.init_done,
+  // which the testbench drives, and is then used to time STATUS.apply_busy.
+  int read_offset = -1;
+
+  task automatic calibrate_read_offset();
+    int low = 0;
+    int high = 16;
+    bit saved = bus.init_done;
+    for (int trial = 0; trial < 80; trial++) begin
+      bit level = trial[0];
+      bit [31:0] data;
+      int toggle;
+      bus.init_done = !level;
+      wait_cycles($urandom_range(1, 4));
+      fork
+        begin
+          wait_cycles($urandom_range(0, 5));
+          bus.init_done = level;
+          toggle = bus.cycle;
+        end
+        begin
+          bit [1:0] response;
+          master.read(STATUS, data, response);
+        end
+      join
+      if (data[0] == level) begin
+        if (toggle - int'(master.last_ar_handshake) > low) low = toggle - master.last_ar_handshake;
+      end else begin
+        if (toggle - int'(master.last_ar_handshake) < high)
+          high = toggle - master.last_ar_handshake;
+      end
+    end
+    bus.init_done = saved;
+    check(low + 1 == high, $sformatf("read offset not fixed, between %0d and %0d", low, high - 1));
+    read_offset = low;
+    $display("read offset %0d cycles after the address handshake", read_offset);
+  endtask
+
   task automatic test_apply();
     bit accepted;
     bit [31:0] data;
     int class_index;
     int unsigned busy_reads;
     int unsigned idle_reads;
+    int drain_targets[] = '{8, 16, 32, 48, 60, 61, 62, 63, 64, 65, 66};
 
     // each invalid field, then the boundary cases that pass
     for (int reason = 0; reason < 10; reason++) begin
@@ -632,6 +698,7 @@ module tb_csr;
     end
 
     // busy refusal and the drain length
+    calibrate_read_offset();
     wait_apply_idle();
     write_staging(model.random_valid_profile());
     apply(3, accepted);
@@ -643,19 +710,35 @@ module tb_csr;
     idle_reads = 0;
     while (idle_reads < 3) begin
       int unsigned flip = monitor.last_flip;
+      int unsigned sample;
       read(STATUS, data);
-      if (master.last_ar_handshake >= flip && master.last_r_handshake <= flip + APPLY_DRAIN_CYCLES - 1) begin
-        check(data[STATUS_APPLY_BUSY], $sformatf(
-              "apply_busy low %0d cycles after the flip", master.last_r_handshake - flip));
-      end
-      if (master.last_ar_handshake >= flip + APPLY_DRAIN_CYCLES) begin
-        check(!data[STATUS_APPLY_BUSY], $sformatf(
-              "apply_busy high %0d cycles after the flip", master.last_ar_handshake - flip));
-      end
+      sample = master.last_ar_handshake + read_offset;
+      check(data[STATUS_APPLY_BUSY] == (sample >= flip && sample < flip + APPLY_DRAIN_CYCLES),
+            $sformatf(
+            "apply_busy %0d in the cycle %0d after the flip", data[STATUS_APPLY_BUSY], sample - flip
+            ));
       if (data[STATUS_APPLY_BUSY]) busy_reads++;
       else idle_reads++;
     end
     check(busy_reads > 3, "apply_busy seen in too few reads");
+
+    // reads aimed at the edges of the drain window
+    foreach (drain_targets[target_index]) begin
+      int unsigned flip;
+      int unsigned sample;
+      wait_apply_idle();
+      apply(target_index % NUM_CLASSES, accepted);
+      check(accepted, "apply after the drain refused");
+      flip = monitor.last_flip;
+      master.max_gap = 0;
+      while (bus.cycle + 1 + read_offset < flip + drain_targets[target_index]) @(negedge clk);
+      read(STATUS, data);
+      master.max_gap = 3;
+      sample = master.last_ar_handshake + read_offset;
+      check(data[STATUS_APPLY_BUSY] == (sample < flip + APPLY_DRAIN_CYCLES), $sformatf(
+            "apply_busy %0d in the cycle %0d after the flip", data[STATUS_APPLY_BUSY], sample - flip
+            ));
+    end
     apply(4, accepted);
     check(accepted, "apply after the drain refused");
     read_active(4);
