@@ -1,0 +1,158 @@
+Connection store
+================
+
+The connection store holds the state of every connection and runs the four
+operation types on it: arrival (ENQ), release (REL), feedback (FB) and
+maintenance commands (CMD). Connections are spread over four banks by
+``conn[1:0]``. Each bank has a record array, a queue array, a pacing array
+and a path array, each a ``lcc_ram_1r1w`` of NUM_CONN / 4 entries. The pool
+link array (NUM_REQ entries of next node and next length) is shared by all
+banks.
+
+Every operation type has one datapath that serves all four banks. Each cycle
+every bank accepts at most one operation, so at most four operations issue
+together, one of each type and each in its own bank. An operation reads all
+four arrays of its bank in its issue cycle (stage 0) and receives the data in
+stage 2. Each array is written at one fixed stage, the same for every
+operation type, so an array sees at most one read and one write a cycle.
+
+Arrays
+------
+
+============  =====================================================  ======  ============
+Array         Fields                                                 Width   Write stage
+============  =====================================================  ======  ============
+record        active, generation, class, incarnation, min_rtt,        183     10
+              min_start, srtt, ecn_fraction, last_decrease, cwnd,
+              inflight, ai_count, state, two linked flags
+queue         head, head length, tail, pending                       50      9
+pacing        pace, next_release                                     64      19
+path          NUM_PATHS slots of 16 bits                             256     5
+pool link     next node, next length, by node                        26      ENQ stage 2
+============  =====================================================  ======  ============
+
+Widths are for NUM_REQ = 4096 and NUM_PATHS = 16.
+
+Forwarding
+----------
+
+The fields are split into groups. Each operation type reads a group in one
+stage and, if it writes the group, writes it in one stage. When an operation
+finishes a group it places the value in the group's slot for its bank and
+stage, and the value moves with the operation until the array write stage
+and on for as many stages as the write stage. A reader searches the slots of
+its bank from its own stage + 1 to its stage + the write stage and takes the
+nearest one of its connection, which is the youngest older writer. Without a
+match the RAM value is current, because every older writer not in the slots
+wrote before the reader's RAM read. The RAM write data is the content of the
+slots at the write stage, so the write needs no selection by operation type.
+
+Operations that write a group without changing it (ENQ and REL on the delay
+fields, for example) pass on the value they read. The slots keep the stored
+value and, for cwnd, srtt and pace, also the bounded value, so that the
+one-cycle recurrences on cwnd and inflight add no clamp after the forwarding
+multiplexer. Forwarding between two operations of one connection happens only
+when both sampled the same profile selection.
+
+Stage plan
+----------
+
+=====  =====================================  ===========================  ===================
+Stage  FB                                     ENQ                          REL
+=====  =====================================  ===========================  ===================
+0      issue, RAM read                        issue, RAM read              issue, RAM read
+1      stateless checks, ECN sample
+2      identity, stateful checks              identity, queue check and    identity, stale
+                                              append, pool link write      check, head, pool
+                                                                           link read
+3      min step                               reject record, free          pace_eff, release
+                                                                           product starts
+4      outlier step, path slot update                                      path selection
+                                                                           starts, link data
+5      srtt step, ECN average, excess step                                 product done
+6      terms
+7      decide                                                              path selected
+8      apply, ``fb_window_valid``             window read                  window step
+9      wake, pace starts                      schedule step                release time, state
+10     insert                                 insert                       record, insert,
+                                                                           free
+18     pace final
+=====  =====================================  ===========================  ===================
+
+CMD reads the RAM values in stage 2 and writes every group there. A CLOSE
+with pending requests hands the detached list to the flush walker, which
+reads the pool link array in cycles where REL does not, one request every
+three cycles, and sends a CLOSED reject and a freed node for each.
+
+Final stages of the field groups:
+
+===============================  ====  ====  ====  ===
+Group                            FB    ENQ   REL   CMD
+===============================  ====  ====  ====  ===
+active, generation, class, inc.  2     2     2     2
+min_rtt, min_start               3     3     3     2
+srtt, ecn_fraction               5     5     5     2
+last_decrease                    7     7     7     2
+cwnd, inflight, ai_count         8     8     8     2
+state, linked flags              9     9     9     2
+head, head length                      2     8     2
+tail                                   2     8     2
+pending                                2     8     2
+pace                             18          3     2
+next_release                     9           9     2
+path slots                       4                 2
+===============================  ====  ====  ====  ===
+
+Issue holds
+-----------
+
+An operation waits at issue while an older operation of the same connection
+in its bank would not have finished a group that the newer one reads by the
+time it reads it. Operations of other connections in other banks issue past
+it. The holds are these.
+
+=================  ===================  ==========================================
+Younger            Older                Held while the older one is at stage
+=================  ===================  ==========================================
+ENQ                REL                  1 to 6 (pending, head, tail)
+REL                REL                  1 to 6 (head)
+REL                FB                   1 to 15 (pace)
+CMD                any                  1 to 19 (all fields read from the RAM)
+any                any, other profile   1 to 28 (profile selection changed)
+=================  ===================  ==========================================
+
+FB is never held by FB, ENQ or REL. It is held only when the profile
+selection changed while an older operation of its connection is in flight.
+
+Issue and credits
+-----------------
+
+ENQ and REL have a four-entry queue per bank. FB has a two-entry queue for
+all banks and also issues straight from ``s_fb`` when its bank is free.
+``s_fb_ready`` is low while two feedback records wait. Where FB and grant work
+want the same bank, a priority bit per bank alternates between them, so FB
+loses a bank for at most one cycle. REL and ENQ alternate the first choice
+of the remaining banks and rotate over banks. CMD takes a bank no other
+client takes and, after 15 cycles of waiting, takes its bank from ENQ and
+REL.
+
+ENQ and REL issue only with an output credit (sources 1 and 2) and with at
+least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
+insert credits. Every unused reservation is cancelled in the operation's
+final stage.
+
+Latency
+-------
+
+With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
+accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. With one
+record waiting ahead and one lost bank cycle it rises 11 cycles after the
+acceptance, which is the budget of 12 from the handshake.
+
+Reset
+-----
+
+After reset the store writes zeros to every entry of the four bank arrays,
+all banks in parallel, and raises ``init_done`` after NUM_CONN / 4 cycles.
+The pool link array needs no clearing, since a link is always written before
+it is read.
