@@ -499,6 +499,9 @@ package lcc_tb_pkg;
     lcc_fb_event            deferred           [ $];
     // feedback counters 13 to 18 charged by this candidate
     int unsigned            fb_counts          [ 6];
+    // counts of merged candidates that reached this state range over
+    // fb_counts to fb_counts + fb_spread
+    int unsigned            fb_spread          [ 6];
 
     function lcc_conn_state copy();
       lcc_conn_state other = new();
@@ -523,6 +526,7 @@ package lcc_tb_pkg;
       other.release_lower = release_lower;
       other.deferred = deferred;
       other.fb_counts = fb_counts;
+      other.fb_spread = fb_spread;
       return other;
     endfunction
 
@@ -534,7 +538,7 @@ package lcc_tb_pkg;
           ecn_fraction != other.ecn_fraction || last_decrease != other.last_decrease ||
           next_release != other.next_release || pace != other.pace ||
           next_release_loose != other.next_release_loose || slot != other.slot ||
-          fb_counts != other.fb_counts || deferred.size() != other.deferred.size())
+          deferred.size() != other.deferred.size())
         return 0;
       foreach (deferred[i]) if (deferred[i] != other.deferred[i]) return 0;
       return 1;
@@ -1054,9 +1058,24 @@ package lcc_tb_pkg;
     function void prune_duplicates(lcc_conn_entry item);
       lcc_conn_state kept[$];
       foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
         bit duplicate = 0;
-        foreach (kept[j]) if (kept[j].same(item.candidates[i])) duplicate = 1;
-        if (!duplicate) kept.push_back(item.candidates[i]);
+        foreach (kept[j]) begin
+          if (!duplicate && kept[j].same(state)) begin
+            duplicate = 1;
+            // one state, with the counts of both orders as a range
+            foreach (state.fb_counts[c]) begin
+              longint unsigned low = min_u64(kept[j].fb_counts[c], state.fb_counts[c]);
+              longint unsigned high = max_u64(
+                  kept[j].fb_counts[c] + kept[j].fb_spread[c],
+                  state.fb_counts[c] + state.fb_spread[c]
+              );
+              kept[j].fb_counts[c] = 32'(low);
+              kept[j].fb_spread[c] = 32'(high - low);
+            end
+          end
+        end
+        if (!duplicate) kept.push_back(state);
       end
       if (kept.size() > 64) begin
         loosen(item, "more than 64 candidate states");
@@ -1358,7 +1377,6 @@ package lcc_tb_pkg;
         if (warnings <= 10) $display("NOTE cycle %0d: connection checks relaxed: %s", cycle, why);
       end
       item.loose = 1;
-      foreach (count_high[i]) if (i >= COUNT_FB_INACTIVE && i <= COUNT_RTT_OUTLIER) count_high[i]++;
     endfunction
 
     // outputs
@@ -1983,9 +2001,15 @@ package lcc_tb_pkg;
           longint unsigned entry_low = 64'hFFFF_FFFF;
           longint unsigned entry_high = 0;
           foreach (entries[conn].candidates[i]) begin
-            longint unsigned amount = entries[conn].candidates[i].fb_counts[index-13];
-            entry_low  = min_u64(entry_low, amount);
-            entry_high = max_u64(entry_high, amount);
+            lcc_conn_state state = entries[conn].candidates[i];
+            entry_low = min_u64(entry_low, state.fb_counts[index-13]);
+            entry_high = max_u64(entry_high, state.fb_counts[index-13] + state.fb_spread[index-13]);
+          end
+          // a loose connection no longer follows its window, so the
+          // counts that depend on it are unknown
+          if (entries[conn].loose && index >= COUNT_FB_ACKED_CLAMP) begin
+            entry_low  = 0;
+            entry_high = 64'hFFFF_FFFF;
           end
           if (entries[conn].candidates.size() != 0) begin
             low += entry_low;
@@ -2005,7 +2029,10 @@ package lcc_tb_pkg;
       count_high[index] = 0;
       if (index >= COUNT_FB_INACTIVE && index <= COUNT_RTT_OUTLIER)
         foreach (entries[conn])
-        foreach (entries[conn].candidates[i]) entries[conn].candidates[i].fb_counts[index-13] = 0;
+        foreach (entries[conn].candidates[i]) begin
+          entries[conn].candidates[i].fb_counts[index-13] = 0;
+          entries[conn].candidates[i].fb_spread[index-13] = 0;
+        end
     endfunction
 
     function void final_checks();
