@@ -1,0 +1,142 @@
+Lermano-CC architecture
+=======================
+
+Lermano-CC is built as a set of units around one connection store. Requests
+enter through the intake, feedback through the feedback skid, and both
+become operations on the store. The store runs four operation pipelines that
+share four banks of connection state. Pacing nodes move from the store into
+the pacing calendar and come back as release operations once they are due.
+Every record that leaves the block passes through one output merge. This
+manual describes the units as built. The ports, records, registers and
+arithmetic are defined in the interface specification.
+
+Block diagram
+-------------
+
+::
+
+  s_axis_txreq -> skid -> lcc_admit -----------> ENQ --+
+                          (range, length,              |   lcc_conn_store
+                           pool node)                  |   4 banks by conn[1:0]
+  s_axis_fb ----> skid ----------------------------> FB --+-> record, queue, pacing and
+                  (tagged with the event time)         |   path arrays, pool links
+  lcc_calendar -> ready lists -> lcc_wrr ---------> REL -+   issue, forwarding, holds
+  lcc_csr ----------------------------------------> CMD -+   ENQ, REL, FB, CMD pipelines
+                                                            |
+          wheel inserts <-----------------------------------+
+          records (grants, rejects) -> lcc_out -> skid -> m_axis_txgnt
+          intake rejects ------------> lcc_out
+  s_axil <-> lcc_csr: profiles, commands, counters, connection read
+
+Units
+-----
+
+==================  =========================================================
+Module              Role
+==================  =========================================================
+lcc_top             engine time, skid buffers, sweep completion, wiring
+lcc_skid            two-entry skid buffer with registered ready and valid
+lcc_admit           request intake checks, pool free map with a two-level
+                    find-first, one node a cycle
+lcc_conn_store      banked connection state, client queues, issue
+                    arbitration, forwarding, the ENQ, REL, FB and CMD
+                    pipelines, close flush, credits
+lcc_store_forward   forwarding slots and search for one field group
+lcc_fb_validate     stateless and stateful feedback checks
+lcc_delay_est       windowed minimum, outlier filter, srtt average
+lcc_ecn_est         marked-fraction sample and average
+lcc_ctrl_law        excess, terms, decision and window update steps
+lcc_recip           reciprocal of cwnd, table and one Newton step
+lcc_pace            pace from srtt and the reciprocal, clamped
+lcc_sched           ENQ, REL and wake decisions on the window rule
+lcc_release_product length times pace, two multiply stages
+lcc_release_time    release time and next release time
+lcc_path_sel        path selection pipeline, score update, entropy
+lcc_calendar        pacing wheel with fine and coarse levels, overflow list,
+                    ready lists (sub-modules lcc_cal_*)
+lcc_wrr             weighted round robin over the class ready lists
+lcc_out             output merge of four sources with credits
+lcc_csr             AXI4-Lite registers, profiles, commands, counters
+lcc_ram_1r1w        RAM wrapper, behavioural or tiled from macros
+lcc_fifo            flop FIFO
+==================  =========================================================
+
+Clock, reset and start-up
+-------------------------
+
+There is one clock of 2.2 ns and one synchronous reset. The engine time
+register takes the larger of itself and ``time_ns`` every cycle, and a
+backward step pulses the TIME_BACKWARD counter. The feedback skid stores each
+record with the low 32 bits of the engine time of the next cycle, which is
+the event time the specification gives.
+
+After reset the store writes zeros over its four bank arrays, all banks in
+parallel, in NUM_CONN / 4 cycles. The calendar qualifies every RAM entry by
+reset flops and is ready after 32 cycles, and the pool free map resets to
+all free in flops. The top level ANDs the three done signals into one
+registered init_done, which opens the request and feedback skids and is
+STATUS.init_done. The skids also gate their ready with reset, so no transfer
+is taken while reset is high.
+
+Operation flow
+--------------
+
+A request that passes intake holds a pool node and becomes an ENQ operation.
+ENQ appends the node to the connection's queue and writes the pool link of
+the old tail in its stage 2, so any later REL of the connection reads the
+new link from the RAM. An idle connection is scheduled, and its pacing node
+goes to the calendar through the store's insert queue.
+
+The calendar appends a due node to its class's ready list. The weighted
+round robin pops one node a cycle and hands it to the store as a REL
+operation. REL pops the head request, checks the window, selects the path,
+computes the release time and writes the grant or WINDOW reject to the
+output merge. It then reschedules or parks the connection.
+
+A feedback record issues as an FB operation straight from the skid when its
+bank is free. Its stateless checks run in stages 0 and 1, and its state
+updates run as one-cycle recurrences from stage 3 to stage 8. The new cwnd
+and inflight are final in stage 8, nine cycles after the handshake without
+waiting. The pace follows through the reciprocal pipeline and is final in
+stage 18.
+
+The stage plan, the field groups with their final stages, the forwarding
+slots and the issue holds are given in the Connection store manual. The
+wheel structure, the port use of each calendar array and the release bound
+are given in the Pacing calendar manual.
+
+Flow control
+------------
+
+Pipelines never stall after issue. ENQ and REL issue only with an output
+credit and with wheel insert credits in hand, and FB needs insert credits
+only, so a stalled output stops grant work and never feedback. The output
+merge keeps a FIFO of 16 records and a credit counter for each store source,
+and the intake's rejects enter it through valid and ready. The feedback
+client accepts a record only while fewer than two wait for their bank, which
+bounds the issue wait of any feedback event.
+
+RAM budget
+----------
+
+Every array is a ``lcc_ram_1r1w``. In synthesis an array of more than 4,096
+bits is tiled from the platform's 128 x 64 register-file macros, and smaller
+arrays stay in flops. The counts below are from Yosys elaboration of the
+wrapper with the sizes listed. They were not taken from a synthesis of the
+whole block, which was not run.
+
+===========================  ================  =======  ===============  =======
+Array                        Full size         Macros   Place and route  Macros
+===========================  ================  =======  ===============  =======
+store records                8,192 x 183       192      1,024 x 183      24
+store queues                 8,192 x 50        64       1,024 x 50       8
+store pacing words           8,192 x 64        64       1,024 x 64       8
+store path rows              8,192 x 256       256      1,024 x 128      16
+pool links                   4,096 x 26        32       1,024 x 26       8
+pacing calendar, ten arrays  3.82 Mbit         928      2,048 nodes      256
+===========================  ================  =======  ===============  =======
+
+The calendar needs more RAM than the plan's single node array, because each
+writer and reader pair of its lists has an array of its own so that inserts,
+cascade, rescan and drain never share a port. The Pacing calendar manual
+lists the arrays.
