@@ -16,13 +16,13 @@ Block diagram
 ::
 
   s_axis_txreq -> skid -> lcc_admit -----------> ENQ --+
-                          (range, length,              |   lcc_conn_store
-                           pool node)                  |   4 banks by conn[1:0]
+                           (range, length,              |   lcc_conn_store
+                            pool node)                  |   4 banks by conn[1:0]
   s_axis_fb ----> skid ----------------------------> FB --+-> record, queue, pacing and
                   (tagged with the event time)         |   path arrays, pool links
   lcc_calendar -> ready lists -> lcc_wrr ---------> REL -+   issue, forwarding, holds
   lcc_csr ----------------------------------------> CMD -+   ENQ, REL, FB, CMD pipelines
-                                                            |
+                                                             |
           wheel inserts <-----------------------------------+
           records (grants, rejects) -> lcc_out -> skid -> m_axis_txgnt
           intake rejects ------------> lcc_out
@@ -31,35 +31,35 @@ Block diagram
 Units
 -----
 
-==================  =========================================================
-Module              Role
-==================  =========================================================
-lcc_top             engine time, skid buffers, sweep completion, wiring
-lcc_skid            two-entry skid buffer with registered ready and valid
-lcc_admit           request intake checks, pool free map with a two-level
-                    find-first, one node a cycle
-lcc_conn_store      banked connection state, client queues, issue
-                    arbitration, forwarding, the ENQ, REL, FB and CMD
-                    pipelines, close flush, credits
-lcc_store_forward   forwarding slots and search for one field group
-lcc_fb_validate     stateless and stateful feedback checks
-lcc_delay_est       windowed minimum, outlier filter, srtt average
-lcc_ecn_est         marked-fraction sample and average
-lcc_ctrl_law        excess, terms, decision and window update steps
-lcc_recip           reciprocal of cwnd, table and one Newton step
-lcc_pace            pace from srtt and the reciprocal, clamped
-lcc_sched           ENQ, REL and wake decisions on the window rule
-lcc_release_product length times pace, two multiply stages
-lcc_release_time    release time and next release time
-lcc_path_sel        path selection pipeline, score update, entropy
-lcc_calendar        pacing wheel with fine and coarse levels, overflow list,
-                    ready lists (sub-modules lcc_cal_*)
-lcc_wrr             weighted round robin over the class ready lists
-lcc_out             output merge of four sources with credits
-lcc_csr             AXI4-Lite registers, profiles, commands, counters
-lcc_ram_1r1w        RAM wrapper, behavioural or tiled from macros
-lcc_fifo            flop FIFO
-==================  =========================================================
+===================  =========================================================
+Module               Role
+===================  =========================================================
+lcc_top              engine time, skid buffers, sweep completion, wiring
+lcc_skid             two-entry skid buffer with registered ready and valid
+lcc_admit            request intake checks, pool free map with a two-level
+                     find-first, one node a cycle
+lcc_conn_store       banked connection state, client queues, issue
+                     arbitration, forwarding, the ENQ, REL, FB and CMD
+                     pipelines, close flush, credits
+lcc_store_forward    forwarding slots and search for one field group
+lcc_fb_validate      stateless and stateful feedback checks
+lcc_delay_est        windowed minimum, outlier filter, srtt average
+lcc_ecn_est          marked-fraction sample and average
+lcc_ctrl_law         excess, terms, decision and window update steps
+lcc_recip            reciprocal of cwnd, table and one Newton step
+lcc_pace             pace from srtt and the reciprocal, clamped
+lcc_sched            ENQ, REL and wake decisions on the window rule
+lcc_release_product  length times pace, two multiply stages
+lcc_release_time     release time and next release time
+lcc_path_sel         path selection pipeline, score update, entropy
+lcc_calendar         pacing wheel with fine and coarse levels, overflow list,
+                     ready lists (sub-modules lcc_cal_*)
+lcc_wrr              weighted round robin over the class ready lists
+lcc_out              output merge of four sources with credits
+lcc_csr              AXI4-Lite registers, profiles, commands, counters
+lcc_ram_1r1w         RAM wrapper, behavioural or tiled from macros
+lcc_fifo             flop FIFO
+===================  =========================================================
 
 Clock, reset and start-up
 -------------------------
