@@ -5,49 +5,49 @@ module lcc_conn_store #(
     parameter MP_EN     = 1,
     parameter TRIM_EN   = 1
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst,
-    output wire                                 init_done,
-    input  wire [                         63:0] now_ns,
-    input  wire [                         19:0] rtt_horizon,
-    input  wire [                          7:0] profile_select,
-    input  wire [         8*PROFILE_WIDTH-1:0] profile_buffer0,
-    input  wire [         8*PROFILE_WIDTH-1:0] profile_buffer1,
-    input  wire                                 s_enq_valid,
-    output wire                                 s_enq_ready,
-    input  wire [                         12:0] s_enq_conn,
-    input  wire [                         13:0] s_enq_length,
-    input  wire [                          2:0] s_enq_class,
-    input  wire [       $clog2(NUM_REQ)-1:0] s_enq_node,
-    input  wire                                 s_fb_valid,
-    output wire                                 s_fb_ready,
-    input  wire [                        159:0] s_fb_data,
-    input  wire                                 s_rel_valid,
-    output wire                                 s_rel_ready,
-    input  wire [        $clog2(NUM_CONN):0] s_rel_node,
-    input  wire                                 s_cmd_valid,
-    output wire                                 s_cmd_ready,
-    input  wire [                          1:0] s_cmd_op,
-    input  wire [                         12:0] s_cmd_conn,
-    input  wire [                          2:0] s_cmd_class,
-    output wire                                 cmd_done,
-    output wire                                 cmd_refused,
-    output wire [                        255:0] cmd_read_data,
-    output wire                                 m_insert_valid,
-    input  wire                                 m_insert_ready,
-    output wire [        $clog2(NUM_CONN):0] m_insert_node,
-    output wire [                         31:0] m_insert_time,
-    output wire [                          2:0] m_insert_class,
-    output wire [                          2:0] out_reserve,
-    output wire [                          2:0] out_cancel,
-    output wire [                          2:0] out_push,
-    output wire [                        191:0] out_push_data,
-    input  wire [                          2:0] out_credit_ok,
-    output wire [                          2:0] free_valid,
-    output wire [     3*$clog2(NUM_REQ)-1:0] free_node,
-    output wire [                         22:0] count_increment,
-    output wire                                 fb_window_valid,
-    output wire [                         15:0] fb_window_sequence
+    input  wire                         clk,
+    input  wire                         rst,
+    output wire                         init_done,
+    input  wire [                 63:0] now_ns,
+    input  wire [                 19:0] rtt_horizon,
+    input  wire [                  7:0] profile_select,
+    input  wire [  8*PROFILE_WIDTH-1:0] profile_buffer0,
+    input  wire [  8*PROFILE_WIDTH-1:0] profile_buffer1,
+    input  wire                         s_enq_valid,
+    output wire                         s_enq_ready,
+    input  wire [                 12:0] s_enq_conn,
+    input  wire [                 13:0] s_enq_length,
+    input  wire [                  2:0] s_enq_class,
+    input  wire [  $clog2(NUM_REQ)-1:0] s_enq_node,
+    input  wire                         s_fb_valid,
+    output wire                         s_fb_ready,
+    input  wire [                159:0] s_fb_data,
+    input  wire                         s_rel_valid,
+    output wire                         s_rel_ready,
+    input  wire [   $clog2(NUM_CONN):0] s_rel_node,
+    input  wire                         s_cmd_valid,
+    output wire                         s_cmd_ready,
+    input  wire [                  1:0] s_cmd_op,
+    input  wire [                 12:0] s_cmd_conn,
+    input  wire [                  2:0] s_cmd_class,
+    output wire                         cmd_done,
+    output wire                         cmd_refused,
+    output wire [                255:0] cmd_read_data,
+    output wire                         m_insert_valid,
+    input  wire                         m_insert_ready,
+    output wire [   $clog2(NUM_CONN):0] m_insert_node,
+    output wire [                 31:0] m_insert_time,
+    output wire [                  2:0] m_insert_class,
+    output wire [                  2:0] out_reserve,
+    output wire [                  2:0] out_cancel,
+    output wire [                  2:0] out_push,
+    output wire [                191:0] out_push_data,
+    input  wire [                  2:0] out_credit_ok,
+    output wire [                  2:0] free_valid,
+    output wire [3*$clog2(NUM_REQ)-1:0] free_node,
+    output wire [                 22:0] count_increment,
+    output wire                         fb_window_valid,
+    output wire [                 15:0] fb_window_sequence
 );
 
   `include "lcc_defs.vh"
@@ -124,13 +124,13 @@ module lcc_conn_store #(
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
 
-  integer s;
-  integer b;
+  integer                s;
+  integer                b;
 
   // reset sweep
-  reg  [ADDR_WIDTH:0] sweep_reg;
-  reg                 init_done_reg;
-  wire                sweeping = !init_done_reg;
+  reg     [ADDR_WIDTH:0] sweep_reg;
+  reg                    init_done_reg;
+  wire                   sweeping = !init_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -147,9 +147,9 @@ module lcc_conn_store #(
   assign init_done = init_done_reg;
 
   // issue history per bank
-  reg                  history_valid_reg[0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
-  reg [           1:0] history_type_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
-  reg [ADDR_WIDTH-1:0] history_addr_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg                  history_valid_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg [           1:0] history_type_reg  [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
   reg [           7:0] history_select_reg[0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
 
   function hold_needed;
@@ -162,12 +162,15 @@ module lcc_conn_store #(
     begin
       hold_needed = 1'b0;
       for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
-        slot = op_bank * (HISTORY_DEPTH + 1) + age;
+        slot  = op_bank * (HISTORY_DEPTH + 1) + age;
         limit = 0;
         if (op_type == TYPE_CMD) limit = HOLD_CMD;
-        else if (op_type == TYPE_ENQ && history_type_reg[slot] == TYPE_REL) limit = HOLD_ENQ_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_REL) limit = HOLD_REL_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_FB) limit = HOLD_REL_BEHIND_FB;
+        else if (op_type == TYPE_ENQ && history_type_reg[slot] == TYPE_REL)
+          limit = HOLD_ENQ_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_REL)
+          limit = HOLD_REL_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_FB)
+          limit = HOLD_REL_BEHIND_FB;
         if (history_select_reg[slot] != profile_select) limit = HISTORY_DEPTH;
         if (history_valid_reg[slot] && history_addr_reg[slot] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
@@ -177,27 +180,27 @@ module lcc_conn_store #(
   endfunction
 
   // client queues
-  reg  [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
-  reg  [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
-  reg  [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
-  reg  [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
-  reg  [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
-  reg  [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
-  reg  [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
-  reg  [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
-  reg  [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
-  reg  [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
-  reg  [15:0] fb_accept_count_reg;
-  reg  [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  reg         enq_ready_reg;
-  reg         rel_ready_reg;
-  reg         fb_ready_reg;
-  reg         cmd_busy_reg;
-  reg         cmd_pending_reg;
-  reg  [1:0]  cmd_op_reg;
-  reg  [CONN_BITS-1:0] cmd_conn_reg;
-  reg  [2:0]  cmd_class_reg;
-  reg  [31:0] cmd_time_reg;
+  reg [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
+  reg [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
+  reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
+  reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
+  reg [15:0] fb_accept_count_reg;
+  reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
+  reg enq_ready_reg;
+  reg rel_ready_reg;
+  reg fb_ready_reg;
+  reg cmd_busy_reg;
+  reg cmd_pending_reg;
+  reg [1:0] cmd_op_reg;
+  reg [CONN_BITS-1:0] cmd_conn_reg;
+  reg [2:0] cmd_class_reg;
+  reg [31:0] cmd_time_reg;
 
   assign s_enq_ready = enq_ready_reg;
   assign s_rel_ready = rel_ready_reg;
@@ -211,7 +214,7 @@ module lcc_conn_store #(
   wire cmd_in_range = s_cmd_conn < NUM_CONN;
 
   // credits
-  reg  [$clog2(INSERT_DEPTH):0] insert_free_reg;
+  reg [$clog2(INSERT_DEPTH):0] insert_free_reg;
   wire insert_ok_fb = insert_free_reg >= 3;
   wire insert_ok_grant = insert_free_reg >= 3 + INSERT_FB_RESERVE;
 
@@ -267,7 +270,8 @@ module lcc_conn_store #(
     fb_cand_sequence[0] = fb_queue_sequence_reg[0];
     fb_cand_sequence[1] = fb_queue_sequence_reg[1];
     fb_cand_sequence[2] = fb_accept_count_reg;
-    cmd_can = cmd_pending_reg && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
+    cmd_can = cmd_pending_reg &&
+        !hold_needed(TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
     fb_wants = {NUM_BANKS{1'b0}};
     fb_issue = 1'b0;
     fb_pick = 2'd0;
@@ -354,8 +358,9 @@ module lcc_conn_store #(
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         count_next = enq_count_reg[b];
         if (enq_accept_in && s_enq_conn[1:0] == b) begin
-          enq_queue_reg[b*CLIENT_DEPTH+enq_write_reg[b]] <=
-              {s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:0]};
+          enq_queue_reg[b*CLIENT_DEPTH+enq_write_reg[b]] <= {
+            s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:0]
+          };
           enq_write_reg[b] <= enq_write_reg[b] + 1'b1;
           count_next = count_next + 1'b1;
         end
@@ -429,7 +434,7 @@ module lcc_conn_store #(
         history_addr_reg[b*(HISTORY_DEPTH+1)+s]   <= history_addr_reg[b*(HISTORY_DEPTH+1)+s-1];
         history_select_reg[b*(HISTORY_DEPTH+1)+s] <= history_select_reg[b*(HISTORY_DEPTH+1)+s-1];
       end
-      history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b0;
+      history_valid_reg[b*(HISTORY_DEPTH+1)+1]  <= 1'b0;
       history_select_reg[b*(HISTORY_DEPTH+1)+1] <= profile_select;
       if (fb_issue && fb_issue_bank == b) begin
         history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
@@ -482,22 +487,22 @@ module lcc_conn_store #(
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      bank_rd_en[b] = 1'b0;
+      bank_rd_en[b]   = 1'b0;
       bank_rd_addr[b] = {ADDR_WIDTH{1'b0}};
       if (fb_issue && fb_issue_bank == b) begin
-        bank_rd_en[b] = 1'b1;
+        bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
       end
       if (enq_issue && enq_issue_bank == b) begin
-        bank_rd_en[b] = 1'b1;
+        bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
       end
       if (rel_issue && rel_issue_bank == b) begin
-        bank_rd_en[b] = 1'b1;
+        bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
       end
       if (cmd_issue && cmd_bank == b) begin
-        bank_rd_en[b] = 1'b1;
+        bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
       end
     end
@@ -619,91 +624,91 @@ module lcc_conn_store #(
   endfunction
 
   // pipeline stage registers
-  reg                    fb_valid_reg   [1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0]   fb_bank_reg    [1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0]   fb_addr_reg    [1:LAST_STAGE];
-  reg [127:0]            fb_record_reg  [1:LAST_STAGE];
-  reg [31:0]             fb_time_reg    [1:LAST_STAGE];
-  reg [7:0]              fb_select_reg  [1:LAST_STAGE];
-  reg [15:0]             fb_sequence_reg[1:LAST_STAGE];
-  reg                    fb_ok_reg      [2:LAST_STAGE];
-  reg                    fb_sample_valid_reg[2:LAST_STAGE];
-  reg [19:0]             fb_sample_reg  [2:LAST_STAGE];
-  reg                    fb_ecn_valid_reg[2:LAST_STAGE];
-  reg [15:0]             fb_ecn_sample_reg[2:LAST_STAGE];
-  reg                    fb_marked_reg  [2:LAST_STAGE];
-  reg                    fb_event_reg   [3:LAST_STAGE];
-  reg [2:0]              fb_class_reg   [3:LAST_STAGE];
-  reg                    fb_incarnation_reg[3:LAST_STAGE];
+  reg fb_valid_reg[1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0] fb_bank_reg[1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0] fb_addr_reg[1:LAST_STAGE];
+  reg [127:0] fb_record_reg[1:LAST_STAGE];
+  reg [31:0] fb_time_reg[1:LAST_STAGE];
+  reg [7:0] fb_select_reg[1:LAST_STAGE];
+  reg [15:0] fb_sequence_reg[1:LAST_STAGE];
+  reg fb_ok_reg[2:LAST_STAGE];
+  reg fb_sample_valid_reg[2:LAST_STAGE];
+  reg [19:0] fb_sample_reg[2:LAST_STAGE];
+  reg fb_ecn_valid_reg[2:LAST_STAGE];
+  reg [15:0] fb_ecn_sample_reg[2:LAST_STAGE];
+  reg fb_marked_reg[2:LAST_STAGE];
+  reg fb_event_reg[3:LAST_STAGE];
+  reg [2:0] fb_class_reg[3:LAST_STAGE];
+  reg fb_incarnation_reg[3:LAST_STAGE];
   reg [RECORD_WIDTH-1:0] fb_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0]  fb_raw_queue_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0] fb_raw_queue_reg[3:LAST_STAGE];
   reg [PACING_WIDTH-1:0] fb_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0]    fb_raw_path_reg[3:LAST_STAGE];
-  reg [19:0]             fb_min_reg     [4:LAST_STAGE];
-  reg                    fb_pass_reg    [4:LAST_STAGE];
-  reg                    fb_srtt_valid_reg[5:LAST_STAGE];
-  reg [15:0]             fb_excess_reg  [6:LAST_STAGE];
-  reg                    fb_below_reg   [6:LAST_STAGE];
-  reg [23:0]             fb_srtt_pre_reg[6:LAST_STAGE];
-  reg [15:0]             fb_ecn_pre_reg [6:LAST_STAGE];
-  reg [23:0]             fb_srtt_new_reg[6:LAST_STAGE];
-  reg [15:0]             fb_term_delay_reg[7:LAST_STAGE];
-  reg [7:0]              fb_term_ecn_reg[7:LAST_STAGE];
-  reg                    fb_decrease_reg[8:LAST_STAGE];
-  reg                    fb_increase_reg[8:LAST_STAGE];
-  reg [8:0]              fb_factor_reg  [8:LAST_STAGE];
-  reg [21:0]             fb_cwnd_new_reg[9:LAST_STAGE];
-  reg [21:0]             fb_inflight_new_reg[9:LAST_STAGE];
-  reg                    fb_insert_reg  [10:LAST_STAGE];
-  reg [31:0]             fb_next_release_reg[10:LAST_STAGE];
+  reg [ROW_WIDTH-1:0] fb_raw_path_reg[3:LAST_STAGE];
+  reg [19:0] fb_min_reg[4:LAST_STAGE];
+  reg fb_pass_reg[4:LAST_STAGE];
+  reg fb_srtt_valid_reg[5:LAST_STAGE];
+  reg [15:0] fb_excess_reg[6:LAST_STAGE];
+  reg fb_below_reg[6:LAST_STAGE];
+  reg [23:0] fb_srtt_pre_reg[6:LAST_STAGE];
+  reg [15:0] fb_ecn_pre_reg[6:LAST_STAGE];
+  reg [23:0] fb_srtt_new_reg[6:LAST_STAGE];
+  reg [15:0] fb_term_delay_reg[7:LAST_STAGE];
+  reg [7:0] fb_term_ecn_reg[7:LAST_STAGE];
+  reg fb_decrease_reg[8:LAST_STAGE];
+  reg fb_increase_reg[8:LAST_STAGE];
+  reg [8:0] fb_factor_reg[8:LAST_STAGE];
+  reg [21:0] fb_cwnd_new_reg[9:LAST_STAGE];
+  reg [21:0] fb_inflight_new_reg[9:LAST_STAGE];
+  reg fb_insert_reg[10:LAST_STAGE];
+  reg [31:0] fb_next_release_reg[10:LAST_STAGE];
 
-  reg                    enq_valid_reg  [1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0]   enq_bank_reg   [1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0]   enq_addr_reg   [1:LAST_STAGE];
-  reg [LENGTH_WIDTH-1:0] enq_length_reg [1:LAST_STAGE];
-  reg [2:0]              enq_class_reg  [1:LAST_STAGE];
-  reg [POOL_WIDTH-1:0]   enq_node_reg   [1:LAST_STAGE];
-  reg [31:0]             enq_time_reg   [1:LAST_STAGE];
-  reg [7:0]              enq_select_reg [1:LAST_STAGE];
-  reg                    enq_accept_reg [3:LAST_STAGE];
-  reg [7:0]              enq_reason_reg [3:LAST_STAGE];
-  reg                    enq_incarnation_reg[3:LAST_STAGE];
-  reg                    enq_was_empty_reg[3:LAST_STAGE];
+  reg enq_valid_reg[1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0] enq_bank_reg[1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0] enq_addr_reg[1:LAST_STAGE];
+  reg [LENGTH_WIDTH-1:0] enq_length_reg[1:LAST_STAGE];
+  reg [2:0] enq_class_reg[1:LAST_STAGE];
+  reg [POOL_WIDTH-1:0] enq_node_reg[1:LAST_STAGE];
+  reg [31:0] enq_time_reg[1:LAST_STAGE];
+  reg [7:0] enq_select_reg[1:LAST_STAGE];
+  reg enq_accept_reg[3:LAST_STAGE];
+  reg [7:0] enq_reason_reg[3:LAST_STAGE];
+  reg enq_incarnation_reg[3:LAST_STAGE];
+  reg enq_was_empty_reg[3:LAST_STAGE];
   reg [RECORD_WIDTH-1:0] enq_raw_record_reg[3:LAST_STAGE];
   reg [PACING_WIDTH-1:0] enq_raw_pacing_reg[3:LAST_STAGE];
-  reg [21:0]             enq_cwnd_eff_reg[9:LAST_STAGE];
-  reg [21:0]             enq_inflight_reg[9:LAST_STAGE];
-  reg                    enq_insert_reg [10:LAST_STAGE];
-  reg [31:0]             enq_next_release_reg[10:LAST_STAGE];
+  reg [21:0] enq_cwnd_eff_reg[9:LAST_STAGE];
+  reg [21:0] enq_inflight_reg[9:LAST_STAGE];
+  reg enq_insert_reg[10:LAST_STAGE];
+  reg [31:0] enq_next_release_reg[10:LAST_STAGE];
 
-  reg                    rel_valid_reg  [1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0]   rel_bank_reg   [1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0]   rel_addr_reg   [1:LAST_STAGE];
-  reg                    rel_node_incarnation_reg[1:LAST_STAGE];
-  reg [31:0]             rel_time_reg   [1:LAST_STAGE];
-  reg [7:0]              rel_select_reg [1:LAST_STAGE];
-  reg                    rel_stale_reg  [3:LAST_STAGE];
-  reg [2:0]              rel_class_reg  [3:LAST_STAGE];
-  reg [HEAD_WIDTH-1:0]   rel_head_reg   [3:LAST_STAGE];
+  reg rel_valid_reg[1:LAST_STAGE];
+  reg [BANK_WIDTH-1:0] rel_bank_reg[1:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0] rel_addr_reg[1:LAST_STAGE];
+  reg rel_node_incarnation_reg[1:LAST_STAGE];
+  reg [31:0] rel_time_reg[1:LAST_STAGE];
+  reg [7:0] rel_select_reg[1:LAST_STAGE];
+  reg rel_stale_reg[3:LAST_STAGE];
+  reg [2:0] rel_class_reg[3:LAST_STAGE];
+  reg [HEAD_WIDTH-1:0] rel_head_reg[3:LAST_STAGE];
   reg [RECORD_WIDTH-1:0] rel_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0]  rel_raw_queue_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0] rel_raw_queue_reg[3:LAST_STAGE];
   reg [PACING_WIDTH-1:0] rel_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0]    rel_raw_path_reg[3:LAST_STAGE];
-  reg [LINK_WIDTH-1:0]   rel_link_reg   [5:LAST_STAGE];
-  reg [29:0]             rel_product_reg[6:LAST_STAGE];
-  reg [15:0]             rel_entropy_reg[8:LAST_STAGE];
-  reg                    rel_grant_reg  [9:LAST_STAGE];
-  reg                    rel_reject_reg [9:LAST_STAGE];
-  reg                    rel_pop_reg    [9:LAST_STAGE];
-  reg                    rel_insert_reg [9:LAST_STAGE];
-  reg [1:0]              rel_state_reg  [9:LAST_STAGE];
-  reg [31:0]             rel_release_reg[10:LAST_STAGE];
-  reg [31:0]             rel_next_release_reg[10:LAST_STAGE];
+  reg [ROW_WIDTH-1:0] rel_raw_path_reg[3:LAST_STAGE];
+  reg [LINK_WIDTH-1:0] rel_link_reg[5:LAST_STAGE];
+  reg [29:0] rel_product_reg[6:LAST_STAGE];
+  reg [15:0] rel_entropy_reg[8:LAST_STAGE];
+  reg rel_grant_reg[9:LAST_STAGE];
+  reg rel_reject_reg[9:LAST_STAGE];
+  reg rel_pop_reg[9:LAST_STAGE];
+  reg rel_insert_reg[9:LAST_STAGE];
+  reg [1:0] rel_state_reg[9:LAST_STAGE];
+  reg [31:0] rel_release_reg[10:LAST_STAGE];
+  reg [31:0] rel_next_release_reg[10:LAST_STAGE];
 
-  reg                    cmd_valid_reg  [1:3];
-  reg [1:0]              cmd_stage_op_reg[1:3];
-  reg                    cmd_refuse_reg;
-  reg [255:0]            cmd_read_reg;
+  reg cmd_valid_reg[1:3];
+  reg [1:0] cmd_stage_op_reg[1:3];
+  reg cmd_refuse_reg;
+  reg [255:0] cmd_read_reg;
 
   // bank read data by pipeline
   wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
@@ -761,8 +766,12 @@ module lcc_conn_store #(
 
   // pushes, port order FB, ENQ, REL, CMD
   wire [3:0] record_push_valid;
-  wire [4*BANK_WIDTH-1:0] record_push_bank_2 = {cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]};
-  wire [4*ADDR_WIDTH-1:0] record_push_addr_2 = {cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]};
+  wire [4*BANK_WIDTH-1:0] record_push_bank_2 = {
+    cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]
+  };
+  wire [4*ADDR_WIDTH-1:0] record_push_addr_2 = {
+    cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]
+  };
 
   // FB stage 1: stateless validation and ECN sample
   wire fb_drop_range;
@@ -1127,30 +1136,32 @@ module lcc_conn_store #(
       .NUM_PATHS(NUM_PATHS),
       .MP_EN    (MP_EN)
   ) u_rel_path (
-      .clk            (clk),
-      .rst            (rst),
-      .in_valid       (rel_valid_reg[REL_PATH_STAGE]),
-      .in_row         (path_value[ROW_WIDTH+:ROW_WIDTH]),
-      .in_path_count  (rel_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
-      .in_conn        ({{(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]}),
-      .out_valid      (rel_select_valid),
-      .out_slot       (rel_select_slot),
-      .out_entropy    (rel_select_entropy),
-      .update_valid   (1'b0),
-      .update_slot_in (16'd0),
-      .update_type    (3'd0),
-      .update_marked  (1'b0),
-      .ack_step       (4'd0),
-      .ecn_penalty    (4'd0),
-      .trim_penalty   (4'd0),
-      .bad_limit      (3'd0),
-      .score_init     (4'd0),
+      .clk(clk),
+      .rst(rst),
+      .in_valid(rel_valid_reg[REL_PATH_STAGE]),
+      .in_row(path_value[ROW_WIDTH+:ROW_WIDTH]),
+      .in_path_count(rel_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
+      .in_conn({
+        {(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]
+      }),
+      .out_valid(rel_select_valid),
+      .out_slot(rel_select_slot),
+      .out_entropy(rel_select_entropy),
+      .update_valid(1'b0),
+      .update_slot_in(16'd0),
+      .update_type(3'd0),
+      .update_marked(1'b0),
+      .ack_step(4'd0),
+      .ecn_penalty(4'd0),
+      .trim_penalty(4'd0),
+      .bad_limit(3'd0),
+      .score_init(4'd0),
       .update_slot_out(),
       .update_recycled(),
-      .entropy_conn   (13'd0),
-      .entropy_slot   (4'd0),
-      .entropy_epoch  (4'd0),
-      .entropy_value  ()
+      .entropy_conn(13'd0),
+      .entropy_slot(4'd0),
+      .entropy_epoch(4'd0),
+      .entropy_value()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -1165,7 +1176,7 @@ module lcc_conn_store #(
   // pool link array
   wire link_wr_en = enq_valid_reg[2] && enq_accept && enq_pending_now != 0;
   wire walk_read;
-  reg  [POOL_WIDTH-1:0] walk_node_reg;
+  reg [POOL_WIDTH-1:0] walk_node_reg;
   wire link_rd_en = (rel_valid_reg[2] && !rel_stale_2) || walk_read;
   wire [POOL_WIDTH-1:0] link_rd_addr = rel_valid_reg[2] ? rel_head_now[0+:POOL_WIDTH] : walk_node_reg;
   wire [LINK_WIDTH-1:0] link_rd_data;
@@ -1197,7 +1208,9 @@ module lcc_conn_store #(
   wire cmd_close_ok = cmd_is_close && cmd_active;
   wire cmd_refuse_2 = cmd_at_data && ((cmd_is_open && !cmd_open_ok) || (cmd_is_close && !cmd_close_ok) ||
       cmd_stage_op_reg[2] == CMD_NONE);
-  wire [21:0] cmd_cwnd_init = clamp_cwnd(cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile);
+  wire [21:0] cmd_cwnd_init = clamp_cwnd(
+      cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile
+  );
   wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
   wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
   wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
@@ -1217,12 +1230,14 @@ module lcc_conn_store #(
   wire cmd_write_record = cmd_at_data && (cmd_open_ok || cmd_close_ok);
   wire cmd_write_all = cmd_at_data && cmd_open_ok;
   wire [MIN_WIDTH-1:0] cmd_min_new = cmd_is_open ? {MIN_WIDTH{1'b0}} : cmd_rec[MIN_LSB+:MIN_WIDTH];
-  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 :
-      {clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_profile), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
+  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 : {clamp_srtt(
+      cmd_rec[DELAY_LSB+:24], cmd_profile
+  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
   wire [DECREASE_WIDTH-1:0] cmd_decrease_new = cmd_is_open ? cmd_last_decrease :
       cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
-  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} :
-      {clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_profile), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
+  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} : {clamp_cwnd(
+      cmd_rec[WINDOW_LSB+:22], cmd_profile
+  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
   wire [SCHED_WIDTH-1:0] cmd_sched_new = {cmd_linked, STATE_IDLE};
   wire [HEAD_WIDTH-1:0] cmd_head_new = cmd_rd_queue[0+:HEAD_WIDTH];
   wire [POOL_WIDTH-1:0] cmd_tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
@@ -1278,26 +1293,40 @@ module lcc_conn_store #(
   wire enq_push_2 = enq_valid_reg[2] && enq_accept;
   wire [HEAD_WIDTH-1:0] enq_head_new = enq_pending_now == 0 ? {enq_length_reg[2], enq_node_reg[2]} : enq_head_now;
   wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
-  wire [87:0] rel_window_new = {window_value[2*88+44+:44], rel_stale_reg[8] ? window_value[2*88+22+:22] :
-                                rel_inflight_out, window_value[2*88+:22]};
+  wire [87:0] rel_window_new = {
+    window_value[2*88+44+:44],
+    rel_stale_reg[8] ? window_value[2*88+22+:22] : rel_inflight_out,
+    window_value[2*88+:22]
+  };
   wire [HEAD_WIDTH-1:0] rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
   wire [31:0] rel_release_new = rel_grant_reg[9] ? rel_next_release_out : release_value[32+:32];
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(IDENT_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(2 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_2222), .SEARCH_STAGES(STAGES_2222[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(IDENT_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(2 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_2222),
+      .SEARCH_STAGES(STAGES_2222[23:0])
   ) u_ident (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
       .push_data({cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
       .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
       .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
-      .search_stored({rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]}),
-      .search_hit(ident_hit), .search_data(ident_value),
-      .write_valid(record_wr_valid), .write_addr(record_wr_addr), .write_data(ident_write)
+      .search_stored({
+        rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]
+      }),
+      .search_hit(ident_hit),
+      .search_data(ident_value),
+      .write_valid(record_wr_valid),
+      .write_addr(record_wr_addr),
+      .write_data(ident_write)
   );
 
   wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
@@ -1315,158 +1344,283 @@ module lcc_conn_store #(
   wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(MIN_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(3 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_3332), .SEARCH_STAGES(STAGES_3332[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(MIN_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(3 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_3332),
+      .SEARCH_STAGES(STAGES_3332[23:0])
   ) u_min (
-      .clk(clk), .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[3], enq_valid_reg[3] && enq_accept_reg[3], fb_event_reg[3]}),
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        cmd_write_record, rel_valid_reg[3], enq_valid_reg[3] && enq_accept_reg[3], fb_event_reg[3]
+      }),
       .push_bank({cmd_stage_bank, rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
-      .push_data({cmd_min_new, min_value[2*MIN_WIDTH+:MIN_WIDTH], min_value[MIN_WIDTH+:MIN_WIDTH],
-                  fb_min_start_out, fb_min_out}),
+      .push_data({
+        cmd_min_new,
+        min_value[2*MIN_WIDTH+:MIN_WIDTH],
+        min_value[MIN_WIDTH+:MIN_WIDTH],
+        fb_min_start_out,
+        fb_min_out
+      }),
       .search_bank({rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
       .search_addr({rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
-      .search_stored({rel_raw_record_reg[3][MIN_LSB+:MIN_WIDTH], enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
-                      fb_raw_record_reg[3][MIN_LSB+:MIN_WIDTH]}),
-      .search_hit(min_hit), .search_data(min_value),
-      .write_valid(aux_write_valid[0+:4]), .write_addr(aux_write_addr[0+:4*ADDR_WIDTH]), .write_data(min_write)
+      .search_stored({
+        rel_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
+        enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
+        fb_raw_record_reg[3][MIN_LSB+:MIN_WIDTH]
+      }),
+      .search_hit(min_hit),
+      .search_data(min_value),
+      .write_valid(aux_write_valid[0+:4]),
+      .write_addr(aux_write_addr[0+:4*ADDR_WIDTH]),
+      .write_data(min_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(64), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(5 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_5552), .SEARCH_STAGES(STAGES_5552[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(64),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(5 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_5552),
+      .SEARCH_STAGES(STAGES_5552[23:0])
   ) u_delay (
-      .clk(clk), .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[5], enq_valid_reg[5] && enq_accept_reg[5], fb_event_reg[5]}),
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        cmd_write_record, rel_valid_reg[5], enq_valid_reg[5] && enq_accept_reg[5], fb_event_reg[5]
+      }),
       .push_bank({cmd_stage_bank, rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
-      .push_data({cmd_delay_new, delay_value[2*64+:64], delay_value[64+:64],
-                  fb_srtt_eff_new, fb_fraction_out, fb_srtt_raw_new}),
+      .push_data({
+        cmd_delay_new,
+        delay_value[2*64+:64],
+        delay_value[64+:64],
+        fb_srtt_eff_new,
+        fb_fraction_out,
+        fb_srtt_raw_new
+      }),
       .search_bank({rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
       .search_addr({rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
-      .search_stored({delay_view(rel_raw_record_reg[5], rel_profile_5), delay_view(enq_raw_record_reg[5], enq_profile_5),
-                      delay_view(fb_raw_record_reg[5], fb_profile_5)}),
-      .search_hit(delay_hit), .search_data(delay_value),
-      .write_valid(aux_write_valid[4+:4]), .write_addr(aux_write_addr[4*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        delay_view(rel_raw_record_reg[5], rel_profile_5),
+        delay_view(enq_raw_record_reg[5], enq_profile_5),
+        delay_view(fb_raw_record_reg[5], fb_profile_5)
+      }),
+      .search_hit(delay_hit),
+      .search_data(delay_value),
+      .write_valid(aux_write_valid[4+:4]),
+      .write_addr(aux_write_addr[4*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(delay_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(DECREASE_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(7 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_7772), .SEARCH_STAGES(STAGES_7772[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(DECREASE_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(7 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_7772),
+      .SEARCH_STAGES(STAGES_7772[23:0])
   ) u_decrease (
-      .clk(clk), .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[7], enq_valid_reg[7] && enq_accept_reg[7], fb_event_reg[7]}),
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        cmd_write_record, rel_valid_reg[7], enq_valid_reg[7] && enq_accept_reg[7], fb_event_reg[7]
+      }),
       .push_bank({cmd_stage_bank, rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
-      .push_data({cmd_decrease_new, decrease_value[2*DECREASE_WIDTH+:DECREASE_WIDTH],
-                  decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH], fb_last_decrease_out}),
+      .push_data({
+        cmd_decrease_new,
+        decrease_value[2*DECREASE_WIDTH+:DECREASE_WIDTH],
+        decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
+        fb_last_decrease_out
+      }),
       .search_bank({rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
       .search_addr({rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
-      .search_stored({rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-                      enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-                      fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]}),
-      .search_hit(decrease_hit), .search_data(decrease_value),
-      .write_valid(aux_write_valid[8+:4]), .write_addr(aux_write_addr[8*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
+        enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
+        fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]
+      }),
+      .search_hit(decrease_hit),
+      .search_data(decrease_value),
+      .write_valid(aux_write_valid[8+:4]),
+      .write_addr(aux_write_addr[8*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(decrease_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(88), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(8 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_8882), .SEARCH_STAGES(STAGES_8882[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(88),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(8 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_8882),
+      .SEARCH_STAGES(STAGES_8882[23:0])
   ) u_window (
-      .clk(clk), .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[8], enq_valid_reg[8] && enq_accept_reg[8], fb_event_reg[8]}),
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        cmd_write_record, rel_valid_reg[8], enq_valid_reg[8] && enq_accept_reg[8], fb_event_reg[8]
+      }),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
-      .push_data({cmd_window_new, rel_window_new, window_value[88+:88],
-                  fb_cwnd_out, fb_ai_out, fb_inflight_out, fb_cwnd_out}),
+      .push_data({
+        cmd_window_new,
+        rel_window_new,
+        window_value[88+:88],
+        fb_cwnd_out,
+        fb_ai_out,
+        fb_inflight_out,
+        fb_cwnd_out
+      }),
       .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
       .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
-      .search_stored({window_view(rel_raw_record_reg[8], rel_profile_8), window_view(enq_raw_record_reg[8], enq_profile_8),
-                      window_view(fb_raw_record_reg[8], fb_profile_8)}),
-      .search_hit(window_hit), .search_data(window_value),
-      .write_valid(aux_write_valid[12+:4]), .write_addr(aux_write_addr[12*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        window_view(rel_raw_record_reg[8], rel_profile_8),
+        window_view(enq_raw_record_reg[8], enq_profile_8),
+        window_view(fb_raw_record_reg[8], fb_profile_8)
+      }),
+      .search_hit(window_hit),
+      .search_data(window_value),
+      .write_valid(aux_write_valid[12+:4]),
+      .write_addr(aux_write_addr[12*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(window_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(SCHED_WIDTH), .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(9 + RECORD_WRITE_STAGE), .NUM_PUSH(4), .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_9992), .SEARCH_STAGES(STAGES_9992[23:0])
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(SCHED_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(9 + RECORD_WRITE_STAGE),
+      .NUM_PUSH(4),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES(STAGES_9992),
+      .SEARCH_STAGES(STAGES_9992[23:0])
   ) u_sched_state (
-      .clk(clk), .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[9], enq_valid_reg[9] && enq_accept_reg[9], fb_event_reg[9]}),
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        cmd_write_record, rel_valid_reg[9], enq_valid_reg[9] && enq_accept_reg[9], fb_event_reg[9]
+      }),
       .push_bank({cmd_stage_bank, rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
-      .push_data({cmd_sched_new, rel_linked_new, rel_state_new, enq_linked_new, enq_state_out,
-                  fb_linked_new, fb_state_out}),
+      .push_data({
+        cmd_sched_new,
+        rel_linked_new,
+        rel_state_new,
+        enq_linked_new,
+        enq_state_out,
+        fb_linked_new,
+        fb_state_out
+      }),
       .search_bank({rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
       .search_addr({rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
-      .search_stored({rel_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH], enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
-                      fb_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH]}),
-      .search_hit(sched_hit), .search_data(sched_value),
-      .write_valid(aux_write_valid[16+:4]), .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        rel_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
+        enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
+        fb_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH]
+      }),
+      .search_hit(sched_hit),
+      .search_data(sched_value),
+      .write_valid(aux_write_valid[16+:4]),
+      .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(sched_write)
   );
 
   // queue groups, ports ENQ, REL, CMD
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(HEAD_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(9 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd9, 8'd2, 8'd2})
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(HEAD_WIDTH),
+      .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(9 + QUEUE_WRITE_STAGE),
+      .NUM_PUSH(3),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
+      .SEARCH_STAGES({8'd9, 8'd2, 8'd2})
   ) u_head (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({cmd_head_new, rel_head_new, enq_head_new}),
       .search_bank({fb_bank_reg[9], rel_bank_reg[2], enq_bank_reg[2]}),
       .search_addr({fb_addr_reg[9], rel_addr_reg[2], enq_addr_reg[2]}),
-      .search_stored({fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]}),
-      .search_hit(head_hit), .search_data(head_value),
-      .write_valid(queue_wr_valid), .write_addr(queue_wr_addr), .write_data(head_write)
+      .search_stored({
+        fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]
+      }),
+      .search_hit(head_hit),
+      .search_data(head_value),
+      .write_valid(queue_wr_valid),
+      .write_addr(queue_wr_addr),
+      .write_data(head_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(POOL_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(8 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(2),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd8, 8'd2})
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(POOL_WIDTH),
+      .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(8 + QUEUE_WRITE_STAGE),
+      .NUM_PUSH(3),
+      .NUM_SEARCH(2),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
+      .SEARCH_STAGES({8'd8, 8'd2})
   ) u_tail (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_node_reg[2]}),
       .search_bank({rel_bank_reg[8], enq_bank_reg[2]}),
       .search_addr({rel_addr_reg[8], enq_addr_reg[2]}),
-      .search_stored({rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]}),
-      .search_hit(tail_hit), .search_data(tail_value),
-      .write_valid(aux_write_valid[20+:4]), .write_addr(aux_write_addr[20*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]
+      }),
+      .search_hit(tail_hit),
+      .search_data(tail_value),
+      .write_valid(aux_write_valid[20+:4]),
+      .write_addr(aux_write_addr[20*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(tail_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(COUNT_WIDTH), .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(9 + QUEUE_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}), .SEARCH_STAGES({8'd9, 8'd8, 8'd2})
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(COUNT_WIDTH),
+      .WRITE_STAGE(QUEUE_WRITE_STAGE),
+      .LAST_STAGE(9 + QUEUE_WRITE_STAGE),
+      .NUM_PUSH(3),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
+      .SEARCH_STAGES({8'd9, 8'd8, 8'd2})
   ) u_pending (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_now + 1'b1}),
       .search_bank({fb_bank_reg[9], rel_bank_reg[8], enq_bank_reg[2]}),
       .search_addr({fb_addr_reg[9], rel_addr_reg[8], enq_addr_reg[2]}),
-      .search_stored({fb_raw_queue_reg[9][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
-                      rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
-                      enq_rd_queue[HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH]}),
-      .search_hit(pending_hit), .search_data(pending_value),
-      .write_valid(aux_write_valid[24+:4]), .write_addr(aux_write_addr[24*ADDR_WIDTH+:4*ADDR_WIDTH]),
+      .search_stored({
+        fb_raw_queue_reg[9][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
+        rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
+        enq_rd_queue[HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH]
+      }),
+      .search_hit(pending_hit),
+      .search_data(pending_value),
+      .write_valid(aux_write_valid[24+:4]),
+      .write_addr(aux_write_addr[24*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(pending_write)
   );
 
@@ -1475,45 +1629,73 @@ module lcc_conn_store #(
   wire [4*ADDR_WIDTH-1:0] pacing_aux_addr;
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(64), .WRITE_STAGE(PACING_WRITE_STAGE),
-      .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(1),
-      .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}), .SEARCH_STAGES(8'd3)
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(64),
+      .WRITE_STAGE(PACING_WRITE_STAGE),
+      .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE),
+      .NUM_PUSH(3),
+      .NUM_SEARCH(1),
+      .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}),
+      .SEARCH_STAGES(8'd3)
   ) u_pace_value (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_all, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
       .push_bank({cmd_stage_bank, rel_bank_reg[3], fb_bank_reg[FB_PACE_STAGE]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[3], fb_addr_reg[FB_PACE_STAGE]}),
       .push_data({cmd_pace_min, cmd_pace_min, pace_value, fb_pace, fb_pace}),
       .search_bank(rel_bank_reg[3]),
       .search_addr(rel_addr_reg[3]),
-      .search_stored({clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]}),
-      .search_hit(pace_hit), .search_data(pace_value),
-      .write_valid(pacing_wr_valid), .write_addr(pacing_wr_addr), .write_data(pace_write)
+      .search_stored({
+        clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]
+      }),
+      .search_hit(pace_hit),
+      .search_data(pace_value),
+      .write_valid(pacing_wr_valid),
+      .write_addr(pacing_wr_addr),
+      .write_data(pace_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(32), .WRITE_STAGE(PACING_WRITE_STAGE),
-      .LAST_STAGE(SCHED_STAGE + PACING_WRITE_STAGE), .NUM_PUSH(3), .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd9, 8'd9}), .SEARCH_STAGES({8'd9, 8'd9, 8'd9})
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(32),
+      .WRITE_STAGE(PACING_WRITE_STAGE),
+      .LAST_STAGE(SCHED_STAGE + PACING_WRITE_STAGE),
+      .NUM_PUSH(3),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES({8'd2, 8'd9, 8'd9}),
+      .SEARCH_STAGES({8'd9, 8'd9, 8'd9})
   ) u_release (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_all, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
       .push_bank({cmd_stage_bank, rel_bank_reg[9], fb_bank_reg[9]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[9], fb_addr_reg[9]}),
       .push_data({cmd_time_reg, rel_release_new, release_value[0+:32]}),
       .search_bank({enq_bank_reg[9], rel_bank_reg[9], fb_bank_reg[9]}),
       .search_addr({enq_addr_reg[9], rel_addr_reg[9], fb_addr_reg[9]}),
-      .search_stored({enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]}),
-      .search_hit(release_hit), .search_data(release_value),
-      .write_valid(pacing_aux_valid), .write_addr(pacing_aux_addr), .write_data(release_write)
+      .search_stored({
+        enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]
+      }),
+      .search_hit(release_hit),
+      .search_data(release_value),
+      .write_valid(pacing_aux_valid),
+      .write_addr(pacing_aux_addr),
+      .write_data(release_write)
   );
 
   lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH), .WIDTH(ROW_WIDTH), .WRITE_STAGE(PATH_WRITE_STAGE),
-      .LAST_STAGE(4 + PATH_WRITE_STAGE), .NUM_PUSH(2), .NUM_SEARCH(2),
-      .PUSH_STAGES({8'd2, 8'd4}), .SEARCH_STAGES({8'd4, 8'd4})
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(ROW_WIDTH),
+      .WRITE_STAGE(PATH_WRITE_STAGE),
+      .LAST_STAGE(4 + PATH_WRITE_STAGE),
+      .NUM_PUSH(2),
+      .NUM_SEARCH(2),
+      .PUSH_STAGES({8'd2, 8'd4}),
+      .SEARCH_STAGES({8'd4, 8'd4})
   ) u_path_row (
-      .clk(clk), .rst(rst),
+      .clk(clk),
+      .rst(rst),
       .push_valid({cmd_write_all, fb_event_reg[4]}),
       .push_bank({cmd_stage_bank, fb_bank_reg[4]}),
       .push_addr({cmd_stage_addr, fb_addr_reg[4]}),
@@ -1521,8 +1703,11 @@ module lcc_conn_store #(
       .search_bank({rel_bank_reg[4], fb_bank_reg[4]}),
       .search_addr({rel_addr_reg[4], fb_addr_reg[4]}),
       .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
-      .search_hit(path_hit), .search_data(path_value),
-      .write_valid(path_wr_valid), .write_addr(path_wr_addr), .write_data(path_wr_data)
+      .search_hit(path_hit),
+      .search_data(path_value),
+      .write_valid(path_wr_valid),
+      .write_addr(path_wr_addr),
+      .write_data(path_wr_data)
   );
 
   // array write data
@@ -1550,27 +1735,27 @@ module lcc_conn_store #(
   // pipeline registers
   always @(posedge clk) begin
     for (s = LAST_STAGE; s >= 2; s = s - 1) begin
-      fb_valid_reg[s]    <= fb_valid_reg[s-1];
-      fb_bank_reg[s]     <= fb_bank_reg[s-1];
-      fb_addr_reg[s]     <= fb_addr_reg[s-1];
-      fb_record_reg[s]   <= fb_record_reg[s-1];
-      fb_time_reg[s]     <= fb_time_reg[s-1];
-      fb_select_reg[s]   <= fb_select_reg[s-1];
-      fb_sequence_reg[s] <= fb_sequence_reg[s-1];
-      enq_valid_reg[s]   <= enq_valid_reg[s-1];
-      enq_bank_reg[s]    <= enq_bank_reg[s-1];
-      enq_addr_reg[s]    <= enq_addr_reg[s-1];
-      enq_length_reg[s]  <= enq_length_reg[s-1];
-      enq_class_reg[s]   <= enq_class_reg[s-1];
-      enq_node_reg[s]    <= enq_node_reg[s-1];
-      enq_time_reg[s]    <= enq_time_reg[s-1];
-      enq_select_reg[s]  <= enq_select_reg[s-1];
-      rel_valid_reg[s]   <= rel_valid_reg[s-1];
-      rel_bank_reg[s]    <= rel_bank_reg[s-1];
-      rel_addr_reg[s]    <= rel_addr_reg[s-1];
+      fb_valid_reg[s]             <= fb_valid_reg[s-1];
+      fb_bank_reg[s]              <= fb_bank_reg[s-1];
+      fb_addr_reg[s]              <= fb_addr_reg[s-1];
+      fb_record_reg[s]            <= fb_record_reg[s-1];
+      fb_time_reg[s]              <= fb_time_reg[s-1];
+      fb_select_reg[s]            <= fb_select_reg[s-1];
+      fb_sequence_reg[s]          <= fb_sequence_reg[s-1];
+      enq_valid_reg[s]            <= enq_valid_reg[s-1];
+      enq_bank_reg[s]             <= enq_bank_reg[s-1];
+      enq_addr_reg[s]             <= enq_addr_reg[s-1];
+      enq_length_reg[s]           <= enq_length_reg[s-1];
+      enq_class_reg[s]            <= enq_class_reg[s-1];
+      enq_node_reg[s]             <= enq_node_reg[s-1];
+      enq_time_reg[s]             <= enq_time_reg[s-1];
+      enq_select_reg[s]           <= enq_select_reg[s-1];
+      rel_valid_reg[s]            <= rel_valid_reg[s-1];
+      rel_bank_reg[s]             <= rel_bank_reg[s-1];
+      rel_addr_reg[s]             <= rel_addr_reg[s-1];
       rel_node_incarnation_reg[s] <= rel_node_incarnation_reg[s-1];
-      rel_time_reg[s]    <= rel_time_reg[s-1];
-      rel_select_reg[s]  <= rel_select_reg[s-1];
+      rel_time_reg[s]             <= rel_time_reg[s-1];
+      rel_select_reg[s]           <= rel_select_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 3; s = s - 1) begin
       fb_ok_reg[s]           <= fb_ok_reg[s-1];
@@ -1581,26 +1766,26 @@ module lcc_conn_store #(
       fb_marked_reg[s]       <= fb_marked_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 4; s = s - 1) begin
-      fb_event_reg[s]       <= fb_event_reg[s-1];
-      fb_class_reg[s]       <= fb_class_reg[s-1];
-      fb_incarnation_reg[s] <= fb_incarnation_reg[s-1];
-      fb_raw_record_reg[s]  <= fb_raw_record_reg[s-1];
-      fb_raw_queue_reg[s]   <= fb_raw_queue_reg[s-1];
-      fb_raw_pacing_reg[s]  <= fb_raw_pacing_reg[s-1];
-      fb_raw_path_reg[s]    <= fb_raw_path_reg[s-1];
-      enq_accept_reg[s]     <= enq_accept_reg[s-1];
-      enq_reason_reg[s]     <= enq_reason_reg[s-1];
+      fb_event_reg[s]        <= fb_event_reg[s-1];
+      fb_class_reg[s]        <= fb_class_reg[s-1];
+      fb_incarnation_reg[s]  <= fb_incarnation_reg[s-1];
+      fb_raw_record_reg[s]   <= fb_raw_record_reg[s-1];
+      fb_raw_queue_reg[s]    <= fb_raw_queue_reg[s-1];
+      fb_raw_pacing_reg[s]   <= fb_raw_pacing_reg[s-1];
+      fb_raw_path_reg[s]     <= fb_raw_path_reg[s-1];
+      enq_accept_reg[s]      <= enq_accept_reg[s-1];
+      enq_reason_reg[s]      <= enq_reason_reg[s-1];
       enq_incarnation_reg[s] <= enq_incarnation_reg[s-1];
-      enq_was_empty_reg[s]  <= enq_was_empty_reg[s-1];
-      enq_raw_record_reg[s] <= enq_raw_record_reg[s-1];
-      enq_raw_pacing_reg[s] <= enq_raw_pacing_reg[s-1];
-      rel_stale_reg[s]      <= rel_stale_reg[s-1];
-      rel_class_reg[s]      <= rel_class_reg[s-1];
-      rel_head_reg[s]       <= rel_head_reg[s-1];
-      rel_raw_record_reg[s] <= rel_raw_record_reg[s-1];
-      rel_raw_queue_reg[s]  <= rel_raw_queue_reg[s-1];
-      rel_raw_pacing_reg[s] <= rel_raw_pacing_reg[s-1];
-      rel_raw_path_reg[s]   <= rel_raw_path_reg[s-1];
+      enq_was_empty_reg[s]   <= enq_was_empty_reg[s-1];
+      enq_raw_record_reg[s]  <= enq_raw_record_reg[s-1];
+      enq_raw_pacing_reg[s]  <= enq_raw_pacing_reg[s-1];
+      rel_stale_reg[s]       <= rel_stale_reg[s-1];
+      rel_class_reg[s]       <= rel_class_reg[s-1];
+      rel_head_reg[s]        <= rel_head_reg[s-1];
+      rel_raw_record_reg[s]  <= rel_raw_record_reg[s-1];
+      rel_raw_queue_reg[s]   <= rel_raw_queue_reg[s-1];
+      rel_raw_pacing_reg[s]  <= rel_raw_pacing_reg[s-1];
+      rel_raw_path_reg[s]    <= rel_raw_path_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 5; s = s - 1) begin
       fb_min_reg[s]  <= fb_min_reg[s-1];
@@ -1649,89 +1834,89 @@ module lcc_conn_store #(
     end
 
     // stage 1
-    fb_valid_reg[1]    <= fb_issue;
-    fb_bank_reg[1]     <= fb_issue_bank;
-    fb_addr_reg[1]     <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
-    fb_record_reg[1]   <= fb_issue_data[127:0];
-    fb_time_reg[1]     <= fb_issue_data[159:128];
-    fb_select_reg[1]   <= profile_select;
-    fb_sequence_reg[1] <= fb_issue_sequence;
-    enq_valid_reg[1]   <= enq_issue;
-    enq_bank_reg[1]    <= enq_issue_bank;
-    enq_addr_reg[1]    <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
-    enq_length_reg[1]  <= enq_issue_entry[CONN_BITS+:LENGTH_WIDTH];
-    enq_class_reg[1]   <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+:CLASS_WIDTH];
-    enq_node_reg[1]    <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
-    enq_time_reg[1]    <= now_ns[31:0];
-    enq_select_reg[1]  <= profile_select;
-    rel_valid_reg[1]   <= rel_issue;
-    rel_bank_reg[1]    <= rel_issue_bank;
-    rel_addr_reg[1]    <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+    fb_valid_reg[1]             <= fb_issue;
+    fb_bank_reg[1]              <= fb_issue_bank;
+    fb_addr_reg[1]              <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+    fb_record_reg[1]            <= fb_issue_data[127:0];
+    fb_time_reg[1]              <= fb_issue_data[159:128];
+    fb_select_reg[1]            <= profile_select;
+    fb_sequence_reg[1]          <= fb_issue_sequence;
+    enq_valid_reg[1]            <= enq_issue;
+    enq_bank_reg[1]             <= enq_issue_bank;
+    enq_addr_reg[1]             <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+    enq_length_reg[1]           <= enq_issue_entry[CONN_BITS+:LENGTH_WIDTH];
+    enq_class_reg[1]            <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+:CLASS_WIDTH];
+    enq_node_reg[1]             <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
+    enq_time_reg[1]             <= now_ns[31:0];
+    enq_select_reg[1]           <= profile_select;
+    rel_valid_reg[1]            <= rel_issue;
+    rel_bank_reg[1]             <= rel_issue_bank;
+    rel_addr_reg[1]             <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
     rel_node_incarnation_reg[1] <= rel_issue_node[CONN_BITS];
-    rel_time_reg[1]    <= now_ns[31:0];
-    rel_select_reg[1]  <= profile_select;
+    rel_time_reg[1]             <= now_ns[31:0];
+    rel_select_reg[1]           <= profile_select;
 
     // FB stage 1 results
-    fb_ok_reg[2]           <= !fb_event_drop;
-    fb_sample_valid_reg[2] <= fb_sample_valid;
-    fb_sample_reg[2]       <= fb_sample;
-    fb_ecn_valid_reg[2]    <= fb_ecn_sample_valid;
-    fb_ecn_sample_reg[2]   <= fb_ecn_sample;
-    fb_marked_reg[2]       <= fb_marked;
+    fb_ok_reg[2]                <= !fb_event_drop;
+    fb_sample_valid_reg[2]      <= fb_sample_valid;
+    fb_sample_reg[2]            <= fb_sample;
+    fb_ecn_valid_reg[2]         <= fb_ecn_sample_valid;
+    fb_ecn_sample_reg[2]        <= fb_ecn_sample;
+    fb_marked_reg[2]            <= fb_marked;
 
     // stage 2 results
-    fb_event_reg[3]        <= fb_event_2;
-    fb_class_reg[3]        <= ident_value[9+:3];
-    fb_incarnation_reg[3]  <= ident_value[12];
-    fb_raw_record_reg[3]   <= fb_rd_record;
-    fb_raw_queue_reg[3]    <= fb_rd_queue;
-    fb_raw_pacing_reg[3]   <= fb_rd_pacing;
-    fb_raw_path_reg[3]     <= fb_rd_path;
-    enq_accept_reg[3]      <= enq_accept;
-    enq_reason_reg[3]      <= enq_reason;
-    enq_incarnation_reg[3] <= enq_ident[12];
-    enq_was_empty_reg[3]   <= enq_pending_now == 0;
-    enq_raw_record_reg[3]  <= enq_rd_record;
-    enq_raw_pacing_reg[3]  <= enq_rd_pacing;
-    rel_stale_reg[3]       <= rel_stale_2;
-    rel_class_reg[3]       <= rel_ident[9+:3];
-    rel_head_reg[3]        <= rel_head_now;
-    rel_raw_record_reg[3]  <= rel_rd_record;
-    rel_raw_queue_reg[3]   <= rel_rd_queue;
-    rel_raw_pacing_reg[3]  <= rel_rd_pacing;
-    rel_raw_path_reg[3]    <= rel_rd_path;
+    fb_event_reg[3]             <= fb_event_2;
+    fb_class_reg[3]             <= ident_value[9+:3];
+    fb_incarnation_reg[3]       <= ident_value[12];
+    fb_raw_record_reg[3]        <= fb_rd_record;
+    fb_raw_queue_reg[3]         <= fb_rd_queue;
+    fb_raw_pacing_reg[3]        <= fb_rd_pacing;
+    fb_raw_path_reg[3]          <= fb_rd_path;
+    enq_accept_reg[3]           <= enq_accept;
+    enq_reason_reg[3]           <= enq_reason;
+    enq_incarnation_reg[3]      <= enq_ident[12];
+    enq_was_empty_reg[3]        <= enq_pending_now == 0;
+    enq_raw_record_reg[3]       <= enq_rd_record;
+    enq_raw_pacing_reg[3]       <= enq_rd_pacing;
+    rel_stale_reg[3]            <= rel_stale_2;
+    rel_class_reg[3]            <= rel_ident[9+:3];
+    rel_head_reg[3]             <= rel_head_now;
+    rel_raw_record_reg[3]       <= rel_rd_record;
+    rel_raw_queue_reg[3]        <= rel_rd_queue;
+    rel_raw_pacing_reg[3]       <= rel_rd_pacing;
+    rel_raw_path_reg[3]         <= rel_rd_path;
 
-    fb_min_reg[4]         <= fb_min_out;
-    fb_pass_reg[4]        <= fb_sample_pass;
-    fb_srtt_valid_reg[5]  <= fb_srtt_sample_valid;
-    rel_link_reg[5]       <= link_rd_data;
-    fb_excess_reg[6]      <= fb_excess;
-    fb_below_reg[6]       <= fb_below_target;
-    fb_srtt_pre_reg[6]    <= fb_srtt_pre;
-    fb_ecn_pre_reg[6]     <= delay_value[24+:16];
-    fb_srtt_new_reg[6]    <= fb_srtt_eff_new;
-    rel_product_reg[6]    <= rel_product;
-    fb_term_delay_reg[7]  <= fb_term_delay;
-    fb_term_ecn_reg[7]    <= fb_term_ecn;
-    fb_decrease_reg[8]    <= fb_decrease;
-    fb_increase_reg[8]    <= fb_increase_allowed;
-    fb_factor_reg[8]      <= fb_factor;
-    rel_entropy_reg[8]    <= rel_select_entropy;
-    fb_cwnd_new_reg[9]    <= fb_cwnd_out;
-    fb_inflight_new_reg[9] <= fb_inflight_out;
-    enq_cwnd_eff_reg[9]   <= window_value[88+66+:22];
-    enq_inflight_reg[9]   <= window_value[88+22+:22];
-    rel_grant_reg[9]      <= rel_live_8 && rel_grant;
-    rel_reject_reg[9]     <= rel_live_8 && rel_reject_window;
-    rel_pop_reg[9]        <= rel_live_8 && rel_pop;
-    rel_insert_reg[9]     <= rel_live_8 && rel_insert;
-    rel_state_reg[9]      <= rel_state_out;
-    fb_insert_reg[10]     <= fb_event_reg[9] && fb_insert;
-    fb_next_release_reg[10] <= release_value[0+:32];
-    enq_insert_reg[10]    <= enq_accept_reg[9] && enq_insert;
-    enq_next_release_reg[10] <= release_value[64+:32];
-    rel_release_reg[10]   <= rel_release_time;
-    rel_next_release_reg[10] <= rel_release_new;
+    fb_min_reg[4]               <= fb_min_out;
+    fb_pass_reg[4]              <= fb_sample_pass;
+    fb_srtt_valid_reg[5]        <= fb_srtt_sample_valid;
+    rel_link_reg[5]             <= link_rd_data;
+    fb_excess_reg[6]            <= fb_excess;
+    fb_below_reg[6]             <= fb_below_target;
+    fb_srtt_pre_reg[6]          <= fb_srtt_pre;
+    fb_ecn_pre_reg[6]           <= delay_value[24+:16];
+    fb_srtt_new_reg[6]          <= fb_srtt_eff_new;
+    rel_product_reg[6]          <= rel_product;
+    fb_term_delay_reg[7]        <= fb_term_delay;
+    fb_term_ecn_reg[7]          <= fb_term_ecn;
+    fb_decrease_reg[8]          <= fb_decrease;
+    fb_increase_reg[8]          <= fb_increase_allowed;
+    fb_factor_reg[8]            <= fb_factor;
+    rel_entropy_reg[8]          <= rel_select_entropy;
+    fb_cwnd_new_reg[9]          <= fb_cwnd_out;
+    fb_inflight_new_reg[9]      <= fb_inflight_out;
+    enq_cwnd_eff_reg[9]         <= window_value[88+66+:22];
+    enq_inflight_reg[9]         <= window_value[88+22+:22];
+    rel_grant_reg[9]            <= rel_live_8 && rel_grant;
+    rel_reject_reg[9]           <= rel_live_8 && rel_reject_window;
+    rel_pop_reg[9]              <= rel_live_8 && rel_pop;
+    rel_insert_reg[9]           <= rel_live_8 && rel_insert;
+    rel_state_reg[9]            <= rel_state_out;
+    fb_insert_reg[10]           <= fb_event_reg[9] && fb_insert;
+    fb_next_release_reg[10]     <= release_value[0+:32];
+    enq_insert_reg[10]          <= enq_accept_reg[9] && enq_insert;
+    enq_next_release_reg[10]    <= release_value[64+:32];
+    rel_release_reg[10]         <= rel_release_time;
+    rel_next_release_reg[10]    <= rel_release_new;
 
     if (rst) begin
       for (s = 1; s <= LAST_STAGE; s = s + 1) begin
@@ -1761,15 +1946,15 @@ module lcc_conn_store #(
   end
 
   // close flush walker
-  reg                    walk_active_reg;
-  reg [CONN_BITS-1:0]    walk_conn_reg;
-  reg [LENGTH_WIDTH-1:0] walk_length_reg;
-  reg [COUNT_WIDTH-1:0]  walk_remaining_reg;
-  reg [1:0]              walk_wait_reg;
-  reg                    walk_done_reg;
-  reg                    cmd_close_done_reg;
-  wire walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
-  wire walk_data = walk_wait_reg == 2'd2;
+  reg                     walk_active_reg;
+  reg  [   CONN_BITS-1:0] walk_conn_reg;
+  reg  [LENGTH_WIDTH-1:0] walk_length_reg;
+  reg  [ COUNT_WIDTH-1:0] walk_remaining_reg;
+  reg  [             1:0] walk_wait_reg;
+  reg                     walk_done_reg;
+  reg                     cmd_close_done_reg;
+  wire                    walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
+  wire                    walk_data = walk_wait_reg == 2'd2;
 
   assign walk_read = walk_active_reg && walk_wait_reg == 2'd0 && !rel_valid_reg[2] && out_credit_ok[2];
 
@@ -1828,7 +2013,9 @@ module lcc_conn_store #(
 
   wire enq_at_record = enq_valid_reg[ENQ_RECORD_STAGE];
   wire enq_reject = enq_at_record && !enq_accept_reg[ENQ_RECORD_STAGE];
-  wire [CONN_BITS-1:0] enq_record_conn = {enq_addr_reg[ENQ_RECORD_STAGE], enq_bank_reg[ENQ_RECORD_STAGE]};
+  wire [CONN_BITS-1:0] enq_record_conn = {
+    enq_addr_reg[ENQ_RECORD_STAGE], enq_bank_reg[ENQ_RECORD_STAGE]
+  };
   wire rel_at_record = rel_valid_reg[INSERT_STAGE];
   wire rel_record = rel_at_record && (rel_grant_reg[INSERT_STAGE] || rel_reject_reg[INSERT_STAGE]);
   wire [CONN_BITS-1:0] rel_record_conn = {rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]};
@@ -1839,17 +2026,31 @@ module lcc_conn_store #(
   assign out_push = {walk_data, rel_record, enq_reject};
   assign out_push_data = {
     grant_record(KIND_REJECT, walk_conn_reg, {8'd0, REJECT_CLOSED}, walk_length_reg, 19'd0),
-    rel_grant_reg[INSERT_STAGE] ?
-        grant_record(KIND_GRANT, rel_record_conn, rel_entropy_reg[INSERT_STAGE], rel_record_length,
-                     rel_release_reg[INSERT_STAGE][18:0]) :
-        grant_record(KIND_REJECT, rel_record_conn, {8'd0, REJECT_WINDOW}, rel_record_length, 19'd0),
-    grant_record(KIND_REJECT, enq_record_conn, {8'd0, enq_reason_reg[ENQ_RECORD_STAGE]},
-                 enq_length_reg[ENQ_RECORD_STAGE], 19'd0)
+    rel_grant_reg[INSERT_STAGE] ? grant_record(
+        KIND_GRANT,
+        rel_record_conn,
+        rel_entropy_reg[INSERT_STAGE],
+        rel_record_length,
+        rel_release_reg[INSERT_STAGE][18:0]
+    ) : grant_record(
+        KIND_REJECT, rel_record_conn, {8'd0, REJECT_WINDOW}, rel_record_length, 19'd0
+    ),
+    grant_record(
+        KIND_REJECT,
+        enq_record_conn,
+        {
+          8'd0, enq_reason_reg[ENQ_RECORD_STAGE]
+        },
+        enq_length_reg[ENQ_RECORD_STAGE],
+        19'd0
+    )
   };
 
   // pool nodes returned
   assign free_valid = {walk_data, enq_reject, rel_at_record && rel_pop_reg[INSERT_STAGE]};
-  assign free_node = {walk_node_reg, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]};
+  assign free_node = {
+    walk_node_reg, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]
+  };
 
   // error counters
   reg [NUM_COUNTERS-1:0] count_reg;
@@ -1897,10 +2098,10 @@ module lcc_conn_store #(
   assign fb_window_sequence = fb_sequence_reg[APPLY_STAGE];
 
   // wheel insert merge
-  reg  [NODE_WIDTH+32+3-1:0] insert_entry_reg[0:INSERT_DEPTH-1];
-  reg  [$clog2(INSERT_DEPTH)-1:0] insert_read_reg;
-  reg  [$clog2(INSERT_DEPTH)-1:0] insert_write_reg;
-  reg  [$clog2(INSERT_DEPTH):0] insert_count_reg;
+  reg [NODE_WIDTH+32+3-1:0] insert_entry_reg[0:INSERT_DEPTH-1];
+  reg [$clog2(INSERT_DEPTH)-1:0] insert_read_reg;
+  reg [$clog2(INSERT_DEPTH)-1:0] insert_write_reg;
+  reg [$clog2(INSERT_DEPTH):0] insert_count_reg;
   wire [2:0] insert_push = {
     rel_at_record && rel_insert_reg[INSERT_STAGE],
     enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE],
@@ -1915,17 +2116,23 @@ module lcc_conn_store #(
   assign insert_data[0] = {
     fb_class_reg[INSERT_STAGE],
     later_time(fb_next_release_reg[INSERT_STAGE], fb_time_reg[INSERT_STAGE]),
-    fb_incarnation_reg[INSERT_STAGE], fb_addr_reg[INSERT_STAGE], fb_bank_reg[INSERT_STAGE]
+    fb_incarnation_reg[INSERT_STAGE],
+    fb_addr_reg[INSERT_STAGE],
+    fb_bank_reg[INSERT_STAGE]
   };
   assign insert_data[1] = {
     enq_class_reg[INSERT_STAGE],
     later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
-    enq_incarnation_reg[INSERT_STAGE], enq_addr_reg[INSERT_STAGE], enq_bank_reg[INSERT_STAGE]
+    enq_incarnation_reg[INSERT_STAGE],
+    enq_addr_reg[INSERT_STAGE],
+    enq_bank_reg[INSERT_STAGE]
   };
   assign insert_data[2] = {
     rel_class_reg[INSERT_STAGE],
     rel_next_release_reg[INSERT_STAGE],
-    rel_node_incarnation_reg[INSERT_STAGE], rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]
+    rel_node_incarnation_reg[INSERT_STAGE],
+    rel_addr_reg[INSERT_STAGE],
+    rel_bank_reg[INSERT_STAGE]
   };
   wire insert_pop = insert_count_reg != 0 && m_insert_ready;
   wire [NODE_WIDTH+32+3-1:0] insert_head = insert_entry_reg[insert_read_reg];
@@ -1937,8 +2144,8 @@ module lcc_conn_store #(
 
   always @(posedge clk) begin : l_insert
     reg [$clog2(INSERT_DEPTH)-1:0] write_pointer;
-    reg [$clog2(INSERT_DEPTH):0] pushes;
-    reg [$clog2(INSERT_DEPTH):0] returns;
+    reg [  $clog2(INSERT_DEPTH):0] pushes;
+    reg [  $clog2(INSERT_DEPTH):0] returns;
     write_pointer = insert_write_reg;
     pushes = 0;
     for (c = 0; c < 3; c = c + 1) begin
@@ -1959,7 +2166,7 @@ module lcc_conn_store #(
       insert_write_reg <= write_pointer;
       if (insert_pop) insert_read_reg <= insert_read_reg + 1'b1;
       insert_count_reg <= insert_count_reg + pushes - insert_pop;
-      insert_free_reg <= insert_free_reg + returns - fb_issue - enq_issue - rel_issue;
+      insert_free_reg  <= insert_free_reg + returns - fb_issue - enq_issue - rel_issue;
     end
   end
 

@@ -9,34 +9,34 @@ module lcc_store_forward #(
     parameter PUSH_STAGES   = 32'h02020202,
     parameter SEARCH_STAGES = 24'h020202
 ) (
-    input  wire                                     clk,
-    input  wire                                     rst,
-    input  wire [                     NUM_PUSH-1:0] push_valid,
-    input  wire [      NUM_PUSH*$clog2(NUM_BANKS)-1:0] push_bank,
-    input  wire [          NUM_PUSH*ADDR_WIDTH-1:0] push_addr,
-    input  wire [               NUM_PUSH*WIDTH-1:0] push_data,
-    input  wire [    NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
-    input  wire [        NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
-    input  wire [             NUM_SEARCH*WIDTH-1:0] search_stored,
-    output reg  [                   NUM_SEARCH-1:0] search_hit,
-    output reg  [             NUM_SEARCH*WIDTH-1:0] search_data,
-    output wire [                    NUM_BANKS-1:0] write_valid,
-    output wire [         NUM_BANKS*ADDR_WIDTH-1:0] write_addr,
-    output wire [              NUM_BANKS*WIDTH-1:0] write_data
+    input  wire                                    clk,
+    input  wire                                    rst,
+    input  wire [                    NUM_PUSH-1:0] push_valid,
+    input  wire [  NUM_PUSH*$clog2(NUM_BANKS)-1:0] push_bank,
+    input  wire [         NUM_PUSH*ADDR_WIDTH-1:0] push_addr,
+    input  wire [              NUM_PUSH*WIDTH-1:0] push_data,
+    input  wire [NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
+    input  wire [       NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
+    input  wire [            NUM_SEARCH*WIDTH-1:0] search_stored,
+    output reg  [                  NUM_SEARCH-1:0] search_hit,
+    output reg  [            NUM_SEARCH*WIDTH-1:0] search_data,
+    output wire [                   NUM_BANKS-1:0] write_valid,
+    output wire [        NUM_BANKS*ADDR_WIDTH-1:0] write_addr,
+    output wire [             NUM_BANKS*WIDTH-1:0] write_data
 );
 
   localparam BANK_WIDTH = $clog2(NUM_BANKS);
   localparam NUM_SLOTS = NUM_BANKS * (LAST_STAGE + 1);
 
   // slot (bank, stage) holds the final value of the op of that bank at that stage
-  reg                  slot_valid_reg[0:NUM_SLOTS-1];
-  reg [ADDR_WIDTH-1:0] slot_addr_reg [0:NUM_SLOTS-1];
-  reg [     WIDTH-1:0] slot_data_reg [0:NUM_SLOTS-1];
+  reg                      slot_valid_reg[0:NUM_SLOTS-1];
+  reg     [ADDR_WIDTH-1:0] slot_addr_reg [0:NUM_SLOTS-1];
+  reg     [     WIDTH-1:0] slot_data_reg [0:NUM_SLOTS-1];
 
-  integer bank;
-  integer stage;
-  integer port;
-  integer index;
+  integer                  bank;
+  integer                  stage;
+  integer                  port;
+  integer                  index;
 
   // shift and push
   always @(posedge clk) begin

@@ -3,34 +3,34 @@ module lcc_conn_store_checker #(
     parameter CLIENT_DEPTH = 4,
     parameter INSERT_DEPTH = 32
 ) (
-    input wire                         clk,
-    input wire                         rst,
-    input wire [                  3:0] issue_fb,
-    input wire [                  3:0] issue_enq,
-    input wire [                  3:0] issue_rel,
-    input wire [                  3:0] issue_cmd,
-    input wire [                  3:0] record_write,
-    input wire [                 27:0] aux_write,
-    input wire [                  3:0] queue_write,
-    input wire [                  3:0] pacing_write,
-    input wire [                  3:0] pacing_aux_write,
-    input wire [                 15:0] enq_counts,
-    input wire [                 15:0] rel_counts,
-    input wire [                  2:0] fb_count,
-    input wire [$clog2(INSERT_DEPTH):0] insert_count,
-    input wire [$clog2(INSERT_DEPTH):0] insert_free,
-    input wire [                  3:0] window_push_valid,
-    input wire [                  7:0] window_push_bank,
+    input wire                              clk,
+    input wire                              rst,
+    input wire [                       3:0] issue_fb,
+    input wire [                       3:0] issue_enq,
+    input wire [                       3:0] issue_rel,
+    input wire [                       3:0] issue_cmd,
+    input wire [                       3:0] record_write,
+    input wire [                      27:0] aux_write,
+    input wire [                       3:0] queue_write,
+    input wire [                       3:0] pacing_write,
+    input wire [                       3:0] pacing_aux_write,
+    input wire [                      15:0] enq_counts,
+    input wire [                      15:0] rel_counts,
+    input wire [                       2:0] fb_count,
+    input wire [    $clog2(INSERT_DEPTH):0] insert_count,
+    input wire [    $clog2(INSERT_DEPTH):0] insert_free,
+    input wire [                       3:0] window_push_valid,
+    input wire [                       7:0] window_push_bank,
     input wire [4*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
-    input wire [                351:0] window_push_data,
-    input wire [                  2:0] window_search_valid,
-    input wire [                  5:0] window_search_bank,
+    input wire [                     351:0] window_push_data,
+    input wire [                       2:0] window_search_valid,
+    input wire [                       5:0] window_search_bank,
     input wire [3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
-    input wire [                263:0] window_search_data,
-    input wire                         fb_accept,
-    input wire [                 15:0] fb_accept_sequence,
-    input wire                         fb_window_valid,
-    input wire [                 15:0] fb_window_sequence
+    input wire [                     263:0] window_search_data,
+    input wire                              fb_accept,
+    input wire [                      15:0] fb_accept_sequence,
+    input wire                              fb_window_valid,
+    input wire [                      15:0] fb_window_sequence
 );
 
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
@@ -40,8 +40,9 @@ module lcc_conn_store_checker #(
   genvar bank;
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      assert property (@(posedge clk) disable iff (rst)
-          $onehot0({issue_fb[bank], issue_enq[bank], issue_rel[bank], issue_cmd[bank]}))
+      assert property (@(posedge clk) disable iff (rst) $onehot0(
+          {issue_fb[bank], issue_enq[bank], issue_rel[bank], issue_cmd[bank]}
+      ))
       else $error("bank %0d issued two ops in one cycle", bank);
       assert property (@(posedge clk) disable iff (rst)
           aux_write[bank] == record_write[bank] && aux_write[4+bank] == record_write[bank] &&
@@ -79,14 +80,21 @@ module lcc_conn_store_checker #(
         if (window_search_valid[port]) begin
           index = {window_search_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_search_bank[2*port+:2]};
           assert (window_search_data[88*port+:66] == window_shadow[index])
-          else $error("reader %0d of connection %0d merged window %h, last written %h", port, index,
-                      window_search_data[88*port+:66], window_shadow[index]);
+          else
+            $error(
+                "reader %0d of connection %0d merged window %h, last written %h",
+                port,
+                index,
+                window_search_data[88*port+:66],
+                window_shadow[index]
+            );
         end
       end
       for (port = 0; port < 4; port = port + 1) begin
         if (window_push_valid[port]) begin
-          window_shadow[{window_push_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_push_bank[2*port+:2]}] <=
-              window_push_data[88*port+:66];
+          window_shadow[{
+            window_push_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_push_bank[2*port+:2]
+          }] <= window_push_data[88*port+:66];
         end
       end
     end
@@ -104,8 +112,12 @@ module lcc_conn_store_checker #(
       if (fb_accept) accept_cycle[fb_accept_sequence] <= cycle;
       if (fb_window_valid) begin
         assert (cycle - accept_cycle[fb_window_sequence] <= FB_WINDOW_BUDGET)
-        else $error("feedback %0d reached its window update after %0d cycles", fb_window_sequence,
-                    cycle - accept_cycle[fb_window_sequence]);
+        else
+          $error(
+              "feedback %0d reached its window update after %0d cycles",
+              fb_window_sequence,
+              cycle - accept_cycle[fb_window_sequence]
+          );
       end
     end
   end
@@ -115,32 +127,36 @@ endmodule
 bind lcc_conn_store lcc_conn_store_checker #(
     .NUM_CONN(NUM_CONN)
 ) u_conn_store_checker (
-    .clk                (clk),
-    .rst                (rst),
-    .issue_fb           ({4{fb_issue}} & (4'b1 << fb_issue_bank)),
-    .issue_enq          ({4{enq_issue}} & (4'b1 << enq_issue_bank)),
-    .issue_rel          ({4{rel_issue}} & (4'b1 << rel_issue_bank)),
-    .issue_cmd          ({4{cmd_issue}} & (4'b1 << cmd_bank)),
-    .record_write       (record_wr_valid),
-    .aux_write          (aux_write_valid),
-    .queue_write        (queue_wr_valid),
-    .pacing_write       (pacing_wr_valid),
-    .pacing_aux_write   (pacing_aux_valid),
-    .enq_counts         ({enq_count_reg[3][3:0], enq_count_reg[2][3:0], enq_count_reg[1][3:0], enq_count_reg[0][3:0]}),
-    .rel_counts         ({rel_count_reg[3][3:0], rel_count_reg[2][3:0], rel_count_reg[1][3:0], rel_count_reg[0][3:0]}),
-    .fb_count           ({1'b0, fb_count_reg}),
-    .insert_count       (insert_count_reg),
-    .insert_free        (insert_free_reg),
-    .window_push_valid  (u_window.push_valid),
-    .window_push_bank   (u_window.push_bank),
-    .window_push_addr   (u_window.push_addr),
-    .window_push_data   (u_window.push_data),
+    .clk(clk),
+    .rst(rst),
+    .issue_fb({4{fb_issue}} & (4'b1 << fb_issue_bank)),
+    .issue_enq({4{enq_issue}} & (4'b1 << enq_issue_bank)),
+    .issue_rel({4{rel_issue}} & (4'b1 << rel_issue_bank)),
+    .issue_cmd({4{cmd_issue}} & (4'b1 << cmd_bank)),
+    .record_write(record_wr_valid),
+    .aux_write(aux_write_valid),
+    .queue_write(queue_wr_valid),
+    .pacing_write(pacing_wr_valid),
+    .pacing_aux_write(pacing_aux_valid),
+    .enq_counts({
+      enq_count_reg[3][3:0], enq_count_reg[2][3:0], enq_count_reg[1][3:0], enq_count_reg[0][3:0]
+    }),
+    .rel_counts({
+      rel_count_reg[3][3:0], rel_count_reg[2][3:0], rel_count_reg[1][3:0], rel_count_reg[0][3:0]
+    }),
+    .fb_count({1'b0, fb_count_reg}),
+    .insert_count(insert_count_reg),
+    .insert_free(insert_free_reg),
+    .window_push_valid(u_window.push_valid),
+    .window_push_bank(u_window.push_bank),
+    .window_push_addr(u_window.push_addr),
+    .window_push_data(u_window.push_data),
     .window_search_valid({rel_valid_reg[8], enq_valid_reg[8], fb_valid_reg[8]}),
-    .window_search_bank (u_window.search_bank),
-    .window_search_addr (u_window.search_addr),
-    .window_search_data (window_value),
-    .fb_accept          (fb_accept_in),
-    .fb_accept_sequence (fb_accept_count_reg),
-    .fb_window_valid    (fb_window_valid),
-    .fb_window_sequence (fb_window_sequence)
+    .window_search_bank(u_window.search_bank),
+    .window_search_addr(u_window.search_addr),
+    .window_search_data(window_value),
+    .fb_accept(fb_accept_in),
+    .fb_accept_sequence(fb_accept_count_reg),
+    .fb_window_valid(fb_window_valid),
+    .fb_window_sequence(fb_window_sequence)
 );

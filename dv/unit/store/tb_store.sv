@@ -115,7 +115,7 @@ class store_model;
     if (reason != 0) begin
       expect_record[0].push_back(record(2, c, {8'd0, reason}, length, 0));
       expect_free[1].push_back(node);
-      counts[reason - 1]++;
+      counts[reason-1]++;
       return;
     end
     queue_node[c].push_back(node);
@@ -173,12 +173,12 @@ class store_model;
     longint unsigned y1;
     longint unsigned p;
     if (s == 0) return field(196, 32);
-    k = $clog2(64'(c) + 1) - 1;
-    m = 16'(((64'(c) << (21 - k)) >> 6));
-    i = m[14:8];
+    k  = $clog2(64'(c) + 1) - 1;
+    m  = 16'(((64'(c) << (21 - k)) >> 6));
+    i  = m[14:8];
     y0 = (64'd1 << 31) / ((64'd1 << 15) + 256 * i + 128);
-    t = m * y0;
-    u = ((64'd1 << 32) - t) >> 16;
+    t  = m * y0;
+    u  = ((64'd1 << 32) - t) >> 16;
     y1 = (y0 * u) >> 15;
     if (y1 > 65535) y1 = 65535;
     p = (64'(s) * y1) >> (4 + k);
@@ -205,30 +205,54 @@ class store_model;
     int x;
     bit [15:0] slot;
     int e;
-    if (c >= num_conn) begin counts[8]++; return; end
-    if (kind > 2) begin counts[9]++; return; end
-    if (kind == 2 && !trim_en) begin counts[10]++; return; end
+    if (c >= num_conn) begin
+      counts[8]++;
+      return;
+    end
+    if (kind > 2) begin
+      counts[9]++;
+      return;
+    end
+    if (kind == 2 && !trim_en) begin
+      counts[10]++;
+      return;
+    end
     sample_ok = 0;
     if (kind != 2) begin
       if (d[31]) counts[11]++;
       else if (d >= horizon) counts[12]++;
-      else begin sample_ok = 1; sample = d[19:0]; end
+      else begin
+        sample_ok = 1;
+        sample = d[19:0];
+      end
     end
-    if (!active[c]) begin counts[13]++; return; end
-    if (r[20:13] != generation[c]) begin counts[14]++; return; end
-    if (path >= (mp_en ? field(268, 5) : 1)) begin counts[15]++; return; end
+    if (!active[c]) begin
+      counts[13]++;
+      return;
+    end
+    if (r[20:13] != generation[c]) begin
+      counts[14]++;
+      return;
+    end
+    if (path >= (mp_en ? field(268, 5) : 1)) begin
+      counts[15]++;
+      return;
+    end
     srtt_pre = srtt_eff(c);
-    ecn_pre = ecn_fraction[c];
+    ecn_pre  = ecn_fraction[c];
     // delay
     if (sample_ok) begin
       bit [19:0] f = field(82, 20);
       if (f == 0) f = 1;
-      if (sample < f) begin counts[17]++; sample_ok = 0; end
+      if (sample < f) begin
+        counts[17]++;
+        sample_ok = 0;
+      end
     end
     if (sample_ok) begin
       bit [15:0] w = now[25:10];
       if (min_rtt[c] == 0 || 16'(w - min_start[c]) >= field(180, 16)) begin
-        min_rtt[c] = sample;
+        min_rtt[c]   = sample;
         min_start[c] = w;
       end else if (sample < min_rtt[c]) min_rtt[c] = sample;
       if (64'(sample) > 64'(field(128, 4)) * min_rtt[c]) counts[18]++;
@@ -240,7 +264,8 @@ class store_model;
     if (kind == 1 && e == 0) e = 1;
     if (kind != 2 && packets > 0) begin
       int s = e * (65535 / packets);
-      ecn_fraction[c] = ecn_fraction[c] - (ecn_fraction[c] >> field(125, 3)) + 16'(s >> field(125, 3));
+      ecn_fraction[c] = ecn_fraction[c] - (ecn_fraction[c] >> field(125, 3)) +
+          16'(s >> field(125, 3));
     end
     // path slot
     slot = slots[c][path];
@@ -328,9 +353,28 @@ class store_model;
 
   function bit cmd(bit [1:0] op, int c, bit [2:0] cls, bit [31:0] now, output bit [255:0] data);
     if (op == 3) begin
-      data = {next_release[c], pace_eff(c), ai_count[c][15:0], ecn_fraction[c], 12'd0, min_rtt[c], 8'd0,
-              srtt_eff(c), 10'd0, inflight[c], 10'd0, cwnd_eff(c), 4'd0, 12'(pending[c]), 1'b0, state[c], incarnation[c],
-              class_index[c], generation[c], active[c]};
+      data = {
+        next_release[c],
+        pace_eff(c),
+        ai_count[c][15:0],
+        ecn_fraction[c],
+        12'd0,
+        min_rtt[c],
+        8'd0,
+        srtt_eff(c),
+        10'd0,
+        inflight[c],
+        10'd0,
+        cwnd_eff(c),
+        4'd0,
+        12'(pending[c]),
+        1'b0,
+        state[c],
+        incarnation[c],
+        class_index[c],
+        generation[c],
+        active[c]
+      };
       return 1;
     end
     if (op == 1) begin
@@ -521,7 +565,8 @@ module tb_store;
     if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
     if (dut.enq_issue) begin
       bit [CONN_BITS+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
-      model.enq(e[CONN_BITS-1:0], e[CONN_BITS+:14], e[CONN_BITS+14+:3], e[CONN_BITS+17+:POOL_WIDTH], now_ns[31:0]);
+      model.enq(e[CONN_BITS-1:0], e[CONN_BITS+:14], e[CONN_BITS+14+:3], e[CONN_BITS+17+:POOL_WIDTH],
+                now_ns[31:0]);
     end
     if (dut.rel_issue) begin
       int c = dut.rel_issue_node[CONN_BITS-1:0];
@@ -532,7 +577,9 @@ module tb_store;
       if (model.expect_record[1].size() > count_before) expect_row.push_back(row);
     end
     if (dut.cmd_issue) begin
-      bit ok = model.cmd(dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data);
+      bit ok = model.cmd(
+          dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data
+      );
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
@@ -541,7 +588,8 @@ module tb_store;
     for (int i = 0; i < 3; i++) begin
       if (out_push[i]) begin
         bit [63:0] got = out_push_data[64*i+:64];
-        if (model.expect_record[i].size() == 0) error($sformatf("unexpected record on source %0d: %h", i + 1, got));
+        if (model.expect_record[i].size() == 0)
+          error($sformatf("unexpected record on source %0d: %h", i + 1, got));
         else begin
           bit [63:0] want = model.expect_record[i].pop_front();
           if (i == 1 && want[1:0] == 0) begin
@@ -562,15 +610,19 @@ module tb_store;
       end
       if (free_valid[i]) begin
         int node = free_node[POOL_WIDTH*i+:POOL_WIDTH];
-        if (model.expect_free[i].size() == 0) error($sformatf("unexpected free %0d on port %0d", node, i));
-        else if (model.expect_free[i].pop_front() != node) error($sformatf("free port %0d node %0d", i, node));
+        if (model.expect_free[i].size() == 0)
+          error($sformatf("unexpected free %0d on port %0d", node, i));
+        else if (model.expect_free[i].pop_front() != node)
+          error($sformatf("free port %0d node %0d", i, node));
         node_pool.push_back(node);
         checked["free"]++;
       end
     end
     // wheel inserts
     if (m_insert_valid && m_insert_ready) begin
-      bit [48:0] got = {m_insert_class, m_insert_time, m_insert_node[CONN_BITS], 13'(m_insert_node[CONN_BITS-1:0])};
+      bit [48:0] got = {
+        m_insert_class, m_insert_time, m_insert_node[CONN_BITS], 13'(m_insert_node[CONN_BITS-1:0])
+      };
       if (model.expect_insert.size() == 0) error("unexpected insert");
       else begin
         bit [48:0] want = model.expect_insert.pop_front();
@@ -589,7 +641,8 @@ module tb_store;
         bit want_refused = expect_cmd_refused.pop_front();
         bit want_read = expect_cmd_read.pop_front();
         bit [255:0] want_data = expect_cmd_data.pop_front();
-        if (cmd_refused != want_refused) error($sformatf("command refused %0d, expected %0d", cmd_refused, want_refused));
+        if (cmd_refused != want_refused)
+          error($sformatf("command refused %0d, expected %0d", cmd_refused, want_refused));
         if (want_read && cmd_done && cmd_read_data != want_data)
           error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data, want_data));
         checked["command"]++;
@@ -602,7 +655,9 @@ module tb_store;
       int latency = cycle - fb_accept_cycle[fb_window_sequence];
       fb_latency_hist[latency]++;
       if (latency > fb_latency_max) fb_latency_max = latency;
-      if (latency > 11) error($sformatf("feedback %0d took %0d cycles to its window update", fb_window_sequence, latency));
+      if (latency > 11)
+        error($sformatf(
+              "feedback %0d took %0d cycles to its window update", fb_window_sequence, latency));
     end
   endtask
 
@@ -613,11 +668,11 @@ module tb_store;
       if (traffic && rnd(10) < 5 && node_pool.size() > 0) begin
         int c = pick_conn();
         int idx = rnd(node_pool.size());
-        s_enq_valid <= 1;
-        s_enq_conn <= 13'(c);
+        s_enq_valid  <= 1;
+        s_enq_conn   <= 13'(c);
         s_enq_length <= 14'(rnd(10) == 0 ? 8193 + rnd(1000) : 64 + rnd(9000));
-        s_enq_class <= rnd(20) == 0 ? 3'(rnd(8)) : model.class_index[c];
-        s_enq_node <= POOL_WIDTH'(node_pool[idx]);
+        s_enq_class  <= rnd(20) == 0 ? 3'(rnd(8)) : model.class_index[c];
+        s_enq_node   <= POOL_WIDTH'(node_pool[idx]);
         node_pool.delete(idx);
       end
     end
@@ -636,9 +691,10 @@ module tb_store;
         r[47:28] = 20'(rnd(12000));
         r[55:48] = 8'(rnd(9));
         r[63:56] = 8'(rnd(4) == 0 ? rnd(10) : 0);
-        r[95:64] = now_ns[31:0] + 1 - 32'(rnd(20) == 0 ? rnd(800000) : 500 + rnd(30000)) + (rnd(40) == 0 ? 32'd40000 : 32'd0);
+        r[95:64] = now_ns[31:0] + 1 - 32'(rnd(20) == 0 ? rnd(800000) : 500 + rnd(30000)) +
+            (rnd(40) == 0 ? 32'd40000 : 32'd0);
         s_fb_valid <= 1;
-        s_fb_data <= {now_ns[31:0] + 32'd1, r};
+        s_fb_data  <= {now_ns[31:0] + 32'd1, r};
       end
     end
     // release client: the testbench stands in for the calendar
@@ -647,7 +703,7 @@ module tb_store;
       foreach (calendar_due[i]) begin
         if (calendar_due[i] <= cycle && rnd(4) != 0) begin
           s_rel_valid <= 1;
-          s_rel_node <= NODE_WIDTH'(calendar_node[i]);
+          s_rel_node  <= NODE_WIDTH'(calendar_node[i]);
           calendar_node.delete(i);
           calendar_due.delete(i);
           break;
@@ -775,12 +831,13 @@ module tb_store;
         error($sformatf("counter %0d is %0d, expected %0d", i, dut_counts[i], model.counts[i]));
     end
     for (int i = 0; i < 3; i++)
-      if (model.expect_record[i].size() != 0) error($sformatf("%0d records missing on source %0d",
-                                                               model.expect_record[i].size(), i + 1));
+    if (model.expect_record[i].size() != 0)
+      error($sformatf("%0d records missing on source %0d", model.expect_record[i].size(), i + 1));
     if (expect_cmd_refused.size() != 0) error("commands not completed");
-    $display("checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d",
-             checked["record"], checked["grant"], checked["free"], checked["insert"], checked["command"],
-             fb_latency_max);
+    $display(
+        "checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d",
+        checked["record"], checked["grant"], checked["free"], checked["insert"],
+        checked["command"], fb_latency_max);
     $write("counters:");
     for (int i = 2; i < 20; i++) $write(" %0d", dut_counts[i]);
     $display("");
