@@ -104,6 +104,8 @@ package lcc_tb_pkg;
   localparam int CLOSE_WINDOW_CYCLES = 16;
   localparam int APPLY_WINDOW_CYCLES = 16;
   localparam int COMMAND_WINDOW_CYCLES = 16;
+  // candidate states kept per connection before it leaves bit-exact checking
+  localparam int MAX_CANDIDATES = 512;
 
   // A paced grant must carry exactly next_release when its node was
   // inserted at least this long before next_release. The figure is the
@@ -1077,9 +1079,9 @@ package lcc_tb_pkg;
         end
         if (!duplicate) kept.push_back(state);
       end
-      if (kept.size() > 64) begin
-        loosen(item, "more than 64 candidate states");
-        while (kept.size() > 64) void'(kept.pop_back());
+      if (kept.size() > MAX_CANDIDATES) begin
+        loosen(item, $sformatf("more than %0d candidate states", MAX_CANDIDATES));
+        while (kept.size() > MAX_CANDIDATES) void'(kept.pop_back());
       end
       if (kept.size() > max_candidates) max_candidates = kept.size();
       item.candidates = kept;

@@ -1305,6 +1305,7 @@ class test_latency_probe extends lcc_directed_test;
     end
     compare_clamps("after the drain");
     for (int conn = 0; conn < CONNS; conn++) env.check_connection(conn);
+    for (int conn = 0; conn < CONNS; conn++) check_exact(conn);
   endtask
 endclass
 
