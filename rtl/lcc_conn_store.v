@@ -1924,6 +1924,9 @@ module lcc_conn_store #(
         enq_valid_reg[s] <= 1'b0;
         rel_valid_reg[s] <= 1'b0;
       end
+      for (s = 3; s <= LAST_STAGE; s = s + 1) begin
+        fb_event_reg[s] <= 1'b0;
+      end
     end
   end
 
