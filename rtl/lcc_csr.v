@@ -141,7 +141,7 @@ module lcc_csr #(
   ) % 32);
 
   // register reset values
-  localparam [LEAD_WIDTH-1:0] LEAD_RESET = 16'd64;
+  localparam [LEAD_WIDTH-1:0] LEAD_RESET = 16'd96;
   localparam [RTT_WIDTH-1:0] RTT_HORIZON_RESET = 20'd500000;
   localparam integer PATH_COUNT_BOUND = (MP_EN != 0) ? NUM_PATHS : 1;
   localparam [PATH_COUNT_WIDTH-1:0] PATH_COUNT_LIMIT = PATH_COUNT_BOUND[PATH_COUNT_WIDTH-1:0];
@@ -216,7 +216,7 @@ module lcc_csr #(
   input wire [NUM_COUNTERS-1:0] count_increment;
 
   // readback of one profile register word
-  function [DATA_WIDTH-1:0] profile_word;
+  function automatic [DATA_WIDTH-1:0] profile_word;
     input [PROFILE_WIDTH-1:0] profile;
     input [PROFILE_INDEX_WIDTH-1:0] index;
     begin
@@ -271,7 +271,7 @@ module lcc_csr #(
   endfunction
 
   // profile with one register word replaced
-  function [PROFILE_WIDTH-1:0] profile_with_word;
+  function automatic [PROFILE_WIDTH-1:0] profile_with_word;
     input [PROFILE_WIDTH-1:0] profile;
     input [PROFILE_INDEX_WIDTH-1:0] index;
     input [DATA_WIDTH-1:0] word;
@@ -328,7 +328,7 @@ module lcc_csr #(
   endfunction
 
   // address decode of a word address
-  function [DECODE_WIDTH-1:0] word_decode;
+  function automatic [DECODE_WIDTH-1:0] word_decode;
     input [WORD_ADDR_WIDTH-1:0] word;
     reg single;
     reg conn_data;
@@ -362,7 +362,7 @@ module lcc_csr #(
   endfunction
 
   // byte strobes applied to a register word
-  function [DATA_WIDTH-1:0] strobe_merge;
+  function automatic [DATA_WIDTH-1:0] strobe_merge;
     input [DATA_WIDTH-1:0] current;
     input [DATA_WIDTH-1:0] data;
     input [STRB_WIDTH-1:0] strobe;
@@ -685,15 +685,15 @@ module lcc_csr #(
         cmd_conn_reg         <= cmd_conn_field_reg;
         cmd_class_reg        <= cmd_class_field_reg;
       end else begin
-        // A refusal while busy leaves the running command's flags alone
-        // except refused, which stays set until the next command starts.
+        // A refusal while busy only counts, so that CMD_STATUS keeps
+        // describing the running command.
         if (cmd_finish) begin
           cmd_busy_reg      <= 1'b0;
           cmd_done_flag_reg <= 1'b1;
         end else if (cmd_refusal && !cmd_busy_reg) begin
           cmd_done_flag_reg <= 1'b1;
         end
-        if (cmd_refusal || store_refusal) begin
+        if ((cmd_refusal && !cmd_busy_reg) || store_refusal) begin
           cmd_refused_flag_reg <= 1'b1;
         end
       end

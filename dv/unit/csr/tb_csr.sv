@@ -426,8 +426,8 @@ module tb_csr;
     issue_command(op);
     if (!model.cmd_busy) begin
       model.cmd_done = 1;
+      model.cmd_refused = 1;
     end
-    model.cmd_refused = 1;
     read_check(CMD_STATUS);
     read_check(STATUS);
     read_check(COUNTER + 12'(4 * COUNT_CMD_REFUSED));
@@ -441,8 +441,7 @@ module tb_csr;
       read(CMD_STATUS, data);
       polls++;
       if (data[0]) begin
-        check(data[2:1] == 2'b00 || data[2:1] == 2'b10, $sformatf(
-              "CMD_STATUS %03b while busy", data[2:0]));
+        check(data[2:1] == 2'b00, $sformatf("CMD_STATUS %03b while busy", data[2:0]));
       end
     end while (data[0] && polls < 1000);
     check(!data[0], "command never completed");
