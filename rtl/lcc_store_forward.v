@@ -67,17 +67,21 @@ module lcc_store_forward #(
   end
 
   // youngest older value for each reader
+  integer reader;
+  integer search_stage;
+  integer search_index;
+
   always @* begin
     search_hit  = {NUM_SEARCH{1'b0}};
     search_data = search_stored;
-    for (port = 0; port < NUM_SEARCH; port = port + 1) begin
-      for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
-        index = search_bank[port*BANK_WIDTH+:BANK_WIDTH] * (LAST_STAGE + 1) + stage;
-        if (stage > SEARCH_STAGES[port*8+:8] && stage <= SEARCH_STAGES[port*8+:8] + WRITE_STAGE &&
-            slot_valid_reg[index] &&
-            slot_addr_reg[index] == search_addr[port*ADDR_WIDTH+:ADDR_WIDTH]) begin
-          search_hit[port] = 1'b1;
-          search_data[port*WIDTH+:WIDTH] = slot_data_reg[index];
+    for (reader = 0; reader < NUM_SEARCH; reader = reader + 1) begin
+      for (search_stage = LAST_STAGE; search_stage >= 1; search_stage = search_stage - 1) begin
+        search_index = search_bank[reader*BANK_WIDTH+:BANK_WIDTH] * (LAST_STAGE + 1) + search_stage;
+        if (search_stage > SEARCH_STAGES[reader*8+:8] && search_stage <= SEARCH_STAGES[reader*8+:8] + WRITE_STAGE &&
+            slot_valid_reg[search_index] &&
+            slot_addr_reg[search_index] == search_addr[reader*ADDR_WIDTH+:ADDR_WIDTH]) begin
+          search_hit[reader] = 1'b1;
+          search_data[reader*WIDTH+:WIDTH] = slot_data_reg[search_index];
         end
       end
     end
