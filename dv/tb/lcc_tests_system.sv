@@ -334,6 +334,8 @@ class test_system_pacing extends lcc_system_test;
   localparam int PACE = 3200;
   localparam int TOLERANCE_NS = 32;
   lcc_histogram    error_ns;
+  lcc_histogram    field_ns;
+  lcc_histogram    handshake_ns;
   longint unsigned scheduled[int];
   longint unsigned arrivals[int]  [$];
   longint unsigned model_disagree;
@@ -343,6 +345,8 @@ class test_system_pacing extends lcc_system_test;
   function new(lcc_env env);
     super.new(env);
     error_ns = new("paced release error, ns after the scheduled time");
+    field_ns = new("release field, ns after the scheduled time");
+    handshake_ns = new("grant handshake, ns after the scheduled time");
     closed_loop = 0;
     ack_delay_ns = 3000;
     feedback_depth = 2;
@@ -372,6 +376,8 @@ class test_system_pacing extends lcc_system_test;
     if (in_window(record.cycle) && scheduled.exists(record.conn)) begin
       if (arrival + DECISION_LATENCY_NS <= scheduled[record.conn]) begin
         longint unsigned effective = max_u64(release_ns, record.engine_time);
+        field_ns.add(int'(longint'(release_ns) - longint'(scheduled[record.conn])));
+        handshake_ns.add(int'(longint'(record.engine_time) - longint'(scheduled[record.conn])));
         if (effective < scheduled[record.conn]) begin
           early_grants++;
           error_ns.add(-int'(scheduled[record.conn] - effective));
@@ -410,6 +416,8 @@ class test_system_pacing extends lcc_system_test;
     drain();
     report_window("pacing");
     error_ns.print(4);
+    field_ns.print(16);
+    handshake_ns.print(16);
     $display("pacing: 99th percentile %0d ns, %0d of %0d within %0d ns, %0d early, %0d not paced",
              error_ns.percentile(0.99), error_ns.at_most(TOLERANCE_NS), error_ns.samples,
              TOLERANCE_NS, early_grants, late_requests);
