@@ -1,4 +1,6 @@
 // Included inside a module body. Localparams only, so each module gets its own copy.
+// Each module uses only some of them, so unused ones are not reported.
+/* verilator lint_off UNUSEDPARAM */
 
 // record widths
 localparam TXREQ_WIDTH = 64;
@@ -181,3 +183,4 @@ localparam RELEASE_PRODUCT_LATENCY = 2;
 localparam [15:0] ENTROPY_MULTIPLIER = 16'd40503;
 localparam [15:0] LFSR_SEED = 16'hACE1;
 localparam [15:0] LFSR_TAPS = 16'hB400;
+/* verilator lint_on UNUSEDPARAM */

@@ -4,10 +4,6 @@
 // bits of the macro read port have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_ram_tile.v" -match "*'macro_rdata'*"
 
-// The shared definitions are included in every module, and each module uses
-// only some of them.
-lint_off -rule UNUSEDPARAM -match "*lcc_defs.vh*"
-
 // Observation outputs (pool free count, calendar node count and the feedback
 // window probe) are left open at the top on purpose; the testbenches read them
 // hierarchically.
