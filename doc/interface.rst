@@ -489,15 +489,19 @@ STATUS.apply_refused set and APPLY_REFUSED incremented, when an earlier apply
 is still draining or when the staging profile is invalid: WEIGHT 0, CWND_MIN
 0, CWND_MIN above CWND_MAX, PATH_COUNT 0 or above NUM_PATHS, PENDING_LIMIT
 0, PACE_MIN above PACE_MAX, OUTLIER below 2, or SRTT_SHIFT or ECN_SHIFT 0.
-An accepted apply makes the staging copy the class's active profile for
-every operation that issues from the next cycle on. Operations already in
-flight finish with the old profile. STATUS.apply_busy stays set for 64
-cycles, after which another apply is accepted.
+An accepted apply makes the staging copy the class's active profile before
+the APPLY write's response, for every operation that issues from then on.
+Operations already in flight finish with the old profile. STATUS.apply_busy
+is set for the 64 cycles starting with the first cycle in which the new
+profile is active, and another apply is accepted after that.
 
 Register map
 ------------
 
-Addresses are byte offsets. Unlisted addresses answer SLVERR, and reads of
+Addresses are byte offsets, and bits 1:0 of an address are ignored. Every
+effect of a register write, counters and STATUS included, is visible to a
+read whose address is accepted after the write's response. Unlisted
+addresses answer SLVERR, and reads of
 them return 0. Writes to read-only registers are ignored with OKAY. Write
 strobes are honoured byte by byte on read-write registers; a write to a
 counter or a command register acts whatever the strobes.
