@@ -28,6 +28,7 @@ $(eval $(call lcc_top_test,top_latency_probe,latency_probe,+SEED=3,))
 
 # other builds
 $(eval $(call lcc_top_test,top_trim_disabled,trim_disabled,,LCC_TRIM_EN=0))
+$(eval $(call lcc_top_test,top_random_trim_off,random,+SEED=3,LCC_TRIM_EN=0))
 $(eval $(call lcc_top_test,top_mp_disabled_fb_validation,fb_validation,,LCC_MP_EN=0 LCC_NUM_PATHS=1))
 $(eval $(call lcc_top_test,top_mp_disabled_trim_recycle,trim_recycle,,LCC_MP_EN=0 LCC_NUM_PATHS=1))
 $(eval $(call lcc_top_test,top_full_size_open_close_read,open_close_read,,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
