@@ -174,17 +174,42 @@ mp_disabled_*           fb_validation and trim_recycle with MP_EN = 0 and one
                         path
 full_size_*             open_close_read at NUM_CONN 8192, NUM_PATHS 16,
                         NUM_REQ 4096
-random_seed1, _seed2    3,000 random requests over 64 connections of four
+random_*                3,000 random requests over 64 connections of four
                         classes with 1.5% malformed requests, random valid
                         gaps and output backpressure, each grant
                         acknowledged (ACK, ECN, NACK) after 2 to 12 us, 5%
                         extra feedback of every validator reason, an apply
                         on class 1 half way, every connection read back at
-                        the end
+                        the end; seeds 1 and 2 in the default build and seed
+                        3 with TRIM_EN = 0, where NACK records are malformed
+                        by check 3
 latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
                         accepted feedback records, in order, at a moderate
                         load and in runs of one connection back to back
 ======================  =====================================================
+
+Known failures
+--------------
+
+The top-level tests were run on the default, MP_EN = 0, TRIM_EN = 0 and full
+size builds against the RTL of the working tree as it compiled on the day
+of this release. The failing tests and their causes follow. The tests stay
+as they are until the RTL follows the specification.
+
+=======================  =====================================================
+Test                     Cause
+=======================  =====================================================
+top_reset_values         LEAD reads 64 after reset, the specification gives 96
+top_pace_spacing,        paced grants released after next_release, by 27 ns
+top_additive_increase,   with the LEAD of 64 that the RTL resets to. With LEAD
+top_reject_pending,      written to 96, top_random_seed1 still has 201 paced
+top_profile_swap,        grants up to 41 ns late and top_pace_spacing three
+top_random_*             grants 6 ns late. With LEAD 128 both pass.
+top_open_close_read,     a CMD_CTRL write while a CLOSE flushes its queue sets
+top_full_size_*          CMD_STATUS.refused, and the CLOSE then ends refused,
+                         where the specification counts the write and changes
+                         nothing else
+=======================  =====================================================
 
 Design review coverage
 ----------------------
