@@ -1653,8 +1653,9 @@ package lcc_tb_pkg;
 
     // registers and commands
 
-    function void register_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobes);
+    function void register_write(bit [11:0] byte_address, bit [31:0] data, bit [3:0] strobes);
       bit [31:0] merged;
+      bit [11:0] address = {byte_address[11:2], 2'b00};
       if (address >= REG_STAGING && address < REG_STAGING + 4 * PROFILE_WORDS &&
           address[1:0] == 0) begin
         int index = (address - REG_STAGING) / 4;

@@ -151,6 +151,10 @@ class test_reset_values extends lcc_directed_test;
     env.write_register(REG_LEAD, 32'h0000_1234, 4'b0010);
     env.read_register(REG_LEAD, value);
     check(value == 32'h0000_12FF, $sformatf("LEAD after a byte write reads %h", value));
+    // address bits 1:0 are ignored
+    env.write_register(REG_LEAD + 12'd2, 32'd100);
+    env.read_register(REG_LEAD + 12'd1, value);
+    check(value == 100, $sformatf("LEAD through unaligned addresses reads %0d", value));
     env.write_register(REG_LEAD, LEAD_RESET);
     env.write_register(REG_STAGING + 12'h8, 32'hFFFF_FFFF);
     env.read_register(REG_STAGING + 12'h8, value);
