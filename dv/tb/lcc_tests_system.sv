@@ -341,6 +341,7 @@ class test_system_pacing extends lcc_system_test;
   longint unsigned model_disagree;
   longint unsigned late_requests;
   longint unsigned early_grants;
+  longint unsigned field_differs;
 
   function new(lcc_env env);
     super.new(env);
@@ -377,6 +378,7 @@ class test_system_pacing extends lcc_system_test;
       if (arrival + DECISION_LATENCY_NS <= scheduled[record.conn]) begin
         longint unsigned effective = max_u64(release_ns, record.engine_time);
         field_ns.add(int'(longint'(release_ns) - longint'(scheduled[record.conn])));
+        if (release_ns != scheduled[record.conn]) field_differs++;
         handshake_ns.add(int'(longint'(record.engine_time) - longint'(scheduled[record.conn])));
         if (effective < scheduled[record.conn]) begin
           early_grants++;
@@ -431,6 +433,9 @@ class test_system_pacing extends lcc_system_test;
           error_ns.samples,
           TOLERANCE_NS
           ));
+    // with the output unstalled the reset lead makes the field exact
+    check(field_differs == 0, $sformatf(
+          "%0d paced grants carry a release time other than their next_release", field_differs));
     check(early_grants == 0, $sformatf(
           "%0d grants released before their scheduled time", early_grants));
     check(model_disagree == 0, $sformatf(
