@@ -378,7 +378,18 @@ class test_system_pacing extends lcc_system_test;
       if (arrival + DECISION_LATENCY_NS <= scheduled[record.conn]) begin
         longint unsigned effective = max_u64(release_ns, record.engine_time);
         field_ns.add(int'(longint'(release_ns) - longint'(scheduled[record.conn])));
-        if (release_ns != scheduled[record.conn]) field_differs++;
+        if (release_ns != scheduled[record.conn]) begin
+          field_differs++;
+          if (field_differs <= 3)
+            $display(
+                "pacing: conn %0d next_release %0d, request at %0d, release field %0d, handshake at %0d",
+                record.conn,
+                scheduled[record.conn],
+                arrival,
+                release_ns,
+                record.engine_time
+            );
+        end
         handshake_ns.add(int'(longint'(record.engine_time) - longint'(scheduled[record.conn])));
         if (effective < scheduled[record.conn]) begin
           early_grants++;
@@ -400,6 +411,9 @@ class test_system_pacing extends lcc_system_test;
 
   task body();
     lcc_profile profile = new();
+    bit [31:0] lead;
+    env.read_register(REG_LEAD, lead);
+    $display("pacing: LEAD %0d ns", lead);
     profile.cwnd_min  = 22'd1048576;
     profile.cwnd_max  = 22'd1048576;
     profile.cwnd_init = 22'd1048576;
@@ -603,7 +617,8 @@ class test_system_random extends lcc_network_test;
     plant.trim_threshold  = TRIM_EN ? 64 * 1024 : 32'hffff_ffff;
     plant.reorder_percent = 5;
     malformer.reasons(malformed_reasons);
-    bad_request_percent  = 3;
+    bad_request_percent = 3;
+    transport.unanswered_limit = 10;
     transport.length_min = 64;
     transport.length_max = 8192;
   endfunction
