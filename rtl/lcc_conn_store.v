@@ -5,52 +5,96 @@ module lcc_conn_store #(
     parameter MP_EN     = 1,
     parameter TRIM_EN   = 1
 ) (
-    input  wire                         clk,
-    input  wire                         rst,
-    output wire                         init_done,
-    input  wire [                 63:0] now_ns,
-    input  wire [                 19:0] rtt_horizon,
-    input  wire [                  7:0] profile_select,
-    input  wire [  8*PROFILE_WIDTH-1:0] profile_buffer0,
-    input  wire [  8*PROFILE_WIDTH-1:0] profile_buffer1,
-    input  wire                         s_enq_valid,
-    output wire                         s_enq_ready,
-    input  wire [                 12:0] s_enq_conn,
-    input  wire [                 13:0] s_enq_length,
-    input  wire [                  2:0] s_enq_class,
-    input  wire [  $clog2(NUM_REQ)-1:0] s_enq_node,
-    input  wire                         s_fb_valid,
-    output wire                         s_fb_ready,
-    input  wire [                159:0] s_fb_data,
-    input  wire                         s_rel_valid,
-    output wire                         s_rel_ready,
-    input  wire [   $clog2(NUM_CONN):0] s_rel_node,
-    input  wire                         s_cmd_valid,
-    output wire                         s_cmd_ready,
-    input  wire [                  1:0] s_cmd_op,
-    input  wire [                 12:0] s_cmd_conn,
-    input  wire [                  2:0] s_cmd_class,
-    output wire                         cmd_done,
-    output wire                         cmd_refused,
-    output wire [                255:0] cmd_read_data,
-    output wire                         m_insert_valid,
-    input  wire                         m_insert_ready,
-    output wire [   $clog2(NUM_CONN):0] m_insert_node,
-    output wire [                 31:0] m_insert_time,
-    output wire [                  2:0] m_insert_class,
-    output wire [                  2:0] out_reserve,
-    output wire [                  2:0] out_cancel,
-    output wire [                  2:0] out_push,
-    output wire [                191:0] out_push_data,
-    input  wire [                  2:0] out_credit_ok,
-    output wire [                  2:0] free_valid,
-    output wire [3*$clog2(NUM_REQ)-1:0] free_node,
-    output wire [                 22:0] count_increment,
-    output wire                         fb_window_valid,
-    output wire [                 15:0] fb_window_sequence
+    clk,
+    rst,
+    init_done,
+    now_ns,
+    rtt_horizon,
+    profile_select,
+    profile_buffer0,
+    profile_buffer1,
+    s_enq_valid,
+    s_enq_ready,
+    s_enq_conn,
+    s_enq_length,
+    s_enq_class,
+    s_enq_node,
+    s_fb_valid,
+    s_fb_ready,
+    s_fb_data,
+    s_rel_valid,
+    s_rel_ready,
+    s_rel_node,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_op,
+    s_cmd_conn,
+    s_cmd_class,
+    cmd_done,
+    cmd_refused,
+    cmd_read_data,
+    m_insert_valid,
+    m_insert_ready,
+    m_insert_node,
+    m_insert_time,
+    m_insert_class,
+    out_reserve,
+    out_cancel,
+    out_push,
+    out_push_data,
+    out_credit_ok,
+    free_valid,
+    free_node,
+    count_increment,
+    fb_window_valid,
+    fb_window_sequence
 );
 
   `include "lcc_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  output wire init_done;
+  input wire [63:0] now_ns;
+  input wire [RTT_WIDTH-1:0] rtt_horizon;
+  input wire [NUM_CLASSES-1:0] profile_select;
+  input wire [NUM_CLASSES*PROFILE_WIDTH-1:0] profile_buffer0;
+  input wire [NUM_CLASSES*PROFILE_WIDTH-1:0] profile_buffer1;
+  input wire s_enq_valid;
+  output wire s_enq_ready;
+  input wire [CONN_FIELD_WIDTH-1:0] s_enq_conn;
+  input wire [LENGTH_WIDTH-1:0] s_enq_length;
+  input wire [CLASS_WIDTH-1:0] s_enq_class;
+  input wire [$clog2(NUM_REQ)-1:0] s_enq_node;
+  input wire s_fb_valid;
+  output wire s_fb_ready;
+  input wire [159:0] s_fb_data;
+  input wire s_rel_valid;
+  output wire s_rel_ready;
+  input wire [$clog2(NUM_CONN):0] s_rel_node;
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [1:0] s_cmd_op;
+  input wire [CONN_FIELD_WIDTH-1:0] s_cmd_conn;
+  input wire [CLASS_WIDTH-1:0] s_cmd_class;
+  output wire cmd_done;
+  output wire cmd_refused;
+  output wire [255:0] cmd_read_data;
+  output wire m_insert_valid;
+  input wire m_insert_ready;
+  output wire [$clog2(NUM_CONN):0] m_insert_node;
+  output wire [31:0] m_insert_time;
+  output wire [CLASS_WIDTH-1:0] m_insert_class;
+  output wire [2:0] out_reserve;
+  output wire [2:0] out_cancel;
+  output wire [2:0] out_push;
+  output wire [191:0] out_push_data;
+  input wire [2:0] out_credit_ok;
+  output wire [2:0] free_valid;
+  output wire [3*$clog2(NUM_REQ)-1:0] free_node;
+  output wire [NUM_COUNTERS-1:0] count_increment;
+  output wire fb_window_valid;
+  output wire [15:0] fb_window_sequence;
 
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam NODE_WIDTH = CONN_BITS + 1;
@@ -63,23 +107,14 @@ module lcc_conn_store #(
   localparam PW = PROFILE_WIDTH;
 
   // stage plan
-  localparam ISSUE_STAGE = 0;
   localparam DATA_STAGE = 2;
   localparam PACE_LATENCY = 9;
-  localparam PRODUCT_LATENCY = 2;
-  localparam SELECT_LATENCY = 3;
-  localparam FB_MIN_STAGE = 3;
-  localparam FB_PATH_STAGE = 4;
-  localparam FB_SRTT_STAGE = 5;
-  localparam FB_TERMS_STAGE = 6;
-  localparam FB_DECIDE_STAGE = 7;
   localparam APPLY_STAGE = 8;
   localparam SCHED_STAGE = 9;
   localparam INSERT_STAGE = 10;
   localparam FB_PACE_STAGE = SCHED_STAGE + PACE_LATENCY;
   localparam REL_PACE_STAGE = 3;
   localparam REL_PATH_STAGE = 4;
-  localparam REL_SELECT_DONE = REL_PATH_STAGE + SELECT_LATENCY;
   localparam ENQ_RECORD_STAGE = 3;
   localparam RECORD_WRITE_STAGE = 10;
   localparam QUEUE_WRITE_STAGE = 9;
@@ -119,18 +154,18 @@ module lcc_conn_store #(
   localparam LINK_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
 
   localparam CLIENT_DEPTH = 4;
+  localparam ENQ_ENTRY_WIDTH = ADDR_WIDTH + LENGTH_WIDTH + CLASS_WIDTH + POOL_WIDTH;
   localparam FB_QUEUE_DEPTH = 2;
   localparam INSERT_DEPTH = 32;
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
-
-  integer                s;
-  integer                b;
+  localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
+  localparam SWEEP_LAST = BANK_DEPTH - 1;
 
   // reset sweep
-  reg     [ADDR_WIDTH:0] sweep_reg;
-  reg                    init_done_reg;
-  wire                   sweeping = !init_done_reg;
+  reg  [ADDR_WIDTH:0] sweep_reg;
+  reg                 init_done_reg;
+  wire                sweeping = !init_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -138,7 +173,7 @@ module lcc_conn_store #(
       init_done_reg <= 1'b0;
     end else if (sweeping) begin
       sweep_reg <= sweep_reg + 1'b1;
-      if (sweep_reg == BANK_DEPTH - 1) begin
+      if (sweep_reg == SWEEP_LAST[ADDR_WIDTH:0]) begin
         init_done_reg <= 1'b1;
       end
     end
@@ -147,32 +182,30 @@ module lcc_conn_store #(
   assign init_done = init_done_reg;
 
   // issue history per bank
-  reg                  history_valid_reg [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
-  reg [           1:0] history_type_reg  [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
-  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
-  reg [           7:0] history_select_reg[0:NUM_BANKS*(HISTORY_DEPTH+1)-1];
+  reg                  history_valid_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           1:0] history_type_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           7:0] history_select_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
 
-  function hold_needed;
+  function automatic hold_needed;
     input [1:0] op_type;
     input [BANK_WIDTH-1:0] op_bank;
     input [ADDR_WIDTH-1:0] op_addr;
     integer age;
-    integer slot;
     integer limit;
     begin
       hold_needed = 1'b0;
       for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
-        slot  = op_bank * (HISTORY_DEPTH + 1) + age;
         limit = 0;
         if (op_type == TYPE_CMD) limit = HOLD_CMD;
-        else if (op_type == TYPE_ENQ && history_type_reg[slot] == TYPE_REL)
+        else if (op_type == TYPE_ENQ && history_type_reg[op_bank][age] == TYPE_REL)
           limit = HOLD_ENQ_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_REL)
+        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_REL)
           limit = HOLD_REL_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[slot] == TYPE_FB)
+        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
           limit = HOLD_REL_BEHIND_FB;
-        if (history_select_reg[slot] != profile_select) limit = HISTORY_DEPTH;
-        if (history_valid_reg[slot] && history_addr_reg[slot] == op_addr && age <= limit) begin
+        if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
+        if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
         end
       end
@@ -180,11 +213,11 @@ module lcc_conn_store #(
   endfunction
 
   // client queues
-  reg [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg [ENQ_ENTRY_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
   reg [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
-  reg [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS*CLIENT_DEPTH-1];
+  reg [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
   reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
@@ -211,7 +244,7 @@ module lcc_conn_store #(
   wire rel_accept_in = s_rel_valid && rel_ready_reg;
   wire fb_accept_in = s_fb_valid && fb_ready_reg;
   wire cmd_accept_in = s_cmd_valid && s_cmd_ready;
-  wire cmd_in_range = s_cmd_conn < NUM_CONN;
+  wire cmd_in_range = {1'b0, s_cmd_conn} < NUM_CONN[CONN_FIELD_WIDTH:0];
 
   // credits
   reg [$clog2(INSERT_DEPTH):0] insert_free_reg;
@@ -232,9 +265,11 @@ module lcc_conn_store #(
   reg [1:0] enq_pointer_reg;
   reg [1:0] rel_pointer_reg;
   reg [3:0] cmd_share_reg;
-  reg cmd_can;
-  wire cmd_force = cmd_can && cmd_share_reg == CMD_SHARE_PERIOD - 1;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
+  wire cmd_can = cmd_pending_reg && !hold_needed(
+      TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]
+  );
+  wire cmd_force = cmd_can && cmd_share_reg == CMD_SHARE_LAST[3:0];
 
   reg fb_issue;
   reg [1:0] fb_pick;
@@ -245,20 +280,20 @@ module lcc_conn_store #(
   reg [BANK_WIDTH-1:0] rel_issue_bank;
   reg cmd_issue;
   reg [NUM_BANKS-1:0] bank_taken;
-  reg [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
+  reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
   reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
-  integer c;
-  integer k;
-  integer pick_bank;
-
-  always @* begin
+  always @* begin : l_issue
+    integer b;
+    integer c;
+    integer k;
+    reg [BANK_WIDTH-1:0] pick_bank;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      enq_head[b] = enq_queue_reg[b*CLIENT_DEPTH+enq_read_reg[b]];
-      rel_head[b] = rel_queue_reg[b*CLIENT_DEPTH+rel_read_reg[b]];
+      enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
+      rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done_reg && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
-          !hold_needed(TYPE_ENQ, b[1:0], enq_head[b][BANK_WIDTH+:ADDR_WIDTH]);
+          !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]);
       rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
-          !hold_needed(TYPE_REL, b[1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]);
+          !hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]);
       grant_wants[b] = enq_can[b] || rel_can[b];
     end
     fb_cand_valid[0] = fb_count_reg > 0;
@@ -270,8 +305,6 @@ module lcc_conn_store #(
     fb_cand_sequence[0] = fb_queue_sequence_reg[0];
     fb_cand_sequence[1] = fb_queue_sequence_reg[1];
     fb_cand_sequence[2] = fb_accept_count_reg;
-    cmd_can = cmd_pending_reg &&
-        !hold_needed(TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
     fb_wants = {NUM_BANKS{1'b0}};
     fb_issue = 1'b0;
     fb_pick = 2'd0;
@@ -298,19 +331,19 @@ module lcc_conn_store #(
     for (k = 0; k < 2; k = k + 1) begin
       if ((k == 0) == rel_first_reg) begin
         for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = (c + rel_pointer_reg) % NUM_BANKS;
+          pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
           if (rel_can[pick_bank] && !bank_taken[pick_bank]) begin
             rel_issue = 1'b1;
-            rel_issue_bank = pick_bank[1:0];
+            rel_issue_bank = pick_bank;
           end
         end
         if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
       end else begin
         for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = (c + enq_pointer_reg) % NUM_BANKS;
+          pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
           if (enq_can[pick_bank] && !bank_taken[pick_bank]) begin
             enq_issue = 1'b1;
-            enq_issue_bank = pick_bank[1:0];
+            enq_issue_bank = pick_bank;
           end
         end
         if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
@@ -320,13 +353,15 @@ module lcc_conn_store #(
   end
 
   // issued ops
-  wire [CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+POOL_WIDTH-1:0] enq_issue_entry = enq_head[enq_issue_bank];
+  wire [ENQ_ENTRY_WIDTH-1:0] enq_issue_entry = enq_head[enq_issue_bank];
   wire [NODE_WIDTH-1:0] rel_issue_node = rel_head[rel_issue_bank];
   wire [159:0] fb_issue_data = fb_cand_data[fb_pick];
   wire [15:0] fb_issue_sequence = fb_cand_sequence[fb_pick];
 
   // client queue and arbitration state
-  always @(posedge clk) begin
+  always @(posedge clk) begin : l_client
+    integer b;
+    integer c;
     if (rst) begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         enq_count_reg[b] <= 0;
@@ -357,32 +392,32 @@ module lcc_conn_store #(
       all_rel_room = 1'b1;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         count_next = enq_count_reg[b];
-        if (enq_accept_in && s_enq_conn[1:0] == b) begin
-          enq_queue_reg[b*CLIENT_DEPTH+enq_write_reg[b]] <= {
-            s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:0]
+        if (enq_accept_in && s_enq_conn[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
+          enq_queue_reg[b][enq_write_reg[b]] <= {
+            s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:BANK_WIDTH]
           };
           enq_write_reg[b] <= enq_write_reg[b] + 1'b1;
           count_next = count_next + 1'b1;
         end
-        if (enq_issue && enq_issue_bank == b) begin
+        if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
           enq_read_reg[b] <= enq_read_reg[b] + 1'b1;
           count_next = count_next - 1'b1;
         end
         enq_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_enq_room = 1'b0;
         count_next = rel_count_reg[b];
-        if (rel_accept_in && s_rel_node[1:0] == b) begin
-          rel_queue_reg[b*CLIENT_DEPTH+rel_write_reg[b]] <= s_rel_node;
+        if (rel_accept_in && s_rel_node[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
+          rel_queue_reg[b][rel_write_reg[b]] <= s_rel_node;
           rel_write_reg[b] <= rel_write_reg[b] + 1'b1;
           count_next = count_next + 1'b1;
         end
-        if (rel_issue && rel_issue_bank == b) begin
+        if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
           rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
           count_next = count_next - 1'b1;
         end
         rel_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
-        if (fb_issue && fb_issue_bank == b) fb_priority_reg[b] <= 1'b0;
+        if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) fb_priority_reg[b] <= 1'b0;
         else if (fb_wants[b] && grant_wants[b]) fb_priority_reg[b] <= 1'b1;
       end
       enq_ready_reg <= init_done_reg && all_enq_room;
@@ -390,7 +425,7 @@ module lcc_conn_store #(
       // feedback queue keeps the records that did not issue, oldest first
       fb_next = 0;
       for (c = 0; c < 3; c = c + 1) begin
-        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c)) begin
+        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c[1:0])) begin
           fb_queue_reg[fb_next[0]] <= fb_cand_data[c];
           fb_queue_sequence_reg[fb_next[0]] <= fb_cand_sequence[c];
           fb_next = fb_next + 1'b1;
@@ -426,39 +461,41 @@ module lcc_conn_store #(
   end
 
   // history
-  always @(posedge clk) begin
+  always @(posedge clk) begin : l_history
+    integer b;
+    integer s;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
-        history_valid_reg[b*(HISTORY_DEPTH+1)+s]  <= history_valid_reg[b*(HISTORY_DEPTH+1)+s-1];
-        history_type_reg[b*(HISTORY_DEPTH+1)+s]   <= history_type_reg[b*(HISTORY_DEPTH+1)+s-1];
-        history_addr_reg[b*(HISTORY_DEPTH+1)+s]   <= history_addr_reg[b*(HISTORY_DEPTH+1)+s-1];
-        history_select_reg[b*(HISTORY_DEPTH+1)+s] <= history_select_reg[b*(HISTORY_DEPTH+1)+s-1];
+        history_valid_reg[b][s]  <= history_valid_reg[b][s-1];
+        history_type_reg[b][s]   <= history_type_reg[b][s-1];
+        history_addr_reg[b][s]   <= history_addr_reg[b][s-1];
+        history_select_reg[b][s] <= history_select_reg[b][s-1];
       end
-      history_valid_reg[b*(HISTORY_DEPTH+1)+1]  <= 1'b0;
-      history_select_reg[b*(HISTORY_DEPTH+1)+1] <= profile_select;
-      if (fb_issue && fb_issue_bank == b) begin
-        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
-        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_FB;
-        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+      history_valid_reg[b][1]  <= 1'b0;
+      history_select_reg[b][1] <= profile_select;
+      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_FB;
+        history_addr_reg[b][1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
       end
-      if (enq_issue && enq_issue_bank == b) begin
-        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
-        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_ENQ;
-        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_ENQ;
+        history_addr_reg[b][1]  <= enq_issue_entry[0+:ADDR_WIDTH];
       end
-      if (rel_issue && rel_issue_bank == b) begin
-        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
-        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_REL;
-        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_REL;
+        history_addr_reg[b][1]  <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
       end
-      if (cmd_issue && cmd_bank == b) begin
-        history_valid_reg[b*(HISTORY_DEPTH+1)+1] <= 1'b1;
-        history_type_reg[b*(HISTORY_DEPTH+1)+1]  <= TYPE_CMD;
-        history_addr_reg[b*(HISTORY_DEPTH+1)+1]  <= cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_CMD;
+        history_addr_reg[b][1]  <= cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
       end
       if (rst) begin
         for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
-          history_valid_reg[b*(HISTORY_DEPTH+1)+s] <= 1'b0;
+          history_valid_reg[b][s] <= 1'b0;
         end
       end
     end
@@ -485,23 +522,24 @@ module lcc_conn_store #(
   reg [NUM_BANKS-1:0] bank_rd_en;
   reg [ADDR_WIDTH-1:0] bank_rd_addr[0:NUM_BANKS-1];
 
-  always @* begin
+  always @* begin : l_bank_read
+    integer b;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       bank_rd_en[b]   = 1'b0;
       bank_rd_addr[b] = {ADDR_WIDTH{1'b0}};
-      if (fb_issue && fb_issue_bank == b) begin
+      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
       end
-      if (enq_issue && enq_issue_bank == b) begin
+      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b]   = 1'b1;
-        bank_rd_addr[b] = enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
+        bank_rd_addr[b] = enq_issue_entry[0+:ADDR_WIDTH];
       end
-      if (rel_issue && rel_issue_bank == b) begin
+      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
       end
-      if (cmd_issue && cmd_bank == b) begin
+      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b]   = 1'b1;
         bank_rd_addr[b] = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
       end
@@ -564,7 +602,7 @@ module lcc_conn_store #(
   endgenerate
 
   // profile lookup
-  function [PW-1:0] profile_of;
+  function automatic [PW-1:0] profile_of;
     input [2:0] class_index;
     input [7:0] select;
     begin
@@ -573,7 +611,7 @@ module lcc_conn_store #(
     end
   endfunction
 
-  function [21:0] clamp_cwnd;
+  function automatic [21:0] clamp_cwnd;
     input [21:0] value;
     input [PW-1:0] profile;
     reg [21:0] low;
@@ -586,7 +624,7 @@ module lcc_conn_store #(
     end
   endfunction
 
-  function [31:0] clamp_pace;
+  function automatic [31:0] clamp_pace;
     input [31:0] value;
     input [PW-1:0] profile;
     reg [31:0] low;
@@ -599,7 +637,7 @@ module lcc_conn_store #(
     end
   endfunction
 
-  function [23:0] clamp_srtt;
+  function automatic [23:0] clamp_srtt;
     input [23:0] value;
     input [PW-1:0] profile;
     reg [19:0] floor_value;
@@ -613,13 +651,11 @@ module lcc_conn_store #(
   endfunction
 
   // wrap-safe later of two 32-bit times
-  function [31:0] later_time;
+  function automatic [31:0] later_time;
     input [31:0] stored;
     input [31:0] now;
-    reg [31:0] difference;
     begin
-      difference = stored - now;
-      later_time = difference[31] ? now : stored;
+      later_time = $signed(stored - now) < 0 ? now : stored;
     end
   endfunction
 
@@ -739,39 +775,18 @@ module lcc_conn_store #(
   localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
   localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
 
-  wire [2:0] ident_hit;
   wire [3*IDENT_WIDTH-1:0] ident_value;
-  wire [2:0] min_hit;
   wire [3*MIN_WIDTH-1:0] min_value;
-  wire [2:0] delay_hit;
   wire [3*64-1:0] delay_value;
-  wire [2:0] decrease_hit;
   wire [3*DECREASE_WIDTH-1:0] decrease_value;
-  wire [2:0] window_hit;
   wire [3*88-1:0] window_value;
-  wire [2:0] sched_hit;
   wire [3*SCHED_WIDTH-1:0] sched_value;
-  wire [2:0] head_hit;
   wire [3*HEAD_WIDTH-1:0] head_value;
-  wire [1:0] tail_hit;
   wire [2*POOL_WIDTH-1:0] tail_value;
-  wire [2:0] pending_hit;
   wire [3*COUNT_WIDTH-1:0] pending_value;
-  wire pace_hit;
   wire [63:0] pace_value;
-  wire [2:0] release_hit;
   wire [3*32-1:0] release_value;
-  wire [1:0] path_hit;
   wire [2*ROW_WIDTH-1:0] path_value;
-
-  // pushes, port order FB, ENQ, REL, CMD
-  wire [3:0] record_push_valid;
-  wire [4*BANK_WIDTH-1:0] record_push_bank_2 = {
-    cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]
-  };
-  wire [4*ADDR_WIDTH-1:0] record_push_addr_2 = {
-    cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]
-  };
 
   // FB stage 1: stateless validation and ECN sample
   wire fb_drop_range;
@@ -1047,7 +1062,6 @@ module lcc_conn_store #(
   wire enq_insert;
   wire rel_grant;
   wire rel_reject_window;
-  wire rel_park;
   wire rel_pop;
   wire [21:0] rel_inflight_out;
   wire [11:0] rel_pending_out;
@@ -1056,6 +1070,7 @@ module lcc_conn_store #(
   wire [1:0] fb_state_out;
   wire fb_insert;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (
       .enq_active       (enq_ident[0]),
       .enq_conn_class   (enq_ident[9+:3]),
@@ -1079,7 +1094,7 @@ module lcc_conn_store #(
       .rel_next_length  (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
       .rel_grant        (rel_grant),
       .rel_reject_window(rel_reject_window),
-      .rel_park         (rel_park),
+      .rel_park         (),
       .rel_pop          (rel_pop),
       .rel_inflight_out (rel_inflight_out),
       .rel_pending_out  (rel_pending_out),
@@ -1093,6 +1108,7 @@ module lcc_conn_store #(
       .wake_state_out   (fb_state_out),
       .wake_insert      (fb_insert)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // FB pace
   wire fb_pace_valid;
@@ -1113,25 +1129,22 @@ module lcc_conn_store #(
   // REL: release product, path selection, release time
   wire rel_stale_2 = !rel_ident[0] || rel_ident[12] != rel_node_incarnation_reg[2];
   wire [HEAD_WIDTH-1:0] rel_head_now = head_value[HEAD_WIDTH+:HEAD_WIDTH];
-  wire rel_product_valid;
   wire [29:0] rel_product;
-  wire rel_select_valid;
-  wire [3:0] rel_select_slot;
   wire [15:0] rel_select_entropy;
   wire [31:0] rel_release_time;
   wire [31:0] rel_next_release_out;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   lcc_release_product u_release_product (
       .clk      (clk),
       .rst      (rst),
       .in_valid (rel_valid_reg[REL_PACE_STAGE]),
       .length   (rel_head_reg[REL_PACE_STAGE][POOL_WIDTH+:LENGTH_WIDTH]),
       .pace     (pace_value[32+:32]),
-      .out_valid(rel_product_valid),
+      .out_valid(),
       .product  (rel_product)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
   lcc_path_sel #(
       .NUM_PATHS(NUM_PATHS),
       .MP_EN    (MP_EN)
@@ -1144,8 +1157,8 @@ module lcc_conn_store #(
       .in_conn({
         {(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]
       }),
-      .out_valid(rel_select_valid),
-      .out_slot(rel_select_slot),
+      .out_valid(),
+      .out_slot(),
       .out_entropy(rel_select_entropy),
       .update_valid(1'b0),
       .update_slot_in(16'd0),
@@ -1217,9 +1230,9 @@ module lcc_conn_store #(
       {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
       {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
   reg [ROW_WIDTH-1:0] cmd_row;
-  integer slot_index;
 
-  always @* begin
+  always @* begin : l_cmd_row
+    integer slot_index;
     cmd_row = {ROW_WIDTH{1'b0}};
     for (slot_index = 0; slot_index < NUM_PATHS; slot_index = slot_index + 1) begin
       cmd_row[slot_index*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] =
@@ -1265,19 +1278,19 @@ module lcc_conn_store #(
   wire [PW-1:0] rel_profile_5 = profile_of(rel_class_reg[5], rel_select_reg[5]);
   wire [PW-1:0] enq_profile_8 = profile_of(enq_class_reg[8], enq_select_reg[8]);
 
-  function [63:0] delay_view;
-    input [RECORD_WIDTH-1:0] record;
+  function automatic [63:0] delay_view;
+    input [DELAY_WIDTH-1:0] delay;
     input [PW-1:0] profile;
     begin
-      delay_view = {clamp_srtt(record[DELAY_LSB+:24], profile), record[DELAY_LSB+:DELAY_WIDTH]};
+      delay_view = {clamp_srtt(delay[0+:24], profile), delay};
     end
   endfunction
 
-  function [87:0] window_view;
-    input [RECORD_WIDTH-1:0] record;
+  function automatic [87:0] window_view;
+    input [WINDOW_WIDTH-1:0] window;
     input [PW-1:0] profile;
     begin
-      window_view = {clamp_cwnd(record[WINDOW_LSB+:22], profile), record[WINDOW_LSB+:WINDOW_WIDTH]};
+      window_view = {clamp_cwnd(window[0+:22], profile), window};
     end
   endfunction
 
@@ -1301,6 +1314,20 @@ module lcc_conn_store #(
   wire [HEAD_WIDTH-1:0] rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
   wire [31:0] rel_release_new = rel_grant_reg[9] ? rel_next_release_out : release_value[32+:32];
 
+  wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
+  wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
+  wire [NUM_BANKS*64-1:0] delay_write;
+  wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
+  wire [NUM_BANKS*88-1:0] window_write;
+  wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
+  wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
+  wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
+  wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
+  wire [NUM_BANKS*64-1:0] pace_write;
+  wire [NUM_BANKS*32-1:0] release_write;
+  wire [4*7-1:0] aux_write_valid;
+  wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
+
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .WIDTH(IDENT_WIDTH),
@@ -1322,26 +1349,11 @@ module lcc_conn_store #(
       .search_stored({
         rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]
       }),
-      .search_hit(ident_hit),
       .search_data(ident_value),
       .write_valid(record_wr_valid),
       .write_addr(record_wr_addr),
       .write_data(ident_write)
   );
-
-  wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
-  wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
-  wire [NUM_BANKS*64-1:0] delay_write;
-  wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
-  wire [NUM_BANKS*88-1:0] window_write;
-  wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
-  wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
-  wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
-  wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
-  wire [NUM_BANKS*64-1:0] pace_write;
-  wire [NUM_BANKS*32-1:0] release_write;
-  wire [4*7-1:0] aux_write_valid;
-  wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
@@ -1374,7 +1386,6 @@ module lcc_conn_store #(
         enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
         fb_raw_record_reg[3][MIN_LSB+:MIN_WIDTH]
       }),
-      .search_hit(min_hit),
       .search_data(min_value),
       .write_valid(aux_write_valid[0+:4]),
       .write_addr(aux_write_addr[0+:4*ADDR_WIDTH]),
@@ -1409,11 +1420,10 @@ module lcc_conn_store #(
       .search_bank({rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
       .search_addr({rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
       .search_stored({
-        delay_view(rel_raw_record_reg[5], rel_profile_5),
-        delay_view(enq_raw_record_reg[5], enq_profile_5),
-        delay_view(fb_raw_record_reg[5], fb_profile_5)
+        delay_view(rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], rel_profile_5),
+        delay_view(enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], enq_profile_5),
+        delay_view(fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], fb_profile_5)
       }),
-      .search_hit(delay_hit),
       .search_data(delay_value),
       .write_valid(aux_write_valid[4+:4]),
       .write_addr(aux_write_addr[4*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1450,7 +1460,6 @@ module lcc_conn_store #(
         enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
         fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]
       }),
-      .search_hit(decrease_hit),
       .search_data(decrease_value),
       .write_valid(aux_write_valid[8+:4]),
       .write_addr(aux_write_addr[8*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1486,11 +1495,10 @@ module lcc_conn_store #(
       .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
       .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
       .search_stored({
-        window_view(rel_raw_record_reg[8], rel_profile_8),
-        window_view(enq_raw_record_reg[8], enq_profile_8),
-        window_view(fb_raw_record_reg[8], fb_profile_8)
+        window_view(rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], rel_profile_8),
+        window_view(enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], enq_profile_8),
+        window_view(fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], fb_profile_8)
       }),
-      .search_hit(window_hit),
       .search_data(window_value),
       .write_valid(aux_write_valid[12+:4]),
       .write_addr(aux_write_addr[12*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1530,7 +1538,6 @@ module lcc_conn_store #(
         enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
         fb_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH]
       }),
-      .search_hit(sched_hit),
       .search_data(sched_value),
       .write_valid(aux_write_valid[16+:4]),
       .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1559,7 +1566,6 @@ module lcc_conn_store #(
       .search_stored({
         fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]
       }),
-      .search_hit(head_hit),
       .search_data(head_value),
       .write_valid(queue_wr_valid),
       .write_addr(queue_wr_addr),
@@ -1587,7 +1593,6 @@ module lcc_conn_store #(
       .search_stored({
         rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]
       }),
-      .search_hit(tail_hit),
       .search_data(tail_value),
       .write_valid(aux_write_valid[20+:4]),
       .write_addr(aux_write_addr[20*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1617,7 +1622,6 @@ module lcc_conn_store #(
         rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
         enq_rd_queue[HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH]
       }),
-      .search_hit(pending_hit),
       .search_data(pending_value),
       .write_valid(aux_write_valid[24+:4]),
       .write_addr(aux_write_addr[24*ADDR_WIDTH+:4*ADDR_WIDTH]),
@@ -1649,7 +1653,6 @@ module lcc_conn_store #(
       .search_stored({
         clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]
       }),
-      .search_hit(pace_hit),
       .search_data(pace_value),
       .write_valid(pacing_wr_valid),
       .write_addr(pacing_wr_addr),
@@ -1677,7 +1680,6 @@ module lcc_conn_store #(
       .search_stored({
         enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]
       }),
-      .search_hit(release_hit),
       .search_data(release_value),
       .write_valid(pacing_aux_valid),
       .write_addr(pacing_aux_addr),
@@ -1703,7 +1705,6 @@ module lcc_conn_store #(
       .search_bank({rel_bank_reg[4], fb_bank_reg[4]}),
       .search_addr({rel_addr_reg[4], fb_addr_reg[4]}),
       .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
-      .search_hit(path_hit),
       .search_data(path_value),
       .write_valid(path_wr_valid),
       .write_addr(path_wr_addr),
@@ -1733,7 +1734,8 @@ module lcc_conn_store #(
   endgenerate
 
   // pipeline registers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : l_pipeline
+    integer s;
     for (s = LAST_STAGE; s >= 2; s = s - 1) begin
       fb_valid_reg[s]             <= fb_valid_reg[s-1];
       fb_bank_reg[s]              <= fb_bank_reg[s-1];
@@ -1843,10 +1845,10 @@ module lcc_conn_store #(
     fb_sequence_reg[1]          <= fb_issue_sequence;
     enq_valid_reg[1]            <= enq_issue;
     enq_bank_reg[1]             <= enq_issue_bank;
-    enq_addr_reg[1]             <= enq_issue_entry[BANK_WIDTH+:ADDR_WIDTH];
-    enq_length_reg[1]           <= enq_issue_entry[CONN_BITS+:LENGTH_WIDTH];
-    enq_class_reg[1]            <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+:CLASS_WIDTH];
-    enq_node_reg[1]             <= enq_issue_entry[CONN_BITS+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
+    enq_addr_reg[1]             <= enq_issue_entry[0+:ADDR_WIDTH];
+    enq_length_reg[1]           <= enq_issue_entry[ADDR_WIDTH+:LENGTH_WIDTH];
+    enq_class_reg[1]            <= enq_issue_entry[ADDR_WIDTH+LENGTH_WIDTH+:CLASS_WIDTH];
+    enq_node_reg[1]             <= enq_issue_entry[ADDR_WIDTH+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
     enq_time_reg[1]             <= now_ns[31:0];
     enq_select_reg[1]           <= profile_select;
     rel_valid_reg[1]            <= rel_issue;
@@ -2003,7 +2005,7 @@ module lcc_conn_store #(
   assign cmd_read_data = cmd_read_reg;
 
   // records
-  function [63:0] grant_record;
+  function automatic [63:0] grant_record;
     input [1:0] kind;
     input [CONN_BITS-1:0] conn;
     input [15:0] entropy;
@@ -2055,6 +2057,21 @@ module lcc_conn_store #(
     walk_node_reg, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]
   };
 
+  // stateless drop flags
+  reg fb_drop_range_reg;
+  reg fb_drop_type_reg;
+  reg fb_drop_trim_reg;
+  reg fb_ts_future_reg;
+  reg fb_ts_old_reg;
+
+  always @(posedge clk) begin
+    fb_drop_range_reg <= fb_drop_range;
+    fb_drop_type_reg  <= fb_drop_type;
+    fb_drop_trim_reg  <= fb_drop_trim;
+    fb_ts_future_reg  <= fb_ts_future;
+    fb_ts_old_reg     <= fb_ts_old;
+  end
+
   // error counters
   reg [NUM_COUNTERS-1:0] count_reg;
 
@@ -2080,20 +2097,6 @@ module lcc_conn_store #(
     count_reg[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
     count_reg[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
     count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp;
-  end
-
-  reg fb_drop_range_reg;
-  reg fb_drop_type_reg;
-  reg fb_drop_trim_reg;
-  reg fb_ts_future_reg;
-  reg fb_ts_old_reg;
-
-  always @(posedge clk) begin
-    fb_drop_range_reg <= fb_drop_range;
-    fb_drop_type_reg  <= fb_drop_type;
-    fb_drop_trim_reg  <= fb_drop_trim;
-    fb_ts_future_reg  <= fb_ts_future;
-    fb_ts_old_reg     <= fb_ts_old;
   end
 
   assign count_increment = count_reg;
@@ -2146,9 +2149,10 @@ module lcc_conn_store #(
   assign m_insert_class = insert_head[NODE_WIDTH+32+:3];
 
   always @(posedge clk) begin : l_insert
-    reg [$clog2(INSERT_DEPTH)-1:0] write_pointer;
-    reg [  $clog2(INSERT_DEPTH):0] pushes;
-    reg [  $clog2(INSERT_DEPTH):0] returns;
+    reg     [$clog2(INSERT_DEPTH)-1:0] write_pointer;
+    reg     [  $clog2(INSERT_DEPTH):0] pushes;
+    reg     [  $clog2(INSERT_DEPTH):0] returns;
+    integer                            c;
     write_pointer = insert_write_reg;
     pushes = 0;
     for (c = 0; c < 3; c = c + 1) begin

@@ -18,7 +18,6 @@ module lcc_store_forward #(
     input  wire [NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
     input  wire [       NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
     input  wire [            NUM_SEARCH*WIDTH-1:0] search_stored,
-    output reg  [                  NUM_SEARCH-1:0] search_hit,
     output reg  [            NUM_SEARCH*WIDTH-1:0] search_data,
     output wire [                   NUM_BANKS-1:0] write_valid,
     output wire [        NUM_BANKS*ADDR_WIDTH-1:0] write_addr,
@@ -26,62 +25,58 @@ module lcc_store_forward #(
 );
 
   localparam BANK_WIDTH = $clog2(NUM_BANKS);
-  localparam NUM_SLOTS = NUM_BANKS * (LAST_STAGE + 1);
+  localparam STAGE_WIDTH = 8;
 
   // slot (bank, stage) holds the final value of the op of that bank at that stage
-  reg                      slot_valid_reg[0:NUM_SLOTS-1];
-  reg     [ADDR_WIDTH-1:0] slot_addr_reg [0:NUM_SLOTS-1];
-  reg     [     WIDTH-1:0] slot_data_reg [0:NUM_SLOTS-1];
-
-  integer                  bank;
-  integer                  stage;
-  integer                  port;
-  integer                  index;
+  reg                  slot_valid_reg[0:NUM_BANKS-1][0:LAST_STAGE];
+  reg [ADDR_WIDTH-1:0] slot_addr_reg [0:NUM_BANKS-1][0:LAST_STAGE];
+  reg [     WIDTH-1:0] slot_data_reg [0:NUM_BANKS-1][0:LAST_STAGE];
 
   // shift and push
-  always @(posedge clk) begin
+  always @(posedge clk) begin : l_shift
+    integer bank;
+    integer stage;
+    integer port;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
-        index = bank * (LAST_STAGE + 1) + stage;
-        slot_valid_reg[index] <= slot_valid_reg[index-1];
-        slot_addr_reg[index]  <= slot_addr_reg[index-1];
-        slot_data_reg[index]  <= slot_data_reg[index-1];
+        slot_valid_reg[bank][stage] <= slot_valid_reg[bank][stage-1];
+        slot_addr_reg[bank][stage]  <= slot_addr_reg[bank][stage-1];
+        slot_data_reg[bank][stage]  <= slot_data_reg[bank][stage-1];
         for (port = 0; port < NUM_PUSH; port = port + 1) begin
-          if (push_valid[port] && push_bank[port*BANK_WIDTH+:BANK_WIDTH] == bank &&
-              PUSH_STAGES[port*8+:8] + 1 == stage) begin
-            slot_valid_reg[index] <= 1'b1;
-            slot_addr_reg[index]  <= push_addr[port*ADDR_WIDTH+:ADDR_WIDTH];
-            slot_data_reg[index]  <= push_data[port*WIDTH+:WIDTH];
+          if (push_valid[port] && push_bank[port*BANK_WIDTH+:BANK_WIDTH] == bank[BANK_WIDTH-1:0] &&
+              PUSH_STAGES[port*STAGE_WIDTH+:STAGE_WIDTH] + 1'b1 == stage[STAGE_WIDTH-1:0]) begin
+            slot_valid_reg[bank][stage] <= 1'b1;
+            slot_addr_reg[bank][stage]  <= push_addr[port*ADDR_WIDTH+:ADDR_WIDTH];
+            slot_data_reg[bank][stage]  <= push_data[port*WIDTH+:WIDTH];
           end
         end
       end
-      slot_valid_reg[bank*(LAST_STAGE+1)] <= 1'b0;
-      slot_addr_reg[bank*(LAST_STAGE+1)]  <= {ADDR_WIDTH{1'b0}};
-      slot_data_reg[bank*(LAST_STAGE+1)]  <= {WIDTH{1'b0}};
+      slot_valid_reg[bank][0] <= 1'b0;
+      slot_addr_reg[bank][0]  <= {ADDR_WIDTH{1'b0}};
+      slot_data_reg[bank][0]  <= {WIDTH{1'b0}};
       if (rst) begin
         for (stage = 0; stage <= LAST_STAGE; stage = stage + 1) begin
-          slot_valid_reg[bank*(LAST_STAGE+1)+stage] <= 1'b0;
+          slot_valid_reg[bank][stage] <= 1'b0;
         end
       end
     end
   end
 
   // youngest older value for each reader
-  integer reader;
-  integer search_stage;
-  integer search_index;
-
-  always @* begin
-    search_hit  = {NUM_SEARCH{1'b0}};
+  always @* begin : l_search
+    integer reader;
+    integer stage;
+    reg [STAGE_WIDTH-1:0] first;
+    reg [BANK_WIDTH-1:0] bank;
     search_data = search_stored;
     for (reader = 0; reader < NUM_SEARCH; reader = reader + 1) begin
-      for (search_stage = LAST_STAGE; search_stage >= 1; search_stage = search_stage - 1) begin
-        search_index = search_bank[reader*BANK_WIDTH+:BANK_WIDTH] * (LAST_STAGE + 1) + search_stage;
-        if (search_stage > SEARCH_STAGES[reader*8+:8] && search_stage <= SEARCH_STAGES[reader*8+:8] + WRITE_STAGE &&
-            slot_valid_reg[search_index] &&
-            slot_addr_reg[search_index] == search_addr[reader*ADDR_WIDTH+:ADDR_WIDTH]) begin
-          search_hit[reader] = 1'b1;
-          search_data[reader*WIDTH+:WIDTH] = slot_data_reg[search_index];
+      first = SEARCH_STAGES[reader*STAGE_WIDTH+:STAGE_WIDTH];
+      bank  = search_bank[reader*BANK_WIDTH+:BANK_WIDTH];
+      for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
+        if (stage[STAGE_WIDTH-1:0] > first && stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
+            slot_valid_reg[bank][stage] &&
+            slot_addr_reg[bank][stage] == search_addr[reader*ADDR_WIDTH+:ADDR_WIDTH]) begin
+          search_data[reader*WIDTH+:WIDTH] = slot_data_reg[bank][stage];
         end
       end
     end
@@ -91,11 +86,9 @@ module lcc_store_forward #(
   genvar write_bank;
   generate
     for (write_bank = 0; write_bank < NUM_BANKS; write_bank = write_bank + 1) begin : g_write
-      assign write_valid[write_bank] = slot_valid_reg[write_bank*(LAST_STAGE+1)+WRITE_STAGE];
-      assign write_addr[write_bank*ADDR_WIDTH+:ADDR_WIDTH] =
-          slot_addr_reg[write_bank*(LAST_STAGE+1)+WRITE_STAGE];
-      assign write_data[write_bank*WIDTH+:WIDTH] =
-          slot_data_reg[write_bank*(LAST_STAGE+1)+WRITE_STAGE];
+      assign write_valid[write_bank] = slot_valid_reg[write_bank][WRITE_STAGE];
+      assign write_addr[write_bank*ADDR_WIDTH+:ADDR_WIDTH] = slot_addr_reg[write_bank][WRITE_STAGE];
+      assign write_data[write_bank*WIDTH+:WIDTH] = slot_data_reg[write_bank][WRITE_STAGE];
     end
   endgenerate
 

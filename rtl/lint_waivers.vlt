@@ -12,3 +12,22 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/lcc_top.v"
 // Source 0 of the output merge uses valid and ready, so its credit bit has no
 // load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_top.v" -match "*'source_credit_ok'*"
+
+// The store keeps 32-bit times, so it reads only the low half of the clock. A build
+// with fewer than 8,192 connections reads only the low bits of the request's conn field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'now_ns'[63:32]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'s_enq_conn'[12:*"
+
+// A class profile is passed whole, and each stage or clamp reads only its own fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*profile*'*"
+
+// Forwarding slots carry the bounded srtt, cwnd and pace next to the stored value, and
+// some readers need only part of a group; the arrays store the unbounded values.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'window_value'[21:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'head_value'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*_write'[*"
+
+// Every field group has its own write port; the array takes the first group's port and
+// the bound checker compares the others with it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*aux_write_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'pacing_aux_*'*"

@@ -564,9 +564,9 @@ module tb_store;
     // model application in issue order
     if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
     if (dut.enq_issue) begin
-      bit [CONN_BITS+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
-      model.enq(e[CONN_BITS-1:0], e[CONN_BITS+:14], e[CONN_BITS+14+:3], e[CONN_BITS+17+:POOL_WIDTH],
-                now_ns[31:0]);
+      bit [CONN_BITS-2+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
+      model.enq({e[CONN_BITS-3:0], dut.enq_issue_bank}, e[CONN_BITS-2+:14], e[CONN_BITS+12+:3],
+                e[CONN_BITS+15+:POOL_WIDTH], now_ns[31:0]);
     end
     if (dut.rel_issue) begin
       int c = dut.rel_issue_node[CONN_BITS-1:0];
