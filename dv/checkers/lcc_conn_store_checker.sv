@@ -3,34 +3,39 @@ module lcc_conn_store_checker #(
     parameter CLIENT_DEPTH = 4,
     parameter INSERT_DEPTH = 32
 ) (
-    input wire                              clk,
-    input wire                              rst,
-    input wire [                       3:0] issue_fb,
-    input wire [                       3:0] issue_enq,
-    input wire [                       3:0] issue_rel,
-    input wire [                       3:0] issue_cmd,
-    input wire [                       3:0] record_write,
-    input wire [                      27:0] aux_write,
-    input wire [                       3:0] queue_write,
-    input wire [                       3:0] pacing_write,
-    input wire [                       3:0] pacing_aux_write,
-    input wire [                      15:0] enq_counts,
-    input wire [                      15:0] rel_counts,
-    input wire [                       2:0] fb_count,
-    input wire [    $clog2(INSERT_DEPTH):0] insert_count,
-    input wire [    $clog2(INSERT_DEPTH):0] insert_free,
-    input wire [                       3:0] window_push_valid,
-    input wire [                       7:0] window_push_bank,
-    input wire [4*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
-    input wire [                     351:0] window_push_data,
-    input wire [                       2:0] window_search_valid,
-    input wire [                       5:0] window_search_bank,
-    input wire [3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
-    input wire [                     263:0] window_search_data,
-    input wire                              fb_accept,
-    input wire [                      15:0] fb_accept_sequence,
-    input wire                              fb_window_valid,
-    input wire [                      15:0] fb_window_sequence
+    input wire                               clk,
+    input wire                               rst,
+    input wire [                        3:0] issue_fb,
+    input wire [                        3:0] issue_enq,
+    input wire [                        3:0] issue_rel,
+    input wire [                        3:0] issue_cmd,
+    input wire [                        3:0] record_write,
+    input wire [                       27:0] aux_write,
+    input wire [                        3:0] queue_write,
+    input wire [                        3:0] pacing_write,
+    input wire [                        3:0] pacing_aux_write,
+    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] record_write_addr,
+    input wire [28*($clog2(NUM_CONN)-2)-1:0] aux_write_addr,
+    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] queue_write_addr,
+    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_write_addr,
+    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_aux_write_addr,
+    input wire [                       15:0] enq_counts,
+    input wire [                       15:0] rel_counts,
+    input wire [                        2:0] fb_count,
+    input wire [     $clog2(INSERT_DEPTH):0] insert_count,
+    input wire [     $clog2(INSERT_DEPTH):0] insert_free,
+    input wire [                        3:0] window_push_valid,
+    input wire [                        7:0] window_push_bank,
+    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
+    input wire [                      351:0] window_push_data,
+    input wire [                        2:0] window_search_valid,
+    input wire [                        5:0] window_search_bank,
+    input wire [ 3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
+    input wire [                      263:0] window_search_data,
+    input wire                               fb_accept,
+    input wire [                       15:0] fb_accept_sequence,
+    input wire                               fb_window_valid,
+    input wire [                       15:0] fb_window_sequence
 );
 
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
@@ -38,6 +43,7 @@ module lcc_conn_store_checker #(
 
   // one op per bank and cycle, so each bank array sees at most one read
   genvar bank;
+  genvar group;
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
       assert property (@(posedge clk) disable iff (rst) $onehot0(
@@ -54,6 +60,19 @@ module lcc_conn_store_checker #(
       else $error("bank %0d queue fields not final together at the write stage", bank);
       assert property (@(posedge clk) disable iff (rst) pacing_aux_write[bank] == pacing_write[bank])
       else $error("bank %0d pacing fields not final together at the write stage", bank);
+      for (group = 0; group < 7; group = group + 1) begin : g_group
+        assert property (@(posedge clk) disable iff (rst)
+            aux_write[4*group+bank] |->
+            aux_write_addr[(4*group+bank)*ADDR_WIDTH+:ADDR_WIDTH] ==
+            (group < 5 ? record_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] :
+                         queue_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH]))
+        else $error("bank %0d field group %0d writes another entry than its array", bank, group);
+      end
+      assert property (@(posedge clk) disable iff (rst)
+          pacing_aux_write[bank] |->
+          pacing_aux_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] ==
+          pacing_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH])
+      else $error("bank %0d release field writes another entry than the pacing array", bank);
       assert property (@(posedge clk) disable iff (rst)
           enq_counts[4*bank+:4] <= CLIENT_DEPTH && rel_counts[4*bank+:4] <= CLIENT_DEPTH)
       else $error("bank %0d client queue overflow", bank);
@@ -138,6 +157,11 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .queue_write(queue_wr_valid),
     .pacing_write(pacing_wr_valid),
     .pacing_aux_write(pacing_aux_valid),
+    .record_write_addr(record_wr_addr),
+    .aux_write_addr(aux_write_addr),
+    .queue_write_addr(queue_wr_addr),
+    .pacing_write_addr(pacing_wr_addr),
+    .pacing_aux_write_addr(pacing_aux_addr),
     .enq_counts({
       enq_count_reg[3][3:0], enq_count_reg[2][3:0], enq_count_reg[1][3:0], enq_count_reg[0][3:0]
     }),
