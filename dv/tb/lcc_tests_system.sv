@@ -473,6 +473,7 @@ class lcc_network_test extends lcc_system_test;
     plant.reorder_percent = 2;
     plant.reorder_ns = 3000;
     malformed_percent = 5;
+    void'($value$plusargs("MALFORMED=%d", malformed_percent));
     malformer.reasons(malformed_reasons);
     transport.unanswered_limit = 16;
   endfunction
