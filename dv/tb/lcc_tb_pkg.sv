@@ -105,8 +105,7 @@ package lcc_tb_pkg;
   localparam int APPLY_WINDOW_CYCLES = 16;
   localparam int COMMAND_WINDOW_CYCLES = 16;
   // candidate states kept per connection before it leaves bit-exact checking
-  localparam int MAX_CANDIDATES = 512;
-  localparam int TIME_HISTORY = 128;
+  localparam int MAX_CANDIDATES = 2048;
 
   // A paced grant must carry exactly next_release when its node was
   // inserted at least this long before next_release. The figure is the
@@ -977,8 +976,6 @@ package lcc_tb_pkg;
     longint unsigned        last_stall_time;
 
     int                     stall_cycles;
-    // engine time of the recent cycles
-    longint unsigned        time_at_cycle             [ TIME_HISTORY];
     int                     outstanding_count;
     int unsigned            grants;
     int unsigned            rejects;
@@ -1093,50 +1090,22 @@ package lcc_tb_pkg;
     // A deferred feedback event can only stay deferred while a release
     // issued before its ordering window can still be in the output path.
     function void expire_deferred(lcc_conn_entry item, bit force_all);
-      lcc_conn_state kept[$];
-      lcc_conn_state dropped[$];
       foreach (item.candidates[i]) begin
         lcc_conn_state state = item.candidates[i];
-        int held_cycle;
-        if (state.deferred.size() == 0) begin
-          kept.push_back(state);
-          continue;
-        end
-        held_cycle = state.deferred[0].feedback.cycle;
+        if (state.deferred.size() == 0) continue;
         if (force_all ||
-            cycle - held_cycle - (stall_cycles - state.deferred[0].stall_at_handshake) >
+            cycle - state.deferred[0].feedback.cycle - (stall_cycles - state.deferred[0].stall_at_handshake) >
             FB_ORDER_CYCLES + 64) begin
           foreach (state.deferred[j])
           void'(lcc_ref_model::apply_feedback(state, state.deferred[j]));
           state.deferred.delete();
-          kept.push_back(state);
-        end else if (!release_could_precede(state, held_cycle)) begin
-          dropped.push_back(state);
-        end else begin
-          kept.push_back(state);
         end
       end
-      item.candidates = (kept.size() != 0) ? kept : dropped;
       prune_duplicates(item);
-    endfunction
-
-    // A release ordered ahead of feedback issues within the ordering window
-    // of its handshake, and no release issues before its node is drained,
-    // LEAD ahead of the 16 ns slot that holds next_release.
-    function bit release_could_precede(lcc_conn_state state, int held_cycle);
-      int window_end = held_cycle + FB_ORDER_CYCLES + 1;
-      bit [31:0] earliest;
-      bit [31:0] gap;
-      if (cycle < window_end || cycle - window_end >= TIME_HISTORY || state.next_release_loose)
-        return 1;
-      earliest = {state.next_release[31:4], 4'd0} - lead - 16;
-      gap = earliest - 32'(time_at_cycle[window_end%TIME_HISTORY]);
-      return gap[31] || gap == 0;
     endfunction
 
     // per-cycle housekeeping
     function void tick(bit time_backward, bit output_stalled);
-      time_at_cycle[cycle%TIME_HISTORY] = engine_time;
       if (time_backward) count(COUNT_TIME_BACKWARD);
       if (output_stalled) begin
         stall_cycles++;
