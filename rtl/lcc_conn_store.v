@@ -958,10 +958,7 @@ module lcc_conn_store #(
   wire [21:0] fb_ai_out;
   wire fb_acked_clamp;
 
-  // the decide step shares the srtt_pre port with the excess step, so the law has one
-  // instance for stages 5 and 6 and another for stages 7 and 8
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_ctrl_law u_law_terms (
+  lcc_ctrl_law u_law (
       .srtt_pre           (fb_srtt_pre),
       .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
       .excess             (fb_excess),
@@ -972,38 +969,6 @@ module lcc_conn_store #(
       .excess_in          (fb_excess_reg[6]),
       .term_delay         (fb_term_delay),
       .term_ecn           (fb_term_ecn),
-      .event_valid        (1'b0),
-      .is_nack            (1'b0),
-      .term_delay_in      (16'd0),
-      .term_ecn_in        (8'd0),
-      .below_target_in    (1'b0),
-      .md_max             (8'd0),
-      .trim_md            (8'd0),
-      .now24              (24'd0),
-      .last_decrease_in   (24'd0),
-      .decrease           (),
-      .increase_allowed   (),
-      .factor             (),
-      .last_decrease_out  (),
-      .apply_valid        (1'b0),
-      .apply_nack         (1'b0),
-      .acked_bytes        (20'd0),
-      .decrease_in        (1'b0),
-      .increase_allowed_in(1'b0),
-      .factor_in          (9'd0),
-      .cwnd_in            (22'd0),
-      .inflight_in        (22'd0),
-      .ai_in              (22'd0),
-      .cwnd_min           (22'd0),
-      .cwnd_max           (22'd0),
-      .ai_step            (16'd0),
-      .cwnd_out           (),
-      .inflight_out       (),
-      .ai_out             (),
-      .acked_clamp        ()
-  );
-
-  lcc_ctrl_law u_law_apply (
       .event_valid        (fb_event_reg[7]),
       .is_nack            (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
       .term_delay_in      (fb_term_delay_reg[7]),
@@ -1013,7 +978,7 @@ module lcc_conn_store #(
       .trim_md            (fb_profile_7[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
       .now24              (fb_time_reg[7][23:0]),
       .last_decrease_in   (decrease_value[0+:24]),
-      .srtt_pre           (fb_srtt_pre_reg[7]),
+      .decide_srtt_pre    (fb_srtt_pre_reg[7]),
       .decrease           (fb_decrease),
       .increase_allowed   (fb_increase_allowed),
       .factor             (fb_factor),
@@ -1033,18 +998,8 @@ module lcc_conn_store #(
       .cwnd_out           (fb_cwnd_out),
       .inflight_out       (fb_inflight_out),
       .ai_out             (fb_ai_out),
-      .acked_clamp        (fb_acked_clamp),
-      .rtt_target         (20'd0),
-      .excess             (),
-      .below_target       (),
-      .ecn_pre            (16'd0),
-      .gain_d             (16'd0),
-      .gain_e             (16'd0),
-      .excess_in          (16'd0),
-      .term_delay         (),
-      .term_ecn           ()
+      .acked_clamp        (fb_acked_clamp)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // scheduling steps for ENQ, REL and FB
   wire [PW-1:0] enq_profile_2 = profile_of(enq_class_reg[2], enq_select_reg[2]);

@@ -18,6 +18,7 @@ module lcc_ctrl_law (
     input  wire [ 7:0] trim_md,
     input  wire [23:0] now24,
     input  wire [23:0] last_decrease_in,
+    input  wire [23:0] decide_srtt_pre,
     output wire        decrease,
     output wire        increase_allowed,
     output wire [ 8:0] factor,
@@ -87,12 +88,14 @@ module lcc_ctrl_law (
   wire cut_zero = is_nack ? trim_md == {FACTOR_WIDTH{1'b0}} : md_max == {FACTOR_WIDTH{1'b0}} || terms_zero;
 
   // eligibility
+  wire [RTT_WIDTH-1:0] decide_srtt_whole = decide_srtt_pre[SRTT_WIDTH-1:SRTT_FRACTION_BITS];
+  wire decide_srtt_absent = decide_srtt_pre == {SRTT_WIDTH{1'b0}};
   // Same unwrapped-sum compare as the rtt window: T - last_decrease - srtt/16
   // decides the wrapped age against the threshold in one add.
-  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24} - {2'b00, last_decrease_in} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, srtt_whole};
+  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24} - {2'b00, last_decrease_in} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, decide_srtt_whole};
   wire age_wrapped = now24 < last_decrease_in;
   wire age_done = age_wrapped ? age_sum[LAST_DECREASE_WIDTH] : !age_sum[LAST_DECREASE_WIDTH+1];
-  wire eligible = srtt_absent || age_done;
+  wire eligible = decide_srtt_absent || age_done;
 
   assign decrease = event_valid && eligible && !cut_zero;
   assign increase_allowed = event_valid && !is_nack && cut_zero && below_target_in;

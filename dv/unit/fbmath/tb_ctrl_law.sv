@@ -20,6 +20,7 @@ interface ctrl_law_bus;
   logic [ 7:0] trim_md;
   logic [23:0] now24;
   logic [23:0] last_decrease_in;
+  logic [23:0] decide_srtt_pre;
   logic        decrease;
   logic        increase_allowed;
   logic [ 8:0] factor;
@@ -223,7 +224,9 @@ class ctrl_law_test;
     vif.trim_md = trim_md[7:0];
     vif.now24 = now24[23:0];
     vif.last_decrease_in = last_decrease[23:0];
-    vif.srtt_pre = srtt_pre[23:0];
+    vif.decide_srtt_pre = srtt_pre[23:0];
+    // The excess input is driven apart so that a decide step reading it is caught.
+    vif.srtt_pre = ~srtt_pre[23:0];
     #1;
     checked++;
     if (vif.decrease !== expect_decrease || vif.increase_allowed !== expect_increase ||
@@ -551,6 +554,7 @@ module tb_ctrl_law;
       .trim_md            (bus.trim_md),
       .now24              (bus.now24),
       .last_decrease_in   (bus.last_decrease_in),
+      .decide_srtt_pre    (bus.decide_srtt_pre),
       .decrease           (bus.decrease),
       .increase_allowed   (bus.increase_allowed),
       .factor             (bus.factor),
