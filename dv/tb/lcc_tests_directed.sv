@@ -720,10 +720,10 @@ class test_fb_grant_same_cycle extends lcc_directed_test;
     open_checked(29, 0);
     void'(env.send_request(29, 1000, 0));
     env.wait_answered();
-    for (int round = 0; round < 48; round++) begin
+    for (int round = 0; round < 96; round++) begin
       lcc_feedback feedback;
       void'(env.send_request(29, 1000, 0));
-      env.wait_cycles(round % 24);
+      env.wait_cycles(round % 48);
       feedback = env.make_feedback(29, 0, FB_TYPE_ACK, 1000, 1, 0, env.echo_for_rtt(3000));
       env.send_feedback(feedback);
       env.wait_inputs_sent();
