@@ -515,7 +515,7 @@ Offset   Name             Type  Fields
 0x008    STATUS           RO    [0] init_done, [1] cmd_busy, [2] apply_busy,
                                 [3] apply_refused (cleared by the next
                                 accepted apply)
-0x010    LEAD             RW    [15:0] pacing drain lead in ns, reset 96
+0x010    LEAD             RW    [15:0] pacing drain lead in ns, reset 256
 0x014    RTT_HORIZON      RW    [19:0] ns, reset 500000
 0x020    CMD_CONN         RW    [12:0] connection, [18:16] class for OPEN
 0x024    CMD_CTRL         WO    [1:0] op: 1 OPEN, 2 CLOSE, 3 READ; reads 0
@@ -677,9 +677,10 @@ together, the outcome is stated here.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of
-  64 ns plus the drain-to-issue time, which the reset value of 96 does with
-  the output unstalled, so a paced grant's release time equals its
-  next_release.
+  64 ns plus the time from the drain to the issue of the release, which
+  the reset value of 256 does with the output unstalled and the calendar
+  within its release bound, so a paced grant's release time then equals
+  its next_release.
 
 Limits
 ------

@@ -141,7 +141,7 @@ module lcc_csr #(
   ) % 32);
 
   // register reset values
-  localparam [LEAD_WIDTH-1:0] LEAD_RESET = 16'd96;
+  localparam [LEAD_WIDTH-1:0] LEAD_RESET = 16'd256;
   localparam [RTT_WIDTH-1:0] RTT_HORIZON_RESET = 20'd500000;
   localparam integer PATH_COUNT_BOUND = (MP_EN != 0) ? NUM_PATHS : 1;
   localparam [PATH_COUNT_WIDTH-1:0] PATH_COUNT_LIMIT = PATH_COUNT_BOUND[PATH_COUNT_WIDTH-1:0];

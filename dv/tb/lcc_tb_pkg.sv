@@ -96,7 +96,7 @@ package lcc_tb_pkg;
 
   localparam int ID_VALUE = 32'h4C43_0100;
   localparam int HORIZON_RESET = 500000;
-  localparam int LEAD_RESET = 96;
+  localparam int LEAD_RESET = 256;
 
   // A feedback event and a release of one connection are ordered freely
   // within this many cycles of the feedback handshake.

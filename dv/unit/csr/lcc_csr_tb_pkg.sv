@@ -160,7 +160,7 @@ package lcc_csr_tb_pkg;
     endfunction
 
     function void reset();
-      lead = 96;
+      lead = 256;
       rtt_horizon = 500000;
       cmd_conn = 0;
       staging = reset_profile();
