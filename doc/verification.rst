@@ -191,24 +191,26 @@ latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
 Known failures
 --------------
 
-The top-level tests were run on the default, MP_EN = 0, TRIM_EN = 0 and full
-size builds against the RTL of the working tree as it compiled on the day
-of this release. The failing tests and their causes follow. The tests stay
-as they are until the RTL follows the specification.
+The top-level tests were run on all four builds against the RTL of the
+working tree as it compiled at the end of this work. 26 of the 31 tests
+pass. The failing tests and their causes follow. The tests stay as they are.
 
 =======================  =====================================================
 Test                     Cause
 =======================  =====================================================
-top_reset_values         LEAD reads 64 after reset, the specification gives 96
-top_pace_spacing,        paced grants released after next_release, by 27 ns
-top_additive_increase,   with the LEAD of 64 that the RTL resets to. With LEAD
-top_reject_pending,      written to 96, top_random_seed1 still has 201 paced
-top_profile_swap,        grants up to 41 ns late and top_pace_spacing three
-top_random_*             grants 6 ns late. With LEAD 128 both pass.
-top_open_close_read,     a CMD_CTRL write while a CLOSE flushes its queue sets
-top_full_size_*          CMD_STATUS.refused, and the CLOSE then ends refused,
-                         where the specification counts the write and changes
-                         nothing else
+top_pace_spacing,        paced grants released after next_release with the
+top_random_*             reset LEAD of 96, which the specification says is
+                         enough with the output unstalled. top_pace_spacing
+                         has 3 of 6 paced grants 6 ns late, top_random_seed1
+                         260 of 2,925 grants 1 to 55 ns late. On an earlier
+                         RTL, writing LEAD 128 made both pass.
+top_random_seed2         the store's bound checker stops the run: a feedback
+                         record next to the class 1 apply reaches its window
+                         update after 13 cycles, above the budget of 12
+top_fb_grant_same_cycle  the stimulus no longer lands a feedback handshake in
+                         a grant's cycle: the test connection's grants now
+                         follow a feedback record by 6 to 14 cycles. This is
+                         a stimulus gap, not a fault of the RTL.
 =======================  =====================================================
 
 Design review coverage
