@@ -68,8 +68,15 @@ produce and removes those that an output record or a READ contradicts.
   replayed with each event free to take either profile. After the response
   every new operation uses the new profile. A release may use the old
   profile when its request arrived before the response.
-- A connection whose candidates exceed 64 leaves bit-exact checking for the
-  rest of the test and is reported in the log. ``check_exact`` in a
+- A request whose handshake follows feedback of its connection by 12 cycles
+  or fewer may be enqueued and released ahead of that feedback. Each
+  trailing run of such feedback is also tried held behind the release.
+- Candidates that differ only in the error counts they charged are merged,
+  and the counts kept as a range.
+- A connection whose candidates exceed 2,048 leaves bit-exact checking for
+  the rest of the test and is reported in the log. Its window-dependent
+  counters (FB_ACKED_CLAMP, RTT_FLOOR, RTT_OUTLIER) are then no longer
+  bounded. ``check_exact`` in a
   directed test fails when that happens.
 
 Release times are checked against the model's next_release. A grant's
