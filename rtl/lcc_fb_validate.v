@@ -31,8 +31,8 @@ module lcc_fb_validate #(
 
   `include "lcc_defs.vh"
 
-  localparam [CONN_FIELD_WIDTH:0] CONN_LIMIT = NUM_CONN;
-  localparam [PATH_FIELD_WIDTH:0] PATH_LIMIT = NUM_PATHS;
+  localparam [CONN_FIELD_WIDTH:0] CONN_LIMIT = NUM_CONN[CONN_FIELD_WIDTH:0];
+  localparam [PATH_FIELD_WIDTH:0] PATH_LIMIT = NUM_PATHS[PATH_FIELD_WIDTH:0];
   localparam DIFF_WIDTH = TIME32_WIDTH;
 
   wire [CONN_FIELD_WIDTH-1:0] conn = fb_data[FB_CONN_LSB+:CONN_FIELD_WIDTH];
@@ -72,6 +72,8 @@ module lcc_fb_validate #(
     if (MP_EN != 0) begin : g_multipath
       assign path_bad = {1'b0, fb_path} >= path_count || {1'b0, fb_path} >= PATH_LIMIT;
     end else begin : g_single_path
+      // A single-path build has one valid path whatever the class's count.
+      wire unused_path_count = |path_count;
       assign path_bad = fb_path != {PATH_FIELD_WIDTH{1'b0}};
     end
   endgenerate

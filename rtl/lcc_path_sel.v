@@ -37,24 +37,24 @@ module lcc_path_sel #(
   localparam SUM_WIDTH = 8;
   localparam DRAW_WIDTH = 16;
 
-  function [ENTROPY_WIDTH-1:0] connection_hash;
+  function automatic [ENTROPY_WIDTH-1:0] connection_hash;
     input [CONN_FIELD_WIDTH-1:0] connection;
     begin
       connection_hash = connection * ENTROPY_MULTIPLIER;
     end
   endfunction
 
-  function [ENTROPY_WIDTH-1:0] slot_tag;
-    input [SLOT_INDEX_WIDTH-1:0] slot;
-    input [EPOCH_WIDTH-1:0] epoch;
+  function automatic [ENTROPY_WIDTH-1:0] slot_tag;
+    input [SLOT_INDEX_WIDTH-1:0] slot_index;
+    input [EPOCH_WIDTH-1:0] slot_epoch;
     begin
-      slot_tag = {epoch, slot, epoch, slot};
+      slot_tag = {slot_epoch, slot_index, slot_epoch, slot_index};
     end
   endfunction
 
   // The low half of the scaled draw is dropped by definition.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [SUM_WIDTH-1:0] draw_point;
+  function automatic [SUM_WIDTH-1:0] draw_point;
     input [DRAW_WIDTH-1:0] draw;
     input [SUM_WIDTH-1:0] total;
     reg [DRAW_WIDTH+SUM_WIDTH-1:0] scaled;
