@@ -209,8 +209,8 @@ top_pace_spacing,        paced grants released after next_release with the
 top_random_*             reset LEAD of 96, which the specification says is
                          enough with the output unstalled. top_pace_spacing
                          has 3 of 6 paced grants 6 ns late, top_random_seed1
-                         260 of 2,925 grants 1 to 55 ns late. On an earlier
-                         RTL, writing LEAD 128 made both pass.
+                         260 of 2,925 grants 1 to 55 ns late. With LEAD
+                         written to 128 or 160 both pass.
 top_random_seed2         the store's bound checker stops the run: a feedback
                          record next to the class 1 apply reaches its window
                          update after 13 cycles, above the budget of 12
