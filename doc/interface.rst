@@ -469,14 +469,16 @@ READ    Copies the connection's state into CONN_DATA0 to CONN_DATA7.
 A command refused by the connection store (the conditions in the table)
 completes with CMD_STATUS.done and CMD_STATUS.refused both set and
 increments CMD_REFUSED. A write to CMD_CTRL while a command is busy
-increments CMD_REFUSED and changes nothing else, so CMD_STATUS keeps
-describing the running command. A write before the reset sweep ends, with
+increments CMD_REFUSED and changes nothing else, whatever its op or
+connection, so CMD_STATUS keeps describing the running command. A write before the reset sweep ends, with
 op 0, or with a connection at or above NUM_CONN sets done and refused and
 increments CMD_REFUSED.
 
 READ returns the values as an operation of the connection reads them:
 cwnd_eff, srtt_eff and pace_eff with the connection's class profile, and
-the other fields as stored. A feedback event stores the cwnd, srtt and pace
+the other fields as stored. The bounds apply to a closed connection too, so
+a connection never opened reads cwnd CWND_MIN and pace PACE_MIN of class 0
+with the reset profile. A feedback event stores the cwnd, srtt and pace
 it computed, which are within the bounds. Other operations leave cwnd, srtt
 and pace as they found them.
 
