@@ -17,8 +17,9 @@ NUM_REQ = 1024, MP_EN = 1 and TRIM_EN = 1. The testbench advances
 so a figure per cycle is a figure per clock and a figure in ns uses the
 engine time. The grant output is always ready unless stated.
 
-The figures below were measured on the committed tree at revision d92c9e8,
-built outside the make flow with the same Verilator options.
+The figures below were measured on the committed tree at revision 9f658a2,
+built outside the make flow with the same Verilator options. The seeds are
+those of the make targets.
 
 Results
 -------
@@ -31,14 +32,14 @@ feedback events a       0.95         0.818                           no    ``sys
 cycle
 feedback latency        12 cycles    14 cycles                       no    ``system_throughput``
 (maximum)
-paced releases within   99%          0.07% (22 of 33,012), 99th      no    ``system_pacing``
-32 ns                                percentile 145 ns
+paced releases within   99%          0.03% (9 of 33,096), 99th       no    ``system_pacing``
+32 ns                                percentile 141 ns
 Jain's index by         0.9          0.997 at RTTs 5 to 10, 0.874    no    ``system_noisy``
 50 RTTs                              at RTTs 45 to 50
 dead path left within   0 packets    2 packets, 357 Gb/s on the      no    ``system_dead_path``
 three timeouts                       live paths
-random traffic with     no error     scoreboard errors on PENDING    no    ``system_random_seed1``,
-the scoreboard                       rejects, see below                    ``system_random_seed2``
+random traffic with     no error     OPEN after CLOSE stays busy,    no    ``system_random_seed1``,
+the scoreboard                       see below                             ``system_random_seed2``
 ======================  ===========  ==============================  ====  ==========================
 
 ``system_random_trim_off`` builds with TRIM_EN = 0 and was not run for this
@@ -99,11 +100,14 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run no paced grant carried its next_release. The release
-time lay 36 ns to 224 ns after it, with most grants near 80 ns, and the
-grant's handshake came about 30 ns before its release time. Because each
-late release also delays the connection's next one, the offered 0.8 grants
-a cycle became 0.55.
+In the measured run, with LEAD at its reset value of 96 ns, none of the
+33,096 paced grants carried its next_release. The release time lay 24 ns to
+176 ns after it, with most grants near 80 ns, and the grant's handshake
+came about 30 ns before its release time. Connection 12, for example, had
+next_release 17,329 with its request queued at 14,953, and its grant
+carried 17,460 and was handed over at 17,430. Because each late release
+also delays the connection's next one, the offered 0.8 grants a cycle
+became 0.55.
 
 Shared bottleneck
 -----------------
@@ -138,9 +142,10 @@ RTTs       Jain index  Throughput
 45 to 50   0.874       392 Gb/s
 =========  ==========  ===========
 
-The index and the throughput fall over the run. A run without malformed
-feedback (plusarg ``+MALFORMED=0``) separates the engine from the effect of
-the noise.
+The index and the throughput fall over the run. A run of the same seed
+without malformed feedback (plusarg ``+MALFORMED=0``) falls the same way,
+from 0.990 at RTTs 5 to 10 to 0.832 at RTTs 45 to 50 and from 746 Gb/s to
+488 Gb/s, so the noise is not the cause.
 
 Dead path
 ---------
@@ -173,8 +178,14 @@ that each is taken in the first cycle in which its port accepts it. The
 test then drains, reads every open connection back and compares it and
 every error counter with the model.
 
-With seeds 11 and 12 the scoreboard reports PENDING rejects on class 1
-connections that it does not expect, about 1.5 us after the connection's
-window filled. A replay of the same records shows eight requests queued
-on the connection at each of those rejects, which is the limit, so the
-block's answer agrees with the specification.
+With seeds 11 and 12 both runs fail on the connection that is closed and
+reopened. It is a class 1 connection with its window full and eight
+requests queued, before any feedback has returned. After the CLOSE write
+the block keeps rejecting that connection's new requests with PENDING
+instead of INACTIVE, emits the CLOSED rejects of the queued requests only
+about 1,800 cycles later, and the OPEN that follows stays busy for the
+20,000 cycles the environment waits. The scoreboard reports the PENDING
+and INACTIVE answers it does not expect, and the requests of the stuck
+connection are never answered. A replay of the records shows the block
+holding exactly eight queued requests at each PENDING reject before the
+close, which agrees with the specification.
