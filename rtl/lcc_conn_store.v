@@ -156,7 +156,7 @@ module lcc_conn_store #(
   localparam CLIENT_DEPTH = 4;
   localparam ENQ_ENTRY_WIDTH = ADDR_WIDTH + LENGTH_WIDTH + CLASS_WIDTH + POOL_WIDTH;
   localparam FB_QUEUE_DEPTH = 2;
-  localparam INSERT_DEPTH = 32;
+  localparam INSERT_DEPTH = 64;
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;

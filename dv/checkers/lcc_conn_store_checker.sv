@@ -144,7 +144,8 @@ module lcc_conn_store_checker #(
 endmodule
 
 bind lcc_conn_store lcc_conn_store_checker #(
-    .NUM_CONN(NUM_CONN)
+    .NUM_CONN    (NUM_CONN),
+    .INSERT_DEPTH(INSERT_DEPTH)
 ) u_conn_store_checker (
     .clk(clk),
     .rst(rst),
