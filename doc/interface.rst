@@ -697,6 +697,15 @@ RTT sample and srtt                   below 2^20 ns
 cwnd, inflight                        below 2^22 bytes
 forward time step                     no limit in this release (see note)
 largest timer rate, rto_min floor     no timers in this release
+calendar release bound                48 cycles plus 6 for each node made
+                                      ready meanwhile, from the later of the
+                                      node's insert and its drain time
+calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
+                                      cycles for N held nodes
+connection record                     183 bits, plus 50 queue, 64 pacing and
+                                      16 per path slot
+RAM macros (128 x 64), full size      608 store and pool, 928 calendar
+RAM macros, place-and-route size      64 store and pool, 256 calendar
 ====================================  ========================================
 
 The background scrub that keeps stored times within range of engine time is
@@ -705,5 +714,5 @@ that steps forward, by more than one of the stored ranges above can
 therefore misjudge that stored time once. The effects are bounded: a late
 next_release delays the next grant by up to 2^31 ns, a stale last_decrease
 blocks one decrease for up to one srtt, and a stale min_start keeps a
-minimum for up to one window. The release bound of the calendar is given in
-the architecture manual.
+minimum for up to one window. The drain time of a pacing node is LEAD ns
+before the start of its 16 ns slot.
