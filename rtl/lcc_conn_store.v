@@ -158,6 +158,7 @@ module lcc_conn_store #(
   localparam FB_QUEUE_DEPTH = 2;
   localparam INSERT_DEPTH = 64;
   localparam INSERT_FB_RESERVE = 12;
+  localparam GRANT_WAIT_LIMIT = 8;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam SWEEP_LAST = BANK_DEPTH - 1;
@@ -258,9 +259,9 @@ module lcc_conn_store #(
   reg [159:0] fb_cand_data[0:2];
   reg [15:0] fb_cand_sequence[0:2];
   reg [2:0] fb_cand_ok;
-  reg [NUM_BANKS-1:0] fb_wants;
   reg [NUM_BANKS-1:0] grant_wants;
-  reg [NUM_BANKS-1:0] fb_priority_reg;
+  reg [3:0] grant_wait_reg[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] fb_yield;
   reg rel_first_reg;
   reg [1:0] enq_pointer_reg;
   reg [1:0] rel_pointer_reg;
@@ -295,6 +296,7 @@ module lcc_conn_store #(
       rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
           !hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]);
       grant_wants[b] = enq_can[b] || rel_can[b];
+      fb_yield[b] = grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT;
     end
     fb_cand_valid[0] = fb_count_reg > 0;
     fb_cand_valid[1] = fb_count_reg > 1;
@@ -305,17 +307,13 @@ module lcc_conn_store #(
     fb_cand_sequence[0] = fb_queue_sequence_reg[0];
     fb_cand_sequence[1] = fb_queue_sequence_reg[1];
     fb_cand_sequence[2] = fb_accept_count_reg;
-    fb_wants = {NUM_BANKS{1'b0}};
     fb_issue = 1'b0;
     fb_pick = 2'd0;
     fb_issue_bank = {BANK_WIDTH{1'b0}};
     for (c = 2; c >= 0; c = c - 1) begin
       fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
           !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]);
-      if (fb_cand_ok[c]) begin
-        fb_wants[fb_cand_data[c][1:0]] = 1'b1;
-      end
-      if (fb_cand_ok[c] && (fb_priority_reg[fb_cand_data[c][1:0]] || !grant_wants[fb_cand_data[c][1:0]])) begin
+      if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
         fb_issue = 1'b1;
         fb_pick = c[1:0];
         fb_issue_bank = fb_cand_data[c][1:0];
@@ -376,7 +374,9 @@ module lcc_conn_store #(
       enq_ready_reg   <= 1'b0;
       rel_ready_reg   <= 1'b0;
       fb_ready_reg    <= 1'b0;
-      fb_priority_reg <= {NUM_BANKS{1'b1}};
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        grant_wait_reg[b] <= 4'd0;
+      end
       rel_first_reg   <= 1'b1;
       enq_pointer_reg <= 2'd0;
       rel_pointer_reg <= 2'd0;
@@ -417,8 +417,12 @@ module lcc_conn_store #(
         end
         rel_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
-        if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) fb_priority_reg[b] <= 1'b0;
-        else if (fb_wants[b] && grant_wants[b]) fb_priority_reg[b] <= 1'b1;
+        if (!grant_wants[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
+            (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0])) begin
+          grant_wait_reg[b] <= 4'd0;
+        end else if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+          grant_wait_reg[b] <= grant_wait_reg[b] + 4'd1;
+        end
       end
       enq_ready_reg <= init_done_reg && all_enq_room;
       rel_ready_reg <= init_done_reg && all_rel_room;
