@@ -272,6 +272,10 @@ module lcc_conn_store #(
   );
   wire cmd_force = cmd_can && cmd_share_reg == CMD_SHARE_LAST[3:0];
 
+  // Grant work of the connection of a waiting command stays at issue, since
+  // arrivals every few cycles would otherwise keep the command held forever.
+  wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending_reg} << cmd_bank;
+
   reg fb_issue;
   reg [1:0] fb_pick;
   reg [BANK_WIDTH-1:0] fb_issue_bank;
@@ -292,9 +296,12 @@ module lcc_conn_store #(
       enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done_reg && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
-          !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]);
+          !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
+          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
       rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
-          !hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]);
+          !hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_waits_in[b] &&
+            rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
       grant_wants[b] = enq_can[b] || rel_can[b];
       fb_yield[b] = grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT;
     end
