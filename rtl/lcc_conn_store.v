@@ -303,7 +303,8 @@ module lcc_conn_store #(
           !(cmd_waits_in[b] &&
             rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
       grant_wants[b] = enq_can[b] || rel_can[b];
-      fb_yield[b] = grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT;
+      fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
+          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
     end
     fb_cand_valid[0] = fb_count_reg > 0;
     fb_cand_valid[1] = fb_count_reg > 1;
@@ -328,7 +329,7 @@ module lcc_conn_store #(
     end
     bank_taken = {NUM_BANKS{1'b0}};
     if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
-    if (cmd_force && !bank_taken[cmd_bank]) bank_taken[cmd_bank] = 1'b1;
+    if (cmd_force) bank_taken[cmd_bank] = 1'b1;
     enq_issue = 1'b0;
     enq_issue_bank = {BANK_WIDTH{1'b0}};
     rel_issue = 1'b0;
@@ -354,7 +355,7 @@ module lcc_conn_store #(
         if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
       end
     end
-    cmd_issue = cmd_can && (cmd_force ? !(fb_issue && fb_issue_bank == cmd_bank) : !bank_taken[cmd_bank]);
+    cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
   end
 
   // issued ops
@@ -424,7 +425,7 @@ module lcc_conn_store #(
         end
         rel_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
-        if (!grant_wants[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
+        if (!grant_wants[b] || fb_yield[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
             (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0])) begin
           grant_wait_reg[b] <= 4'd0;
         end else if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
