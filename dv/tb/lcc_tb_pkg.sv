@@ -109,16 +109,18 @@ package lcc_tb_pkg;
 
   // A paced grant must carry exactly next_release when its node was
   // inserted at least this long before next_release. The figure is the
-  // decision latency, the reset LEAD, one 16 ns slot and 200 ns for the
-  // insert itself, which the specification does not bound.
-  localparam int PACED_MARGIN_NS = 64 + 96 + 16 + 200;
+  // decision latency, the calendar's release bound of 48 cycles with no
+  // other node ready, one 16 ns slot and 200 ns for the insert itself,
+  // which the specification does not bound.
+  localparam int PACED_MARGIN_NS = 64 + 106 + 16 + 200;
   // stall-free time before the insert that an exact paced grant needs
   localparam int PACED_QUIET_NS = 2000;
 
   typedef enum int {
     READY_ALWAYS,
     READY_RANDOM,
-    READY_LOW
+    READY_LOW,
+    READY_WITH_FEEDBACK
   } ready_mode_e;
 
   function automatic int log2_of(int value);
@@ -2470,7 +2472,7 @@ package lcc_tb_pkg;
       foreach (observers[i]) observers[i].on_cycle(cycle);
 
       // watchdog: held-low output is the test's choice, not a hang
-      if (ready_mode == READY_LOW) last_progress_cycle = cycle;
+      if (ready_mode == READY_LOW || ready_mode == READY_WITH_FEEDBACK) last_progress_cycle = cycle;
       if (scoreboard.outstanding() == 0 && request_queue.size() == 0 && feedback_queue.size() == 0)
         last_progress_cycle = cycle;
       if (cycle - last_progress_cycle > watchdog_cycles && !stopped) begin
@@ -2533,6 +2535,10 @@ package lcc_tb_pkg;
       case (ready_mode)
         READY_ALWAYS: txgnt_vif.tready = 1'b1;
         READY_RANDOM: txgnt_vif.tready = ($urandom_range(99) < ready_percent);
+        // high only in the cycles that take a feedback record; s_axis_fb_tready
+        // is read after the rising edge, so this holds while it does not
+        // depend on tvalid in the same cycle
+        READY_WITH_FEEDBACK: txgnt_vif.tready = fb_vif.tvalid && fb_vif.tready;
         default: txgnt_vif.tready = 1'b0;
       endcase
 

@@ -697,7 +697,7 @@ class test_back_to_back extends lcc_directed_test;
   endtask
 endclass
 
-// feedback and grants of one connection close together in time
+// feedback and grants of one connection in one cycle
 class test_fb_grant_same_cycle extends lcc_directed_test;
   function new(lcc_env env);
     super.new(env);
@@ -705,33 +705,132 @@ class test_fb_grant_same_cycle extends lcc_directed_test;
 
   int same_cycle;
   int last_feedback_cycle = -1;
+  bit sweeping;
+  int request_cycles[$];
+  int feedback_cycles[$];
+  int grant_cycles[$];
+
+  virtual function void on_request(lcc_request request);
+    if (sweeping && request.conn == 29) request_cycles.push_back(request.cycle);
+  endfunction
 
   virtual function void on_feedback(lcc_feedback feedback);
-    if (feedback.conn == 29) last_feedback_cycle = feedback.cycle;
+    if (feedback.conn != 29) return;
+    last_feedback_cycle = feedback.cycle;
+    if (sweeping) feedback_cycles.push_back(feedback.cycle);
   endfunction
 
   virtual function void on_output(lcc_output_record record);
     super.on_output(record);
-    if (record.conn == 29 && record.kind == KIND_GRANT && record.cycle == last_feedback_cycle)
-      same_cycle++;
+    if (record.conn != 29 || record.kind != KIND_GRANT) return;
+    if (record.cycle == last_feedback_cycle) same_cycle++;
+    if (sweeping) grant_cycles.push_back(record.cycle);
   endfunction
+
+  task send_ack_now();
+    lcc_feedback feedback;
+    feedback = env.make_feedback(29, 0, FB_TYPE_ACK, 1000, 1, 0, env.echo_for_rtt(3000));
+    env.send_feedback(feedback);
+  endtask
+
+  task wait_held_grant(int round);
+    lcc_output_record head = new();
+    int start = env.cycle;
+    bit held = 0;
+    while (!held && env.cycle - start < 4000) begin
+      env.wait_cycles(1);
+      head.unpack(env.txgnt_vif.tdata);
+      held = env.txgnt_vif.tvalid && !env.txgnt_vif.tready && head.kind == KIND_GRANT &&
+          head.conn == 29;
+    end
+    check(held, $sformatf("round %0d: no grant waiting on the held output", round));
+  endtask
+
+  // The grant waits on the output with tready low. The feedback record is
+  // then presented and tready rises only in the cycle that takes it.
+  task held_rounds(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int grants = count_outputs(29, KIND_GRANT);
+      int earlier = same_cycle;
+      int start;
+      env.ready_mode = READY_LOW;
+      void'(env.send_request(29, 1000, 0));
+      wait_held_grant(round);
+      env.wait_cycles(round % 4);
+      env.ready_mode = READY_WITH_FEEDBACK;
+      send_ack_now();
+      env.wait_inputs_sent();
+      start = env.cycle;
+      while (count_outputs(29, KIND_GRANT) == grants && env.cycle - start < 8) env.wait_cycles(1);
+      check(count_outputs(29, KIND_GRANT) == grants + 1 && same_cycle == earlier + 1, $sformatf(
+            "round %0d: held grant not taken in the feedback cycle", round));
+    end
+    env.ready_mode = READY_ALWAYS;
+  endtask
+
+  // Each round waits for its grant, so every request meets the same
+  // release latency, measured first. Feedback is then presented from 40
+  // cycles before that grant time to 8 after it and must land at every
+  // offset of the last 32 cycles, where it meets the release decision in
+  // the store. Feedback may delay the grant, so offsets are counted from
+  // the request's handshake.
+  task sweep_rounds(int rounds, int offsets);
+    int latency;
+    int first;
+    int after_grant = 0;
+    bit hit[int];
+    sweeping = 1;
+    void'(env.send_request(29, 1000, 0));
+    env.wait_answered();
+    latency = grant_cycles[0] - request_cycles[0];
+    first   = latency > offsets - 8 ? latency - (offsets - 8) : 0;
+    request_cycles.delete();
+    grant_cycles.delete();
+    for (int round = 0; round < rounds; round++) begin
+      void'(env.send_request(29, 1000, 0));
+      env.wait_inputs_sent();
+      env.wait_cycles(first + round % offsets);
+      send_ack_now();
+      env.wait_answered();
+    end
+    sweeping = 0;
+    check(
+        grant_cycles.size() == rounds && feedback_cycles.size() == rounds &&
+              request_cycles.size() == rounds,
+        $sformatf(
+        "sweep: %0d requests, %0d feedback records, %0d grants",
+        request_cycles.size(),
+        feedback_cycles.size(),
+        grant_cycles.size()
+        ));
+    if (grant_cycles.size() != rounds || request_cycles.size() != rounds ||
+        feedback_cycles.size() != rounds)
+      return;
+    foreach (grant_cycles[i]) begin
+      $display("sweep round %0d: feedback %0d cycles and grant %0d cycles after the request", i,
+               feedback_cycles[i] - request_cycles[i], grant_cycles[i] - request_cycles[i]);
+      hit[feedback_cycles[i]-request_cycles[i]] = 1;
+      if (feedback_cycles[i] > grant_cycles[i]) after_grant++;
+    end
+    $display("sweep: grant %0d cycles after an undisturbed request, feedback after it %0d times",
+             latency, after_grant);
+    for (int offset = latency - (offsets - 16); offset <= latency; offset++)
+      check(hit.exists(offset), $sformatf("sweep: no feedback %0d cycles after its request", offset
+            ));
+    check(after_grant > 0, "sweep: no feedback after its grant");
+  endtask
 
   task body();
     open_checked(29, 0);
     void'(env.send_request(29, 1000, 0));
     env.wait_answered();
-    for (int round = 0; round < 96; round++) begin
-      lcc_feedback feedback;
-      void'(env.send_request(29, 1000, 0));
-      env.wait_cycles(round % 48);
-      feedback = env.make_feedback(29, 0, FB_TYPE_ACK, 1000, 1, 0, env.echo_for_rtt(3000));
-      env.send_feedback(feedback);
-      env.wait_inputs_sent();
-    end
+    held_rounds(32);
     env.wait_answered();
+    sweep_rounds(96, 48);
     $display("feedback and grant in the same cycle %0d times", same_cycle);
-    check(same_cycle > 0, "no feedback handshake fell in a grant's cycle");
+    check(same_cycle >= 32, "held grants did not meet their feedback records");
     env.check_connection(29);
+    check_exact(29);
   endtask
 endclass
 
