@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 20
 
 [engines]
 prove: abc pdr
