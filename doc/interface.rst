@@ -333,8 +333,9 @@ from before the event, and ``T`` the event time.
 1. ``excess = 0`` if srtt_pre is 0, else
    ``min(65535, max(0, (srtt_pre >> 4) - RTT_TARGET))``.
 2. ``x_d = (excess * GAIN_D) >> 16`` and ``x_e = (ecn_pre * GAIN_E) >> 24``.
-3. ``x = min(MD_MAX, x_d + x_e)`` for ACK and ECN, and ``x = TRIM_MD`` for
-   NACK. x is the cut in units of 1/256.
+3. ``x = min(MD_MAX, x_d + x_e)`` for a marked ACK or ECN event (``e``
+   above 0, see ECN estimator), ``x = min(MD_MAX, x_d)`` for an unmarked
+   one, and ``x = TRIM_MD`` for NACK. x is the cut in units of 1/256.
 4. ``eligible`` holds when srtt_pre is 0 or
    ``(T[23:0] - last_decrease) mod 2^24 >= srtt_pre >> 4``.
 5. ``credit = min(acked_bytes, inflight)`` and
@@ -343,8 +344,8 @@ from before the event, and ``T`` the event time.
 6. Decrease, when eligible and x is above 0:
    ``cwnd = max(CWND_MIN, (cwnd_eff * (256 - x)) >> 8)``, ``ai_count = 0``
    and ``last_decrease = T[23:0]``.
-7. Otherwise, increase, for an ACK or ECN with x equal to 0 and srtt_pre
-   either 0 or with ``srtt_pre >> 4`` below RTT_TARGET:
+7. Otherwise, increase, for an unmarked ACK or ECN event with x equal to 0
+   and srtt_pre either 0 or with ``srtt_pre >> 4`` below RTT_TARGET:
    ``a = ai_count + credit``. If ``a >= cwnd_eff``, then
    ``cwnd = min(CWND_MAX, cwnd_eff + AI_STEP)`` and
    ``ai_count = min(a - cwnd_eff, 2^22 - 1)``. Otherwise ``cwnd = cwnd_eff``
@@ -352,7 +353,11 @@ from before the event, and ``T`` the event time.
 8. Otherwise ``cwnd = cwnd_eff`` and ai_count is unchanged.
 
 An event that decreases never increases. The delay excess is never negative,
-so an ECN mark below the delay target can only shrink the window.
+so an ECN mark below the delay target can only shrink the window. The ECN
+fraction scales the cut of a marked event but does not cut by itself, so
+after a marking episode unmarked acknowledgements grow the window again
+while the fraction decays, and every connection is cut only on its own
+marks, at most once per srtt.
 
 Reciprocal and pace
 -------------------
