@@ -18,6 +18,7 @@ include $(sort $(wildcard dv/tests/*.mk))
 include mk/test_run.mk
 include mk/lint.mk
 include mk/syn.mk
+include mk/formal.mk
 
 .PHONY: all clean
 all: lint elab test
