@@ -1,0 +1,123 @@
+Formal proofs
+=============
+
+The formal proofs cover the parts of the design where a rare collision of
+requests decides the result and random simulation reaches the collision only
+by chance. Each proof wraps one module in a small harness that drives free
+inputs, keeps its own reference state and asserts the claim with immediate
+assertions. SymbiYosys runs the proofs with ``read_slang`` as the front end.
+``make formal`` runs every proof one after the other, prints one line per
+proof and exits non-zero when any proof is not proven. Logs and traces go to
+``build/formal/<name>``. The whole run takes about two minutes.
+
+Results
+-------
+
+The table lists the results of the last run of ``make formal``. A proof marked
+unbounded holds in every reachable state. A bounded proof holds for the stated
+number of cycles after reset and says nothing beyond them.
+
+===================  =====================================  ================  ===============  ==========
+Proof                Size                                   Engine            Kind             Result
+===================  =====================================  ================  ===============  ==========
+store_forward        2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
+                     stage 3, 3 operation types, 1 data bit
+store_forward_mixed  2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
+                     stage 4, 4 operation types, 2 data                       cycles
+                     bits
+skid                 3 data bits                            abc pdr           unbounded        proven
+fifo                 DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
+fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        fails
+out                  DEPTH 2, 4 sources                     abc pdr           unbounded        proven
+===================  =====================================  ================  ===============  ==========
+
+The output merge was also proven once at DEPTH 4 in 145 s. That run is not
+part of ``make formal`` because of its time. The mixed forwarding
+configuration did not close with abc pdr within 500 s, nor with k-induction
+at depth 12, whose induction step fails on unreachable slot contents. It is
+therefore run as a bounded check.
+
+Store forwarding
+----------------
+
+The harness ``lcc_store_forward_proof`` models the operation pipeline of one
+field group. Each cycle every operation type may issue one operation with a
+free bank, connection, write choice and data value. Two operations never
+issue to the same bank in one cycle. Each type has a read stage and a write
+stage, either of which may be absent, and the harness drives the module's
+push and search ports from the operation at that stage. The read data of the
+bank array comes from a model of ``lcc_ram_1r1w`` that is written by the
+module's write port, read at issue and returns the old value when a read and
+a write of one entry meet.
+
+The reference is a single-port array with one value per connection. An
+operation reads it at issue and a writing operation writes its data into it
+at issue, so the array holds every connection's value in issue order. The
+claim is that the value the module hands to each reader at its read stage
+equals the value the reader saw in the reference at issue. The claim covers
+both the value forwarded from the youngest older writer in flight and the
+value read from the bank array when no writer is in flight.
+
+The issue holds of the store are the only assumption on the operations. A
+reader does not issue while an older operation of its connection would push
+its value after the reader searches the slots.
+
+===========  ===========================  ==============================
+Type         store_forward stages         store_forward_mixed stages
+===========  ===========================  ==============================
+0            writes at 1, like CMD        writes at 1, like CMD
+1            reads at 1, writes at 2      reads at 1, writes at 3, like
+                                          REL on the queue groups
+2            reads at 1, writes at 1      reads at 1, writes at 1, like
+                                          ENQ on the queue groups
+3                                         reads at 2, writes at 2
+===========  ===========================  ==============================
+
+Two altered copies of the module in ``build/formal`` showed that the harness
+fails where it should. A search window that stops one stage short of the
+write stage failed at cycle 5, and a search that prefers the oldest slot over
+the youngest failed at cycle 4.
+
+Skid buffer and FIFO
+--------------------
+
+The harnesses ``lcc_skid_proof`` and ``lcc_fifo_proof`` drive every accepted
+input with the number of its transfer and count the outputs. The claims are
+these.
+
+* The number of held records never exceeds the capacity, 2 for the skid
+  buffer and DEPTH for the FIFO, and ``count`` of the FIFO equals it.
+* ``m_valid`` is high exactly when a record is held.
+* ``m_data`` always shows the number of the oldest record not yet delivered,
+  so no record is lost, repeated or reordered.
+* The FIFO's ``s_ready`` is high exactly when it is not full, from the second
+  cycle after reset.
+* ``s_ready`` has no combinational path from ``m_ready``. This is checked on
+  the netlist with a Yosys selection of the input cone of ``s_ready`` that
+  stops at flip-flops, and the proof stops with an error when the cone holds
+  ``m_ready``.
+
+A copy of the skid buffer with ``m_ready`` added to ``s_ready`` was stopped
+by the netlist check.
+
+The FIFO fails at DEPTH 3. Its pointers wrap at the next power of two, so
+after three pushes, one pop and one more push the fourth record is written at
+pointer 3, which has no entry, and the output later shows a wrong record. The
+design instantiates the FIFO only at DEPTH 4, where the proof holds.
+
+Output merge credits
+--------------------
+
+The harness ``lcc_out_proof`` tags every record with its source and its
+number within the source. Sources 1 to 3 reserve only while ``credit_ok`` is
+high and push or cancel only reservations made in an earlier cycle. Source 0
+reserves and pushes in one cycle through ``s0_valid`` and ``s0_ready``. The
+claims are these.
+
+* For every source, open reservations plus records held in the source's
+  buffer never exceed DEPTH. The record in the output register has left the
+  buffer and is not counted.
+* Every record on ``m_data`` is the oldest undelivered record of its source.
+
+A copy of the merge that grants a credit when the count reaches DEPTH failed
+at cycle 8.
