@@ -34,9 +34,12 @@ module lcc_cal_drain #(
   localparam LINK_VALID_BIT = CLASS_WIDTH + NODE_WIDTH;
   localparam SUBLISTS = 4;
   localparam BANK_LANES = 2 * SUBLISTS;
-  localparam LANES = 2 * BANK_LANES;
-  localparam LANE_WIDTH = 4;
+  localparam BANKS = 4;
+  localparam BANK_WIDTH = 2;
+  localparam LANES = BANKS * BANK_LANES;
   localparam PICK_WIDTH = 3;
+  localparam LANE_WIDTH = BANK_WIDTH + PICK_WIDTH;
+  localparam [BANK_WIDTH-1:0] BANK_ONE = 1;
 
   function [PICK_WIDTH-1:0] lowest_set;
     input [BANK_LANES-1:0] word;
@@ -49,32 +52,54 @@ module lcc_cal_drain #(
     end
   endfunction
 
-  // Two banks of eight lanes, one slot each. Lanes 0 to 3 of a bank follow
-  // the direct sub-lists, lanes 4 to 7 the cascade sub-lists.
-  reg  [     LANES-1:0] lane_valid_reg;
-  reg  [     LANES-1:0] lane_busy_reg;
-  reg  [NODE_WIDTH-1:0] lane_head_reg                                [0:LANES-1];
-  reg  [           1:0] bank_reserved_reg;
-  reg                   older_bank_reg;
-  reg                   load_bank_reg;
-  reg  [PICK_WIDTH-1:0] bank_turn_reg                                [      0:1];
-  wire [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
-  wire [           1:0] bank_free;
+  // Four banks of eight lanes, one slot each, loaded in rotation. Lanes 0 to
+  // 3 of a bank follow the direct sub-lists, lanes 4 to 7 the cascade
+  // sub-lists. A bank is busy for the load, its nodes and the last link read,
+  // so with fewer banks a run of slots of a few nodes each would leave the
+  // drain idle between slots.
+  reg     [     LANES-1:0] lane_valid_reg;
+  reg     [     LANES-1:0] lane_busy_reg;
+  reg     [NODE_WIDTH-1:0] lane_head_reg                                [0:LANES-1];
+  reg     [     BANKS-1:0] bank_reserved_reg;
+  reg     [BANK_WIDTH-1:0] oldest_bank_reg;
+  reg     [BANK_WIDTH-1:0] load_bank_reg;
+  reg     [PICK_WIDTH-1:0] bank_turn_reg                                [0:BANKS-1];
+  wire    [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
+  reg     [     BANKS-1:0] bank_free;
+  reg     [     BANKS-1:0] bank_any_ready;
+  integer                  bank_index;
 
-  assign bank_free[0] = !bank_reserved_reg[0] && ~|(lane_valid_reg[BANK_LANES-1:0] | lane_busy_reg[BANK_LANES-1:0]);
-  assign bank_free[1] = !bank_reserved_reg[1]
-      && ~|(lane_valid_reg[LANES-1:BANK_LANES] | lane_busy_reg[LANES-1:BANK_LANES]);
+  always @* begin
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      bank_free[bank_index] = !bank_reserved_reg[bank_index]
+          && ~|(lane_valid_reg[bank_index*BANK_LANES+:BANK_LANES]
+                | lane_busy_reg[bank_index*BANK_LANES+:BANK_LANES]);
+      bank_any_ready[bank_index] = |lane_ready[bank_index*BANK_LANES+:BANK_LANES];
+    end
+  end
 
   // A load decided now is issued next cycle, after the one issued now.
-  assign load_ready = load_valid ? bank_free[!load_bank_reg] : bank_free[load_bank_reg];
+  assign load_ready = load_valid ? bank_free[load_bank_reg+BANK_ONE] : bank_free[load_bank_reg];
 
-  // round robin inside the older bank, then the newer bank
-  wire [BANK_LANES-1:0] older_ready = older_bank_reg ? lane_ready[LANES-1:BANK_LANES] : lane_ready[BANK_LANES-1:0];
-  wire [BANK_LANES-1:0] newer_ready = older_bank_reg ? lane_ready[BANK_LANES-1:0] : lane_ready[LANES-1:BANK_LANES];
-  wire pick_older = |older_ready;
-  wire issue = pick_older || (|newer_ready);
-  wire pick_bank = pick_older ? older_bank_reg : !older_bank_reg;
-  wire [BANK_LANES-1:0] pick_ready = pick_older ? older_ready : newer_ready;
+  // round robin inside the oldest bank with a ready lane
+  reg issue;
+  reg [BANK_WIDTH-1:0] pick_bank;
+  reg [BANK_WIDTH-1:0] age_bank;
+  integer age;
+
+  always @* begin
+    issue     = 1'b0;
+    pick_bank = oldest_bank_reg;
+    for (age = BANKS - 1; age >= 0; age = age - 1) begin
+      age_bank = oldest_bank_reg + age[BANK_WIDTH-1:0];
+      if (bank_any_ready[age_bank]) begin
+        issue     = 1'b1;
+        pick_bank = age_bank;
+      end
+    end
+  end
+
+  wire [BANK_LANES-1:0] pick_ready = lane_ready[pick_bank*BANK_LANES+:BANK_LANES];
   wire [PICK_WIDTH-1:0] pick_turn = bank_turn_reg[pick_bank];
   wire [2*BANK_LANES-1:0] pick_twice = {pick_ready, pick_ready};
   wire [BANK_LANES-1:0] pick_rotated = pick_twice[{1'b0, pick_turn}+:BANK_LANES];
@@ -188,13 +213,13 @@ module lcc_cal_drain #(
 
   // slot loads
   reg                              load1_valid_reg;
-  reg                              load1_bank_reg;
+  reg  [           BANK_WIDTH-1:0] load1_bank_reg;
   reg  [                      1:0] load1_sources_reg;
   reg                              load1_due_reg;
   reg  [           BANK_LANES-1:0] load1_due_valid_reg;
   reg  [BANK_LANES*NODE_WIDTH-1:0] load1_due_heads_reg;
   reg                              load2_valid_reg;
-  reg                              load2_bank_reg;
+  reg  [           BANK_WIDTH-1:0] load2_bank_reg;
   reg  [                      1:0] load2_sources_reg;
   reg                              load2_due_reg;
   reg  [           BANK_LANES-1:0] load2_due_valid_reg;
@@ -235,11 +260,12 @@ module lcc_cal_drain #(
     if (rst) begin
       lane_valid_reg    <= {LANES{1'b0}};
       lane_busy_reg     <= {LANES{1'b0}};
-      bank_reserved_reg <= 2'b00;
-      older_bank_reg    <= 1'b0;
-      load_bank_reg     <= 1'b0;
-      bank_turn_reg[0]  <= {PICK_WIDTH{1'b0}};
-      bank_turn_reg[1]  <= {PICK_WIDTH{1'b0}};
+      bank_reserved_reg <= {BANKS{1'b0}};
+      oldest_bank_reg   <= {BANK_WIDTH{1'b0}};
+      load_bank_reg     <= {BANK_WIDTH{1'b0}};
+      for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+        bank_turn_reg[bank_index] <= {PICK_WIDTH{1'b0}};
+      end
     end else begin
       if (issue) begin
         lane_busy_reg[pick_index] <= 1'b1;
@@ -252,7 +278,7 @@ module lcc_cal_drain #(
       end
       if (load_valid) begin
         bank_reserved_reg[load_bank_reg] <= 1'b1;
-        load_bank_reg <= !load_bank_reg;
+        load_bank_reg <= load_bank_reg + BANK_ONE;
       end
       if (load2_valid_reg) begin
         bank_reserved_reg[load2_bank_reg] <= 1'b0;
@@ -263,8 +289,10 @@ module lcc_cal_drain #(
           }] <= loaded_heads[lane*NODE_WIDTH+:NODE_WIDTH];
         end
       end
-      if (bank_free[older_bank_reg] && !bank_free[!older_bank_reg]) begin
-        older_bank_reg <= !older_bank_reg;
+      // Banks are loaded in rotation, so the oldest moves on once it is free
+      // and a later bank holds a slot.
+      if (bank_free[oldest_bank_reg] && oldest_bank_reg != load_bank_reg) begin
+        oldest_bank_reg <= oldest_bank_reg + BANK_ONE;
       end
     end
   end
