@@ -121,6 +121,12 @@ CMD                any                  1 to 19 (all fields read from the RAM)
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
+While a command waits at issue, ENQ and REL of its connection wait too, so
+that a steady stream of requests cannot hold the command back. The command
+then waits at most until the operations issued before it pass stage 19.
+Feedback of the connection is not held, to keep its latency, so feedback of
+one connection arriving at least every 19 cycles still delays its command.
+
 FB is never held by FB, ENQ or REL. It is held only when the profile
 selection changed while an older operation of its connection is in flight.
 

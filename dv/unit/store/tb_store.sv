@@ -543,6 +543,15 @@ module tb_store;
   int run_cycles;
   int credit_mode;
   bit [31:0] seed;
+  int focus;
+  int focus_arrival[$];
+  int close_accept;
+  int open_accept;
+  int cmd_accept;
+  int cmd_wait_max;
+  int cmd_done_cycle;
+  bit cmd_done_refused;
+  bit check_command_wait;
 
   function automatic void error(string text);
     errors++;
@@ -565,6 +574,13 @@ module tb_store;
     if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
     if (dut.enq_issue) begin
       bit [CONN_BITS-2+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
+      if ({e[CONN_BITS-3:0], dut.enq_issue_bank} == focus) begin
+        int arrival = focus_arrival.pop_front();
+        if (close_accept >= 0 && open_accept < 0 && arrival > close_accept + 16 && model.active[focus])
+          error($sformatf(
+                "request of cycle %0d issued before the close of cycle %0d", arrival, close_accept
+                ));
+      end
       model.enq({e[CONN_BITS-3:0], dut.enq_issue_bank}, e[CONN_BITS-2+:14], e[CONN_BITS+12+:3],
                 e[CONN_BITS+15+:POOL_WIDTH], now_ns[31:0]);
     end
@@ -577,9 +593,14 @@ module tb_store;
       if (model.expect_record[1].size() > count_before) expect_row.push_back(row);
     end
     if (dut.cmd_issue) begin
-      bit ok = model.cmd(
-          dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data
-      );
+      bit ok;
+      if (cycle - cmd_accept > cmd_wait_max) cmd_wait_max = cycle - cmd_accept;
+      if (check_command_wait && cycle - cmd_accept > 64)
+        error(
+            $sformatf(
+            "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
+            ));
+      ok = model.cmd(dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data);
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
@@ -634,7 +655,11 @@ module tb_store;
     end
     // commands
     if (cmd_refused && !cmd_done) error("command refused without done");
+    if (s_cmd_valid && s_cmd_ready) cmd_accept = cycle;
+    if (s_enq_valid && s_enq_ready && s_enq_conn == focus) focus_arrival.push_back(cycle);
     if (cmd_done) begin
+      cmd_done_cycle   = cycle;
+      cmd_done_refused = cmd_refused;
       if (expect_cmd_refused.size() == 0) begin
         if (!cmd_refused) error("unexpected command completion");
       end else begin
@@ -665,14 +690,22 @@ module tb_store;
     // arrival client
     if (!s_enq_valid || s_enq_ready) begin
       s_enq_valid <= 0;
-      if (traffic && rnd(10) < 5 && node_pool.size() > 0) begin
-        int c = pick_conn();
+      if ((traffic || focus >= 0) && rnd(10) < 5 && node_pool.size() > 0) begin
+        int c = focus >= 0 ? focus : pick_conn();
         int idx = rnd(node_pool.size());
-        s_enq_valid  <= 1;
-        s_enq_conn   <= 13'(c);
-        s_enq_length <= 14'(rnd(10) == 0 ? 8193 + rnd(1000) : 64 + rnd(9000));
-        s_enq_class  <= rnd(20) == 0 ? 3'(rnd(8)) : model.class_index[c];
-        s_enq_node   <= POOL_WIDTH'(node_pool[idx]);
+        s_enq_valid <= 1;
+        s_enq_conn <= 13'(c);
+        s_enq_length <= 14'(focus >= 0 ? 4096 + rnd(
+            4096
+        ) : rnd(
+            10
+        ) == 0 ? 8193 + rnd(
+            1000
+        ) : 64 + rnd(
+            9000
+        ));
+        s_enq_class <= rnd(20) == 0 ? 3'(rnd(8)) : model.class_index[c];
+        s_enq_node <= POOL_WIDTH'(node_pool[idx]);
         node_pool.delete(idx);
       end
     end
@@ -724,7 +757,7 @@ module tb_store;
     end
     m_insert_ready <= rnd(20) != 0;
     // credits: long stretches low, then restored
-    if (cycle % 500 == 0) credit_mode = rnd(4);
+    if (cycle % 500 == 0) credit_mode = focus >= 0 ? 3 : rnd(4);
     case (credit_mode)
       0: out_credit_ok <= 3'b111;
       1: out_credit_ok <= 3'(rnd(8));
@@ -740,6 +773,78 @@ module tb_store;
     s_cmd_op <= op;
     s_cmd_conn <= 13'(c);
     s_cmd_class <= cls;
+  endtask
+
+  task automatic focus_command(bit [1:0] op, bit [2:0] cls, output int accepted);
+    int start = cycle;
+    do begin
+      @(posedge clk);
+      drive(0, 0);
+    end while (!s_cmd_ready && cycle < start + 2000);
+    if (!s_cmd_ready) error("maintenance port busy for 2000 cycles");
+    s_cmd_valid <= 1;
+    s_cmd_op <= op;
+    s_cmd_conn <= 13'(focus);
+    s_cmd_class <= cls;
+    accepted = cycle + 1;
+    cmd_done_cycle = -1;
+    do begin
+      @(posedge clk);
+      drive(0, 0);
+    end while (cmd_done_cycle < 0 && cycle < accepted + 2000);
+    if (cmd_done_cycle < 0)
+      error($sformatf("command %0d of cycle %0d never completed", op, accepted));
+  endtask
+
+  // close of a parked connection with a full queue and random output credits, then open
+  task automatic close_full_queue();
+    int accepted;
+    int close_done;
+    close_accept = -1;
+    open_accept = -1;
+    focus = hot[1];
+    credit_mode = 3;
+    if (model.active[focus]) focus_command(2, 0, accepted);
+    focus_command(1, 3'd1, accepted);
+    if (cmd_done_refused) begin
+      repeat (200) begin
+        @(posedge clk);
+        drive(0, 0);
+      end
+      focus_command(1, 3'd1, accepted);
+    end
+    if (cmd_done_refused || !model.active[focus]) error("focus connection did not open");
+    while (model.pending[focus] < model.field(
+        273, 12
+    ) || model.state[focus] != 2) begin
+      @(posedge clk);
+      drive(0, 0);
+      if (cycle > accepted + 5000) begin
+        error("focus connection did not fill its queue");
+        break;
+      end
+    end
+    repeat (100) begin
+      @(posedge clk);
+      drive(0, 0);
+    end
+    $display("focus connection %0d: %0d pending, inflight %0d, cwnd %0d", focus,
+             model.pending[focus], model.inflight[focus], model.cwnd[focus]);
+    focus_command(2, 0, close_accept);
+    close_done = cmd_done_cycle;
+    if (close_done - close_accept > 120)
+      error($sformatf("close took %0d cycles", close_done - close_accept));
+    open_accept = cycle;
+    focus_command(1, 3'd1, open_accept);
+    $display("close took %0d cycles, open took %0d cycles", close_done - close_accept,
+             cmd_done_cycle - open_accept);
+    if (cmd_done_cycle - open_accept > 64)
+      error($sformatf("open took %0d cycles", cmd_done_cycle - open_accept));
+    focus = -1;
+    repeat (100) begin
+      @(posedge clk);
+      drive(0, 0);
+    end
   endtask
 
   initial begin
@@ -772,6 +877,12 @@ module tb_store;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    check_command_wait = $test$plusargs("check_command_wait");
+    focus = -1;
+    cmd_accept = 0;
+    cmd_wait_max = 0;
+    close_accept = -1;
+    open_accept = -1;
     model = new(NUM_CONN, NUM_PATHS, 1, 1, profile);
     for (int i = 0; i < NUM_REQ; i++) node_pool.push_back(i);
     // hot connections share bank 1
@@ -819,6 +930,11 @@ module tb_store;
       @(posedge clk);
       drive(0, 0);
     end
+    close_full_queue();
+    repeat (3000) begin
+      @(posedge clk);
+      drive(0, 0);
+    end
     s_rel_valid <= 0;
     repeat (50) @(posedge clk);
     // final contents through READ
@@ -835,9 +951,9 @@ module tb_store;
       error($sformatf("%0d records missing on source %0d", model.expect_record[i].size(), i + 1));
     if (expect_cmd_refused.size() != 0) error("commands not completed");
     $display(
-        "checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d",
+        "checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d; command wait max %0d",
         checked["record"], checked["grant"], checked["free"], checked["insert"],
-        checked["command"], fb_latency_max);
+        checked["command"], fb_latency_max, cmd_wait_max);
     $write("counters:");
     for (int i = 2; i < 20; i++) $write(" %0d", dut_counts[i]);
     $display("");

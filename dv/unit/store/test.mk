@@ -6,3 +6,4 @@ STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_forward.v rtl/lcc_ram_1r1w.v r
 $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
 $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2,))
 $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +seed=3,STORE_FULL_SIZE))
+$(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
