@@ -86,12 +86,16 @@ its own cycle and finishes its writes three cycles later.
 
 When the drain slot is due and occupied, the drain reads its two head table
 entries and gives the up to eight sub-list heads to a bank of eight lanes.
-There are two banks, so the next slot is loaded while the current one drains.
-Each cycle the drain picks a lane in round robin, older bank first, reads the
-node's link and class and appends the node to its ready list three cycles
-later. An empty drain slot is skipped up to the next occupied slot using a
-two-level search over the occupancy bits, 64 groups of 64, which takes four
-cycles and is never trusted beyond the delayed first future slot.
+There are four banks, loaded in rotation. A bank stays busy from its load
+until the link read of its last node returns, which is about eight cycles for
+a slot of one node, so four banks let the next slots load while earlier ones
+finish and keep the drain busy through a run of slots of a few nodes each.
+Each cycle the drain picks a lane in round robin in the oldest bank that has
+a ready lane, reads the node's link and class and appends the node to its
+ready list three cycles later. An empty drain slot is skipped up to the next
+occupied slot using a two-level search over the occupancy bits, 64 groups of
+64, which takes four cycles and is never trusted beyond the delayed first
+future slot.
 
 Cascade
 -------

@@ -135,25 +135,33 @@ Issue and credits
 
 ENQ and REL have a four-entry queue per bank. FB has a two-entry queue for
 all banks and also issues straight from ``s_fb`` when its bank is free.
-``s_fb_ready`` is low while two feedback records wait. Where FB and grant work
-want the same bank, a priority bit per bank alternates between them, so FB
-loses a bank for at most one cycle. REL and ENQ alternate the first choice
-of the remaining banks and rotate over banks. CMD takes a bank no other
-client takes and, after 15 cycles of waiting, takes its bank from ENQ and
-REL.
+``s_fb_ready`` is low while two feedback records wait. FB takes its bank
+ahead of grant work, because a feedback record arrives in nearly every cycle
+at full load and any cycle it loses adds to the wait of every record behind
+it. Grant work that has lost its bank to FB eight times without issuing there
+gets the bank for one cycle, so feedback to one bank cannot starve it. REL
+and ENQ alternate the first choice of the remaining banks and rotate over
+banks. CMD takes a bank no other client takes and, after 15 cycles of
+waiting, takes its bank from every other client.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
-insert credits. Every unused reservation is cancelled in the operation's
-final stage.
+insert credits. The insert queue holds 64 entries. Each operation holds its
+credit from issue to stage 10, so with all three pipelines issuing every
+cycle about 30 credits are held in flight. Every unused reservation is
+cancelled in the operation's final stage.
 
 Latency
 -------
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
-accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. With one
-record waiting ahead and one lost bank cycle it rises 11 cycles after the
-acceptance, which is the budget of 12 from the handshake.
+accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
+waits at issue only behind older records, for a bank yielded to grant work
+or to a command, or for a profile change. Since FB issues one record a
+cycle, a wait once incurred stays with the records behind it until the input
+pauses, and the two-entry queue, whose fill lowers ``s_fb_ready``, caps it.
+The system throughput test, with a record offered in every cycle, measures
+at most 10 cycles from the handshake.
 
 Reset
 -----
