@@ -16,22 +16,22 @@ module lcc_out_proof #(
   localparam SEQ_WIDTH = 3;
   localparam COUNT_WIDTH = 4;
 
-  reg  [    SEQ_WIDTH-1:0] in_seq_reg       [0:NUM_SOURCES-1];
-  reg  [    SEQ_WIDTH-1:0] out_seq_reg      [0:NUM_SOURCES-1];
-  reg  [  COUNT_WIDTH-1:0] reserved_reg     [0:NUM_SOURCES-1];
-  reg                      started_reg = 1'b0;
+  reg  [     SEQ_WIDTH-1:0] in_seq_reg                                [0:NUM_SOURCES-1];
+  reg  [     SEQ_WIDTH-1:0] out_seq_reg                               [0:NUM_SOURCES-1];
+  reg  [   COUNT_WIDTH-1:0] reserved_reg                              [0:NUM_SOURCES-1];
+  reg                       started_reg = 1'b0;
 
-  wire                     s0_ready;
-  wire [              3:0] credit_ok;
-  wire                     m_valid;
-  wire [ RECORD_WIDTH-1:0] m_data;
-  reg  [ RECORD_WIDTH-1:0] s0_data;
+  wire                      s0_ready;
+  wire [               3:0] credit_ok;
+  wire                      m_valid;
+  wire [  RECORD_WIDTH-1:0] m_data;
+  reg  [  RECORD_WIDTH-1:0] s0_data;
   reg  [3*RECORD_WIDTH-1:0] push_data;
-  reg  [  NUM_SOURCES-1:0] source_reserve;
-  reg  [  NUM_SOURCES-1:0] source_cancel;
-  reg  [  NUM_SOURCES-1:0] source_push;
-  wire [ SOURCE_WIDTH-1:0] out_source = m_data[SOURCE_WIDTH-1:0];
-  wire [    SEQ_WIDTH-1:0] out_seq = m_data[SOURCE_WIDTH+:SEQ_WIDTH];
+  reg  [   NUM_SOURCES-1:0] source_reserve;
+  reg  [   NUM_SOURCES-1:0] source_cancel;
+  reg  [   NUM_SOURCES-1:0] source_push;
+  wire [  SOURCE_WIDTH-1:0] out_source = m_data[SOURCE_WIDTH-1:0];
+  wire [     SEQ_WIDTH-1:0] out_seq = m_data[SOURCE_WIDTH+:SEQ_WIDTH];
 
   // Each record carries its source and its number within the source.
   always @* begin : l_records

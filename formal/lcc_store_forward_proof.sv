@@ -9,13 +9,13 @@ module lcc_store_forward_proof #(
     parameter READ_STAGES = 32'h02_01_01_00,
     parameter PUSH_STAGES = 32'h02_01_03_01
 ) (
-    input wire                              clk,
-    input wire                              rst,
-    input wire [             NUM_TYPES-1:0] issue_valid,
-    input wire [             NUM_TYPES-1:0] issue_write,
+    input wire                                   clk,
+    input wire                                   rst,
+    input wire [                  NUM_TYPES-1:0] issue_valid,
+    input wire [                  NUM_TYPES-1:0] issue_write,
     input wire [NUM_TYPES*$clog2(NUM_BANKS)-1:0] issue_bank,
-    input wire [      NUM_TYPES*ADDR_WIDTH-1:0] issue_addr,
-    input wire [           NUM_TYPES*WIDTH-1:0] issue_data
+    input wire [       NUM_TYPES*ADDR_WIDTH-1:0] issue_addr,
+    input wire [            NUM_TYPES*WIDTH-1:0] issue_data
 );
 
   localparam BANK_WIDTH = $clog2(NUM_BANKS);
@@ -61,35 +61,35 @@ module lcc_store_forward_proof #(
   localparam LAST_STAGE = max_read(0) + WRITE_STAGE;
 
   // operations in flight, one per type and stage
-  reg                  op_valid_reg [0:NUM_TYPES-1][1:DEPTH-1];
-  reg                  op_write_reg [0:NUM_TYPES-1][1:DEPTH-1];
-  reg [BANK_WIDTH-1:0] op_bank_reg  [0:NUM_TYPES-1][1:DEPTH-1];
-  reg [ADDR_WIDTH-1:0] op_addr_reg  [0:NUM_TYPES-1][1:DEPTH-1];
-  reg [     WIDTH-1:0] op_data_reg  [0:NUM_TYPES-1][1:DEPTH-1];
-  reg [     WIDTH-1:0] op_expect_reg[0:NUM_TYPES-1][1:DEPTH-1];
-  reg [     WIDTH-1:0] op_stored_reg[0:NUM_TYPES-1][1:DEPTH-1];
+  reg                             op_valid_reg       [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg                             op_write_reg       [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [          BANK_WIDTH-1:0] op_bank_reg        [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [          ADDR_WIDTH-1:0] op_addr_reg        [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [               WIDTH-1:0] op_data_reg        [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [               WIDTH-1:0] op_expect_reg      [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [               WIDTH-1:0] op_stored_reg      [0:NUM_TYPES-1] [1:DEPTH-1];
 
   // issue-order reference and the bank arrays
-  reg [     WIDTH-1:0] reference_reg[0:NUM_CONN-1];
-  reg [     WIDTH-1:0] ram_reg      [0:NUM_CONN-1];
+  reg  [               WIDTH-1:0] reference_reg      [ 0:NUM_CONN-1];
+  reg  [               WIDTH-1:0] ram_reg            [ 0:NUM_CONN-1];
 
-  reg                  started_reg = 1'b0;
+  reg                             started_reg = 1'b0;
 
-  wire [NUM_TYPES*WIDTH-1:0] search_data;
-  wire [NUM_BANKS-1:0] write_valid;
+  wire [     NUM_TYPES*WIDTH-1:0] search_data;
+  wire [           NUM_BANKS-1:0] write_valid;
   wire [NUM_BANKS*ADDR_WIDTH-1:0] write_addr;
-  wire [NUM_BANKS*WIDTH-1:0] write_data;
+  wire [     NUM_BANKS*WIDTH-1:0] write_data;
 
-  reg [NUM_TYPES-1:0] push_valid;
-  reg [NUM_TYPES*BANK_WIDTH-1:0] push_bank;
-  reg [NUM_TYPES*ADDR_WIDTH-1:0] push_addr;
-  reg [NUM_TYPES*WIDTH-1:0] push_data;
-  reg [NUM_TYPES*BANK_WIDTH-1:0] search_bank;
-  reg [NUM_TYPES*ADDR_WIDTH-1:0] search_addr;
-  reg [NUM_TYPES*WIDTH-1:0] search_stored;
+  reg  [           NUM_TYPES-1:0] push_valid;
+  reg  [NUM_TYPES*BANK_WIDTH-1:0] push_bank;
+  reg  [NUM_TYPES*ADDR_WIDTH-1:0] push_addr;
+  reg  [     NUM_TYPES*WIDTH-1:0] push_data;
+  reg  [NUM_TYPES*BANK_WIDTH-1:0] search_bank;
+  reg  [NUM_TYPES*ADDR_WIDTH-1:0] search_addr;
+  reg  [     NUM_TYPES*WIDTH-1:0] search_stored;
 
   function automatic [CONN_WIDTH-1:0] conn(input [BANK_WIDTH-1:0] bank,
-                                          input [ADDR_WIDTH-1:0] addr);
+                                           input [ADDR_WIDTH-1:0] addr);
     conn = {addr, bank};
   endfunction
 
@@ -135,11 +135,11 @@ module lcc_store_forward_proof #(
   );
 
   // issue stage, the input operations of this cycle
-  reg                  issue_live     [0:NUM_TYPES-1];
-  reg                  issue_writes   [0:NUM_TYPES-1];
-  reg [BANK_WIDTH-1:0] issue_bank_of  [0:NUM_TYPES-1];
-  reg [ADDR_WIDTH-1:0] issue_addr_of  [0:NUM_TYPES-1];
-  reg [     WIDTH-1:0] issue_data_of  [0:NUM_TYPES-1];
+  reg                  issue_live   [0:NUM_TYPES-1];
+  reg                  issue_writes [0:NUM_TYPES-1];
+  reg [BANK_WIDTH-1:0] issue_bank_of[0:NUM_TYPES-1];
+  reg [ADDR_WIDTH-1:0] issue_addr_of[0:NUM_TYPES-1];
+  reg [     WIDTH-1:0] issue_data_of[0:NUM_TYPES-1];
 
   always @* begin : l_issue
     integer kind;

@@ -1,0 +1,129 @@
+module lcc_store_forward_formal_checker #(
+    parameter NUM_BANKS     = 4,
+    parameter ADDR_WIDTH    = 4,
+    parameter WIDTH         = 8,
+    parameter WRITE_STAGE   = 10,
+    parameter NUM_PUSH      = 4,
+    parameter NUM_SEARCH    = 3,
+    parameter PUSH_STAGES   = 32'h02020202,
+    parameter SEARCH_STAGES = 24'h020202
+) (
+    input wire                                    clk,
+    input wire                                    rst,
+    input wire [                    NUM_PUSH-1:0] push_valid,
+    input wire [  NUM_PUSH*$clog2(NUM_BANKS)-1:0] push_bank,
+    input wire [         NUM_PUSH*ADDR_WIDTH-1:0] push_addr,
+    input wire [              NUM_PUSH*WIDTH-1:0] push_data,
+    input wire [NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
+    input wire [       NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
+    input wire [            NUM_SEARCH*WIDTH-1:0] search_stored,
+    input wire [            NUM_SEARCH*WIDTH-1:0] search_data
+);
+
+  localparam int BANK_WIDTH = $clog2(NUM_BANKS);
+  localparam int STAGE_WIDTH = 8;
+  localparam int KEEP_CYCLES = 64;
+
+  typedef struct {
+    longint issue;
+    logic [WIDTH-1:0] data;
+  } write_t;
+
+  // pushes by connection, each with the issue cycle of its operation
+  write_t written[int][$];
+  longint cycle = 0;
+  logic [NUM_SEARCH*WIDTH-1:0] expected;
+  logic [NUM_SEARCH-1:0] expected_valid;
+
+  function automatic int conn(input logic [BANK_WIDTH-1:0] bank, input logic [ADDR_WIDTH-1:0] addr);
+    return int'({addr, bank});
+  endfunction
+
+  // The expected value of a reader is the push of the youngest operation that
+  // issued before it and at most WRITE_STAGE cycles before it. Older pushes
+  // have reached the bank array before the reader's array read, so the
+  // stored value is expected then.
+  always_comb begin
+    for (int reader = 0; reader < NUM_SEARCH; reader++) begin
+      automatic
+      longint
+      reader_issue = cycle - longint'(SEARCH_STAGES[reader*STAGE_WIDTH+:STAGE_WIDTH]);
+      automatic longint best = -1;
+      automatic
+      int
+      key = conn(
+          search_bank[reader*BANK_WIDTH+:BANK_WIDTH], search_addr[reader*ADDR_WIDTH+:ADDR_WIDTH]
+      );
+      expected[reader*WIDTH+:WIDTH] = search_stored[reader*WIDTH+:WIDTH];
+      if (written.exists(key)) begin
+        foreach (written[key][entry]) begin
+          if (written[key][entry].issue < reader_issue &&
+              written[key][entry].issue >= reader_issue - WRITE_STAGE &&
+              written[key][entry].issue > best) begin
+            best = written[key][entry].issue;
+            expected[reader*WIDTH+:WIDTH] = written[key][entry].data;
+          end
+        end
+      end
+      expected_valid[reader] = best >= 0;
+    end
+  end
+
+  // record pushes in issue order
+  always @(posedge clk) begin
+    if (rst) begin
+      written.delete();
+    end else begin
+      for (int port = 0; port < NUM_PUSH; port++) begin
+        if (push_valid[port]) begin
+          automatic
+          int
+          key = conn(
+              push_bank[port*BANK_WIDTH+:BANK_WIDTH], push_addr[port*ADDR_WIDTH+:ADDR_WIDTH]
+          );
+          written[key].push_back('{cycle - longint'(PUSH_STAGES[port*STAGE_WIDTH+:STAGE_WIDTH]),
+                                 push_data[port*WIDTH+:WIDTH]});
+          while (written[key][0].issue < cycle - KEEP_CYCLES) void'(written[key].pop_front());
+        end
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  for (genvar reader = 0; reader < NUM_SEARCH; reader++) begin : g_reader
+    youngest_older_writer :
+    assert property (@(posedge clk) disable iff (rst)
+        search_data[reader*WIDTH+:WIDTH] == expected[reader*WIDTH+:WIDTH])
+    else
+      $error(
+          "forwarding reader %0d got %h, expected %h (%s)",
+          reader,
+          search_data[reader*WIDTH+:WIDTH],
+          expected[reader*WIDTH+:WIDTH],
+          expected_valid[reader] ? "youngest older writer in flight" : "array value"
+      );
+  end
+
+endmodule
+
+bind lcc_store_forward lcc_store_forward_formal_checker #(
+    .NUM_BANKS(NUM_BANKS),
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .WIDTH(WIDTH),
+    .WRITE_STAGE(WRITE_STAGE),
+    .NUM_PUSH(NUM_PUSH),
+    .NUM_SEARCH(NUM_SEARCH),
+    .PUSH_STAGES(PUSH_STAGES),
+    .SEARCH_STAGES(SEARCH_STAGES)
+) u_lcc_store_forward_formal_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .push_valid   (push_valid),
+    .push_bank    (push_bank),
+    .push_addr    (push_addr),
+    .push_data    (push_data),
+    .search_bank  (search_bank),
+    .search_addr  (search_addr),
+    .search_stored(search_stored),
+    .search_data  (search_data)
+);

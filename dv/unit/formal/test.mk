@@ -1,0 +1,13 @@
+FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_forward.v rtl/lcc_ram_1r1w.v \
+  rtl/lcc_ram_tile.v rtl/lcc_fb_validate.v rtl/lcc_delay_est.v rtl/lcc_ecn_est.v rtl/lcc_ctrl_law.v \
+  rtl/lcc_pace.v rtl/lcc_recip.v rtl/lcc_sched.v rtl/lcc_path_sel.v rtl/lcc_release_time.v \
+  rtl/lcc_release_product.v dv/checkers/lcc_conn_store_checker.sv \
+  dv/checkers/lcc_store_forward_formal_checker.sv dv/unit/store/tb_store.sv
+
+$(eval $(call lcc_test,formal_store_forward,tb_store,$(FORMAL_STORE_FILES),+cycles=5000 +seed=1,))
+$(eval $(call lcc_test,formal_skid,tb_skid,rtl/lcc_skid.v dv/checkers/lcc_axis_checker.sv \
+  dv/checkers/lcc_skid_checker.sv dv/checkers/lcc_skid_formal_checker.sv dv/unit/skid/tb_skid.sv))
+$(eval $(call lcc_test,formal_fifo,tb_fifo,rtl/lcc_fifo.v dv/checkers/lcc_axis_checker.sv \
+  dv/checkers/lcc_fifo_checker.sv dv/checkers/lcc_fifo_formal_checker.sv dv/unit/fifo/tb_fifo.sv))
+$(eval $(call lcc_test,formal_out,tb_out,rtl/lcc_out.v dv/checkers/lcc_axis_checker.sv \
+  dv/checkers/lcc_out_checker.sv dv/checkers/lcc_out_formal_checker.sv dv/unit/txpath/tb_out.sv))
