@@ -983,6 +983,7 @@ module lcc_conn_store #(
       .term_ecn           (fb_term_ecn),
       .event_valid        (fb_event_reg[7]),
       .is_nack            (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .decide_marked      (fb_marked_reg[7]),
       .term_delay_in      (fb_term_delay_reg[7]),
       .term_ecn_in        (fb_term_ecn_reg[7]),
       .below_target_in    (fb_below_reg[7]),

@@ -11,6 +11,7 @@ module lcc_ctrl_law (
     output wire [ 7:0] term_ecn,
     input  wire        event_valid,
     input  wire        is_nack,
+    input  wire        decide_marked,
     input  wire [15:0] term_delay_in,
     input  wire [ 7:0] term_ecn_in,
     input  wire        below_target_in,
@@ -78,13 +79,15 @@ module lcc_ctrl_law (
 
   // decide step
   // The cut min(MD_MAX, x_d + x_e) and the factor 256 - x come from parallel
-  // three-input sums, so no add waits for another.
-  wire [CUT_SUM_WIDTH-1:0] cut_room = {{(CUT_SUM_WIDTH - FACTOR_WIDTH) {1'b0}}, md_max} - {2'b00, term_delay_in} - {{(CUT_SUM_WIDTH - TERM_ECN_WIDTH) {1'b0}}, term_ecn_in};
-  wire [CUT_WIDTH-1:0] sum_factor = CUT_UNITY[CUT_WIDTH-1:0] - term_delay_in[CUT_WIDTH-1:0] - {1'b0, term_ecn_in};
+  // three-input sums, so no add waits for another. An unmarked event masks
+  // x_e with one gate ahead of the sums.
+  wire [TERM_ECN_WIDTH-1:0] term_ecn_used = decide_marked ? term_ecn_in : {TERM_ECN_WIDTH{1'b0}};
+  wire [CUT_SUM_WIDTH-1:0] cut_room = {{(CUT_SUM_WIDTH - FACTOR_WIDTH) {1'b0}}, md_max} - {2'b00, term_delay_in} - {{(CUT_SUM_WIDTH - TERM_ECN_WIDTH) {1'b0}}, term_ecn_used};
+  wire [CUT_WIDTH-1:0] sum_factor = CUT_UNITY[CUT_WIDTH-1:0] - term_delay_in[CUT_WIDTH-1:0] - {1'b0, term_ecn_used};
   wire [CUT_WIDTH-1:0] max_factor = CUT_UNITY[CUT_WIDTH-1:0] - {1'b0, md_max};
   wire [CUT_WIDTH-1:0] trim_factor = CUT_UNITY[CUT_WIDTH-1:0] - {1'b0, trim_md};
   wire cut_capped = cut_room[CUT_SUM_WIDTH-1];
-  wire terms_zero = term_delay_in == {EXCESS_WIDTH{1'b0}} && term_ecn_in == {TERM_ECN_WIDTH{1'b0}};
+  wire terms_zero = term_delay_in == {EXCESS_WIDTH{1'b0}} && term_ecn_used == {TERM_ECN_WIDTH{1'b0}};
   wire cut_zero = is_nack ? trim_md == {FACTOR_WIDTH{1'b0}} : md_max == {FACTOR_WIDTH{1'b0}} || terms_zero;
 
   // eligibility
@@ -98,7 +101,7 @@ module lcc_ctrl_law (
   wire eligible = decide_srtt_absent || age_done;
 
   assign decrease = event_valid && eligible && !cut_zero;
-  assign increase_allowed = event_valid && !is_nack && cut_zero && below_target_in;
+  assign increase_allowed = event_valid && !is_nack && !decide_marked && cut_zero && below_target_in;
   assign factor = is_nack ? trim_factor : cut_capped ? max_factor : sum_factor;
   assign last_decrease_out = decrease ? now24 : last_decrease_in;
 
