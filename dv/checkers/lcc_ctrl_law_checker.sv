@@ -2,6 +2,7 @@ module lcc_ctrl_law_checker (
     input wire [15:0] excess,
     input wire        below_target,
     input wire        event_valid,
+    input wire        decide_marked,
     input wire        decrease,
     input wire        increase_allowed,
     input wire [ 8:0] factor,
@@ -30,6 +31,9 @@ module lcc_ctrl_law_checker (
     decrease_or_increase :
     assert final (!(decrease && increase_allowed))
     else $error("ctrl_law: decrease and increase in one event");
+    marked_never_increases :
+    assert final (!(decide_marked && increase_allowed))
+    else $error("ctrl_law: increase on a marked event");
     decide_idle :
     assert final (event_valid || (!decrease && !increase_allowed && last_decrease_out == last_decrease_in))
     else $error("ctrl_law: decision without an event");
@@ -56,6 +60,7 @@ bind lcc_ctrl_law lcc_ctrl_law_checker u_lcc_ctrl_law_checker (
     .excess           (excess),
     .below_target     (below_target),
     .event_valid      (event_valid),
+    .decide_marked    (decide_marked),
     .decrease         (decrease),
     .increase_allowed (increase_allowed),
     .factor           (factor),

@@ -157,9 +157,10 @@ package lcc_fbmath_ref_pkg;
   endfunction
 
   // control law, steps 3 and 4
-  function automatic longint law_cut(bit is_nack, longint x_d, longint x_e, longint md_max,
-                                     longint trim_md);
-    return is_nack ? trim_md : min64(md_max, x_d + x_e);
+  function automatic longint law_cut(bit is_nack, bit marked, longint x_d, longint x_e,
+                                     longint md_max, longint trim_md);
+    if (is_nack) return trim_md;
+    return marked ? min64(md_max, x_d + x_e) : min64(md_max, x_d);
   endfunction
 
   function automatic bit law_eligible(longint srtt_pre, longint now24, longint last_decrease);
@@ -212,19 +213,19 @@ package lcc_fbmath_ref_pkg;
   } law_t;
 
   function automatic law_t control_law(
-      bit is_nack, longint srtt_pre, longint ecn_pre, longint rtt_target, longint gain_d,
-      longint gain_e, longint md_max, longint trim_md, longint now24, longint last_decrease,
-      longint acked_bytes, longint cwnd_eff, longint inflight, longint ai_count, longint cwnd_min,
-      longint cwnd_max, longint ai_step);
+      bit is_nack, bit marked, longint srtt_pre, longint ecn_pre, longint rtt_target,
+      longint gain_d, longint gain_e, longint md_max, longint trim_md, longint now24,
+      longint last_decrease, longint acked_bytes, longint cwnd_eff, longint inflight,
+      longint ai_count, longint cwnd_min, longint cwnd_max, longint ai_step);
     law_t result;
     window_t window;
     longint excess = law_excess(srtt_pre, rtt_target);
     longint x_d = law_term_delay(excess, gain_d);
     longint x_e = law_term_ecn(ecn_pre, gain_e);
     bit eligible = law_eligible(srtt_pre, now24, last_decrease);
-    result.x = law_cut(is_nack, x_d, x_e, md_max, trim_md);
+    result.x = law_cut(is_nack, marked, x_d, x_e, md_max, trim_md);
     result.decrease = eligible && result.x > 0;
-    result.increase = !result.decrease && !is_nack && result.x == 0 &&
+    result.increase = !result.decrease && !is_nack && !marked && result.x == 0 &&
         law_below_target(srtt_pre, rtt_target);
     window = law_window(
         is_nack,

@@ -13,6 +13,7 @@ interface ctrl_law_bus;
   logic [ 7:0] term_ecn;
   logic        event_valid;
   logic        is_nack;
+  logic        decide_marked;
   logic [15:0] term_delay_in;
   logic [ 7:0] term_ecn_in;
   logic        below_target_in;
@@ -46,6 +47,7 @@ endinterface
 // one event's operands, as the law sees them
 class law_event;
   bit is_nack;
+  bit marked;
   longint srtt_pre;
   longint ecn_pre;
   longint rtt_target;
@@ -85,6 +87,7 @@ class law_event;
   // CWND_MIN at least 1 and at most CWND_MAX, srtt either 0 or at least 16.
   function void randomize_event();
     is_nack = pick(4) == 0;
+    marked = coin();
     rtt_target = pick(3) == 0 ? 12000 : spread(20);
     case (pick(
         3
@@ -207,16 +210,17 @@ class ctrl_law_test;
            ));
   endtask
 
-  task check_decide(bit valid, bit is_nack, longint x_d, longint x_e, bit below, longint md_max,
-                    longint trim_md, longint now24, longint last_decrease, longint srtt_pre,
-                    string label);
-    longint x = law_cut(is_nack, x_d, x_e, md_max, trim_md);
+  task check_decide(bit valid, bit is_nack, bit marked, longint x_d, longint x_e, bit below,
+                    longint md_max, longint trim_md, longint now24, longint last_decrease,
+                    longint srtt_pre, string label);
+    longint x = law_cut(is_nack, marked, x_d, x_e, md_max, trim_md);
     bit eligible = law_eligible(srtt_pre, now24, last_decrease);
     bit expect_decrease = valid && eligible && x > 0;
-    bit expect_increase = valid && !is_nack && x == 0 && below;
+    bit expect_increase = valid && !is_nack && !marked && x == 0 && below;
     longint expect_last = expect_decrease ? now24 : last_decrease;
     vif.event_valid = valid;
     vif.is_nack = is_nack;
+    vif.decide_marked = marked;
     vif.term_delay_in = x_d[15:0];
     vif.term_ecn_in = x_e[7:0];
     vif.below_target_in = below;
@@ -232,10 +236,11 @@ class ctrl_law_test;
     if (vif.decrease !== expect_decrease || vif.increase_allowed !== expect_increase ||
         vif.factor !== 9'(256 - x) || vif.last_decrease_out !== expect_last[23:0])
       fail($sformatf(
-           "%s: valid %b nack %b x_d %0d x_e %0d below %b md %0d trim %0d T %h last %h srtt %0d gives decrease %b increase %b factor %0d last %h, expected %b %b %0d %h",
+           "%s: valid %b nack %b marked %b x_d %0d x_e %0d below %b md %0d trim %0d T %h last %h srtt %0d gives decrease %b increase %b factor %0d last %h, expected %b %b %0d %h",
            label,
            valid,
            is_nack,
+           marked,
            x_d,
            x_e,
            below,
@@ -253,7 +258,11 @@ class ctrl_law_test;
            256 - x,
            expect_last
            ));
-    if (valid && !is_nack && x_d + x_e > md_max) tally("cut at md_max");
+    if (valid && !is_nack && marked && x_d + x_e > md_max) tally("cut at md_max");
+    if (valid && !is_nack && !marked && x_e > 0 && x_d == 0 && expect_increase)
+      tally("unmarked ecn increase");
+    if (valid && !is_nack && marked && x_e > 0 && x_d == 0 && expect_decrease)
+      tally("marked ecn decrease");
     if (valid && is_nack && expect_decrease) tally("trim decrease");
     if (valid && x > 0 && !eligible) tally("not eligible");
     if (valid && eligible && srtt_pre != 0 && now24 < last_decrease) tally("eligible across wrap");
@@ -339,6 +348,7 @@ class ctrl_law_test;
   task check_event(law_event ev, string label);
     law_t expect_value = control_law(
         ev.is_nack,
+        ev.marked,
         ev.srtt_pre,
         ev.ecn_pre,
         ev.rtt_target,
@@ -358,9 +368,9 @@ class ctrl_law_test;
     );
     check_excess(ev.srtt_pre, ev.rtt_target, {label, ", excess"});
     check_terms(longint'(vif.excess), ev.ecn_pre, ev.gain_d, ev.gain_e, {label, ", terms"});
-    check_decide(1, ev.is_nack, longint'(vif.term_delay), longint'(vif.term_ecn), vif.below_target,
-                 ev.md_max, ev.trim_md, ev.now24, ev.last_decrease, ev.srtt_pre, {label, ", decide"
-                 });
+    check_decide(1, ev.is_nack, ev.marked, longint'(vif.term_delay), longint'(vif.term_ecn),
+                 vif.below_target, ev.md_max, ev.trim_md, ev.now24, ev.last_decrease, ev.srtt_pre, {
+                 label, ", decide"});
     check_apply(1, ev.is_nack, ev.acked_bytes, vif.decrease, vif.increase_allowed,
                 longint'(vif.factor), ev.cwnd, ev.inflight, ev.ai_count, ev.cwnd_min, ev.cwnd_max,
                 ev.ai_step, {label, ", apply"});
@@ -407,25 +417,39 @@ class ctrl_law_test;
     check_terms(0, 65535, 0, 32768, "default ecn gain");
     check_terms(255, 511, 256, 32768, "terms below one");
     // cut: x above MD_MAX and the NACK trim factor
-    check_decide(1, 0, 200, 100, 0, 128, 64, 5000, 0, 0, "x above md_max");
-    check_decide(1, 0, 100, 28, 0, 128, 64, 5000, 0, 0, "x at md_max");
-    check_decide(1, 0, 100, 27, 0, 128, 64, 5000, 0, 0, "x below md_max");
-    check_decide(1, 0, 65535, 255, 0, 255, 64, 5000, 0, 0, "largest terms");
-    check_decide(1, 0, 65535, 255, 0, 0, 64, 5000, 0, 0, "md_max zero");
-    check_decide(1, 1, 65535, 255, 1, 128, 64, 5000, 0, 0, "nack trim factor");
-    check_decide(1, 1, 0, 0, 1, 128, 0, 5000, 0, 0, "nack with trim zero");
-    check_decide(1, 1, 0, 0, 1, 128, 255, 5000, 0, 0, "nack with trim 255");
-    check_decide(1, 0, 0, 0, 1, 128, 64, 5000, 0, 16000, "no cut, below target");
-    check_decide(1, 0, 0, 0, 0, 128, 64, 5000, 0, 16000, "no cut, above target");
-    check_decide(0, 0, 10, 0, 0, 128, 64, 5000, 0, 0, "not valid");
+    check_decide(1, 0, 1, 200, 100, 0, 128, 64, 5000, 0, 0, "x above md_max");
+    check_decide(1, 0, 1, 100, 28, 0, 128, 64, 5000, 0, 0, "x at md_max");
+    check_decide(1, 0, 1, 100, 27, 0, 128, 64, 5000, 0, 0, "x below md_max");
+    check_decide(1, 0, 1, 65535, 255, 0, 255, 64, 5000, 0, 0, "largest terms");
+    check_decide(1, 0, 1, 65535, 255, 0, 0, 64, 5000, 0, 0, "md_max zero");
+    check_decide(1, 1, 1, 65535, 255, 1, 128, 64, 5000, 0, 0, "nack trim factor");
+    check_decide(1, 1, 0, 0, 0, 1, 128, 0, 5000, 0, 0, "nack with trim zero");
+    check_decide(1, 1, 1, 0, 0, 1, 128, 255, 5000, 0, 0, "nack with trim 255");
+    check_decide(1, 0, 0, 0, 0, 1, 128, 64, 5000, 0, 16000, "no cut, below target");
+    check_decide(1, 0, 1, 0, 0, 0, 128, 64, 5000, 0, 16000, "no cut, above target");
+    check_decide(0, 0, 1, 10, 0, 0, 128, 64, 5000, 0, 0, "not valid");
+    // the ECN term applies to marked events only
+    check_decide(1, 0, 0, 0, 100, 1, 128, 64, 5000, 0, 0, "unmarked, ecn term ignored");
+    check_decide(1, 0, 1, 0, 100, 1, 128, 64, 5000, 0, 0, "marked, ecn term cuts");
+    check_decide(1, 0, 0, 50, 100, 0, 128, 64, 5000, 0, 0, "unmarked, delay term alone");
+    check_decide(1, 0, 0, 200, 255, 0, 128, 64, 5000, 0, 0, "unmarked, delay above md_max");
+    check_decide(1, 0, 0, 128, 255, 0, 128, 64, 5000, 0, 0, "unmarked, delay at md_max");
+    check_decide(1, 0, 1, 0, 0, 1, 128, 64, 5000, 0, 0, "marked, no terms, no increase");
+    check_decide(1, 0, 1, 0, 100, 1, 128, 64, 'h000100, 'h0000f0, 'h11 << 4,
+                 "marked, not eligible, no increase");
+    check_decide(1, 0, 0, 0, 100, 1, 128, 64, 'h000100, 'h0000f0, 'h11 << 4,
+                 "unmarked, not eligible, increase");
+    check_decide(1, 0, 0, 0, 255, 1, 0, 64, 5000, 0, 0, "unmarked, md_max zero");
+    check_decide(1, 1, 0, 0, 255, 1, 128, 64, 5000, 0, 0, "unmarked nack trims");
+    check_decide(0, 0, 0, 0, 100, 1, 128, 64, 5000, 0, 0, "unmarked, not valid");
     // eligibility with 24-bit wrap
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h20 << 4, "wrapped age equal");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h21 << 4, "wrapped age short");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h10 << 4, "age equal");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h11 << 4, "age short");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h7fffff, 'h800000, (1 << 24) - 1, "largest age");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h800000, 'h800000, 0, "srtt zero always eligible");
-    check_decide(1, 0, 10, 0, 0, 128, 64, 'h800000, 'h800000, 16, "age zero");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h20 << 4, "wrapped age equal");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h000010, 'hfffff0, 'h21 << 4, "wrapped age short");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h10 << 4, "age equal");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h000100, 'h0000f0, 'h11 << 4, "age short");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h7fffff, 'h800000, (1 << 24) - 1, "largest age");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h800000, 'h800000, 0, "srtt zero always eligible");
+    check_decide(1, 0, 1, 10, 0, 0, 128, 64, 'h800000, 'h800000, 16, "age zero");
     // decrease clamp at CWND_MIN
     check_apply(1, 0, 100, 1, 0, 128, 10000, 5000, 700, 9216, 100000, 4096, "decrease to min");
     check_apply(1, 0, 100, 1, 0, 128, 18432, 5000, 700, 9216, 100000, 4096,
@@ -473,9 +497,19 @@ class ctrl_law_test;
     ev.ai_count = 60000;
     ev.acked_bytes = 9000;
     ev.is_nack = 0;
+    ev.marked = 0;
     ev.ecn_pre = 0;
     ev.srtt_pre = 0;
     check_event(ev, "first ack");
+    ev.ecn_pre = 40000;
+    ev.srtt_pre = 10000 << 4;
+    ev.last_decrease = ev.now24;
+    check_event(ev, "unmarked ack after marks");
+    ev.last_decrease = (ev.now24 - 10000 + TWO24) % TWO24;
+    ev.marked = 1;
+    check_event(ev, "marked ack");
+    ev.marked = 0;
+    ev.ecn_pre = 0;
     ev.srtt_pre = 20000 << 4;
     ev.last_decrease = (ev.now24 - 20000 + TWO24) % TWO24;
     check_event(ev, "delay above target");
@@ -505,6 +539,8 @@ class ctrl_law_test;
     string expected_outcomes[$] = '{
         "excess clamp",
         "cut at md_max",
+        "unmarked ecn increase",
+        "marked ecn decrease",
         "trim decrease",
         "not eligible",
         "eligible across wrap",
@@ -547,6 +583,7 @@ module tb_ctrl_law;
       .term_ecn           (bus.term_ecn),
       .event_valid        (bus.event_valid),
       .is_nack            (bus.is_nack),
+      .decide_marked      (bus.decide_marked),
       .term_delay_in      (bus.term_delay_in),
       .term_ecn_in        (bus.term_ecn_in),
       .below_target_in    (bus.below_target_in),
