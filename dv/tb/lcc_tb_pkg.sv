@@ -710,6 +710,7 @@ package lcc_tb_pkg;
       bit [21:0] credit;
       longint unsigned excess, x_d, x_e, x, e, p, a;
       bit eligible;
+      bit marked;
       bit [15:0] window_now;
       bit [15:0] slot_value;
       int slot_index;
@@ -765,7 +766,10 @@ package lcc_tb_pkg;
       else excess = min_u64((srtt_pre >> 4) - profile.rtt_target, 65535);
       x_d = (excess * profile.gain_d) >> 16;
       x_e = (longint'(ecn_pre) * profile.gain_e) >> 24;
-      x = is_ack ? min_u64(profile.md_max, x_d + x_e) : profile.trim_md;
+      marked = is_ack && e > 0;
+      if (!is_ack) x = profile.trim_md;
+      else if (marked) x = min_u64(profile.md_max, x_d + x_e);
+      else x = min_u64(profile.md_max, x_d);
       eligible = srtt_pre == 0 ||
           24'(event_item.event_time[23:0] - state.last_decrease) >= (srtt_pre >> 4);
       if (feedback.acked_bytes > state.inflight) begin
@@ -781,7 +785,8 @@ package lcc_tb_pkg;
         cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
         ai_new = 0;
         last_decrease_new = event_item.event_time[23:0];
-      end else if (is_ack && x == 0 && (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
+      end else if (is_ack && !marked && x == 0 &&
+                   (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
         a = longint'(state.ai_count) + credit;
         if (a >= cwnd_pre) begin
           cwnd_new = 22'(min_u64(profile.cwnd_max, longint'(cwnd_pre) + profile.ai_step));
