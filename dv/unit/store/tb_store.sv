@@ -303,6 +303,7 @@ class store_model;
       bit eligible;
       bit decrease;
       bit below;
+      bit marked;
       excess = 0;
       if (srtt_pre != 0) begin
         excess = int'(srtt_pre >> 4) - int'(field(102, 20));
@@ -312,9 +313,10 @@ class store_model;
       below = srtt_pre == 0 || (srtt_pre >> 4) < field(102, 20);
       xd = (excess * longint'(field(148, 16))) >> 16;
       xe = (longint'(ecn_pre) * field(164, 16)) >> 24;
+      marked = kind != 2 && e > 0;
       if (kind == 2) x = field(140, 8);
       else begin
-        x = xd + xe;
+        x = marked ? xd + xe : xd;
         if (x > field(132, 8)) x = field(132, 8);
       end
       eligible = srtt_pre == 0 || 24'(now[23:0] - last_decrease[c]) >= (srtt_pre >> 4);
@@ -329,7 +331,7 @@ class store_model;
         cwnd[c] = 22'(v);
         ai_count[c] = 0;
         last_decrease[c] = now[23:0];
-      end else if (kind != 2 && x == 0 && below) begin
+      end else if (kind != 2 && !marked && x == 0 && below) begin
         longint unsigned a = longint'(ai_count[c]) + credit;
         if (a >= ce) begin
           longint unsigned n = longint'(ce) + field(66, 16);
