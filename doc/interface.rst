@@ -453,6 +453,13 @@ maintenance operation on the connection and sets CMD_STATUS.busy until it
 completes. A write to CMD_CTRL while busy, or before the reset sweep ends, is
 refused.
 
+A command waits until the operations of its connection that are already in
+flight have finished. Requests and releases of the connection that arrive
+meanwhile wait behind it. Feedback of the connection keeps flowing until the
+command has waited 64 cycles, after which it waits too, so a command starts
+within 100 cycles of the CMD_CTRL write. Feedback held this way is the one
+case in which a window update can take longer than 12 cycles.
+
 ======  ===================================================================
 Op      Effect
 ======  ===================================================================
@@ -678,9 +685,11 @@ together, the outcome is stated here.
   use either.
 - Feedback for a closed, or closed and reopened, connection is dropped by
   check 6 or 7.
-- Feedback or a request of a connection whose handshake is within 16 cycles
-  of the CMD_CTRL write that starts a command on that connection may be
-  applied before or after the command.
+- A request of a connection whose handshake is within 16 cycles of the
+  CMD_CTRL write that starts a command on that connection may be applied
+  before or after the command. Feedback of the connection whose handshake
+  falls between that write and the command's completion may be applied
+  before or after the command.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of
