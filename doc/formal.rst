@@ -73,6 +73,12 @@ Type         store_forward stages         store_forward_mixed stages
 3                                         reads at 2, writes at 2
 ===========  ===========================  ==============================
 
+This rule gives exactly the holds listed in the store document, section Issue
+holds, for the field groups that forward between operation types. The
+harness does not model the profile views that the store applies to the
+stored value, so the proof covers forwarding between operations that
+sampled the same profile selection.
+
 Two altered copies of the module in ``build/formal`` showed that the harness
 fails where it should. A search window that stops one stage short of the
 write stage failed at cycle 5, and a search that prefers the oldest slot over
@@ -121,3 +127,37 @@ claims are these.
 
 A copy of the merge that grants a credit when the count reaches DEPTH failed
 at cycle 8.
+
+Simulation checkers
+-------------------
+
+Each proven claim is restated as concurrent assertions in a bound checker so
+that it also runs in simulation. The checkers keep counters of transfers
+instead of tags, because simulation data is not numbered. Record order in the
+skid buffer, the FIFO and the output merge is left to their existing
+checkers, which keep a queue of the records.
+
+==================================  ===============================================
+Checker                             Assertions
+==================================  ===============================================
+lcc_store_forward_formal_checker    every search result equals the push of the
+                                    youngest operation that issued before the
+                                    reader and at most the write stage before it,
+                                    or the stored value when there is none
+lcc_skid_formal_checker             held records within 2, valid when holding,
+                                    no ready while full and not draining
+lcc_fifo_formal_checker             held records within DEPTH, count equals held
+                                    records, valid when holding, ready when not
+                                    full
+lcc_out_formal_checker              reservations plus buffered records within
+                                    DEPTH for every source
+==================================  ===============================================
+
+The store forwarding checker learns the issue cycle of each push and read
+from the port's stage in the module parameters. It does not check the bank
+array value when no writer is in flight. With a search window one stage
+short in a copy of the module it stopped the store test at cycle 68.
+
+The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
+``formal_store_forward`` run the existing unit testbenches with these
+checkers added.
