@@ -161,6 +161,7 @@ module lcc_conn_store #(
   localparam GRANT_WAIT_LIMIT = 8;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
+  localparam CMD_FB_HOLD_WAIT = 64;
   localparam SWEEP_LAST = BANK_DEPTH - 1;
 
   // reset sweep
@@ -266,11 +267,17 @@ module lcc_conn_store #(
   reg [1:0] enq_pointer_reg;
   reg [1:0] rel_pointer_reg;
   reg [3:0] cmd_share_reg;
+  reg [6:0] cmd_wait_reg;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
   wire cmd_can = cmd_pending_reg && !hold_needed(
       TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]
   );
-  wire cmd_force = cmd_can && cmd_share_reg == CMD_SHARE_LAST[3:0];
+
+  // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
+  // cycles stays at issue, and the command then takes its bank as soon as its
+  // older ops are done, so that the command start is bounded.
+  wire cmd_holds_fb = cmd_pending_reg && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
+  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
 
   // Grant work of the connection of a waiting command stays at issue, since
   // arrivals every few cycles would otherwise keep the command held forever.
@@ -320,7 +327,8 @@ module lcc_conn_store #(
     fb_issue_bank = {BANK_WIDTH{1'b0}};
     for (c = 2; c >= 0; c = c - 1) begin
       fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
-          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]);
+          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn_reg);
       if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
         fb_issue = 1'b1;
         fb_pick = c[1:0];
@@ -389,6 +397,7 @@ module lcc_conn_store #(
       enq_pointer_reg <= 2'd0;
       rel_pointer_reg <= 2'd0;
       cmd_share_reg   <= 4'd0;
+      cmd_wait_reg    <= 7'd0;
       cmd_busy_reg    <= 1'b0;
       cmd_pending_reg <= 1'b0;
     end else begin : l_queues
@@ -453,6 +462,8 @@ module lcc_conn_store #(
       if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
       if (cmd_issue || !cmd_pending_reg) cmd_share_reg <= 4'd0;
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      if (cmd_issue || !cmd_pending_reg) cmd_wait_reg <= 7'd0;
+      else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
       if (cmd_accept_in && cmd_in_range) begin
         cmd_pending_reg <= 1'b1;
       end else if (cmd_issue) begin
