@@ -256,6 +256,8 @@ module lcc_conn_store #(
   // candidates
   reg [NUM_BANKS-1:0] enq_can;
   reg [NUM_BANKS-1:0] rel_can;
+  reg [NUM_BANKS-1:0] rel_held;
+  reg [NUM_BANKS-1:0] rel_rotate;
   reg [2:0] fb_cand_valid;
   reg [159:0] fb_cand_data[0:2];
   reg [15:0] fb_cand_sequence[0:2];
@@ -305,10 +307,14 @@ module lcc_conn_store #(
       enq_can[b] = init_done_reg && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
           !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
+      rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
+          (cmd_waits_in[b] &&
+           rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
       rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
-          !hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] &&
-            rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
+          !rel_held[b];
+      // A held head goes to the back so that releases of other connections
+      // pass it. Releases need no order between connections.
+      rel_rotate[b] = init_done_reg && rel_count_reg[b] > 1 && rel_held[b];
       grant_wants[b] = enq_can[b] || rel_can[b];
       fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
           (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
@@ -405,6 +411,7 @@ module lcc_conn_store #(
       reg all_enq_room;
       reg all_rel_room;
       reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
+      reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
       all_enq_room = 1'b1;
       all_rel_room = 1'b1;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -423,11 +430,18 @@ module lcc_conn_store #(
         enq_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_enq_room = 1'b0;
         count_next = rel_count_reg[b];
+        rel_write_index = rel_write_reg[b];
         if (rel_accept_in && s_rel_node[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
-          rel_queue_reg[b][rel_write_reg[b]] <= s_rel_node;
-          rel_write_reg[b] <= rel_write_reg[b] + 1'b1;
+          rel_queue_reg[b][rel_write_index] <= s_rel_node;
+          rel_write_index = rel_write_index + 1'b1;
           count_next = count_next + 1'b1;
         end
+        if (rel_rotate[b]) begin
+          rel_queue_reg[b][rel_write_index] <= rel_head[b];
+          rel_write_index = rel_write_index + 1'b1;
+          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
+        end
+        rel_write_reg[b] <= rel_write_index;
         if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
           rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
           count_next = count_next - 1'b1;
