@@ -34,12 +34,21 @@ module lcc_conn_store_checker #(
     input wire [                      263:0] window_search_data,
     input wire                               fb_accept,
     input wire [                       15:0] fb_accept_sequence,
+    input wire [       $clog2(NUM_CONN)-1:0] fb_accept_conn,
+    input wire                               fb_issue,
+    input wire [       $clog2(NUM_CONN)-1:0] fb_issue_conn,
+    input wire                               cmd_accept,
+    input wire [       $clog2(NUM_CONN)-1:0] cmd_conn,
+    input wire                               cmd_issue,
     input wire                               fb_window_valid,
     input wire [                       15:0] fb_window_sequence
 );
 
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
+  localparam CONN_BITS = $clog2(NUM_CONN);
   localparam FB_WINDOW_BUDGET = 11;
+  localparam CMD_FB_HOLD_WAIT = 64;
+  localparam CMD_START_BOUND = 98;
 
   // one op per bank and cycle, so each bank array sees at most one read
   genvar bank;
@@ -119,18 +128,56 @@ module lcc_conn_store_checker #(
     end
   end
 
-  // feedback latency from the handshake on s_fb to the window update
+  // Feedback of a command's connection may wait at issue from the command's
+  // 65th cycle after its s_cmd handshake until it starts, and only then. The
+  // CSR block adds 2 cycles from the CMD_CTRL write handshake to s_cmd, which
+  // leaves 98 of the 100 cycles for the start.
   integer accept_cycle[0:65535];
+  integer accept_held[0:65535];
+  reg [CONN_BITS-1:0] accept_conn[0:65535];
   integer cycle;
+  integer cmd_accept_cycle;
+  integer held_cycles[0:NUM_CONN-1];
+  integer conn_index;
+  reg cmd_waiting;
+  reg [CONN_BITS-1:0] cmd_conn_reg;
+  wire fb_held_now = cmd_waiting && cycle - cmd_accept_cycle > CMD_FB_HOLD_WAIT;
+  integer window_budget;
 
   always @(posedge clk) begin
     if (rst) begin
       cycle <= 0;
+      for (conn_index = 0; conn_index < NUM_CONN; conn_index = conn_index + 1) begin
+        held_cycles[conn_index] <= 0;
+      end
+      cmd_waiting <= 1'b0;
     end else begin
       cycle <= cycle + 1;
-      if (fb_accept) accept_cycle[fb_accept_sequence] <= cycle;
+      if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
+      if (cmd_accept) begin
+        cmd_waiting <= 1'b1;
+        cmd_accept_cycle <= cycle;
+        cmd_conn_reg <= cmd_conn;
+      end else if (cmd_issue) begin
+        cmd_waiting <= 1'b0;
+      end
+      if (cmd_issue) begin
+        assert (cmd_waiting && cycle - cmd_accept_cycle <= CMD_START_BOUND)
+        else $error("command started %0d cycles after its handshake", cycle - cmd_accept_cycle);
+      end
+      if (fb_issue) begin
+        assert (!(fb_held_now && fb_issue_conn == cmd_conn_reg))
+        else $error("feedback of connection %0d issued past a long-waiting command", fb_issue_conn);
+      end
+      if (fb_accept) begin
+        accept_cycle[fb_accept_sequence] <= cycle;
+        accept_held[fb_accept_sequence]  <= held_cycles[fb_accept_conn];
+        accept_conn[fb_accept_sequence]  <= fb_accept_conn;
+      end
       if (fb_window_valid) begin
-        assert (cycle - accept_cycle[fb_window_sequence] <= FB_WINDOW_BUDGET)
+        window_budget = FB_WINDOW_BUDGET + held_cycles[accept_conn[fb_window_sequence]] -
+            accept_held[fb_window_sequence];
+        assert (cycle - accept_cycle[fb_window_sequence] <= window_budget)
         else
           $error(
               "feedback %0d reached its window update after %0d cycles",
@@ -182,6 +229,12 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_search_data(window_value),
     .fb_accept(fb_accept_in),
     .fb_accept_sequence(fb_accept_count_reg),
+    .fb_accept_conn(s_fb_data[CONN_BITS-1:0]),
+    .fb_issue(fb_issue),
+    .fb_issue_conn(fb_issue_data[CONN_BITS-1:0]),
+    .cmd_accept(cmd_accept_in && cmd_in_range),
+    .cmd_conn(s_cmd_conn[CONN_BITS-1:0]),
+    .cmd_issue(cmd_issue),
     .fb_window_valid(fb_window_valid),
     .fb_window_sequence(fb_window_sequence)
 );

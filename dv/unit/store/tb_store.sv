@@ -432,6 +432,10 @@ module tb_store;
   localparam POOL_WIDTH = $clog2(NUM_REQ);
   localparam NODE_WIDTH = CONN_BITS + 1;
   localparam HORIZON = 20'd500000;
+  localparam CMD_FB_HOLD_WAIT = 64;
+  // A command starts within 100 cycles of its CMD_CTRL write, and the CSR
+  // block hands it to s_cmd 2 cycles after the write handshake.
+  localparam CMD_START_BOUND = 98;
 
   bit clk;
   bit rst;
@@ -539,6 +543,8 @@ module tb_store;
   bit [255:0] expect_cmd_data[$];
   bit [255:0] expect_row[$];
   int fb_accept_cycle[int];
+  int fb_accept_held[int];
+  int fb_accept_conn[int];
   int fb_latency_max;
   int fb_latency_hist[int];
   int hot[8];
@@ -550,6 +556,9 @@ module tb_store;
   int close_accept;
   int open_accept;
   int cmd_accept;
+  int cmd_held_conn;
+  int cmd_held_cycles[int];
+  bit cmd_waiting;
   int cmd_wait_max;
   int cmd_done_cycle;
   bit cmd_done_refused;
@@ -572,6 +581,8 @@ module tb_store;
   // stimulus and checks, sampled at the clock edge before it updates the design
   task automatic step_checks();
     bit [255:0] data;
+    // cycles in which feedback of a waiting command's connection may wait at issue
+    if (cmd_waiting && cycle - cmd_accept > CMD_FB_HOLD_WAIT) cmd_held_cycles[cmd_held_conn]++;
     // model application in issue order
     if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
     if (dut.enq_issue) begin
@@ -597,7 +608,8 @@ module tb_store;
     if (dut.cmd_issue) begin
       bit ok;
       if (cycle - cmd_accept > cmd_wait_max) cmd_wait_max = cycle - cmd_accept;
-      if (check_command_wait && cycle - cmd_accept > 64)
+      cmd_waiting = 0;
+      if (check_command_wait && cycle - cmd_accept > CMD_START_BOUND)
         error(
             $sformatf(
             "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
@@ -657,7 +669,11 @@ module tb_store;
     end
     // commands
     if (cmd_refused && !cmd_done) error("command refused without done");
-    if (s_cmd_valid && s_cmd_ready) cmd_accept = cycle;
+    if (s_cmd_valid && s_cmd_ready) begin
+      cmd_accept = cycle;
+      cmd_waiting = s_cmd_conn < NUM_CONN;
+      cmd_held_conn = s_cmd_conn;
+    end
     if (s_enq_valid && s_enq_ready && s_enq_conn == focus) focus_arrival.push_back(cycle);
     if (cmd_done) begin
       cmd_done_cycle   = cycle;
@@ -677,14 +693,24 @@ module tb_store;
     end
     for (int i = 0; i < 23; i++) dut_counts[i] += count_increment[i];
     // feedback latency from the handshake on s_fb
-    if (s_fb_valid && s_fb_ready) fb_accept_cycle[dut.fb_accept_count_reg] = cycle;
+    if (s_fb_valid && s_fb_ready) begin
+      fb_accept_cycle[dut.fb_accept_count_reg] = cycle;
+      fb_accept_held[dut.fb_accept_count_reg]  = cmd_held_cycles[int'(s_fb_data[12:0])];
+      fb_accept_conn[dut.fb_accept_count_reg]  = s_fb_data[12:0];
+    end
     if (fb_window_valid) begin
       int latency = cycle - fb_accept_cycle[fb_window_sequence];
+      int budget = 11 + cmd_held_cycles[fb_accept_conn[fb_window_sequence]] -
+          fb_accept_held[fb_window_sequence];
       fb_latency_hist[latency]++;
       if (latency > fb_latency_max) fb_latency_max = latency;
-      if (latency > 11)
+      if (latency > budget)
         error($sformatf(
-              "feedback %0d took %0d cycles to its window update", fb_window_sequence, latency));
+              "feedback %0d of connection %0d took %0d cycles to its window update",
+              fb_window_sequence,
+              fb_accept_conn[fb_window_sequence],
+              latency
+              ));
     end
   endtask
 
@@ -882,6 +908,8 @@ module tb_store;
     check_command_wait = $test$plusargs("check_command_wait");
     focus = -1;
     cmd_accept = 0;
+    cmd_waiting = 0;
+    cmd_held_conn = -1;
     cmd_wait_max = 0;
     close_accept = -1;
     open_accept = -1;
