@@ -18,6 +18,8 @@ module lcc_fifo #(
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
   localparam [COUNT_WIDTH-1:0] COUNT_DEPTH = DEPTH[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_LAST = COUNT_DEPTH - COUNT_ONE;
+  localparam [ADDR_WIDTH-1:0] ADDR_ONE = 1;
+  localparam [ADDR_WIDTH-1:0] ADDR_LAST = DEPTH - 1;
 
   reg  [      WIDTH-1:0] entry_reg                     [0:DEPTH-1];
   reg  [ ADDR_WIDTH-1:0] write_ptr_reg;
@@ -63,16 +65,17 @@ module lcc_fifo #(
       full_reg      <= 1'b0;
       empty_reg     <= 1'b1;
     end else begin
+      // pointers wrap at the last entry, so any depth works
       if (push) begin
-        write_ptr_reg <= write_ptr_reg + 1'b1;
+        write_ptr_reg <= write_ptr_reg == ADDR_LAST ? {ADDR_WIDTH{1'b0}} : write_ptr_reg + ADDR_ONE;
       end
       if (pop) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
+        read_ptr_reg <= read_ptr_reg == ADDR_LAST ? {ADDR_WIDTH{1'b0}} : read_ptr_reg + ADDR_ONE;
       end
       count_reg   <= count_next;
       s_ready_reg <= !full_next;
       full_reg    <= full_next;
-      empty_reg <= empty_next;
+      empty_reg   <= empty_next;
     end
   end
 
