@@ -19,7 +19,7 @@ module lcc_fifo #(
   localparam [COUNT_WIDTH-1:0] COUNT_DEPTH = DEPTH[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_LAST = COUNT_DEPTH - COUNT_ONE;
   localparam [ADDR_WIDTH-1:0] ADDR_ONE = 1;
-  localparam [ADDR_WIDTH-1:0] ADDR_LAST = DEPTH - 1;
+  localparam [ADDR_WIDTH-1:0] ADDR_LAST = COUNT_LAST[ADDR_WIDTH-1:0];
 
   reg  [      WIDTH-1:0] entry_reg                     [0:DEPTH-1];
   reg  [ ADDR_WIDTH-1:0] write_ptr_reg;
