@@ -118,17 +118,26 @@ ENQ                REL                  1 to 6 (pending, head, tail)
 REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
 CMD                any                  1 to 19 (all fields read from the RAM)
+FB                 CMD not yet issued   from the command's 64th waiting cycle
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
 While a command waits at issue, ENQ and REL of its connection wait too, so
-that a steady stream of requests cannot hold the command back. The command
-then waits at most until the operations issued before it pass stage 19.
-Feedback of the connection is not held, to keep its latency, so feedback of
-one connection arriving at least every 19 cycles still delays its command.
+that a steady stream of requests cannot hold the command back. Feedback of
+the connection keeps issuing, to keep its latency, until the command has
+waited 64 cycles since its handshake on ``s_cmd``. From then on FB of the
+connection waits at issue as well, and the command takes its bank from every
+other client as soon as the operations issued before it have passed stage 19.
+The command therefore issues at most 84 cycles after its handshake, or 93
+when the profile selection changed meanwhile, and the unit tests measure at
+most 84. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
+so both stay within the 100 cycles of the specification.
 
-FB is never held by FB, ENQ or REL. It is held only when the profile
-selection changed while an older operation of its connection is in flight.
+FB is never held by FB, ENQ or REL. It is held when the profile selection
+changed while an older operation of its connection is in flight, and behind
+a command of its connection that has waited 64 cycles. Records of other
+connections issue past a held record, but two held records fill the
+feedback queue and lower ``s_fb_ready`` until the command starts.
 
 Issue and credits
 -----------------
@@ -141,8 +150,9 @@ at full load and any cycle it loses adds to the wait of every record behind
 it. Grant work that has lost its bank to FB eight times without issuing there
 gets the bank for one cycle, so feedback to one bank cannot starve it. REL
 and ENQ alternate the first choice of the remaining banks and rotate over
-banks. CMD takes a bank no other client takes and, after 15 cycles of
-waiting, takes its bank from every other client.
+banks. CMD takes a bank no other client takes and, after 15 cycles in which it
+could issue or once it has waited 64 cycles, takes its bank from every other
+client.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
@@ -157,7 +167,10 @@ Latency
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
 waits at issue only behind older records, for a bank yielded to grant work
-or to a command, or for a profile change. Since FB issues one record a
+or to a command, for a profile change, or behind a command of its connection
+that has waited 64 cycles. In the last case the latency grows by the cycles
+the record spends held, and this is the only case in which the store checker
+allows more than 11 cycles from ``s_fb`` to the window update. Since FB issues one record a
 cycle, a wait once incurred stays with the records behind it until the input
 pauses, and the two-entry queue, whose fill lowers ``s_fb_ready``, caps it.
 The system throughput test, with a record offered in every cycle, measures
