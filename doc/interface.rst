@@ -458,7 +458,9 @@ flight have finished. Requests and releases of the connection that arrive
 meanwhile wait behind it. Feedback of the connection keeps flowing until the
 command has waited 64 cycles, after which it waits too, so a command starts
 within 100 cycles of the CMD_CTRL write. Feedback held this way is the one
-case in which a window update can take longer than 12 cycles.
+case in which a window update can take longer than 12 cycles. While it is
+held, feedback records of other connections can wait at ``s_axis_fb`` for
+up to 20 cycles behind it.
 
 ======  ===================================================================
 Op      Effect
