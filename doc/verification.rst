@@ -34,7 +34,7 @@ lcc_base_test       reset, sweep, body, drain and end-of-test checks, with
 
 Requests and feedback records wait in queues in the environment and are
 presented with a random gap. The grant output is always ready, randomly
-ready, or held low. A test selects itself with ``+TEST=<name>`` and the seed
+ready, held low, or ready only in the cycles that take a feedback record. A test selects itself with ``+TEST=<name>`` and the seed
 with ``+SEED=<n>``. Every simulation starts from a random initial state
 (``+verilator+rand+reset+2``) with assertions enabled.
 
@@ -54,10 +54,11 @@ produce and removes those that an output record or a READ contradicts.
   the candidate states before each feedback event. An OPEN or CLOSE written
   within 16 cycles after feedback of its connection is also tried ahead of
   that feedback, by replaying the history with the command first. Feedback
-  within 16 cycles after the write is applied both to the states with the
-  command and to the states without it, which then take the command.
+  from the write until the environment sees the command done in CMD_STATUS,
+  or within 16 cycles after the write, is applied both to the states with
+  the command and to the states without it, which then take the command.
 - A READ is compared with the current states and with the states before
-  each feedback event within 16 cycles of its write.
+  each feedback event between its write and its completion.
 - A request within 16 cycles of an OPEN or CLOSE write may be rejected
   INACTIVE or be queued, and a request queued within 16 cycles before a
   CLOSE may be rejected INACTIVE or CLOSED.
@@ -86,9 +87,10 @@ advances next_release bit-exactly with the connection's pace. Directed and
 random tests also require a paced grant to carry exactly next_release, as
 the Pacing lead rule states. A grant counts as paced when LEAD has its reset
 value, the output has not stalled in the 2 us before its node's latest
-possible insert, and that insert lies at least 376 ns before next_release.
-The 376 ns are the decision latency, LEAD, one 16 ns slot and 200 ns for
-the insert, which the specification does not bound. The latest possible
+possible insert, and that insert lies at least 386 ns before next_release.
+The 386 ns are the decision latency, the calendar's release bound of 48
+cycles with no other node ready, one 16 ns slot and 200 ns for the insert,
+which the specification does not bound. The latest possible
 insert is the latest of the head's arrival, the connection's last feedback
 and its previous grant's handshake.
 
@@ -164,7 +166,10 @@ pace_spacing            grant spacing equal to ``(length * pace) >> 16`` and
                         each paced release equal to next_release
 parked_wake             parked connection woken by feedback
 back_to_back            back-to-back ENQ and REL on one connection
-fb_grant_same_cycle     feedback and grant of one connection in one cycle
+fb_grant_same_cycle     a grant held on the output is taken in the cycle of a
+                        feedback handshake of its connection, 32 times, then
+                        feedback swept over every cycle from a request's
+                        handshake to its grant's handshake and past it
 close_reopen_stale      close with a scheduled node, reopen without delay on
                         the other node, STALE_NODE when the old node is due
 profile_swap            apply that lowers the window of open connections
@@ -198,26 +203,29 @@ latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
 Known failures
 --------------
 
-The top-level tests were run on all four builds against the RTL of the
-working tree as it compiled at the end of this work. 26 of the 31 tests
-pass. The failing tests and their causes follow. The tests stay as they are.
+The top-level tests were last run on all four builds against one snapshot
+of the working tree, each build compiled once and every test run with the
+seeds listed above. 29 of the 31 tests pass, among them top_pace_spacing and
+top_random_seed1, whose paced grants all carry next_release with the reset
+LEAD of 256. top_fb_grant_same_cycle takes a held grant in the cycle of a
+feedback handshake of its connection 34 times and passes. The failing tests
+and their causes follow. The tests stay as they are.
 
 =======================  =====================================================
 Test                     Cause
 =======================  =====================================================
-top_pace_spacing,        paced grants released after next_release with the
-top_random_*             reset LEAD of 96, which the specification says is
-                         enough with the output unstalled. top_pace_spacing
-                         has 3 of 6 paced grants 6 ns late, top_random_seed1
-                         260 of 2,925 grants 1 to 55 ns late. With LEAD
-                         written to 128 or 160 both pass.
-top_random_seed2         the store's bound checker stops the run: a feedback
-                         record next to the class 1 apply reaches its window
-                         update after 13 cycles, above the budget of 12
-top_fb_grant_same_cycle  the stimulus no longer lands a feedback handshake in
-                         a grant's cycle: the test connection's grants now
-                         follow a feedback record by 6 to 14 cycles. This is
-                         a stimulus gap, not a fault of the RTL.
+top_random_seed2         the store's bound checker stops the run. An ECN
+                         record of connection 35 (class 3), accepted one
+                         cycle after the response of the class 1 APPLY write,
+                         reaches its window update 23 cycles after its
+                         acceptance, above the checker's budget of 11. No
+                         command is running, so this is not the one case in
+                         which the specification lets a window update take
+                         longer than 12 cycles.
+top_random_trim_off      the same checker stops the run. Feedback record 144,
+                         accepted a few cycles after the response of the
+                         class 1 APPLY write, reaches its window update 12
+                         cycles after its acceptance, one above the budget.
 =======================  =====================================================
 
 Design review coverage

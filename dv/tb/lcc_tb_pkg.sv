@@ -1123,10 +1123,14 @@ package lcc_tb_pkg;
 
     // Drops history entries that no ordering window can reach any more.
     function void trim_history(lcc_conn_entry item);
+      bit running;
       while (item.history.size() != 0 && (item.history[0].kind != HISTORY_FEEDBACK ||
                                           cycle - item.history[0].cycle > APPLY_WINDOW_CYCLES + 4))
       void'(item.history.pop_front());
-      if (item.command_item != null && cycle - item.command_item.cycle > COMMAND_WINDOW_CYCLES) begin
+      // feedback may pass a command until the command completes
+      running = command_busy && entries.exists(command_conn) && entries[command_conn] == item;
+      if (item.command_item != null && cycle - item.command_item.cycle > COMMAND_WINDOW_CYCLES &&
+          !running) begin
         item.command_item = null;
         item.command_pre.delete();
       end
@@ -1318,7 +1322,7 @@ package lcc_tb_pkg;
       trim_history(item);
       event_item.queued = item.queue.size() != 0;
       if (event_item.queued) event_item.head_length = item.queue[0].request.length;
-      if (item.read_open && cycle - item.read_cycle <= COMMAND_WINDOW_CYCLES)
+      if (item.read_open && (cycle - item.read_cycle <= COMMAND_WINDOW_CYCLES || command_busy))
         foreach (item.candidates[i]) item.read_alternatives.push_back(item.candidates[i].copy());
       history = new();
       history.kind = HISTORY_FEEDBACK;
