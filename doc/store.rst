@@ -142,8 +142,13 @@ feedback queue and lower ``s_fb_ready`` until the command starts.
 Issue and credits
 -----------------
 
-ENQ and REL have a four-entry queue per bank. FB has a two-entry queue for
-all banks and also issues straight from ``s_fb`` when its bank is free.
+ENQ and REL have a four-entry queue per bank. A REL held at the head of its
+queue moves to the back when another REL waits behind it, so a REL held
+behind feedback of its connection for up to 15 cycles does not stop the
+releases of other connections in its bank. ENQ keeps its order, since the
+requests of one connection are queued in arrival order. FB has a two-entry
+queue for all banks and also issues straight from ``s_fb`` when its bank is
+free.
 ``s_fb_ready`` is low while two feedback records wait. FB takes its bank
 ahead of grant work, because a feedback record arrives in nearly every cycle
 at full load and any cycle it loses adds to the wait of every record behind
