@@ -51,12 +51,11 @@ produce and removes those that an output record or a READ contradicts.
   the next grant or WINDOW reject of the connection is seen, or once the
   output path can no longer hold such a release.
 - Each connection keeps a history of its last 20 cycles of operations, with
-  the candidate states before each feedback event. An OPEN or CLOSE written
-  within 16 cycles after feedback of its connection is also tried ahead of
-  that feedback, by replaying the history with the command first. Feedback
-  from the write until the environment sees the command done in CMD_STATUS,
-  or within 16 cycles after the write, is applied both to the states with
-  the command and to the states without it, which then take the command.
+  the candidate states before each feedback event. Feedback that precedes a
+  command's write is applied before the command. Feedback from the write
+  until the environment sees the command done in CMD_STATUS, or within 16
+  cycles after the write, is applied both to the states with the command
+  and to the states without it, which then take the command.
 - A READ is compared with the current states and with the states before
   each feedback event between its write and its completion.
 - A request within 16 cycles of an OPEN or CLOSE write may be rejected

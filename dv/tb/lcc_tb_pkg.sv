@@ -1144,17 +1144,12 @@ package lcc_tb_pkg;
       return -1;
     endfunction
 
-    // Replays the history from entry `first` with `insert` applied ahead of it.
-    function void replay(lcc_conn_entry item, int first, lcc_history_item insert,
-                         output lcc_conn_state result[$]);
+    // Replays the history from entry `first`.
+    function void replay(lcc_conn_entry item, int first, output lcc_conn_state result[$]);
       lcc_conn_state states[$];
       lcc_conn_state next[$];
       string reasons[$];
       copy_states(item.history[first].states_before, states);
-      if (insert != null) begin
-        command_states(insert, states, next);
-        states = next;
-      end
       for (int k = first; k < item.history.size(); k++) begin
         lcc_history_item step = item.history[k];
         case (step.kind)
@@ -1728,7 +1723,7 @@ package lcc_tb_pkg;
         trim_history(item);
         first = history_from(item, cycle - APPLY_WINDOW_CYCLES - 4);
         if (first < 0) continue;
-        replay(item, first, null, others);
+        replay(item, first, others);
         foreach (others[i]) item.candidates.push_back(others[i]);
         prune_duplicates(item);
       end
@@ -1762,7 +1757,6 @@ package lcc_tb_pkg;
       lcc_conn_entry item;
       lcc_history_item command_item;
       lcc_conn_state next[$];
-      int first;
       // a write while busy only counts
       if (command_busy) begin
         count(COUNT_CMD_REFUSED);
@@ -1785,16 +1779,10 @@ package lcc_tb_pkg;
       expire_deferred(item, 0);
       trim_history(item);
       if (op == CMD_READ) begin
-        // the READ may come before feedback of the window
+        // the READ may come before feedback that follows its write
         item.read_open  = 1;
         item.read_cycle = cycle;
         item.read_alternatives.delete();
-        first = history_from(item, cycle - COMMAND_WINDOW_CYCLES);
-        if (first >= 0)
-          foreach (item.history[k])
-          if (k >= first && item.history[k].kind == HISTORY_FEEDBACK)
-            foreach (item.history[k].states_before[i])
-            item.read_alternatives.push_back(item.history[k].states_before[i].copy());
         return;
       end
       command_saved.delete();
@@ -1818,13 +1806,6 @@ package lcc_tb_pkg;
       command_item.command_time = engine_time;
       copy_states(item.candidates, command_item.states_before);
       command_states(command_item, item.candidates, next);
-      // feedback of the window may come after the command
-      first = history_from(item, cycle - COMMAND_WINDOW_CYCLES);
-      if (first >= 0) begin
-        lcc_conn_state others[$];
-        replay(item, first, command_item, others);
-        foreach (others[i]) next.push_back(others[i]);
-      end
       item.candidates = next;
       prune_duplicates(item);
       if (item.history.size() != 0) item.history.push_back(command_item);
