@@ -295,6 +295,11 @@ definition, all from the state before the event. Afterwards, a PARKED
 connection for which ``wake`` holds becomes SCHEDULED with its node due at
 ``max(next_release, T)``.
 
+A feedback event's new cwnd and inflight are final, and used by any later
+release of its connection, within 12 cycles of its ``s_axis_fb`` handshake.
+The one exception is feedback held behind a connection command (see
+Connection commands).
+
 Delay estimator
 ---------------
 
