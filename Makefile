@@ -19,6 +19,7 @@ include mk/test_run.mk
 include mk/lint.mk
 include mk/syn.mk
 include mk/formal.mk
+include mk/mutants.mk
 
 .PHONY: all clean
 all: lint elab test

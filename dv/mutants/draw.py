@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Draw the planted-fault table once: 30 RTL lines picked with shuf, half in control logic."""
+import hashlib
+import os
+import random
+import re
+import subprocess
+import sys
+
+# unit files and the tests that should catch a fault in them
+UNITS = {
+    "rtl/lcc_fb_validate.v": "fbmath_validate",
+    "rtl/lcc_delay_est.v": "fbmath_delay",
+    "rtl/lcc_ecn_est.v": "fbmath_ecn",
+    "rtl/lcc_ctrl_law.v": "fbmath_law",
+    "rtl/lcc_recip.v": "fbmath_recip",
+    "rtl/lcc_pace.v": "fbmath_pace",
+    "rtl/lcc_sched.v": "txpath_sched",
+    "rtl/lcc_release_time.v": "txpath_sched",
+    "rtl/lcc_release_product.v": "txpath_sched",
+    "rtl/lcc_wrr.v": "txpath_wrr",
+    "rtl/lcc_path_sel.v": "txpath_path_sel",
+    "rtl/lcc_admit.v": "txpath_admit",
+    "rtl/lcc_out.v": "txpath_out",
+    "rtl/lcc_csr.v": "csr_registers csr_counters csr_commands csr_apply",
+    "rtl/lcc_skid.v": "skid",
+    "rtl/lcc_fifo.v": "fifo",
+    "rtl/lcc_ram_1r1w.v": "ram",
+    "rtl/lcc_conn_store.v": "store store_seed2",
+    "rtl/lcc_store_forward.v": "store store_seed2",
+    "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
+    "rtl/lcc_cal_find.v": "calendar_find calendar_random",
+    "rtl/lcc_cal_heads.v": "calendar_random calendar_crowded calendar_crowded_coarse",
+    "rtl/lcc_cal_drain.v": "calendar_random calendar_crowded calendar_pops",
+    "rtl/lcc_cal_engine.v": "calendar_crowded_coarse calendar_overflow calendar_jump calendar_random",
+    "rtl/lcc_cal_ready.v": "calendar_pops calendar_random",
+}
+
+# fixed operator list, tried in this order; the first that applies is used
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", "<"),
+    (" > ", " <= "),
+    (" < ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (">>", "<<"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+]
+
+DECLARATION = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|integer|genvar|module|endmodule|`include|\.)")
+LOOP = re.compile(r"\bfor\s*\(")
+ARITHMETIC = re.compile(r"[+*]| - |>>|<<| < | > |>=")
+CONTROL = re.compile(r"\b(if|case|else)\b|\?|&&|\|\||valid|ready|state|hold|issue|grant|credit|busy|done")
+
+
+def in_replication(text, index):
+    opening = text.rfind("{(", 0, index)
+    return opening >= 0 and text.find(")", opening, index) < 0
+
+
+def mutation(text):
+    for old, new in OPERATORS:
+        if old == "!" and "!=" in text:
+            continue
+        index = text.find(old)
+        if index >= 0 and not in_replication(text, index):
+            return old, new
+    return None
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            body = line.split("//")[0].rstrip()
+            if not body.strip() or DECLARATION.match(body) or "<=" not in body and "=" not in body:
+                if not (body.strip().startswith("if") or "?" in body):
+                    continue
+            if DECLARATION.match(body):
+                continue
+            if LOOP.search(body):
+                continue
+            change = mutation(body)
+            if change is None:
+                continue
+            if CONTROL.search(body):
+                kind = "control"
+            elif ARITHMETIC.search(body) and change[0] not in ("1'b0", "1'b1"):
+                kind = "data"
+            else:
+                continue
+            rows.append((path, number, kind, body, change))
+    return rows
+
+
+def shuf(lines, seed, count):
+    source = f"/tmp/lcc_mutant_seed_{seed}"
+    with open(source, "wb") as handle:
+        for index in range(4096):
+            handle.write(hashlib.sha256(f"{seed}:{index}".encode()).digest())
+    text = "\n".join(lines) + "\n"
+    picked = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True).stdout
+    os.remove(source)
+    return picked.splitlines()
+
+
+def main():
+    seed = sys.argv[1] if len(sys.argv) > 1 else "1"
+    pool = []
+    for path in sorted(UNITS):
+        pool.extend(candidates(path))
+    keyed = {f"{path}:{number}": (path, number, kind, body, change) for path, number, kind, body, change in pool}
+    control = [key for key, row in keyed.items() if row[2] == "control"]
+    data = [key for key, row in keyed.items() if row[2] == "data"]
+    chosen = shuf(control, seed + "c", 15) + shuf(data, seed + "d", 15)
+    print("# Deliberate test bugs: each row plants one fault in a copy of the RTL to show that its test fails.")
+    print("# id\tfile\tline\tkind\told\tnew\ttests")
+    for index, key in enumerate(chosen, 1):
+        path, number, kind, body, (old, new) = keyed[key]
+        text = body.strip()
+        print(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text}\t{text.replace(old, new, 1)}\t{UNITS[path]}")
+
+
+main()
