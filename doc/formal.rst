@@ -21,13 +21,13 @@ number of cycles after reset and says nothing beyond them.
 Proof                Size                                   Engine            Kind             Result
 ===================  =====================================  ================  ===============  ==========
 store_forward        2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
-                     stage 3, 3 operation types, 1 data bit
+                     stage 3, 3 operation types, 1 bit
 store_forward_mixed  2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
                      stage 4, 4 operation types, 2 data                       cycles
                      bits
 skid                 3 data bits                            abc pdr           unbounded        proven
 fifo                 DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
-fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        fails
+fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
 out                  DEPTH 2, 4 sources                     abc pdr           unbounded        proven
 ===================  =====================================  ================  ===============  ==========
 
@@ -106,10 +106,10 @@ these.
 A copy of the skid buffer with ``m_ready`` added to ``s_ready`` was stopped
 by the netlist check.
 
-The FIFO fails at DEPTH 3. Its pointers wrap at the next power of two, so
-after three pushes, one pop and one more push the fourth record is written at
-pointer 3, which has no entry, and the output later shows a wrong record. The
-design instantiates the FIFO only at DEPTH 4, where the proof holds.
+The DEPTH 3 proof first failed: the pointers wrapped at the next power of
+two, so after three pushes, one pop and one more push the fourth record was
+written at pointer 3, which has no entry. The pointers now wrap at the last
+entry, and the proof holds at DEPTH 3 and DEPTH 4.
 
 Output merge credits
 --------------------

@@ -119,8 +119,8 @@ range
 stream and AXI4-Lite handshake rules        bound checkers, every cycle
 no record moved for the watchdog period     environment, every cycle
 while requests are unanswered
-command completion sets CMD_STATUS.done and ``lcc_env::command``
-refused as the model predicts
+command completion sets CMD_STATUS done    ``lcc_env::command``
+and refused as the model predicts
 ==========================================  ==================================
 
 Directed tests
