@@ -119,7 +119,7 @@ range
 stream and AXI4-Lite handshake rules        bound checkers, every cycle
 no record moved for the watchdog period     environment, every cycle
 while requests are unanswered
-command completion sets CMD_STATUS done    ``lcc_env::command``
+command completion sets CMD_STATUS done     ``lcc_env::command``
 and refused as the model predicts
 ==========================================  ==================================
 
