@@ -25,7 +25,7 @@ UNITS = {
     "rtl/lcc_csr.v": "csr_registers csr_counters csr_commands csr_apply",
     "rtl/lcc_skid.v": "skid",
     "rtl/lcc_fifo.v": "fifo",
-    "rtl/lcc_ram_1r1w.v": "ram",
+    "rtl/lcc_ram_1r1w.v": "ram ram_macro",
     "rtl/lcc_conn_store.v": "store store_seed2",
     "rtl/lcc_store_forward.v": "store store_seed2",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
