@@ -518,7 +518,32 @@ class calendar_test;
     traffic(600000, 0, 30);
     step_ns = 0;
     drain_all("overflow");
+    overflow_on_time(16);
     report("overflow");
+  endtask
+
+  // Insert nodes eight coarse slots beyond the coarse wheel, run time fast up
+  // to 50 us before the first of them and then at the clock. A node still on
+  // the overflow list when it falls due is released late and breaks the
+  // steady bound.
+  task overflow_on_time(int count);
+    longint first_start;
+    longint start_cycle;
+    watchdog = 3000000;
+    model.relaxed_mode = 0;
+    first_start = ((now >> 14) + 4096 + 8) << 14;
+    for (int index = 0; index < count; index++) begin
+      int node = random_node();
+      longint when = first_start + longint'(index / 4) * 16384 + longint'(index % 4) * 4096;
+      cycle(node, when + longint'($urandom_range(15)), $urandom_range(7));
+    end
+    step_ns = 4096;
+    while (now + step_ns + model.lead < first_start - 50000) cycle();
+    step_ns = 0;
+    start_cycle = model.cycle();
+    while (model.held_count != 0 && model.cycle() - start_cycle < 100000) cycle();
+    if (model.held_count != 0)
+      model.fail($sformatf("overflow on time: %0d nodes never popped", model.held_count));
   endtask
 
   // a forward jump of seconds with nodes everywhere, then normal traffic
