@@ -53,7 +53,18 @@ else
   mapfile -t ids < <(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' "$table")
 fi
 printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -n 1 "$0" --one | sort | tee "$work/summary.txt"
+waived=$(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv)
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
-other=$(grep -vc ' KILLED ' "$work/summary.txt")
-echo "mutants: $killed killed, $other not killed"
+excused=0
+other=0
+while read -r id verdict _; do
+  [ "$verdict" = KILLED ] && continue
+  if [ "$verdict" = SURVIVED ] && grep -qx "$id" <<<"$waived"; then
+    excused=$((excused + 1))
+    echo "$id waived as equivalent, see dv/mutants/waived.tsv"
+  else
+    other=$((other + 1))
+  fi
+done <"$work/summary.txt"
+echo "mutants: $killed killed, $excused waived, $other not killed"
 [ "$other" -eq 0 ]
