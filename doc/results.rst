@@ -17,9 +17,8 @@ NUM_REQ = 1024, MP_EN = 1 and TRIM_EN = 1. The testbench advances
 so a figure per cycle is a figure per clock and a figure in ns uses the
 engine time. The grant output is always ready unless stated.
 
-The figures below were measured on the committed tree at revision 9f658a2,
-built outside the make flow with the same Verilator options. The seeds are
-those of the make targets.
+The figures below were measured with ``make test`` on the committed tree
+that this document ships with, at the seeds of the make targets.
 
 Results
 -------
@@ -27,23 +26,25 @@ Results
 ======================  ===========  ==============================  ====  ==========================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ==========================
-grants a cycle          0.95         0.434                           no    ``system_throughput``
-feedback events a       0.95         0.818                           no    ``system_throughput``
+grants a cycle          0.95         0.879 (175,853 in 200,000)      no    ``system_throughput``
+feedback events a       0.95         1.000 (199,999 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    14 cycles                       no    ``system_throughput``
+feedback latency        12 cycles    11 cycles over 204,108 events   yes   ``system_throughput``
 (maximum)
-paced releases within   99%          0.03% (9 of 33,096), 99th       no    ``system_pacing``
-32 ns                                percentile 141 ns
-Jain's index by         0.9          0.997 at RTTs 5 to 10, 0.874    no    ``system_noisy``
+paced releases within   99%          100% (47,951 of 47,951), 99th   yes   ``system_pacing``
+32 ns                                percentile 0 ns
+paced release time      every one    3 grants differ                 no    ``system_pacing``
+equal to next_release
+Jain's index by         0.9          0.9953 at RTTs 5 to 10, 0.8748  no    ``system_noisy``
 50 RTTs                              at RTTs 45 to 50
-dead path left within   0 packets    2 packets, 357 Gb/s on the      no    ``system_dead_path``
-three timeouts                       live paths
-random traffic with     no error     OPEN after CLOSE stays busy,    no    ``system_random_seed1``,
-the scoreboard                       see below                             ``system_random_seed2``
+dead path left within   0 packets    6 packets                       no    ``system_dead_path``
+three timeouts
+random traffic with     no error     337 and 245 scoreboard errors   no    ``system_random_seed1``,
+the scoreboard                       (PENDING rejects)                     ``system_random_seed2``
 ======================  ===========  ==============================  ====  ==========================
 
-``system_random_trim_off`` builds with TRIM_EN = 0 and was not run for this
-revision.
+``system_random_trim_off`` builds with TRIM_EN = 0 and fails in the same
+way, with 40 scoreboard errors.
 
 Throughput and feedback latency
 -------------------------------
@@ -64,22 +65,24 @@ The latency of a feedback event runs from the cycle of its handshake on
 pulses with the event's sequence number. Every event of the test is
 measured, and every accepted event must reach the probe exactly once.
 
-In the measured run 87,452 requests were accepted in 200,000 cycles, so the
-request port is ready in fewer than half of the cycles. No request was
-rejected and no window or pacing limit was reached, since each connection
-had about one packet in flight. The latency histogram of 166,431 events
-was:
+In the measured run 176,816 requests were accepted and 175,853 granted in
+200,000 cycles, with no reject, and 199,999 feedback records were accepted.
+The latency histogram of 204,108 events was:
 
-=======  ======
+=======  =======
 Cycles   Events
-=======  ======
-9        2,804
-10       47,099
-11       86,119
-12       28,233
-13       2,130
-14       46
-=======  ======
+=======  =======
+9        10,783
+10       193,317
+11       8
+=======  =======
+
+Grants fall short of 0.95 a cycle. The request pool of 1,024 nodes stays
+close to full, with about 345 nodes held in the pacing calendar, and grant
+work loses some bank cycles to feedback, which takes its bank first. The
+test also offers one feedback record in ten as a harmless ACK, so at most
+about 0.9 real acknowledgements a cycle return, which bounds the grant rate
+that the closed loop can sustain without a growing backlog of feedback.
 
 Pacing accuracy
 ---------------
@@ -100,14 +103,14 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run, with LEAD at its reset value of 96 ns, none of the
-33,096 paced grants carried its next_release. The release time lay 24 ns to
-176 ns after it, with most grants near 80 ns, and the grant's handshake
-came about 30 ns before its release time. Connection 12, for example, had
-next_release 17,329 with its request queued at 14,953, and its grant
-carried 17,460 and was handed over at 17,430. Because each late release
-also delays the connection's next one, the offered 0.8 grants a cycle
-became 0.55.
+In the measured run, with LEAD at its reset value of 256 ns, all 47,951
+paced grants were within 32 ns of their scheduled time, 47,948 of them
+exactly, and every grant's handshake came 28 to 160 ns before its
+scheduled time. Three grants carried a release time 2 to 5 ns after their
+next_release (connection 52 at 87,430 and 113,432, connection 62 at
+155,843), because their release operation issued a few ns after
+``next_release - 64``. The test requires every paced release to be exact
+and fails on these three.
 
 Shared bottleneck
 -----------------
@@ -131,21 +134,23 @@ ending by RTT 50, and in the window that ends at RTT 50.
 =========  ==========  ===========
 RTTs       Jain index  Throughput
 =========  ==========  ===========
-5 to 10    0.997       725 Gb/s
-10 to 15   0.986       587 Gb/s
-15 to 20   0.971       436 Gb/s
-20 to 25   0.962       430 Gb/s
-25 to 30   0.916       450 Gb/s
-30 to 35   0.895       564 Gb/s
-35 to 40   0.887       565 Gb/s
-40 to 45   0.896       447 Gb/s
-45 to 50   0.874       392 Gb/s
+5 to 10    0.9953      773.3 Gb/s
+10 to 15   0.9775      605.1 Gb/s
+15 to 20   0.9236      561.4 Gb/s
+20 to 25   0.9245      550.5 Gb/s
+25 to 30   0.9250      479.5 Gb/s
+30 to 35   0.8734      522.1 Gb/s
+35 to 40   0.9297      587.6 Gb/s
+40 to 45   0.8957      572.3 Gb/s
+45 to 50   0.8748      550.5 Gb/s
 =========  ==========  ===========
 
-The index and the throughput fall over the run. A run of the same seed
-without malformed feedback (plusarg ``+MALFORMED=0``) falls the same way,
-from 0.990 at RTTs 5 to 10 to 0.832 at RTTs 45 to 50 and from 746 Gb/s to
-488 Gb/s, so the noise is not the cause.
+The index reaches 0.9 by RTT 10 but ends below it in the last window, so
+the test fails. Run by hand with ``+SEED=21`` and ``+SEED=22``, the same
+test ended at 0.9010 and 0.9468. The control law cuts on ECN only for marked
+events, which raised the last window of this seed from 0.809 under the
+earlier rule. The bottleneck stays at 480 to 590 Gb/s after the first
+window.
 
 Dead path
 ---------
@@ -158,8 +163,7 @@ least half of their 700 Gb/s. The specification gives no timeout value, so
 the test takes 50 us. The timeout tracker is not part of this release, so
 the test is expected to fail.
 
-In the measured run the engine sent 621 Gb/s before the black hole and
-357 Gb/s afterwards, and two packets went to the dead path in the checked
+In the measured run six packets went to the dead path in the checked
 window. The packets lost on the dead path stay in inflight for good.
 
 Random traffic
@@ -178,14 +182,11 @@ that each is taken in the first cycle in which its port accepts it. The
 test then drains, reads every open connection back and compares it and
 every error counter with the model.
 
-With seeds 11 and 12 both runs fail on the connection that is closed and
-reopened. It is a class 1 connection with its window full and eight
-requests queued, before any feedback has returned. After the CLOSE write
-the block keeps rejecting that connection's new requests with PENDING
-instead of INACTIVE, emits the CLOSED rejects of the queued requests only
-about 1,800 cycles later, and the OPEN that follows stays busy for the
-20,000 cycles the environment waits. The scoreboard reports the PENDING
-and INACTIVE answers it does not expect, and the requests of the stuck
-connection are never answered. A replay of the records shows the block
-holding exactly eight queued requests at each PENDING reject before the
-close, which agrees with the specification.
+With seeds 11 and 12 both runs fail, with 337 and 245 scoreboard errors.
+The close of a parked connection with a full queue no longer hangs: the
+store now holds a connection's requests and releases behind a waiting
+command. The remaining errors are PENDING rejects that the model does not
+expect on class 1 connections, followed by grants that the scoreboard then
+finds out of order, for example on connection 359 from cycle 6,564 on. The
+block holds eight queued requests at such a reject in the replays made so
+far, so it is not yet settled whether the model or the block is wrong.
