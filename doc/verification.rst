@@ -202,30 +202,12 @@ latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
 Known failures
 --------------
 
-The top-level tests were last run on all four builds against one snapshot
-of the working tree, each build compiled once and every test run with the
-seeds listed above. 29 of the 31 tests pass, among them top_pace_spacing and
-top_random_seed1, whose paced grants all carry next_release with the reset
-LEAD of 256. top_fb_grant_same_cycle takes a held grant in the cycle of a
-feedback handshake of its connection 34 times and passes. The failing tests
-and their causes follow. The tests stay as they are.
-
-=======================  =====================================================
-Test                     Cause
-=======================  =====================================================
-top_random_seed2         the store's bound checker stops the run. An ECN
-                         record of connection 35 (class 3), accepted one
-                         cycle after the response of the class 1 APPLY write,
-                         reaches its window update 23 cycles after its
-                         acceptance, above the checker's budget of 11. No
-                         command is running, so this is not the one case in
-                         which the specification lets a window update take
-                         longer than 12 cycles.
-top_random_trim_off      the same checker stops the run. Feedback record 144,
-                         accepted a few cycles after the response of the
-                         class 1 APPLY write, reaches its window update 12
-                         cycles after its acceptance, one above the budget.
-=======================  =====================================================
+In the last ``make test`` run every top-level test passed, among them
+top_pace_spacing and top_random_seed1, whose paced grants all carry
+next_release with the reset LEAD of 256, and top_fb_grant_same_cycle, which
+takes a held grant in the cycle of a feedback handshake of its connection.
+The system tests that fail are listed with their figures in the system
+results and in the README's known issues.
 
 Design review coverage
 ----------------------
