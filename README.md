@@ -54,26 +54,55 @@ verification plan are in `doc/`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four shipped builds (`rtl/lcc.f`, `rtl/lcc_mp0.f`, `rtl/lcc_trim0.f`, `rtl/lcc_pnr.f`) and the tiled RAM; waivers with reasons in `rtl/lint_waivers.vlt` and `mk/lint.mk` |
+| `make lint` | Verilator `-Wall` and slang on the four shipped builds (`rtl/lcc.f`, `rtl/lcc_mp0.f`, `rtl/lcc_trim0.f`, `rtl/lcc_pnr.f`) and on the tiled RAM; waivers with their reasons in `rtl/lint_waivers.vlt` and `mk/lint.mk` |
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test; `make test T=name` runs one, `SEED=n` changes the seed |
-| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` to a copy of the tree and runs its test |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 from `syn/`, full size and 1,024 connections with 8 paths; not run in CI |
+| `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
+| `make formal` | SymbiYosys proofs at reduced sizes, listed in `doc/formal.rst` |
+| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests |
+| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 from `syn/`, at full size and at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, GNU make and
-g++. `.ci/run` installs what Debian packages of these are missing.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+GNU make, g++ and Python 3. `.ci/run` installs from Debian whichever of
+make, g++, Verilator, Yosys and Python is missing, and stops with a message
+if slang, SymbiYosys or a Yosys with `read_slang` is missing, since Debian
+packages none of these.
 
 ## Measured results
 
-Figures are filled in from the runs named with each target. See the known
-issues below for targets that are not met.
+| Measurement | Target | Measured | Make target |
+|---|---|---|---|
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.879 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
+| feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
+| paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
+| Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
+| reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
+| planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
+
+All 90 unit and top-level tests pass, and the seven system tests fail as
+listed below. The system results manual (`doc/results.rst`) defines each
+measurement. The formal proofs of the store's forwarding slots (two
+configurations, one unbounded and one bounded at 20 cycles), the skid
+buffer, the FIFO and the output merge's credits hold.
 
 ## Known issues
 
-Each line is a feature not yet built, a missed target or a failing test,
-with its reason.
+| Issue | Kind | Reason |
+|---|---|---|
+| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
+| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
+| Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
+| Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
+| Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
+| `system_random_seed1`, `system_random_seed2`, `system_random_trim_off` | failing tests | The scoreboard reports PENDING rejects it does not expect on class 1 connections, and then grants out of the order it expects. It is not yet settled whether the model or the block is wrong. |
+| Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
+| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
+| Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
+| Close flush | weakness | A close rejects its pending requests at one every three cycles. |
+| Timing and area | not run | `make synth` and `make pnr` were not run on the whole block, so no timing or area figure is claimed. |
+| Coverage | not built | `make coverage` does not exist yet. |
