@@ -45,9 +45,9 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
 - Build options MP_EN and TRIM_EN, and the sizes NUM_CONN, NUM_PATHS and
   NUM_REQ.
 
-The specification is `doc/interface.rst`. The architecture manual, the
-connection store and pacing calendar manuals, the design review and the
-verification plan are in `doc/`.
+The interface specification, the architecture manual, the connection store
+and pacing calendar manuals, the design review, the verification plan, the
+formal proofs and the system results are in `doc/`.
 
 ## Build and test
 
@@ -62,7 +62,7 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (`rtl/lcc.f`, `rtl/lcc_mp0.f`, `rtl/lcc_trim0.f`, `rtl/lcc_pnr.f`) and on the tiled RAM; waivers with their reasons in `rtl/lint_waivers.vlt` and `mk/lint.mk` |
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
-| `make formal` | SymbiYosys proofs at reduced sizes, listed in `doc/formal.rst` |
+| `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests |
 | `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 from `syn/`, at full size and at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
@@ -85,10 +85,10 @@ packages none of these.
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
 All 90 unit and top-level tests pass, and the seven system tests fail as
-listed below. The system results manual (`doc/results.rst`) defines each
-measurement. The formal proofs of the store's forwarding slots (two
-configurations, one unbounded and one bounded at 20 cycles), the skid
-buffer, the FIFO and the output merge's credits hold.
+listed below. The system results manual defines each measurement. The
+formal proofs of the store's forwarding slots (two configurations, one
+unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
+output merge's credits hold.
 
 ## Known issues
 
