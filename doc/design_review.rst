@@ -69,7 +69,7 @@ exist yet says so.
      - ENQ of B and REL of head A one cycle apart: REL reads A's stale link, B is lost and another node is granted twice.
      - high
      - ENQ writes the pool link at a fixed early stage that precedes every read of it by a later REL.
-     - top_back_to_back, store unit test; the formal forwarding proof does not exist yet.
+     - top_back_to_back, store unit test. The formal proof of the forwarding slots (make formal) does not cover the pool link array, whose ordering holds by construction.
    * - R11
      - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
      - medium
