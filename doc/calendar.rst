@@ -4,7 +4,7 @@ Pacing calendar
 The pacing calendar holds each scheduled pacing node until its release time
 is due and then appends it to the ready list of its class, from which the
 weighted round robin pops one node a cycle. A node index is the connection
-number with the incarnation bit below it, so the calendar holds up to
+number with the incarnation bit above it, so the calendar holds up to
 ``2 * NUM_CONN`` nodes. It accepts one insert and makes one node ready every
 cycle, and it pops one node every cycle, all at the same time.
 
