@@ -67,9 +67,9 @@ module lcc_cal_drain #(
   wire    [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
   reg     [     BANKS-1:0] bank_free;
   reg     [     BANKS-1:0] bank_any_ready;
-  integer                  bank_index;
 
-  always @* begin
+  always @* begin : bank_summary
+    integer bank_index;
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
       bank_free[bank_index] = !bank_reserved_reg[bank_index]
           && ~|(lane_valid_reg[bank_index*BANK_LANES+:BANK_LANES]
@@ -263,8 +263,11 @@ module lcc_cal_drain #(
       bank_reserved_reg <= {BANKS{1'b0}};
       oldest_bank_reg   <= {BANK_WIDTH{1'b0}};
       load_bank_reg     <= {BANK_WIDTH{1'b0}};
-      for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-        bank_turn_reg[bank_index] <= {PICK_WIDTH{1'b0}};
+      begin : turn_reset
+        integer bank_index;
+        for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+          bank_turn_reg[bank_index] <= {PICK_WIDTH{1'b0}};
+        end
       end
     end else begin
       if (issue) begin
