@@ -64,11 +64,14 @@ module lcc_admit #(
   assign reject_record[TXGNT_RELEASE_LSB+:RELEASE_FIELD_WIDTH] = {RELEASE_FIELD_WIDTH{1'b0}};
 
   // intake handshake
-  reg s_req_ready_reg;
+  reg node_ready_reg;
   reg init_done_reg;
   reg count_range_reg;
   reg count_length_reg;
-  wire req_fire = s_req_valid && s_req_ready_reg;
+  wire enq_room;
+  wire reject_room;
+  wire s_req_ready_wire = node_ready_reg && enq_room && reject_room;
+  wire req_fire = s_req_valid && s_req_ready_wire;
   wire to_reject = req_fire && req_reject;
   wire to_enq = req_fire && !req_reject;
 
@@ -110,97 +113,56 @@ module lcc_admit #(
   end
 
   // arrival and reject outputs, two entries each
-  reg enq_valid_reg;
-  reg enq_valid_next;
-  reg [ARRIVAL_WIDTH-1:0] enq_data_reg;
-  reg [ARRIVAL_WIDTH-1:0] enq_data_next;
-  reg enq_spare_valid_reg;
-  reg enq_spare_valid_next;
-  reg [ARRIVAL_WIDTH-1:0] enq_spare_data_reg;
-  reg [ARRIVAL_WIDTH-1:0] enq_spare_data_next;
-  reg reject_valid_reg;
-  reg reject_valid_next;
-  reg [TXGNT_WIDTH-1:0] reject_data_reg;
-  reg [TXGNT_WIDTH-1:0] reject_data_next;
-  reg reject_spare_valid_reg;
-  reg reject_spare_valid_next;
-  reg [TXGNT_WIDTH-1:0] reject_spare_data_reg;
-  reg [TXGNT_WIDTH-1:0] reject_spare_data_next;
   wire [ARRIVAL_WIDTH-1:0] arrival = {req_conn, req_length, req_class, prefetch_node};
+  wire [ARRIVAL_WIDTH-1:0] enq_data;
 
-  assign m_enq_valid = enq_valid_reg;
-  assign {m_enq_conn, m_enq_length, m_enq_class, m_enq_node} = enq_data_reg;
-  assign m_reject_valid = reject_valid_reg;
-  assign m_reject_data = reject_data_reg;
+  assign {m_enq_conn, m_enq_length, m_enq_class, m_enq_node} = enq_data;
 
-  always @* begin
-    enq_valid_next       = enq_valid_reg;
-    enq_data_next        = enq_data_reg;
-    enq_spare_valid_next = enq_spare_valid_reg;
-    enq_spare_data_next  = enq_spare_data_reg;
-    if (!enq_valid_reg || m_enq_ready) begin
-      if (enq_spare_valid_reg) begin
-        enq_valid_next       = 1'b1;
-        enq_data_next        = enq_spare_data_reg;
-        enq_spare_valid_next = 1'b0;
-      end else begin
-        enq_valid_next = to_enq;
-        enq_data_next  = arrival;
-      end
-    end else if (to_enq) begin
-      enq_spare_valid_next = 1'b1;
-      enq_spare_data_next  = arrival;
-    end
+  lcc_skid #(
+      .WIDTH(ARRIVAL_WIDTH)
+  ) u_enq_buffer (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (1'b1),
+      .s_valid(to_enq),
+      .s_ready(enq_room),
+      .s_data (arrival),
+      .m_valid(m_enq_valid),
+      .m_ready(m_enq_ready),
+      .m_data (enq_data)
+  );
 
-    reject_valid_next       = reject_valid_reg;
-    reject_data_next        = reject_data_reg;
-    reject_spare_valid_next = reject_spare_valid_reg;
-    reject_spare_data_next  = reject_spare_data_reg;
-    if (!reject_valid_reg || m_reject_ready) begin
-      if (reject_spare_valid_reg) begin
-        reject_valid_next       = 1'b1;
-        reject_data_next        = reject_spare_data_reg;
-        reject_spare_valid_next = 1'b0;
-      end else begin
-        reject_valid_next = to_reject;
-        reject_data_next  = reject_record;
-      end
-    end else if (to_reject) begin
-      reject_spare_valid_next = 1'b1;
-      reject_spare_data_next  = reject_record;
-    end
-  end
+  lcc_skid #(
+      .WIDTH(TXGNT_WIDTH)
+  ) u_reject_buffer (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (1'b1),
+      .s_valid(to_reject),
+      .s_ready(reject_room),
+      .s_data (reject_record),
+      .m_valid(m_reject_valid),
+      .m_ready(m_reject_ready),
+      .m_data (m_reject_data)
+  );
 
+  // Both buffers keep their ready in a flop, so the intake ready stays an AND
+  // of flops.
   always @(posedge clk) begin
     if (rst) begin
-      s_req_ready_reg        <= 1'b0;
-      init_done_reg          <= 1'b0;
-      count_range_reg        <= 1'b0;
-      count_length_reg       <= 1'b0;
-      enq_valid_reg          <= 1'b0;
-      enq_spare_valid_reg    <= 1'b0;
-      reject_valid_reg       <= 1'b0;
-      reject_spare_valid_reg <= 1'b0;
+      node_ready_reg   <= 1'b0;
+      init_done_reg    <= 1'b0;
+      count_range_reg  <= 1'b0;
+      count_length_reg <= 1'b0;
     end else begin
-      s_req_ready_reg <= node_available_next && !enq_spare_valid_next && !reject_spare_valid_next;
-      init_done_reg <= init_done_reg || node_available_next;
-      count_range_reg <= to_reject && req_range;
+      node_ready_reg   <= node_available_next;
+      init_done_reg    <= init_done_reg || node_available_next;
+      count_range_reg  <= to_reject && req_range;
       count_length_reg <= to_reject && !req_range;
-      enq_valid_reg <= enq_valid_next;
-      enq_spare_valid_reg <= enq_spare_valid_next;
-      reject_valid_reg <= reject_valid_next;
-      reject_spare_valid_reg <= reject_spare_valid_next;
     end
   end
 
-  always @(posedge clk) begin
-    enq_data_reg          <= enq_data_next;
-    enq_spare_data_reg    <= enq_spare_data_next;
-    reject_data_reg       <= reject_data_next;
-    reject_spare_data_reg <= reject_spare_data_next;
-  end
-
-  assign s_req_ready  = s_req_ready_reg;
+  assign s_req_ready  = s_req_ready_wire;
   assign init_done    = init_done_reg;
   assign count_range  = count_range_reg;
   assign count_length = count_length_reg;

@@ -3,7 +3,7 @@ TXPATH_WRR_FILES := rtl/lcc_wrr.v dv/checkers/lcc_wrr_checker.sv dv/unit/txpath/
 TXPATH_PATH_SEL_FILES := rtl/lcc_path_sel.v dv/checkers/lcc_path_sel_checker.sv dv/unit/txpath/tb_path_sel.sv
 TXPATH_OUT_FILES := rtl/lcc_out.v dv/checkers/lcc_axis_checker.sv dv/checkers/lcc_out_checker.sv \
   dv/unit/txpath/tb_out.sv
-TXPATH_ADMIT_FILES := rtl/lcc_admit.v rtl/lcc_fifo.v dv/checkers/lcc_axis_checker.sv dv/checkers/lcc_fifo_checker.sv \
+TXPATH_ADMIT_FILES := rtl/lcc_admit.v rtl/lcc_fifo.v rtl/lcc_skid.v dv/checkers/lcc_skid_checker.sv dv/checkers/lcc_axis_checker.sv dv/checkers/lcc_fifo_checker.sv \
   dv/checkers/lcc_admit_checker.sv dv/unit/txpath/tb_admit.sv
 
 $(eval $(call lcc_test,txpath_sched,tb_sched,$(TXPATH_SCHED_FILES)))
