@@ -23,14 +23,20 @@ that this document ships with, at the seeds of the make targets.
 Results
 -------
 
-======================  ===========  ==============================  ====  ==========================
+======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
-======================  ===========  ==============================  ====  ==========================
-grants a cycle          0.95         0.879 (175,853 in 200,000)      no    ``system_throughput``
+======================  ===========  ==============================  ====  ===============================
+grants a cycle          0.95         0.903 (180,577 in 200,000)      no    ``system_throughput``
 feedback events a       0.95         1.000 (199,999 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    11 cycles over 204,108 events   yes   ``system_throughput``
+feedback latency        12 cycles    11 cycles over 203,342 events   yes   ``system_throughput``
 (maximum)
+grants a cycle, full    0.95         0.912 (182,401 in 200,000)      no    ``system_throughput_full_size``
+size
+feedback events a       0.95         1.000 (200,000 in 200,000)      yes   ``system_throughput_full_size``
+cycle, full size
+feedback latency, full  12 cycles    11 cycles over 203,313 events   yes   ``system_throughput_full_size``
+size (maximum)
 paced releases within   99%          100% (47,951 of 47,951), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    3 grants differ                 no    ``system_pacing``
@@ -41,7 +47,7 @@ dead path left within   0 packets    6 packets                       no    ``sys
 three timeouts
 random traffic with     no error     337 and 245 scoreboard errors   no    ``system_random_seed1``,
 the scoreboard                       (PENDING rejects)                     ``system_random_seed2``
-======================  ===========  ==============================  ====  ==========================
+======================  ===========  ==============================  ====  ===============================
 
 ``system_random_trim_off`` builds with TRIM_EN = 0 and fails in the same
 way, with 40 scoreboard errors.
@@ -49,40 +55,75 @@ way, with 40 scoreboard errors.
 Throughput and feedback latency
 -------------------------------
 
-``system_throughput`` opens 512 connections of class 0 with the reset
-profile. Both input streams are offered a record in every cycle. A request
-goes to a random open connection, except that one in ten repeats the
-connection of the previous request. A feedback record acknowledges the
-oldest grant whose release lies at least 3 us back, with the release time
-as its echo. One record in ten, and every record for which no grant is
-due, is an ACK of 0 bytes and 0 packets for a random open connection, or
-for the previous record's connection, which passes validation and changes
+``system_throughput`` opens half of the connections, 512 in the default
+build, in class 0. The class pins the window at 1 MiB (CWND_MIN, CWND_MAX
+and CWND_INIT) and the pace at 0 (PACE_MIN and PACE_MAX), so that neither
+the window nor the pace can hold a request back and the figures measure the
+engine alone. Both input streams are offered a record in every cycle. A
+request goes to a random open connection, except that one in ten repeats the
+connection of the previous request. Lengths are uniform from 64 bytes to
+LENGTH_MAX.
+
+Every grant is acknowledged 3 us after its release. A feedback record
+acknowledges every due grant of one connection, at most 32 packets, with
+the newest release time as its echo, so a backlog of due grants is absorbed
+in fewer records and acknowledged bytes keep pace with granted bytes. One
+acknowledgement in nine is split into two records sent back to back, so one
+acknowledging record in ten repeats the connection of the record before it
+and carries real bytes. When no grant is due, the test sends an ACK of
+0 bytes for a random open connection, which passes validation and changes
 no byte count. After 2,000 cycles of warm-up the test counts the grant and
-feedback handshakes over 200,000 cycles.
+feedback handshakes over 200,000 cycles. It fails if an acknowledgement goes
+out more than 1 us after it fell due, since the stream would then no longer
+keep pace.
 
 The latency of a feedback event runs from the cycle of its handshake on
 ``s_axis_fb`` to the cycle in which the store probe ``fb_window_valid``
 pulses with the event's sequence number. Every event of the test is
 measured, and every accepted event must reach the probe exactly once.
 
-In the measured run 176,816 requests were accepted and 175,853 granted in
-200,000 cycles, with no reject, and 199,999 feedback records were accepted.
-The latency histogram of 204,108 events was:
+The test also sorts every measured cycle by what the store's release issue
+did in it. A cycle in which a release issued counts as granted, parked or
+rejected, according to that release's outcome. Any other cycle counts under
+the first cause that applies, in the order of the table below. The test
+reads these signals through hierarchical references in the harness: the
+store's release issue, release queue counts, release candidates, output and
+insert credits, the bank each other client issued to and the release
+outcome at its record stage, the calendar's ready lists and node count, and
+the intake's free node count.
+
+``system_throughput_full_size`` runs the same test at NUM_CONN = 8192,
+NUM_PATHS = 16 and NUM_REQ = 4096, with 4,096 connections open.
+
+==========================================  ==================  ==================
+Cycle                                       system_throughput   full size
+==========================================  ==================  ==================
+release issued and granted                  180,579             182,402
+release ready, bank taken by feedback       13,808              13,096
+release ready, bank taken by arrival        4,510               4,026
+release waiting, held behind its connection 791                 95
+no ready node, calendar nodes not yet due   312                 381
+==========================================  ==================  ==================
+
+Every other cause counted 0 cycles. The intake refused a request in 19,434
+cycles of the default run and 17,601 of the full-size run, and the pool held
+71 and 68 requests on average. In the default run 180,566 requests were
+accepted and 180,577 granted in 200,000 cycles, with no reject, and 199,999
+feedback records were accepted. The latency histogram of 203,342 events was:
 
 =======  =======
 Cycles   Events
 =======  =======
-9        10,783
-10       193,317
-11       8
+9        71,566
+10       131,772
+11       4
 =======  =======
 
-Grants fall short of 0.95 a cycle. The request pool of 1,024 nodes stays
-close to full, with about 345 nodes held in the pacing calendar, and grant
-work loses some bank cycles to feedback, which takes its bank first. The
-test also offers one feedback record in ten as a harmless ACK, so at most
-about 0.9 real acknowledgements a cycle return, which bounds the grant rate
-that the closed loop can sustain without a growing backlog of feedback.
+Grants fall short of 0.95 a cycle at both sizes. The store takes requests
+from the intake at about the rate it grants them, and both arrival and
+release lose bank cycles to feedback, which takes its bank first. Since
+the release queues hold few nodes, a release that loses its bank has no
+other bank to turn to.
 
 Pacing accuracy
 ---------------

@@ -1,6 +1,152 @@
 import lcc_tb_pkg::*;
 import lcc_plant_pkg::*;
 
+interface lcc_grant_probe_if;
+  logic        rel_issue;
+  logic [ 3:0] rel_waiting;
+  logic [ 3:0] rel_can;
+  logic        output_credit;
+  logic        insert_credit;
+  logic [ 3:0] fb_bank;
+  logic [ 3:0] enq_bank;
+  logic [ 3:0] cmd_bank;
+  logic        rel_record;
+  logic        rel_granted;
+  logic        rel_parked;
+  logic        calendar_ready;
+  logic        release_ready;
+  logic [31:0] calendar_nodes;
+  logic [31:0] pool_free;
+  logic        intake_blocked;
+endinterface
+
+typedef enum int {
+  CAUSE_GRANTED,
+  CAUSE_PARKED,
+  CAUSE_REJECTED,
+  CAUSE_BANK_FB,
+  CAUSE_BANK_ENQ,
+  CAUSE_BANK_CMD,
+  CAUSE_OUTPUT_CREDIT,
+  CAUSE_INSERT_CREDIT,
+  CAUSE_HELD,
+  CAUSE_REL_INPUT_FULL,
+  CAUSE_CALENDAR_NOT_DUE,
+  CAUSE_NOT_SCHEDULED,
+  CAUSE_INTAKE_BACKPRESSURE,
+  CAUSE_NO_REQUEST,
+  CAUSE_OTHER,
+  CAUSE_COUNT
+} lcc_grant_cause_e;
+
+// Sorts every cycle of the measured window by what the store's release
+// issue did with it. A cycle whose release issued is counted when that
+// release reaches its record stage, as a grant, a park or a reject.
+class lcc_grant_cause_meter extends lcc_observer;
+  virtual lcc_grant_probe_if probe;
+  lcc_env                    env;
+  int                        window_first;
+  int                        window_last;
+  longint unsigned           causes                [CAUSE_COUNT];
+  bit                        issued_in_window      [          $];
+  bit                        calendar_ready_before;
+  bit                        release_ready_before;
+  longint unsigned           pool_used_sum;
+  longint unsigned           calendar_nodes_sum;
+  longint unsigned           intake_blocked_cycles;
+  longint unsigned           window_cycles;
+
+  function new(lcc_env env, virtual lcc_grant_probe_if probe);
+    this.env = env;
+    this.probe = probe;
+    window_first = 0;
+    window_last = -1;
+  endfunction
+
+  function bit in_window(int cycle);
+    return cycle >= window_first && cycle <= window_last;
+  endfunction
+
+  function lcc_grant_cause_e idle_cause();
+    bit [3:0] blocked = probe.rel_can;
+    if (blocked != 0) begin
+      if ((blocked & probe.fb_bank) != 0) return CAUSE_BANK_FB;
+      if ((blocked & probe.enq_bank) != 0) return CAUSE_BANK_ENQ;
+      if ((blocked & probe.cmd_bank) != 0) return CAUSE_BANK_CMD;
+      return CAUSE_OTHER;
+    end
+    if (probe.rel_waiting != 0) begin
+      if (!probe.output_credit) return CAUSE_OUTPUT_CREDIT;
+      if (!probe.insert_credit) return CAUSE_INSERT_CREDIT;
+      return CAUSE_HELD;
+    end
+    if (calendar_ready_before) return release_ready_before ? CAUSE_OTHER : CAUSE_REL_INPUT_FULL;
+    if (probe.calendar_nodes != 0) return CAUSE_CALENDAR_NOT_DUE;
+    if (probe.pool_free != NUM_REQ) return CAUSE_NOT_SCHEDULED;
+    if (probe.intake_blocked) return CAUSE_INTAKE_BACKPRESSURE;
+    return CAUSE_NO_REQUEST;
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    if (env.in_reset) begin
+      issued_in_window.delete();
+      return;
+    end
+    if (probe.rel_record && issued_in_window.size() != 0) begin
+      if (issued_in_window.pop_front()) begin
+        if (probe.rel_granted) causes[CAUSE_GRANTED]++;
+        else if (probe.rel_parked) causes[CAUSE_PARKED]++;
+        else causes[CAUSE_REJECTED]++;
+      end
+    end
+    if (probe.rel_issue) issued_in_window.push_back(in_window(cycle));
+    if (in_window(cycle)) begin
+      window_cycles++;
+      if (!probe.rel_issue) causes[idle_cause()]++;
+      pool_used_sum += NUM_REQ - probe.pool_free;
+      calendar_nodes_sum += probe.calendar_nodes;
+      if (probe.intake_blocked) intake_blocked_cycles++;
+    end
+    calendar_ready_before = probe.calendar_ready;
+    release_ready_before  = probe.release_ready;
+  endfunction
+
+  function string label(lcc_grant_cause_e cause);
+    case (cause)
+      CAUSE_GRANTED: return "release issued and granted";
+      CAUSE_PARKED: return "release issued, parked on its window";
+      CAUSE_REJECTED: return "release issued, rejected or stale";
+      CAUSE_BANK_FB: return "release ready, bank taken by feedback";
+      CAUSE_BANK_ENQ: return "release ready, bank taken by arrival";
+      CAUSE_BANK_CMD: return "release ready, bank taken by command";
+      CAUSE_OUTPUT_CREDIT: return "release waiting, no output credit";
+      CAUSE_INSERT_CREDIT: return "release waiting, no insert credit";
+      CAUSE_HELD: return "release waiting, held behind its connection";
+      CAUSE_REL_INPUT_FULL: return "calendar ready, a release bank queue full";
+      CAUSE_CALENDAR_NOT_DUE: return "no ready node, calendar nodes not yet due";
+      CAUSE_NOT_SCHEDULED: return "no node in the calendar, requests in the pool";
+      CAUSE_INTAKE_BACKPRESSURE: return "no pending request, intake backpressure";
+      CAUSE_NO_REQUEST: return "no pending request, none offered";
+      default: return "other";
+    endcase
+  endfunction
+
+  function void print();
+    longint unsigned total = 0;
+    $display("grant causes over %0d measured cycles:", window_cycles);
+    for (int cause = 0; cause < CAUSE_COUNT; cause++) begin
+      total += causes[cause];
+      $display("  %-48s %8d  %6.2f%%", label(lcc_grant_cause_e'(cause)), causes[cause],
+               100.0 * real'(causes[cause]) / real'(window_cycles));
+    end
+    $display("  %-48s %8d", "total", total);
+    $display(
+        "grant causes: pool %.1f of %0d nodes in use, %.1f nodes in the calendar, intake blocked in %0d cycles",
+        real'(pool_used_sum) / real'(window_cycles), NUM_REQ,
+        real'(calendar_nodes_sum) / real'(window_cycles), intake_blocked_cycles);
+  endfunction
+endclass
+
 // System tests. The plant closes the loop from grants to feedback, or, in
 // the open-loop measurements, every grant is acknowledged after a fixed
 // delay. The scoreboard checks every answer in every test.
@@ -11,38 +157,40 @@ typedef struct {
   int              slot;
   int              length;
   bit [31:0]       echo;
+  int unsigned     order;
 } lcc_open_ack;
 
 class lcc_system_test extends lcc_base_test;
-  lcc_plant        plant;
-  lcc_malformer    malformer;
-  lcc_transport    transport;
-  int              malformed_reasons   [$];
-  int              malformed_percent;
-  int              bad_request_percent;
-  int              request_depth;
-  int              feedback_depth;
-  bit              traffic;
-  bit              closed_loop;
-  int              open_conns          [$];
-  int              class_of[int];
-  int              bad_unanswered[int];
-  longint unsigned acks_sent[int];
+  lcc_plant                         plant;
+  lcc_malformer                     malformer;
+  lcc_transport                     transport;
+  int                               malformed_reasons   [$];
+  int                               malformed_percent;
+  int                               bad_request_percent;
+  int                               request_depth;
+  int                               feedback_depth;
+  bit                               traffic;
+  bit                               closed_loop;
+  int                               open_conns          [$];
+  int                               class_of[int];
+  int                               bad_unanswered[int];
+  longint unsigned                  acks_sent[int];
 
   // open-loop acknowledgement of every grant after a fixed delay
-  lcc_open_ack     open_acks           [$];
-  longint unsigned ack_delay_ns;
-  bit              harmless_fill;
-  int              same_conn_percent;
-  int              last_feedback_conn;
+  lcc_open_ack                      open_acks           [$];
+  longint unsigned                  ack_delay_ns;
+  bit                               harmless_fill;
 
   // counts over the measured window
-  int              window_first;
-  int              window_last;
-  longint unsigned window_grants;
-  longint unsigned window_feedback;
-  longint unsigned window_requests;
-  longint unsigned window_rejects;
+  int                               window_first;
+  int                               window_last;
+  longint unsigned                  window_grants;
+  longint unsigned                  window_feedback;
+  longint unsigned                  window_requests;
+  longint unsigned                  window_rejects;
+
+  // set by the harness before the test is built
+  static virtual lcc_grant_probe_if grant_probe;
 
   function new(lcc_env env);
     super.new(env);
@@ -57,8 +205,6 @@ class lcc_system_test extends lcc_base_test;
     closed_loop = 1;
     ack_delay_ns = 3000;
     harmless_fill = 0;
-    same_conn_percent = 0;
-    last_feedback_conn = 0;
     window_first = 0;
     window_last = -1;
   endfunction
@@ -107,7 +253,6 @@ class lcc_system_test extends lcc_base_test;
       end
     end
     acks_sent[feedback.conn]++;
-    last_feedback_conn = feedback.conn;
     env.send_feedback(feedback);
   endfunction
 
@@ -117,11 +262,9 @@ class lcc_system_test extends lcc_base_test;
                       32'(env.engine_time - 3000));
   endfunction
 
-  function void open_loop_feedback();
+  virtual function void open_loop_feedback();
     while (env.feedback_queue.size() < feedback_depth) begin
-      if (same_conn_percent != 0 && $urandom_range(99) < same_conn_percent) begin
-        offer_feedback(harmless_ack(last_feedback_conn));
-      end else if (open_acks.size() != 0 && open_acks[0].due <= env.engine_time) begin
+      if (open_acks.size() != 0 && open_acks[0].due <= env.engine_time) begin
         lcc_open_ack ack = open_acks.pop_front();
         offer_feedback(plant.make(13'(ack.conn), ack.slot, FB_TYPE_ACK, ack.length, 1, 0, ack.echo
                        ));
@@ -135,6 +278,14 @@ class lcc_system_test extends lcc_base_test;
 
   virtual function int oversize_conn();
     return -1;
+  endfunction
+
+  virtual function void queue_ack(lcc_open_ack ack);
+    open_acks.push_back(ack);
+  endfunction
+
+  virtual function int acks_waiting();
+    return open_acks.size();
   endfunction
 
   // requests that fail intake or the queue checks, each reason in turn
@@ -190,7 +341,7 @@ class lcc_system_test extends lcc_base_test;
     if (closed_loop) begin
       plant.collect(env.engine_time, ready);
       foreach (ready[i]) offer_feedback(ready[i]);
-    end else if (traffic || open_acks.size() != 0) begin
+    end else if (traffic || acks_waiting() != 0) begin
       open_loop_feedback();
     end
     if (traffic) offer_requests();
@@ -216,7 +367,7 @@ class lcc_system_test extends lcc_base_test;
         release_ns = full_release_time(record.release_time, record.engine_time);
         ack.echo = release_ns[31:0];
         ack.due = max_u64(release_ns, record.engine_time) + ack_delay_ns;
-        open_acks.push_back(ack);
+        queue_ack(ack);
       end
     end
     if (record.kind == KIND_REJECT && record.reason <= REJECT_OVERSIZE && bad_unanswered.exists(
@@ -242,7 +393,7 @@ class lcc_system_test extends lcc_base_test;
     bad_request_percent = 0;
     while (env.cycle - start < limit &&
            (env.scoreboard.outstanding() != 0 || env.request_queue.size() != 0 ||
-            env.feedback_queue.size() != 0 || plant.pending.size() != 0 || open_acks.size() != 0))
+            env.feedback_queue.size() != 0 || plant.pending.size() != 0 || acks_waiting() != 0))
       env.wait_cycles(1);
     traffic = 0;
     check(env.cycle - start < limit, $sformatf(
@@ -263,23 +414,112 @@ class lcc_system_test extends lcc_base_test;
 endclass
 
 // Grants and feedback events a cycle at full offered load on both streams,
-// and the latency of every feedback event to its final window.
+// and the latency of every feedback event to its final window. The class
+// pins the window and the pace, so that only the engine limits the grants.
 class test_system_throughput extends lcc_system_test;
-  localparam int CONNECTIONS = 512;
+  localparam int CONNECTIONS = NUM_CONN / 2;
   localparam int WARMUP_CYCLES = 2000;
   localparam int MEASURE_CYCLES = 200000;
+  localparam int SAME_CONN_PERCENT = 10;
+  localparam int ACK_PACKETS_MAX = 32;
+  localparam bit [21:0] WINDOW = 22'd1048576;
+  // An acknowledgement sent this long after it fell due means the feedback
+  // stream no longer keeps pace with the grants.
+  localparam longint unsigned ACK_LAG_LIMIT_NS = 1000;
   lcc_latency_meter meter;
+  lcc_grant_cause_meter causes;
   int last_request_conn;
+  int split_percent;
+  lcc_open_ack acks_of[int][$];
+  lcc_open_ack due_order[$];
+  int unsigned next_sequence;
+  int waiting_acks;
+  longint unsigned ack_lag_max_ns;
+  int previous_fb_conn;
+  bit previous_fb_acked;
+  longint unsigned window_granted_bytes;
+  longint unsigned window_acked_bytes;
+  longint unsigned window_ack_records;
+  longint unsigned window_same_conn_acks;
 
   function new(lcc_env env);
     super.new(env);
     meter = new();
     env.add_observer(meter);
+    causes = new(env, grant_probe);
+    env.add_observer(causes);
     closed_loop = 0;
     harmless_fill = 1;
-    same_conn_percent = 10;
     request_depth = 4;
     feedback_depth = 4;
+    // a split record pair makes one record in ten repeat its connection
+    split_percent = 100 * SAME_CONN_PERCENT / (100 - SAME_CONN_PERCENT);
+    previous_fb_conn = -1;
+  endfunction
+
+  virtual function void queue_ack(lcc_open_ack ack);
+    ack.order = next_sequence++;
+    acks_of[ack.conn].push_back(ack);
+    due_order.push_back(ack);
+    waiting_acks++;
+  endfunction
+
+  virtual function int acks_waiting();
+    return waiting_acks;
+  endfunction
+
+  // an entry of due_order already acknowledged with an older one of its connection
+  function bit acknowledged(lcc_open_ack ack);
+    return acks_of[ack.conn].size() == 0 || acks_of[ack.conn][0].order > ack.order;
+  endfunction
+
+  // One record acknowledges every due grant of the connection, up to
+  // ACK_PACKETS_MAX packets. Some records are split in two back to back.
+  function void acknowledge(int conn);
+    lcc_open_ack newest;
+    int bytes = 0;
+    int packets = 0;
+    while (acks_of[conn].size() != 0 && acks_of[conn][0].due <= env.engine_time &&
+           packets < ACK_PACKETS_MAX) begin
+      newest = acks_of[conn].pop_front();
+      if (in_window(env.cycle) && env.engine_time - newest.due > ack_lag_max_ns)
+        ack_lag_max_ns = env.engine_time - newest.due;
+      bytes += newest.length;
+      packets++;
+      waiting_acks--;
+    end
+    if ($urandom_range(99) < split_percent) begin
+      int first_bytes = bytes / 2;
+      int first_packets = packets / 2;
+      offer_feedback(plant.make(
+                     13'(conn), newest.slot, FB_TYPE_ACK, first_bytes, first_packets, 0, newest.echo
+                     ));
+      offer_feedback(plant.make(
+                     13'(conn),
+                     newest.slot,
+                     FB_TYPE_ACK,
+                     bytes - first_bytes,
+                     packets - first_packets,
+                     0,
+                     newest.echo
+                     ));
+    end else begin
+      offer_feedback(plant.make(13'(conn), newest.slot, FB_TYPE_ACK, bytes, packets, 0, newest.echo
+                     ));
+    end
+  endfunction
+
+  virtual function void open_loop_feedback();
+    while (env.feedback_queue.size() < feedback_depth) begin
+      while (due_order.size() != 0 && acknowledged(due_order[0])) void'(due_order.pop_front());
+      if (due_order.size() != 0 && due_order[0].due <= env.engine_time) begin
+        acknowledge(due_order[0].conn);
+      end else if (harmless_fill) begin
+        offer_feedback(harmless_ack(open_conns[$urandom_range(open_conns.size()-1)]));
+      end else begin
+        break;
+      end
+    end
   endfunction
 
   virtual function void on_cycle(int cycle);
@@ -287,33 +527,66 @@ class test_system_throughput extends lcc_system_test;
     if (env.in_reset || !traffic) return;
     while (env.request_queue.size() < request_depth) begin
       int conn;
-      if ($urandom_range(99) < 10) conn = last_request_conn;
+      if ($urandom_range(99) < SAME_CONN_PERCENT) conn = last_request_conn;
       else conn = open_conns[$urandom_range(CONNECTIONS-1)];
       void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 64), 0));
       last_request_conn = conn;
     end
   endfunction
 
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (in_window(record.cycle) && record.kind == KIND_GRANT) window_granted_bytes += record.length;
+  endfunction
+
+  virtual function void on_feedback(lcc_feedback feedback);
+    super.on_feedback(feedback);
+    if (in_window(feedback.cycle) && feedback.acked_bytes != 0) begin
+      window_ack_records++;
+      window_acked_bytes += feedback.acked_bytes;
+      if (previous_fb_acked && feedback.conn == previous_fb_conn) window_same_conn_acks++;
+    end
+    previous_fb_conn  = feedback.conn;
+    previous_fb_acked = feedback.acked_bytes != 0;
+  endfunction
+
   task body();
+    lcc_profile profile = new();
+    profile.cwnd_min  = WINDOW;
+    profile.cwnd_max  = WINDOW;
+    profile.cwnd_init = WINDOW;
+    profile.pace_min  = 0;
+    profile.pace_max  = 0;
+    apply_checked(0, profile);
     for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
     last_request_conn = 0;
     meter.reset();
     traffic = 1;
     env.wait_cycles(WARMUP_CYCLES);
     window_first = env.cycle + 1;
-    window_last  = window_first + MEASURE_CYCLES - 1;
+    window_last = window_first + MEASURE_CYCLES - 1;
+    causes.window_first = window_first;
+    causes.window_last = window_last;
     env.wait_cycles(MEASURE_CYCLES);
     traffic = 0;
     harmless_fill = 0;
-    same_conn_percent = 0;
     drain();
     env.wait_cycles(100);
     report_window("throughput");
+    $display(
+        "throughput: %0d of %0d granted bytes acknowledged in the window, %0d acknowledging records, %0d of them back to back on one connection (%.1f%%), acknowledgements at most %0d ns late",
+        window_acked_bytes, window_granted_bytes, window_ack_records, window_same_conn_acks,
+        100.0 * real'(window_same_conn_acks) / real'(window_ack_records), ack_lag_max_ns);
+    causes.print();
     meter.latency.print();
     check(real'(window_grants) / MEASURE_CYCLES >= 0.95, $sformatf(
           "%0d grants in %0d cycles, below 0.95 a cycle", window_grants, MEASURE_CYCLES));
     check(real'(window_feedback) / MEASURE_CYCLES >= 0.95, $sformatf(
           "%0d feedback events in %0d cycles, below 0.95 a cycle", window_feedback, MEASURE_CYCLES
+          ));
+    check(ack_lag_max_ns <= ACK_LAG_LIMIT_NS, $sformatf(
+          "an acknowledgement went out %0d ns after it fell due, the feedback stream fell behind",
+          ack_lag_max_ns
           ));
     check(meter.latency.samples != 0, "no feedback event reached the store probe");
     check(meter.latency.maximum <= 12, $sformatf(

@@ -136,6 +136,32 @@ module tb_top;
   assign clock_bus.probe_sequence = dut.u_store.fb_window_sequence[15:0];
 `endif
 
+`ifdef LCC_SYSTEM_TESTS
+  // Grant cause probe of the system throughput test. It reads the store's
+  // release issue and record stages, the calendar's ready lists and node
+  // count, and the intake's free node count.
+  lcc_grant_probe_if grant_probe ();
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_grant_probe_bank
+    assign grant_probe.rel_waiting[bank] = dut.u_store.rel_count_reg[bank] != 0;
+    assign grant_probe.fb_bank[bank] = dut.u_store.fb_issue && dut.u_store.fb_issue_bank == bank;
+    assign grant_probe.enq_bank[bank] = dut.u_store.enq_issue && dut.u_store.enq_issue_bank == bank;
+    assign grant_probe.cmd_bank[bank] = dut.u_store.cmd_issue && dut.u_store.cmd_bank == bank;
+  end
+  assign grant_probe.rel_issue = dut.u_store.rel_issue;
+  assign grant_probe.rel_can = dut.u_store.rel_can;
+  assign grant_probe.output_credit = dut.u_store.out_credit_ok[1];
+  assign grant_probe.insert_credit = dut.u_store.insert_ok_grant;
+  assign grant_probe.rel_record = dut.u_store.rel_at_record;
+  assign grant_probe.rel_granted = dut.u_store.rel_grant_reg[10];
+  assign grant_probe.rel_parked = !dut.u_store.rel_stale_reg[10] && !dut.u_store.rel_pop_reg[10];
+  assign grant_probe.calendar_ready = |dut.ready_nonempty;
+  assign grant_probe.release_ready = dut.release_ready;
+  assign grant_probe.calendar_nodes = 32'(dut.u_calendar.node_count_reg);
+  assign grant_probe.pool_free = 32'(dut.u_admit.free_count_reg);
+  assign grant_probe.intake_blocked = txreq_bus.tvalid && !txreq_bus.tready;
+`endif
+
   initial begin
     string test_name;
     lcc_base_test test;
@@ -144,6 +170,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reset_values";
     test = lcc_create_directed_test(test_name, env);
 `ifdef LCC_SYSTEM_TESTS
+    lcc_system_test::grant_probe = grant_probe;
     if (test == null) test = lcc_create_system_test(test_name, env);
 `endif
     if (test == null) begin

@@ -76,15 +76,16 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.879 | `make test T=system_throughput` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.903 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.912, 1.000, 11 | `make test T=system_throughput_full_size` |
 | paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-All 90 unit and top-level tests pass, and the seven system tests fail as
+All 90 unit and top-level tests pass, and the eight system tests fail as
 listed below. The system results manual defines each measurement. The
 formal proofs of the store's forwarding slots (two configurations, one
 unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
@@ -96,7 +97,7 @@ output merge's credits hold.
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
 | SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
-| Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
+| Grant throughput 0.903 a cycle (0.912 at full size) against 0.95 | target missed | `system_throughput` and `system_throughput_full_size` fail. Arrival and release lose bank cycles to feedback, which takes its bank first, and the release queues hold too few nodes for a release to turn to another bank. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
 | `system_random_seed1`, `system_random_seed2`, `system_random_trim_off` | failing tests | The scoreboard reports PENDING rejects it does not expect on class 1 connections, and then grants out of the order it expects. It is not yet settled whether the model or the block is wrong. |
