@@ -18,6 +18,12 @@ interface lcc_grant_probe_if;
   logic [31:0] calendar_nodes;
   logic [31:0] pool_free;
   logic        intake_blocked;
+  logic        enq_issue;
+  logic [ 3:0] enq_waiting;
+  logic [ 3:0] enq_can;
+  logic        arrival_credit;
+  logic [ 3:0] rel_bank;
+  logic        store_refused;
 endinterface
 
 typedef enum int {
@@ -39,21 +45,37 @@ typedef enum int {
   CAUSE_COUNT
 } lcc_grant_cause_e;
 
+typedef enum int {
+  ARRIVAL_ISSUED,
+  ARRIVAL_BANK_FB,
+  ARRIVAL_BANK_REL,
+  ARRIVAL_BANK_CMD,
+  ARRIVAL_OUTPUT_CREDIT,
+  ARRIVAL_INSERT_CREDIT,
+  ARRIVAL_HELD,
+  ARRIVAL_EMPTY,
+  ARRIVAL_OTHER,
+  ARRIVAL_COUNT
+} lcc_arrival_cause_e;
+
 // Sorts every cycle of the measured window by what the store's release
 // issue did with it. A cycle whose release issued is counted when that
-// release reaches its record stage, as a grant, a park or a reject.
+// release reaches its record stage, as a grant, a park or a reject. The
+// arrival issue is sorted the same way, since every grant needs an arrival.
 class lcc_grant_cause_meter extends lcc_observer;
   virtual lcc_grant_probe_if probe;
   lcc_env                    env;
   int                        window_first;
   int                        window_last;
-  longint unsigned           causes                [CAUSE_COUNT];
-  bit                        issued_in_window      [          $];
+  longint unsigned           causes                [  CAUSE_COUNT];
+  bit                        issued_in_window      [            $];
   bit                        calendar_ready_before;
   bit                        release_ready_before;
   longint unsigned           pool_used_sum;
   longint unsigned           calendar_nodes_sum;
   longint unsigned           intake_blocked_cycles;
+  longint unsigned           store_refused_cycles;
+  longint unsigned           arrivals              [ARRIVAL_COUNT];
   longint unsigned           window_cycles;
 
   function new(lcc_env env, virtual lcc_grant_probe_if probe);
@@ -87,6 +109,23 @@ class lcc_grant_cause_meter extends lcc_observer;
     return CAUSE_NO_REQUEST;
   endfunction
 
+  function lcc_arrival_cause_e arrival_cause();
+    bit [3:0] blocked = probe.enq_can;
+    if (probe.enq_issue) return ARRIVAL_ISSUED;
+    if (blocked != 0) begin
+      if ((blocked & probe.fb_bank) != 0) return ARRIVAL_BANK_FB;
+      if ((blocked & probe.rel_bank) != 0) return ARRIVAL_BANK_REL;
+      if ((blocked & probe.cmd_bank) != 0) return ARRIVAL_BANK_CMD;
+      return ARRIVAL_OTHER;
+    end
+    if (probe.enq_waiting != 0) begin
+      if (!probe.arrival_credit) return ARRIVAL_OUTPUT_CREDIT;
+      if (!probe.insert_credit) return ARRIVAL_INSERT_CREDIT;
+      return ARRIVAL_HELD;
+    end
+    return ARRIVAL_EMPTY;
+  endfunction
+
   virtual function void on_cycle(int cycle);
     if (env.in_reset) begin
       issued_in_window.delete();
@@ -106,6 +145,8 @@ class lcc_grant_cause_meter extends lcc_observer;
       pool_used_sum += NUM_REQ - probe.pool_free;
       calendar_nodes_sum += probe.calendar_nodes;
       if (probe.intake_blocked) intake_blocked_cycles++;
+      if (probe.store_refused) store_refused_cycles++;
+      arrivals[arrival_cause()]++;
     end
     calendar_ready_before = probe.calendar_ready;
     release_ready_before  = probe.release_ready;
@@ -131,6 +172,20 @@ class lcc_grant_cause_meter extends lcc_observer;
     endcase
   endfunction
 
+  function string arrival_label(lcc_arrival_cause_e cause);
+    case (cause)
+      ARRIVAL_ISSUED: return "arrival issued";
+      ARRIVAL_BANK_FB: return "arrival ready, bank taken by feedback";
+      ARRIVAL_BANK_REL: return "arrival ready, bank taken by release";
+      ARRIVAL_BANK_CMD: return "arrival ready, bank taken by command";
+      ARRIVAL_OUTPUT_CREDIT: return "arrival waiting, no output credit";
+      ARRIVAL_INSERT_CREDIT: return "arrival waiting, no insert credit";
+      ARRIVAL_HELD: return "arrival waiting, held behind its connection";
+      ARRIVAL_EMPTY: return "no arrival waiting in the store";
+      default: return "other";
+    endcase
+  endfunction
+
   function void print();
     longint unsigned total = 0;
     $display("grant causes over %0d measured cycles:", window_cycles);
@@ -144,6 +199,12 @@ class lcc_grant_cause_meter extends lcc_observer;
         "grant causes: pool %.1f of %0d nodes in use, %.1f nodes in the calendar, intake blocked in %0d cycles",
         real'(pool_used_sum) / real'(window_cycles), NUM_REQ,
         real'(calendar_nodes_sum) / real'(window_cycles), intake_blocked_cycles);
+    $display("arrival causes over %0d measured cycles:", window_cycles);
+    for (int cause = 0; cause < ARRIVAL_COUNT; cause++) begin
+      $display("  %-48s %8d  %6.2f%%", arrival_label(lcc_arrival_cause_e'(cause)), arrivals[cause],
+               100.0 * real'(arrivals[cause]) / real'(window_cycles));
+    end
+    $display("arrival causes: the store refused an arrival in %0d cycles", store_refused_cycles);
   endfunction
 endclass
 

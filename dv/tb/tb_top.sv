@@ -138,8 +138,8 @@ module tb_top;
 
 `ifdef LCC_SYSTEM_TESTS
   // Grant cause probe of the system throughput test. It reads the store's
-  // release issue and record stages, the calendar's ready lists and node
-  // count, and the intake's free node count.
+  // release and arrival issue, its release record stage, the calendar's
+  // ready lists and node count, and the intake's free node count.
   lcc_grant_probe_if grant_probe ();
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_grant_probe_bank
@@ -147,6 +147,8 @@ module tb_top;
     assign grant_probe.fb_bank[bank] = dut.u_store.fb_issue && dut.u_store.fb_issue_bank == bank;
     assign grant_probe.enq_bank[bank] = dut.u_store.enq_issue && dut.u_store.enq_issue_bank == bank;
     assign grant_probe.cmd_bank[bank] = dut.u_store.cmd_issue && dut.u_store.cmd_bank == bank;
+    assign grant_probe.rel_bank[bank] = dut.u_store.rel_issue && dut.u_store.rel_issue_bank == bank;
+    assign grant_probe.enq_waiting[bank] = dut.u_store.enq_count_reg[bank] != 0;
   end
   assign grant_probe.rel_issue = dut.u_store.rel_issue;
   assign grant_probe.rel_can = dut.u_store.rel_can;
@@ -160,6 +162,10 @@ module tb_top;
   assign grant_probe.calendar_nodes = 32'(dut.u_calendar.node_count_reg);
   assign grant_probe.pool_free = 32'(dut.u_admit.free_count_reg);
   assign grant_probe.intake_blocked = txreq_bus.tvalid && !txreq_bus.tready;
+  assign grant_probe.enq_issue = dut.u_store.enq_issue;
+  assign grant_probe.enq_can = dut.u_store.enq_can;
+  assign grant_probe.arrival_credit = dut.u_store.out_credit_ok[0];
+  assign grant_probe.store_refused = dut.enq_valid && !dut.enq_ready;
 `endif
 
   initial begin
