@@ -665,6 +665,10 @@ Grants of one connection leave in request order, and so do the rejects
 decided in its queue (WINDOW and CLOSED). A reject decided when the request
 arrives (RANGE, LENGTH, INACTIVE, CLASS, OVERSIZE, PENDING) is answered at
 once and may overtake requests of the same connection that are still queued.
+The rejects of one connection decided in its queue on arrival (INACTIVE,
+CLASS, OVERSIZE and PENDING) leave in request order among themselves. A
+request of the connection that is still unanswered when such a reject of a
+later request leaves was therefore queued, unless intake rejected it.
 Records of different connections are not ordered. Each connection's
 operations are applied atomically in the order in which they reach the
 connection store. Where two operations of one connection can reach it

@@ -104,6 +104,9 @@ package lcc_tb_pkg;
   localparam int CLOSE_WINDOW_CYCLES = 16;
   localparam int APPLY_WINDOW_CYCLES = 16;
   localparam int COMMAND_WINDOW_CYCLES = 16;
+  // reject reasons decided in the connection's queue when a request arrives
+  localparam bit [15:0] ARRIVAL_REJECTS = (16'(1) << REJECT_INACTIVE) | (16'(1) << REJECT_CLASS) |
+      (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
   // candidate states kept per connection before it leaves bit-exact checking
   localparam int MAX_CANDIDATES = 2048;
 
@@ -1428,6 +1431,10 @@ package lcc_tb_pkg;
     endfunction
 
     function void match_immediate(lcc_conn_entry item, lcc_output_record record);
+      if (ARRIVAL_REJECTS[record.reason]) begin
+        match_arrival(item, record);
+        return;
+      end
       foreach (item.immediate[i]) begin
         if (item.immediate[i].reject_mask[record.reason] &&
             item.immediate[i].request.length == record.length) begin
@@ -1445,6 +1452,49 @@ package lcc_tb_pkg;
         end
       end
       error($sformatf("no request expects %s", record.sprint()));
+    endfunction
+
+    // Rejects decided in the queue at arrival leave in request order, so the
+    // oldest request that allows the record is the one it answers, and every
+    // older request still waiting in the queue was not rejected at arrival.
+    function void match_arrival(lcc_conn_entry item, lcc_output_record record);
+      int immediate_index = -1;
+      int queue_index = -1;
+      int unsigned answered_id;
+      foreach (item.immediate[i]) begin
+        if (immediate_index < 0 && item.immediate[i].reject_mask[record.reason] &&
+            item.immediate[i].request.length == record.length)
+          immediate_index = i;
+      end
+      foreach (item.queue[i]) begin
+        if (queue_index < 0 && item.queue[i].reject_mask[record.reason] &&
+            item.queue[i].request.length == record.length)
+          queue_index = i;
+      end
+      if (immediate_index < 0 && queue_index < 0) begin
+        error($sformatf("no request expects %s", record.sprint()));
+        return;
+      end
+      if (queue_index < 0 || (immediate_index >= 0 && item.immediate[immediate_index].request.id <
+                                                       item.queue[queue_index].request.id)) begin
+        answered_id = item.immediate[immediate_index].request.id;
+        item.immediate.delete(immediate_index);
+      end else begin
+        answered_id = item.queue[queue_index].request.id;
+        item.queue.delete(queue_index);
+      end
+      outstanding_count--;
+      foreach (item.queue[i])
+      if (item.queue[i].request.id < answered_id)
+        item.queue[i].reject_mask = item.queue[i].reject_mask & ~ARRIVAL_REJECTS;
+      foreach (item.immediate[i]) begin
+        lcc_expected older = item.immediate[i];
+        if (older.request.id < answered_id && older.reject_mask != 0 &&
+            (older.reject_mask & ~ARRIVAL_REJECTS) == 0)
+          error($sformatf(
+                "%s leaves before the reject of earlier %s", record.sprint(), older.request.sprint()
+                ));
+      end
     endfunction
 
     // A grant or WINDOW reject answers the head of the connection's queue.
@@ -1835,6 +1885,11 @@ package lcc_tb_pkg;
         foreach (item.queue[i])
         if (cycle - item.queue[i].request.cycle <= COMMAND_WINDOW_CYCLES)
           item.queue[i].reject_mask[REJECT_INACTIVE] = 1;
+        // and so may requests of the window rejected at arrival
+        foreach (item.immediate[i])
+        if (cycle - item.immediate[i].request.cycle <= COMMAND_WINDOW_CYCLES &&
+            (item.immediate[i].reject_mask & ARRIVAL_REJECTS) != 0)
+          item.immediate[i].reject_mask[REJECT_INACTIVE] = 1;
         item.closing = 1;
         item.close_cycle = cycle;
       end

@@ -99,7 +99,6 @@ output merge's credits hold.
 | Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
-| `system_random_seed1`, `system_random_seed2`, `system_random_trim_off` | failing tests | The scoreboard reports PENDING rejects it does not expect on class 1 connections, and then grants out of the order it expects. It is not yet settled whether the model or the block is wrong. |
 | Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
