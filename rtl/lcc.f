@@ -8,6 +8,10 @@ rtl/lcc_ram_tile.v
 rtl/lcc_csr.v
 rtl/lcc_conn_store.v
 rtl/lcc_store_forward.v
+rtl/lcc_store_insert.v
+rtl/lcc_store_maint.v
+rtl/lcc_store_issue.v
+rtl/lcc_store_banks.v
 rtl/lcc_fb_validate.v
 rtl/lcc_delay_est.v
 rtl/lcc_ecn_est.v

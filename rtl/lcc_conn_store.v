@@ -96,447 +96,9 @@ module lcc_conn_store #(
   output wire fb_window_valid;
   output wire [15:0] fb_window_sequence;
 
-  localparam CONN_BITS = $clog2(NUM_CONN);
-  localparam NODE_WIDTH = CONN_BITS + 1;
-  localparam POOL_WIDTH = $clog2(NUM_REQ);
-  localparam NUM_BANKS = 4;
-  localparam BANK_WIDTH = 2;
-  localparam ADDR_WIDTH = CONN_BITS - BANK_WIDTH;
-  localparam BANK_DEPTH = NUM_CONN / NUM_BANKS;
-  localparam ROW_WIDTH = NUM_PATHS * SLOT_WIDTH;
-  localparam PW = PROFILE_WIDTH;
+  `include "lcc_store_defs.vh"
 
-  // stage plan
-  localparam DATA_STAGE = 2;
-  localparam PACE_LATENCY = 9;
-  localparam APPLY_STAGE = 8;
-  localparam SCHED_STAGE = 9;
-  localparam INSERT_STAGE = 10;
-  localparam FB_PACE_STAGE = SCHED_STAGE + PACE_LATENCY;
-  localparam REL_PACE_STAGE = 3;
-  localparam REL_PATH_STAGE = 4;
-  localparam ENQ_RECORD_STAGE = 3;
-  localparam RECORD_WRITE_STAGE = 10;
-  localparam QUEUE_WRITE_STAGE = 9;
-  localparam PACING_WRITE_STAGE = FB_PACE_STAGE + 1;
-  localparam PATH_WRITE_STAGE = 5;
-  localparam LAST_STAGE = SCHED_STAGE + PACING_WRITE_STAGE;
-  localparam HISTORY_DEPTH = LAST_STAGE;
-
-  // issue holds: stages within which a younger op of the same connection waits
-  localparam HOLD_ENQ_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
-  localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
-  localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
-  localparam HOLD_CMD = PACING_WRITE_STAGE;
-
-  localparam TYPE_FB = 2'd0;
-  localparam TYPE_ENQ = 2'd1;
-  localparam TYPE_REL = 2'd2;
-  localparam TYPE_CMD = 2'd3;
-
-  // record layout
-  localparam IDENT_WIDTH = 13;
-  localparam MIN_WIDTH = 36;
-  localparam DELAY_WIDTH = 40;
-  localparam DECREASE_WIDTH = 24;
-  localparam WINDOW_WIDTH = 66;
-  localparam SCHED_WIDTH = 4;
-  localparam IDENT_LSB = 0;
-  localparam MIN_LSB = IDENT_LSB + IDENT_WIDTH;
-  localparam DELAY_LSB = MIN_LSB + MIN_WIDTH;
-  localparam DECREASE_LSB = DELAY_LSB + DELAY_WIDTH;
-  localparam WINDOW_LSB = DECREASE_LSB + DECREASE_WIDTH;
-  localparam SCHED_LSB = WINDOW_LSB + WINDOW_WIDTH;
-  localparam RECORD_WIDTH = SCHED_LSB + SCHED_WIDTH;
-  localparam HEAD_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
-  localparam QUEUE_WIDTH = HEAD_WIDTH + POOL_WIDTH + COUNT_WIDTH;
-  localparam PACING_WIDTH = 64;
-  localparam LINK_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
-
-  localparam CLIENT_DEPTH = 4;
-  localparam ENQ_ENTRY_WIDTH = ADDR_WIDTH + LENGTH_WIDTH + CLASS_WIDTH + POOL_WIDTH;
-  localparam FB_QUEUE_DEPTH = 2;
   localparam INSERT_DEPTH = 64;
-  localparam INSERT_FB_RESERVE = 12;
-  localparam GRANT_WAIT_LIMIT = 8;
-  localparam CMD_SHARE_PERIOD = 16;
-  localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
-  localparam CMD_FB_HOLD_WAIT = 64;
-  localparam SWEEP_LAST = BANK_DEPTH - 1;
-
-  // reset sweep
-  reg  [ADDR_WIDTH:0] sweep_reg;
-  reg                 init_done_reg;
-  wire                sweeping = !init_done_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sweep_reg     <= {(ADDR_WIDTH + 1) {1'b0}};
-      init_done_reg <= 1'b0;
-    end else if (sweeping) begin
-      sweep_reg <= sweep_reg + 1'b1;
-      if (sweep_reg == SWEEP_LAST[ADDR_WIDTH:0]) begin
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_reg;
-
-  // issue history per bank
-  reg                  history_valid_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           1:0] history_type_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           7:0] history_select_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
-
-  function automatic hold_needed;
-    input [1:0] op_type;
-    input [BANK_WIDTH-1:0] op_bank;
-    input [ADDR_WIDTH-1:0] op_addr;
-    integer age;
-    integer limit;
-    begin
-      hold_needed = 1'b0;
-      for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
-        limit = 0;
-        if (op_type == TYPE_CMD) limit = HOLD_CMD;
-        else if (op_type == TYPE_ENQ && history_type_reg[op_bank][age] == TYPE_REL)
-          limit = HOLD_ENQ_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_REL)
-          limit = HOLD_REL_BEHIND_REL;
-        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
-          limit = HOLD_REL_BEHIND_FB;
-        if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
-        if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
-          hold_needed = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  // client queues
-  reg [ENQ_ENTRY_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
-  reg [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
-  reg [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
-  reg [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
-  reg [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
-  reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
-  reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
-  reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
-  reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
-  reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
-  reg [15:0] fb_accept_count_reg;
-  reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  reg enq_ready_reg;
-  reg rel_ready_reg;
-  reg fb_ready_reg;
-  reg cmd_busy_reg;
-  reg cmd_pending_reg;
-  reg [1:0] cmd_op_reg;
-  reg [CONN_BITS-1:0] cmd_conn_reg;
-  reg [2:0] cmd_class_reg;
-  reg [31:0] cmd_time_reg;
-
-  assign s_enq_ready = enq_ready_reg;
-  assign s_rel_ready = rel_ready_reg;
-  assign s_fb_ready  = fb_ready_reg;
-  assign s_cmd_ready = !cmd_busy_reg && init_done_reg;
-
-  wire enq_accept_in = s_enq_valid && enq_ready_reg;
-  wire rel_accept_in = s_rel_valid && rel_ready_reg;
-  wire fb_accept_in = s_fb_valid && fb_ready_reg;
-  wire cmd_accept_in = s_cmd_valid && s_cmd_ready;
-  wire cmd_in_range = {1'b0, s_cmd_conn} < NUM_CONN[CONN_FIELD_WIDTH:0];
-
-  // credits
-  reg [$clog2(INSERT_DEPTH):0] insert_free_reg;
-  wire insert_ok_fb = insert_free_reg >= 3;
-  wire insert_ok_grant = insert_free_reg >= 3 + INSERT_FB_RESERVE;
-
-  // candidates
-  reg [NUM_BANKS-1:0] enq_can;
-  reg [NUM_BANKS-1:0] rel_can;
-  reg [NUM_BANKS-1:0] rel_held;
-  reg [NUM_BANKS-1:0] rel_rotate;
-  reg [2:0] fb_cand_valid;
-  reg [159:0] fb_cand_data[0:2];
-  reg [15:0] fb_cand_sequence[0:2];
-  reg [2:0] fb_cand_ok;
-  reg [NUM_BANKS-1:0] grant_wants;
-  reg [3:0] grant_wait_reg[0:NUM_BANKS-1];
-  reg [NUM_BANKS-1:0] fb_yield;
-  reg rel_first_reg;
-  reg [1:0] enq_pointer_reg;
-  reg [1:0] rel_pointer_reg;
-  reg [3:0] cmd_share_reg;
-  reg [6:0] cmd_wait_reg;
-  wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
-  wire cmd_can = cmd_pending_reg && !hold_needed(
-      TYPE_CMD, cmd_bank, cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]
-  );
-
-  // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
-  // cycles stays at issue, and the command then takes its bank as soon as its
-  // older ops are done, so that the command start is bounded.
-  wire cmd_holds_fb = cmd_pending_reg && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
-  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
-
-  // Grant work of the connection of a waiting command stays at issue, since
-  // arrivals every few cycles would otherwise keep the command held forever.
-  wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending_reg} << cmd_bank;
-
-  reg fb_issue;
-  reg [1:0] fb_pick;
-  reg [BANK_WIDTH-1:0] fb_issue_bank;
-  reg enq_issue;
-  reg [BANK_WIDTH-1:0] enq_issue_bank;
-  reg rel_issue;
-  reg [BANK_WIDTH-1:0] rel_issue_bank;
-  reg cmd_issue;
-  reg [NUM_BANKS-1:0] bank_taken;
-  reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
-  reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
-  always @* begin : l_issue
-    integer b;
-    integer c;
-    integer k;
-    reg [BANK_WIDTH-1:0] pick_bank;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
-      rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
-      enq_can[b] = init_done_reg && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
-          !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
-      rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
-          (cmd_waits_in[b] &&
-           rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH]);
-      rel_can[b] = init_done_reg && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
-          !rel_held[b];
-      // A held head goes to the back so that releases of other connections
-      // pass it. Releases need no order between connections.
-      rel_rotate[b] = init_done_reg && rel_count_reg[b] > 1 && rel_held[b];
-      grant_wants[b] = enq_can[b] || rel_can[b];
-      fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
-          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
-    end
-    fb_cand_valid[0] = fb_count_reg > 0;
-    fb_cand_valid[1] = fb_count_reg > 1;
-    fb_cand_valid[2] = fb_accept_in;
-    fb_cand_data[0] = fb_queue_reg[0];
-    fb_cand_data[1] = fb_queue_reg[1];
-    fb_cand_data[2] = s_fb_data;
-    fb_cand_sequence[0] = fb_queue_sequence_reg[0];
-    fb_cand_sequence[1] = fb_queue_sequence_reg[1];
-    fb_cand_sequence[2] = fb_accept_count_reg;
-    fb_issue = 1'b0;
-    fb_pick = 2'd0;
-    fb_issue_bank = {BANK_WIDTH{1'b0}};
-    for (c = 2; c >= 0; c = c - 1) begin
-      fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
-          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn_reg);
-      if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
-        fb_issue = 1'b1;
-        fb_pick = c[1:0];
-        fb_issue_bank = fb_cand_data[c][1:0];
-      end
-    end
-    bank_taken = {NUM_BANKS{1'b0}};
-    if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
-    if (cmd_force) bank_taken[cmd_bank] = 1'b1;
-    enq_issue = 1'b0;
-    enq_issue_bank = {BANK_WIDTH{1'b0}};
-    rel_issue = 1'b0;
-    rel_issue_bank = {BANK_WIDTH{1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      if ((k == 0) == rel_first_reg) begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
-          if (rel_can[pick_bank] && !bank_taken[pick_bank]) begin
-            rel_issue = 1'b1;
-            rel_issue_bank = pick_bank;
-          end
-        end
-        if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
-      end else begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
-          if (enq_can[pick_bank] && !bank_taken[pick_bank]) begin
-            enq_issue = 1'b1;
-            enq_issue_bank = pick_bank;
-          end
-        end
-        if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
-      end
-    end
-    cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
-  end
-
-  // issued ops
-  wire [ENQ_ENTRY_WIDTH-1:0] enq_issue_entry = enq_head[enq_issue_bank];
-  wire [NODE_WIDTH-1:0] rel_issue_node = rel_head[rel_issue_bank];
-  wire [159:0] fb_issue_data = fb_cand_data[fb_pick];
-  wire [15:0] fb_issue_sequence = fb_cand_sequence[fb_pick];
-
-  // client queue and arbitration state
-  always @(posedge clk) begin : l_client
-    integer b;
-    integer c;
-    if (rst) begin
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        enq_count_reg[b] <= 0;
-        enq_read_reg[b]  <= 0;
-        enq_write_reg[b] <= 0;
-        rel_count_reg[b] <= 0;
-        rel_read_reg[b]  <= 0;
-        rel_write_reg[b] <= 0;
-      end
-      fb_count_reg    <= 0;
-      fb_accept_count_reg <= 16'd0;
-      enq_ready_reg   <= 1'b0;
-      rel_ready_reg   <= 1'b0;
-      fb_ready_reg    <= 1'b0;
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        grant_wait_reg[b] <= 4'd0;
-      end
-      rel_first_reg   <= 1'b1;
-      enq_pointer_reg <= 2'd0;
-      rel_pointer_reg <= 2'd0;
-      cmd_share_reg   <= 4'd0;
-      cmd_wait_reg    <= 7'd0;
-      cmd_busy_reg    <= 1'b0;
-      cmd_pending_reg <= 1'b0;
-    end else begin : l_queues
-      reg [$clog2(CLIENT_DEPTH):0] count_next;
-      reg all_enq_room;
-      reg all_rel_room;
-      reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
-      reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
-      all_enq_room = 1'b1;
-      all_rel_room = 1'b1;
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        count_next = enq_count_reg[b];
-        if (enq_accept_in && s_enq_conn[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
-          enq_queue_reg[b][enq_write_reg[b]] <= {
-            s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:BANK_WIDTH]
-          };
-          enq_write_reg[b] <= enq_write_reg[b] + 1'b1;
-          count_next = count_next + 1'b1;
-        end
-        if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
-          enq_read_reg[b] <= enq_read_reg[b] + 1'b1;
-          count_next = count_next - 1'b1;
-        end
-        enq_count_reg[b] <= count_next;
-        if (count_next >= CLIENT_DEPTH) all_enq_room = 1'b0;
-        count_next = rel_count_reg[b];
-        rel_write_index = rel_write_reg[b];
-        if (rel_accept_in && s_rel_node[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
-          rel_queue_reg[b][rel_write_index] <= s_rel_node;
-          rel_write_index = rel_write_index + 1'b1;
-          count_next = count_next + 1'b1;
-        end
-        if (rel_rotate[b]) begin
-          rel_queue_reg[b][rel_write_index] <= rel_head[b];
-          rel_write_index = rel_write_index + 1'b1;
-          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
-        end
-        rel_write_reg[b] <= rel_write_index;
-        if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
-          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
-          count_next = count_next - 1'b1;
-        end
-        rel_count_reg[b] <= count_next;
-        if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
-        if (!grant_wants[b] || fb_yield[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
-            (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0])) begin
-          grant_wait_reg[b] <= 4'd0;
-        end else if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-          grant_wait_reg[b] <= grant_wait_reg[b] + 4'd1;
-        end
-      end
-      enq_ready_reg <= init_done_reg && all_enq_room;
-      rel_ready_reg <= init_done_reg && all_rel_room;
-      // feedback queue keeps the records that did not issue, oldest first
-      fb_next = 0;
-      for (c = 0; c < 3; c = c + 1) begin
-        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c[1:0])) begin
-          fb_queue_reg[fb_next[0]] <= fb_cand_data[c];
-          fb_queue_sequence_reg[fb_next[0]] <= fb_cand_sequence[c];
-          fb_next = fb_next + 1'b1;
-        end
-      end
-      fb_count_reg <= fb_next;
-      fb_ready_reg <= init_done_reg && fb_next < FB_QUEUE_DEPTH;
-      if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
-      if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
-        rel_first_reg <= !rel_first_reg;
-      end
-      if (enq_issue) enq_pointer_reg <= enq_issue_bank + 1'b1;
-      if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
-      if (cmd_issue || !cmd_pending_reg) cmd_share_reg <= 4'd0;
-      else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
-      if (cmd_issue || !cmd_pending_reg) cmd_wait_reg <= 7'd0;
-      else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
-      if (cmd_accept_in && cmd_in_range) begin
-        cmd_pending_reg <= 1'b1;
-      end else if (cmd_issue) begin
-        cmd_pending_reg <= 1'b0;
-      end
-      if (cmd_accept_in) cmd_busy_reg <= 1'b1;
-      else if (cmd_done || cmd_refused) cmd_busy_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_accept_in) begin
-      cmd_op_reg    <= s_cmd_op;
-      cmd_conn_reg  <= s_cmd_conn[CONN_BITS-1:0];
-      cmd_class_reg <= s_cmd_class;
-      cmd_time_reg  <= now_ns[31:0];
-    end
-  end
-
-  // history
-  always @(posedge clk) begin : l_history
-    integer b;
-    integer s;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
-        history_valid_reg[b][s]  <= history_valid_reg[b][s-1];
-        history_type_reg[b][s]   <= history_type_reg[b][s-1];
-        history_addr_reg[b][s]   <= history_addr_reg[b][s-1];
-        history_select_reg[b][s] <= history_select_reg[b][s-1];
-      end
-      history_valid_reg[b][1]  <= 1'b0;
-      history_select_reg[b][1] <= profile_select;
-      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
-        history_type_reg[b][1]  <= TYPE_FB;
-        history_addr_reg[b][1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
-      end
-      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
-        history_type_reg[b][1]  <= TYPE_ENQ;
-        history_addr_reg[b][1]  <= enq_issue_entry[0+:ADDR_WIDTH];
-      end
-      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
-        history_type_reg[b][1]  <= TYPE_REL;
-        history_addr_reg[b][1]  <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
-      end
-      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
-        history_type_reg[b][1]  <= TYPE_CMD;
-        history_addr_reg[b][1]  <= cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
-      end
-      if (rst) begin
-        for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
-          history_valid_reg[b][s] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // bank arrays
   wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
@@ -556,87 +118,92 @@ module lcc_conn_store #(
   wire [NUM_BANKS*ADDR_WIDTH-1:0] path_wr_addr;
   wire [NUM_BANKS*ROW_WIDTH-1:0] path_wr_data;
 
-  reg [NUM_BANKS-1:0] bank_rd_en;
-  reg [ADDR_WIDTH-1:0] bank_rd_addr[0:NUM_BANKS-1];
+  // issue and arbitration
+  wire cmd_pending;
+  wire [CONN_BITS-1:0] cmd_conn;
+  wire [$clog2(INSERT_DEPTH):0] insert_free;
+  wire fb_issue;
+  wire [BANK_WIDTH-1:0] fb_issue_bank;
+  wire [159:0] fb_issue_data;
+  wire [15:0] fb_issue_sequence;
+  wire enq_issue;
+  wire [BANK_WIDTH-1:0] enq_issue_bank;
+  wire [ENQ_ENTRY_WIDTH-1:0] enq_issue_entry;
+  wire rel_issue;
+  wire [BANK_WIDTH-1:0] rel_issue_bank;
+  wire [NODE_WIDTH-1:0] rel_issue_node;
+  wire cmd_issue;
+  wire [NUM_BANKS-1:0] bank_rd_en;
+  wire [NUM_BANKS*ADDR_WIDTH-1:0] bank_rd_addr;
 
-  always @* begin : l_bank_read
-    integer b;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      bank_rd_en[b]   = 1'b0;
-      bank_rd_addr[b] = {ADDR_WIDTH{1'b0}};
-      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-        bank_rd_en[b]   = 1'b1;
-        bank_rd_addr[b] = fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
-      end
-      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
-        bank_rd_en[b]   = 1'b1;
-        bank_rd_addr[b] = enq_issue_entry[0+:ADDR_WIDTH];
-      end
-      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
-        bank_rd_en[b]   = 1'b1;
-        bank_rd_addr[b] = rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
-      end
-      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
-        bank_rd_en[b]   = 1'b1;
-        bank_rd_addr[b] = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
-      end
-    end
-  end
+  lcc_store_issue #(
+      .NUM_CONN    (NUM_CONN),
+      .NUM_PATHS   (NUM_PATHS),
+      .NUM_REQ     (NUM_REQ),
+      .INSERT_DEPTH(INSERT_DEPTH)
+  ) u_issue (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .profile_select   (profile_select),
+      .s_enq_valid      (s_enq_valid),
+      .s_enq_ready      (s_enq_ready),
+      .s_enq_conn       (s_enq_conn),
+      .s_enq_length     (s_enq_length),
+      .s_enq_class      (s_enq_class),
+      .s_enq_node       (s_enq_node),
+      .s_fb_valid       (s_fb_valid),
+      .s_fb_ready       (s_fb_ready),
+      .s_fb_data        (s_fb_data),
+      .s_rel_valid      (s_rel_valid),
+      .s_rel_ready      (s_rel_ready),
+      .s_rel_node       (s_rel_node),
+      .cmd_pending      (cmd_pending),
+      .cmd_conn         (cmd_conn),
+      .out_credit_ok    (out_credit_ok[1:0]),
+      .insert_free      (insert_free),
+      .fb_issue         (fb_issue),
+      .fb_issue_bank    (fb_issue_bank),
+      .fb_issue_data    (fb_issue_data),
+      .fb_issue_sequence(fb_issue_sequence),
+      .enq_issue        (enq_issue),
+      .enq_issue_bank   (enq_issue_bank),
+      .enq_issue_entry  (enq_issue_entry),
+      .rel_issue        (rel_issue),
+      .rel_issue_bank   (rel_issue_bank),
+      .rel_issue_node   (rel_issue_node),
+      .cmd_issue        (cmd_issue),
+      .bank_rd_en       (bank_rd_en),
+      .bank_rd_addr     (bank_rd_addr)
+  );
 
-  genvar g;
-  generate
-    for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
-      wire [ADDR_WIDTH-1:0] sweep_addr = sweep_reg[ADDR_WIDTH-1:0];
-      lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(RECORD_WIDTH)
-      ) u_record (
-          .clk    (clk),
-          .rd_en  (bank_rd_en[g]),
-          .rd_addr(bank_rd_addr[g]),
-          .rd_data(record_rd_data[g*RECORD_WIDTH+:RECORD_WIDTH]),
-          .wr_en  (sweeping || record_wr_valid[g]),
-          .wr_addr(sweeping ? sweep_addr : record_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
-          .wr_data(sweeping ? {RECORD_WIDTH{1'b0}} : record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH])
-      );
-      lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(QUEUE_WIDTH)
-      ) u_queue (
-          .clk    (clk),
-          .rd_en  (bank_rd_en[g]),
-          .rd_addr(bank_rd_addr[g]),
-          .rd_data(queue_rd_data[g*QUEUE_WIDTH+:QUEUE_WIDTH]),
-          .wr_en  (sweeping || queue_wr_valid[g]),
-          .wr_addr(sweeping ? sweep_addr : queue_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
-          .wr_data(sweeping ? {QUEUE_WIDTH{1'b0}} : queue_wr_data[g*QUEUE_WIDTH+:QUEUE_WIDTH])
-      );
-      lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(PACING_WIDTH)
-      ) u_pacing (
-          .clk    (clk),
-          .rd_en  (bank_rd_en[g]),
-          .rd_addr(bank_rd_addr[g]),
-          .rd_data(pacing_rd_data[g*PACING_WIDTH+:PACING_WIDTH]),
-          .wr_en  (sweeping || pacing_wr_valid[g]),
-          .wr_addr(sweeping ? sweep_addr : pacing_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
-          .wr_data(sweeping ? {PACING_WIDTH{1'b0}} : pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH])
-      );
-      lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(ROW_WIDTH)
-      ) u_path (
-          .clk    (clk),
-          .rd_en  (bank_rd_en[g]),
-          .rd_addr(bank_rd_addr[g]),
-          .rd_data(path_rd_data[g*ROW_WIDTH+:ROW_WIDTH]),
-          .wr_en  (sweeping || path_wr_valid[g]),
-          .wr_addr(sweeping ? sweep_addr : path_wr_addr[g*ADDR_WIDTH+:ADDR_WIDTH]),
-          .wr_data(sweeping ? {ROW_WIDTH{1'b0}} : path_wr_data[g*ROW_WIDTH+:ROW_WIDTH])
-      );
-    end
-  endgenerate
+  lcc_store_banks #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_banks (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done),
+      .bank_rd_en     (bank_rd_en),
+      .bank_rd_addr   (bank_rd_addr),
+      .record_rd_data (record_rd_data),
+      .queue_rd_data  (queue_rd_data),
+      .pacing_rd_data (pacing_rd_data),
+      .path_rd_data   (path_rd_data),
+      .record_wr_valid(record_wr_valid),
+      .record_wr_addr (record_wr_addr),
+      .record_wr_data (record_wr_data),
+      .queue_wr_valid (queue_wr_valid),
+      .queue_wr_addr  (queue_wr_addr),
+      .queue_wr_data  (queue_wr_data),
+      .pacing_wr_valid(pacing_wr_valid),
+      .pacing_wr_addr (pacing_wr_addr),
+      .pacing_wr_data (pacing_wr_data),
+      .path_wr_valid  (path_wr_valid),
+      .path_wr_addr   (path_wr_addr),
+      .path_wr_data   (path_wr_data)
+  );
 
   // profile lookup
   function automatic [PW-1:0] profile_of;
@@ -645,45 +212,6 @@ module lcc_conn_store #(
     begin
       profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
           profile_buffer0[class_index*PW+:PW];
-    end
-  endfunction
-
-  function automatic [21:0] clamp_cwnd;
-    input [21:0] value;
-    input [PW-1:0] profile;
-    reg [21:0] low;
-    reg [21:0] high;
-    begin
-      low = profile[PROFILE_CWND_MIN_LSB+:CWND_WIDTH];
-      high = profile[PROFILE_CWND_MAX_LSB+:CWND_WIDTH];
-      clamp_cwnd = value < low ? low : value;
-      if (clamp_cwnd > high) clamp_cwnd = high;
-    end
-  endfunction
-
-  function automatic [31:0] clamp_pace;
-    input [31:0] value;
-    input [PW-1:0] profile;
-    reg [31:0] low;
-    reg [31:0] high;
-    begin
-      low = profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
-      high = profile[PROFILE_PACE_MAX_LSB+:PACE_WIDTH];
-      clamp_pace = value < low ? low : value;
-      if (clamp_pace > high) clamp_pace = high;
-    end
-  endfunction
-
-  function automatic [23:0] clamp_srtt;
-    input [23:0] value;
-    input [PW-1:0] profile;
-    reg [19:0] floor_value;
-    reg [23:0] low;
-    begin
-      floor_value = profile[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH];
-      if (floor_value == 0) floor_value = 20'd1;
-      low = {floor_value, 4'd0};
-      clamp_srtt = (value != 0 && value < low) ? low : value;
     end
   endfunction
 
@@ -778,10 +306,6 @@ module lcc_conn_store #(
   reg [31:0] rel_release_reg[10:LAST_STAGE];
   reg [31:0] rel_next_release_reg[10:LAST_STAGE];
 
-  reg cmd_valid_reg[1:3];
-  reg [1:0] cmd_stage_op_reg[1:3];
-  reg cmd_refuse_reg;
-  reg [255:0] cmd_read_reg;
 
   // bank read data by pipeline
   wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
@@ -795,14 +319,6 @@ module lcc_conn_store #(
   wire [QUEUE_WIDTH-1:0] rel_rd_queue = queue_rd_data[rel_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
   wire [PACING_WIDTH-1:0] rel_rd_pacing = pacing_rd_data[rel_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
   wire [ROW_WIDTH-1:0] rel_rd_path = path_rd_data[rel_bank_reg[2]*ROW_WIDTH+:ROW_WIDTH];
-  wire [BANK_WIDTH-1:0] cmd_stage_bank = cmd_conn_reg[BANK_WIDTH-1:0];
-  wire [ADDR_WIDTH-1:0] cmd_stage_addr = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
-  wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
-
-  // field views of the raw arrays carried by each pipeline
-  wire [PW-1:0] cmd_profile = profile_of(cmd_class_reg, profile_select);
 
   // forwarding groups
   localparam [31:0] STAGES_2222 = {8'd2, 8'd2, 8'd2, 8'd2};
@@ -1182,9 +698,12 @@ module lcc_conn_store #(
   // pool link array
   wire link_wr_en = enq_valid_reg[2] && enq_accept && enq_pending_now != 0;
   wire walk_read;
-  reg [POOL_WIDTH-1:0] walk_node_reg;
+  wire walk_data;
+  wire [POOL_WIDTH-1:0] walk_node;
+  wire [CONN_BITS-1:0] walk_conn;
+  wire [LENGTH_WIDTH-1:0] walk_length;
   wire link_rd_en = (rel_valid_reg[2] && !rel_stale_2) || walk_read;
-  wire [POOL_WIDTH-1:0] link_rd_addr = rel_valid_reg[2] ? rel_head_now[0+:POOL_WIDTH] : walk_node_reg;
+  wire [POOL_WIDTH-1:0] link_rd_addr = rel_valid_reg[2] ? rel_head_now[0+:POOL_WIDTH] : walk_node;
   wire [LINK_WIDTH-1:0] link_rd_data;
 
   lcc_ram_1r1w #(
@@ -1200,71 +719,73 @@ module lcc_conn_store #(
       .wr_data({enq_length_reg[2], enq_node_reg[2]})
   );
 
-  // CMD stage 2
-  wire [RECORD_WIDTH-1:0] cmd_rec = cmd_rd_record;
-  wire cmd_active = cmd_rec[0];
-  wire [7:0] cmd_generation = cmd_rec[8:1];
-  wire cmd_incarnation = cmd_rec[12];
-  wire [1:0] cmd_linked = cmd_rec[SCHED_LSB+2+:2];
-  wire [COUNT_WIDTH-1:0] cmd_pending = cmd_rd_queue[2*POOL_WIDTH+LENGTH_WIDTH+:COUNT_WIDTH];
-  wire cmd_at_data = cmd_valid_reg[2];
-  wire cmd_is_open = cmd_stage_op_reg[2] == CMD_OPEN;
-  wire cmd_is_close = cmd_stage_op_reg[2] == CMD_CLOSE;
-  wire cmd_open_ok = cmd_is_open && !cmd_active && !cmd_linked[!cmd_incarnation];
-  wire cmd_close_ok = cmd_is_close && cmd_active;
-  wire cmd_refuse_2 = cmd_at_data && ((cmd_is_open && !cmd_open_ok) || (cmd_is_close && !cmd_close_ok) ||
-      cmd_stage_op_reg[2] == CMD_NONE);
-  wire [21:0] cmd_cwnd_init = clamp_cwnd(
-      cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile
+  // maintenance pipeline
+  wire cmd_write_record;
+  wire cmd_write_all;
+  wire [BANK_WIDTH-1:0] cmd_stage_bank;
+  wire [ADDR_WIDTH-1:0] cmd_stage_addr;
+  wire [IDENT_WIDTH-1:0] cmd_ident_new;
+  wire [MIN_WIDTH-1:0] cmd_min_new;
+  wire [63:0] cmd_delay_new;
+  wire [DECREASE_WIDTH-1:0] cmd_decrease_new;
+  wire [87:0] cmd_window_new;
+  wire [SCHED_WIDTH-1:0] cmd_sched_new;
+  wire [HEAD_WIDTH-1:0] cmd_head_new;
+  wire [POOL_WIDTH-1:0] cmd_tail_new;
+  wire [31:0] cmd_pace_min;
+  wire [31:0] cmd_release_new;
+  wire [ROW_WIDTH-1:0] cmd_row;
+
+  lcc_store_maint #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_maint (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done),
+      .now_ns         (now_ns[31:0]),
+      .profile_select (profile_select),
+      .profile_buffer0(profile_buffer0),
+      .profile_buffer1(profile_buffer1),
+      .s_cmd_valid    (s_cmd_valid),
+      .s_cmd_ready    (s_cmd_ready),
+      .s_cmd_op       (s_cmd_op),
+      .s_cmd_conn     (s_cmd_conn),
+      .s_cmd_class    (s_cmd_class),
+      .cmd_done       (cmd_done),
+      .cmd_refused    (cmd_refused),
+      .cmd_read_data  (cmd_read_data),
+      .op_pending     (cmd_pending),
+      .op_conn        (cmd_conn),
+      .op_issue       (cmd_issue),
+      .record_rd_data (record_rd_data),
+      .queue_rd_data  (queue_rd_data),
+      .pacing_rd_data (pacing_rd_data),
+      .write_record   (cmd_write_record),
+      .write_all      (cmd_write_all),
+      .write_bank     (cmd_stage_bank),
+      .write_addr     (cmd_stage_addr),
+      .ident_new      (cmd_ident_new),
+      .min_new        (cmd_min_new),
+      .delay_new      (cmd_delay_new),
+      .decrease_new   (cmd_decrease_new),
+      .window_new     (cmd_window_new),
+      .sched_new      (cmd_sched_new),
+      .head_new       (cmd_head_new),
+      .tail_new       (cmd_tail_new),
+      .pace_new       (cmd_pace_min),
+      .release_new    (cmd_release_new),
+      .row_new        (cmd_row),
+      .link_busy      (rel_valid_reg[2]),
+      .link_rd_data   (link_rd_data),
+      .flush_credit_ok(out_credit_ok[2]),
+      .walk_read      (walk_read),
+      .walk_data      (walk_data),
+      .walk_node      (walk_node),
+      .walk_conn      (walk_conn),
+      .walk_length    (walk_length)
   );
-  wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
-  wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
-  wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
-      {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
-      {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
-  reg [ROW_WIDTH-1:0] cmd_row;
-
-  always @* begin : l_cmd_row
-    integer slot_index;
-    cmd_row = {ROW_WIDTH{1'b0}};
-    for (slot_index = 0; slot_index < NUM_PATHS; slot_index = slot_index + 1) begin
-      cmd_row[slot_index*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] =
-          cmd_profile[PROFILE_SCORE_INIT_LSB+:SCORE_WIDTH];
-    end
-  end
-
-  wire cmd_write_record = cmd_at_data && (cmd_open_ok || cmd_close_ok);
-  wire cmd_write_all = cmd_at_data && cmd_open_ok;
-  wire [MIN_WIDTH-1:0] cmd_min_new = cmd_is_open ? {MIN_WIDTH{1'b0}} : cmd_rec[MIN_LSB+:MIN_WIDTH];
-  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 : {clamp_srtt(
-      cmd_rec[DELAY_LSB+:24], cmd_profile
-  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
-  wire [DECREASE_WIDTH-1:0] cmd_decrease_new = cmd_is_open ? cmd_last_decrease :
-      cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
-  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} : {clamp_cwnd(
-      cmd_rec[WINDOW_LSB+:22], cmd_profile
-  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
-  wire [SCHED_WIDTH-1:0] cmd_sched_new = {cmd_linked, STATE_IDLE};
-  wire [HEAD_WIDTH-1:0] cmd_head_new = cmd_rd_queue[0+:HEAD_WIDTH];
-  wire [POOL_WIDTH-1:0] cmd_tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
-
-  wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
-  wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
-  wire [255:0] cmd_read_value = {
-    cmd_rd_pacing[32+:32],
-    clamp_pace(cmd_rd_pacing[0+:32], cmd_conn_profile),
-    cmd_rec[WINDOW_LSB+44+:16],
-    cmd_rec[DELAY_LSB+24+:16],
-    12'd0,
-    cmd_rec[MIN_LSB+:20],
-    8'd0,
-    clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_conn_profile),
-    10'd0,
-    cmd_rec[WINDOW_LSB+22+:22],
-    10'd0,
-    clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_conn_profile),
-    cmd_word0
-  };
 
   // stored values seen by each reader, bounded through the reader's profile
   wire [PW-1:0] enq_profile_5 = profile_of(enq_class_reg[5], enq_select_reg[5]);
@@ -1667,7 +1188,7 @@ module lcc_conn_store #(
       .push_valid({cmd_write_all, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
       .push_bank({cmd_stage_bank, rel_bank_reg[9], fb_bank_reg[9]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[9], fb_addr_reg[9]}),
-      .push_data({cmd_time_reg, rel_release_new, release_value[0+:32]}),
+      .push_data({cmd_release_new, rel_release_new, release_value[0+:32]}),
       .search_bank({enq_bank_reg[9], rel_bank_reg[9], fb_bank_reg[9]}),
       .search_addr({enq_addr_reg[9], rel_addr_reg[9], fb_addr_reg[9]}),
       .search_stored({
@@ -1705,6 +1226,7 @@ module lcc_conn_store #(
   );
 
   // array write data
+  genvar g;
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_gather
       assign record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH] = {
@@ -1925,78 +1447,6 @@ module lcc_conn_store #(
     end
   end
 
-  // CMD stages
-  always @(posedge clk) begin
-    cmd_valid_reg[1]    <= cmd_issue;
-    cmd_valid_reg[2]    <= cmd_valid_reg[1];
-    cmd_valid_reg[3]    <= cmd_valid_reg[2];
-    cmd_stage_op_reg[1] <= cmd_op_reg;
-    cmd_stage_op_reg[2] <= cmd_stage_op_reg[1];
-    cmd_stage_op_reg[3] <= cmd_stage_op_reg[2];
-    cmd_refuse_reg      <= (cmd_accept_in && !cmd_in_range) || cmd_refuse_2;
-    if (cmd_valid_reg[2]) cmd_read_reg <= cmd_read_value;
-    if (rst) begin
-      cmd_valid_reg[1] <= 1'b0;
-      cmd_valid_reg[2] <= 1'b0;
-      cmd_valid_reg[3] <= 1'b0;
-      cmd_refuse_reg   <= 1'b0;
-    end
-  end
-
-  // close flush walker
-  reg                     walk_active_reg;
-  reg  [   CONN_BITS-1:0] walk_conn_reg;
-  reg  [LENGTH_WIDTH-1:0] walk_length_reg;
-  reg  [ COUNT_WIDTH-1:0] walk_remaining_reg;
-  reg  [             1:0] walk_wait_reg;
-  reg                     walk_done_reg;
-  reg                     cmd_close_done_reg;
-  wire                    walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
-  wire                    walk_data = walk_wait_reg == 2'd2;
-
-  assign walk_read = walk_active_reg && walk_wait_reg == 2'd0 && !rel_valid_reg[2] && out_credit_ok[2];
-
-  always @(posedge clk) begin
-    walk_done_reg <= 1'b0;
-    if (rst) begin
-      walk_active_reg <= 1'b0;
-      walk_wait_reg   <= 2'd0;
-    end else if (walk_start) begin
-      walk_active_reg    <= 1'b1;
-      walk_conn_reg      <= cmd_conn_reg;
-      walk_node_reg      <= cmd_rd_queue[0+:POOL_WIDTH];
-      walk_length_reg    <= cmd_rd_queue[POOL_WIDTH+:LENGTH_WIDTH];
-      walk_remaining_reg <= cmd_pending;
-      walk_wait_reg      <= 2'd0;
-    end else if (walk_active_reg) begin
-      if (walk_read) begin
-        walk_wait_reg <= 2'd1;
-      end else if (walk_wait_reg == 2'd1) begin
-        walk_wait_reg <= 2'd2;
-      end else if (walk_data) begin
-        walk_wait_reg      <= 2'd0;
-        walk_node_reg      <= link_rd_data[0+:POOL_WIDTH];
-        walk_length_reg    <= link_rd_data[POOL_WIDTH+:LENGTH_WIDTH];
-        walk_remaining_reg <= walk_remaining_reg - 1'b1;
-        if (walk_remaining_reg == 1) begin
-          walk_active_reg <= 1'b0;
-          walk_done_reg   <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    cmd_close_done_reg <= cmd_at_data && cmd_close_ok && cmd_pending == 0;
-    if (rst) cmd_close_done_reg <= 1'b0;
-  end
-
-  // a refused command completes with done and refused together
-  assign cmd_done = (cmd_valid_reg[3] && cmd_stage_op_reg[3] != CMD_CLOSE) || cmd_refuse_reg ||
-      cmd_close_done_reg || walk_done_reg;
-  assign cmd_refused = cmd_refuse_reg;
-  assign cmd_read_data = cmd_read_reg;
-
   // records
   function automatic [63:0] grant_record;
     input [1:0] kind;
@@ -2023,7 +1473,7 @@ module lcc_conn_store #(
   assign out_cancel = {1'b0, rel_at_record && !rel_record, enq_at_record && !enq_reject};
   assign out_push = {walk_data, rel_record, enq_reject};
   assign out_push_data = {
-    grant_record(KIND_REJECT, walk_conn_reg, {8'd0, REJECT_CLOSED}, walk_length_reg, 19'd0),
+    grant_record(KIND_REJECT, walk_conn, {8'd0, REJECT_CLOSED}, walk_length, 19'd0),
     rel_grant_reg[INSERT_STAGE] ? grant_record(
         KIND_GRANT,
         rel_record_conn,
@@ -2047,7 +1497,7 @@ module lcc_conn_store #(
   // pool nodes returned
   assign free_valid = {walk_data, enq_reject, rel_at_record && rel_pop_reg[INSERT_STAGE]};
   assign free_node = {
-    walk_node_reg, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]
+    walk_node, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]
   };
 
   // stateless drop flags
@@ -2097,10 +1547,7 @@ module lcc_conn_store #(
   assign fb_window_sequence = fb_sequence_reg[APPLY_STAGE];
 
   // wheel insert merge
-  reg [NODE_WIDTH+32+3-1:0] insert_entry_reg[0:INSERT_DEPTH-1];
-  reg [$clog2(INSERT_DEPTH)-1:0] insert_read_reg;
-  reg [$clog2(INSERT_DEPTH)-1:0] insert_write_reg;
-  reg [$clog2(INSERT_DEPTH):0] insert_count_reg;
+  localparam INSERT_ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
   wire [2:0] insert_push = {
     rel_at_record && rel_insert_reg[INSERT_STAGE],
     enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE],
@@ -2111,63 +1558,42 @@ module lcc_conn_store #(
     enq_valid_reg[INSERT_STAGE] && !enq_insert_reg[INSERT_STAGE],
     fb_valid_reg[INSERT_STAGE] && !fb_insert_reg[INSERT_STAGE]
   };
-  wire [NODE_WIDTH+32+3-1:0] insert_data[0:2];
-  assign insert_data[0] = {
+  wire [3*INSERT_ENTRY_WIDTH-1:0] insert_data = {
+    rel_class_reg[INSERT_STAGE],
+    rel_next_release_reg[INSERT_STAGE],
+    rel_node_incarnation_reg[INSERT_STAGE],
+    rel_addr_reg[INSERT_STAGE],
+    rel_bank_reg[INSERT_STAGE],
+    enq_class_reg[INSERT_STAGE],
+    later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
+    enq_incarnation_reg[INSERT_STAGE],
+    enq_addr_reg[INSERT_STAGE],
+    enq_bank_reg[INSERT_STAGE],
     fb_class_reg[INSERT_STAGE],
     later_time(fb_next_release_reg[INSERT_STAGE], fb_time_reg[INSERT_STAGE]),
     fb_incarnation_reg[INSERT_STAGE],
     fb_addr_reg[INSERT_STAGE],
     fb_bank_reg[INSERT_STAGE]
   };
-  assign insert_data[1] = {
-    enq_class_reg[INSERT_STAGE],
-    later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
-    enq_incarnation_reg[INSERT_STAGE],
-    enq_addr_reg[INSERT_STAGE],
-    enq_bank_reg[INSERT_STAGE]
-  };
-  assign insert_data[2] = {
-    rel_class_reg[INSERT_STAGE],
-    rel_next_release_reg[INSERT_STAGE],
-    rel_node_incarnation_reg[INSERT_STAGE],
-    rel_addr_reg[INSERT_STAGE],
-    rel_bank_reg[INSERT_STAGE]
-  };
-  wire insert_pop = insert_count_reg != 0 && m_insert_ready;
-  wire [NODE_WIDTH+32+3-1:0] insert_head = insert_entry_reg[insert_read_reg];
 
-  assign m_insert_valid = insert_count_reg != 0;
-  assign m_insert_node  = insert_head[0+:NODE_WIDTH];
-  assign m_insert_time  = insert_head[NODE_WIDTH+:32];
-  assign m_insert_class = insert_head[NODE_WIDTH+32+:3];
-
-  always @(posedge clk) begin : l_insert
-    reg     [$clog2(INSERT_DEPTH)-1:0] write_pointer;
-    reg     [  $clog2(INSERT_DEPTH):0] pushes;
-    reg     [  $clog2(INSERT_DEPTH):0] returns;
-    integer                            c;
-    write_pointer = insert_write_reg;
-    pushes = 0;
-    for (c = 0; c < 3; c = c + 1) begin
-      if (insert_push[c]) begin
-        insert_entry_reg[write_pointer] <= insert_data[c];
-        write_pointer = write_pointer + 1'b1;
-        pushes = pushes + 1'b1;
-      end
-    end
-    returns = {{$clog2(INSERT_DEPTH) {1'b0}}, insert_pop} + insert_cancel[0] + insert_cancel[1] +
-        insert_cancel[2];
-    if (rst) begin
-      insert_read_reg  <= 0;
-      insert_write_reg <= 0;
-      insert_count_reg <= 0;
-      insert_free_reg  <= INSERT_DEPTH;
-    end else begin
-      insert_write_reg <= write_pointer;
-      if (insert_pop) insert_read_reg <= insert_read_reg + 1'b1;
-      insert_count_reg <= insert_count_reg + pushes - insert_pop;
-      insert_free_reg  <= insert_free_reg + returns - fb_issue - enq_issue - rel_issue;
-    end
-  end
+  lcc_store_insert #(
+      .NODE_WIDTH  (NODE_WIDTH),
+      .INSERT_DEPTH(INSERT_DEPTH)
+  ) u_insert (
+      .clk           (clk),
+      .rst           (rst),
+      .insert_push   (insert_push),
+      .insert_cancel (insert_cancel),
+      .insert_data   (insert_data),
+      .issue_fb      (fb_issue),
+      .issue_enq     (enq_issue),
+      .issue_rel     (rel_issue),
+      .free_count    (insert_free),
+      .m_insert_valid(m_insert_valid),
+      .m_insert_ready(m_insert_ready),
+      .m_insert_node (m_insert_node),
+      .m_insert_time (m_insert_time),
+      .m_insert_class(m_insert_class)
+  );
 
 endmodule

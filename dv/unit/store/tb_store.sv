@@ -614,9 +614,10 @@ module tb_store;
             $sformatf(
             "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
             ));
-      ok = model.cmd(dut.cmd_op_reg, dut.cmd_conn_reg, dut.cmd_class_reg, dut.cmd_time_reg, data);
+      ok = model.cmd(dut.u_maint.cmd_op_reg, dut.u_maint.cmd_conn_reg, dut.u_maint.cmd_class_reg,
+                    dut.u_maint.cmd_time_reg, data);
       expect_cmd_refused.push_back(!ok);
-      expect_cmd_read.push_back(dut.cmd_op_reg == 3);
+      expect_cmd_read.push_back(dut.u_maint.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
     end
     // records
@@ -694,9 +695,9 @@ module tb_store;
     for (int i = 0; i < 23; i++) dut_counts[i] += count_increment[i];
     // feedback latency from the handshake on s_fb
     if (s_fb_valid && s_fb_ready) begin
-      fb_accept_cycle[dut.fb_accept_count_reg] = cycle;
-      fb_accept_held[dut.fb_accept_count_reg]  = cmd_held_cycles[int'(s_fb_data[12:0])];
-      fb_accept_conn[dut.fb_accept_count_reg]  = s_fb_data[12:0];
+      fb_accept_cycle[dut.u_issue.fb_accept_count_reg] = cycle;
+      fb_accept_held[dut.u_issue.fb_accept_count_reg]  = cmd_held_cycles[int'(s_fb_data[12:0])];
+      fb_accept_conn[dut.u_issue.fb_accept_count_reg]  = s_fb_data[12:0];
     end
     if (fb_window_valid) begin
       int latency = cycle - fb_accept_cycle[fb_window_sequence];

@@ -1,0 +1,436 @@
+module lcc_store_issue #(
+    parameter NUM_CONN     = 8192,
+    parameter NUM_PATHS    = 16,
+    parameter NUM_REQ      = 4096,
+    parameter INSERT_DEPTH = 64
+) (
+    clk,
+    rst,
+    init_done,
+    profile_select,
+    s_enq_valid,
+    s_enq_ready,
+    s_enq_conn,
+    s_enq_length,
+    s_enq_class,
+    s_enq_node,
+    s_fb_valid,
+    s_fb_ready,
+    s_fb_data,
+    s_rel_valid,
+    s_rel_ready,
+    s_rel_node,
+    cmd_pending,
+    cmd_conn,
+    out_credit_ok,
+    insert_free,
+    fb_issue,
+    fb_issue_bank,
+    fb_issue_data,
+    fb_issue_sequence,
+    enq_issue,
+    enq_issue_bank,
+    enq_issue_entry,
+    rel_issue,
+    rel_issue_bank,
+    rel_issue_node,
+    cmd_issue,
+    bank_rd_en,
+    bank_rd_addr
+);
+
+  `include "lcc_defs.vh"
+  `include "lcc_store_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire init_done;
+  input wire [NUM_CLASSES-1:0] profile_select;
+  input wire s_enq_valid;
+  output wire s_enq_ready;
+  input wire [CONN_FIELD_WIDTH-1:0] s_enq_conn;
+  input wire [LENGTH_WIDTH-1:0] s_enq_length;
+  input wire [CLASS_WIDTH-1:0] s_enq_class;
+  input wire [POOL_WIDTH-1:0] s_enq_node;
+  input wire s_fb_valid;
+  output wire s_fb_ready;
+  input wire [159:0] s_fb_data;
+  input wire s_rel_valid;
+  output wire s_rel_ready;
+  input wire [NODE_WIDTH-1:0] s_rel_node;
+  input wire cmd_pending;
+  input wire [CONN_BITS-1:0] cmd_conn;
+  input wire [1:0] out_credit_ok;
+  input wire [$clog2(INSERT_DEPTH):0] insert_free;
+  output reg fb_issue;
+  output reg [BANK_WIDTH-1:0] fb_issue_bank;
+  output wire [159:0] fb_issue_data;
+  output wire [15:0] fb_issue_sequence;
+  output reg enq_issue;
+  output reg [BANK_WIDTH-1:0] enq_issue_bank;
+  output wire [ENQ_ENTRY_WIDTH-1:0] enq_issue_entry;
+  output reg rel_issue;
+  output reg [BANK_WIDTH-1:0] rel_issue_bank;
+  output wire [NODE_WIDTH-1:0] rel_issue_node;
+  output reg cmd_issue;
+  output reg [NUM_BANKS-1:0] bank_rd_en;
+  output reg [NUM_BANKS*ADDR_WIDTH-1:0] bank_rd_addr;
+
+  // issue holds: stages within which a younger op of the same connection waits
+  localparam HOLD_ENQ_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
+  localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
+  localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
+  localparam HOLD_CMD = PACING_WRITE_STAGE;
+
+  localparam CLIENT_DEPTH = 4;
+  localparam FB_QUEUE_DEPTH = 2;
+  localparam INSERT_FB_RESERVE = 12;
+  localparam GRANT_WAIT_LIMIT = 8;
+  localparam CMD_SHARE_PERIOD = 16;
+  localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
+  localparam CMD_FB_HOLD_WAIT = 64;
+
+  // issue history per bank
+  reg                  history_valid_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           1:0] history_type_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           7:0] history_select_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
+
+  function automatic hold_needed;
+    input [1:0] op_type;
+    input [BANK_WIDTH-1:0] op_bank;
+    input [ADDR_WIDTH-1:0] op_addr;
+    integer age;
+    integer limit;
+    begin
+      hold_needed = 1'b0;
+      for (age = 1; age <= HISTORY_DEPTH; age = age + 1) begin
+        limit = 0;
+        if (op_type == TYPE_CMD) limit = HOLD_CMD;
+        else if (op_type == TYPE_ENQ && history_type_reg[op_bank][age] == TYPE_REL)
+          limit = HOLD_ENQ_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_REL)
+          limit = HOLD_REL_BEHIND_REL;
+        else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
+          limit = HOLD_REL_BEHIND_FB;
+        if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
+        if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
+          hold_needed = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // client queues
+  reg [ENQ_ENTRY_WIDTH-1:0] enq_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
+  reg [$clog2(CLIENT_DEPTH):0] enq_count_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] enq_read_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] enq_write_reg[0:NUM_BANKS-1];
+  reg [NODE_WIDTH-1:0] rel_queue_reg[0:NUM_BANKS-1][0:CLIENT_DEPTH-1];
+  reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
+  reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
+  reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
+  reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
+  reg [15:0] fb_accept_count_reg;
+  reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
+  reg enq_ready_reg;
+  reg rel_ready_reg;
+  reg fb_ready_reg;
+
+  assign s_enq_ready = enq_ready_reg;
+  assign s_rel_ready = rel_ready_reg;
+  assign s_fb_ready  = fb_ready_reg;
+
+  wire enq_accept_in = s_enq_valid && enq_ready_reg;
+  wire rel_accept_in = s_rel_valid && rel_ready_reg;
+  wire fb_accept_in = s_fb_valid && fb_ready_reg;
+
+  // credits
+  wire insert_ok_fb = insert_free >= 3;
+  wire insert_ok_grant = insert_free >= 3 + INSERT_FB_RESERVE;
+
+  // candidates
+  reg [NUM_BANKS-1:0] enq_can;
+  reg [NUM_BANKS-1:0] rel_can;
+  reg [NUM_BANKS-1:0] rel_held;
+  reg [NUM_BANKS-1:0] rel_rotate;
+  reg [2:0] fb_cand_valid;
+  reg [159:0] fb_cand_data[0:2];
+  reg [15:0] fb_cand_sequence[0:2];
+  reg [2:0] fb_cand_ok;
+  reg [NUM_BANKS-1:0] grant_wants;
+  reg [3:0] grant_wait_reg[0:NUM_BANKS-1];
+  reg [NUM_BANKS-1:0] fb_yield;
+  reg rel_first_reg;
+  reg [1:0] enq_pointer_reg;
+  reg [1:0] rel_pointer_reg;
+  reg [3:0] cmd_share_reg;
+  reg [6:0] cmd_wait_reg;
+  wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn[BANK_WIDTH-1:0];
+  wire cmd_can = cmd_pending && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+
+  // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
+  // cycles stays at issue, and the command then takes its bank as soon as its
+  // older ops are done, so that the command start is bounded.
+  wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
+  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
+
+  // Grant work of the connection of a waiting command stays at issue, since
+  // arrivals every few cycles would otherwise keep the command held forever.
+  wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending} << cmd_bank;
+
+  reg [1:0] fb_pick;
+  reg [NUM_BANKS-1:0] bank_taken;
+  reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
+  reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
+  always @* begin : l_issue
+    integer b;
+    integer c;
+    integer k;
+    reg [BANK_WIDTH-1:0] pick_bank;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
+      rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
+      enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
+          !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
+          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+      rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
+          (cmd_waits_in[b] &&
+           rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+      rel_can[b] = init_done && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
+          !rel_held[b];
+      // A held head goes to the back so that releases of other connections
+      // pass it. Releases need no order between connections.
+      rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
+      grant_wants[b] = enq_can[b] || rel_can[b];
+      fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
+          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
+    end
+    fb_cand_valid[0] = fb_count_reg > 0;
+    fb_cand_valid[1] = fb_count_reg > 1;
+    fb_cand_valid[2] = fb_accept_in;
+    fb_cand_data[0] = fb_queue_reg[0];
+    fb_cand_data[1] = fb_queue_reg[1];
+    fb_cand_data[2] = s_fb_data;
+    fb_cand_sequence[0] = fb_queue_sequence_reg[0];
+    fb_cand_sequence[1] = fb_queue_sequence_reg[1];
+    fb_cand_sequence[2] = fb_accept_count_reg;
+    fb_issue = 1'b0;
+    fb_pick = 2'd0;
+    fb_issue_bank = {BANK_WIDTH{1'b0}};
+    for (c = 2; c >= 0; c = c - 1) begin
+      fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
+          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn);
+      if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
+        fb_issue = 1'b1;
+        fb_pick = c[1:0];
+        fb_issue_bank = fb_cand_data[c][1:0];
+      end
+    end
+    bank_taken = {NUM_BANKS{1'b0}};
+    if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
+    if (cmd_force) bank_taken[cmd_bank] = 1'b1;
+    enq_issue = 1'b0;
+    enq_issue_bank = {BANK_WIDTH{1'b0}};
+    rel_issue = 1'b0;
+    rel_issue_bank = {BANK_WIDTH{1'b0}};
+    for (k = 0; k < 2; k = k + 1) begin
+      if ((k == 0) == rel_first_reg) begin
+        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+          pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
+          if (rel_can[pick_bank] && !bank_taken[pick_bank]) begin
+            rel_issue = 1'b1;
+            rel_issue_bank = pick_bank;
+          end
+        end
+        if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
+      end else begin
+        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+          pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
+          if (enq_can[pick_bank] && !bank_taken[pick_bank]) begin
+            enq_issue = 1'b1;
+            enq_issue_bank = pick_bank;
+          end
+        end
+        if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
+      end
+    end
+    cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
+  end
+
+  // issued ops
+  assign enq_issue_entry = enq_head[enq_issue_bank];
+  assign rel_issue_node = rel_head[rel_issue_bank];
+  assign fb_issue_data = fb_cand_data[fb_pick];
+  assign fb_issue_sequence = fb_cand_sequence[fb_pick];
+
+  // client queue and arbitration state
+  always @(posedge clk) begin : l_client
+    integer b;
+    integer c;
+    if (rst) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        enq_count_reg[b] <= 0;
+        enq_read_reg[b]  <= 0;
+        enq_write_reg[b] <= 0;
+        rel_count_reg[b] <= 0;
+        rel_read_reg[b]  <= 0;
+        rel_write_reg[b] <= 0;
+      end
+      fb_count_reg    <= 0;
+      fb_accept_count_reg <= 16'd0;
+      enq_ready_reg   <= 1'b0;
+      rel_ready_reg   <= 1'b0;
+      fb_ready_reg    <= 1'b0;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        grant_wait_reg[b] <= 4'd0;
+      end
+      rel_first_reg   <= 1'b1;
+      enq_pointer_reg <= 2'd0;
+      rel_pointer_reg <= 2'd0;
+      cmd_share_reg   <= 4'd0;
+      cmd_wait_reg    <= 7'd0;
+    end else begin : l_queues
+      reg [$clog2(CLIENT_DEPTH):0] count_next;
+      reg all_enq_room;
+      reg all_rel_room;
+      reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
+      reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
+      all_enq_room = 1'b1;
+      all_rel_room = 1'b1;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        count_next = enq_count_reg[b];
+        if (enq_accept_in && s_enq_conn[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
+          enq_queue_reg[b][enq_write_reg[b]] <= {
+            s_enq_node, s_enq_class, s_enq_length, s_enq_conn[CONN_BITS-1:BANK_WIDTH]
+          };
+          enq_write_reg[b] <= enq_write_reg[b] + 1'b1;
+          count_next = count_next + 1'b1;
+        end
+        if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
+          enq_read_reg[b] <= enq_read_reg[b] + 1'b1;
+          count_next = count_next - 1'b1;
+        end
+        enq_count_reg[b] <= count_next;
+        if (count_next >= CLIENT_DEPTH) all_enq_room = 1'b0;
+        count_next = rel_count_reg[b];
+        rel_write_index = rel_write_reg[b];
+        if (rel_accept_in && s_rel_node[BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0]) begin
+          rel_queue_reg[b][rel_write_index] <= s_rel_node;
+          rel_write_index = rel_write_index + 1'b1;
+          count_next = count_next + 1'b1;
+        end
+        if (rel_rotate[b]) begin
+          rel_queue_reg[b][rel_write_index] <= rel_head[b];
+          rel_write_index = rel_write_index + 1'b1;
+          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
+        end
+        rel_write_reg[b] <= rel_write_index;
+        if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
+          rel_read_reg[b] <= rel_read_reg[b] + 1'b1;
+          count_next = count_next - 1'b1;
+        end
+        rel_count_reg[b] <= count_next;
+        if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
+        if (!grant_wants[b] || fb_yield[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
+            (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0])) begin
+          grant_wait_reg[b] <= 4'd0;
+        end else if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+          grant_wait_reg[b] <= grant_wait_reg[b] + 4'd1;
+        end
+      end
+      enq_ready_reg <= init_done && all_enq_room;
+      rel_ready_reg <= init_done && all_rel_room;
+      // feedback queue keeps the records that did not issue, oldest first
+      fb_next = 0;
+      for (c = 0; c < 3; c = c + 1) begin
+        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c[1:0])) begin
+          fb_queue_reg[fb_next[0]] <= fb_cand_data[c];
+          fb_queue_sequence_reg[fb_next[0]] <= fb_cand_sequence[c];
+          fb_next = fb_next + 1'b1;
+        end
+      end
+      fb_count_reg <= fb_next;
+      fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH;
+      if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
+      if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
+        rel_first_reg <= !rel_first_reg;
+      end
+      if (enq_issue) enq_pointer_reg <= enq_issue_bank + 1'b1;
+      if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
+      if (cmd_issue || !cmd_pending) cmd_share_reg <= 4'd0;
+      else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
+      else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+    end
+  end
+
+  // history
+  always @(posedge clk) begin : l_history
+    integer b;
+    integer s;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
+        history_valid_reg[b][s]  <= history_valid_reg[b][s-1];
+        history_type_reg[b][s]   <= history_type_reg[b][s-1];
+        history_addr_reg[b][s]   <= history_addr_reg[b][s-1];
+        history_select_reg[b][s] <= history_select_reg[b][s-1];
+      end
+      history_valid_reg[b][1]  <= 1'b0;
+      history_select_reg[b][1] <= profile_select;
+      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_FB;
+        history_addr_reg[b][1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_ENQ;
+        history_addr_reg[b][1]  <= enq_issue_entry[0+:ADDR_WIDTH];
+      end
+      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_REL;
+        history_addr_reg[b][1]  <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_CMD;
+        history_addr_reg[b][1]  <= cmd_conn[CONN_BITS-1:BANK_WIDTH];
+      end
+      if (rst) begin
+        for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
+          history_valid_reg[b][s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // bank read port
+  always @* begin : l_bank_read
+    integer b;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      bank_rd_en[b] = 1'b0;
+      bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = {ADDR_WIDTH{1'b0}};
+      if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = enq_issue_entry[0+:ADDR_WIDTH];
+      end
+      if (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
+      end
+      if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = cmd_conn[CONN_BITS-1:BANK_WIDTH];
+      end
+    end
+  end
+
+endmodule

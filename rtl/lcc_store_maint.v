@@ -1,0 +1,316 @@
+module lcc_store_maint #(
+    parameter NUM_CONN  = 8192,
+    parameter NUM_PATHS = 16,
+    parameter NUM_REQ   = 4096
+) (
+    clk,
+    rst,
+    init_done,
+    now_ns,
+    profile_select,
+    profile_buffer0,
+    profile_buffer1,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_op,
+    s_cmd_conn,
+    s_cmd_class,
+    cmd_done,
+    cmd_refused,
+    cmd_read_data,
+    op_pending,
+    op_conn,
+    op_issue,
+    record_rd_data,
+    queue_rd_data,
+    pacing_rd_data,
+    write_record,
+    write_all,
+    write_bank,
+    write_addr,
+    ident_new,
+    min_new,
+    delay_new,
+    decrease_new,
+    window_new,
+    sched_new,
+    head_new,
+    tail_new,
+    pace_new,
+    release_new,
+    row_new,
+    link_busy,
+    link_rd_data,
+    flush_credit_ok,
+    walk_read,
+    walk_data,
+    walk_node,
+    walk_conn,
+    walk_length
+);
+
+  `include "lcc_defs.vh"
+  `include "lcc_store_defs.vh"
+
+  input wire clk;
+  input wire rst;
+  input wire init_done;
+  input wire [31:0] now_ns;
+  input wire [NUM_CLASSES-1:0] profile_select;
+  input wire [NUM_CLASSES*PROFILE_WIDTH-1:0] profile_buffer0;
+  input wire [NUM_CLASSES*PROFILE_WIDTH-1:0] profile_buffer1;
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [1:0] s_cmd_op;
+  input wire [CONN_FIELD_WIDTH-1:0] s_cmd_conn;
+  input wire [CLASS_WIDTH-1:0] s_cmd_class;
+  output wire cmd_done;
+  output wire cmd_refused;
+  output wire [255:0] cmd_read_data;
+  output wire op_pending;
+  output wire [CONN_BITS-1:0] op_conn;
+  input wire op_issue;
+  input wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
+  input wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_rd_data;
+  input wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_rd_data;
+  output wire write_record;
+  output wire write_all;
+  output wire [BANK_WIDTH-1:0] write_bank;
+  output wire [ADDR_WIDTH-1:0] write_addr;
+  output wire [IDENT_WIDTH-1:0] ident_new;
+  output wire [MIN_WIDTH-1:0] min_new;
+  output wire [63:0] delay_new;
+  output wire [DECREASE_WIDTH-1:0] decrease_new;
+  output wire [87:0] window_new;
+  output wire [SCHED_WIDTH-1:0] sched_new;
+  output wire [HEAD_WIDTH-1:0] head_new;
+  output wire [POOL_WIDTH-1:0] tail_new;
+  output wire [31:0] pace_new;
+  output wire [31:0] release_new;
+  output reg [ROW_WIDTH-1:0] row_new;
+  input wire link_busy;
+  input wire [LINK_WIDTH-1:0] link_rd_data;
+  input wire flush_credit_ok;
+  output wire walk_read;
+  output wire walk_data;
+  output wire [POOL_WIDTH-1:0] walk_node;
+  output wire [CONN_BITS-1:0] walk_conn;
+  output wire [LENGTH_WIDTH-1:0] walk_length;
+
+  function automatic [PW-1:0] profile_of;
+    input [2:0] class_index;
+    input [7:0] select;
+    begin
+      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
+          profile_buffer0[class_index*PW+:PW];
+    end
+  endfunction
+
+  // command intake
+  reg cmd_busy_reg;
+  reg cmd_pending_reg;
+  reg [1:0] cmd_op_reg;
+  reg [CONN_BITS-1:0] cmd_conn_reg;
+  reg [2:0] cmd_class_reg;
+  reg [31:0] cmd_time_reg;
+
+  assign s_cmd_ready = !cmd_busy_reg && init_done;
+  assign op_pending  = cmd_pending_reg;
+  assign op_conn     = cmd_conn_reg;
+
+  wire cmd_accept_in = s_cmd_valid && s_cmd_ready;
+  wire cmd_in_range = {1'b0, s_cmd_conn} < NUM_CONN[CONN_FIELD_WIDTH:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_busy_reg    <= 1'b0;
+      cmd_pending_reg <= 1'b0;
+    end else begin
+      if (cmd_accept_in && cmd_in_range) begin
+        cmd_pending_reg <= 1'b1;
+      end else if (op_issue) begin
+        cmd_pending_reg <= 1'b0;
+      end
+      if (cmd_accept_in) cmd_busy_reg <= 1'b1;
+      else if (cmd_done || cmd_refused) cmd_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_accept_in) begin
+      cmd_op_reg    <= s_cmd_op;
+      cmd_conn_reg  <= s_cmd_conn[CONN_BITS-1:0];
+      cmd_class_reg <= s_cmd_class;
+      cmd_time_reg  <= now_ns[31:0];
+    end
+  end
+
+  // stages
+  reg cmd_valid_reg[1:3];
+  reg [1:0] cmd_stage_op_reg[1:3];
+  reg cmd_refuse_reg;
+  reg [255:0] cmd_read_reg;
+
+  wire [BANK_WIDTH-1:0] cmd_stage_bank = cmd_conn_reg[BANK_WIDTH-1:0];
+  wire [ADDR_WIDTH-1:0] cmd_stage_addr = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+  wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
+  wire [PW-1:0] cmd_profile = profile_of(cmd_class_reg, profile_select);
+
+  // stage 2 decision
+  wire [RECORD_WIDTH-1:0] cmd_rec = cmd_rd_record;
+  wire cmd_active = cmd_rec[0];
+  wire [7:0] cmd_generation = cmd_rec[8:1];
+  wire cmd_incarnation = cmd_rec[12];
+  wire [1:0] cmd_linked = cmd_rec[SCHED_LSB+2+:2];
+  wire [COUNT_WIDTH-1:0] cmd_pending = cmd_rd_queue[2*POOL_WIDTH+LENGTH_WIDTH+:COUNT_WIDTH];
+  wire cmd_at_data = cmd_valid_reg[2];
+  wire cmd_is_open = cmd_stage_op_reg[2] == CMD_OPEN;
+  wire cmd_is_close = cmd_stage_op_reg[2] == CMD_CLOSE;
+  wire cmd_open_ok = cmd_is_open && !cmd_active && !cmd_linked[!cmd_incarnation];
+  wire cmd_close_ok = cmd_is_close && cmd_active;
+  wire cmd_refuse_2 = cmd_at_data && ((cmd_is_open && !cmd_open_ok) || (cmd_is_close && !cmd_close_ok) ||
+      cmd_stage_op_reg[2] == CMD_NONE);
+  wire [21:0] cmd_cwnd_init = clamp_cwnd(
+      cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile
+  );
+  wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
+  wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
+  wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
+      {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
+      {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
+
+  always @* begin : l_cmd_row
+    integer slot_index;
+    row_new = {ROW_WIDTH{1'b0}};
+    for (slot_index = 0; slot_index < NUM_PATHS; slot_index = slot_index + 1) begin
+      row_new[slot_index*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] =
+          cmd_profile[PROFILE_SCORE_INIT_LSB+:SCORE_WIDTH];
+    end
+  end
+
+  // values written by an open or a close
+  wire cmd_write_record = cmd_at_data && (cmd_open_ok || cmd_close_ok);
+  wire cmd_write_all = cmd_at_data && cmd_open_ok;
+  wire [MIN_WIDTH-1:0] cmd_min_new = cmd_is_open ? {MIN_WIDTH{1'b0}} : cmd_rec[MIN_LSB+:MIN_WIDTH];
+  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 : {clamp_srtt(
+      cmd_rec[DELAY_LSB+:24], cmd_profile
+  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
+  wire [DECREASE_WIDTH-1:0] cmd_decrease_new = cmd_is_open ? cmd_last_decrease :
+      cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
+  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} : {clamp_cwnd(
+      cmd_rec[WINDOW_LSB+:22], cmd_profile
+  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
+
+  assign write_record = cmd_write_record;
+  assign write_all = cmd_write_all;
+  assign write_bank = cmd_stage_bank;
+  assign write_addr = cmd_stage_addr;
+  assign ident_new = cmd_ident_new;
+  assign min_new = cmd_min_new;
+  assign delay_new = cmd_delay_new;
+  assign decrease_new = cmd_decrease_new;
+  assign window_new = cmd_window_new;
+  assign sched_new = {cmd_linked, STATE_IDLE};
+  assign head_new = cmd_rd_queue[0+:HEAD_WIDTH];
+  assign tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
+  assign pace_new = cmd_pace_min;
+  assign release_new = cmd_time_reg;
+
+  // read result
+  wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
+  wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
+  wire [255:0] cmd_read_value = {
+    cmd_rd_pacing[32+:32],
+    clamp_pace(cmd_rd_pacing[0+:32], cmd_conn_profile),
+    cmd_rec[WINDOW_LSB+44+:16],
+    cmd_rec[DELAY_LSB+24+:16],
+    12'd0,
+    cmd_rec[MIN_LSB+:20],
+    8'd0,
+    clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_conn_profile),
+    10'd0,
+    cmd_rec[WINDOW_LSB+22+:22],
+    10'd0,
+    clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_conn_profile),
+    cmd_word0
+  };
+
+  always @(posedge clk) begin
+    cmd_valid_reg[1]    <= op_issue;
+    cmd_valid_reg[2]    <= cmd_valid_reg[1];
+    cmd_valid_reg[3]    <= cmd_valid_reg[2];
+    cmd_stage_op_reg[1] <= cmd_op_reg;
+    cmd_stage_op_reg[2] <= cmd_stage_op_reg[1];
+    cmd_stage_op_reg[3] <= cmd_stage_op_reg[2];
+    cmd_refuse_reg      <= (cmd_accept_in && !cmd_in_range) || cmd_refuse_2;
+    if (cmd_valid_reg[2]) cmd_read_reg <= cmd_read_value;
+    if (rst) begin
+      cmd_valid_reg[1] <= 1'b0;
+      cmd_valid_reg[2] <= 1'b0;
+      cmd_valid_reg[3] <= 1'b0;
+      cmd_refuse_reg   <= 1'b0;
+    end
+  end
+
+  // close flush walker
+  reg                     walk_active_reg;
+  reg  [   CONN_BITS-1:0] walk_conn_reg;
+  reg  [  POOL_WIDTH-1:0] walk_node_reg;
+  reg  [LENGTH_WIDTH-1:0] walk_length_reg;
+  reg  [ COUNT_WIDTH-1:0] walk_remaining_reg;
+  reg  [             1:0] walk_wait_reg;
+  reg                     walk_done_reg;
+  reg                     cmd_close_done_reg;
+  wire                    walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
+
+  // The walker reads the link array only in a cycle that REL leaves free.
+  assign walk_read   = walk_active_reg && walk_wait_reg == 2'd0 && !link_busy && flush_credit_ok;
+  assign walk_data   = walk_wait_reg == 2'd2;
+  assign walk_node   = walk_node_reg;
+  assign walk_conn   = walk_conn_reg;
+  assign walk_length = walk_length_reg;
+
+  always @(posedge clk) begin
+    walk_done_reg <= 1'b0;
+    if (rst) begin
+      walk_active_reg <= 1'b0;
+      walk_wait_reg   <= 2'd0;
+    end else if (walk_start) begin
+      walk_active_reg    <= 1'b1;
+      walk_conn_reg      <= cmd_conn_reg;
+      walk_node_reg      <= cmd_rd_queue[0+:POOL_WIDTH];
+      walk_length_reg    <= cmd_rd_queue[POOL_WIDTH+:LENGTH_WIDTH];
+      walk_remaining_reg <= cmd_pending;
+      walk_wait_reg      <= 2'd0;
+    end else if (walk_active_reg) begin
+      if (walk_read) begin
+        walk_wait_reg <= 2'd1;
+      end else if (walk_wait_reg == 2'd1) begin
+        walk_wait_reg <= 2'd2;
+      end else if (walk_data) begin
+        walk_wait_reg      <= 2'd0;
+        walk_node_reg      <= link_rd_data[0+:POOL_WIDTH];
+        walk_length_reg    <= link_rd_data[POOL_WIDTH+:LENGTH_WIDTH];
+        walk_remaining_reg <= walk_remaining_reg - 1'b1;
+        if (walk_remaining_reg == 1) begin
+          walk_active_reg <= 1'b0;
+          walk_done_reg   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cmd_close_done_reg <= cmd_at_data && cmd_close_ok && cmd_pending == 0;
+    if (rst) cmd_close_done_reg <= 1'b0;
+  end
+
+  // a refused command completes with done and refused together
+  assign cmd_done = (cmd_valid_reg[3] && cmd_stage_op_reg[3] != CMD_CLOSE) || cmd_refuse_reg ||
+      cmd_close_done_reg || walk_done_reg;
+  assign cmd_refused = cmd_refuse_reg;
+  assign cmd_read_data = cmd_read_reg;
+
+endmodule
