@@ -38,9 +38,12 @@ lcc_top              engine time, skid buffers, sweep completion, wiring
 lcc_skid             two-entry skid buffer with registered ready and valid
 lcc_admit            request intake checks, pool free map with a two-level
                      find-first, one node a cycle
-lcc_conn_store       banked connection state, client queues, issue
-                     arbitration, forwarding, the ENQ, REL, FB and CMD
-                     pipelines, close flush, credits
+lcc_conn_store       top of the connection store, the ENQ, REL and FB
+                     pipelines, forwarding, the pool link array
+lcc_store_issue      client queues, issue holds and bank arbitration
+lcc_store_banks      bank arrays and their reset sweep
+lcc_store_maint      CMD pipeline, refusals and the close flush walker
+lcc_store_insert     wheel insert merge and insert credits
 lcc_store_forward    forwarding slots and search for one field group
 lcc_fb_validate      stateless and stateful feedback checks
 lcc_delay_est        windowed minimum, outlier filter, srtt average

@@ -153,8 +153,10 @@ lcc_out_formal_checker              reservations plus buffered records within
                                     DEPTH for every source
 ==================================  ===============================================
 
-The store forwarding checker learns the issue cycle of each push and read
-from the port's stage in the module parameters. It does not check the bank
+The store forwarding checker is bound to every ``lcc_store_forward``
+instance, which are the twelve field groups in ``lcc_conn_store``. It learns
+the issue cycle of each push and read from the port's stage in the module
+parameters. It does not check the bank
 array value when no writer is in flight. With a search window one stage
 short in a copy of the module it stopped the store test at cycle 68.
 

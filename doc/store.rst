@@ -16,6 +16,32 @@ four arrays of its bank in its issue cycle (stage 0) and receives the data in
 stage 2. Each array is written at one fixed stage, the same for every
 operation type, so an array sees at most one read and one write a cycle.
 
+Structure
+---------
+
+``lcc_conn_store`` is the top of the store and has the ports of the whole
+block. It holds the stage registers of the ENQ, REL and FB pipelines, the
+feedback arithmetic units, the pool link array and the twelve field groups of
+``lcc_store_forward``. Four sub-modules hold the rest.
+
+==================  =============  ============================================
+Module              Instance       Contents
+==================  =============  ============================================
+lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
+                                   history and holds, insert credit checks,
+                                   bank arbitration, bank read port
+lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
+                                   and path arrays of the four banks
+lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, refusals,
+                                   read result and the close flush walker
+lcc_store_insert    u_insert       wheel insert queue, merge of the three
+                                   sources and the insert credit count
+==================  =============  ============================================
+
+The localparams of the stage plan and the record layout, and the clamps of
+stored values through a profile, are in ``lcc_store_defs.vh``, which each
+store module includes after ``lcc_defs.vh``.
+
 Arrays
 ------
 
@@ -83,6 +109,28 @@ CMD reads the RAM values in stage 2 and writes every group there. A CLOSE
 with pending requests hands the detached list to the flush walker, which
 reads the pool link array in cycles where REL does not, one request every
 three cycles, and sends a CLOSED reject and a freed node for each.
+
+The maintenance pipeline talks to the rest of the store through an
+operation interface, so that further operation codes can be added in
+``lcc_store_maint`` alone.
+
+==================  =========  ===================================================
+Port                Direction  Meaning
+==================  =========  ===================================================
+op_pending          out        an accepted operation waits to issue
+op_conn             out        its connection
+op_issue            in         the issue stage started it in this cycle
+\*_rd_data          in         bank array read data of all banks, taken at stage 2
+write_record        out        stage 2 writes the record and queue groups
+write_all           out        stage 2 also writes the pacing and path groups
+write_bank          out        bank of the write
+write_addr          out        entry of the write
+\*_new              out        value of each field group pushed at stage 2
+link_busy           in         REL reads the pool link array in this cycle
+walk_read           out        the flush walker reads the pool link array
+walk_data           out        the walker's link data arrives, and the walker
+                               sends the CLOSED reject and frees the node
+==================  =========  ===================================================
 
 Final stages of the field groups:
 
@@ -184,7 +232,7 @@ at most 10 cycles from the handshake.
 Reset
 -----
 
-After reset the store writes zeros to every entry of the four bank arrays,
-all banks in parallel, and raises ``init_done`` after NUM_CONN / 4 cycles.
+After reset ``lcc_store_banks`` writes zeros to every entry of the four bank
+arrays, all banks in parallel, and raises ``init_done`` after NUM_CONN / 4 cycles.
 The pool link array needs no clearing, since a link is always written before
 it is read.

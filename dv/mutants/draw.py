@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Draw the planted-fault table once: 30 RTL lines picked with shuf, half in control logic."""
+"""Draw the planted-fault table: 30 RTL lines picked with shuf, half in control logic.
+
+draw.py SEED prints a whole table. draw.py --add SEED COUNT FILE... prints COUNT more rows
+drawn from FILE..., numbered after the last row of dv/mutants/table.tsv and skipping lines
+the table already holds, to be appended to it. A later draw takes a new seed and only adds rows.
+"""
 import hashlib
 import os
 import random
@@ -27,6 +32,10 @@ UNITS = {
     "rtl/lcc_fifo.v": "fifo",
     "rtl/lcc_ram_1r1w.v": "ram ram_macro",
     "rtl/lcc_conn_store.v": "store store_seed2",
+    "rtl/lcc_store_issue.v": "store store_seed2",
+    "rtl/lcc_store_banks.v": "store store_seed2",
+    "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait",
+    "rtl/lcc_store_insert.v": "store store_seed2",
     "rtl/lcc_store_forward.v": "store store_seed2",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
     "rtl/lcc_cal_find.v": "calendar_find calendar_random",
@@ -114,7 +123,28 @@ def shuf(lines, seed, count):
     return picked.splitlines()
 
 
+def add(seed, count, paths):
+    table = [line.rstrip("\n").split("\t") for line in open("dv/mutants/table.tsv")
+             if line.strip() and not line.startswith("#")]
+    taken = {(row[1], row[4]) for row in table}
+    last = max(int(row[0][1:]) for row in table)
+    pool = []
+    for path in sorted(paths):
+        pool.extend(row for row in candidates(path) if (row[0], row[3].strip()) not in taken)
+    keyed = {f"{path}:{number}": (path, number, kind, body, change) for path, number, kind, body, change in pool}
+    control = [key for key, row in keyed.items() if row[2] == "control"]
+    data = [key for key, row in keyed.items() if row[2] == "data"]
+    chosen = shuf(control, seed + "c", (count + 1) // 2) + shuf(data, seed + "d", count // 2)
+    for index, key in enumerate(chosen, last + 1):
+        path, number, kind, body, (old, new) = keyed[key]
+        text = body.strip()
+        print(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text}\t{text.replace(old, new, 1)}\t{UNITS[path]}")
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--add":
+        add(sys.argv[2], int(sys.argv[3]), sys.argv[4:])
+        return
     seed = sys.argv[1] if len(sys.argv) > 1 else "1"
     pool = []
     for path in sorted(UNITS):
