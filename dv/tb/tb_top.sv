@@ -179,6 +179,9 @@ module tb_top;
     lcc_system_test::grant_probe = grant_probe;
     if (test == null) test = lcc_create_system_test(test_name, env);
 `endif
+`ifdef LCC_ORDER_TESTS
+    if (test == null) test = lcc_create_order_test(test_name, env);
+`endif
     if (test == null) begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
