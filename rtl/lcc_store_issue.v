@@ -82,10 +82,8 @@ module lcc_store_issue #(
   localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
   localparam HOLD_CMD = PACING_WRITE_STAGE;
 
-  localparam CLIENT_DEPTH = 4;
-  localparam FB_QUEUE_DEPTH = 2;
+  localparam CLIENT_DEPTH = 8;
   localparam INSERT_FB_RESERVE = 12;
-  localparam GRANT_WAIT_LIMIT = 8;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam CMD_FB_HOLD_WAIT = 64;
@@ -130,10 +128,11 @@ module lcc_store_issue #(
   reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
-  reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
-  reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
+  reg fb_held_reg;
+  reg [159:0] fb_held_data_reg;
+  reg [15:0] fb_held_sequence_reg;
+  reg fb_held_yielded_reg;
   reg [15:0] fb_accept_count_reg;
-  reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
   reg enq_ready_reg;
   reg rel_ready_reg;
   reg fb_ready_reg;
@@ -155,13 +154,17 @@ module lcc_store_issue #(
   reg [NUM_BANKS-1:0] rel_can;
   reg [NUM_BANKS-1:0] rel_held;
   reg [NUM_BANKS-1:0] rel_rotate;
-  reg [2:0] fb_cand_valid;
-  reg [159:0] fb_cand_data[0:2];
-  reg [15:0] fb_cand_sequence[0:2];
-  reg [2:0] fb_cand_ok;
-  reg [NUM_BANKS-1:0] grant_wants;
-  reg [3:0] grant_wait_reg[0:NUM_BANKS-1];
-  reg [NUM_BANKS-1:0] fb_yield;
+  wire fb_cand_valid = fb_held_reg || fb_accept_in;
+  wire [159:0] fb_cand_data = fb_held_reg ? fb_held_data_reg : s_fb_data;
+  wire [15:0] fb_cand_sequence = fb_held_reg ? fb_held_sequence_reg : fb_accept_count_reg;
+  wire fb_cand_yielded = fb_held_reg && fb_held_yielded_reg;
+  wire [BANK_WIDTH-1:0] fb_cand_bank = fb_cand_data[BANK_WIDTH-1:0];
+  reg fb_cand_ok;
+  reg fb_cand_yields;
+  reg [NUM_BANKS-1:0] fb_wants;
+  reg [NUM_BANKS-1:0] grant_needs;
+  reg [NUM_BANKS-1:0] grant_lost_reg;
+  reg [NUM_BANKS-1:0] cmd_taken;
   reg rel_first_reg;
   reg [1:0] enq_pointer_reg;
   reg [1:0] rel_pointer_reg;
@@ -180,7 +183,30 @@ module lcc_store_issue #(
   // arrivals every few cycles would otherwise keep the command held forever.
   wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending} << cmd_bank;
 
-  reg [1:0] fb_pick;
+  function automatic one_bank;
+    input [NUM_BANKS-1:0] banks;
+    begin
+      one_bank = banks != {NUM_BANKS{1'b0}} && (banks & (banks - 1'b1)) == {NUM_BANKS{1'b0}};
+    end
+  endfunction
+
+  // grant ops that can issue together on the given free banks
+  function automatic [1:0] grant_issues;
+    input [NUM_BANKS-1:0] enq_banks;
+    input [NUM_BANKS-1:0] rel_banks;
+    begin
+      if (enq_banks != 0 && rel_banks != 0 && !(enq_banks == rel_banks && one_bank(
+              enq_banks
+          ))) begin
+        grant_issues = 2'd2;
+      end else if ((enq_banks | rel_banks) != 0) begin
+        grant_issues = 2'd1;
+      end else begin
+        grant_issues = 2'd0;
+      end
+    end
+  endfunction
+
   reg [NUM_BANKS-1:0] bank_taken;
   reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
   reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
@@ -189,6 +215,9 @@ module lcc_store_issue #(
     integer c;
     integer k;
     reg [BANK_WIDTH-1:0] pick_bank;
+    reg [1:0] grant_best;
+    reg [NUM_BANKS-1:0] rel_free;
+    reg [NUM_BANKS-1:0] enq_free;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
@@ -203,35 +232,36 @@ module lcc_store_issue #(
       // A held head goes to the back so that releases of other connections
       // pass it. Releases need no order between connections.
       rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
-      grant_wants[b] = enq_can[b] || rel_can[b];
-      fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
-          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
     end
-    fb_cand_valid[0] = fb_count_reg > 0;
-    fb_cand_valid[1] = fb_count_reg > 1;
-    fb_cand_valid[2] = fb_accept_in;
-    fb_cand_data[0] = fb_queue_reg[0];
-    fb_cand_data[1] = fb_queue_reg[1];
-    fb_cand_data[2] = s_fb_data;
-    fb_cand_sequence[0] = fb_queue_sequence_reg[0];
-    fb_cand_sequence[1] = fb_queue_sequence_reg[1];
-    fb_cand_sequence[2] = fb_accept_count_reg;
-    fb_issue = 1'b0;
-    fb_pick = 2'd0;
-    fb_issue_bank = {BANK_WIDTH{1'b0}};
-    for (c = 2; c >= 0; c = c - 1) begin
-      fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
-          !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn);
-      if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
-        fb_issue = 1'b1;
-        fb_pick = c[1:0];
-        fb_issue_bank = fb_cand_data[c][1:0];
-      end
+    // grant work needs a bank that it cannot issue as many ops without
+    cmd_taken  = {{(NUM_BANKS - 1) {1'b0}}, cmd_force} << cmd_bank;
+    grant_best = grant_issues(enq_can & ~cmd_taken, rel_can & ~cmd_taken);
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      grant_needs[b] = grant_issues(enq_can & ~cmd_taken & ~(1 << b),
+                                    rel_can & ~cmd_taken & ~(1 << b)) < grant_best;
     end
-    bank_taken = {NUM_BANKS{1'b0}};
+    // A feedback record gives a needed bank to grant work when grant work lost
+    // the last conflict there, and only once, so that it waits one cycle at most.
+    fb_cand_ok = fb_cand_valid && insert_ok_fb &&
+        !hold_needed(TYPE_FB, fb_cand_bank, fb_cand_data[BANK_WIDTH+:ADDR_WIDTH]) &&
+        !(cmd_holds_fb && fb_cand_data[CONN_BITS-1:0] == cmd_conn);
+    fb_cand_yields = fb_cand_ok && !fb_cand_yielded && grant_needs[fb_cand_bank] &&
+        grant_lost_reg[fb_cand_bank];
+    fb_wants = {{(NUM_BANKS - 1) {1'b0}}, fb_cand_ok} << fb_cand_bank;
+    fb_issue = fb_cand_ok && !fb_cand_yields && !cmd_taken[fb_cand_bank];
+    fb_issue_bank = fb_cand_bank;
+    bank_taken = cmd_taken;
     if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
-    if (cmd_force) bank_taken[cmd_bank] = 1'b1;
+    // The grant client that picks first leaves the other one its only free
+    // bank whenever it has another, so that both issue.
+    rel_free = rel_can & ~bank_taken;
+    enq_free = enq_can & ~bank_taken;
+    if (rel_first_reg && one_bank(enq_free) && (rel_free & ~enq_free) != 0) begin
+      rel_free = rel_free & ~enq_free;
+    end
+    if (!rel_first_reg && one_bank(rel_free) && (enq_free & ~rel_free) != 0) begin
+      enq_free = enq_free & ~rel_free;
+    end
     enq_issue = 1'b0;
     enq_issue_bank = {BANK_WIDTH{1'b0}};
     rel_issue = 1'b0;
@@ -240,7 +270,7 @@ module lcc_store_issue #(
       if ((k == 0) == rel_first_reg) begin
         for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
           pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
-          if (rel_can[pick_bank] && !bank_taken[pick_bank]) begin
+          if (rel_free[pick_bank] && !bank_taken[pick_bank]) begin
             rel_issue = 1'b1;
             rel_issue_bank = pick_bank;
           end
@@ -249,7 +279,7 @@ module lcc_store_issue #(
       end else begin
         for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
           pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
-          if (enq_can[pick_bank] && !bank_taken[pick_bank]) begin
+          if (enq_free[pick_bank] && !bank_taken[pick_bank]) begin
             enq_issue = 1'b1;
             enq_issue_bank = pick_bank;
           end
@@ -263,13 +293,12 @@ module lcc_store_issue #(
   // issued ops
   assign enq_issue_entry = enq_head[enq_issue_bank];
   assign rel_issue_node = rel_head[rel_issue_bank];
-  assign fb_issue_data = fb_cand_data[fb_pick];
-  assign fb_issue_sequence = fb_cand_sequence[fb_pick];
+  assign fb_issue_data = fb_cand_data;
+  assign fb_issue_sequence = fb_cand_sequence;
 
   // client queue and arbitration state
   always @(posedge clk) begin : l_client
     integer b;
-    integer c;
     if (rst) begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         enq_count_reg[b] <= 0;
@@ -279,24 +308,21 @@ module lcc_store_issue #(
         rel_read_reg[b]  <= 0;
         rel_write_reg[b] <= 0;
       end
-      fb_count_reg    <= 0;
+      fb_held_reg         <= 1'b0;
       fb_accept_count_reg <= 16'd0;
-      enq_ready_reg   <= 1'b0;
-      rel_ready_reg   <= 1'b0;
-      fb_ready_reg    <= 1'b0;
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        grant_wait_reg[b] <= 4'd0;
-      end
-      rel_first_reg   <= 1'b1;
-      enq_pointer_reg <= 2'd0;
-      rel_pointer_reg <= 2'd0;
-      cmd_share_reg   <= 4'd0;
-      cmd_wait_reg    <= 7'd0;
+      enq_ready_reg       <= 1'b0;
+      rel_ready_reg       <= 1'b0;
+      fb_ready_reg        <= 1'b0;
+      grant_lost_reg      <= {NUM_BANKS{1'b0}};
+      rel_first_reg       <= 1'b1;
+      enq_pointer_reg     <= 2'd0;
+      rel_pointer_reg     <= 2'd0;
+      cmd_share_reg       <= 4'd0;
+      cmd_wait_reg        <= 7'd0;
     end else begin : l_queues
       reg [$clog2(CLIENT_DEPTH):0] count_next;
       reg all_enq_room;
       reg all_rel_room;
-      reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
       reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
       all_enq_room = 1'b1;
       all_rel_room = 1'b1;
@@ -334,26 +360,18 @@ module lcc_store_issue #(
         end
         rel_count_reg[b] <= count_next;
         if (count_next >= CLIENT_DEPTH) all_rel_room = 1'b0;
-        if (!grant_wants[b] || fb_yield[b] || (enq_issue && enq_issue_bank == b[BANK_WIDTH-1:0]) ||
-            (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0])) begin
-          grant_wait_reg[b] <= 4'd0;
-        end else if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-          grant_wait_reg[b] <= grant_wait_reg[b] + 4'd1;
+        if (grant_needs[b] && fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
+          grant_lost_reg[b] <= 1'b1;
+        end else if (grant_needs[b] && fb_wants[b]) begin
+          grant_lost_reg[b] <= 1'b0;
         end
       end
       enq_ready_reg <= init_done && all_enq_room;
       rel_ready_reg <= init_done && all_rel_room;
-      // feedback queue keeps the records that did not issue, oldest first
-      fb_next = 0;
-      for (c = 0; c < 3; c = c + 1) begin
-        if (fb_cand_valid[c] && !(fb_issue && fb_pick == c[1:0])) begin
-          fb_queue_reg[fb_next[0]] <= fb_cand_data[c];
-          fb_queue_sequence_reg[fb_next[0]] <= fb_cand_sequence[c];
-          fb_next = fb_next + 1'b1;
-        end
-      end
-      fb_count_reg <= fb_next;
-      fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH;
+      // A record that did not issue is held, and s_fb takes no other until it
+      // issues, so that a record waits behind one other at most.
+      fb_held_reg   <= fb_cand_valid && !fb_issue;
+      fb_ready_reg  <= init_done && !(fb_cand_valid && !fb_issue);
       if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
       if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
         rel_first_reg <= !rel_first_reg;
@@ -364,6 +382,14 @@ module lcc_store_issue #(
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
       else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fb_cand_valid && !fb_issue) begin
+      fb_held_data_reg     <= fb_cand_data;
+      fb_held_sequence_reg <= fb_cand_sequence;
+      fb_held_yielded_reg  <= fb_cand_yielded || fb_cand_yields;
     end
   end
 

@@ -1,6 +1,5 @@
 module lcc_conn_store_checker #(
     parameter NUM_CONN     = 64,
-    parameter CLIENT_DEPTH = 4,
     parameter INSERT_DEPTH = 32
 ) (
     input wire                               clk,
@@ -19,9 +18,6 @@ module lcc_conn_store_checker #(
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] queue_write_addr,
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_write_addr,
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_aux_write_addr,
-    input wire [                       15:0] enq_counts,
-    input wire [                       15:0] rel_counts,
-    input wire [                        2:0] fb_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_free,
     input wire [                        3:0] window_push_valid,
@@ -82,15 +78,10 @@ module lcc_conn_store_checker #(
           pacing_aux_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] ==
           pacing_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH])
       else $error("bank %0d release field writes another entry than the pacing array", bank);
-      assert property (@(posedge clk) disable iff (rst)
-          enq_counts[4*bank+:4] <= CLIENT_DEPTH && rel_counts[4*bank+:4] <= CLIENT_DEPTH)
-      else $error("bank %0d client queue overflow", bank);
     end
   endgenerate
 
-  // credits and queues
-  assert property (@(posedge clk) disable iff (rst) fb_count <= 2)
-  else $error("feedback queue overflow");
+  // credits
   assert property (@(posedge clk) disable iff (rst) insert_count + insert_free <= INSERT_DEPTH)
   else $error("insert credits negative: %0d queued, %0d free", insert_count, insert_free);
 
@@ -210,19 +201,6 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .queue_write_addr(queue_wr_addr),
     .pacing_write_addr(pacing_wr_addr),
     .pacing_aux_write_addr(pacing_aux_addr),
-    .enq_counts({
-      u_issue.enq_count_reg[3][3:0],
-      u_issue.enq_count_reg[2][3:0],
-      u_issue.enq_count_reg[1][3:0],
-      u_issue.enq_count_reg[0][3:0]
-    }),
-    .rel_counts({
-      u_issue.rel_count_reg[3][3:0],
-      u_issue.rel_count_reg[2][3:0],
-      u_issue.rel_count_reg[1][3:0],
-      u_issue.rel_count_reg[0][3:0]
-    }),
-    .fb_count({1'b0, u_issue.fb_count_reg}),
     .insert_count(u_insert.insert_count_reg),
     .insert_free(u_insert.insert_free_reg),
     .window_push_valid(u_window.push_valid),

@@ -3,6 +3,7 @@ FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_issue.v rtl/lcc_store_b
   rtl/lcc_ram_tile.v rtl/lcc_fb_validate.v rtl/lcc_delay_est.v rtl/lcc_ecn_est.v rtl/lcc_ctrl_law.v \
   rtl/lcc_pace.v rtl/lcc_recip.v rtl/lcc_sched.v rtl/lcc_path_sel.v rtl/lcc_release_time.v \
   rtl/lcc_release_product.v dv/checkers/lcc_conn_store_checker.sv \
+  dv/checkers/lcc_store_issue_checker.sv \
   dv/checkers/lcc_store_forward_formal_checker.sv dv/unit/store/tb_store.sv
 
 $(eval $(call lcc_test,formal_store_forward,tb_store,$(FORMAL_STORE_FILES),+cycles=5000 +seed=1,))

@@ -1,0 +1,65 @@
+module lcc_store_issue_checker #(
+    parameter CLIENT_DEPTH = 8,
+    parameter COUNT_WIDTH  = 4
+) (
+    input wire                     clk,
+    input wire                     rst,
+    input wire [4*COUNT_WIDTH-1:0] enq_counts,
+    input wire [4*COUNT_WIDTH-1:0] rel_counts,
+    input wire                     fb_cand_ok,
+    input wire                     fb_cand_yielded,
+    input wire                     fb_cand_yields,
+    input wire [              1:0] fb_cand_bank,
+    input wire [              3:0] cmd_taken,
+    input wire                     fb_issue,
+    input wire                     enq_issue,
+    input wire [              1:0] enq_issue_bank,
+    input wire                     rel_issue,
+    input wire [              1:0] rel_issue_bank
+);
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+      assert property (@(posedge clk) disable iff (rst)
+          enq_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH &&
+          rel_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH)
+      else $error("bank %0d client queue overflow", bank);
+    end
+
+  endgenerate
+
+  // a bank that feedback gives up goes to grant work in the same cycle
+  assert property (@(posedge clk) disable iff (rst)
+      fb_cand_yields |->
+      (enq_issue && enq_issue_bank == fb_cand_bank) || (rel_issue && rel_issue_bank == fb_cand_bank))
+  else $error("feedback gave up bank %0d and no grant op took it", fb_cand_bank);
+
+  // a record gives up its bank once at most
+  assert property (@(posedge clk) disable iff (rst) !(fb_cand_yields && fb_cand_yielded))
+  else $error("feedback record gave up bank %0d a second time", fb_cand_bank);
+  assert property (@(posedge clk) disable iff (rst)
+      fb_cand_ok && fb_cand_yielded && !cmd_taken[fb_cand_bank] |-> fb_issue)
+  else $error("feedback record left at issue after it gave up bank %0d", fb_cand_bank);
+
+endmodule
+
+bind lcc_store_issue lcc_store_issue_checker #(
+    .CLIENT_DEPTH(CLIENT_DEPTH),
+    .COUNT_WIDTH ($clog2(CLIENT_DEPTH) + 1)
+) u_store_issue_checker (
+    .clk(clk),
+    .rst(rst),
+    .enq_counts({enq_count_reg[3], enq_count_reg[2], enq_count_reg[1], enq_count_reg[0]}),
+    .rel_counts({rel_count_reg[3], rel_count_reg[2], rel_count_reg[1], rel_count_reg[0]}),
+    .fb_cand_ok(fb_cand_ok),
+    .fb_cand_yielded(fb_cand_yielded),
+    .fb_cand_yields(fb_cand_yields),
+    .fb_cand_bank(fb_cand_bank),
+    .cmd_taken(cmd_taken),
+    .fb_issue(fb_issue),
+    .enq_issue(enq_issue),
+    .enq_issue_bank(enq_issue_bank),
+    .rel_issue(rel_issue),
+    .rel_issue_bank(rel_issue_bank)
+);
