@@ -26,20 +26,20 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.903 (180,577 in 200,000)      no    ``system_throughput``
-feedback events a       0.95         1.000 (199,999 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,743 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.981 (196,186 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    11 cycles over 203,342 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,464 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.912 (182,401 in 200,000)      no    ``system_throughput_full_size``
+grants a cycle, full    0.95         0.994 (198,697 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         1.000 (200,000 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.988 (197,583 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    11 cycles over 203,313 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 200,900 events   yes   ``system_throughput_full_size``
 size (maximum)
-paced releases within   99%          100% (47,951 of 47,951), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (48,000 of 48,000), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    3 grants differ                 no    ``system_pacing``
+paced release time      every one    every one of 48,000             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9953 at RTTs 5 to 10, 0.8748  no    ``system_noisy``
 50 RTTs                              at RTTs 45 to 50
@@ -95,35 +95,54 @@ the intake's free node count.
 ``system_throughput_full_size`` runs the same test at NUM_CONN = 8192,
 NUM_PATHS = 16 and NUM_REQ = 4096, with 4,096 connections open.
 
-==========================================  ==================  ==================
-Cycle                                       system_throughput   full size
-==========================================  ==================  ==================
-release issued and granted                  180,579             182,402
-release ready, bank taken by feedback       13,808              13,096
-release ready, bank taken by arrival        4,510               4,026
-release waiting, held behind its connection 791                 95
-no ready node, calendar nodes not yet due   312                 381
-==========================================  ==================  ==================
+The table gives the cycles of the measured window by cause, before the
+change of the store's issue arbitration that this document ships with and
+after it. Before it, feedback took its bank ahead of grant work, the arrival
+and release queues held four entries per bank, and either grant client
+could take the other's only free bank.
 
-Every other cause counted 0 cycles. The intake refused a request in 19,434
-cycles of the default run and 17,601 of the full-size run, and the pool held
-71 and 68 requests on average. In the default run 180,566 requests were
-accepted and 180,577 granted in 200,000 cycles, with no reject, and 199,999
-feedback records were accepted. The latency histogram of 203,342 events was:
+============================================  ========  ========  ==========  ==========
+Cycle                                         Before    After     Before,     After,
+                                                                  full size   full size
+============================================  ========  ========  ==========  ==========
+release issued and granted                    180,579   197,743   182,402     198,697
+release ready, bank taken by feedback         13,808    1,840     13,096      1,152
+release ready, bank taken by arrival          4,510     198       4,026       133
+release waiting, held behind its connection   791       207       95          14
+no ready node, calendar nodes not yet due     312       12        381         4
+============================================  ========  ========  ==========  ==========
 
-=======  =======
-Cycles   Events
-=======  =======
-9        71,566
-10       131,772
-11       4
-=======  =======
+Every other cause counted 0 cycles in all four runs. Before the change the
+intake refused a request in 19,434 cycles of the default run and 17,601 of
+the full-size run, because ``s_enq_ready`` falls while any one bank's
+arrival queue is full. After it the intake refused a request in 2,254 and
+1,294 cycles. The test sorts the arrival issue in the same way. After the
+change, arrival lost its bank to feedback in 1,789 cycles and to release in
+198 of the default run, and waited behind a release of its connection in
+268.
 
-Grants fall short of 0.95 a cycle at both sizes. The store takes requests
-from the intake at about the rate it grants them, and both arrival and
-release lose bank cycles to feedback, which takes its bank first. Since
-the release queues hold few nodes, a release that loses its bank has no
-other bank to turn to.
+Feedback now gives up a bank to grant work where grant work would otherwise
+issue fewer operations, so the feedback port takes slightly fewer records
+than one a cycle. The latency histograms of the two runs after the change
+were:
+
+=======  =================  ==========================
+Cycles   system_throughput  system_throughput_full_size
+=======  =================  ==========================
+9        188,581            193,976
+10       10,184             6,493
+11       677                421
+12       22                 10
+=======  =================  ==========================
+
+In the default run 197,746 requests were accepted and 197,743 granted in
+200,000 cycles, with no reject, and one acknowledging record in ten repeated
+the connection of the record before it (19,433 of 196,186). Acknowledgements
+went out at most 212 ns after they fell due.
+
+On a machine shared with other jobs, the default build took 114 s to build
+and 34 s to run the test, and the full-size build took 147 s to build and
+41 s to run. The default build is shared with the other system tests.
 
 Pacing accuracy
 ---------------
@@ -144,14 +163,14 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run, with LEAD at its reset value of 256 ns, all 47,951
-paced grants were within 32 ns of their scheduled time, 47,948 of them
-exactly, and every grant's handshake came 28 to 160 ns before its
-scheduled time. Three grants carried a release time 2 to 5 ns after their
-next_release (connection 52 at 87,430 and 113,432, connection 62 at
-155,843), because their release operation issued a few ns after
-``next_release - 64``. The test requires every paced release to be exact
-and fails on these three.
+In the measured run, with LEAD at its reset value of 256 ns, all 48,000
+paced grants carried exactly their scheduled time, and every grant's
+handshake came 74 to 192 ns before it. Before the change of the store's
+issue arbitration, three grants carried a release time 2 to 5 ns late,
+because their release operation waited in its bank's release queue, first
+behind feedback of its own connection and then for banks that feedback took
+first. A release now waits at most one cycle in a row for feedback on its
+bank.
 
 Shared bottleneck
 -----------------

@@ -183,29 +183,44 @@ so both stay within the 100 cycles of the specification.
 
 FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
-a command of its connection that has waited 64 cycles. Records of other
-connections issue past a held record, but two held records fill the
-feedback queue and lower ``s_fb_ready`` until the command starts.
+a command of its connection that has waited 64 cycles. A held record keeps
+``s_fb_ready`` low, so the records behind it wait at the port until the
+command starts.
 
 Issue and credits
 -----------------
 
-ENQ and REL have a four-entry queue per bank. A REL held at the head of its
-queue moves to the back when another REL waits behind it, so a REL held
-behind feedback of its connection for up to 15 cycles does not stop the
-releases of other connections in its bank. ENQ keeps its order, since the
-requests of one connection are queued in arrival order. FB has a two-entry
-queue for all banks and also issues straight from ``s_fb`` when its bank is
-free.
-``s_fb_ready`` is low while two feedback records wait. FB takes its bank
-ahead of grant work, because a feedback record arrives in nearly every cycle
-at full load and any cycle it loses adds to the wait of every record behind
-it. Grant work that has lost its bank to FB eight times without issuing there
-gets the bank for one cycle, so feedback to one bank cannot starve it. REL
-and ENQ alternate the first choice of the remaining banks and rotate over
-banks. CMD takes a bank no other client takes and, after 15 cycles in which it
-could issue or once it has waited 64 cycles, takes its bank from every other
-client.
+ENQ and REL have an eight-entry queue per bank, so that each usually has
+work in more than one bank and can turn to another bank when it loses one.
+A REL held at the head of its queue moves to the back when another REL waits
+behind it, so a REL held behind feedback of its connection for up to 15
+cycles does not stop the releases of other connections in its bank. ENQ
+keeps its order, since the requests of one connection are queued in arrival
+order. FB issues straight from ``s_fb``. A record that does not issue is
+held in a one-entry register, and ``s_fb_ready`` stays low until it issues.
+
+FB and grant work alternate priority on a bank. Grant work needs a bank when
+taking that bank away would issue fewer ENQ and REL operations in the cycle,
+so a bank that grant work could replace by another is never a conflict. When
+the FB record wants a bank that grant work needs, the side that lost the last
+conflict on that bank wins it. A record that has given up its bank once does
+not give it up again, and issues in the next cycle unless a command takes the
+bank. REL and ENQ alternate the first choice of the banks FB leaves, rotate
+over banks, and the first one leaves the other its only free bank whenever it
+has another. CMD takes a bank no other client takes and, after 15 cycles in
+which it could issue or once it has waited 64 cycles, takes its bank from
+every other client.
+
+==================  ===================================================
+Side                Longest wait for the other side on one bank
+==================  ===================================================
+FB                  1 cycle for each record
+grant work          1 cycle between two cycles in which it has the bank
+==================  ===================================================
+
+Under feedback that targets one bank in every cycle, grant work therefore
+still gets that bank in every other cycle, and FB then takes at most one
+record every two cycles on it.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
@@ -219,15 +234,18 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only behind older records, for a bank yielded to grant work
-or to a command, for a profile change, or behind a command of its connection
-that has waited 64 cycles. In the last case the latency grows by the cycles
-the record spends held, and this is the only case in which the store checker
-allows more than 11 cycles from ``s_fb`` to the window update. Since FB issues one record a
-cycle, a wait once incurred stays with the records behind it until the input
-pauses, and the two-entry queue, whose fill lowers ``s_fb_ready``, caps it.
-The system throughput test, with a record offered in every cycle, measures
-at most 10 cycles from the handshake.
+waits at issue only for a bank given to grant work or to a command, for a
+profile change, or behind a command of its connection that has waited 64
+cycles. In the last case the latency grows by the cycles the record spends
+held, and this is the only case in which the store checker allows more than
+11 cycles from ``s_fb`` to the window update.
+
+A record issues at most 3 cycles after the cycle in which it would issue
+with no waiting. The record ahead of it can keep FB for two cycles by giving
+up its bank once and then issuing from the held register, and the record
+itself gives up its bank once at most. The latency from the handshake is
+therefore at most 12 cycles outside the exceptions above. The system
+throughput test, with a record offered in every cycle, measures at most 12.
 
 Reset
 -----

@@ -76,11 +76,11 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.903 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
-| feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.912, 1.000, 11 | `make test T=system_throughput_full_size` |
-| paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
+| feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -97,11 +97,10 @@ output merge's credits hold.
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
 | SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
-| Grant throughput 0.903 a cycle (0.912 at full size) against 0.95 | target missed | `system_throughput` and `system_throughput_full_size` fail. Arrival and release lose bank cycles to feedback, which takes its bank first, and the release queues hold too few nodes for a release to turn to another bank. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
-| Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
-| Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
-| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
+| Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The feedback behind a held record, of any connection, waits with it. |
+| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and the feedback behind it, of any connection, then waits until the command starts, up to 20 cycles. |
+| Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Timing and area | not run | `make synth` and `make pnr` were not run on the whole block, so no timing or area figure is claimed. |
