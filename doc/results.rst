@@ -45,12 +45,12 @@ Jain's index by         0.9          0.9953 at RTTs 5 to 10, 0.8748  no    ``sys
 50 RTTs                              at RTTs 45 to 50
 dead path left within   0 packets    6 packets                       no    ``system_dead_path``
 three timeouts
-random traffic with     no error     337 and 245 scoreboard errors   no    ``system_random_seed1``,
-the scoreboard                       (PENDING rejects)                     ``system_random_seed2``
+random traffic with     no error     none for seed 11, 6,937         no    ``system_random_seed1``,
+the scoreboard                       for seed 12                           ``system_random_seed2``
 ======================  ===========  ==============================  ====  ===============================
 
-``system_random_trim_off`` builds with TRIM_EN = 0 and fails in the same
-way, with 40 scoreboard errors.
+``system_random_trim_off`` builds with TRIM_EN = 0 and fails with 152
+scoreboard errors.
 
 Throughput and feedback latency
 -------------------------------
@@ -242,8 +242,10 @@ that each is taken in the first cycle in which its port accepts it. The
 test then drains, reads every open connection back and compares it and
 every error counter with the model.
 
-With seeds 11 and 12 both runs fail, with 337 and 245 scoreboard errors.
-The close of a parked connection with a full queue no longer hangs: the
+In the last full run the seed 11 run passed and the seed 12 run failed
+with 6,937 scoreboard errors, which also appear with the store's issue
+arbitration of four-entry queues and feedback first. The text below
+describes the earlier failures of both seeds. The close of a parked connection with a full queue no longer hangs: the
 store now holds a connection's requests and releases behind a waiting
 command. The remaining errors are PENDING rejects that the model does not
 expect on class 1 connections, followed by grants that the scoreboard then

@@ -85,8 +85,9 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-All 90 unit and top-level tests pass, and the eight system tests fail as
-listed below. The system results manual defines each measurement. The
+In the last full run of `make test`, 94 of the 100 tests passed.
+`system_dead_path` fails as listed below, and five random-traffic tests fail
+as listed below. The system results manual defines each measurement. The
 formal proofs of the store's forwarding slots (two configurations, one
 unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
 output merge's credits hold.
@@ -98,6 +99,7 @@ output merge's credits hold.
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
 | SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
+| `top_random_seed1`, `top_random_seed2`, `top_random_trim_off`, `system_random_seed2`, `system_random_trim_off` | failing tests | 15, 4, 6,937 and 152 scoreboard errors (release fields the model does not expect, grants out of order, PENDING rejects), and in `top_random_trim_off` a feedback event 32 cycles from `s_fb` to its window update. The same errors appear with the store's issue arbitration of four-entry queues and feedback first, so they do not come from the bank arbitration. Not yet diagnosed. |
 | Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The feedback behind a held record, of any connection, waits with it. |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and the feedback behind it, of any connection, then waits until the command starts, up to 20 cycles. |
 | Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
