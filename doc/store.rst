@@ -27,9 +27,10 @@ feedback arithmetic units, the pool link array and the twelve field groups of
 ==================  =============  ============================================
 Module              Instance       Contents
 ==================  =============  ============================================
-lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
-                                   history and holds, insert credit checks,
-                                   bank arbitration, bank read port
+lcc_store_issue     u_issue        client queues of ENQ and REL, the held FB
+                                   record, issue history and holds, insert
+                                   credit checks, bank arbitration, bank read
+                                   port
 lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
                                    and path arrays of the four banks
 lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, refusals,
