@@ -678,7 +678,8 @@ together, the outcome is stated here.
   before any release operation that issues 12 or more cycles after the
   feedback handshake, and after any release whose grant handshake precedes
   the feedback handshake. Between those two points the order is free, and
-  either order's result is correct.
+  either order's result is correct. Several releases may fall between those
+  points, and the event may be applied after any number of them.
 - Feedback and a request of one connection. The order is free in the same
   window, measured from the two handshakes.
 - Close with a scheduled pacing node. The node stays in the calendar and is
@@ -693,7 +694,9 @@ together, the outcome is stated here.
 - Profile apply with operations in flight. Each operation uses entirely the
   old or entirely the new profile. An operation of a feedback event whose
   handshake precedes the APPLY write's response by fewer than 16 cycles may
-  use either.
+  use either. So may the arrival checks of a request whose handshake
+  precedes the response by fewer than 16 cycles (OVERSIZE against CWND_MIN
+  and PENDING against PENDING_LIMIT).
 - Feedback for a closed, or closed and reopened, connection is dropped by
   check 6 or 7.
 - A request of a connection whose handshake is within 16 cycles of the

@@ -47,9 +47,11 @@ produce and removes those that an output record or a READ contradicts.
 
 - A feedback event that arrives while a release of its connection may be in
   flight produces two candidates, one with the event applied and one with
-  the event held until after that release. The held event is applied when
-  the next grant or WINDOW reject of the connection is seen, or once the
-  output path can no longer hold such a release.
+  the event held until after that release. At each grant or WINDOW reject
+  of the connection the held event is tried both applied after that record
+  and still held, since several releases can issue before it is applied. It
+  is applied for good once the output path can no longer hold such a
+  release.
 - Each connection keeps a history of its last 20 cycles of operations, with
   the candidate states before each feedback event. Feedback that precedes a
   command's write is applied before the command. Feedback from the write
@@ -60,14 +62,22 @@ produce and removes those that an output record or a READ contradicts.
   each feedback event between its write and its completion.
 - A request within 16 cycles of an OPEN or CLOSE write may be rejected
   INACTIVE or be queued, and a request queued within 16 cycles before a
-  CLOSE may be rejected INACTIVE or CLOSED.
+  CLOSE may be rejected INACTIVE or CLOSED. A request rejected on arrival
+  (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may instead be
+  rejected INACTIVE.
 - A request that meets a full queue while releases of the connection may be
   in flight may be rejected PENDING or queued.
+- Rejects decided on arrival leave in request order, so such a reject shows
+  that every older request still unanswered was queued. When the reject
+  fits several queued requests of the same length, it stays unplaced until
+  a grant passes one of them or only as many remain as unplaced rejects.
 - An operation whose handshake precedes the APPLY write's response may use
   either profile. Feedback in the 20 cycles before the APPLY write is
   replayed with each event free to take either profile. After the response
   every new operation uses the new profile. A release may use the old
-  profile when its request arrived before the response.
+  profile when its request arrived before the response. A request within
+  16 cycles before the APPLY write may meet the new CWND_MIN and
+  PENDING_LIMIT on arrival.
 - A request whose handshake follows feedback of its connection by 12 cycles
   or fewer may be enqueued and released ahead of that feedback. Each
   trailing run of such feedback is also tried held behind the release.
@@ -197,6 +207,12 @@ random_*                3,000 random requests over 64 connections of four
 latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
                         accepted feedback records, in order, at a moderate
                         load and in runs of one connection back to back
+pending_same_length     PENDING rejects behind a held output, one of them for
+                        a request of the same length as an earlier queued one
+pending_equal_lengths   a PENDING reject that fits two queued requests of one
+                        length, decided by the grants that follow
+close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
+                        write, answered CLASS or INACTIVE
 ======================  =====================================================
 
 Known failures

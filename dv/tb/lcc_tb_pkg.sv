@@ -907,27 +907,29 @@ package lcc_tb_pkg;
   endclass
 
   class lcc_conn_entry;
-    lcc_conn_state   candidates             [$];
-    lcc_expected     queue                  [$];
-    lcc_expected     immediate              [$];
-    bit              closing;
-    int              close_cycle;
-    int              command_cycle;
-    int              command_done_cycle;
-    bit              loose;
-    int              last_feedback_cycle;
-    longint unsigned last_feedback_time;
-    longint unsigned last_release_time;
-    longint unsigned last_release_handshake;
-    bit              has_release;
-    lcc_history_item history                [$];
+    lcc_conn_state    candidates             [$];
+    lcc_expected      queue                  [$];
+    lcc_expected      immediate              [$];
+    // arrival rejects seen whose request is one of several queued ones
+    lcc_output_record unplaced               [$];
+    bit               closing;
+    int               close_cycle;
+    int               command_cycle;
+    int               command_done_cycle;
+    bit               loose;
+    int               last_feedback_cycle;
+    longint unsigned  last_feedback_time;
+    longint unsigned  last_release_time;
+    longint unsigned  last_release_handshake;
+    bit               has_release;
+    lcc_history_item  history                [$];
     // states without the running command while its window is open
-    lcc_history_item command_item;
-    lcc_conn_state   command_pre            [$];
+    lcc_history_item  command_item;
+    lcc_conn_state    command_pre            [$];
     // states a READ may show besides the current ones
-    bit              read_open;
-    int              read_cycle;
-    lcc_conn_state   read_alternatives      [$];
+    bit               read_open;
+    int               read_cycle;
+    lcc_conn_state    read_alternatives      [$];
   endclass
 
   function automatic void copy_states(lcc_conn_state from[$], output lcc_conn_state to[$]);
@@ -1214,7 +1216,7 @@ package lcc_tb_pkg;
             mask[REJECT_OVERSIZE] = 1;
             continue;
           end
-          pending_high = item.queue.size() >= profiles[p].pending_limit;
+          pending_high = queued_count(item) >= profiles[p].pending_limit;
           // releases the output has not shown yet may have emptied the queue
           pending_low  = pending_high && !exact_pending(item, profiles[p]);
           if (pending_high) mask[REJECT_PENDING] = 1;
@@ -1228,7 +1230,7 @@ package lcc_tb_pkg;
       end
       expected.reject_mask = mask;
       expected.may_queue   = 1;
-      if (item.queue.size() == 0) begin
+      if (queued_count(item) == 0) begin
         defer_recent_feedback(item);
         foreach (item.candidates[i])
         if (item.candidates[i].release_lower < request.engine_time)
@@ -1412,6 +1414,7 @@ package lcc_tb_pkg;
           match_immediate(item, record);
           REJECT_WINDOW: release_head(item, record);
           REJECT_CLOSED: begin
+            drop_unplaced_heads(item, record.length);
             if (item.queue.size() != 0 && item.closing && item.queue[0].may_queue &&
                 item.queue[0].request.length == record.length)
               pop_queue(item);
@@ -1454,12 +1457,16 @@ package lcc_tb_pkg;
       error($sformatf("no request expects %s", record.sprint()));
     endfunction
 
-    // Rejects decided in the queue at arrival leave in request order, so the
-    // oldest request that allows the record is the one it answers, and every
-    // older request still waiting in the queue was not rejected at arrival.
+    // Rejects decided in the queue at arrival leave in request order, so
+    // every request older than the one a record answers and still waiting
+    // in the queue was queued. When the oldest request that allows the
+    // record is a definite reject, the record answers it. When several
+    // queued requests allow it, the record stays unplaced until the grants
+    // or later rejects leave only as many of them as records.
     function void match_arrival(lcc_conn_entry item, lcc_output_record record);
       int immediate_index = -1;
       int queue_index = -1;
+      int queue_matches = 0;
       int unsigned answered_id;
       foreach (item.immediate[i]) begin
         if (immediate_index < 0 && item.immediate[i].reject_mask[record.reason] &&
@@ -1467,25 +1474,29 @@ package lcc_tb_pkg;
           immediate_index = i;
       end
       foreach (item.queue[i]) begin
-        if (queue_index < 0 && item.queue[i].reject_mask[record.reason] &&
-            item.queue[i].request.length == record.length)
-          queue_index = i;
+        if (item.queue[i].reject_mask[record.reason] &&
+            item.queue[i].request.length == record.length) begin
+          if (queue_index < 0) queue_index = i;
+          queue_matches++;
+        end
       end
       if (immediate_index < 0 && queue_index < 0) begin
         error($sformatf("no request expects %s", record.sprint()));
         return;
       end
+      outstanding_count--;
       if (queue_index < 0 || (immediate_index >= 0 && item.immediate[immediate_index].request.id <
                                                        item.queue[queue_index].request.id)) begin
         answered_id = item.immediate[immediate_index].request.id;
         item.immediate.delete(immediate_index);
       end else begin
         answered_id = item.queue[queue_index].request.id;
-        item.queue.delete(queue_index);
+        item.unplaced.push_back(record);
+        if (queue_matches > 1) answered_id = item.queue[queue_index].request.id - 1;
+        place_rejects(item);
       end
-      outstanding_count--;
       foreach (item.queue[i])
-      if (item.queue[i].request.id < answered_id)
+      if (item.queue[i].request.id < answered_id && !unplaced_allows(item, item.queue[i]))
         item.queue[i].reject_mask = item.queue[i].reject_mask & ~ARRIVAL_REJECTS;
       foreach (item.immediate[i]) begin
         lcc_expected older = item.immediate[i];
@@ -1495,6 +1506,69 @@ package lcc_tb_pkg;
                 "%s leaves before the reject of earlier %s", record.sprint(), older.request.sprint()
                 ));
       end
+    endfunction
+
+    function bit unplaced_allows(lcc_conn_entry item, lcc_expected expected);
+      foreach (item.unplaced[k])
+      if (expected.reject_mask[item.unplaced[k].reason] &&
+          expected.request.length == item.unplaced[k].length)
+        return 1;
+      return 0;
+    endfunction
+
+    // An unplaced reject answers its queued requests once no more of them
+    // are left than such rejects.
+    function void place_rejects(lcc_conn_entry item);
+      for (int k = 0; k < item.unplaced.size();) begin
+        lcc_output_record record = item.unplaced[k];
+        int records = 0;
+        int requests = 0;
+        foreach (item.unplaced[j])
+        if (item.unplaced[j].reason == record.reason && item.unplaced[j].length == record.length)
+          records++;
+        foreach (item.queue[i])
+        if (item.queue[i].reject_mask[record.reason] && item.queue[i].request.length == record.length)
+          requests++;
+        if (requests > records) begin
+          k++;
+          continue;
+        end
+        if (requests < records)
+          error($sformatf(
+                "%0d requests left for %0d rejects like %s", requests, records, record.sprint()));
+        for (int i = item.queue.size() - 1; i >= 0; i--)
+        if (item.queue[i].reject_mask[record.reason] && item.queue[i].request.length == record.length)
+          item.queue.delete(i);
+        for (int j = item.unplaced.size() - 1; j >= 0; j--)
+        if (item.unplaced[j].reason == record.reason && item.unplaced[j].length == record.length)
+          item.unplaced.delete(j);
+        k = 0;
+      end
+    endfunction
+
+    // A queued request that allows an unplaced reject and is passed over by
+    // a later answer of its connection is the one that reject answered.
+    function bit take_unplaced(lcc_conn_entry item, lcc_expected expected);
+      foreach (item.unplaced[k]) begin
+        if (expected.reject_mask[item.unplaced[k].reason] &&
+            expected.request.length == item.unplaced[k].length) begin
+          item.unplaced.delete(k);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Queued requests ahead of an answer of another length that unplaced
+    // rejects answered.
+    function void drop_unplaced_heads(lcc_conn_entry item, int length);
+      while (item.queue.size() != 0 && item.queue[0].request.length != length &&
+             take_unplaced(item, item.queue[0])) void'(item.queue.pop_front());
+    endfunction
+
+    // requests the connection holds, without those unplaced rejects answered
+    function int queued_count(lcc_conn_entry item);
+      return item.queue.size() - item.unplaced.size();
     endfunction
 
     // A grant or WINDOW reject answers the head of the connection's queue.
@@ -1510,6 +1584,7 @@ package lcc_tb_pkg;
       while (item.queue.size() != 0 && item.queue[0].reject_mask != 0 &&
              item.queue[0].request.length != record.length) begin
         lcc_expected moved = item.queue.pop_front();
+        if (take_unplaced(item, moved)) continue;
         moved.may_queue = 0;
         item.immediate.push_back(moved);
       end
@@ -1525,6 +1600,7 @@ package lcc_tb_pkg;
       end
       if (!head.may_queue) error($sformatf("%s for a request rejected at once", record.sprint()));
       pop_queue(item);
+      place_rejects(item);
       if (item.loose) return;
       trim_history(item);
       release_states(item.candidates, record, head, next, reasons);
@@ -1574,6 +1650,8 @@ package lcc_tb_pkg;
           trial_late = 0;
           if (try_release(trial, profiles[p], record, head, why)) begin
             if (!trial_late) all_late = 0;
+            // feedback held behind this release may follow later ones too
+            if (trial.deferred.size() != 0) next.push_back(trial.copy());
             foreach (trial.deferred[j])
             void'(lcc_ref_model::apply_feedback(trial, trial.deferred[j]));
             trial.deferred.delete();
@@ -1777,6 +1855,42 @@ package lcc_tb_pkg;
         foreach (others[i]) item.candidates.push_back(others[i]);
         prune_duplicates(item);
       end
+      foreach (entries[conn]) begin
+        lcc_conn_entry item = entries[conn];
+        if (item.candidates.size() != 0 && item.candidates[0].class_id == class_id)
+          reconsider_arrivals(item, previous_profile[class_id], candidate);
+      end
+    endfunction
+
+    // Requests whose handshake shortly precedes the write response may be
+    // checked on arrival with the new profile instead of the old one.
+    function void reconsider_arrivals(lcc_conn_entry item, lcc_profile old_profile,
+                                      lcc_profile new_profile);
+      bit [15:0] queue_decided = (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
+      lcc_expected kept[$];
+      foreach (item.queue[i]) begin
+        lcc_expected expected = item.queue[i];
+        if (cycle - expected.request.cycle > APPLY_WINDOW_CYCLES) continue;
+        if (expected.request.length > new_profile.cwnd_min)
+          expected.reject_mask[REJECT_OVERSIZE] = 1;
+        else if (new_profile.pending_limit < old_profile.pending_limit)
+          expected.reject_mask[REJECT_PENDING] = 1;
+      end
+      foreach (item.immediate[i]) begin
+        lcc_expected expected = item.immediate[i];
+        int position = 0;
+        foreach (item.queue[j]) if (item.queue[j].request.id < expected.request.id) position++;
+        if (cycle - expected.request.cycle <= APPLY_WINDOW_CYCLES && expected.reject_mask != 0 &&
+            (expected.reject_mask & ~queue_decided) == 0 &&
+            expected.request.length <= new_profile.cwnd_min &&
+            position < new_profile.pending_limit) begin
+          expected.may_queue = 1;
+          item.queue.insert(position, expected);
+        end else begin
+          kept.push_back(expected);
+        end
+      end
+      item.immediate = kept;
     endfunction
 
     // The effect of an OPEN or CLOSE on each state.
@@ -1994,7 +2108,7 @@ package lcc_tb_pkg;
                                       lcc_conn_record record);
       lcc_profile profiles[$];
       lcc_profile profile = active_profile[state.class_id];
-      int pending = item.queue.size();
+      int pending = queued_count(item);
       bit bounded_match = 0;
       bit [1:0] state_low, state_high;
       if (record.active() != state.active) return "active";
@@ -2087,7 +2201,8 @@ package lcc_tb_pkg;
 
     function void final_checks();
       foreach (entries[conn]) begin
-        if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0)
+        if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0 ||
+            entries[conn].unplaced.size() != 0)
           error($sformatf(
                 "conn %0d: %0d queued and %0d immediate answers missing",
                 conn,

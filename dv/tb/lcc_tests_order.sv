@@ -44,6 +44,46 @@ class test_pending_same_length extends lcc_directed_test;
   endtask
 endclass
 
+// As above, but the PENDING reject follows two queued requests directly, so
+// nothing tells at once which of the two requests of its length it
+// answers. The grants that follow decide it.
+class test_pending_equal_lengths extends lcc_directed_test;
+  localparam int CONN = 42;
+  localparam int CLASS_ID = 1;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    apply_checked(CLASS_ID, fixed_window(6000, 2));
+    open_checked(CONN, CLASS_ID);
+    env.ready_mode = READY_LOW;
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    env.wait_inputs_sent();
+    env.wait_cycles(100);
+    // queued, queued, then PENDING with the first one's length
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    void'(env.send_request(CONN, 1700, CLASS_ID));
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    env.wait_inputs_sent();
+    env.wait_cycles(100);
+    env.ready_mode = READY_ALWAYS;
+    wait_outputs(CONN, KIND_GRANT, 2);
+    env.wait_cycles(100);
+    check(count_outputs(CONN, KIND_REJECT, REJECT_PENDING) == 1, $sformatf(
+          "%0d PENDING rejects, expected 1", count_outputs(CONN, KIND_REJECT, REJECT_PENDING)));
+    send_ack(CONN, 0, 4000, 5000);
+    env.wait_answered();
+    check(count_outputs(CONN, KIND_GRANT) == 4, $sformatf(
+          "%0d grants, expected 4", count_outputs(CONN, KIND_GRANT)));
+    env.check_connection(CONN);
+    check_exact(CONN);
+    expect_counter(COUNT_TX_PENDING, 1);
+  endtask
+endclass
+
 // A request of the wrong class meets a close of its connection. The
 // request is offered at each offset from the start of the close, so its
 // handshake falls before, with and after the CMD_CTRL write, and each one
@@ -102,6 +142,10 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
   case (name)
     "pending_same_length": begin
       test_pending_same_length item = new(env);
+      return item;
+    end
+    "pending_equal_lengths": begin
+      test_pending_equal_lengths item = new(env);
       return item;
     end
     "close_arrival_race": begin

@@ -9,4 +9,5 @@ $(call lcc_test,$(1),tb_top,$(LCC_ORDER_FILES),+TEST=$(2) $(3),LCC_SYSTEM_TESTS 
 endef
 
 $(eval $(call lcc_order_test,top_pending_same_length,pending_same_length,,))
+$(eval $(call lcc_order_test,top_pending_equal_lengths,pending_equal_lengths,,))
 $(eval $(call lcc_order_test,top_close_arrival_race,close_arrival_race,,))
