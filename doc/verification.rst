@@ -213,17 +213,34 @@ pending_equal_lengths   a PENDING reject that fits two queued requests of one
                         length, decided by the grants that follow
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
                         write, answered CLASS or INACTIVE
+random_classes_*        closed-loop traffic on 24 connections of all eight
+                        classes, each class on a random profile, a random
+                        class given a new random profile every 300 to 1,500
+                        cycles, malformed feedback, bad requests, output
+                        backpressure, a close and reopen; seeds 21 and 22
+release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
+                        67.1 ms, taken after a time step to 50 us before it,
+                        with other connections granted meanwhile
+apply_latency           feedback window latency of every event at full load
+                        on both streams while class 2 flips between two
+                        profiles every 100 to 500 cycles
 ======================  =====================================================
 
 Known failures
 --------------
 
-In the last ``make test`` run every top-level test passed, among them
-top_pace_spacing and top_random_seed1, whose paced grants all carry
-next_release with the reset LEAD of 256, and top_fb_grant_same_cycle, which
-takes a held grant in the cycle of a feedback handshake of its connection.
-The system tests that fail are listed with their figures in the system
-results and in the README's known issues.
+In the last run of the top-level tests every test passed except
+top_apply_latency, top_random_classes_seed1 and top_random_classes_seed2.
+Among those that passed are top_pace_spacing and top_random_seed1, whose
+paced grants all carry next_release with the reset LEAD of 256, and
+top_fb_grant_same_cycle, which takes a held grant in the cycle of a
+feedback handshake of its connection.
+
+The three failing tests stop on the store's checker at the first feedback
+event that reaches its window update more than 12 cycles after its
+handshake, shortly after a profile apply (17 cycles in top_apply_latency
+and in top_random_classes_seed1). The system tests that fail are listed
+with their figures in the system results and in the README's known issues.
 
 Design review coverage
 ----------------------

@@ -1,4 +1,5 @@
 import lcc_tb_pkg::*;
+import lcc_plant_pkg::*;
 
 // Two PENDING rejects behind a held output, the second for a request of
 // the same length as an earlier one that was queued. At each arrival the
@@ -138,6 +139,276 @@ class test_close_arrival_race extends lcc_directed_test;
   endtask
 endclass
 
+// Closed-loop random traffic with all eight classes open at once, each on
+// its own random profile, and a new random profile applied to one class
+// after another while the traffic runs. Malformed feedback, bad requests,
+// output backpressure and a close and reopen come on top.
+class test_random_classes extends lcc_network_test;
+  localparam int RUN_CYCLES = 40000;
+  localparam int FIRST_CONN = 100;
+  localparam int CONNS_PER_CLASS = 3;
+
+  int applies;
+
+  function new(lcc_env env);
+    super.new(env);
+    plant.ecn_threshold = 16 * 1024;
+    plant.trim_threshold = TRIM_EN ? 64 * 1024 : 32'hffff_ffff;
+    plant.reorder_percent = 5;
+    bad_request_percent = 3;
+    transport.unanswered_limit = 10;
+    transport.length_min = 64;
+    transport.length_max = 8192;
+  endfunction
+
+  // CWND_MIN stays below the largest length, so a request of LENGTH_MAX is
+  // always OVERSIZE, and PATH_COUNT never falls below `paths_at_least`, so
+  // that acknowledgements in flight keep a valid path.
+  function lcc_profile random_profile(int paths_at_least);
+    lcc_profile profile = new();
+    profile.cwnd_min = 22'($urandom_range(9000, 6000));
+    profile.cwnd_max = 22'(profile.cwnd_min) << $urandom_range(8, 2);
+    profile.cwnd_init = 22'($urandom_range(profile.cwnd_max, profile.cwnd_min));
+    profile.ai_step = 16'($urandom_range(8192, 512));
+    profile.rtt_target = 20'($urandom_range(16000, 6000));
+    profile.srtt_shift = 3'($urandom_range(4, 2));
+    profile.ecn_shift = 3'($urandom_range(5, 3));
+    profile.outlier = 4'($urandom_range(12, 4));
+    profile.md_max = 8'($urandom_range(192, 32));
+    profile.trim_md = 8'($urandom_range(128, 16));
+    profile.gain_d = 16'($urandom_range(1024, 64));
+    profile.gain_e = 16'($urandom_range(65535, 4096));
+    profile.min_window = 16'($urandom_range(20000, 50));
+    profile.pace_min = 32'($urandom_range(2000, 200));
+    profile.pace_max = 32'($urandom_range(6553600, 65536));
+    profile.weight = 8'($urandom_range(8, 1));
+    profile.path_count = 5'($urandom_range(NUM_PATHS, paths_at_least));
+    profile.pending_limit = 12'($urandom_range(16, 3));
+    profile.score_init = 4'($urandom_range(12, 2));
+    profile.ack_step = 4'($urandom_range(3, 1));
+    profile.ecn_penalty = 4'($urandom_range(4, 1));
+    profile.trim_penalty = 4'($urandom_range(6, 1));
+    profile.bad_limit = 3'($urandom_range(5, 2));
+    return profile;
+  endfunction
+
+  virtual function int oversize_conn();
+    return open_conns[$urandom_range(open_conns.size()-1)];
+  endfunction
+
+  task apply_random(int class_id);
+    int paths = env.scoreboard.active_profile[class_id].used_paths();
+    apply_checked(class_id, random_profile(paths));
+    applies++;
+  endtask
+
+  task body();
+    int start;
+    int reopen_at = $urandom_range(RUN_CYCLES / 2, RUN_CYCLES / 8);
+    bit reopened = 0;
+    env.ready_mode = READY_RANDOM;
+    env.ready_percent = 70;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) apply_random(class_id);
+    for (int i = 0; i < NUM_CLASSES * CONNS_PER_CLASS; i++) begin
+      int conn = FIRST_CONN + 29 * i;
+      int class_id = i % NUM_CLASSES;
+      open_checked(conn, class_id);
+      transport.add(conn, class_id, -1);
+    end
+    traffic = 1;
+    start   = env.cycle;
+    while (env.cycle - start < RUN_CYCLES) begin
+      env.wait_cycles($urandom_range(1500, 300));
+      apply_random($urandom_range(NUM_CLASSES - 1));
+      if (!reopened && env.cycle - start >= reopen_at) begin
+        int conn = open_conns[$urandom_range(open_conns.size()-1)];
+        close_checked(conn);
+        env.wait_cycles($urandom_range(40));
+        open_checked(conn, class_of[conn]);
+        reopened = 1;
+      end
+    end
+    env.ready_mode = READY_ALWAYS;
+    drain();
+    env.wait_cycles(200);
+    foreach (open_conns[i]) env.check_connection(open_conns[i]);
+    $display("random classes: %0d applies, %0d grants and %0d rejects checked", applies,
+             env.scoreboard.grants, env.scoreboard.rejects);
+    check(env.scoreboard.grants > 2000, $sformatf("only %0d grants", env.scoreboard.grants));
+    check(applies > RUN_CYCLES / 2000, $sformatf("only %0d applies", applies));
+  endtask
+endclass
+
+// A release more than the coarse wheel's 67.1 ms ahead. A fixed pace of
+// 8000 ns a byte puts the second request of connection 50 about 72 ms after
+// the first, so its pacing node waits in the overflow list. Other
+// connections are granted meanwhile, time jumps to just before the release,
+// and the grant must leave at its next_release.
+class test_release_beyond_horizon extends lcc_directed_test;
+  localparam int SLOW_CONN = 50;
+  localparam int SLOW_CLASS = 3;
+  localparam int SLOW_LENGTH = 9000;
+  localparam longint unsigned SLOW_PACE_NS = 8000;
+  localparam int OTHER_FIRST = 60;
+  localparam int OTHER_CONNS = 6;
+  localparam longint unsigned APPROACH_NS = 50000;
+  localparam int OTHER_LATENCY_CYCLES = 1000;
+  localparam int CATCH_UP_CYCLES = 18 * 16 + 3 * 16 + 4000;
+
+  int request_cycle[int][$];
+  int worst_other;
+  lcc_output_record slow_grants[$];
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    request_cycle[request.conn].push_back(request.cycle);
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.conn == SLOW_CONN) begin
+      if (record.kind == KIND_GRANT) slow_grants.push_back(record);
+    end else if (request_cycle.exists(record.conn) && request_cycle[record.conn].size() != 0) begin
+      int latency = record.cycle - request_cycle[record.conn].pop_front();
+      if (latency > worst_other) worst_other = latency;
+    end
+  endfunction
+
+  // a few requests on every other connection, each answered in time
+  task other_traffic(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      for (int i = 0; i < OTHER_CONNS; i++)
+      void'(env.send_request(OTHER_FIRST + i, 64 + $urandom_range(1400), 0));
+      env.wait_inputs_sent();
+      env.wait_cycles(200);
+    end
+  endtask
+
+  task body();
+    lcc_profile slow = new();
+    lcc_conn_entry slow_entry;
+    bit [31:0] due;
+    longint unsigned ahead;
+    slow.pace_min = 32'(SLOW_PACE_NS << 16);
+    slow.pace_max = 32'(SLOW_PACE_NS << 16);
+    apply_checked(SLOW_CLASS, slow);
+    open_checked(SLOW_CONN, SLOW_CLASS);
+    for (int i = 0; i < OTHER_CONNS; i++) open_checked(OTHER_FIRST + i, 0);
+    void'(env.send_request(SLOW_CONN, SLOW_LENGTH, SLOW_CLASS));
+    wait_outputs(SLOW_CONN, KIND_GRANT, 1);
+    void'(env.send_request(SLOW_CONN, SLOW_LENGTH, SLOW_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(100);
+    // the model's next_release after the first grant
+    slow_entry = env.scoreboard.entry(SLOW_CONN);
+    due = slow_entry.candidates[0].next_release;
+    ahead = 64'(due - env.engine_time[31:0]);
+    $display("beyond horizon: next_release %0d, %0d ns ahead", due, ahead);
+    check(ahead > 4096 * 16384, $sformatf("next_release only %0d ns ahead", ahead));
+    other_traffic(8);
+    check(slow_grants.size() == 1, "the slow connection granted before its time");
+    env.jump_time(ahead - APPROACH_NS);
+    env.wait_cycles(CATCH_UP_CYCLES);
+    other_traffic(4);
+    while (slow_grants.size() < 2 && env.engine_time < longint'(due) + 2 * APPROACH_NS)
+      env.wait_cycles(16);
+    check(slow_grants.size() == 2, "the release beyond the horizon never came");
+    if (slow_grants.size() == 2) begin
+      lcc_output_record grant = slow_grants[1];
+      bit [31:0] left = due - grant.engine_time[31:0];
+      $display("beyond horizon: grant %s left %0d ns before its release", grant.sprint(),
+               $signed(left));
+      check(grant.release_time == due[18:0], $sformatf(
+            "release field %h, next_release %0d", grant.release_time, due));
+      check(!left[31] && left <= 16 + env.scoreboard.lead, $sformatf(
+            "grant left %0d ns before its release time", $signed(left)));
+    end
+    $display("beyond horizon: other connections answered within %0d cycles", worst_other);
+    check(worst_other <= OTHER_LATENCY_CYCLES, $sformatf(
+          "another connection waited %0d cycles for its answer", worst_other));
+    env.wait_answered();
+    env.check_connection(SLOW_CONN);
+    for (int i = 0; i < OTHER_CONNS; i++) env.check_connection(OTHER_FIRST + i);
+    check_exact(SLOW_CONN);
+  endtask
+endclass
+
+// Feedback latency across profile applies. Connections of class 2 take
+// grants and acknowledgements at full load on both streams while class 2
+// flips between two profiles every few hundred cycles. Every feedback
+// event's window must become final within 12 cycles of its handshake.
+class test_apply_latency extends lcc_system_test;
+  localparam int CONNECTIONS = 64;
+  localparam int CLASS_ID = 2;
+  localparam int RUN_CYCLES = 30000;
+  localparam int LIMIT_CYCLES = 12;
+  lcc_latency_meter meter;
+  lcc_profile profiles[2];
+  int applies;
+
+  function new(lcc_env env);
+    super.new(env);
+    meter = new();
+    env.add_observer(meter);
+    closed_loop = 0;
+    harmless_fill = 1;
+    same_conn_percent = 10;
+    request_depth = 4;
+    feedback_depth = 4;
+    profiles[0] = new();
+    profiles[1] = new();
+    profiles[1].cwnd_max = 200000;
+    profiles[1].cwnd_init = 32768;
+    profiles[1].ai_step = 2048;
+    profiles[1].rtt_target = 2500;
+    profiles[1].md_max = 64;
+    profiles[1].pace_min = 1000;
+    profiles[1].pace_max = 3276800;
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    super.on_cycle(cycle);
+    if (env.in_reset || !traffic) return;
+    while (env.request_queue.size() < request_depth)
+    void'(env.send_request(
+        open_conns[$urandom_range(CONNECTIONS-1)], $urandom_range(LENGTH_MAX, 64), CLASS_ID
+    ));
+  endfunction
+
+  task body();
+    int start;
+    for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, CLASS_ID);
+    meter.reset();
+    traffic = 1;
+    start   = env.cycle;
+    while (env.cycle - start < RUN_CYCLES) begin
+      env.wait_cycles($urandom_range(500, 100));
+      apply_checked(CLASS_ID, profiles[(applies+1)%2]);
+      applies++;
+    end
+    traffic = 0;
+    harmless_fill = 0;
+    same_conn_percent = 0;
+    drain();
+    env.wait_cycles(100);
+    meter.latency.print();
+    $display("apply latency: %0d applies, %0d feedback events, worst %0d cycles", applies,
+             meter.latency.samples, meter.latency.maximum);
+    check(applies >= RUN_CYCLES / 1000, $sformatf("only %0d applies", applies));
+    check(meter.latency.samples != 0, "no feedback event reached the store probe");
+    check(meter.latency.maximum <= LIMIT_CYCLES, $sformatf(
+          "feedback latency reaches %0d cycles, above %0d", meter.latency.maximum, LIMIT_CYCLES));
+    check(meter.unmatched == 0, $sformatf(
+          "%0d store probe pulses matched no accepted feedback record", meter.unmatched));
+    check(meter.waiting() == 0, $sformatf(
+          "%0d valid feedback events never reached the store probe", meter.waiting()));
+    foreach (open_conns[i]) env.check_connection(open_conns[i]);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env);
   case (name)
     "pending_same_length": begin
@@ -150,6 +421,18 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "close_arrival_race": begin
       test_close_arrival_race item = new(env);
+      return item;
+    end
+    "random_classes": begin
+      test_random_classes item = new(env);
+      return item;
+    end
+    "release_beyond_horizon": begin
+      test_release_beyond_horizon item = new(env);
+      return item;
+    end
+    "apply_latency": begin
+      test_apply_latency item = new(env);
       return item;
     end
     default: return null;

@@ -11,3 +11,7 @@ endef
 $(eval $(call lcc_order_test,top_pending_same_length,pending_same_length,,))
 $(eval $(call lcc_order_test,top_pending_equal_lengths,pending_equal_lengths,,))
 $(eval $(call lcc_order_test,top_close_arrival_race,close_arrival_race,,))
+$(eval $(call lcc_order_test,top_random_classes_seed1,random_classes,+SEED=21,))
+$(eval $(call lcc_order_test,top_random_classes_seed2,random_classes,+SEED=22,))
+$(eval $(call lcc_order_test,top_release_beyond_horizon,release_beyond_horizon,,))
+$(eval $(call lcc_order_test,top_apply_latency,apply_latency,+SEED=31,))

@@ -79,16 +79,18 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.879 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
+| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 17, test stopped at the first event above 12 | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-All 90 unit and top-level tests pass, and the seven system tests fail as
-listed below. The system results manual defines each measurement. The
-formal proofs of the store's forwarding slots (two configurations, one
-unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
-output merge's credits hold.
+Of the 97 unit and top-level tests, all pass but top_apply_latency,
+top_random_classes_seed1 and top_random_classes_seed2, and four of the seven
+system tests fail, all as listed below. The system results manual defines
+each measurement. The formal proofs of the store's forwarding slots (two
+configurations, one unbounded and one bounded at 20 cycles), the skid
+buffer, the FIFO and the output merge's credits hold.
 
 ## Known issues
 
@@ -99,7 +101,7 @@ output merge's credits hold.
 | Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
-| Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (17 cycles in the first two). |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
