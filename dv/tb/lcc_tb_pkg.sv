@@ -488,9 +488,11 @@ package lcc_tb_pkg;
     bit              [21:0] ai_count;
     bit              [23:0] srtt;
     bit              [19:0] min_rtt;
-    bit              [15:0] min_start;
+    // untruncated, in units of 1,024 ns
+    longint                 min_start;
     bit              [15:0] ecn_fraction;
-    bit              [23:0] last_decrease;
+    // untruncated, ns
+    longint                 last_decrease;
     bit              [31:0] next_release;
     bit              [31:0] pace;
     bit              [15:0] slot               [16];
@@ -705,16 +707,16 @@ package lcc_tb_pkg;
       bit [21:0] cwnd_pre;
       bit [23:0] srtt_new;
       bit [19:0] min_rtt_new;
-      bit [15:0] min_start_new;
+      longint min_start_new;
       bit [15:0] ecn_new;
       bit [21:0] cwnd_new;
       bit [21:0] ai_new;
-      bit [23:0] last_decrease_new;
+      longint last_decrease_new;
       bit [21:0] credit;
       longint unsigned excess, x_d, x_e, x, e, p, a;
       bit eligible;
       bit marked;
-      bit [15:0] window_now;
+      longint window_now;
       bit [15:0] slot_value;
       int slot_index;
       bit [3:0] score, epoch, trim;
@@ -735,8 +737,8 @@ package lcc_tb_pkg;
         if (event_item.sample < rtt_floor(profile)) begin
           state.fb_counts[COUNT_RTT_FLOOR-13]++;
         end else begin
-          window_now = event_item.event_time[25:10];
-          if (state.min_rtt == 0 || 16'(window_now - state.min_start) >= profile.min_window) begin
+          window_now = longint'(event_item.event_time >> 10);
+          if (state.min_rtt == 0 || window_now - state.min_start >= longint'(profile.min_window)) begin
             min_rtt_new   = r;
             min_start_new = window_now;
           end else if (r < state.min_rtt) begin
@@ -774,7 +776,7 @@ package lcc_tb_pkg;
       else if (marked) x = min_u64(profile.md_max, x_d + x_e);
       else x = min_u64(profile.md_max, x_d);
       eligible = srtt_pre == 0 ||
-          24'(event_item.event_time[23:0] - state.last_decrease) >= (srtt_pre >> 4);
+          longint'(event_item.event_time) - state.last_decrease >= longint'(srtt_pre >> 4);
       if (feedback.acked_bytes > state.inflight) begin
         state.fb_counts[COUNT_FB_ACKED_CLAMP-13]++;
         credit = state.inflight;
@@ -787,7 +789,7 @@ package lcc_tb_pkg;
         longint unsigned cut = (longint'(cwnd_pre) * (256 - x)) >> 8;
         cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
         ai_new = 0;
-        last_decrease_new = event_item.event_time[23:0];
+        last_decrease_new = longint'(event_item.event_time);
       end else if (is_ack && !marked && x == 0 &&
                    (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
         a = longint'(state.ai_count) + credit;
@@ -867,7 +869,7 @@ package lcc_tb_pkg;
       state.min_rtt = 0;
       state.min_start = 0;
       state.ecn_fraction = 0;
-      state.last_decrease = command_time[23:0] - 24'h80_0000;
+      state.last_decrease = longint'(command_time) - (longint'(1) << 23);
       state.next_release = command_time[31:0];
       state.pace = profile.pace_min;
       foreach (state.slot[i]) state.slot[i] = 16'(profile.score_init);
@@ -929,6 +931,7 @@ package lcc_tb_pkg;
     // states a READ may show besides the current ones
     bit               read_open;
     int               read_cycle;
+    longint unsigned  read_time;
     lcc_conn_state    read_alternatives      [$];
   endclass
 
@@ -1366,8 +1369,10 @@ package lcc_tb_pkg;
           end
           if (state.deferred.size() == 0) begin
             lcc_conn_state now = state.copy();
-            void'(lcc_ref_model::apply_feedback(now, use_item));
-            check_bounds(now, profiles[p], "feedback");
+            // a dropped event leaves cwnd and pace as stored, which the bounds
+            // of a newer profile need not contain
+            if (lcc_ref_model::apply_feedback(now, use_item))
+              check_bounds(now, profiles[p], "feedback");
             next.push_back(now);
           end
         end
@@ -1746,13 +1751,20 @@ package lcc_tb_pkg;
         end else begin
           longint unsigned base = low + DECISION_LATENCY_NS;
           longint unsigned offset = 19'(record.release_time - base[18:0]);
-          longint unsigned decision = low + offset;
-          if (decision <= high && max_time32(
-                  next_release, 32'(decision + DECISION_LATENCY_NS)
-              ) == 32'(decision + DECISION_LATENCY_NS)) begin
-            release_time = 32'(decision + DECISION_LATENCY_NS);
-            found = 1;
-            state.release_lower = decision;
+          // a window longer than the field's range holds one decision time
+          // every 2^19 ns, and the earliest one past next_release is taken
+          for (
+              longint unsigned decision = low + offset;
+              !found && decision <= high;
+              decision += longint'(1) << RELEASE_FIELD_WIDTH
+          ) begin
+            if (max_time32(
+                    next_release, 32'(decision + DECISION_LATENCY_NS)
+                ) == 32'(decision + DECISION_LATENCY_NS)) begin
+              release_time = 32'(decision + DECISION_LATENCY_NS);
+              found = 1;
+              state.release_lower = decision;
+            end
           end
         end
         if (!found) begin
@@ -1946,6 +1958,7 @@ package lcc_tb_pkg;
         // the READ may come before feedback that follows its write
         item.read_open  = 1;
         item.read_cycle = cycle;
+        item.read_time  = engine_time;
         item.read_alternatives.delete();
         return;
       end
@@ -2104,6 +2117,13 @@ package lcc_tb_pkg;
       end
     endfunction
 
+    // A READ shows min_rtt 0 once its window started 2^15 units before it.
+    function bit [19:0] read_min_rtt(lcc_conn_state state, longint unsigned read_time);
+      if (state.min_rtt != 0 && longint'(read_time >> 10) - state.min_start >= (longint'(1) << 15))
+        return 0;
+      return state.min_rtt;
+    endfunction
+
     function string record_difference(int conn, lcc_conn_entry item, lcc_conn_state state,
                                       lcc_conn_record record);
       lcc_profile profiles[$];
@@ -2144,7 +2164,7 @@ package lcc_tb_pkg;
         return "pace";
       end
       if (record.inflight() != state.inflight) return "inflight";
-      if (record.min_rtt() != state.min_rtt) return "min_rtt";
+      if (record.min_rtt() != read_min_rtt(state, item.read_time)) return "min_rtt";
       if (record.data[4][31:20] != 0) return "CONN_DATA4 upper bits";
       if (record.ecn_fraction() != state.ecn_fraction) return "ecn_fraction";
       if (record.ai_count_low() != state.ai_count[15:0]) return "ai_count";
