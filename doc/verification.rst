@@ -89,9 +89,18 @@ produce and removes those that an output record or a READ contradicts.
   bounded. ``check_exact`` in a
   directed test fails when that happens.
 
+The model keeps last_decrease and min_start as untruncated times, and a
+READ shows min_rtt as 0 once its window started 2^15 units of 1,024 ns
+before the READ. This is what the scrub of stored times makes of them, so
+that an idle connection or a forward time step beyond a stored time's range
+is judged as if the time were never truncated. next_release is still kept
+in 32 bits and compared within 2^31 ns.
+
 Release times are checked against the model's next_release. A grant's
 release equals next_release, or equals ``T + 64`` for a decision time ``T``
-between the request's arrival and the grant's handshake. The model then
+between the request's arrival and the grant's handshake. When that span is
+longer than the release field's 2^19 ns, the earliest decision time that
+fits the field and lies past next_release is taken. The model then
 advances next_release bit-exactly with the connection's pace. Directed and
 random tests also require a paced grant to carry exactly next_release, as
 the Pacing lead rule states. A grant counts as paced when LEAD has its reset
@@ -213,6 +222,10 @@ pending_equal_lengths   a PENDING reject that fits two queued requests of one
                         length, decided by the grants that follow
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
                         write, answered CLASS or INACTIVE
+close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
+                        requests under feedback load, and an OPEN as soon as
+                        the close is done; none from more than 16 cycles
+                        before the OPEN write may join the new connection
 random_classes_*        closed-loop traffic on 24 connections of all eight
                         classes, each class on a random profile, a random
                         class given a new random profile every 300 to 1,500
@@ -224,23 +237,43 @@ release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
 apply_latency           feedback window latency of every event at full load
                         on both streams while class 2 flips between two
                         profiles every 100 to 500 cycles
+idle_stored_times       a connection idle for 2^24 ns plus 2 us after a
+                        decrease, then a decrease due, and another idle for
+                        2^26 ns plus 5 us after its minimum's window started,
+                        then a READ and a larger sample
+forward_step_traffic    traffic on eight connections across a forward step of
+                        2^33 ns, and a quiet connection read before and after
+                        it and given a larger sample
+backward_step_traffic   traffic across a backward step of 5 us, TIME_BACKWARD
+                        equal to the cycles spent behind engine time
 ======================  =====================================================
 
 Known failures
 --------------
 
 In the last run of the top-level tests every test passed except
-top_apply_latency, top_random_classes_seed1 and top_random_classes_seed2.
+top_apply_latency, top_random_classes_seed1, top_random_classes_seed2,
+top_idle_stored_times, top_forward_step_traffic and top_random_trim_off.
 Among those that passed are top_pace_spacing and top_random_seed1, whose
 paced grants all carry next_release with the reset LEAD of 256, and
 top_fb_grant_same_cycle, which takes a held grant in the cycle of a
 feedback handshake of its connection.
 
-The three failing tests stop on the store's checker at the first feedback
-event that reaches its window update more than 12 cycles after its
-handshake, shortly after a profile apply (17 cycles in top_apply_latency
-and in top_random_classes_seed1). The system tests that fail are listed
-with their figures in the system results and in the README's known issues.
+The first three stop on the store's checker at the first feedback event
+that reaches its window update more than 12 cycles after its handshake,
+shortly after a profile apply (28 cycles in top_apply_latency, 23 and 30 in
+the two seeds of top_random_classes). top_random_trim_off stops on the same
+check, with 32 cycles.
+
+top_idle_stored_times and top_forward_step_traffic fail until the scrub of
+stored times is built. Without it the block compares last_decrease within
+2^24 ns and min_start within 2^16 units, so after the idle it skips a
+decrease that is due and keeps an expired minimum, and a READ after the idle
+shows the old minimum. Across the forward step some releases also carry
+``T + 64`` while the model's 32-bit next_release lies ahead of ``T``.
+
+The system tests that fail are listed with their figures in the system
+results and in the README's known issues.
 
 Design review coverage
 ----------------------

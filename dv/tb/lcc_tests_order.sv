@@ -355,7 +355,6 @@ class test_apply_latency extends lcc_system_test;
     env.add_observer(meter);
     closed_loop = 0;
     harmless_fill = 1;
-    same_conn_percent = 10;
     request_depth = 4;
     feedback_depth = 4;
     profiles[0] = new();
@@ -391,7 +390,6 @@ class test_apply_latency extends lcc_system_test;
     end
     traffic = 0;
     harmless_fill = 0;
-    same_conn_percent = 0;
     drain();
     env.wait_cycles(100);
     meter.latency.print();
@@ -406,6 +404,242 @@ class test_apply_latency extends lcc_system_test;
     check(meter.waiting() == 0, $sformatf(
           "%0d valid feedback events never reached the store probe", meter.waiting()));
     foreach (open_conns[i]) env.check_connection(open_conns[i]);
+  endtask
+endclass
+
+// Two connections idle past the range of a stored time, last_decrease on
+// one and min_start on the other, and feedback follows each idle. Each idle
+// ends one range plus a little after the stored time, where a stored time
+// compared within its range looks recent although it is not. next_release
+// is left out: its stale age of 2^30 ns would take 2^27 cycles once engine
+// time follows a step at 8 ns a cycle.
+class test_idle_stored_times extends lcc_directed_test;
+  localparam int DECREASE_CONN = 70;
+  localparam int WINDOW_CONN = 71;
+  localparam longint unsigned DECREASE_RANGE_NS = longint'(1) << 24;
+  localparam longint unsigned WINDOW_RANGE_NS = longint'(1) << 26;
+  localparam int SLOW_RTT_NS = 20000;
+  localparam int FAST_RTT_NS = 5000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task idle_until(longint unsigned target);
+    env.jump_time(target - env.engine_time);
+    while (env.engine_time < target) env.wait_cycles(64);
+    env.wait_cycles(8);
+  endtask
+
+  task body();
+    longint unsigned decrease_time;
+    longint unsigned window_start;
+    open_checked(DECREASE_CONN, 0);
+    open_checked(WINDOW_CONN, 0);
+    // a sample above RTT_TARGET, then a decrease that sets last_decrease
+    send_ack(DECREASE_CONN, 0, 0, SLOW_RTT_NS);
+    send_ack(DECREASE_CONN, 0, 0, SLOW_RTT_NS);
+    decrease_time = env.engine_time;
+    // a minimum below RTT_TARGET, which starts its window
+    send_ack(WINDOW_CONN, 0, 0, FAST_RTT_NS);
+    window_start = env.engine_time;
+    env.wait_cycles(40);
+    env.check_connection(DECREASE_CONN);
+    env.check_connection(WINDOW_CONN);
+    // eligible again, although the low 24 bits say 2 us since the decrease
+    idle_until(decrease_time + DECREASE_RANGE_NS + 2000);
+    send_ack(DECREASE_CONN, 0, 0, SLOW_RTT_NS);
+    env.wait_cycles(40);
+    env.check_connection(DECREASE_CONN);
+    // expired, although the low 16 bits of the units say a few units since
+    // the window started; a READ shows min_rtt 0 before the next sample
+    idle_until(window_start + WINDOW_RANGE_NS + 5000);
+    env.check_connection(WINDOW_CONN);
+    send_ack(WINDOW_CONN, 0, 0, FAST_RTT_NS + 3000);
+    env.wait_cycles(40);
+    env.check_connection(WINDOW_CONN);
+    check_exact(DECREASE_CONN);
+    check_exact(WINDOW_CONN);
+  endtask
+endclass
+
+// Traffic on eight connections across a forward step of time_ns of 2^33
+// ns, which leaves the low 32 bits of time unchanged. Every grant is
+// acknowledged 20 us after its release, above RTT_TARGET. A ninth
+// connection takes one grant before the step and stays quiet, and is read
+// back after the step, then given a larger sample and read again, so that
+// its minimum's window start is judged across the step.
+class test_forward_step_traffic extends lcc_system_test;
+  localparam int CONNECTIONS = 8;
+  localparam int QUIET_CONN = CONNECTIONS;
+  localparam longint unsigned STEP_NS = longint'(1) << 33;
+  localparam int BEFORE_CYCLES = 12000;
+  localparam int AFTER_CYCLES = 20000;
+  int grants_after;
+  bit stepped;
+
+  function new(lcc_env env);
+    super.new(env);
+    closed_loop = 0;
+    ack_delay_ns = 20000;
+    transport.unanswered_limit = 6;
+    transport.length_min = 64;
+    transport.length_max = 9216;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (stepped && record.kind == KIND_GRANT) grants_after++;
+  endfunction
+
+  task body();
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      open_checked(conn, 0);
+      transport.add(conn, 0, -1);
+    end
+    open_checked(QUIET_CONN, 0);
+    void'(env.send_request(QUIET_CONN, 1000, 0));
+    traffic = 1;
+    env.wait_cycles(BEFORE_CYCLES);
+    env.check_connection(QUIET_CONN);
+    env.jump_time(STEP_NS);
+    stepped = 1;
+    env.wait_cycles(200);
+    env.check_connection(QUIET_CONN);
+    env.send_feedback(plant.make(13'(QUIET_CONN), 0, FB_TYPE_ACK, 0, 1, 0, env.echo_for_rtt(40000)
+                      ));
+    env.wait_cycles(200);
+    env.check_connection(QUIET_CONN);
+    env.wait_cycles(AFTER_CYCLES);
+    drain();
+    env.wait_cycles(100);
+    foreach (open_conns[i]) env.check_connection(open_conns[i]);
+    $display("forward step: %0d grants after the step", grants_after);
+    check(grants_after > 100, $sformatf("only %0d grants after the step", grants_after));
+  endtask
+endclass
+
+// Traffic across a backward step of time_ns of 5 us. Engine time holds
+// until time_ns passes it again, and TIME_BACKWARD counts every cycle
+// in between.
+class test_backward_step_traffic extends lcc_system_test;
+  localparam int CONNECTIONS = 8;
+  localparam longint unsigned STEP_NS = 5000;
+  localparam int BEFORE_CYCLES = 4000;
+  localparam int AFTER_CYCLES = 12000;
+
+  function new(lcc_env env);
+    super.new(env);
+    closed_loop = 0;
+    transport.unanswered_limit = 6;
+    transport.length_min = 64;
+    transport.length_max = 9216;
+  endfunction
+
+  task body();
+    int unsigned backward_before;
+    bit [31:0] value;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      open_checked(conn, 0);
+      transport.add(conn, 0, -1);
+    end
+    traffic = 1;
+    env.wait_cycles(BEFORE_CYCLES);
+    backward_before = env.time_backward_cycles;
+    env.force_time(env.clock_vif.time_ns - STEP_NS);
+    env.wait_cycles(AFTER_CYCLES);
+    drain();
+    env.wait_cycles(100);
+    foreach (open_conns[i]) env.check_connection(open_conns[i]);
+    env.read_counter(COUNT_TIME_BACKWARD, value);
+    $display("backward step: TIME_BACKWARD %0d, %0d cycles behind engine time", value,
+             env.time_backward_cycles - backward_before);
+    check(env.time_backward_cycles - backward_before >= STEP_NS / 3, $sformatf(
+          "only %0d cycles behind engine time", env.time_backward_cycles - backward_before));
+    check(value == env.time_backward_cycles, $sformatf(
+          "TIME_BACKWARD reads %0d, %0d cycles were behind", value, env.time_backward_cycles));
+  endtask
+endclass
+
+// A close flushes a long queue while requests of the connection keep
+// arriving, and the connection is opened again as soon as the close is
+// done. Requests whose handshake precedes the OPEN write by more than 16
+// cycles must be applied before the open and rejected INACTIVE.
+class test_close_flush_reopen extends lcc_directed_test;
+  localparam int CONN = 44;
+  localparam int CLASS_ID = 2;
+  localparam int QUEUED = 20;
+  localparam int LATE_LENGTH = 100;
+  localparam int OTHER_FIRST = 48;
+  localparam int OTHERS = 16;
+
+  int request_cycle[int];
+  int granted_cycles[$];
+  bit flushing;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    if (request.conn == CONN && request.length >= LATE_LENGTH && request.length < LATE_LENGTH + 64)
+      request_cycle[request.length] = request.cycle;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.conn == CONN && record.kind == KIND_GRANT && request_cycle.exists(record.length))
+      granted_cycles.push_back(request_cycle[record.length]);
+  endfunction
+
+  task body();
+    int open_write;
+    int stale = 0;
+    apply_checked(CLASS_ID, fixed_window(9216));
+    open_checked(CONN, CLASS_ID);
+    for (int conn = OTHER_FIRST; conn < OTHER_FIRST + OTHERS; conn++) open_checked(conn, 0);
+    for (int i = 0; i <= QUEUED; i++) void'(env.send_request(CONN, 9000 - i, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    env.wait_cycles(100);
+    flushing = 1;
+    fork
+      begin
+        close_checked(CONN);
+        flushing = 0;
+      end
+      for (int i = 0; flushing && i < 64; i++) begin
+        void'(env.send_request(CONN, LATE_LENGTH + i, CLASS_ID));
+        env.wait_cycles(2);
+      end
+      // feedback of other connections at full rate keeps the banks busy
+      while (flushing) begin
+        while (env.feedback_queue.size() < 4)
+        env.send_feedback(env.make_feedback(
+                          OTHER_FIRST + $urandom_range(
+                              OTHERS - 1
+                          ),
+                          0,
+                          FB_TYPE_ACK,
+                          0,
+                          1,
+                          0,
+                          env.echo_for_rtt(
+                              5000)
+                          ));
+        env.wait_cycles(1);
+      end
+    join
+    open_checked(CONN, CLASS_ID);
+    open_write = env.scoreboard.entry(CONN).command_cycle;
+    env.wait_answered();
+    foreach (granted_cycles[i]) if (open_write - granted_cycles[i] > 16) stale++;
+    $display("close flush reopen: %0d requests granted after the open, %0d of them %s",
+             granted_cycles.size(), stale, "more than 16 cycles before its write");
+    check(stale == 0, $sformatf(
+          "%0d requests from more than 16 cycles before the OPEN write joined the new connection",
+          stale
+          ));
+    env.check_connection(CONN);
   endtask
 endclass
 
@@ -433,6 +667,22 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "apply_latency": begin
       test_apply_latency item = new(env);
+      return item;
+    end
+    "idle_stored_times": begin
+      test_idle_stored_times item = new(env);
+      return item;
+    end
+    "forward_step_traffic": begin
+      test_forward_step_traffic item = new(env);
+      return item;
+    end
+    "backward_step_traffic": begin
+      test_backward_step_traffic item = new(env);
+      return item;
+    end
+    "close_flush_reopen": begin
+      test_close_flush_reopen item = new(env);
       return item;
     end
     default: return null;

@@ -80,14 +80,15 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.912, 1.000, 11 | `make test T=system_throughput_full_size` |
-| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 17, test stopped at the first event above 12 | `make test T=top_apply_latency` |
+| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 28, test stopped at the first event above 12 | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-Of the 97 unit and top-level tests, all pass but top_apply_latency,
-top_random_classes_seed1 and top_random_classes_seed2, and five of the eight
+Of the 101 unit and top-level tests, all pass but top_apply_latency,
+top_random_classes_seed1, top_random_classes_seed2, top_idle_stored_times,
+top_forward_step_traffic and top_random_trim_off, and seven of the eight
 system tests fail, all as listed below. The system results manual defines
 each measurement. The formal proofs of the store's forwarding slots (two
 configurations, one unbounded and one bounded at 20 cycles), the skid
@@ -98,11 +99,13 @@ buffer, the FIFO and the output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
-| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
+| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). `top_idle_stored_times` and `top_forward_step_traffic` fail on it: the model already judges last_decrease and min_start as the scrub will. |
 | Grant throughput 0.903 a cycle (0.912 at full size) against 0.95 | target missed | `system_throughput` and `system_throughput_full_size` fail. Arrival and release lose bank cycles to feedback, which takes its bank first, and the release queues hold too few nodes for a release to turn to another bank. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
-| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (17 cycles in the first two). |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
+| `top_random_trim_off` stops on the store checker | failing test | Since main's store changes were merged, the store checker stops it at cycle 3930, when feedback 149 reaches its window update 32 cycles after its handshake. It passed before that merge. Not traced. |
+| Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. `system_random_trim_off` fails with grants out of order on connection 470 with the same signature, not traced. Both passed before the store changes merged from main. |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
