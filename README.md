@@ -105,7 +105,7 @@ buffer, the FIFO and the output merge's credits hold.
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
 | Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
 | `top_random_trim_off` stops on the store checker | failing test | Since main's store changes were merged, the store checker stops it at cycle 3930, when feedback 149 reaches its window update 32 cycles after its handshake. It passed before that merge. Not traced. |
-| Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. `system_random_trim_off` fails with grants out of order on connection 470 with the same signature, not traced. Both passed before the store changes merged from main. |
+| Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. In `system_random_trim_off` connection 470 is closed at cycle 4932 and opened at cycle 5006, and a request of 6,261 bytes with its handshake at cycle 4981, 25 cycles before the OPEN write, is granted at cycle 5081. Both tests passed before the store changes merged from main. |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
