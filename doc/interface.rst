@@ -76,16 +76,61 @@ s_axil_rresp                out  2      read response
 Engine time
 -----------
 
-Engine time ``E`` is the running maximum of ``time_ns``. In every cycle
-``E(t) = max(E(t-1), time_ns(t-1))``, and ``E`` is 0 after reset. A cycle in
-which ``time_ns(t-1)`` is less than ``E(t-1)`` increments the TIME_BACKWARD
-counter and leaves ``E`` unchanged. ``E32`` denotes the low 32 bits of ``E``.
+Engine time ``E`` is the block's own copy of ``time_ns``. It never moves
+backward, and it follows a large forward step of ``time_ns`` in bounded
+increments, so that the scrub can keep the stored times of every connection
+within range (see Scrub). The increments are limited by a step credit ``K``
+of at most 2^17 ns, which grows by 8 ns in every cycle and is spent by every
+advance of ``E``.
 
-The time of a feedback event is ``E`` in the cycle after its ``s_axis_fb``
-handshake. The time of a connection command is ``E`` in the cycle after the
-write that starts it. The time of a release decision is ``E`` in the cycle in
-which its REL operation issues, which lies between the moment its pacing node
-became due and the grant's handshake on ``m_axis_txgnt``.
+After reset ``E`` is 0 and ``K`` is 2^17. In every later cycle ``t``, with
+``s = time_ns(t-1) - E(t-1)``:
+
+1. If ``time_ns(t-1)`` is less than ``E(t-1)``, then ``E(t) = E(t-1)``,
+   ``K(t) = min(2^17, K(t-1) + 8)`` and TIME_BACKWARD increments.
+2. Otherwise, if the step is unbounded in cycle ``t-1`` (below), then
+   ``E(t) = time_ns(t-1)`` and ``K(t) = K(t-1)``.
+3. Otherwise the advance is ``a = min(s, K(t-1))``, ``E(t) = E(t-1) + a``
+   and ``K(t) = min(2^17, K(t-1) - a + 8)``. TIME_STEP_LIMITED increments
+   when ``a`` is less than ``s``.
+
+The step is unbounded in every cycle before the first cycle after reset in
+which ``s_axis_fb_tready`` is 1, so ``E`` takes up the NIC's time at once
+during the reset sweep, when no connection is open. The bound applies from
+that first cycle on, whatever ``s_axis_fb_tready`` does later. ``E32``
+denotes the low 32 bits of ``E``.
+
+While ``time_ns`` advances by less than 8 ns a cycle, ``K`` stays at 2^17
+and ``E(t)`` equals ``time_ns(t-1)``. A forward step of ``S`` ns is taken
+up to 2^17 ns at once, and the rest at 8 ns a cycle, so ``E`` trails
+``time_ns`` until the difference is made up. At 2.2 ns a cycle the gap
+closes by about 5.8 ns a cycle, and a step of one second is followed in
+about 0.38 s. Meanwhile every operation uses ``E`` as its time:
+
+- Echoed timestamps taken from the NIC's clock after the step lie ahead of
+  ``E``, so their samples are dropped with FB_TS_FUTURE until ``E`` has
+  caught up.
+- Grants carry release times of ``E``, so the release time field lags the
+  transport's clock by the remaining gap, and it is ambiguous once that gap
+  exceeds 2^18 ns (see Grant).
+- Pacing follows ``E``, which runs up to 8 / 2.2 times as fast as the
+  NIC's clock while it catches up, so paced connections send faster than
+  their pace by that factor meanwhile.
+
+Each operation takes ``E`` at a fixed point as its time ``T``:
+
+==========  ==========================================================
+Operation   Time ``T``
+==========  ==========================================================
+FB          ``E`` in the cycle after the ``s_axis_fb`` handshake
+ENQ         ``E`` in the cycle in which the arrival operation issues,
+            at or after the ``s_axis_txreq`` handshake
+REL         ``E`` in the cycle in which the release operation issues,
+            which lies between the moment its pacing node became due and
+            the grant's handshake on ``m_axis_txgnt``
+CMD         ``E`` in the cycle after the CMD_CTRL write that starts it
+SCRUB       ``E`` in the cycle in which the SCRUB operation issues
+==========  ==========================================================
 
 Records
 -------
@@ -243,6 +288,69 @@ profile, so a profile change takes effect at the next operation:
 
 Operations below use only these values. An operation that writes cwnd, pace
 or srtt writes its result, which is itself within the bounds.
+
+Scrub
+^^^^^
+
+Stored times hold only low bits of engine time, so a stored time that falls
+too far behind ``E`` would compare as if it lay in the future. The scrub
+prevents this by visiting every connection once per pass with a maintenance
+operation (SCRUB) that raises each stale stored time to the oldest value
+that still compares correctly.
+
+The scrub starts at connection 0 when the reset sweep ends. The SCRUB of
+connection ``c`` becomes pending ``16 * c`` cycles after the start of a
+pass, and a pass lasts ``16 * NUM_CONN`` cycles, after which the next pass
+starts at connection 0. A pending SCRUB issues when no operation of its
+connection is in flight, in the same sense as a connection command, and
+when the maintenance client and the connection's bank are free. It holds
+no other operation. Once it has been pending for 32 cycles, it takes its
+bank from grant work and feedback. A SCRUB that has not issued 64 cycles
+after it became pending is dropped, SCRUB_SKIPPED counts it, and the
+connection is next visited one pass later. A SCRUB whose connection has no
+operation in flight during its 64 cycles is never dropped.
+
+A SCRUB runs at time ``T`` and changes nothing in a closed connection. In
+an open connection it applies these rules, each to the stored value before
+the SCRUB:
+
+==================  ===============================  ==================  =============================
+Field               Age ``a``                        Stale when          Change
+==================  ===============================  ==================  =============================
+next_release        ``(T[31:0] - next_release)``     ``2^30 <= a``       ``next_release =``
+                    ``mod 2^32``                     ``< 2^31``          ``(T[31:0] - 2^30) mod 2^32``
+last_decrease       ``(T[23:0] - last_decrease)``    ``a >= 2^22``       ``last_decrease =``
+                    ``mod 2^24``                                         ``(T[23:0] - 2^22) mod 2^24``
+min_rtt             ``(T[25:10] - min_start)``       min_rtt above 0     ``min_rtt = 0``
+                    ``mod 2^16``                     and ``a >= 2^15``
+==================  ===============================  ==================  =============================
+
+Every other field, and every field not stale, keeps its value. A SCRUB that
+changes at least one field increments SCRUB_RAISED.
+
+No operation's result depends on the scrub while the limits below hold. A
+raised next_release still lies before the time of every later operation, so
+``max(next_release, T)`` and ``max(next_release, T + 64)`` give ``T`` and
+``T + 64`` as they would with the stale value. A raised last_decrease is
+still more than 2^20 ns old, which exceeds ``srtt_pre >> 4``, so the
+connection stays eligible for a decrease. A window of 2^15 units or more has
+expired for every MIN_WINDOW of at most 2^15, and min_rtt 0 expires it as
+well. A model can therefore keep next_release, last_decrease and min_start
+as untruncated times, compare them without wrap, and leave the scrub out.
+
+A READ at time ``T`` applies the same rules to the values it returns,
+without storing them. With untruncated times, next_release therefore reads
+as ``(T[31:0] - 2^30) mod 2^32`` when it lies 2^30 ns or more before ``T``,
+and min_rtt reads as 0 when its window started 2^15 units or more before
+``T``, whether or not the scrub has visited the connection since.
+
+The scrub issues one SCRUB every 16 cycles, which is one cycle in 64 of each
+bank (1.6%). Two visits of one connection lie at most
+``16 * NUM_CONN + 63`` cycles apart (131,135 cycles, about 288 us, at 8,192
+connections), and with the step credit ``E`` advances by at most
+``2^17 + 8 * (16 * NUM_CONN + 63)`` ns between them (1,180,152 ns at 8,192
+connections). At that size next_release and last_decrease stay within half
+their range of ``E`` even when two visits in a row are dropped.
 
 Scheduling and the window rule
 ------------------------------
@@ -638,6 +746,10 @@ n   Name                Counts
 20  TIME_BACKWARD       cycles in which time_ns stepped backwards
 21  CMD_REFUSED         refused connection commands
 22  APPLY_REFUSED       refused profile applies
+23  TIME_STEP_LIMITED   cycles in which the step credit held E below
+                        time_ns (see Engine time)
+24  SCRUB_RAISED        SCRUB operations that changed a stored time
+25  SCRUB_SKIPPED       SCRUB operations dropped unissued (see Scrub)
 ==  ==================  ==================================================
 
 Reset
@@ -711,12 +823,25 @@ Limits
 ====================================  ========================================
 Limit                                 Value
 ====================================  ========================================
-stored next_release                   32 bits, compared within 2^31 ns of E
-stored last_decrease                  24 bits, compared within 2^23 ns of E
-stored min_start                      16 bits of 1,024 ns, within 2^15 units
+stored next_release                   32 bits, kept by the scrub within 2^31
+                                      ns of E
+stored last_decrease                  24 bits, kept by the scrub within 2^23
+                                      ns of E
+stored min_start                      16 bits of 1,024 ns, min_rtt cleared
+                                      by the scrub at 2^15 units
+MIN_WINDOW for the exact window rule  at most 2^15 units (see note)
 RTT sample and srtt                   below 2^20 ns
 cwnd, inflight                        below 2^22 bytes
-forward time step                     no limit in this release (see note)
+forward time step                     any size, followed 2^17 ns at once and
+                                      then 8 ns a cycle (see Engine time)
+E advance in n cycles                 at most ``2^17 + 8 * n`` ns once the
+                                      reset sweep has ended
+scrub pass                            ``16 * NUM_CONN`` cycles, one SCRUB
+                                      every 16 cycles
+scrub share of a bank                 one cycle in 64
+E advance between two visits          at most ``2^17 + 8 * (16 * NUM_CONN
+                                      + 63)`` ns, 1,180,152 ns at 8,192
+                                      connections
 largest timer rate, rto_min floor     no timers in this release
 calendar release bound                48 cycles plus 6 for each node made
                                       ready meanwhile, from the later of the
@@ -729,11 +854,15 @@ RAM macros (128 x 64), full size      608 store and pool, 928 calendar
 RAM macros, place-and-route size      64 store and pool, 256 calendar
 ====================================  ========================================
 
-The background scrub that keeps stored times within range of engine time is
-not part of this release. A connection that stays idle, or an engine time
-that steps forward, by more than one of the stored ranges above can
-therefore misjudge that stored time once. The effects are bounded: a late
-next_release delays the next grant by up to 2^31 ns, a stale last_decrease
-blocks one decrease for up to one srtt, and a stale min_start keeps a
-minimum for up to one window. The drain time of a pacing node is LEAD ns
+A MIN_WINDOW above 2^15 units is accepted, but the scrub then ends a window
+at the first visit at which it is 2^15 units old, so such a window lasts
+between 2^15 units and 2^15 units plus one pass, and the exact rule no
+longer holds. A connection whose SCRUB is dropped in many passes in a row
+(at 8,192 connections, 11 for last_decrease and more for the other times),
+which needs operations of it in flight through each of those windows, can
+misjudge a stored time once. The effects are bounded: a late next_release delays the next grant by
+up to 2^31 ns, a stale last_decrease blocks one decrease for up to one srtt,
+and a stale min_start keeps a minimum for up to one window.
+
+The drain time of a pacing node is LEAD ns
 before the start of its 16 ns slot.
