@@ -1,6 +1,7 @@
 // rtl/lcc_defs.vh is read through the include path
 +incdir+rtl
 rtl/lcc_top.v
+rtl/lcc_engine_time.v
 rtl/lcc_skid.v
 rtl/lcc_fifo.v
 rtl/lcc_ram_1r1w.v

@@ -46,20 +46,22 @@ module lcc_top #(
   localparam NUM_SOURCES = 4;
 
   // engine time
-  reg  [63:0] engine_time_reg;
-  wire        time_backward = (time_ns < engine_time_reg);
-  wire [63:0] engine_time_next = time_backward ? engine_time_reg : time_ns;
-  reg         time_backward_reg;
+  wire [63:0] engine_time;
+  wire [31:0] engine_time_next_low;
+  wire        count_time_backward;
+  wire        count_time_limited;
+  reg         time_bound_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      engine_time_reg   <= 64'd0;
-      time_backward_reg <= 1'b0;
-    end else begin
-      engine_time_reg   <= engine_time_next;
-      time_backward_reg <= time_backward;
-    end
-  end
+  lcc_engine_time u_engine_time (
+      .clk                 (clk),
+      .rst                 (rst),
+      .bounded             (time_bound_reg),
+      .time_ns             (time_ns),
+      .engine_time         (engine_time),
+      .engine_time_next_low(engine_time_next_low),
+      .count_backward      (count_time_backward),
+      .count_limited       (count_time_limited)
+  );
 
   // sweep completion
   wire admit_init_done;
@@ -67,11 +69,15 @@ module lcc_top #(
   wire calendar_init_done;
   reg  init_done_reg;
 
+  // The step bound starts with the first cycle in which the stream inputs
+  // are ready, which is one cycle after init_done_reg rises.
   always @(posedge clk) begin
     if (rst) begin
-      init_done_reg <= 1'b0;
+      init_done_reg  <= 1'b0;
+      time_bound_reg <= 1'b0;
     end else begin
-      init_done_reg <= admit_init_done & store_init_done & calendar_init_done;
+      init_done_reg  <= admit_init_done & store_init_done & calendar_init_done;
+      time_bound_reg <= init_done_reg;
     end
   end
 
@@ -98,7 +104,8 @@ module lcc_top #(
   assign count_increment = store_count_increment
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_range} << COUNT_TX_RANGE)
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_length} << COUNT_TX_LENGTH)
-                         | ({{(NUM_COUNTERS - 1) {1'b0}}, time_backward_reg} << COUNT_TIME_BACKWARD);
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, count_time_backward} << COUNT_TIME_BACKWARD)
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, count_time_limited} << COUNT_TIME_STEP_LIMITED);
 
   lcc_csr #(
       .NUM_CONN (NUM_CONN),
@@ -216,7 +223,7 @@ module lcc_top #(
       .enable (init_done_reg),
       .s_valid(s_axis_fb_tvalid),
       .s_ready(s_axis_fb_tready),
-      .s_data ({engine_time_next[TIME32_WIDTH-1:0], s_axis_fb_tdata}),
+      .s_data ({engine_time_next_low, s_axis_fb_tdata}),
       .m_valid(feedback_valid),
       .m_ready(feedback_ready),
       .m_data (feedback_data)
@@ -252,7 +259,7 @@ module lcc_top #(
       .clk           (clk),
       .rst           (rst),
       .init_done     (calendar_init_done),
-      .now_ns        (engine_time_reg),
+      .now_ns        (engine_time),
       .lead_ns       (lead_ns),
       .s_insert_valid(insert_valid),
       .s_insert_ready(insert_ready),
@@ -283,7 +290,7 @@ module lcc_top #(
       .clk               (clk),
       .rst               (rst),
       .init_done         (store_init_done),
-      .now_ns            (engine_time_reg),
+      .now_ns            (engine_time),
       .rtt_horizon       (rtt_horizon),
       .profile_select    (profile_select),
       .profile_buffer0   (profile_buffer0),

@@ -98,6 +98,13 @@ package lcc_tb_pkg;
   localparam int HORIZON_RESET = 500000;
   localparam int LEAD_RESET = 256;
 
+  // engine time step credit and the scrub's issue interval
+  localparam longint unsigned STEP_CREDIT_MAX = 64'h2_0000;
+  localparam longint unsigned STEP_CREDIT_RATE = 8;
+  localparam int SCRUB_INTERVAL = 16;
+  // cycles from a counted event to its counter in the CSR block
+  localparam int COUNTER_LAG_CYCLES = 4;
+
   // A feedback event and a release of one connection are ordered freely
   // within this many cycles of the feedback handshake.
   localparam int FB_ORDER_CYCLES = 12;
@@ -1016,6 +1023,8 @@ package lcc_tb_pkg;
         count_low[i]  = 0;
         count_high[i] = 0;
       end
+      count_high[COUNT_SCRUB_RAISED]  = 1;
+      count_high[COUNT_SCRUB_SKIPPED] = 1;
       command_busy = 1'b0;
       command_immediate = 1'b0;
       init_done = 1'b0;
@@ -1112,8 +1121,14 @@ package lcc_tb_pkg;
     endfunction
 
     // per-cycle housekeeping
-    function void tick(bit time_backward, bit output_stalled);
+    function void tick(bit time_backward, bit time_limited, bit output_stalled);
       if (time_backward) count(COUNT_TIME_BACKWARD);
+      if (time_limited) count(COUNT_TIME_STEP_LIMITED);
+      // at most one SCRUB becomes pending every 16 cycles
+      if (cycle % SCRUB_INTERVAL == 0) begin
+        count_high[COUNT_SCRUB_RAISED]++;
+        count_high[COUNT_SCRUB_SKIPPED]++;
+      end
       if (output_stalled) begin
         stall_cycles++;
         stalled_ever = 1'b1;
@@ -2018,10 +2033,22 @@ package lcc_tb_pkg;
         error($sformatf("counter %0d reads %0d, model %0d to %0d", index, value, low, high));
     endfunction
 
+    // A counter that can count in every cycle of its own read: the value
+    // read lies between the count a few cycles before the read started
+    // and the count now.
+    function void compare_running_counter(int index, bit [31:0] value, longint unsigned earlier);
+      longint unsigned low = earlier > COUNTER_LAG_CYCLES ? earlier - COUNTER_LAG_CYCLES : 0;
+      longint unsigned high = count_high[index];
+      if (low > 64'hFFFF_FFFF) low = 64'hFFFF_FFFF;
+      if (high > 64'hFFFF_FFFF) high = 64'hFFFF_FFFF;
+      if (value < low || value > high)
+        error($sformatf("counter %0d reads %0d, model %0d to %0d", index, value, low, high));
+    endfunction
+
     // A counter the test clears: forget what the candidates charged.
     function void forget_counter(int index);
       count_low[index]  = 0;
-      count_high[index] = 0;
+      count_high[index] = (index == COUNT_SCRUB_RAISED || index == COUNT_SCRUB_SKIPPED) ? 1 : 0;
       if (index >= COUNT_FB_INACTIVE && index <= COUNT_RTT_OUTLIER)
         foreach (entries[conn])
         foreach (entries[conn].candidates[i]) begin
@@ -2145,6 +2172,10 @@ package lcc_tb_pkg;
     longint unsigned            engine_time;
     longint unsigned            engine_time_before;
     int unsigned                time_backward_cycles;
+    // step credit of engine time, and whether the bound applies yet
+    longint unsigned            step_credit;
+    bit                         time_bounded;
+    bit                         time_limited;
 
     // stimulus queues and knobs
     lcc_request                 request_queue        [$];
@@ -2383,8 +2414,10 @@ package lcc_tb_pkg;
     task check_counters();
       bit [31:0] value;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
+        longint unsigned earlier = scoreboard.count_low[i];
         read_counter(i, value);
-        scoreboard.compare_counter(i, value);
+        if (i == COUNT_TIME_STEP_LIMITED) scoreboard.compare_running_counter(i, value, earlier);
+        else scoreboard.compare_counter(i, value);
       end
     endtask
 
@@ -2408,12 +2441,26 @@ package lcc_tb_pkg;
       cycle++;
       scoreboard.cycle   = cycle;
       engine_time_before = engine_time;
+      time_limited = 1'b0;
       if (clock_vif.rst) begin
         engine_time = 0;
+        step_credit = STEP_CREDIT_MAX;
+        time_bounded = 1'b0;
         time_backward_cycles = 0;
       end else begin
-        if (clock_vif.time_ns < engine_time) time_backward_cycles++;
-        engine_time = max_u64(engine_time, clock_vif.time_ns);
+        if (fb_vif.tready) time_bounded = 1'b1;
+        if (clock_vif.time_ns < engine_time) begin
+          time_backward_cycles++;
+          step_credit = min_u64(STEP_CREDIT_MAX, step_credit + STEP_CREDIT_RATE);
+        end else if (!time_bounded) begin
+          engine_time = clock_vif.time_ns;
+        end else begin
+          longint unsigned step = clock_vif.time_ns - engine_time;
+          longint unsigned advance = min_u64(step, step_credit);
+          time_limited = advance < step;
+          engine_time += advance;
+          step_credit = min_u64(STEP_CREDIT_MAX, step_credit - advance + STEP_CREDIT_RATE);
+        end
       end
       scoreboard.engine_time = engine_time;
       if (clock_vif.rst) return;
@@ -2457,7 +2504,7 @@ package lcc_tb_pkg;
       observe_axil();
       if (clock_vif.probe_valid === 1'b1)
         foreach (observers[i]) observers[i].on_window_final(cycle, clock_vif.probe_sequence);
-      scoreboard.tick(clock_vif.time_ns < engine_time_before,
+      scoreboard.tick(clock_vif.time_ns < engine_time_before, time_limited,
                       txgnt_vif.tvalid && !txgnt_vif.tready);
       foreach (observers[i]) observers[i].on_cycle(cycle);
 
