@@ -1,0 +1,89 @@
+module lcc_scrub_walk_checker #(
+    parameter NUM_BANKS  = 4,
+    parameter ADDR_WIDTH = 11
+) (
+    input wire                            clk,
+    input wire                            rst,
+    input wire                            enable,
+    input wire [           NUM_BANKS-1:0] m_scrub_valid,
+    input wire [           NUM_BANKS-1:0] m_scrub_ready,
+    input wire [           NUM_BANKS-1:0] m_scrub_urgent,
+    input wire [NUM_BANKS*ADDR_WIDTH-1:0] m_scrub_addr,
+    input wire [           NUM_BANKS-1:0] start_mask,
+    input wire                            count_skipped
+);
+
+  localparam WINDOW_CYCLES = 64;
+
+  int pending_cycles[NUM_BANKS];
+
+  reset_idle :
+  assert property (@(posedge clk) rst |=> m_scrub_valid == '0 && !count_skipped)
+  else $error("scrub pending after reset");
+
+  ready_needs_valid :
+  assert property (@(posedge clk) disable iff (rst) (m_scrub_ready & ~m_scrub_valid) == '0)
+  else $error("SCRUB issued in a bank without a pending SCRUB");
+
+  one_issue_a_cycle :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(m_scrub_ready))
+  else $error("more than one SCRUB issued in a cycle");
+
+  one_start_a_cycle :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(start_mask))
+  else $error("more than one SCRUB started in a cycle");
+
+  urgent_needs_valid :
+  assert property (@(posedge clk) disable iff (rst) (m_scrub_urgent & ~m_scrub_valid) == '0)
+  else $error("urgent without a pending SCRUB");
+
+  idle_until_enabled :
+  assert property (@(posedge clk) disable iff (rst) !enable |-> start_mask == '0)
+  else $error("scrub started before the reset sweep ended");
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    wire [ADDR_WIDTH-1:0] addr = m_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH];
+
+    held_until_issued :
+    assert property (@(posedge clk) disable iff (rst)
+        m_scrub_valid[b] && !m_scrub_ready[b] && !start_mask[b] |=> m_scrub_valid[b] && $stable(
+        addr
+    ))
+    else $error("bank %0d SCRUB withdrawn or changed before it issued", b);
+
+    urgent_after_half_window :
+    assert property (@(posedge clk) disable iff (rst)
+        m_scrub_valid[b] |-> m_scrub_urgent[b] == (pending_cycles[b] >= WINDOW_CYCLES / 2))
+    else $error("bank %0d urgent after %0d pending cycles", b, pending_cycles[b]);
+
+    within_window :
+    assert property (@(posedge clk) disable iff (rst) pending_cycles[b] < WINDOW_CYCLES)
+    else $error("bank %0d SCRUB pending beyond its window", b);
+
+    always @(posedge clk) begin
+      if (rst || start_mask[b] || !m_scrub_valid[b] || m_scrub_ready[b]) pending_cycles[b] <= 0;
+      else pending_cycles[b] <= pending_cycles[b] + 1;
+    end
+  end
+
+  skip_only_at_window_end :
+  assert property (@(posedge clk) disable iff (rst)
+      count_skipped |-> $past(|(start_mask & m_scrub_valid & ~m_scrub_ready)))
+  else $error("SCRUB counted as skipped outside the end of its window");
+
+endmodule
+
+bind lcc_scrub_walk lcc_scrub_walk_checker #(
+    .NUM_BANKS (NUM_BANKS),
+    .ADDR_WIDTH(ADDR_WIDTH)
+) u_lcc_scrub_walk_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .enable        (enable),
+    .m_scrub_valid (m_scrub_valid),
+    .m_scrub_ready (m_scrub_ready),
+    .m_scrub_urgent(m_scrub_urgent),
+    .m_scrub_addr  (m_scrub_addr),
+    .start_mask    (start_mask),
+    .count_skipped (count_skipped)
+);

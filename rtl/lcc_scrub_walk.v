@@ -1,0 +1,91 @@
+module lcc_scrub_walk #(
+    parameter NUM_CONN   = 8192,
+    parameter NUM_BANKS  = 4,
+    parameter ADDR_WIDTH = $clog2(NUM_CONN / NUM_BANKS)
+) (
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            enable,
+    output wire [           NUM_BANKS-1:0] m_scrub_valid,
+    input  wire [           NUM_BANKS-1:0] m_scrub_ready,
+    output wire [           NUM_BANKS-1:0] m_scrub_urgent,
+    output wire [NUM_BANKS*ADDR_WIDTH-1:0] m_scrub_addr,
+    output wire                            count_skipped
+);
+
+  localparam BANK_WIDTH = $clog2(NUM_BANKS);
+  localparam CONN_BITS = ADDR_WIDTH + BANK_WIDTH;
+  localparam PHASE_WIDTH = 4;
+  localparam AGE_WIDTH = 6;
+  localparam [PHASE_WIDTH-1:0] PHASE_LAST = {PHASE_WIDTH{1'b1}};
+
+  reg [PHASE_WIDTH-1:0] phase_reg;
+  reg [CONN_BITS-1:0] conn_reg;
+  reg [NUM_BANKS-1:0] pending_reg;
+  reg [ADDR_WIDTH-1:0] addr_reg[0:NUM_BANKS-1];
+  reg [AGE_WIDTH-1:0] age_reg[0:NUM_BANKS-1];
+  reg count_skipped_reg;
+
+  wire start = enable && phase_reg == {PHASE_WIDTH{1'b0}};
+  wire [BANK_WIDTH-1:0] start_bank = conn_reg[BANK_WIDTH-1:0];
+  wire [ADDR_WIDTH-1:0] start_addr = conn_reg[CONN_BITS-1:BANK_WIDTH];
+  wire [NUM_BANKS-1:0] start_mask = {{(NUM_BANKS - 1) {1'b0}}, start} << start_bank;
+
+  // A SCRUB still pending when its bank's next one starts has had its 64
+  // cycles and is dropped.
+  wire [NUM_BANKS-1:0] dropped = start_mask & pending_reg & ~m_scrub_ready;
+
+  // walk position
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= {PHASE_WIDTH{1'b0}};
+      conn_reg  <= {CONN_BITS{1'b0}};
+    end else if (enable) begin
+      phase_reg <= phase_reg + 1'b1;
+      if (phase_reg == PHASE_LAST) conn_reg <= conn_reg + 1'b1;
+    end
+  end
+
+  // pending SCRUB of each bank
+  always @(posedge clk) begin : l_pending
+    integer b;
+    if (rst) begin
+      pending_reg       <= {NUM_BANKS{1'b0}};
+      count_skipped_reg <= 1'b0;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        age_reg[b] <= {AGE_WIDTH{1'b0}};
+      end
+    end else begin
+      count_skipped_reg <= |dropped;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        if (start_mask[b]) begin
+          pending_reg[b] <= 1'b1;
+          age_reg[b]     <= {AGE_WIDTH{1'b0}};
+        end else if (m_scrub_ready[b]) begin
+          pending_reg[b] <= 1'b0;
+        end else if (pending_reg[b]) begin
+          age_reg[b] <= age_reg[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : l_addr
+    integer b;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (start_mask[b]) addr_reg[b] <= start_addr;
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
+      assign m_scrub_addr[g*ADDR_WIDTH+:ADDR_WIDTH] = addr_reg[g];
+      assign m_scrub_urgent[g] = pending_reg[g] && age_reg[g][AGE_WIDTH-1];
+    end
+  endgenerate
+
+  assign m_scrub_valid = pending_reg;
+  assign count_skipped = count_skipped_reg;
+
+endmodule
