@@ -746,10 +746,10 @@ n   Name                Counts
 20  TIME_BACKWARD       cycles in which time_ns stepped backwards
 21  CMD_REFUSED         refused connection commands
 22  APPLY_REFUSED       refused profile applies
-23  TIME_STEP_LIMITED   cycles in which the step credit held E below
+27  TIME_STEP_LIMITED   cycles in which the step credit held E below
                         time_ns (see Engine time)
-24  SCRUB_RAISED        SCRUB operations that changed a stored time
-25  SCRUB_SKIPPED       SCRUB operations dropped unissued (see Scrub)
+28  SCRUB_RAISED        SCRUB operations that changed a stored time
+29  SCRUB_SKIPPED       SCRUB operations dropped unissued (see Scrub)
 ==  ==================  ==================================================
 
 Reset

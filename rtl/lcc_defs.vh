@@ -95,10 +95,10 @@ localparam COUNT_STALE_NODE = 5'd19;
 localparam COUNT_TIME_BACKWARD = 5'd20;
 localparam COUNT_CMD_REFUSED = 5'd21;
 localparam COUNT_APPLY_REFUSED = 5'd22;
-localparam COUNT_TIME_STEP_LIMITED = 5'd23;
-localparam COUNT_SCRUB_RAISED = 5'd24;
-localparam COUNT_SCRUB_SKIPPED = 5'd25;
-localparam NUM_COUNTERS = 26;
+localparam COUNT_TIME_STEP_LIMITED = 5'd27;
+localparam COUNT_SCRUB_RAISED = 5'd28;
+localparam COUNT_SCRUB_SKIPPED = 5'd29;
+localparam NUM_COUNTERS = 30;
 
 // connection state widths
 localparam CWND_WIDTH = 22;
