@@ -42,13 +42,21 @@ module lcc_scrub_walk_checker #(
   else $error("scrub started before the reset sweep ended");
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    wire [ADDR_WIDTH-1:0] addr = m_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH];
+    wire  [ADDR_WIDTH-1:0] addr = m_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH];
+
+    // The previous values are kept in registers, because $past of a wire
+    // declared in this loop returned another iteration's value in Verilator.
+    logic                  held_last;
+    logic [ADDR_WIDTH-1:0] addr_last;
+
+    always @(posedge clk) begin
+      held_last <= !rst && m_scrub_valid[b] && !m_scrub_ready[b] && !start_mask[b];
+      addr_last <= addr;
+    end
 
     held_until_issued :
     assert property (@(posedge clk) disable iff (rst)
-        m_scrub_valid[b] && !m_scrub_ready[b] && !start_mask[b] |=> m_scrub_valid[b] && $stable(
-        addr
-    ))
+        held_last |-> m_scrub_valid[b] && addr == addr_last)
     else $error("bank %0d SCRUB withdrawn or changed before it issued", b);
 
     urgent_after_half_window :
@@ -67,8 +75,9 @@ module lcc_scrub_walk_checker #(
   end
 
   skip_only_at_window_end :
-  assert property (@(posedge clk) disable iff (rst)
-      count_skipped |-> $past(|(start_mask & m_scrub_valid & ~m_scrub_ready)))
+  assert property (@(posedge clk) disable iff (rst) count_skipped |-> $past(
+      |(start_mask & m_scrub_valid & ~m_scrub_ready)
+  ))
   else $error("SCRUB counted as skipped outside the end of its window");
 
 endmodule
