@@ -326,7 +326,10 @@ min_rtt             ``(T[25:10] - min_start)``       min_rtt above 0     ``min_r
 ==================  ===============================  ==================  =============================
 
 Every other field, and every field not stale, keeps its value. A SCRUB that
-changes at least one field increments SCRUB_RAISED.
+changes at least one field increments SCRUB_RAISED. Since OPEN sets
+last_decrease 2^23 ns in the past, the first visit after an OPEN raises it,
+and so does every visit to a connection that has not decreased its window
+in the last 2^22 ns.
 
 No operation's result depends on the scrub while the limits below hold. A
 raised next_release still lies before the time of every later operation, so
