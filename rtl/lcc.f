@@ -2,6 +2,7 @@
 +incdir+rtl
 rtl/lcc_top.v
 rtl/lcc_engine_time.v
+rtl/lcc_scrub_walk.v
 rtl/lcc_skid.v
 rtl/lcc_fifo.v
 rtl/lcc_ram_1r1w.v

@@ -33,6 +33,10 @@ module lcc_conn_store #(
     cmd_done,
     cmd_refused,
     cmd_read_data,
+    s_scrub_valid,
+    s_scrub_ready,
+    s_scrub_urgent,
+    s_scrub_addr,
     m_insert_valid,
     m_insert_ready,
     m_insert_node,
@@ -98,6 +102,11 @@ module lcc_conn_store #(
 
   `include "lcc_store_defs.vh"
 
+  input wire [NUM_BANKS-1:0] s_scrub_valid;
+  output wire [NUM_BANKS-1:0] s_scrub_ready;
+  input wire [NUM_BANKS-1:0] s_scrub_urgent;
+  input wire [NUM_BANKS*ADDR_WIDTH-1:0] s_scrub_addr;
+
   localparam INSERT_DEPTH = 64;
 
   // bank arrays
@@ -133,6 +142,9 @@ module lcc_conn_store #(
   wire [BANK_WIDTH-1:0] rel_issue_bank;
   wire [NODE_WIDTH-1:0] rel_issue_node;
   wire cmd_issue;
+  wire scrub_issue;
+  wire [BANK_WIDTH-1:0] scrub_issue_bank;
+  wire [ADDR_WIDTH-1:0] scrub_issue_addr;
   wire [NUM_BANKS-1:0] bank_rd_en;
   wire [NUM_BANKS*ADDR_WIDTH-1:0] bank_rd_addr;
 
@@ -160,6 +172,10 @@ module lcc_conn_store #(
       .s_rel_node       (s_rel_node),
       .cmd_pending      (cmd_pending),
       .cmd_conn         (cmd_conn),
+      .s_scrub_valid    (s_scrub_valid),
+      .s_scrub_ready    (s_scrub_ready),
+      .s_scrub_urgent   (s_scrub_urgent),
+      .s_scrub_addr     (s_scrub_addr),
       .out_credit_ok    (out_credit_ok[1:0]),
       .insert_free      (insert_free),
       .fb_issue         (fb_issue),
@@ -173,6 +189,9 @@ module lcc_conn_store #(
       .rel_issue_bank   (rel_issue_bank),
       .rel_issue_node   (rel_issue_node),
       .cmd_issue        (cmd_issue),
+      .scrub_issue      (scrub_issue),
+      .scrub_issue_bank (scrub_issue_bank),
+      .scrub_issue_addr (scrub_issue_addr),
       .bank_rd_en       (bank_rd_en),
       .bank_rd_addr     (bank_rd_addr)
   );
@@ -721,7 +740,10 @@ module lcc_conn_store #(
 
   // maintenance pipeline
   wire cmd_write_record;
-  wire cmd_write_all;
+  wire cmd_write_queue;
+  wire cmd_write_pacing;
+  wire cmd_write_row;
+  wire scrub_count_raised;
   wire [BANK_WIDTH-1:0] cmd_stage_bank;
   wire [ADDR_WIDTH-1:0] cmd_stage_addr;
   wire [IDENT_WIDTH-1:0] cmd_ident_new;
@@ -732,7 +754,7 @@ module lcc_conn_store #(
   wire [SCHED_WIDTH-1:0] cmd_sched_new;
   wire [HEAD_WIDTH-1:0] cmd_head_new;
   wire [POOL_WIDTH-1:0] cmd_tail_new;
-  wire [31:0] cmd_pace_min;
+  wire [63:0] cmd_pace_new;
   wire [31:0] cmd_release_new;
   wire [ROW_WIDTH-1:0] cmd_row;
 
@@ -741,50 +763,56 @@ module lcc_conn_store #(
       .NUM_PATHS(NUM_PATHS),
       .NUM_REQ  (NUM_REQ)
   ) u_maint (
-      .clk            (clk),
-      .rst            (rst),
-      .init_done      (init_done),
-      .now_ns         (now_ns[31:0]),
-      .profile_select (profile_select),
-      .profile_buffer0(profile_buffer0),
-      .profile_buffer1(profile_buffer1),
-      .s_cmd_valid    (s_cmd_valid),
-      .s_cmd_ready    (s_cmd_ready),
-      .s_cmd_op       (s_cmd_op),
-      .s_cmd_conn     (s_cmd_conn),
-      .s_cmd_class    (s_cmd_class),
-      .cmd_done       (cmd_done),
-      .cmd_refused    (cmd_refused),
-      .cmd_read_data  (cmd_read_data),
-      .op_pending     (cmd_pending),
-      .op_conn        (cmd_conn),
-      .op_issue       (cmd_issue),
-      .record_rd_data (record_rd_data),
-      .queue_rd_data  (queue_rd_data),
-      .pacing_rd_data (pacing_rd_data),
-      .write_record   (cmd_write_record),
-      .write_all      (cmd_write_all),
-      .write_bank     (cmd_stage_bank),
-      .write_addr     (cmd_stage_addr),
-      .ident_new      (cmd_ident_new),
-      .min_new        (cmd_min_new),
-      .delay_new      (cmd_delay_new),
-      .decrease_new   (cmd_decrease_new),
-      .window_new     (cmd_window_new),
-      .sched_new      (cmd_sched_new),
-      .head_new       (cmd_head_new),
-      .tail_new       (cmd_tail_new),
-      .pace_new       (cmd_pace_min),
-      .release_new    (cmd_release_new),
-      .row_new        (cmd_row),
-      .link_busy      (rel_valid_reg[2]),
-      .link_rd_data   (link_rd_data),
-      .flush_credit_ok(out_credit_ok[2]),
-      .walk_read      (walk_read),
-      .walk_data      (walk_data),
-      .walk_node      (walk_node),
-      .walk_conn      (walk_conn),
-      .walk_length    (walk_length)
+      .clk             (clk),
+      .rst             (rst),
+      .init_done       (init_done),
+      .now_ns          (now_ns[31:0]),
+      .profile_select  (profile_select),
+      .profile_buffer0 (profile_buffer0),
+      .profile_buffer1 (profile_buffer1),
+      .s_cmd_valid     (s_cmd_valid),
+      .s_cmd_ready     (s_cmd_ready),
+      .s_cmd_op        (s_cmd_op),
+      .s_cmd_conn      (s_cmd_conn),
+      .s_cmd_class     (s_cmd_class),
+      .cmd_done        (cmd_done),
+      .cmd_refused     (cmd_refused),
+      .cmd_read_data   (cmd_read_data),
+      .op_pending      (cmd_pending),
+      .op_conn         (cmd_conn),
+      .op_issue        (cmd_issue),
+      .scrub_issue     (scrub_issue),
+      .scrub_issue_bank(scrub_issue_bank),
+      .scrub_issue_addr(scrub_issue_addr),
+      .count_raised    (scrub_count_raised),
+      .record_rd_data  (record_rd_data),
+      .queue_rd_data   (queue_rd_data),
+      .pacing_rd_data  (pacing_rd_data),
+      .write_record    (cmd_write_record),
+      .write_queue     (cmd_write_queue),
+      .write_pacing    (cmd_write_pacing),
+      .write_row       (cmd_write_row),
+      .write_bank      (cmd_stage_bank),
+      .write_addr      (cmd_stage_addr),
+      .ident_new       (cmd_ident_new),
+      .min_new         (cmd_min_new),
+      .delay_new       (cmd_delay_new),
+      .decrease_new    (cmd_decrease_new),
+      .window_new      (cmd_window_new),
+      .sched_new       (cmd_sched_new),
+      .head_new        (cmd_head_new),
+      .tail_new        (cmd_tail_new),
+      .pace_new        (cmd_pace_new),
+      .release_new     (cmd_release_new),
+      .row_new         (cmd_row),
+      .link_busy       (rel_valid_reg[2]),
+      .link_rd_data    (link_rd_data),
+      .flush_credit_ok (out_credit_ok[2]),
+      .walk_read       (walk_read),
+      .walk_data       (walk_data),
+      .walk_node       (walk_node),
+      .walk_conn       (walk_conn),
+      .walk_length     (walk_length)
   );
 
   // stored values seen by each reader, bounded through the reader's profile
@@ -1071,7 +1099,7 @@ module lcc_conn_store #(
   ) u_head (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({cmd_head_new, rel_head_new, enq_head_new}),
@@ -1098,7 +1126,7 @@ module lcc_conn_store #(
   ) u_tail (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_node_reg[2]}),
@@ -1125,7 +1153,7 @@ module lcc_conn_store #(
   ) u_pending (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_record, rel_live_8, enq_push_2}),
+      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
       .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
       .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_now + 1'b1}),
@@ -1158,10 +1186,10 @@ module lcc_conn_store #(
   ) u_pace_value (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_all, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
+      .push_valid({cmd_write_pacing, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
       .push_bank({cmd_stage_bank, rel_bank_reg[3], fb_bank_reg[FB_PACE_STAGE]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[3], fb_addr_reg[FB_PACE_STAGE]}),
-      .push_data({cmd_pace_min, cmd_pace_min, pace_value, fb_pace, fb_pace}),
+      .push_data({cmd_pace_new, pace_value, fb_pace, fb_pace}),
       .search_bank(rel_bank_reg[3]),
       .search_addr(rel_addr_reg[3]),
       .search_stored({
@@ -1185,7 +1213,7 @@ module lcc_conn_store #(
   ) u_release (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_all, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
+      .push_valid({cmd_write_pacing, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
       .push_bank({cmd_stage_bank, rel_bank_reg[9], fb_bank_reg[9]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[9], fb_addr_reg[9]}),
       .push_data({cmd_release_new, rel_release_new, release_value[0+:32]}),
@@ -1212,7 +1240,7 @@ module lcc_conn_store #(
   ) u_path_row (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_all, fb_event_reg[4]}),
+      .push_valid({cmd_write_row, fb_event_reg[4]}),
       .push_bank({cmd_stage_bank, fb_bank_reg[4]}),
       .push_addr({cmd_stage_addr, fb_addr_reg[4]}),
       .push_data({cmd_row, fb_row_out}),
@@ -1540,6 +1568,7 @@ module lcc_conn_store #(
     count_reg[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
     count_reg[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
     count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp;
+    count_reg[COUNT_SCRUB_RAISED] = scrub_count_raised;
   end
 
   assign count_increment = count_reg;

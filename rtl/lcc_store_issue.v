@@ -22,6 +22,10 @@ module lcc_store_issue #(
     s_rel_node,
     cmd_pending,
     cmd_conn,
+    s_scrub_valid,
+    s_scrub_ready,
+    s_scrub_urgent,
+    s_scrub_addr,
     out_credit_ok,
     insert_free,
     fb_issue,
@@ -35,6 +39,9 @@ module lcc_store_issue #(
     rel_issue_bank,
     rel_issue_node,
     cmd_issue,
+    scrub_issue,
+    scrub_issue_bank,
+    scrub_issue_addr,
     bank_rd_en,
     bank_rd_addr
 );
@@ -60,6 +67,10 @@ module lcc_store_issue #(
   input wire [NODE_WIDTH-1:0] s_rel_node;
   input wire cmd_pending;
   input wire [CONN_BITS-1:0] cmd_conn;
+  input wire [NUM_BANKS-1:0] s_scrub_valid;
+  output wire [NUM_BANKS-1:0] s_scrub_ready;
+  input wire [NUM_BANKS-1:0] s_scrub_urgent;
+  input wire [NUM_BANKS*ADDR_WIDTH-1:0] s_scrub_addr;
   input wire [1:0] out_credit_ok;
   input wire [$clog2(INSERT_DEPTH):0] insert_free;
   output reg fb_issue;
@@ -73,6 +84,9 @@ module lcc_store_issue #(
   output reg [BANK_WIDTH-1:0] rel_issue_bank;
   output wire [NODE_WIDTH-1:0] rel_issue_node;
   output reg cmd_issue;
+  output reg scrub_issue;
+  output reg [BANK_WIDTH-1:0] scrub_issue_bank;
+  output wire [ADDR_WIDTH-1:0] scrub_issue_addr;
   output reg [NUM_BANKS-1:0] bank_rd_en;
   output reg [NUM_BANKS*ADDR_WIDTH-1:0] bank_rd_addr;
 
@@ -180,6 +194,26 @@ module lcc_store_issue #(
   // arrivals every few cycles would otherwise keep the command held forever.
   wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending} << cmd_bank;
 
+  // A SCRUB waits like a command but holds nothing. One that has waited
+  // half its window takes its bank, unless a command can issue.
+  reg [NUM_BANKS-1:0] scrub_can;
+  reg scrub_force;
+  reg [BANK_WIDTH-1:0] scrub_force_bank;
+
+  always @* begin : l_scrub_can
+    integer b;
+    scrub_force = 1'b0;
+    scrub_force_bank = {BANK_WIDTH{1'b0}};
+    for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
+      scrub_can[b] = s_scrub_valid[b] &&
+          !hold_needed(TYPE_CMD, b[BANK_WIDTH-1:0], s_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH]);
+      if (scrub_can[b] && s_scrub_urgent[b] && !cmd_can) begin
+        scrub_force = 1'b1;
+        scrub_force_bank = b[BANK_WIDTH-1:0];
+      end
+    end
+  end
+
   reg [1:0] fb_pick;
   reg [NUM_BANKS-1:0] bank_taken;
   reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
@@ -205,7 +239,8 @@ module lcc_store_issue #(
       rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
       grant_wants[b] = enq_can[b] || rel_can[b];
       fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
-          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
+          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]) ||
+          (scrub_force && scrub_force_bank == b[BANK_WIDTH-1:0]);
     end
     fb_cand_valid[0] = fb_count_reg > 0;
     fb_cand_valid[1] = fb_count_reg > 1;
@@ -232,6 +267,7 @@ module lcc_store_issue #(
     bank_taken = {NUM_BANKS{1'b0}};
     if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
     if (cmd_force) bank_taken[cmd_bank] = 1'b1;
+    if (scrub_force) bank_taken[scrub_force_bank] = 1'b1;
     enq_issue = 1'b0;
     enq_issue_bank = {BANK_WIDTH{1'b0}};
     rel_issue = 1'b0;
@@ -258,7 +294,21 @@ module lcc_store_issue #(
       end
     end
     cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
+
+    // one maintenance op a cycle, a command first
+    scrub_issue = scrub_force;
+    scrub_issue_bank = scrub_force_bank;
+    for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
+      if (!scrub_force && scrub_can[b] && !bank_taken[b]) begin
+        scrub_issue = 1'b1;
+        scrub_issue_bank = b[BANK_WIDTH-1:0];
+      end
+    end
+    if (cmd_issue) scrub_issue = 1'b0;
   end
+
+  assign scrub_issue_addr = s_scrub_addr[scrub_issue_bank*ADDR_WIDTH+:ADDR_WIDTH];
+  assign s_scrub_ready = {{(NUM_BANKS - 1) {1'b0}}, scrub_issue} << scrub_issue_bank;
 
   // issued ops
   assign enq_issue_entry = enq_head[enq_issue_bank];
@@ -400,6 +450,11 @@ module lcc_store_issue #(
         history_type_reg[b][1]  <= TYPE_CMD;
         history_addr_reg[b][1]  <= cmd_conn[CONN_BITS-1:BANK_WIDTH];
       end
+      if (scrub_issue && scrub_issue_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_CMD;
+        history_addr_reg[b][1]  <= scrub_issue_addr;
+      end
       if (rst) begin
         for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
           history_valid_reg[b][s] <= 1'b0;
@@ -429,6 +484,10 @@ module lcc_store_issue #(
       if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] = 1'b1;
         bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = cmd_conn[CONN_BITS-1:BANK_WIDTH];
+      end
+      if (scrub_issue && scrub_issue_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = scrub_issue_addr;
       end
     end
   end

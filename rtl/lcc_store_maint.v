@@ -21,11 +21,17 @@ module lcc_store_maint #(
     op_pending,
     op_conn,
     op_issue,
+    scrub_issue,
+    scrub_issue_bank,
+    scrub_issue_addr,
+    count_raised,
     record_rd_data,
     queue_rd_data,
     pacing_rd_data,
     write_record,
-    write_all,
+    write_queue,
+    write_pacing,
+    write_row,
     write_bank,
     write_addr,
     ident_new,
@@ -70,11 +76,17 @@ module lcc_store_maint #(
   output wire op_pending;
   output wire [CONN_BITS-1:0] op_conn;
   input wire op_issue;
+  input wire scrub_issue;
+  input wire [BANK_WIDTH-1:0] scrub_issue_bank;
+  input wire [ADDR_WIDTH-1:0] scrub_issue_addr;
+  output wire count_raised;
   input wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
   input wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_rd_data;
   input wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_rd_data;
   output wire write_record;
-  output wire write_all;
+  output wire write_queue;
+  output wire write_pacing;
+  output wire write_row;
   output wire [BANK_WIDTH-1:0] write_bank;
   output wire [ADDR_WIDTH-1:0] write_addr;
   output wire [IDENT_WIDTH-1:0] ident_new;
@@ -85,7 +97,7 @@ module lcc_store_maint #(
   output wire [SCHED_WIDTH-1:0] sched_new;
   output wire [HEAD_WIDTH-1:0] head_new;
   output wire [POOL_WIDTH-1:0] tail_new;
-  output wire [31:0] pace_new;
+  output wire [63:0] pace_new;
   output wire [31:0] release_new;
   output reg [ROW_WIDTH-1:0] row_new;
   input wire link_busy;
@@ -145,14 +157,46 @@ module lcc_store_maint #(
     end
   end
 
+  localparam [31:0] RELEASE_SCRUB_AGE = 32'h4000_0000;
+  localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 24'h40_0000;
+
   // stages
   reg cmd_valid_reg[1:3];
   reg [1:0] cmd_stage_op_reg[1:3];
   reg cmd_refuse_reg;
   reg [255:0] cmd_read_reg;
 
-  wire [BANK_WIDTH-1:0] cmd_stage_bank = cmd_conn_reg[BANK_WIDTH-1:0];
-  wire [ADDR_WIDTH-1:0] cmd_stage_addr = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
+  // scrub stages
+  reg scrub_valid_reg[1:2];
+  reg [BANK_WIDTH-1:0] scrub_bank_reg[1:2];
+  reg [ADDR_WIDTH-1:0] scrub_addr_reg[1:2];
+  reg [31:0] scrub_time_reg[1:2];
+  reg [NUM_CLASSES-1:0] scrub_select_reg[1:2];
+  reg scrub_raised_reg;
+
+  always @(posedge clk) begin
+    scrub_valid_reg[1]  <= scrub_issue;
+    scrub_valid_reg[2]  <= scrub_valid_reg[1];
+    scrub_bank_reg[1]   <= scrub_issue_bank;
+    scrub_bank_reg[2]   <= scrub_bank_reg[1];
+    scrub_addr_reg[1]   <= scrub_issue_addr;
+    scrub_addr_reg[2]   <= scrub_addr_reg[1];
+    scrub_time_reg[1]   <= now_ns;
+    scrub_time_reg[2]   <= scrub_time_reg[1];
+    scrub_select_reg[1] <= profile_select;
+    scrub_select_reg[2] <= scrub_select_reg[1];
+    if (rst) begin
+      scrub_valid_reg[1] <= 1'b0;
+      scrub_valid_reg[2] <= 1'b0;
+    end
+  end
+
+  // the stage 2 op is a command or a SCRUB, never both
+  wire scrub_at_data = scrub_valid_reg[2];
+  wire [BANK_WIDTH-1:0] cmd_stage_bank = scrub_at_data ? scrub_bank_reg[2] :
+      cmd_conn_reg[BANK_WIDTH-1:0];
+  wire [ADDR_WIDTH-1:0] cmd_stage_addr = scrub_at_data ? scrub_addr_reg[2] :
+      cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
   wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
   wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
   wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
@@ -203,31 +247,74 @@ module lcc_store_maint #(
       cmd_rec[WINDOW_LSB+:22], cmd_profile
   ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
 
-  assign write_record = cmd_write_record;
-  assign write_all = cmd_write_all;
+  // Stored times as a SCRUB leaves them. A READ returns them the same way,
+  // at its own time, without writing them.
+  wire [31:0] scrub_time = scrub_at_data ? scrub_time_reg[2] : cmd_time_reg;
+  wire [31:0] stored_release = cmd_rd_pacing[32+:32];
+  wire [31:0] stored_pace = cmd_rd_pacing[0+:32];
+  wire [DECREASE_WIDTH-1:0] stored_decrease = cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
+  wire [RTT_WIDTH-1:0] stored_min_rtt = cmd_rec[MIN_LSB+:RTT_WIDTH];
+  wire [MIN_START_WIDTH-1:0] stored_min_start = cmd_rec[MIN_LSB+RTT_WIDTH+:MIN_START_WIDTH];
+  wire [31:0] release_age = scrub_time - stored_release;
+  wire [DECREASE_WIDTH-1:0] decrease_age = scrub_time[DECREASE_WIDTH-1:0] - stored_decrease;
+  wire [MIN_START_WIDTH-1:0] window_age =
+      scrub_time[MIN_START_SHIFT+:MIN_START_WIDTH] - stored_min_start;
+  wire release_stale = cmd_active && release_age >= RELEASE_SCRUB_AGE &&
+      release_age < 2 * RELEASE_SCRUB_AGE;
+  wire decrease_stale = cmd_active && decrease_age >= DECREASE_SCRUB_AGE;
+  wire window_stale = cmd_active && stored_min_rtt != {RTT_WIDTH{1'b0}} &&
+      window_age[MIN_START_WIDTH-1];
+  wire scrub_write = scrub_at_data && (release_stale || decrease_stale || window_stale);
+  wire [PW-1:0] scrub_profile = profile_of(cmd_rec[9+:3], scrub_select_reg[2]);
+
+  wire [31:0] scrub_release = release_stale ? scrub_time - RELEASE_SCRUB_AGE : stored_release;
+  wire [DECREASE_WIDTH-1:0] scrub_decrease = decrease_stale ?
+      scrub_time[DECREASE_WIDTH-1:0] - DECREASE_SCRUB_AGE : stored_decrease;
+  wire [MIN_WIDTH-1:0] scrub_min = {
+    stored_min_start, window_stale ? {RTT_WIDTH{1'b0}} : stored_min_rtt
+  };
+
+  always @(posedge clk) begin
+    scrub_raised_reg <= scrub_write;
+    if (rst) scrub_raised_reg <= 1'b0;
+  end
+
+  assign count_raised = scrub_raised_reg;
+
+  // values of the op at stage 2
+  assign write_record = cmd_write_record || scrub_write;
+  assign write_queue = cmd_write_record;
+  assign write_pacing = cmd_write_all || scrub_write;
+  assign write_row = cmd_write_all;
   assign write_bank = cmd_stage_bank;
   assign write_addr = cmd_stage_addr;
-  assign ident_new = cmd_ident_new;
-  assign min_new = cmd_min_new;
-  assign delay_new = cmd_delay_new;
-  assign decrease_new = cmd_decrease_new;
-  assign window_new = cmd_window_new;
-  assign sched_new = {cmd_linked, STATE_IDLE};
+  assign ident_new = scrub_at_data ? cmd_rec[IDENT_LSB+:IDENT_WIDTH] : cmd_ident_new;
+  assign min_new = scrub_at_data ? scrub_min : cmd_min_new;
+  assign delay_new = scrub_at_data ? {clamp_srtt(
+      cmd_rec[DELAY_LSB+:24], scrub_profile
+  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]} : cmd_delay_new;
+  assign decrease_new = scrub_at_data ? scrub_decrease : cmd_decrease_new;
+  assign window_new = scrub_at_data ? {clamp_cwnd(
+      cmd_rec[WINDOW_LSB+:22], scrub_profile
+  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]} : cmd_window_new;
+  assign sched_new = scrub_at_data ? cmd_rec[SCHED_LSB+:SCHED_WIDTH] : {cmd_linked, STATE_IDLE};
   assign head_new = cmd_rd_queue[0+:HEAD_WIDTH];
   assign tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
-  assign pace_new = cmd_pace_min;
-  assign release_new = cmd_time_reg;
+  assign pace_new = scrub_at_data ? {clamp_pace(
+      stored_pace, scrub_profile
+  ), stored_pace} : {cmd_pace_min, cmd_pace_min};
+  assign release_new = scrub_at_data ? scrub_release : cmd_time_reg;
 
   // read result
   wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
   wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
   wire [255:0] cmd_read_value = {
-    cmd_rd_pacing[32+:32],
+    scrub_release,
     clamp_pace(cmd_rd_pacing[0+:32], cmd_conn_profile),
     cmd_rec[WINDOW_LSB+44+:16],
     cmd_rec[DELAY_LSB+24+:16],
     12'd0,
-    cmd_rec[MIN_LSB+:20],
+    scrub_min[0+:RTT_WIDTH],
     8'd0,
     clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_conn_profile),
     10'd0,

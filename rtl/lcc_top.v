@@ -81,6 +81,31 @@ module lcc_top #(
     end
   end
 
+  // scrub walker
+  localparam NUM_BANKS = 4;
+  localparam BANK_ADDR_WIDTH = $clog2(NUM_CONN / NUM_BANKS);
+
+  wire [                NUM_BANKS-1:0] scrub_valid;
+  wire [                NUM_BANKS-1:0] scrub_ready;
+  wire [                NUM_BANKS-1:0] scrub_urgent;
+  wire [NUM_BANKS*BANK_ADDR_WIDTH-1:0] scrub_addr;
+  wire                                 count_scrub_skipped;
+
+  lcc_scrub_walk #(
+      .NUM_CONN  (NUM_CONN),
+      .NUM_BANKS (NUM_BANKS),
+      .ADDR_WIDTH(BANK_ADDR_WIDTH)
+  ) u_scrub_walk (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (init_done_reg),
+      .m_scrub_valid (scrub_valid),
+      .m_scrub_ready (scrub_ready),
+      .m_scrub_urgent(scrub_urgent),
+      .m_scrub_addr  (scrub_addr),
+      .count_skipped (count_scrub_skipped)
+  );
+
   // csr
   wire [                15:0] lead_ns;
   wire [                19:0] rtt_horizon;
@@ -105,7 +130,8 @@ module lcc_top #(
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_range} << COUNT_TX_RANGE)
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_length} << COUNT_TX_LENGTH)
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, count_time_backward} << COUNT_TIME_BACKWARD)
-                         | ({{(NUM_COUNTERS - 1) {1'b0}}, count_time_limited} << COUNT_TIME_STEP_LIMITED);
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, count_time_limited} << COUNT_TIME_STEP_LIMITED)
+                         | ({{(NUM_COUNTERS - 1) {1'b0}}, count_scrub_skipped} << COUNT_SCRUB_SKIPPED);
 
   lcc_csr #(
       .NUM_CONN (NUM_CONN),
@@ -315,6 +341,10 @@ module lcc_top #(
       .cmd_done          (cmd_done),
       .cmd_refused       (cmd_refused),
       .cmd_read_data     (cmd_read_data),
+      .s_scrub_valid     (scrub_valid),
+      .s_scrub_ready     (scrub_ready),
+      .s_scrub_urgent    (scrub_urgent),
+      .s_scrub_addr      (scrub_addr),
       .m_insert_valid    (insert_valid),
       .m_insert_ready    (insert_ready),
       .m_insert_node     (insert_node),

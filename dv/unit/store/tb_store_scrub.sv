@@ -1,0 +1,298 @@
+`timescale 1ns / 1ps
+
+module tb_store_scrub;
+
+  localparam NUM_CONN = 64;
+  localparam NUM_PATHS = 4;
+  localparam NUM_REQ = 64;
+  localparam NUM_BANKS = 4;
+  localparam BANK_ADDR_WIDTH = 4;
+  localparam POOL_WIDTH = 6;
+  localparam NODE_WIDTH = 7;
+  localparam NUM_COUNTERS = 30;
+  localparam COUNT_FB_GENERATION = 14;
+  localparam COUNT_SCRUB_RAISED = 28;
+  localparam PASS_CYCLES = 16 * NUM_CONN;
+  localparam bit [31:0] RELEASE_AGE = 32'h4000_0000;
+  localparam bit [63:0] WINDOW_AGE_NS = 64'h0200_0000;
+  localparam bit [1:0] OP_OPEN = 2'd1;
+  localparam bit [1:0] OP_READ = 2'd3;
+
+  // connections: two idle ones, one fed with feedback, one never opened
+  localparam CONN_IDLE = 5;
+  localparam CONN_SAMPLED = 6;
+  localparam CONN_BUSY = 9;
+  localparam CONN_CLOSED = 7;
+
+  bit clk;
+  bit rst;
+  always #1 clk = !clk;
+
+  logic [63:0] now_ns;
+  logic s_cmd_valid;
+  wire s_cmd_ready;
+  logic [1:0] s_cmd_op;
+  logic [12:0] s_cmd_conn;
+  logic s_fb_valid;
+  wire s_fb_ready;
+  logic [159:0] s_fb_data;
+  wire cmd_done;
+  wire cmd_refused;
+  wire [255:0] cmd_read_data;
+  wire [NUM_COUNTERS-1:0] count_increment;
+  wire init_done;
+  bit [303:0] profile;
+  wire [NUM_BANKS-1:0] scrub_valid;
+  wire [NUM_BANKS-1:0] scrub_ready;
+  wire [NUM_BANKS-1:0] scrub_urgent;
+  wire [NUM_BANKS*BANK_ADDR_WIDTH-1:0] scrub_addr;
+  wire scrub_skipped;
+  wire m_insert_valid;
+  wire [NODE_WIDTH-1:0] m_insert_node;
+  wire [31:0] m_insert_time;
+  wire [2:0] m_insert_class;
+  wire [2:0] out_reserve;
+  wire [2:0] out_cancel;
+  wire [2:0] out_push;
+  wire [191:0] out_push_data;
+  wire [2:0] free_valid;
+  wire [3*POOL_WIDTH-1:0] free_node;
+
+  int errors;
+  int raised;
+  int skipped;
+  bit [31:0] command_time;
+
+  lcc_scrub_walk #(
+      .NUM_CONN  (NUM_CONN),
+      .NUM_BANKS (NUM_BANKS),
+      .ADDR_WIDTH(BANK_ADDR_WIDTH)
+  ) walk (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (init_done),
+      .m_scrub_valid (scrub_valid),
+      .m_scrub_ready (scrub_ready),
+      .m_scrub_urgent(scrub_urgent),
+      .m_scrub_addr  (scrub_addr),
+      .count_skipped (scrub_skipped)
+  );
+
+  lcc_conn_store #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (init_done),
+      .now_ns            (now_ns),
+      .rtt_horizon       (20'd500000),
+      .profile_select    (8'd0),
+      .profile_buffer0   ({8{profile}}),
+      .profile_buffer1   ({8{profile}}),
+      .s_enq_valid       (1'b0),
+      .s_enq_ready       (),
+      .s_enq_conn        ('0),
+      .s_enq_length      ('0),
+      .s_enq_class       ('0),
+      .s_enq_node        ('0),
+      .s_fb_valid        (s_fb_valid),
+      .s_fb_ready        (s_fb_ready),
+      .s_fb_data         (s_fb_data),
+      .s_rel_valid       (1'b0),
+      .s_rel_ready       (),
+      .s_rel_node        ('0),
+      .s_cmd_valid       (s_cmd_valid),
+      .s_cmd_ready       (s_cmd_ready),
+      .s_cmd_op          (s_cmd_op),
+      .s_cmd_conn        (s_cmd_conn),
+      .s_cmd_class       (3'd0),
+      .cmd_done          (cmd_done),
+      .cmd_refused       (cmd_refused),
+      .cmd_read_data     (cmd_read_data),
+      .s_scrub_valid     (scrub_valid),
+      .s_scrub_ready     (scrub_ready),
+      .s_scrub_urgent    (scrub_urgent),
+      .s_scrub_addr      (scrub_addr),
+      .m_insert_valid    (m_insert_valid),
+      .m_insert_ready    (1'b1),
+      .m_insert_node     (m_insert_node),
+      .m_insert_time     (m_insert_time),
+      .m_insert_class    (m_insert_class),
+      .out_reserve       (out_reserve),
+      .out_cancel        (out_cancel),
+      .out_push          (out_push),
+      .out_push_data     (out_push_data),
+      .out_credit_ok     (3'b111),
+      .free_valid        (free_valid),
+      .free_node         (free_node),
+      .count_increment   (count_increment),
+      .fb_window_valid   (),
+      .fb_window_sequence()
+  );
+
+  always @(posedge clk) begin
+    if (!rst) now_ns <= now_ns + 2;
+    if (count_increment[COUNT_SCRUB_RAISED]) raised++;
+    if (scrub_skipped) skipped++;
+  end
+
+  function void check(bit condition, string text);
+    if (!condition) begin
+      errors++;
+      $display("ERROR: %s", text);
+    end
+  endfunction
+
+  // one command; command_time is the time the store takes for it
+  task command(input bit [1:0] op, input int conn, output bit [255:0] data);
+    @(negedge clk);
+    s_cmd_valid = 1'b1;
+    s_cmd_op = op;
+    s_cmd_conn = 13'(conn);
+    do @(posedge clk); while (!s_cmd_ready);
+    command_time = now_ns[31:0];
+    @(negedge clk);
+    s_cmd_valid = 1'b0;
+    do @(posedge clk); while (!cmd_done);
+    data = cmd_read_data;
+    check(!cmd_refused, $sformatf("op %0d on conn %0d refused", op, conn));
+  endtask
+
+  task read_times(input int conn, output bit [31:0] next_release, output bit [19:0] min_rtt);
+    bit [255:0] data;
+    command(OP_READ, conn, data);
+    next_release = data[224+:32];
+    min_rtt = data[128+:20];
+  endtask
+
+  // feedback record of `conn` with the given generation and RTT sample
+  task send_feedback(input int conn, input int generation, input int rtt);
+    @(negedge clk);
+    s_fb_data = '0;
+    s_fb_data[0+:13] = 13'(conn);
+    s_fb_data[13+:8] = 8'(generation);
+    s_fb_data[48+:8] = 8'd1;
+    s_fb_data[64+:32] = now_ns[31:0] - 32'(rtt);
+    s_fb_data[128+:32] = now_ns[31:0];
+    s_fb_valid = 1'b1;
+    do @(posedge clk); while (!s_fb_ready);
+    @(negedge clk);
+    s_fb_valid = 1'b0;
+  endtask
+
+  task step_time(input bit [63:0] amount);
+    @(negedge clk);
+    now_ns = now_ns + amount;
+  endtask
+
+  initial begin
+    bit [255:0] data;
+    bit [31:0] next_release;
+    bit [19:0] min_rtt;
+    bit [31:0] open_time;
+    int raised_before;
+    time busy_start;
+
+    profile = '0;
+    profile[0+:22] = 8192;
+    profile[22+:22] = 4194303;
+    profile[44+:22] = 40000;
+    profile[66+:16] = 4096;
+    profile[82+:20] = 1000;
+    profile[102+:20] = 12000;
+    profile[122+:3] = 3;
+    profile[125+:3] = 4;
+    profile[128+:4] = 8;
+    profile[132+:8] = 128;
+    profile[140+:8] = 64;
+    profile[148+:16] = 262;
+    profile[164+:16] = 32768;
+    profile[180+:16] = 9766;
+    profile[196+:32] = 328;
+    profile[228+:32] = 6553600;
+    profile[260+:8] = 1;
+    profile[268+:5] = NUM_PATHS;
+    profile[273+:12] = 6;
+    profile[285+:4] = 8;
+    profile[289+:4] = 1;
+    profile[293+:4] = 2;
+    profile[297+:4] = 4;
+    profile[301+:3] = 3;
+    now_ns = 64'h1_0000_0000;
+    s_cmd_valid = 1'b0;
+    s_fb_valid = 1'b0;
+    rst = 1'b1;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst = 1'b0;
+    while (!init_done) @(posedge clk);
+
+    // open three connections and give one a minimum of 5000 ns
+    command(OP_OPEN, CONN_IDLE, data);
+    open_time = command_time;
+    command(OP_OPEN, CONN_SAMPLED, data);
+    command(OP_OPEN, CONN_BUSY, data);
+    send_feedback(CONN_SAMPLED, 1, 5000);
+    repeat (40) @(posedge clk);
+    read_times(CONN_SAMPLED, next_release, min_rtt);
+    check(min_rtt == 5000, $sformatf("min_rtt %0d after a sample of 5000", min_rtt));
+
+    // every open connection's last_decrease is raised once a pass
+    repeat (PASS_CYCLES) @(posedge clk);
+    raised_before = raised;
+    repeat (PASS_CYCLES) @(posedge clk);
+    check(raised - raised_before == 3, $sformatf(
+          "%0d raised in one pass with three open connections", raised - raised_before));
+    check(skipped == 0, $sformatf("%0d SCRUBs skipped without traffic", skipped));
+
+    // a young next_release reads as stored
+    read_times(CONN_IDLE, next_release, min_rtt);
+    check(next_release == open_time, $sformatf(
+          "next_release %0d, opened at %0d", next_release, open_time));
+
+    // a window 2^15 units old reads 0, and stays 0 after its age wraps
+    step_time(WINDOW_AGE_NS + 64'h10_0000);
+    read_times(CONN_SAMPLED, next_release, min_rtt);
+    check(min_rtt == 0, $sformatf("min_rtt %0d of an expired window", min_rtt));
+    repeat (PASS_CYCLES + 100) @(posedge clk);
+    step_time(WINDOW_AGE_NS + 64'h10_0000);
+    read_times(CONN_SAMPLED, next_release, min_rtt);
+    check(min_rtt == 0, $sformatf("min_rtt %0d after its window age wrapped", min_rtt));
+
+    // next_release 2^30 old reads as T - 2^30, and after a visit it stays
+    // within range through a step that would carry the stored value past
+    // 2^31 without it
+    step_time(64'(RELEASE_AGE) + 64'h10_0000);
+    read_times(CONN_IDLE, next_release, min_rtt);
+    check(next_release == command_time - RELEASE_AGE, $sformatf(
+          "stale next_release reads %0d at %0d", next_release, command_time));
+    repeat (PASS_CYCLES + 100) @(posedge clk);
+    step_time(64'(RELEASE_AGE) - 64'h8_0000);
+    read_times(CONN_IDLE, next_release, min_rtt);
+    check(next_release == command_time - RELEASE_AGE, $sformatf(
+          "raised next_release reads %0d at %0d", next_release, command_time));
+
+    // a closed connection is left as it is
+    read_times(CONN_CLOSED, next_release, min_rtt);
+    check(next_release == 0 && min_rtt == 0, $sformatf(
+          "closed connection reads next_release %0d min_rtt %0d", next_release, min_rtt));
+
+    // feedback in every cycle keeps a connection in flight, so its SCRUB is
+    // skipped and the others still issue
+    skipped = 0;
+    raised_before = raised;
+    busy_start = $time;
+    while ($time - busy_start < 2 * 2 * PASS_CYCLES) send_feedback(CONN_BUSY, 0, 1000);
+    check(skipped >= 2 && skipped <= 3, $sformatf(
+          "%0d SCRUBs skipped in two passes of a busy connection", skipped));
+    check(raised - raised_before >= 4, $sformatf(
+          "%0d raised in two passes with two idle connections", raised - raised_before));
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
