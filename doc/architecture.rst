@@ -34,7 +34,9 @@ Units
 ===================  =========================================================
 Module               Role
 ===================  =========================================================
-lcc_top              engine time, skid buffers, sweep completion, wiring
+lcc_top              skid buffers, sweep completion, wiring
+lcc_engine_time      engine time with its step credit
+lcc_scrub_walk       scrub walker, one SCRUB offered every 16 cycles
 lcc_skid             two-entry skid buffer with registered ready and valid
 lcc_admit            request intake checks, pool free map with a two-level
                      find-first, one node a cycle
@@ -42,7 +44,8 @@ lcc_conn_store       top of the connection store, the ENQ, REL and FB
                      pipelines, forwarding, the pool link array
 lcc_store_issue      client queues, issue holds and bank arbitration
 lcc_store_banks      bank arrays and their reset sweep
-lcc_store_maint      CMD pipeline, refusals and the close flush walker
+lcc_store_maint      CMD and SCRUB pipeline, refusals and the close flush
+                     walker
 lcc_store_insert     wheel insert merge and insert credits
 lcc_store_forward    forwarding slots and search for one field group
 lcc_fb_validate      stateless and stateful feedback checks
@@ -68,8 +71,10 @@ Clock, reset and start-up
 -------------------------
 
 There is one clock of 2.2 ns and one synchronous reset. The engine time
-register takes the larger of itself and ``time_ns`` every cycle, and a
-backward step pulses the TIME_BACKWARD counter. The feedback skid stores each
+register follows ``time_ns`` forward by at most its step credit in a cycle,
+which grows by 8 ns a cycle up to 2^17 ns, and without that bound until the
+reset sweep has ended. A backward step pulses the TIME_BACKWARD counter and a
+step held back by the credit pulses TIME_STEP_LIMITED. The feedback skid stores each
 record with the low 32 bits of the engine time of the next cycle, which is
 the event time the specification gives.
 

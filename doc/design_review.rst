@@ -28,8 +28,8 @@ exist yet says so.
    * - R2
      - A connection idles 3 s, or engine time steps forward 3 s. Stored 32-bit times then look 1.3 s in the future and the next grant waits that long.
      - high
-     - SCRUB operations that keep stored times within half their range of engine time, and large steps followed in bounded increments.
-     - Not built. The limits and the bounded effects are stated in the specification (Limits), and the case is a known issue.
+     - SCRUB operations visit every connection once in 16 x NUM_CONN cycles and raise a stale next_release or last_decrease, or clear an expired minimum window. Engine time follows a forward step with a credit of 2^17 ns that grows by 8 ns a cycle, so it advances at most 1,180,152 ns between two visits at 8,192 connections.
+     - store_scrub (each rule at its stale age, READ of stale values, a busy connection skipped), top_time_forward_step (a 2^32 ns step followed through the credit, TIME_STEP_LIMITED). Top-level tests of the scrub against the reference model do not exist yet.
    * - R3
      - A profile apply lowers the minimum window below a queued request, or the maximum window. The stored cwnd stays out of bounds and a connection with nothing in flight parks forever.
      - high
@@ -83,8 +83,8 @@ exist yet says so.
    * - R13
      - The 19-bit release time wraps when the output is stalled for more than 2^18 ns.
      - low
-     - The specification states that the field holds low bits and when it is ambiguous.
-     - top_long_backpressure
+     - The specification states that the field holds low bits and when it is ambiguous. After a forward time step the field also lags the transport's clock by the part of the step that engine time has not yet followed (Engine time).
+     - top_long_backpressure. No test yet holds a release across the lag after a forward step.
    * - R14
      - Bytes lost without any feedback stay in inflight while other paths keep ACKing, so the window shrinks for good.
      - high

@@ -1,9 +1,10 @@
 Connection store
 ================
 
-The connection store holds the state of every connection and runs the four
-operation types on it: arrival (ENQ), release (REL), feedback (FB) and
-maintenance commands (CMD). Connections are spread over four banks by
+The connection store holds the state of every connection and runs the
+operation types on it: arrival (ENQ), release (REL), feedback (FB) and the
+maintenance operations, which are connection commands (CMD) and the scrub of
+stored times (SCRUB). Connections are spread over four banks by
 ``conn[1:0]``. Each bank has a record array, a queue array, a pacing array
 and a path array, each a ``lcc_ram_1r1w`` of NUM_CONN / 4 entries. The pool
 link array (NUM_REQ entries of next node and next length) is shared by all
@@ -32,8 +33,9 @@ lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
                                    bank arbitration, bank read port
 lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
                                    and path arrays of the four banks
-lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, refusals,
-                                   read result and the close flush walker
+lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
+                                   stages 1 and 2, refusals, read result and
+                                   the close flush walker
 lcc_store_insert    u_insert       wheel insert queue, merge of the three
                                    sources and the insert credit count
 ==================  =============  ============================================
@@ -110,9 +112,17 @@ with pending requests hands the detached list to the flush walker, which
 reads the pool link array in cycles where REL does not, one request every
 three cycles, and sends a CLOSED reject and a freed node for each.
 
-The maintenance pipeline talks to the rest of the store through an
-operation interface, so that further operation codes can be added in
-``lcc_store_maint`` alone.
+A SCRUB reads the RAM values in stage 2 as a command does and applies the
+rules of the specification (Scrub) to next_release, last_decrease and
+min_rtt, with the engine time of its issue cycle. When it changes a field it
+writes the record groups and the pacing groups at stage 2, with every other
+field as read, and it leaves the queue and path groups alone. A SCRUB that
+changes nothing writes nothing. A READ passes next_release and min_rtt
+through the same rules, at the command's time, before it returns them.
+
+Commands reach the maintenance pipeline through an operation interface. A
+SCRUB is chosen by ``lcc_store_issue``, which sees the pending SCRUB of
+every bank, and reaches the pipeline on the ``scrub_issue`` inputs.
 
 ==================  =========  ===================================================
 Port                Direction  Meaning
@@ -121,8 +131,14 @@ op_pending          out        an accepted operation waits to issue
 op_conn             out        its connection
 op_issue            in         the issue stage started it in this cycle
 \*_rd_data          in         bank array read data of all banks, taken at stage 2
-write_record        out        stage 2 writes the record and queue groups
-write_all           out        stage 2 also writes the pacing and path groups
+scrub_issue         in         the issue stage started a SCRUB in this cycle
+scrub_issue_bank    in         its bank
+scrub_issue_addr    in         its entry
+count_raised        out        a SCRUB changed a stored time (SCRUB_RAISED)
+write_record        out        stage 2 writes the record groups
+write_queue         out        stage 2 writes the queue groups
+write_pacing        out        stage 2 writes the pacing groups
+write_row           out        stage 2 writes the path group
 write_bank          out        bank of the write
 write_addr          out        entry of the write
 \*_new              out        value of each field group pushed at stage 2
@@ -134,22 +150,22 @@ walk_data           out        the walker's link data arrives, and the walker
 
 Final stages of the field groups:
 
-===============================  ====  ====  ====  ===
-Group                            FB    ENQ   REL   CMD
-===============================  ====  ====  ====  ===
-active, generation, class, inc.  2     2     2     2
-min_rtt, min_start               3     3     3     2
-srtt, ecn_fraction               5     5     5     2
-last_decrease                    7     7     7     2
-cwnd, inflight, ai_count         8     8     8     2
-state, linked flags              9     9     9     2
+===============================  ====  ====  ====  ===  =====
+Group                            FB    ENQ   REL   CMD  SCRUB
+===============================  ====  ====  ====  ===  =====
+active, generation, class, inc.  2     2     2     2    2
+min_rtt, min_start               3     3     3     2    2
+srtt, ecn_fraction               5     5     5     2    2
+last_decrease                    7     7     7     2    2
+cwnd, inflight, ai_count         8     8     8     2    2
+state, linked flags              9     9     9     2    2
 head, head length                      2     8     2
 tail                                   2     8     2
 pending                                2     8     2
-pace                             18          3     2
-next_release                     9           9     2
+pace                             18          3     2    2
+next_release                     9           9     2    2
 path slots                       4                 2
-===============================  ====  ====  ====  ===
+===============================  ====  ====  ====  ===  =====
 
 Issue holds
 -----------
@@ -166,6 +182,7 @@ ENQ                REL                  1 to 6 (pending, head, tail)
 REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
 CMD                any                  1 to 19 (all fields read from the RAM)
+SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
@@ -180,6 +197,12 @@ The command therefore issues at most 84 cycles after its handshake, or 93
 when the profile selection changed meanwhile, and the unit tests measure at
 most 84. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
 so both stay within the 100 cycles of the specification.
+
+A waiting SCRUB holds no other operation. The scrub walker
+(``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
+``s_scrub_valid`` with its entry on ``s_scrub_addr``, and takes it back
+after 64 cycles if it has not issued, so the walker never stalls on a busy
+connection, which it visits again one pass later.
 
 FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
@@ -207,6 +230,13 @@ banks. CMD takes a bank no other client takes and, after 15 cycles in which it
 could issue or once it has waited 64 cycles, takes its bank from every other
 client.
 
+The maintenance pipeline starts at most one operation a cycle, and a command
+that can issue goes first. A SCRUB takes a bank that no other client takes.
+Once ``s_scrub_urgent`` shows that it has waited 32 cycles, and no command
+can issue, it takes its bank from every other client. The walker offers one
+SCRUB every 16 cycles, so the scrub uses at most one cycle in 64 of each
+bank.
+
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
 insert credits. The insert queue holds 64 entries. Each operation holds its
@@ -219,9 +249,9 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only behind older records, for a bank yielded to grant work
-or to a command, for a profile change, or behind a command of its connection
-that has waited 64 cycles. In the last case the latency grows by the cycles
+waits at issue only behind older records, for a bank yielded to grant work,
+to a command or to a SCRUB, for a profile change, or behind a command of its
+connection that has waited 64 cycles. In the last case the latency grows by the cycles
 the record spends held, and this is the only case in which the store checker
 allows more than 11 cycles from ``s_fb`` to the window update. Since FB issues one record a
 cycle, a wait once incurred stays with the records behind it until the input

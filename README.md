@@ -39,6 +39,9 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
 - A two-level pacing calendar (4,096 slots of 16 ns and 4,096 of 16.384 us)
   with an overflow list and per-class ready lists, served by weighted round
   robin.
+- Engine time that follows a large forward step of `time_ns` in bounded
+  increments, and a background scrub that visits every connection once in
+  16 x NUM_CONN cycles and keeps its stored times within range.
 - Eight class profiles with a staging copy and double-buffered active
   profiles, connection open, close and read commands, and 23 saturating
   error counters behind AXI4-Lite. `sw/lcc_regs.h` gives the register map.
@@ -95,7 +98,8 @@ output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
-| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
+| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
 | Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
