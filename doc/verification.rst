@@ -219,7 +219,8 @@ below, or is not built in this release.
 Row  Top-level test
 ===  ==============================================================
 R1   not built (no timeout tracker)
-R2   not built (no scrub); top_time_forward_step shows the case
+R2   top_time_forward_step (step credit); the scrub rules only in
+     the store unit test store_scrub, no top-level scrub test yet
 R3   top_profile_swap, top_reject_window, top_random_* (apply with
      traffic)
 R4   not built at the top level (no class weight test)
