@@ -268,9 +268,10 @@ module lcc_store_issue #(
       // pass it. Releases need no order between connections.
       rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
     end
-    // grant work needs a bank that it cannot issue as many ops without
+    // banks taken by a forced command or SCRUB
     cmd_taken  = ({{(NUM_BANKS - 1) {1'b0}}, cmd_force} << cmd_bank) |
         ({{(NUM_BANKS - 1) {1'b0}}, scrub_force} << scrub_force_bank);
+    // grant work needs a bank that it cannot issue as many ops without
     grant_best = grant_issues(enq_can & ~cmd_taken, rel_can & ~cmd_taken);
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       grant_needs[b] = grant_issues(enq_can & ~cmd_taken & ~(1 << b),
