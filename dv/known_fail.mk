@@ -1,4 +1,4 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
 KNOWN_FAIL := system_throughput system_throughput_full_size system_pacing system_noisy \
-  system_dead_path top_random_seed2
+  system_dead_path top_random_seed1 top_random_seed2

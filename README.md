@@ -99,6 +99,7 @@ output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
+| `top_random_seed1` | failing test | Fails on main since the store's bank alternation, with scoreboard errors on connection 60 at cycle 282,952, and the same with the scrub disabled. With the scrub its trajectory changes and it stops first at a feedback event that waits 21 cycles behind an older operation of its connection from before a profile apply, the known weakness below, which the store checker does not excuse. |
 | `top_random_seed2` | failing test | Fails since the scrub was added, which shifts the timing of the test's commands. The grant of connection 6 at cycle 4450 carries a release time 1 ns after the model's next_release, after a release and a feedback event of that connection whose order is free. The same failure occurs with every SCRUB write disabled, so the scrub's values are not its cause. It is not yet settled whether the model or the block is wrong. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
