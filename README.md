@@ -39,6 +39,9 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
 - A two-level pacing calendar (4,096 slots of 16 ns and 4,096 of 16.384 us)
   with an overflow list and per-class ready lists, served by weighted round
   robin.
+- Engine time that follows a large forward step of `time_ns` in bounded
+  increments, and a background scrub that visits every connection once in
+  16 x NUM_CONN cycles and keeps its stored times within range.
 - Eight class profiles with a staging copy and double-buffered active
   profiles, connection open, close and read commands, and 23 saturating
   error counters behind AXI4-Lite. `sw/lcc_regs.h` gives the register map.
@@ -98,7 +101,8 @@ output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
-| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). `top_idle_stored_times` and `top_forward_step_traffic` fail on it: the model already judges last_decrease and min_start as the scrub will. |
+| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
 | Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
 | Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. In `system_random_trim_off` connection 470 is closed at cycle 4932 and opened at cycle 5006, and a request of 6,261 bytes with its handshake at cycle 4981, 25 cycles before the OPEN write, is granted at cycle 5081. Both tests passed before the store changes merged from main. |
