@@ -122,8 +122,9 @@ The release time field carries only low bits. A grant that waits more than
 2^19 ns later. The transport resolves the field against its own clock, which
 is correct while the output is stalled for less than 2^18 ns.
 
-Probe records are sent by the timeout tracker, which is not part of this
-release. No probe is sent.
+A probe record tests a path slot for the timeout tracker. It carries length
+0, the entropy of the slot, and in its release time field the low bits of
+``T + 64`` of the timeout operation that sent it (see Timeout tracker).
 
 Reject reasons
 ^^^^^^^^^^^^^^
@@ -225,7 +226,28 @@ last_decrease   24     bits 23:0 of ``E`` at the last decrease
 next_release    32     bits 31:0 of the earliest next release time, ns
 pace            32     pacing interval, unsigned Q16.16 ns per byte
 path slot i     16     score 4, epoch 4, trim count 4, bad count 3,
-                       carried 1, for i below NUM_PATHS
+                       probing 1, for i below NUM_PATHS
+==============  =====  ===================================================
+
+The timeout tracker adds these fields, 150 bits in all.
+
+==============  =====  ===================================================
+Field           Bits   Meaning
+==============  =====  ===================================================
+inflight_old    22     inflight bytes in the old bucket
+boundary        32     ``T[31:0] + 64`` of the last active fire
+boundary_old    32     ``boundary`` of the active fire before it
+fire_count      2      active fires since open or the last idle fire,
+                       saturating at 2
+due             20     tick of the next fire
+backoff         3      timer backoff exponent
+progress        1      bytes acknowledged since the last fire
+probe_next      4      first slot looked at for the next slot probe
+carried         16     per slot, a grant since the last fire
+exposed         16     per slot, a grant before the last fire and no
+                       feedback since
+timer linked    2      per incarnation, the timer node is in the wheel or
+                       on its way to a timeout operation
 ==============  =====  ===================================================
 
 All connections are closed after reset, with generation 0 and every other
@@ -427,28 +449,277 @@ trim counts return to 0.
 Timeout tracker
 ---------------
 
-The timeout tracker is not part of this release. This section fixes the
-rules it must follow, so that the rest of the block and the reference model
-leave room for them.
+Every open connection has a retransmission timer. Its node sits in the timer
+wheel and comes back as a timeout operation (TMO) on the connection, which
+does the checks below and puts the node back one period later. Time for
+timers is counted in ticks of 1,024 ns, and ``tick(x)`` is ``x[29:10]``, a
+20-bit tick number that wraps.
 
-- Each connection has a timer that fires once per RTO period
-  ``max(RTO_MIN, srtt * RTO_MULTIPLE)``, shifted left by the backoff and
-  capped at RTO_MAX, while inflight is above 0.
-- Inflight is kept in two buckets, one per timer period. An ACK or NACK is
-  credited to the bucket of its echoed timestamp. At each fire the older
-  bucket's remainder is written off, so bytes lost without any feedback
-  leave inflight within two periods even while other paths keep
-  acknowledging. Feedback for a written-off bucket credits nothing.
-- A slot that carried a grant at least one srtt before the previous fire
-  and has had no ACK since is timed out: score 0 and one bad event. Every
-  slot already at score 0 is also charged one bad event, so a dead slot is
-  recycled by the third fire.
-- A recycled slot restarts at score 0 and is sent only a probe on its new
-  entropy. It gets SCORE_INIT when that probe is acknowledged, so a new
-  entropy that leads back to a dead path carries no data.
-- A connection with nothing acknowledged since the last fire drops cwnd to
-  CWND_MIN, increments its backoff, sends a probe on its best live slot, and
-  is scheduled if requests are pending.
+A fire with inflight above 0 is active and does the checks. A fire with
+inflight 0 is idle. It only resets the bucket history and the path marks and
+sets the next fire, so for the user the timer is armed while bytes are in
+flight.
+
+Period
+^^^^^^
+
+The period in ticks uses srtt_eff and the profile of the connection's class:
+
+1. ``base = max(RTO_MIN, ((srtt_eff >> 4) * RTO_MULTIPLE) >> 10)``
+2. ``P = min(RTO_MAX, base << backoff)``
+
+The product has 24 bits, both shifts truncate, and P is at least 1 because
+an apply with RTO_MIN 0 is refused. A fire computes P from the srtt_eff and
+backoff that it leaves behind.
+
+The connection stores the tick ``due`` of its next fire. A fire at time
+``T`` sets ``n = (due + P) mod 2^20`` from the stored ``due``. If
+``(n - tick(T)) mod 2^20`` is 0 or at least 2^19, so that ``n`` is not in
+the future, it sets ``n = (tick(T) + P) mod 2^20`` instead. The node goes
+back into the wheel with due tick ``n``, and ``due = n``. In steady
+operation fires therefore keep a fixed phase and do not drift by their
+latency.
+
+Timer state
+^^^^^^^^^^^
+
+Each connection holds the timer fields listed under Connection state. The
+inflight bytes are split into two buckets. The new bucket holds
+``inflight - inflight_old`` and the old bucket holds ``inflight_old``.
+``boundary`` is ``T[31:0] + 64`` of the last active fire and
+``boundary_old`` that of the fire before it. ``fire_count`` counts active
+fires since the open or since the last idle fire, saturating at 2, and says
+how many of the two boundaries are valid.
+
+Each used path slot has three marks. ``carried`` is set for a slot that
+carried a grant since the last fire. ``exposed`` is set for a slot that
+carried a grant before the last fire. Feedback on the slot clears both. The
+path slot's bit 15, ``probing``, marks a slot that was recycled by a timer
+and waits for its probe to be acknowledged.
+
+A slot is used when its index is below the class's PATH_COUNT. With
+MP_EN = 0 only slot 0 is used.
+
+Timeout operation
+^^^^^^^^^^^^^^^^^
+
+A TMO for node ``(c, i)``, where ``i`` is the incarnation bit above the
+connection number ``c``, runs at the time ``T`` of its issue. It reads the
+connection through its class profile, like any operation, and applies the
+steps below in this order, each step on the results of the steps before.
+
+0. Stale node. If the connection is closed or its incarnation differs from
+   ``i``, the node is dropped. The node's linked flag is cleared, nothing
+   else changes, and the node is not put back.
+1. Idle fire. If inflight is 0, ``fire_count = 0`` and ``carried`` and
+   ``exposed`` are cleared for every slot, and the operation goes to step 7.
+2. Write-off. ``inflight = inflight - inflight_old``, then
+   ``inflight_old = inflight``. ``boundary_old = boundary``,
+   ``boundary = (T[31:0] + 64) mod 2^32`` and
+   ``fire_count = min(2, fire_count + 1)``.
+   The old bucket is dropped and the new bucket becomes the old one.
+3. Path check, on every used slot at once. A slot with ``exposed`` set is
+   timed out: score 0, bad count plus 1, and PATH_TIMEOUT counts it. Any
+   other slot whose score is 0 is charged: bad count plus 1. A slot whose
+   bad count was incremented in this step and is now at or above BAD_LIMIT
+   is recycled: epoch plus 1 modulo 16, score 0, bad and trim counts 0 and
+   ``probing = 1``. Then ``exposed = carried`` for every used slot,
+   ``exposed = 0`` for the others, and ``carried = 0``.
+4. Connection check. If ``progress`` is 0 the connection has timed out:
+   ``cwnd = CWND_MIN``, ``ai_count = 0``,
+   ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
+   every case ``progress = 0`` afterwards.
+5. Probe. The target slot is, in this order of choice:
+
+   a. when the connection timed out in step 4 and a used slot has
+      ``probing = 0``, the best live slot, which is the used slot with
+      ``probing = 0`` and the highest score, the lowest index among equal
+      scores;
+   b. when a used slot has ``probing = 1``, the first such slot at or after
+      ``probe_next`` in the order ``probe_next``, ``probe_next + 1``, up to
+      15 and on from 0, and then ``probe_next = (slot + 1) mod 16``;
+   c. otherwise there is no probe.
+
+   A probe record has kind 1, the connection, the entropy of the target slot
+   with its epoch after step 3, length 0 and the release time
+   ``(T + 64)[18:0]``. PROBE counts it.
+6. Wake. A PARKED connection becomes SCHEDULED, with its pacing node due at
+   ``max(next_release, T)``, when it timed out in step 4 or when ``wake``
+   holds with the cwnd and inflight after step 4.
+7. Next fire. The node goes back into the wheel as given under Period.
+
+Scores, epochs and counters change only in steps 3 to 5. Score and bad
+counts are those of the Score update section, saturating at 15 and 7. Step 3
+makes a blackholed slot score 0 at the first fire after its grants are
+exposed, and the two charges of the next fires recycle it by the third fire
+with the reset BAD_LIMIT of 3.
+
+A probe carries no data and leaves inflight unchanged. Its acknowledgement
+is an ACK on the probed slot with the probe's release time as echo.
+
+Changes to other operations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The timeout tracker adds the following to the rules of the release and
+feedback operations. Nothing else in them changes.
+
+Release. A grant on slot ``s`` sets ``carried[s]``. A grant on a connection
+whose inflight was 0 before it sets ``progress``, so that a connection that
+starts sending again is not timed out at the next fire.
+
+Selection. A slot with ``probing = 1`` has weight 0. If every used slot then
+has weight 0, each used slot with ``probing = 0`` has weight 1, and if every
+used slot has ``probing = 1``, each used slot has weight 1.
+
+Feedback bucket. After checks 1 to 8, an ACK, ECN-echo or NACK event is
+given to a bucket by its echo. The echo is at or after a boundary ``b``
+when ``(echo - b) mod 2^32`` is below 2^31. The first row that holds
+decides.
+
+================================================  ===========
+Condition                                         Bucket
+================================================  ===========
+``fire_count`` is 0                               new
+echo at or after ``boundary``                     new
+``fire_count`` is 1                               old
+echo at or after ``boundary_old``                 old
+otherwise                                         written off
+================================================  ===========
+
+The remainder of the bucket takes the place of inflight in check 9 and in
+step 5 of the control law. ``credit = min(acked_bytes, remainder)``,
+inflight falls by ``credit``, and ``inflight_old`` falls by ``credit`` too
+when the bucket is the old one. FB_ACKED_CLAMP counts acked bytes above the
+remainder of a new or old bucket. A written-off event has a remainder of 0,
+credits nothing, increments FB_WRITTEN_OFF instead of FB_ACKED_CLAMP and
+otherwise proceeds as any event with a credit of 0. Until the first active
+fire of a connection every event goes to the new bucket, whose remainder is
+then the whole inflight, so the rules of check 9 and the control law are
+unchanged.
+
+Progress. An ACK or ECN-echo event with a credit above 0 sets ``progress``
+and clears ``backoff``.
+
+Path marks. Every event that passes check 8 clears ``carried`` and
+``exposed`` of its path slot, NACK included.
+
+Probe acknowledgement. An ACK or ECN-echo event with ``e`` equal to 0 (see
+ECN estimator) on a slot with ``probing = 1`` sets the score to SCORE_INIT,
+the bad count to 0 and ``probing`` to 0, in place of the ACK_STEP increase.
+A marked event or NACK on a probing slot takes its penalty as usual, and a
+recycle by feedback returns the slot to SCORE_INIT with ``probing = 0``.
+
+Timer rate and RTO_MIN floor
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The timer rate is the number of fires a cycle, the sum of ``1 / P`` over
+the open connections with P in cycles. It is at most the number of open
+connections divided by RTO_MIN. The block is specified to carry a timer rate
+of one fire in 16 cycles together with 0.95 grants and 0.95 feedback events
+a cycle, with random connections.
+
+Timeout operations, connection commands and the scrub share one
+maintenance client, served in round robin. A maintenance operation takes a
+bank that no other client takes in that cycle. After 15 cycles in which it
+could have issued but found its bank taken, it takes its bank from every
+other client. The client therefore issues at least once in 16 cycles, so at
+this rate fires do not back up, and the bank cycles it takes from grant work
+and feedback are at most one in 16.
+
+With every connection open, RTO_MIN must therefore be at least
+``ceil(NUM_CONN * 16 * 2.2 / 1024)`` ticks.
+
+==========  ======================  ==============
+NUM_CONN    RTO_MIN floor (ticks)   About
+==========  ======================  ==============
+64          3                       3.1 us
+128         5                       5.1 us
+256         9                       9.2 us
+512         18                      18.4 us
+1024        36                      36.9 us
+2048        71                      72.7 us
+4096        141                     144.4 us
+8192        282                     288.8 us
+==========  ======================  ==============
+
+The reset RTO_MIN of 977 ticks (1.0 ms) is above the floor at every size.
+With fewer open connections the floor scales with their number. An apply
+does not check the floor, since it depends on how many connections are
+open. Above this rate, fires wait in the wheel's fire list in order.
+
+Fire time
+^^^^^^^^^
+
+A node with due tick ``d`` is due once ``E`` reaches the start of tick
+``d``. The wheel appends it to its fire list within ``48 + 6 * a`` cycles
+of the later of that moment and its insert, where ``a`` is the number of
+timer nodes appended meanwhile. The fire list feeds the maintenance client
+in order. A TMO issues as a connection command does (see Connection
+commands and Ordering), within 93 cycles of reaching the head of the
+maintenance client. Each maintenance operation ahead of it adds up to 93
+cycles more. With time following the clock, the output not stalled and no
+other fire or command pending, a TMO therefore issues within 141 cycles,
+about 310 ns, of the start of its due tick.
+
+Every TMO issues only with an output credit, since it may emit a probe, so
+a stalled output delays fires without bound. After a forward step of ``E``
+the wheel catches up as the pacing calendar does, and every node held is on
+the fire list within ``18 * min(4096, N) + 3 * N + 4000`` cycles for N held
+nodes.
+
+Timer wheel
+^^^^^^^^^^^
+
+``lcc_timer_wheel`` holds the timer nodes, ``2 * NUM_CONN`` of them, until
+they are due, and then hands them on through a fire list in the order in
+which they were appended to it.
+A node index is the connection number with the incarnation bit above it.
+The wheel has 4,096 slots of one tick, a span of 4.19 ms, and an overflow
+list for later ticks. It accepts one insert and hands on one node every
+cycle, both at once.
+
+=====================  ===  ==========  ============================================
+Port                   Dir  Width       Description
+=====================  ===  ==========  ============================================
+clk                    in   1           clock
+rst                    in   1           synchronous reset
+init_done              out  1           ready for inserts
+now_ns                 in   64          engine time ``E``
+s_insert_valid         in   1           insert valid
+s_insert_ready         out  1           insert ready, equal to init_done
+s_insert_node          in   NODE_WIDTH  node index
+s_insert_tick          in   20          due tick
+m_fire_valid           out  1           a due node waits
+m_fire_ready           in   1           the node is taken
+m_fire_node            out  NODE_WIDTH  the oldest due node
+node_count             out  NODE_WIDTH  nodes held, inserted and not yet taken
+                            + 1
+=====================  ===  ==========  ============================================
+
+NODE_WIDTH is ``log2(NUM_CONN) + 1``. The insert tick is resolved against
+``tick(now_ns)`` as the tick whose signed 20-bit distance from it is
+``s_insert_tick - tick(now_ns)``, so it must lie within 2^19 ticks, 537 ms,
+of the present. A node whose tick is at or before the present is due at
+once. A node must not be inserted again while it is held.
+
+An insert is taken in every cycle in which ``s_insert_valid`` and
+``s_insert_ready`` are both high. ``s_insert_ready`` rises 32 cycles after
+reset with ``init_done`` and then stays high. The fire port follows the
+AXI4-Stream rules. ``m_fire_valid`` is high exactly when a due node has been
+appended to the fire list and not taken, from the cycle after its append,
+and ``m_fire_node`` is then the oldest such node and holds until it is
+taken in a cycle with ``m_fire_ready`` high. Nodes can be taken one a cycle.
+
+In steady operation, with ``now_ns`` following the clock, a node is
+appended to the fire list no later than 48 cycles plus 6 cycles for each
+node appended meanwhile, counted from the later of its insert and the start
+of its due tick. A node is never appended before the start of its due tick.
+
+The wheel reuses the pacing calendar's slot head tables, sub-lists,
+occupancy search, drain lanes and ready list. Each slot keeps four
+sub-lists, and the overflow list is rescanned whenever the drain tick
+reaches a multiple of 2,048, when every overflow node due within the next
+4,096 ticks moves to its slot.
 
 Connection commands
 -------------------
@@ -477,12 +748,18 @@ OPEN    Refused if the connection is out of range or open, or if the pacing
         class bounds, inflight, ai_count, srtt, min_rtt, min_start and
         ecn_fraction 0, last_decrease = ``T[23:0] - 2^23``,
         next_release = ``T[31:0]``, pace = PACE_MIN, every path slot score
-        SCORE_INIT with epoch, trim, bad and carried 0.
+        SCORE_INIT with epoch, trim, bad and probing 0. The timer fields
+        are all 0 except ``due = (tick(T) + RTO_MIN) mod 2^20`` and the
+        linked flag of the new incarnation, which is set. The timer node of
+        the new incarnation is inserted with tick ``due`` if its linked
+        flag was clear. If the node is still held from an earlier open, it
+        stays where it is and its next fire acts on the new connection.
 CLOSE   Refused if the connection is not open. Otherwise active = 0,
         generation + 1, state IDLE, and every pending request is rejected
         with CLOSED in request order. The command completes after the last
-        reject is queued for the output.
-READ    Copies the connection's state into CONN_DATA0 to CONN_DATA7.
+        reject is queued for the output. The timer fields are unchanged,
+        and the timer node is dropped when it fires.
+READ    Copies the connection's state into CONN_DATA0 to CONN_DATA13.
 ======  ===================================================================
 
 A command refused by the connection store (the conditions in the table)
@@ -552,6 +829,14 @@ Offset   Name             Type  Fields
 0x054    CONN_DATA5       RO    [15:0] ecn_fraction, [31:16] ai_count[15:0]
 0x058    CONN_DATA6       RO    pace
 0x05C    CONN_DATA7       RO    next_release
+0x060    CONN_DATA8       RO    [21:0] inflight_old
+0x064    CONN_DATA9       RO    [2:0] backoff, [3] progress, [5:4] fire_count,
+                                [9:6] probe_next, [11:10] timer linked
+                                (bit 10 incarnation 0)
+0x068    CONN_DATA10      RO    [15:0] carried, [31:16] exposed
+0x06C    CONN_DATA11      RO    boundary
+0x070    CONN_DATA12      RO    boundary_old
+0x074    CONN_DATA13      RO    [19:0] due
 0x080    APPLY            WO    [2:0] class; a write applies staging
 0x100    CWND_MIN         RW    [21:0] bytes
 0x104    CWND_MAX         RW    [21:0] bytes
@@ -571,6 +856,9 @@ Offset   Name             Type  Fields
 0x134    PATH             RW    [3:0] SCORE_INIT, [7:4] ACK_STEP,
                                 [11:8] ECN_PENALTY, [15:12] TRIM_PENALTY,
                                 [18:16] BAD_LIMIT
+0x138    RTO              RW    [15:0] RTO_MIN (ticks of 1,024 ns),
+                                [19:16] RTO_MULTIPLE, [22:20] BACKOFF_MAX
+0x13C    RTO_MAX          RW    [15:0] ticks of 1,024 ns
 0x200    ACTIVE           RO    class c's active profile at 0x200 + 0x40 * c
                                 plus the staging offset minus 0x100
 0x400    COUNTER          RW    counter n at 0x400 + 4 * n, 32 bits,
@@ -607,7 +895,14 @@ ACK_STEP        1
 ECN_PENALTY     2
 TRIM_PENALTY    4
 BAD_LIMIT       3
+RTO_MIN         977                 about 1 ms
+RTO_MULTIPLE    4
+BACKOFF_MAX     6
+RTO_MAX         65535               about 67.1 ms
 ==============  ==================  ===========================
+
+An apply is also refused when the staging RTO_MIN or RTO_MULTIPLE is 0 or
+RTO_MAX is below RTO_MIN.
 
 Error counters
 ^^^^^^^^^^^^^^
@@ -638,6 +933,10 @@ n   Name                Counts
 20  TIME_BACKWARD       cycles in which time_ns stepped backwards
 21  CMD_REFUSED         refused connection commands
 22  APPLY_REFUSED       refused profile applies
+23  TIMEOUT             connection timeouts (timeout operation, step 4)
+24  PATH_TIMEOUT        path slots timed out (step 3), one per slot
+25  PROBE               probe records sent
+26  FB_WRITTEN_OFF      feedback events given to a written-off bucket
 ==  ==================  ==================================================
 
 Reset
@@ -690,6 +989,19 @@ together, the outcome is stated here.
   old or entirely the new profile. An operation of a feedback event whose
   handshake precedes the APPLY write's response by fewer than 16 cycles may
   use either.
+- Timer fires. A timeout operation waits, as a command does, until the
+  operations of its connection already in flight have finished. Requests
+  and releases of the connection wait behind it, and its feedback keeps
+  flowing until it has waited 64 cycles. Operations of the connection that
+  reach the store while it is in flight wait up to 6 cycles for its
+  writes. Feedback held in either way is a further case in which a window
+  update can take longer than 12 cycles. Feedback and releases of the
+  connection near a fire may be applied before or after it, within the fire
+  time bound of the timeout tracker.
+- Probe records are not ordered with the grants of their connection.
+- Close then open with a timer node held. A node whose incarnation is not
+  the connection's is dropped when it fires. A node of the incarnation
+  that the open uses is kept and acts for the new connection.
 - Feedback for a closed, or closed and reopened, connection is dropped by
   check 6 or 7.
 - A request of a connection whose handshake is within 16 cycles of the
@@ -717,17 +1029,30 @@ stored min_start                      16 bits of 1,024 ns, within 2^15 units
 RTT sample and srtt                   below 2^20 ns
 cwnd, inflight                        below 2^22 bytes
 forward time step                     no limit in this release (see note)
-largest timer rate, rto_min floor     no timers in this release
+largest timer rate                    one fire in 16 cycles
+RTO_MIN floor                         ``ceil(NUM_CONN * 35.2 / 1024)`` ticks,
+                                      282 at 8,192 connections
+timer period                          1 to 65,535 ticks of 1,024 ns
+stored boundary, boundary_old         32 bits, compared within 2^31 ns
+stored due, timer wheel insert tick   20 bits of ticks, within 2^19 ticks
+timer fire bound, steady operation    141 cycles after the due tick starts
 calendar release bound                48 cycles plus 6 for each node made
                                       ready meanwhile, from the later of the
                                       node's insert and its drain time
 calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
                                       cycles for N held nodes
-connection record                     183 bits, plus 50 queue, 64 pacing and
-                                      16 per path slot
-RAM macros (128 x 64), full size      608 store and pool, 928 calendar
-RAM macros, place-and-route size      64 store and pool, 256 calendar
+connection record                     183 bits, plus 50 queue, 64 pacing,
+                                      150 timer and 16 per path slot
+RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
+                                      448 timer wheel, 928 calendar
+RAM macros, place-and-route size      64 store and pool, 24 timer state,
+                                      112 timer wheel, 256 calendar
 ====================================  ========================================
+
+The timer's stored times need no scrub. Every open connection fires at
+least once every RTO_MAX ticks plus the fire bound, and an idle fire sets
+``fire_count`` to 0, so a boundary is compared only while it is at most two
+periods old.
 
 The background scrub that keeps stored times within range of engine time is
 not part of this release. A connection that stays idle, or an engine time
