@@ -699,8 +699,10 @@ node_count             out  NODE_WIDTH  nodes held, inserted and not yet taken
 NODE_WIDTH is ``log2(NUM_CONN) + 1``. The insert tick is resolved against
 ``tick(now_ns)`` as the tick whose signed 20-bit distance from it is
 ``s_insert_tick - tick(now_ns)``, so it must lie within 2^19 ticks, 537 ms,
-of the present. A node whose tick is at or before the present is due at
-once. A node must not be inserted again while it is held.
+of the present. A node whose tick is at or before the present is placed in
+the next tick and is due at its start. The timeout tracker always inserts
+a tick at least one ahead of the present. A node must not be inserted
+again while it is held.
 
 An insert is taken in every cycle in which ``s_insert_valid`` and
 ``s_insert_ready`` are both high. ``s_insert_ready`` rises 32 cycles after
@@ -717,9 +719,29 @@ of its due tick. A node is never appended before the start of its due tick.
 
 The wheel reuses the pacing calendar's slot head tables, sub-lists,
 occupancy search, drain lanes and ready list. Each slot keeps four
-sub-lists, and the overflow list is rescanned whenever the drain tick
-reaches a multiple of 2,048, when every overflow node due within the next
-4,096 ticks moves to its slot.
+sub-lists filled by inserts and four filled by the rescan. The overflow list
+holds nodes 4,096 or more ticks ahead of the drain, with a 32-bit tick. It
+is rescanned whenever the drain tick reaches a new multiple of 2,048. The
+rescan walks the list one node every five cycles or so, in cycles that the
+drain and the inserts leave it, moves every node due within 4,096 ticks of
+the drain to its slot and puts the others on a new overflow list. A rescan
+of all 16,384 nodes therefore ends within about 82,000 cycles, long before
+the 2,048 ticks (about 954,000 cycles) in which its nodes become due.
+
+==================  ===================  ===================  ==================
+Array               Size                 Write                Read
+==================  ===================  ===================  ==================
+insert heads        4,096 x (4W+6)       insert               insert
+insert heads, copy  4,096 x (4W+4)       insert               drain load
+rescan heads        4,096 x (4W+6)       rescan placement     drain load, else
+                                                              rescan placement
+insert links        N x (W+4)            insert               drain
+rescan links        N x (W+4)            rescan placement     drain
+overflow links      N x (W+33)           insert, else rescan  rescan
+fire links          N x W                drain append         fire pop
+==================  ===================  ===================  ==================
+
+W is NODE_WIDTH and N is ``2 * NUM_CONN``.
 
 Connection commands
 -------------------
@@ -1044,9 +1066,9 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
 connection record                     183 bits, plus 50 queue, 64 pacing,
                                       150 timer and 16 per path slot
 RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
-                                      448 timer wheel, 928 calendar
+                                      608 timer wheel, 928 calendar
 RAM macros, place-and-route size      64 store and pool, 24 timer state,
-                                      112 timer wheel, 256 calendar
+                                      160 timer wheel, 256 calendar
 ====================================  ========================================
 
 The timer's stored times need no scrub. Every open connection fires at
