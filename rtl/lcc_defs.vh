@@ -132,6 +132,8 @@ localparam SCORE_MAX = 15;
 
 // fixed latencies and timing constants
 localparam DECISION_LATENCY_NS = 64;
+localparam TIMER_TICK_SHIFT = 10;
+localparam TIMER_TICK_WIDTH = 20;
 localparam APPLY_DRAIN_CYCLES = 64;
 
 // connection commands
