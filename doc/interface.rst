@@ -619,12 +619,15 @@ of one fire in 16 cycles together with 0.95 grants and 0.95 feedback events
 a cycle, with random connections.
 
 Timeout operations, connection commands and the scrub share one
-maintenance client, served in round robin. A maintenance operation takes a
-bank that no other client takes in that cycle. After 15 cycles in which it
-could have issued but found its bank taken, it takes its bank from every
-other client. The client therefore issues at least once in 16 cycles, so at
-this rate fires do not back up, and the bank cycles it takes from grant work
-and feedback are at most one in 16.
+maintenance client, which issues at most one operation a cycle. A command
+goes first. Timeout and scrub operations alternate, so that when both can
+issue, the kind that lost the last time goes first. A timeout operation
+takes a bank that no other client takes in that cycle. After 14 cycles in
+which it could have issued but found its bank taken, it takes its bank from
+every other client, and a scrub operation can delay it by one more cycle.
+Timeout operations therefore issue at least once in 16 cycles while fires
+wait and no command runs, so at this rate fires do not back up, and the
+bank cycles they take from grant work and feedback are at most one in 16.
 
 With every connection open, RTO_MIN must therefore be at least
 ``ceil(NUM_CONN * 16 * 2.2 / 1024)`` ticks.
