@@ -41,7 +41,8 @@ module lcc_csr #(
     cmd_done,
     cmd_refused,
     cmd_read_data,
-    count_increment
+    count_increment,
+    path_timeout_count
 );
 
   `include "lcc_defs.vh"
@@ -53,8 +54,8 @@ module lcc_csr #(
   localparam PROT_WIDTH = 3;
   localparam RESP_WIDTH = 2;
   localparam LEAD_WIDTH = 16;
-  localparam CONN_DATA_WORDS = 8;
   localparam CONN_DATA_WIDTH = CONN_DATA_WORDS * DATA_WIDTH;
+  localparam CONN_DATA_INDEX_WIDTH = 4;
   localparam PROFILE_INDEX_WIDTH = 4;
   localparam COUNTER_WIDTH = 32;
   localparam DRAIN_WIDTH = 7;
@@ -93,6 +94,8 @@ module lcc_csr #(
   localparam [PROFILE_INDEX_WIDTH-1:0] WORD_PACE_MAX = 4'd11;
   localparam [PROFILE_INDEX_WIDTH-1:0] WORD_SCHED = 4'd12;
   localparam [PROFILE_INDEX_WIDTH-1:0] WORD_PATH = 4'd13;
+  localparam [PROFILE_INDEX_WIDTH-1:0] WORD_RTO = 4'd14;
+  localparam [PROFILE_INDEX_WIDTH-1:0] WORD_RTO_MAX = 4'd15;
 
   // profile field widths
   localparam AI_STEP_WIDTH = PROFILE_RTT_FLOOR_LSB - PROFILE_AI_STEP_LSB;
@@ -109,6 +112,8 @@ module lcc_csr #(
   localparam PATH_ECN_PENALTY_LSB = 8;
   localparam PATH_TRIM_PENALTY_LSB = 12;
   localparam PATH_BAD_LIMIT_LSB = 16;
+  localparam RTO_MULTIPLE_LSB = 16;
+  localparam RTO_BACKOFF_MAX_LSB = 20;
   localparam CMD_CONN_CLASS_LSB = 16;
   localparam CONFIG_PATHS_LSB = 8;
   localparam CONFIG_MP_EN_BIT = 16;
@@ -169,7 +174,11 @@ module lcc_csr #(
       | ({{(PROFILE_WIDTH - SCORE_WIDTH) {1'b0}}, 4'd1} << PROFILE_ACK_STEP_LSB)
       | ({{(PROFILE_WIDTH - SCORE_WIDTH) {1'b0}}, 4'd2} << PROFILE_ECN_PENALTY_LSB)
       | ({{(PROFILE_WIDTH - SCORE_WIDTH) {1'b0}}, 4'd4} << PROFILE_TRIM_PENALTY_LSB)
-      | ({{(PROFILE_WIDTH - BAD_COUNT_WIDTH) {1'b0}}, 3'd3} << PROFILE_BAD_LIMIT_LSB);
+      | ({{(PROFILE_WIDTH - BAD_COUNT_WIDTH) {1'b0}}, 3'd3} << PROFILE_BAD_LIMIT_LSB)
+      | ({{(PROFILE_WIDTH - RTO_WIDTH) {1'b0}}, 16'd977} << PROFILE_RTO_MIN_LSB)
+      | ({{(PROFILE_WIDTH - MULTIPLE_WIDTH) {1'b0}}, 4'd4} << PROFILE_RTO_MULTIPLE_LSB)
+      | ({{(PROFILE_WIDTH - BACKOFF_WIDTH) {1'b0}}, 3'd6} << PROFILE_BACKOFF_MAX_LSB)
+      | ({{(PROFILE_WIDTH - RTO_WIDTH) {1'b0}}, 16'd65535} << PROFILE_RTO_MAX_LSB);
 
   localparam [COUNTER_WIDTH-1:0] COUNTER_MAX = {COUNTER_WIDTH{1'b1}};
   localparam [DRAIN_WIDTH-1:0] DRAIN_START = APPLY_DRAIN_CYCLES;
@@ -214,6 +223,7 @@ module lcc_csr #(
   input wire cmd_refused;
   input wire [CONN_DATA_WIDTH-1:0] cmd_read_data;
   input wire [NUM_COUNTERS-1:0] count_increment;
+  input wire [PATH_COUNT_WIDTH-1:0] path_timeout_count;
 
   // readback of one profile register word
   function automatic [DATA_WIDTH-1:0] profile_word;
@@ -265,6 +275,14 @@ module lcc_csr #(
           profile_word[PATH_BAD_LIMIT_LSB+:BAD_COUNT_WIDTH] =
               profile[PROFILE_BAD_LIMIT_LSB+:BAD_COUNT_WIDTH];
         end
+        WORD_RTO: begin
+          profile_word[RTO_WIDTH-1:0] = profile[PROFILE_RTO_MIN_LSB+:RTO_WIDTH];
+          profile_word[RTO_MULTIPLE_LSB+:MULTIPLE_WIDTH] =
+              profile[PROFILE_RTO_MULTIPLE_LSB+:MULTIPLE_WIDTH];
+          profile_word[RTO_BACKOFF_MAX_LSB+:BACKOFF_WIDTH] =
+              profile[PROFILE_BACKOFF_MAX_LSB+:BACKOFF_WIDTH];
+        end
+        WORD_RTO_MAX: profile_word[RTO_WIDTH-1:0] = profile[PROFILE_RTO_MAX_LSB+:RTO_WIDTH];
         default: profile_word = {DATA_WIDTH{1'b0}};
       endcase
     end
@@ -322,6 +340,14 @@ module lcc_csr #(
           profile_with_word[PROFILE_BAD_LIMIT_LSB+:BAD_COUNT_WIDTH] =
               word[PATH_BAD_LIMIT_LSB+:BAD_COUNT_WIDTH];
         end
+        WORD_RTO: begin
+          profile_with_word[PROFILE_RTO_MIN_LSB+:RTO_WIDTH] = word[RTO_WIDTH-1:0];
+          profile_with_word[PROFILE_RTO_MULTIPLE_LSB+:MULTIPLE_WIDTH] =
+              word[RTO_MULTIPLE_LSB+:MULTIPLE_WIDTH];
+          profile_with_word[PROFILE_BACKOFF_MAX_LSB+:BACKOFF_WIDTH] =
+              word[RTO_BACKOFF_MAX_LSB+:BACKOFF_WIDTH];
+        end
+        WORD_RTO_MAX: profile_with_word[PROFILE_RTO_MAX_LSB+:RTO_WIDTH] = word[RTO_WIDTH-1:0];
         default: profile_with_word = profile;
       endcase
     end
@@ -344,13 +370,15 @@ module lcc_csr #(
         single = 1'b1;
         default: single = 1'b0;
       endcase
-      conn_data = word[WORD_ADDR_WIDTH-1:3] == ADDRESS_CONN_DATA[ADDR_WIDTH-1:5];
+      conn_data = word[WORD_ADDR_WIDTH-1:CONN_DATA_INDEX_WIDTH]
+          == ADDRESS_CONN_DATA[ADDR_WIDTH-1:CONN_DATA_INDEX_WIDTH+2]
+          && {1'b0, word[CONN_DATA_INDEX_WIDTH-1:0]} < CONN_DATA_WORDS;
       staging = word[WORD_ADDR_WIDTH-1:PROFILE_INDEX_WIDTH]
           == ADDRESS_STAGING[ADDR_WIDTH-1:PROFILE_INDEX_WIDTH+2]
-          && word[PROFILE_INDEX_WIDTH-1:0] < PROFILE_WORDS;
+          && {1'b0, word[PROFILE_INDEX_WIDTH-1:0]} < PROFILE_WORDS;
       active = word[WORD_ADDR_WIDTH-1:ACTIVE_CLASS_LSB+CLASS_WIDTH]
           == ADDRESS_ACTIVE[ADDR_WIDTH-1:ACTIVE_CLASS_LSB+CLASS_WIDTH+2]
-          && word[PROFILE_INDEX_WIDTH-1:0] < PROFILE_WORDS;
+          && {1'b0, word[PROFILE_INDEX_WIDTH-1:0]} < PROFILE_WORDS;
       counter = word[WORD_ADDR_WIDTH-1:COUNTER_BLOCK_LSB] == ADDRESS_COUNTER[ADDR_WIDTH-1:COUNTER_BLOCK_LSB+2]
           && word[COUNTER_BLOCK_LSB-1:0] < NUM_COUNTERS;
       word_decode[DECODE_MAPPED] = single || conn_data || staging || active || counter;
@@ -469,7 +497,10 @@ module lcc_csr #(
       > staging_reg[PROFILE_PACE_MAX_LSB+:PACE_WIDTH]
       || staging_reg[PROFILE_OUTLIER_LSB+:MULTIPLE_WIDTH] < 2
       || staging_reg[PROFILE_SRTT_SHIFT_LSB+:SHIFT_WIDTH] == 0
-      || staging_reg[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH] == 0;
+      || staging_reg[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH] == 0
+      || staging_reg[PROFILE_RTO_MIN_LSB+:RTO_WIDTH] == 0
+      || staging_reg[PROFILE_RTO_MULTIPLE_LSB+:MULTIPLE_WIDTH] == 0
+      || staging_reg[PROFILE_RTO_MAX_LSB+:RTO_WIDTH] < staging_reg[PROFILE_RTO_MIN_LSB+:RTO_WIDTH];
   wire apply_busy = apply_drain_reg != 0;
   wire apply_accept = apply_request_reg && !apply_busy && !staging_invalid;
   wire apply_refusal = apply_request_reg && (apply_busy || staging_invalid);
@@ -572,7 +603,7 @@ module lcc_csr #(
       end
       default: begin
         if (read_decode[DECODE_CONN_DATA]) begin
-          read_value = conn_data_reg[DATA_WIDTH*read_word_reg[2:0]+:DATA_WIDTH];
+          read_value = conn_data_reg[DATA_WIDTH*read_word_reg[CONN_DATA_INDEX_WIDTH-1:0]+:DATA_WIDTH];
         end else if (read_decode[DECODE_STAGING]) begin
           read_value = profile_word(staging_reg, read_word_reg[PROFILE_INDEX_WIDTH-1:0]);
         end else if (read_decode[DECODE_ACTIVE]) begin
@@ -778,6 +809,11 @@ module lcc_csr #(
     ) begin : error_counter
       reg [COUNTER_WIDTH-1:0] count_reg;
       wire increment = count_increment[counter_index] || internal_increment[counter_index];
+      // a timeout operation can time out every path slot at once
+      wire [PATH_COUNT_WIDTH-1:0] amount = counter_index == COUNT_PATH_TIMEOUT ?
+          path_timeout_count : {{(PATH_COUNT_WIDTH - 1) {1'b0}}, increment};
+      wire [COUNTER_WIDTH:0] count_sum = {1'b0, count_reg}
+          + {{(COUNTER_WIDTH + 1 - PATH_COUNT_WIDTH) {1'b0}}, amount};
 
       assign counter_clear[counter_index] = write_commit && write_counter
           && write_word_reg[COUNTER_INDEX_WIDTH-1:0] == counter_index;
@@ -785,8 +821,8 @@ module lcc_csr #(
       always @(posedge clk) begin
         if (rst || counter_clear[counter_index]) begin
           count_reg <= {COUNTER_WIDTH{1'b0}};
-        end else if (increment && count_reg != COUNTER_MAX) begin
-          count_reg <= count_reg + 1'b1;
+        end else begin
+          count_reg <= count_sum[COUNTER_WIDTH] ? COUNTER_MAX : count_sum[COUNTER_WIDTH-1:0];
         end
       end
 

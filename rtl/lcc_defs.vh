@@ -95,7 +95,11 @@ localparam COUNT_STALE_NODE = 5'd19;
 localparam COUNT_TIME_BACKWARD = 5'd20;
 localparam COUNT_CMD_REFUSED = 5'd21;
 localparam COUNT_APPLY_REFUSED = 5'd22;
-localparam NUM_COUNTERS = 23;
+localparam COUNT_TIMEOUT = 5'd23;
+localparam COUNT_PATH_TIMEOUT = 5'd24;
+localparam COUNT_PROBE = 5'd25;
+localparam COUNT_FB_WRITTEN_OFF = 5'd26;
+localparam NUM_COUNTERS = 27;
 
 // connection state widths
 localparam CWND_WIDTH = 22;
@@ -123,7 +127,7 @@ localparam SLOT_SCORE_LSB = 0;
 localparam SLOT_EPOCH_LSB = 4;
 localparam SLOT_TRIM_LSB = 8;
 localparam SLOT_BAD_LSB = 12;
-localparam SLOT_CARRIED_LSB = 15;
+localparam SLOT_PROBING_BIT = 15;
 localparam SCORE_WIDTH = 4;
 localparam EPOCH_WIDTH = 4;
 localparam TRIM_COUNT_WIDTH = 4;
@@ -136,6 +140,25 @@ localparam TIMER_TICK_SHIFT = 10;
 localparam TIMER_TICK_WIDTH = 20;
 localparam APPLY_DRAIN_CYCLES = 64;
 
+// timer state of a connection
+localparam TIMER_INFLIGHT_OLD_LSB = 0;
+localparam TIMER_BOUNDARY_LSB = 22;
+localparam TIMER_BOUNDARY_OLD_LSB = 54;
+localparam TIMER_FIRE_COUNT_LSB = 86;
+localparam TIMER_DUE_LSB = 88;
+localparam TIMER_BACKOFF_LSB = 108;
+localparam TIMER_PROGRESS_BIT = 111;
+localparam TIMER_PROBE_NEXT_LSB = 112;
+localparam TIMER_CARRIED_LSB = 116;
+localparam TIMER_EXPOSED_LSB = 132;
+localparam TIMER_LINKED_LSB = 148;
+localparam TIMER_WIDTH = 150;
+localparam FIRE_COUNT_WIDTH = 2;
+localparam SLOT_MASK_WIDTH = 16;
+
+// connection read data, CONN_DATA0 to CONN_DATA13
+localparam CONN_DATA_WORDS = 14;
+
 // connection commands
 localparam CMD_NONE = 2'd0;
 localparam CMD_OPEN = 2'd1;
@@ -143,7 +166,7 @@ localparam CMD_CLOSE = 2'd2;
 localparam CMD_READ = 2'd3;
 
 // profile field widths
-localparam PROFILE_WORDS = 14;
+localparam PROFILE_WORDS = 16;
 localparam WEIGHT_WIDTH = 8;
 localparam GAIN_WIDTH = 16;
 localparam FACTOR_WIDTH = 8;
@@ -151,6 +174,8 @@ localparam SHIFT_WIDTH = 3;
 localparam MULTIPLE_WIDTH = 4;
 localparam WINDOW_TIME_WIDTH = 16;
 localparam PATH_COUNT_WIDTH = 5;
+localparam RTO_WIDTH = 16;
+localparam BACKOFF_WIDTH = 3;
 
 // packed profile, one class, as driven from the CSR block to the datapath
 localparam PROFILE_CWND_MIN_LSB = 0;
@@ -177,7 +202,11 @@ localparam PROFILE_ACK_STEP_LSB = 289;
 localparam PROFILE_ECN_PENALTY_LSB = 293;
 localparam PROFILE_TRIM_PENALTY_LSB = 297;
 localparam PROFILE_BAD_LIMIT_LSB = 301;
-localparam PROFILE_WIDTH = 304;
+localparam PROFILE_RTO_MIN_LSB = 304;
+localparam PROFILE_RTO_MULTIPLE_LSB = 320;
+localparam PROFILE_BACKOFF_MAX_LSB = 324;
+localparam PROFILE_RTO_MAX_LSB = 327;
+localparam PROFILE_WIDTH = 343;
 
 // path selection
 localparam PATH_SELECT_LATENCY = 3;

@@ -73,7 +73,7 @@ module lcc_path_sel #(
   wire [EPOCH_WIDTH-1:0] epoch = update_slot_in[SLOT_EPOCH_LSB+:EPOCH_WIDTH];
   wire [TRIM_COUNT_WIDTH-1:0] trim_count = update_slot_in[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH];
   wire [BAD_COUNT_WIDTH-1:0] bad_count = update_slot_in[SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
-  wire carried = update_slot_in[SLOT_CARRIED_LSB];
+  wire probing = update_slot_in[SLOT_PROBING_BIT];
 
   wire is_acknowledge = update_type == FB_TYPE_ACK || update_type == FB_TYPE_ECN;
   wire is_trim = update_type == FB_TYPE_NACK;
@@ -106,10 +106,11 @@ module lcc_path_sel #(
         update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = trim_raised;
       end
     end else if (good_event) begin
-      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = raised_score;
+      // an acknowledged probe gives a recycled slot its starting score
+      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = probing ? score_init : raised_score;
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end
-    update_slot_out[SLOT_CARRIED_LSB] = carried;
+    update_slot_out[SLOT_PROBING_BIT] = probing && !update_recycled && !good_event;
   end
 
   // selection pipeline
@@ -127,6 +128,7 @@ module lcc_path_sel #(
   reg [ENTROPY_WIDTH-1:0] out_entropy_reg;
 
   reg [NUM_PATHS-1:0] used;
+  reg [NUM_PATHS-1:0] live;
   reg [NUM_PATHS-1:0] scored;
   reg [SCORE_WIDTH-1:0] weight[0:NUM_PATHS-1];
   reg [SUM_WIDTH-1:0] prefix[0:NUM_PATHS-1];
@@ -147,12 +149,16 @@ module lcc_path_sel #(
     integer span;
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
       used[path] = (MP_EN == 0) ? (path == 0) : ({27'd0, in_path_count} > path);
-      scored[path] = used[path] && in_row[SLOT_WIDTH*path+SLOT_SCORE_LSB+:SCORE_WIDTH] != {SCORE_WIDTH{1'b0}};
+      live[path] = used[path] && !in_row[SLOT_WIDTH*path+SLOT_PROBING_BIT];
+      scored[path] = live[path] && in_row[SLOT_WIDTH*path+SLOT_SCORE_LSB+:SCORE_WIDTH] != {SCORE_WIDTH{1'b0}};
       row_epochs[EPOCH_WIDTH*path+:EPOCH_WIDTH] = in_row[SLOT_WIDTH*path+SLOT_EPOCH_LSB+:EPOCH_WIDTH];
     end
     for (path = 0; path < NUM_PATHS; path = path + 1) begin
+      // A probing slot carries only its probe, unless every used slot probes.
       if (|scored) begin
-        weight[path] = used[path] ? in_row[SLOT_WIDTH*path+SLOT_SCORE_LSB+:SCORE_WIDTH] : {SCORE_WIDTH{1'b0}};
+        weight[path] = live[path] ? in_row[SLOT_WIDTH*path+SLOT_SCORE_LSB+:SCORE_WIDTH] : {SCORE_WIDTH{1'b0}};
+      end else if (|live) begin
+        weight[path] = {{(SCORE_WIDTH - 1) {1'b0}}, live[path]};
       end else begin
         weight[path] = {{(SCORE_WIDTH - 1) {1'b0}}, used[path]};
       end

@@ -76,24 +76,31 @@ module lcc_top #(
   end
 
   // csr
-  wire [                15:0] lead_ns;
-  wire [                19:0] rtt_horizon;
-  wire [                 7:0] profile_select;
-  wire [8*PROFILE_WIDTH-1:0] profile_buffer0;
-  wire [8*PROFILE_WIDTH-1:0] profile_buffer1;
-  wire [                63:0] class_weights;
-  wire                        cmd_valid;
-  wire                        cmd_ready;
-  wire [                 1:0] cmd_op;
-  wire [                12:0] cmd_conn;
-  wire [                 2:0] cmd_class;
-  wire                        cmd_done;
-  wire                        cmd_refused;
-  wire [               255:0] cmd_read_data;
-  wire [    NUM_COUNTERS-1:0] count_increment;
-  wire [    NUM_COUNTERS-1:0] store_count_increment;
-  wire                        admit_count_range;
-  wire                        admit_count_length;
+  wire [                  15:0] lead_ns;
+  wire [                  19:0] rtt_horizon;
+  wire [                   7:0] profile_select;
+  wire [   8*PROFILE_WIDTH-1:0] profile_buffer0;
+  wire [   8*PROFILE_WIDTH-1:0] profile_buffer1;
+  wire [                  63:0] class_weights;
+  wire                          cmd_valid;
+  wire                          cmd_ready;
+  wire [                   1:0] cmd_op;
+  wire [                  12:0] cmd_conn;
+  wire [                   2:0] cmd_class;
+  wire                          cmd_done;
+  wire                          cmd_refused;
+  wire [CONN_DATA_WORDS*32-1:0] cmd_read_data;
+  wire [                 255:0] store_read_data;
+  wire [  PATH_COUNT_WIDTH-1:0] path_timeout_count;
+  wire [      NUM_COUNTERS-1:0] count_increment;
+  wire [      NUM_COUNTERS-1:0] store_count_increment;
+  wire                          admit_count_range;
+  wire                          admit_count_length;
+
+  // The timer words of a connection read and the path timeout count stay 0
+  // until the store runs timeout operations.
+  assign cmd_read_data = {{((CONN_DATA_WORDS - 8) * 32) {1'b0}}, store_read_data};
+  assign path_timeout_count = {PATH_COUNT_WIDTH{1'b0}};
 
   assign count_increment = store_count_increment
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_range} << COUNT_TX_RANGE)
@@ -107,48 +114,49 @@ module lcc_top #(
       .MP_EN    (MP_EN),
       .TRIM_EN  (TRIM_EN)
   ) u_csr (
-      .clk            (clk),
-      .rst            (rst),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .init_done      (init_done_reg),
-      .lead_ns        (lead_ns),
-      .rtt_horizon    (rtt_horizon),
-      .profile_select (profile_select),
-      .profile_buffer0(profile_buffer0),
-      .profile_buffer1(profile_buffer1),
-      .class_weights  (class_weights),
-      .cmd_valid      (cmd_valid),
-      .cmd_ready      (cmd_ready),
-      .cmd_op         (cmd_op),
-      .cmd_conn       (cmd_conn),
-      .cmd_class      (cmd_class),
-      .cmd_done       (cmd_done),
-      .cmd_refused    (cmd_refused),
-      .cmd_read_data  (cmd_read_data),
-      .count_increment(count_increment)
+      .clk               (clk),
+      .rst               (rst),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (s_axil_awprot),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (s_axil_arprot),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .init_done         (init_done_reg),
+      .lead_ns           (lead_ns),
+      .rtt_horizon       (rtt_horizon),
+      .profile_select    (profile_select),
+      .profile_buffer0   (profile_buffer0),
+      .profile_buffer1   (profile_buffer1),
+      .class_weights     (class_weights),
+      .cmd_valid         (cmd_valid),
+      .cmd_ready         (cmd_ready),
+      .cmd_op            (cmd_op),
+      .cmd_conn          (cmd_conn),
+      .cmd_class         (cmd_class),
+      .cmd_done          (cmd_done),
+      .cmd_refused       (cmd_refused),
+      .cmd_read_data     (cmd_read_data),
+      .count_increment   (count_increment),
+      .path_timeout_count(path_timeout_count)
   );
 
   // request intake
-  wire                  request_valid;
-  wire                  request_ready;
+  wire                   request_valid;
+  wire                   request_ready;
   wire [TXREQ_WIDTH-1:0] request_data;
 
   lcc_skid #(
@@ -165,17 +173,17 @@ module lcc_top #(
       .m_data (request_data)
   );
 
-  wire                       enq_valid;
-  wire                       enq_ready;
-  wire [                12:0] enq_conn;
-  wire [    LENGTH_WIDTH-1:0] enq_length;
-  wire [     CLASS_WIDTH-1:0] enq_class;
-  wire [      POOL_WIDTH-1:0] enq_node;
-  wire                       intake_reject_valid;
-  wire                       intake_reject_ready;
-  wire [     TXGNT_WIDTH-1:0] intake_reject_data;
-  wire [                 2:0] free_valid;
-  wire [    3*POOL_WIDTH-1:0] free_node;
+  wire                    enq_valid;
+  wire                    enq_ready;
+  wire [            12:0] enq_conn;
+  wire [LENGTH_WIDTH-1:0] enq_length;
+  wire [ CLASS_WIDTH-1:0] enq_class;
+  wire [  POOL_WIDTH-1:0] enq_node;
+  wire                    intake_reject_valid;
+  wire                    intake_reject_ready;
+  wire [ TXGNT_WIDTH-1:0] intake_reject_data;
+  wire [             2:0] free_valid;
+  wire [3*POOL_WIDTH-1:0] free_node;
 
   lcc_admit #(
       .NUM_CONN(NUM_CONN),
@@ -267,11 +275,11 @@ module lcc_top #(
   );
 
   // connection store
-  wire [                2:0] store_reserve;
-  wire [                2:0] store_cancel;
-  wire [                2:0] store_push;
+  wire [              2:0] store_reserve;
+  wire [              2:0] store_cancel;
+  wire [              2:0] store_push;
   wire [3*TXGNT_WIDTH-1:0] store_push_data;
-  wire [                2:0] store_credit_ok;
+  wire [              2:0] store_credit_ok;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -307,7 +315,7 @@ module lcc_top #(
       .s_cmd_class       (cmd_class),
       .cmd_done          (cmd_done),
       .cmd_refused       (cmd_refused),
-      .cmd_read_data     (cmd_read_data),
+      .cmd_read_data     (store_read_data),
       .m_insert_valid    (insert_valid),
       .m_insert_ready    (insert_ready),
       .m_insert_node     (insert_node),
@@ -326,29 +334,29 @@ module lcc_top #(
   );
 
   // output merge
-  wire                         output_valid;
-  wire                         output_ready;
-  wire [          TXGNT_WIDTH-1:0] output_data;
-  wire [          NUM_SOURCES-1:0] source_credit_ok;
+  wire                   output_valid;
+  wire                   output_ready;
+  wire [TXGNT_WIDTH-1:0] output_data;
+  wire [NUM_SOURCES-1:0] source_credit_ok;
 
   assign store_credit_ok = source_credit_ok[NUM_SOURCES-1:1];
 
   lcc_out #(
       .DEPTH(16)
   ) u_out (
-      .clk         (clk),
-      .rst         (rst),
-      .s0_valid    (intake_reject_valid),
-      .s0_ready    (intake_reject_ready),
-      .s0_data     (intake_reject_data),
-      .reserve     (store_reserve),
-      .cancel      (store_cancel),
-      .push        (store_push),
-      .push_data   (store_push_data),
-      .credit_ok   (source_credit_ok),
-      .m_valid     (output_valid),
-      .m_ready     (output_ready),
-      .m_data      (output_data)
+      .clk      (clk),
+      .rst      (rst),
+      .s0_valid (intake_reject_valid),
+      .s0_ready (intake_reject_ready),
+      .s0_data  (intake_reject_data),
+      .reserve  (store_reserve),
+      .cancel   (store_cancel),
+      .push     (store_push),
+      .push_data(store_push_data),
+      .credit_ok(source_credit_ok),
+      .m_valid  (output_valid),
+      .m_ready  (output_ready),
+      .m_data   (output_data)
   );
 
   lcc_skid #(

@@ -5,7 +5,9 @@ module lcc_csr_checker #(
     parameter CONN_FIELD_WIDTH = 13,
     parameter CLASS_WIDTH = 3,
     parameter DRAIN_CYCLES = 64,
-    parameter DRAIN_WIDTH = 7
+    parameter DRAIN_WIDTH = 7,
+    parameter PATH_COUNTER = 24,
+    parameter AMOUNT_WIDTH = 5
 ) (
     input wire                                 clk,
     input wire                                 rst,
@@ -37,6 +39,7 @@ module lcc_csr_checker #(
     input wire                                 cmd_done,
     input wire                                 cmd_refused,
     input wire [             NUM_COUNTERS-1:0] count_increment,
+    input wire [             AMOUNT_WIDTH-1:0] path_timeout_count,
     input wire                                 cmd_busy,
     input wire [              DRAIN_WIDTH-1:0] apply_drain,
     input wire [          NUM_COUNTERS*32-1:0] counter_values,
@@ -200,27 +203,32 @@ module lcc_csr_checker #(
   genvar counter_index;
   generate
     for (counter_index = 0; counter_index < NUM_COUNTERS; counter_index++) begin : counter_check
+      wire [32:0] amount = counter_index == PATH_COUNTER ? {28'd0, path_timeout_count}
+          : {32'd0, count_increment[counter_index] || internal_increment[counter_index]};
+      wire [32:0] sum = {1'b0, counter_values[32*counter_index+:32]} + amount;
+      wire [31:0] expected = sum[32] ? COUNTER_MAX : sum[31:0];
+      // The expected value is kept in a register, since $past of this
+      // derived wire read the later cycle's amount in Verilator.
+      reg [31:0] expected_reg;
+
+      always @(posedge clk) expected_reg <= expected;
+
       clear_wins :
       assert property (@(posedge clk) disable iff (rst)
           counter_clear[counter_index] |=> counter_values[32*counter_index+:32] == 0)
       else $error("counter %0d not zero after a clear", counter_index);
 
-      increments_by_one :
+      increments_by_amount :
       assert property (@(posedge clk) disable iff (rst)
-          !counter_clear[counter_index]
-          && (count_increment[counter_index] || internal_increment[counter_index])
+          !counter_clear[counter_index] && amount != 0
           && counter_values[32*counter_index+:32] != COUNTER_MAX
-          |=> counter_values[32*counter_index+:32]
-          == $past(
-          counter_values[32*counter_index+:32]
-      ) + 32'd1)
+          |=> counter_values[32*counter_index+:32] == expected_reg)
       else $error("counter %0d missed an increment", counter_index);
 
       holds_without_event :
       assert property (@(posedge clk) disable iff (rst)
           !counter_clear[counter_index]
-          && (!(count_increment[counter_index] || internal_increment[counter_index])
-          || counter_values[32*counter_index+:32] == COUNTER_MAX)
+          && (amount == 0 || counter_values[32*counter_index+:32] == COUNTER_MAX)
           |=> $stable(
           counter_values[32*counter_index+:32]
       ))
@@ -237,7 +245,9 @@ bind lcc_csr lcc_csr_checker #(
     .CONN_FIELD_WIDTH(CONN_FIELD_WIDTH),
     .CLASS_WIDTH(CLASS_WIDTH),
     .DRAIN_CYCLES(APPLY_DRAIN_CYCLES),
-    .DRAIN_WIDTH(DRAIN_WIDTH)
+    .DRAIN_WIDTH(DRAIN_WIDTH),
+    .PATH_COUNTER(COUNT_PATH_TIMEOUT),
+    .AMOUNT_WIDTH(PATH_COUNT_WIDTH)
 ) u_lcc_csr_checker (
     .clk               (clk),
     .rst               (rst),
@@ -269,6 +279,7 @@ bind lcc_csr lcc_csr_checker #(
     .cmd_done          (cmd_done),
     .cmd_refused       (cmd_refused),
     .count_increment   (count_increment),
+    .path_timeout_count(path_timeout_count),
     .cmd_busy          (cmd_busy_reg),
     .apply_drain       (apply_drain_reg),
     .counter_values    (counter_values),

@@ -42,9 +42,10 @@ interface lcc_csr_tb_if (
   logic        [              CLASS_WIDTH-1:0] cmd_class;
   logic                                        cmd_done;
   logic                                        cmd_refused;
-  logic        [                        255:0] cmd_read_data;
+  logic        [       CONN_DATA_WORDS*32-1:0] cmd_read_data;
 
   logic        [             NUM_COUNTERS-1:0] count_increment;
+  logic        [         PATH_COUNT_WIDTH-1:0] path_timeout_count;
 
   // write commit inside the block, for stimulus that must meet it
   logic                                        write_commit_probe;

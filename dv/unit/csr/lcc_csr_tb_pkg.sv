@@ -33,6 +33,8 @@ package lcc_csr_tb_pkg;
   localparam int PACE_MAX = 11;
   localparam int SCHED = 12;
   localparam int PATH = 13;
+  localparam int RTO = 14;
+  localparam int RTO_MAX = 15;
 
   localparam int STATUS_APPLY_BUSY = 2;
   localparam int STATUS_APPLY_REFUSED = 3;
@@ -74,6 +76,8 @@ package lcc_csr_tb_pkg;
       GAIN, PACE_MIN, PACE_MAX: return 32'hFFFF_FFFF;
       SCHED: return 32'h0FFF_1FFF;
       PATH: return 32'h0007_FFFF;
+      RTO: return 32'h007F_FFFF;
+      RTO_MAX: return 32'h0000_FFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -105,6 +109,10 @@ package lcc_csr_tb_pkg;
     packed_profile[PROFILE_ECN_PENALTY_LSB+:4] = words[PATH][11:8];
     packed_profile[PROFILE_TRIM_PENALTY_LSB+:4] = words[PATH][15:12];
     packed_profile[PROFILE_BAD_LIMIT_LSB+:3] = words[PATH][18:16];
+    packed_profile[PROFILE_RTO_MIN_LSB+:16] = words[RTO][15:0];
+    packed_profile[PROFILE_RTO_MULTIPLE_LSB+:4] = words[RTO][19:16];
+    packed_profile[PROFILE_BACKOFF_MAX_LSB+:3] = words[RTO][22:20];
+    packed_profile[PROFILE_RTO_MAX_LSB+:16] = words[RTO_MAX][15:0];
     return packed_profile;
   endfunction
 
@@ -121,7 +129,7 @@ package lcc_csr_tb_pkg;
     profile_words_t staging;
     profile_words_t active[NUM_CLASSES];
     bit [31:0] counter[NUM_COUNTERS];
-    bit [31:0] conn_data[8];
+    bit [31:0] conn_data[CONN_DATA_WORDS];
     bit cmd_busy;
     bit cmd_done;
     bit cmd_refused;
@@ -156,6 +164,8 @@ package lcc_csr_tb_pkg;
       words[PACE_MAX] = 6553600;
       words[SCHED] = 1 | (path_limit() << 8) | (64 << 16);
       words[PATH] = 8 | (1 << 4) | (2 << 8) | (4 << 12) | (3 << 16);
+      words[RTO] = 977 | (4 << 16) | (6 << 20);
+      words[RTO_MAX] = 65535;
       return words;
     endfunction
 
@@ -189,13 +199,16 @@ package lcc_csr_tb_pkg;
       if (words[FILTER][11:8] < 2) return 0;
       if (words[FILTER][2:0] == 0) return 0;
       if (words[FILTER][6:4] == 0) return 0;
+      if (words[RTO][15:0] == 0) return 0;
+      if (words[RTO][19:16] == 0) return 0;
+      if (words[RTO_MAX][15:0] < words[RTO][15:0]) return 0;
       return 1;
     endfunction
 
     function bit mapped(bit [11:0] address);
       bit [9:0] word = address[11:2];
       if (word inside {0, 1, 2, 4, 5, 8, 9, 10, 32}) return 1;
-      if (word >= 16 && word < 24) return 1;
+      if (word >= 16 && word < 16 + CONN_DATA_WORDS) return 1;
       if (word >= 64 && word < 64 + PROFILE_WORDS) return 1;
       if (word >= 128 && word < 256 && word[3:0] < PROFILE_WORDS) return 1;
       if (word >= 256 && word < 256 + NUM_COUNTERS) return 1;
@@ -218,7 +231,7 @@ package lcc_csr_tb_pkg;
         32: return 0;
         default: ;
       endcase
-      if (word >= 16 && word < 24) return conn_data[word-16];
+      if (word >= 16 && word < 16 + CONN_DATA_WORDS) return conn_data[word-16];
       if (word >= 64 && word < 128) return staging[word-64];
       if (word >= 128 && word < 256) return active[word[6:4]][word[3:0]];
       return counter[word-256];
@@ -258,9 +271,13 @@ package lcc_csr_tb_pkg;
       words[PACE_MIN] = pace_min;
       words[PACE_MAX] = pace_min + $urandom_range(0, ~pace_min);
       if ($urandom_range(0, 9) == 0) words[PACE_MAX] = pace_min;
-      words[SCHED][7:0]   = 8'($urandom_range(1, 255));
-      words[SCHED][12:8]  = 5'($urandom_range(1, path_limit()));
+      words[SCHED][7:0] = 8'($urandom_range(1, 255));
+      words[SCHED][12:8] = 5'($urandom_range(1, path_limit()));
       words[SCHED][27:16] = 12'($urandom_range(1, 4095));
+      words[RTO][15:0] = 16'($urandom_range(1, 16'hFFFF));
+      words[RTO][19:16] = 4'($urandom_range(1, 15));
+      words[RTO_MAX] = 32'($urandom_range(words[RTO][15:0], 16'hFFFF));
+      if ($urandom_range(0, 9) == 0) words[RTO_MAX] = 32'(words[RTO][15:0]);
       return words;
     endfunction
 
@@ -268,22 +285,28 @@ package lcc_csr_tb_pkg;
     function profile_words_t invalid_profile(int reason);
       profile_words_t words = random_valid_profile();
       case (reason)
-        0: words[SCHED][7:0] = 0;
-        1: words[CWND_MIN] = 0;
+        0:  words[SCHED][7:0] = 0;
+        1:  words[CWND_MIN] = 0;
         2: begin
           words[CWND_MAX] = 32'($urandom_range(1, 22'h3F_FFFE));
           words[CWND_MIN] = 32'($urandom_range(words[CWND_MAX] + 1, 22'h3F_FFFF));
         end
-        3: words[SCHED][12:8] = 0;
-        4: words[SCHED][12:8] = 5'($urandom_range(path_limit() + 1, 31));
-        5: words[SCHED][27:16] = 0;
+        3:  words[SCHED][12:8] = 0;
+        4:  words[SCHED][12:8] = 5'($urandom_range(path_limit() + 1, 31));
+        5:  words[SCHED][27:16] = 0;
         6: begin
           words[PACE_MAX] = $urandom_range(0, 32'hFFFF_FFFE);
           words[PACE_MIN] = words[PACE_MAX] + $urandom_range(1, ~words[PACE_MAX]);
         end
-        7: words[FILTER][11:8] = 4'($urandom_range(0, 1));
-        8: words[FILTER][2:0] = 0;
-        default: words[FILTER][6:4] = 0;
+        7:  words[FILTER][11:8] = 4'($urandom_range(0, 1));
+        8:  words[FILTER][2:0] = 0;
+        9:  words[FILTER][6:4] = 0;
+        10: words[RTO][15:0] = 0;
+        11: words[RTO][19:16] = 0;
+        default: begin
+          words[RTO][15:0] = 16'($urandom_range(1, 16'hFFFF));
+          words[RTO_MAX]   = 32'($urandom_range(0, words[RTO][15:0] - 1));
+        end
       endcase
       return words;
     endfunction
@@ -415,15 +438,15 @@ package lcc_csr_tb_pkg;
     bit [12:0] conn;
     bit [2:0] class_field;
     bit refused;
-    bit [255:0] read_data;
+    bit [CONN_DATA_WORDS*32-1:0] read_data;
 
     function new(virtual lcc_csr_tb_if vif);
       this.vif = vif;
     endfunction
 
-    function bit [255:0] random_data();
-      bit [255:0] data;
-      for (int word = 0; word < 8; word++) data[32*word+:32] = $urandom;
+    function bit [CONN_DATA_WORDS*32-1:0] random_data();
+      bit [CONN_DATA_WORDS*32-1:0] data;
+      for (int word = 0; word < CONN_DATA_WORDS; word++) data[32*word+:32] = $urandom;
       return data;
     endfunction
 

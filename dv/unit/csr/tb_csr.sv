@@ -40,43 +40,44 @@ module tb_csr;
       .MP_EN    (MP_EN),
       .TRIM_EN  (TRIM_EN)
   ) dut (
-      .clk            (clk),
-      .rst            (bus.rst),
-      .s_axil_awvalid (bus.awvalid),
-      .s_axil_awready (bus.awready),
-      .s_axil_awaddr  (bus.awaddr),
-      .s_axil_awprot  (bus.awprot),
-      .s_axil_wvalid  (bus.wvalid),
-      .s_axil_wready  (bus.wready),
-      .s_axil_wdata   (bus.wdata),
-      .s_axil_wstrb   (bus.wstrb),
-      .s_axil_bvalid  (bus.bvalid),
-      .s_axil_bready  (bus.bready),
-      .s_axil_bresp   (bus.bresp),
-      .s_axil_arvalid (bus.arvalid),
-      .s_axil_arready (bus.arready),
-      .s_axil_araddr  (bus.araddr),
-      .s_axil_arprot  (bus.arprot),
-      .s_axil_rvalid  (bus.rvalid),
-      .s_axil_rready  (bus.rready),
-      .s_axil_rdata   (bus.rdata),
-      .s_axil_rresp   (bus.rresp),
-      .init_done      (bus.init_done),
-      .lead_ns        (bus.lead_ns),
-      .rtt_horizon    (bus.rtt_horizon),
-      .profile_select (bus.profile_select),
-      .profile_buffer0(bus.profile_buffer0),
-      .profile_buffer1(bus.profile_buffer1),
-      .class_weights  (bus.class_weights),
-      .cmd_valid      (bus.cmd_valid),
-      .cmd_ready      (bus.cmd_ready),
-      .cmd_op         (bus.cmd_op),
-      .cmd_conn       (bus.cmd_conn),
-      .cmd_class      (bus.cmd_class),
-      .cmd_done       (bus.cmd_done),
-      .cmd_refused    (bus.cmd_refused),
-      .cmd_read_data  (bus.cmd_read_data),
-      .count_increment(bus.count_increment)
+      .clk               (clk),
+      .rst               (bus.rst),
+      .s_axil_awvalid    (bus.awvalid),
+      .s_axil_awready    (bus.awready),
+      .s_axil_awaddr     (bus.awaddr),
+      .s_axil_awprot     (bus.awprot),
+      .s_axil_wvalid     (bus.wvalid),
+      .s_axil_wready     (bus.wready),
+      .s_axil_wdata      (bus.wdata),
+      .s_axil_wstrb      (bus.wstrb),
+      .s_axil_bvalid     (bus.bvalid),
+      .s_axil_bready     (bus.bready),
+      .s_axil_bresp      (bus.bresp),
+      .s_axil_arvalid    (bus.arvalid),
+      .s_axil_arready    (bus.arready),
+      .s_axil_araddr     (bus.araddr),
+      .s_axil_arprot     (bus.arprot),
+      .s_axil_rvalid     (bus.rvalid),
+      .s_axil_rready     (bus.rready),
+      .s_axil_rdata      (bus.rdata),
+      .s_axil_rresp      (bus.rresp),
+      .init_done         (bus.init_done),
+      .lead_ns           (bus.lead_ns),
+      .rtt_horizon       (bus.rtt_horizon),
+      .profile_select    (bus.profile_select),
+      .profile_buffer0   (bus.profile_buffer0),
+      .profile_buffer1   (bus.profile_buffer1),
+      .class_weights     (bus.class_weights),
+      .cmd_valid         (bus.cmd_valid),
+      .cmd_ready         (bus.cmd_ready),
+      .cmd_op            (bus.cmd_op),
+      .cmd_conn          (bus.cmd_conn),
+      .cmd_class         (bus.cmd_class),
+      .cmd_done          (bus.cmd_done),
+      .cmd_refused       (bus.cmd_refused),
+      .cmd_read_data     (bus.cmd_read_data),
+      .count_increment   (bus.count_increment),
+      .path_timeout_count(bus.path_timeout_count)
   );
 
   csr_model model;
@@ -84,6 +85,11 @@ module tb_csr;
   mock_store store;
   profile_monitor monitor;
   string test_name;
+
+  // PATH_TIMEOUT counts slots, so its event carries an amount
+  int path_amount = 1;
+  assign bus.path_timeout_count =
+      bus.count_increment[COUNT_PATH_TIMEOUT] ? PATH_COUNT_WIDTH'(path_amount) : '0;
 
   // counter preset, for saturation without 2^32 increments
   int preset_index = -1;
@@ -318,15 +324,18 @@ module tb_csr;
   // error counters
   task automatic drive_increments(int cycles, int percent);
     for (int cycle = 0; cycle < cycles; cycle++) begin
+      path_amount = $urandom_range(1, 16);
       for (int index = 0; index < NUM_COUNTERS; index++) begin
+        longint unsigned sum;
         bus.count_increment[index] = $urandom_range(0, 99) < percent;
-        if (bus.count_increment[index] && model.counter[index] != 32'hFFFF_FFFF) begin
-          model.counter[index]++;
-        end
+        sum = longint'(model.counter[index]) + (!bus.count_increment[index] ? 0 :
+            index == COUNT_PATH_TIMEOUT ? path_amount : 1);
+        model.counter[index] = sum > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(sum);
       end
       @(negedge clk);
     end
     bus.count_increment = '0;
+    path_amount = 1;
   endtask
 
   // The checker sees the preset as a counter change without an event, so
@@ -493,11 +502,12 @@ module tb_csr;
       model.counter[COUNT_CMD_REFUSED]++;
     end
     if (op == CMD_READ) begin
-      for (int word = 0; word < 8; word++) model.conn_data[word] = store.read_data[32*word+:32];
+      for (int word = 0; word < CONN_DATA_WORDS; word++)
+      model.conn_data[word] = store.read_data[32*word+:32];
     end
     read_check(CMD_STATUS);
     read_check(STATUS);
-    for (int word = 0; word < 8; word++) read_check(CONN_DATA + 12'(4 * word));
+    for (int word = 0; word < CONN_DATA_WORDS; word++) read_check(CONN_DATA + 12'(4 * word));
   endtask
 
   task automatic test_commands();
@@ -661,7 +671,7 @@ module tb_csr;
     int drain_targets[] = '{8, 16, 32, 48, 60, 61, 62, 63, 64, 65, 66};
 
     // each invalid field, then the boundary cases that pass
-    for (int reason = 0; reason < 10; reason++) begin
+    for (int reason = 0; reason < 13; reason++) begin
       for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
         wait_apply_idle();
         write_staging(model.invalid_profile(reason));
@@ -679,6 +689,8 @@ module tb_csr;
       words[PACE_MAX] = words[PACE_MIN];
       words[FILTER][11:8] = 2;
       words[SCHED][12:8] = 5'(model.path_limit());
+      words[RTO][19:16] = 1;
+      words[RTO_MAX] = 32'(words[RTO][15:0]);
       wait_apply_idle();
       write_staging(words);
       class_index = $urandom_range(0, NUM_CLASSES - 1);
@@ -755,7 +767,7 @@ module tb_csr;
     master.read_stall_percent = 10;
     for (int iteration = 0; iteration < applies; iteration++) begin
       if ($urandom_range(0, 4) == 0) begin
-        write_staging(model.invalid_profile($urandom_range(0, 9)));
+        write_staging(model.invalid_profile($urandom_range(0, 12)));
       end else if ($urandom_range(0, 1) == 0) begin
         write_staging(model.random_valid_profile());
       end
