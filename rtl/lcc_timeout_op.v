@@ -105,7 +105,8 @@ module lcc_timeout_op #(
     reg [SRTT_WIDTH-1:0] low;
     begin
       low = {
-        (floor_value == 0) ? {{(RTT_WIDTH - 1) {1'b0}}, 1'b1} : floor_value, {SRTT_FRACTION_BITS{1'b0}}
+        (floor_value == 0) ? {{(RTT_WIDTH - 1) {1'b0}}, 1'b1} : floor_value,
+        {SRTT_FRACTION_BITS{1'b0}}
       };
       srtt_bounded = (srtt_value != 0 && srtt_value < low) ? low : srtt_value;
     end
@@ -281,39 +282,56 @@ module lcc_timeout_op #(
   end
 
   // step 5, probe target
-  reg best_found;
-  reg [SLOT_INDEX_WIDTH-1:0] best_slot;
-  reg [SCORE_WIDTH-1:0] best_score;
-  reg probing_found;
-  reg [SLOT_INDEX_WIDTH-1:0] probing_slot;
-  integer candidate;
+  localparam ENTRY_WIDTH = 1 + SCORE_WIDTH + SLOT_INDEX_WIDTH;
+
+  // the better of two slots, the left one on equal scores
+  function automatic [ENTRY_WIDTH-1:0] better;
+    input [ENTRY_WIDTH-1:0] left;
+    input [ENTRY_WIDTH-1:0] right;
+    begin
+      better = (right[ENTRY_WIDTH-1] && (!left[ENTRY_WIDTH-1]
+          || right[SLOT_INDEX_WIDTH+:SCORE_WIDTH] > left[SLOT_INDEX_WIDTH+:SCORE_WIDTH])) ? right : left;
+    end
+  endfunction
+
   wire [SLOT_MASK_WIDTH-1:0] live = a_used_reg & ~a_probing_reg;
   wire [SLOT_INDEX_WIDTH-1:0] probe_next = a_timer_reg[TIMER_PROBE_NEXT_LSB+:SLOT_INDEX_WIDTH];
+  wire [2*SLOT_MASK_WIDTH-1:0] probing_twice = {a_probing_reg, a_probing_reg};
+  wire [SLOT_MASK_WIDTH-1:0] probing_rotated = probing_twice[{1'b0, probe_next}+:SLOT_MASK_WIDTH];
+  reg [ENTRY_WIDTH-1:0] best_tier[0:SLOT_MASK_WIDTH-1];
+  reg [ENTRY_WIDTH-1:0] first_tier[0:SLOT_MASK_WIDTH-1];
+  reg [PATH_COUNT_WIDTH-1:0] count_tier[0:SLOT_MASK_WIDTH-1];
+  integer candidate;
+  integer tier_width;
 
-  always @* begin : target_search
-    reg [SCORE_WIDTH-1:0] score;
-    reg [SLOT_INDEX_WIDTH-1:0] rotated;
-    best_found = 1'b0;
-    best_slot  = {SLOT_INDEX_WIDTH{1'b0}};
-    best_score = {SCORE_WIDTH{1'b0}};
-    for (candidate = 0; candidate < NUM_PATHS; candidate = candidate + 1) begin
-      score = a_row_reg[candidate*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH];
-      if (live[candidate] && (!best_found || score > best_score)) begin
-        best_found = 1'b1;
-        best_slot  = candidate[SLOT_INDEX_WIDTH-1:0];
-        best_score = score;
-      end
+  // Each search is a tree of pairs, four levels for sixteen slots.
+  always @* begin
+    for (candidate = 0; candidate < SLOT_MASK_WIDTH; candidate = candidate + 1) begin
+      best_tier[candidate] = {
+        live[candidate],
+        candidate < NUM_PATHS ? a_row_reg[(candidate%NUM_PATHS)*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH]
+            : {SCORE_WIDTH{1'b0}},
+        candidate[SLOT_INDEX_WIDTH-1:0]
+      };
+      first_tier[candidate] = {
+        probing_rotated[candidate], {SCORE_WIDTH{1'b0}}, candidate[SLOT_INDEX_WIDTH-1:0]
+      };
+      count_tier[candidate] = {{(PATH_COUNT_WIDTH - 1) {1'b0}}, a_timed_out_slots_reg[candidate]};
     end
-    probing_found = 1'b0;
-    probing_slot  = {SLOT_INDEX_WIDTH{1'b0}};
-    for (candidate = SLOT_MASK_WIDTH - 1; candidate >= 0; candidate = candidate - 1) begin
-      rotated = probe_next + candidate[SLOT_INDEX_WIDTH-1:0];
-      if (a_probing_reg[rotated]) begin
-        probing_found = 1'b1;
-        probing_slot  = rotated;
+    for (tier_width = SLOT_MASK_WIDTH / 2; tier_width >= 1; tier_width = tier_width / 2) begin
+      for (candidate = 0; candidate < tier_width; candidate = candidate + 1) begin
+        best_tier[candidate]  = better(best_tier[2*candidate], best_tier[2*candidate+1]);
+        first_tier[candidate] = better(first_tier[2*candidate], first_tier[2*candidate+1]);
+        count_tier[candidate] = count_tier[2*candidate] + count_tier[2*candidate+1];
       end
     end
   end
+
+  wire best_found = best_tier[0][ENTRY_WIDTH-1];
+  wire [SLOT_INDEX_WIDTH-1:0] best_slot = best_tier[0][SLOT_INDEX_WIDTH-1:0];
+  wire probing_found = first_tier[0][ENTRY_WIDTH-1];
+  wire [SLOT_INDEX_WIDTH-1:0] probing_slot = probe_next + first_tier[0][SLOT_INDEX_WIDTH-1:0];
+  wire [PATH_COUNT_WIDTH-1:0] timed_out_total = count_tier[0];
 
   wire [RTO_WIDTH-1:0] product_ticks = {
     {(RTO_WIDTH + TIMER_TICK_SHIFT - PRODUCT_WIDTH) {1'b0}},
@@ -322,17 +340,6 @@ module lcc_timeout_op #(
   wire [RTO_WIDTH-1:0] period_base = product_ticks > a_rto_min_reg ? product_ticks : a_rto_min_reg;
   wire [TIME32_WIDTH-1:0] release_ahead = a_next_release_reg - a_time_reg;
   wire schedule_late = release_ahead[TIME32_WIDTH-1];
-  reg [PATH_COUNT_WIDTH-1:0] timed_out_total;
-  integer count_index;
-
-  always @* begin
-    timed_out_total = {PATH_COUNT_WIDTH{1'b0}};
-    for (count_index = 0; count_index < SLOT_MASK_WIDTH; count_index = count_index + 1) begin
-      timed_out_total = timed_out_total
-          + {{(PATH_COUNT_WIDTH - 1) {1'b0}}, a_timed_out_slots_reg[count_index]};
-    end
-  end
-
   // wake, the head fits or nothing is in flight
   wire [CWND_WIDTH:0] wake_need = {1'b0, a_inflight_reg}
       + {{(CWND_WIDTH + 1 - LENGTH_WIDTH) {1'b0}}, a_head_length_reg};
