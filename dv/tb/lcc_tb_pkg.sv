@@ -263,6 +263,10 @@ package lcc_tb_pkg;
     bit [3:0] ecn_penalty = 2;
     bit [3:0] trim_penalty = 4;
     bit [2:0] bad_limit = 3;
+    bit [15:0] rto_min = 977;
+    bit [3:0] rto_multiple = 4;
+    bit [2:0] backoff_max = 6;
+    bit [15:0] rto_max = 65535;
 
     function lcc_profile copy();
       lcc_profile other = new();
@@ -270,7 +274,7 @@ package lcc_tb_pkg;
       return other;
     endfunction
 
-    // register images, staging offsets 0x100 to 0x134
+    // register images, staging offsets 0x100 to 0x13C
     function void to_words_array(output bit [31:0] words[PROFILE_WORDS]);
       words[0]  = 32'(cwnd_min);
       words[1]  = 32'(cwnd_max);
@@ -286,6 +290,8 @@ package lcc_tb_pkg;
       words[11] = pace_max;
       words[12] = {4'd0, pending_limit, 3'd0, path_count, weight};
       words[13] = {13'd0, bad_limit, trim_penalty, ecn_penalty, ack_step, score_init};
+      words[14] = {9'd0, backoff_max, rto_multiple, rto_min};
+      words[15] = 32'(rto_max);
     endfunction
 
     function bit [PROFILE_WORDS*32-1:0] to_words();
@@ -327,6 +333,11 @@ package lcc_tb_pkg;
       ecn_penalty = word[11:8];
       trim_penalty = word[15:12];
       bad_limit = word[18:16];
+      word = flat[14*32+:32];
+      rto_min = word[15:0];
+      rto_multiple = word[19:16];
+      backoff_max = word[22:20];
+      rto_max = flat[15*32+:16];
     endfunction
 
     // readable mask of each staging word
