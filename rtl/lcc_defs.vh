@@ -140,19 +140,22 @@ localparam TIMER_TICK_SHIFT = 10;
 localparam TIMER_TICK_WIDTH = 20;
 localparam APPLY_DRAIN_CYCLES = 64;
 
-// timer state of a connection
+// timer state of a connection, the part that feedback and releases write
+// and the part that only timeout operations and commands write
 localparam TIMER_INFLIGHT_OLD_LSB = 0;
-localparam TIMER_BOUNDARY_LSB = 22;
-localparam TIMER_BOUNDARY_OLD_LSB = 54;
-localparam TIMER_FIRE_COUNT_LSB = 86;
-localparam TIMER_DUE_LSB = 88;
-localparam TIMER_BACKOFF_LSB = 108;
-localparam TIMER_PROGRESS_BIT = 111;
-localparam TIMER_PROBE_NEXT_LSB = 112;
-localparam TIMER_CARRIED_LSB = 116;
-localparam TIMER_EXPOSED_LSB = 132;
+localparam TIMER_BACKOFF_LSB = 22;
+localparam TIMER_PROGRESS_BIT = 25;
+localparam TIMER_CARRIED_LSB = 26;
+localparam TIMER_EXPOSED_LSB = 42;
+localparam TIMER_LIVE_WIDTH = 58;
+localparam TIMER_BOUNDARY_LSB = 58;
+localparam TIMER_BOUNDARY_OLD_LSB = 90;
+localparam TIMER_FIRE_COUNT_LSB = 122;
+localparam TIMER_DUE_LSB = 124;
+localparam TIMER_PROBE_NEXT_LSB = 144;
 localparam TIMER_LINKED_LSB = 148;
 localparam TIMER_WIDTH = 150;
+localparam TIMER_FIXED_WIDTH = TIMER_WIDTH - TIMER_LIVE_WIDTH;
 localparam FIRE_COUNT_WIDTH = 2;
 localparam SLOT_MASK_WIDTH = 16;
 

@@ -134,7 +134,8 @@ module lcc_timeout_op #(
 
   // step 0 and 1, stale and idle fires
   wire stale = !s_active || s_incarnation != s_node_incarnation;
-  wire idle = s_inflight == {CWND_WIDTH{1'b0}};
+  // The store keeps the new bucket as inflight and the old one apart.
+  wire idle = s_inflight == {CWND_WIDTH{1'b0}} && inflight_old == {CWND_WIDTH{1'b0}};
   wire timed_out = !stale && !idle && !progress;
 
   // used slots
@@ -198,6 +199,7 @@ module lcc_timeout_op #(
   reg [CWND_WIDTH-1:0] a_cwnd_reg;
   reg [CWND_WIDTH-1:0] a_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] a_inflight_reg;
+  reg [CWND_WIDTH-1:0] a_total_reg;
   reg [CWND_WIDTH-1:0] a_ai_count_reg;
   reg [STATE_WIDTH-1:0] a_state_reg;
   reg [COUNT_WIDTH-1:0] a_pending_reg;
@@ -224,7 +226,6 @@ module lcc_timeout_op #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BACKOFF_WIDTH-1:0] backoff_next = (timed_out && backoff < backoff_max) ?
       backoff + 1'b1 : backoff;
-  wire [CWND_WIDTH-1:0] inflight_kept = s_inflight - inflight_old;
   reg [TIMER_WIDTH-1:0] timer_checked;
 
   always @* begin
@@ -237,7 +238,7 @@ module lcc_timeout_op #(
         timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = {FIRE_COUNT_WIDTH{1'b0}};
         timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
       end else begin
-        timer_checked[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = inflight_kept;
+        timer_checked[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = s_inflight;
         timer_checked[TIMER_BOUNDARY_OLD_LSB+:TIME32_WIDTH] = boundary;
         timer_checked[TIMER_BOUNDARY_LSB+:TIME32_WIDTH] = s_time + BOUNDARY_OFFSET;
         if (fire_count != FIRE_COUNT_MAX) begin
@@ -264,7 +265,8 @@ module lcc_timeout_op #(
     a_time_reg             <= s_time;
     a_cwnd_reg             <= timed_out ? cwnd_min : s_cwnd;
     a_cwnd_bounded_reg     <= timed_out ? cwnd_min : cwnd_bounded;
-    a_inflight_reg         <= (stale || idle) ? s_inflight : inflight_kept;
+    a_inflight_reg         <= (stale || idle) ? s_inflight : {CWND_WIDTH{1'b0}};
+    a_total_reg            <= s_inflight;
     a_ai_count_reg         <= timed_out ? {CWND_WIDTH{1'b0}} : s_ai_count;
     a_state_reg            <= s_state;
     a_pending_reg          <= s_pending;
@@ -341,10 +343,10 @@ module lcc_timeout_op #(
   wire [TIME32_WIDTH-1:0] release_ahead = a_next_release_reg - a_time_reg;
   wire schedule_late = release_ahead[TIME32_WIDTH-1];
   // wake, the head fits or nothing is in flight
-  wire [CWND_WIDTH:0] wake_need = {1'b0, a_inflight_reg}
+  wire [CWND_WIDTH:0] wake_need = {1'b0, a_total_reg}
       + {{(CWND_WIDTH + 1 - LENGTH_WIDTH) {1'b0}}, a_head_length_reg};
   wire wake_insert = a_state_reg == STATE_PARKED && a_pending_reg != {COUNT_WIDTH{1'b0}}
-      && (a_inflight_reg == {CWND_WIDTH{1'b0}} || wake_need <= {1'b0, a_cwnd_bounded_reg});
+      && (a_total_reg == {CWND_WIDTH{1'b0}} || wake_need <= {1'b0, a_cwnd_bounded_reg});
 
   // stage 2
   reg b_valid_reg;
