@@ -30,6 +30,7 @@ module lcc_timeout_op #(
     m_inflight,
     m_ai_count,
     m_state,
+    m_row_valid,
     m_row,
     m_timer,
     m_probe_valid,
@@ -85,6 +86,8 @@ module lcc_timeout_op #(
   output wire [CWND_WIDTH-1:0] m_inflight;
   output wire [CWND_WIDTH-1:0] m_ai_count;
   output wire [STATE_WIDTH-1:0] m_state;
+  // the checked path row, one cycle after the data stage
+  output wire m_row_valid;
   output wire [NUM_PATHS*SLOT_WIDTH-1:0] m_row;
   output wire [TIMER_WIDTH-1:0] m_timer;
   output wire m_probe_valid;
@@ -439,7 +442,6 @@ module lcc_timeout_op #(
   reg [CWND_WIDTH-1:0] c_inflight_reg;
   reg [CWND_WIDTH-1:0] c_ai_count_reg;
   reg [STATE_WIDTH-1:0] c_state_reg;
-  reg [NUM_PATHS*SLOT_WIDTH-1:0] c_row_reg;
   reg [TIMER_WIDTH-1:0] c_timer_reg;
   reg c_probe_reg;
   reg [TXGNT_WIDTH-1:0] c_probe_record_reg;
@@ -464,7 +466,6 @@ module lcc_timeout_op #(
     c_inflight_reg <= b_inflight_reg;
     c_ai_count_reg <= b_ai_count_reg;
     c_state_reg <= b_schedule_reg ? STATE_SCHEDULED : b_state_reg;
-    c_row_reg <= b_row_reg;
     c_timer_reg <= timer_probed;
     c_probe_reg <= b_probe_reg;
     c_probe_record_reg <= {
@@ -510,7 +511,6 @@ module lcc_timeout_op #(
   reg [CWND_WIDTH-1:0] d_inflight_reg;
   reg [CWND_WIDTH-1:0] d_ai_count_reg;
   reg [STATE_WIDTH-1:0] d_state_reg;
-  reg [NUM_PATHS*SLOT_WIDTH-1:0] d_row_reg;
   reg [TIMER_WIDTH-1:0] d_timer_reg;
   reg d_probe_reg;
   reg [TXGNT_WIDTH-1:0] d_probe_record_reg;
@@ -534,7 +534,6 @@ module lcc_timeout_op #(
     d_inflight_reg         <= c_inflight_reg;
     d_ai_count_reg         <= c_ai_count_reg;
     d_state_reg            <= c_state_reg;
-    d_row_reg              <= c_row_reg;
     d_timer_reg            <= timer_final;
     d_probe_reg            <= c_probe_reg;
     d_probe_record_reg     <= c_probe_record_reg;
@@ -552,7 +551,8 @@ module lcc_timeout_op #(
   assign m_inflight       = d_inflight_reg;
   assign m_ai_count       = d_ai_count_reg;
   assign m_state          = d_state_reg;
-  assign m_row            = d_row_reg;
+  assign m_row_valid      = a_valid_reg;
+  assign m_row            = a_row_reg;
   assign m_timer          = d_timer_reg;
   assign m_probe_valid    = d_valid_reg && d_probe_reg;
   assign m_probe_record   = d_probe_record_reg;
