@@ -774,8 +774,9 @@ OPEN    Refused if the connection is out of range or open, or if the pacing
         ecn_fraction 0, last_decrease = ``T[23:0] - 2^23``,
         next_release = ``T[31:0]``, pace = PACE_MIN, every path slot score
         SCORE_INIT with epoch, trim, bad and probing 0. The timer fields
-        are all 0 except ``due = (tick(T) + RTO_MIN) mod 2^20`` and the
-        linked flag of the new incarnation, which is set. The timer node of
+        are all 0 except ``due = (tick(T) + RTO_MIN) mod 2^20``, the
+        linked flag of the new incarnation, which is set, and that of the
+        other incarnation, which is kept. The timer node of
         the new incarnation is inserted with tick ``due`` if its linked
         flag was clear. If the node is still held from an earlier open, it
         stays where it is and its next fire acts on the new connection.
@@ -1018,7 +1019,7 @@ together, the outcome is stated here.
   operations of its connection already in flight have finished. Requests
   and releases of the connection wait behind it, and its feedback keeps
   flowing until it has waited 64 cycles. Operations of the connection that
-  reach the store while it is in flight wait up to 6 cycles for its
+  reach the store while it is in flight wait up to 4 cycles for its
   writes. Feedback held in either way is a further case in which a window
   update can take longer than 12 cycles. Feedback and releases of the
   connection near a fire may be applied before or after it, within the fire
