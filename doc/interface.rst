@@ -727,7 +727,9 @@ holds nodes 4,096 or more ticks ahead of the drain, with a 32-bit tick. It
 is rescanned whenever the drain tick reaches a new multiple of 2,048. The
 rescan walks the list one node every five cycles or so, in cycles that the
 drain and the inserts leave it, moves every node due within 4,096 ticks of
-the drain to its slot and puts the others on a new overflow list. A rescan
+the drain to its slot, and every node already due after a forward step of
+time to a due list that the drain takes in turns with due slots, and puts
+the others on a new overflow list. A rescan
 of all 16,384 nodes therefore ends within about 82,000 cycles, long before
 the 2,048 ticks (about 954,000 cycles) in which its nodes become due.
 

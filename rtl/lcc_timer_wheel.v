@@ -113,6 +113,8 @@ module lcc_timer_wheel #(
   end
 
   // absolute slot
+  wire insert1_past = insert1_ahead_reg[TIMER_TICK_WIDTH-1]
+      || insert1_ahead_reg == {TIMER_TICK_WIDTH{1'b0}};
   reg insert2_valid_reg;
   reg [NODE_WIDTH-1:0] insert2_node_reg;
   reg [TICK_SLOT_WIDTH-1:0] insert2_slot_reg;
@@ -124,9 +126,11 @@ module lcc_timer_wheel #(
       insert2_valid_reg <= insert1_valid_reg;
     end
     insert2_node_reg <= insert1_node_reg;
-    insert2_slot_reg <= insert1_now_reg + {
+    // A tick at or before the present becomes the next tick, whatever the
+    // first future slot, which trails the time by a few cycles.
+    insert2_slot_reg <= insert1_now_reg + (insert1_past ? ONE_TICK_SLOT : {
       {(TICK_SLOT_WIDTH - TIMER_TICK_WIDTH) {insert1_ahead_reg[TIMER_TICK_WIDTH-1]}}, insert1_ahead_reg
-    };
+    });
   end
 
   // A due node goes to the first future slot, or to the due list when that
@@ -300,10 +304,10 @@ module lcc_timer_wheel #(
   assign walk_read = walk_state_reg == WALK_READ;
   assign walk_read_node = walk_node_reg;
 
-  wire place_before_future = walk_slot_reg < first_future_reg;
-  wire place_slot_in_wheel = walk_slot_reg < wheel_bound_reg;
-  wire place_due_wanted = place_before_future && !future_in_wheel;
-  wire place_wheel_wanted = place_before_future ? future_in_wheel : place_slot_in_wheel;
+  // An overflow node that fell due during a forward step of time goes to a
+  // due list, so that it leaves without waiting for the next tick.
+  wire place_due_wanted = walk_slot_reg < first_future_reg;
+  wire place_wheel_wanted = !place_due_wanted && walk_slot_reg < wheel_bound_reg;
   wire walk_placing = walk_state_reg == WALK_PLACE;
   // The rescan head table has one read port, which a drain load takes first,
   // and the overflow list takes one push a cycle, inserts first.
@@ -311,8 +315,7 @@ module lcc_timer_wheel #(
   wire place_due = walk_placing && place_due_wanted;
   assign repush = walk_placing && !place_wheel_wanted && !place_due_wanted && !insert3_overflow;
   wire placed = place_wheel || place_due || repush;
-  assign place_position = place_before_future ?
-      first_future_reg[POSITION_WIDTH-1:0] : walk_slot_reg[POSITION_WIDTH-1:0];
+  assign place_position = walk_slot_reg[POSITION_WIDTH-1:0];
   assign place_node = walk_node_reg;
   assign repush_node = walk_node_reg;
   assign repush_stored = walk_stored_reg;
