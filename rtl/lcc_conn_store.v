@@ -46,6 +46,7 @@ module lcc_conn_store #(
     free_valid,
     free_node,
     count_increment,
+    path_timeout_count,
     fb_window_valid,
     fb_window_sequence
 );
@@ -79,7 +80,7 @@ module lcc_conn_store #(
   input wire [CLASS_WIDTH-1:0] s_cmd_class;
   output wire cmd_done;
   output wire cmd_refused;
-  output wire [255:0] cmd_read_data;
+  output wire [CONN_DATA_WORDS*32-1:0] cmd_read_data;
   output wire m_insert_valid;
   input wire m_insert_ready;
   output wire [$clog2(NUM_CONN):0] m_insert_node;
@@ -93,12 +94,16 @@ module lcc_conn_store #(
   output wire [2:0] free_valid;
   output wire [3*$clog2(NUM_REQ)-1:0] free_node;
   output wire [NUM_COUNTERS-1:0] count_increment;
+  output wire [PATH_COUNT_WIDTH-1:0] path_timeout_count;
   output wire fb_window_valid;
   output wire [15:0] fb_window_sequence;
 
   `include "lcc_store_defs.vh"
 
   localparam INSERT_DEPTH = 64;
+  // A timeout operation may schedule its connection, so it issues with the
+  // insert credits grant work needs and one more for itself.
+  localparam TIMEOUT_INSERT_FREE = 16;
 
   // bank arrays
   wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
@@ -118,7 +123,17 @@ module lcc_conn_store #(
   wire [NUM_BANKS*ADDR_WIDTH-1:0] path_wr_addr;
   wire [NUM_BANKS*ROW_WIDTH-1:0] path_wr_data;
 
+  wire banks_init_done;
+  wire wheel_init_done;
+
+  assign init_done = banks_init_done && wheel_init_done;
+
   // issue and arbitration
+  wire tmo_pending;
+  wire [CONN_BITS-1:0] tmo_conn;
+  wire tmo_issue;
+  wire tmo_in_flight;
+  wire walk_busy;
   wire cmd_pending;
   wire [CONN_BITS-1:0] cmd_conn;
   wire [$clog2(INSERT_DEPTH):0] insert_free;
@@ -160,6 +175,9 @@ module lcc_conn_store #(
       .s_rel_node       (s_rel_node),
       .cmd_pending      (cmd_pending),
       .cmd_conn         (cmd_conn),
+      .tmo_pending      (tmo_pending),
+      .tmo_conn         (tmo_conn),
+      .tmo_credit_ok    (out_credit_ok[2] && insert_free >= TIMEOUT_INSERT_FREE && !walk_busy),
       .out_credit_ok    (out_credit_ok[1:0]),
       .insert_free      (insert_free),
       .fb_issue         (fb_issue),
@@ -173,6 +191,7 @@ module lcc_conn_store #(
       .rel_issue_bank   (rel_issue_bank),
       .rel_issue_node   (rel_issue_node),
       .cmd_issue        (cmd_issue),
+      .tmo_issue        (tmo_issue),
       .bank_rd_en       (bank_rd_en),
       .bank_rd_addr     (bank_rd_addr)
   );
@@ -184,7 +203,7 @@ module lcc_conn_store #(
   ) u_banks (
       .clk            (clk),
       .rst            (rst),
-      .init_done      (init_done),
+      .init_done      (banks_init_done),
       .bank_rd_en     (bank_rd_en),
       .bank_rd_addr   (bank_rd_addr),
       .record_rd_data (record_rd_data),
@@ -511,6 +530,73 @@ module lcc_conn_store #(
   wire [21:0] fb_ai_out;
   wire fb_acked_clamp;
 
+  // timer buckets, marks and progress
+  wire [3*TIMER_LIVE_WIDTH-1:0] timer_live_value;
+  wire [3*TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
+  reg [31:0] fb_boundary_3_reg;
+  reg [31:0] fb_boundary_old_3_reg;
+  reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_3_reg;
+  reg fb_bucket_old_reg[4:APPLY_STAGE];
+  reg fb_written_off_reg[4:APPLY_STAGE];
+  reg [CWND_WIDTH-1:0] fb_old_9_reg;
+  reg [CWND_WIDTH-1:0] enq_old_9_reg;
+  reg [PATH_FIELD_WIDTH-1:0] rel_slot_8_reg;
+  wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
+
+  // An echo is at or after a boundary when it lies less than 2^31 ns past it.
+  localparam FIXED_BOUNDARY_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
+  localparam FIXED_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_LIVE_WIDTH;
+  localparam FIXED_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_LIVE_WIDTH;
+  wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
+  // only the sign of each distance is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
+  wire [31:0] fb_after_boundary_old = fb_echo_3 - fb_boundary_old_3_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
+  wire fb_echo_old = fb_fire_count_3_reg == 2'd1 || !fb_after_boundary_old[31];
+
+  wire [TIMER_LIVE_WIDTH-1:0] rel_live_in = timer_live_value[2*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH];
+  wire [TIMER_LIVE_WIDTH-1:0] fb_live_in = timer_live_value[0+:TIMER_LIVE_WIDTH];
+  wire [CWND_WIDTH-1:0] fb_old_in = fb_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
+  wire fb_old_bucket = fb_bucket_old_reg[APPLY_STAGE];
+  wire fb_written_off = fb_written_off_reg[APPLY_STAGE];
+  wire [CWND_WIDTH-1:0] fb_remainder = fb_written_off ? {CWND_WIDTH{1'b0}} :
+      fb_old_bucket ? fb_old_in : window_value[22+:22];
+  wire [CWND_WIDTH-1:0] fb_bucket_new_out = (fb_old_bucket || fb_written_off) ?
+      window_value[22+:22] : fb_inflight_out;
+  wire [CWND_WIDTH-1:0] fb_bucket_old_out = fb_old_bucket ? fb_inflight_out : fb_old_in;
+  wire fb_acknowledge_8 = fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] != FB_TYPE_NACK;
+  wire [PATH_FIELD_WIDTH-1:0] fb_path_8 = fb_record_reg[8][FB_PATH_LSB+:PATH_FIELD_WIDTH];
+  reg [TIMER_LIVE_WIDTH-1:0] fb_live_out;
+
+  always @* begin
+    fb_live_out = fb_live_in;
+    fb_live_out[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = fb_bucket_old_out;
+    if (fb_acknowledge_8 && fb_inflight_out != fb_remainder) begin
+      fb_live_out[TIMER_PROGRESS_BIT] = 1'b1;
+      fb_live_out[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
+    end
+    fb_live_out[TIMER_CARRIED_LSB+{28'd0, fb_path_8}] = 1'b0;
+    fb_live_out[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
+  end
+
+  always @(posedge clk) begin : l_timer_pipeline
+    integer s;
+    fb_boundary_3_reg <= timer_fixed_value[FIXED_BOUNDARY_LSB+:32];
+    fb_boundary_old_3_reg <= timer_fixed_value[FIXED_BOUNDARY_OLD_LSB+:32];
+    fb_fire_count_3_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
+    fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
+    fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
+    for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
+      fb_bucket_old_reg[s]  <= fb_bucket_old_reg[s-1];
+      fb_written_off_reg[s] <= fb_written_off_reg[s-1];
+    end
+    fb_old_9_reg   <= fb_bucket_old_out;
+    enq_old_9_reg  <= timer_live_value[TIMER_LIVE_WIDTH+TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
+    rel_slot_8_reg <= rel_select_slot;
+  end
+
   lcc_ctrl_law u_law (
       .srtt_pre           (fb_srtt_pre),
       .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
@@ -544,7 +630,7 @@ module lcc_conn_store #(
       .increase_allowed_in(fb_increase_reg[8]),
       .factor_in          (fb_factor_reg[8]),
       .cwnd_in            (window_value[66+:22]),
-      .inflight_in        (window_value[22+:22]),
+      .inflight_in        (fb_remainder),
       .ai_in              (window_value[44+:22]),
       .cwnd_min           (fb_profile_8[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
       .cwnd_max           (fb_profile_8[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
@@ -581,41 +667,44 @@ module lcc_conn_store #(
 
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (
-      .enq_active       (enq_ident[0]),
-      .enq_conn_class   (enq_ident[9+:3]),
-      .enq_class        (enq_class_reg[2]),
-      .enq_length       (enq_length_reg[2]),
-      .enq_cwnd_min     (enq_profile_2[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
-      .enq_pending      (enq_pending_now),
-      .enq_pending_limit(enq_profile_2[PROFILE_PENDING_LIMIT_LSB+:COUNT_WIDTH]),
-      .enq_accept       (enq_accept),
-      .enq_reason       (enq_reason),
-      .sched_state_in   (sched_value[SCHED_WIDTH+:2]),
-      .sched_inflight   (enq_inflight_reg[9]),
-      .sched_cwnd       (enq_cwnd_eff_reg[9]),
-      .sched_length     (enq_length_reg[9]),
-      .sched_state_out  (enq_state_out),
-      .sched_insert     (enq_insert),
-      .rel_inflight_in  (window_value[2*88+22+:22]),
-      .rel_cwnd         (window_value[2*88+66+:22]),
-      .rel_head_length  (rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
-      .rel_pending_in   (pending_value[COUNT_WIDTH+:COUNT_WIDTH]),
-      .rel_next_length  (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
-      .rel_grant        (rel_grant),
-      .rel_reject_window(rel_reject_window),
-      .rel_park         (),
-      .rel_pop          (rel_pop),
-      .rel_inflight_out (rel_inflight_out),
-      .rel_pending_out  (rel_pending_out),
-      .rel_state_out    (rel_state_out),
-      .rel_insert       (rel_insert),
-      .wake_state_in    (sched_value[0+:2]),
-      .wake_pending     (pending_value[2*COUNT_WIDTH+:COUNT_WIDTH]),
-      .wake_inflight    (fb_inflight_new_reg[9]),
-      .wake_cwnd        (fb_cwnd_new_reg[9]),
-      .wake_head_length (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
-      .wake_state_out   (fb_state_out),
-      .wake_insert      (fb_insert)
+      .enq_active        (enq_ident[0]),
+      .enq_conn_class    (enq_ident[9+:3]),
+      .enq_class         (enq_class_reg[2]),
+      .enq_length        (enq_length_reg[2]),
+      .enq_cwnd_min      (enq_profile_2[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
+      .enq_pending       (enq_pending_now),
+      .enq_pending_limit (enq_profile_2[PROFILE_PENDING_LIMIT_LSB+:COUNT_WIDTH]),
+      .enq_accept        (enq_accept),
+      .enq_reason        (enq_reason),
+      .sched_state_in    (sched_value[SCHED_WIDTH+:2]),
+      .sched_inflight    (enq_inflight_reg[9]),
+      .sched_inflight_old(enq_old_9_reg),
+      .sched_cwnd        (enq_cwnd_eff_reg[9]),
+      .sched_length      (enq_length_reg[9]),
+      .sched_state_out   (enq_state_out),
+      .sched_insert      (enq_insert),
+      .rel_inflight_in   (window_value[2*88+22+:22]),
+      .rel_inflight_old  (rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH]),
+      .rel_cwnd          (window_value[2*88+66+:22]),
+      .rel_head_length   (rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
+      .rel_pending_in    (pending_value[COUNT_WIDTH+:COUNT_WIDTH]),
+      .rel_next_length   (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
+      .rel_grant         (rel_grant),
+      .rel_reject_window (rel_reject_window),
+      .rel_park          (),
+      .rel_pop           (rel_pop),
+      .rel_inflight_out  (rel_inflight_out),
+      .rel_pending_out   (rel_pending_out),
+      .rel_state_out     (rel_state_out),
+      .rel_insert        (rel_insert),
+      .wake_state_in     (sched_value[0+:2]),
+      .wake_pending      (pending_value[2*COUNT_WIDTH+:COUNT_WIDTH]),
+      .wake_inflight     (fb_inflight_new_reg[9]),
+      .wake_inflight_old (fb_old_9_reg),
+      .wake_cwnd         (fb_cwnd_new_reg[9]),
+      .wake_head_length  (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
+      .wake_state_out    (fb_state_out),
+      .wake_insert       (fb_insert)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -667,7 +756,7 @@ module lcc_conn_store #(
         {(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]
       }),
       .out_valid(),
-      .out_slot(),
+      .out_slot(rel_select_slot),
       .out_entropy(rel_select_entropy),
       .update_valid(1'b0),
       .update_slot_in(16'd0),
@@ -735,56 +824,139 @@ module lcc_conn_store #(
   wire [31:0] cmd_pace_min;
   wire [31:0] cmd_release_new;
   wire [ROW_WIDTH-1:0] cmd_row;
+  wire [TIMER_WIDTH-1:0] cmd_timer_new;
+  wire open_insert_valid;
+  wire [NODE_WIDTH-1:0] open_insert_node;
+  wire [TIMER_TICK_WIDTH-1:0] open_insert_tick;
 
   lcc_store_maint #(
       .NUM_CONN (NUM_CONN),
       .NUM_PATHS(NUM_PATHS),
       .NUM_REQ  (NUM_REQ)
   ) u_maint (
-      .clk            (clk),
-      .rst            (rst),
-      .init_done      (init_done),
-      .now_ns         (now_ns[31:0]),
-      .profile_select (profile_select),
-      .profile_buffer0(profile_buffer0),
-      .profile_buffer1(profile_buffer1),
-      .s_cmd_valid    (s_cmd_valid),
-      .s_cmd_ready    (s_cmd_ready),
-      .s_cmd_op       (s_cmd_op),
-      .s_cmd_conn     (s_cmd_conn),
-      .s_cmd_class    (s_cmd_class),
-      .cmd_done       (cmd_done),
-      .cmd_refused    (cmd_refused),
-      .cmd_read_data  (cmd_read_data),
-      .op_pending     (cmd_pending),
-      .op_conn        (cmd_conn),
-      .op_issue       (cmd_issue),
-      .record_rd_data (record_rd_data),
-      .queue_rd_data  (queue_rd_data),
-      .pacing_rd_data (pacing_rd_data),
-      .write_record   (cmd_write_record),
-      .write_all      (cmd_write_all),
-      .write_bank     (cmd_stage_bank),
-      .write_addr     (cmd_stage_addr),
-      .ident_new      (cmd_ident_new),
-      .min_new        (cmd_min_new),
-      .delay_new      (cmd_delay_new),
-      .decrease_new   (cmd_decrease_new),
-      .window_new     (cmd_window_new),
-      .sched_new      (cmd_sched_new),
-      .head_new       (cmd_head_new),
-      .tail_new       (cmd_tail_new),
-      .pace_new       (cmd_pace_min),
-      .release_new    (cmd_release_new),
-      .row_new        (cmd_row),
-      .link_busy      (rel_valid_reg[2]),
-      .link_rd_data   (link_rd_data),
-      .flush_credit_ok(out_credit_ok[2]),
-      .walk_read      (walk_read),
-      .walk_data      (walk_data),
-      .walk_node      (walk_node),
-      .walk_conn      (walk_conn),
-      .walk_length    (walk_length)
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .now_ns           (now_ns[31:0]),
+      .profile_select   (profile_select),
+      .profile_buffer0  (profile_buffer0),
+      .profile_buffer1  (profile_buffer1),
+      .s_cmd_valid      (s_cmd_valid),
+      .s_cmd_ready      (s_cmd_ready),
+      .s_cmd_op         (s_cmd_op),
+      .s_cmd_conn       (s_cmd_conn),
+      .s_cmd_class      (s_cmd_class),
+      .cmd_done         (cmd_done),
+      .cmd_refused      (cmd_refused),
+      .cmd_read_data    (cmd_read_data),
+      .op_pending       (cmd_pending),
+      .op_conn          (cmd_conn),
+      .op_issue         (cmd_issue),
+      .record_rd_data   (record_rd_data),
+      .queue_rd_data    (queue_rd_data),
+      .pacing_rd_data   (pacing_rd_data),
+      .write_record     (cmd_write_record),
+      .write_all        (cmd_write_all),
+      .write_bank       (cmd_stage_bank),
+      .write_addr       (cmd_stage_addr),
+      .ident_new        (cmd_ident_new),
+      .min_new          (cmd_min_new),
+      .delay_new        (cmd_delay_new),
+      .decrease_new     (cmd_decrease_new),
+      .window_new       (cmd_window_new),
+      .sched_new        (cmd_sched_new),
+      .head_new         (cmd_head_new),
+      .tail_new         (cmd_tail_new),
+      .pace_new         (cmd_pace_min),
+      .release_new      (cmd_release_new),
+      .row_new          (cmd_row),
+      .timer_new        (cmd_timer_new),
+      .open_insert_valid(open_insert_valid),
+      .open_insert_node (open_insert_node),
+      .open_insert_tick (open_insert_tick),
+      .link_busy        (rel_valid_reg[2]),
+      .link_rd_data     (link_rd_data),
+      .flush_credit_ok  (out_credit_ok[2] && !tmo_in_flight),
+      .walk_read        (walk_read),
+      .walk_data        (walk_data),
+      .walk_node        (walk_node),
+      .walk_conn        (walk_conn),
+      .walk_length      (walk_length),
+      .walk_busy        (walk_busy)
+  );
+
+  // timeout operations
+  wire tmo_row_push;
+  wire [BANK_WIDTH-1:0] tmo_row_bank;
+  wire [ADDR_WIDTH-1:0] tmo_row_addr;
+  wire [ROW_WIDTH-1:0] tmo_row;
+  wire tmo_record_push;
+  wire [BANK_WIDTH-1:0] tmo_bank;
+  wire [ADDR_WIDTH-1:0] tmo_addr;
+  wire [IDENT_WIDTH-1:0] tmo_ident_new;
+  wire [MIN_WIDTH-1:0] tmo_min_new;
+  wire [63:0] tmo_delay_new;
+  wire [DECREASE_WIDTH-1:0] tmo_decrease_new;
+  wire [87:0] tmo_window_new;
+  wire [SCHED_WIDTH-1:0] tmo_sched_new;
+  wire [TIMER_WIDTH-1:0] tmo_timer_new;
+  wire tmo_probe_push;
+  wire tmo_probe_cancel;
+  wire [63:0] tmo_probe_record;
+  wire tmo_schedule_push;
+  wire tmo_schedule_cancel;
+  wire [NODE_WIDTH+32+3-1:0] tmo_schedule_data;
+  wire tmo_count_timeout;
+  wire tmo_count_probe;
+
+  lcc_store_timeout #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN)
+  ) u_timeout (
+      .clk              (clk),
+      .rst              (rst),
+      .init_done        (init_done),
+      .wheel_init_done  (wheel_init_done),
+      .now_ns           (now_ns),
+      .profile_select   (profile_select),
+      .profile_buffer0  (profile_buffer0),
+      .profile_buffer1  (profile_buffer1),
+      .open_insert_valid(open_insert_valid),
+      .open_insert_node (open_insert_node),
+      .open_insert_tick (open_insert_tick),
+      .op_pending       (tmo_pending),
+      .op_conn          (tmo_conn),
+      .op_issue         (tmo_issue),
+      .record_rd_data   (record_rd_data),
+      .queue_rd_data    (queue_rd_data),
+      .pacing_rd_data   (pacing_rd_data),
+      .path_rd_data     (path_rd_data),
+      .row_push         (tmo_row_push),
+      .row_bank         (tmo_row_bank),
+      .row_addr         (tmo_row_addr),
+      .row_new          (tmo_row),
+      .record_push      (tmo_record_push),
+      .record_bank      (tmo_bank),
+      .record_addr      (tmo_addr),
+      .ident_new        (tmo_ident_new),
+      .min_new          (tmo_min_new),
+      .delay_new        (tmo_delay_new),
+      .decrease_new     (tmo_decrease_new),
+      .window_new       (tmo_window_new),
+      .sched_new        (tmo_sched_new),
+      .timer_new        (tmo_timer_new),
+      .probe_push       (tmo_probe_push),
+      .probe_cancel     (tmo_probe_cancel),
+      .probe_record     (tmo_probe_record),
+      .schedule_push    (tmo_schedule_push),
+      .schedule_cancel  (tmo_schedule_cancel),
+      .schedule_data    (tmo_schedule_data),
+      .count_timeout    (tmo_count_timeout),
+      .count_probe      (tmo_count_probe),
+      .path_timeouts    (path_timeout_count),
+      .in_flight        (tmo_in_flight)
   );
 
   // stored values seen by each reader, bounded through the reader's profile
@@ -828,6 +1000,20 @@ module lcc_conn_store #(
   wire [HEAD_WIDTH-1:0] rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
   wire [31:0] rel_release_new = rel_grant_reg[9] ? rel_next_release_out : release_value[32+:32];
 
+  wire rel_from_idle = window_value[2*88+22+:22] == {CWND_WIDTH{1'b0}}
+      && rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] == {CWND_WIDTH{1'b0}};
+  reg [TIMER_LIVE_WIDTH-1:0] rel_live_out;
+
+  always @* begin
+    rel_live_out = rel_live_in;
+    if (rel_live_8 && rel_grant) begin
+      rel_live_out[TIMER_CARRIED_LSB+{28'd0, rel_slot_8_reg}] = 1'b1;
+      if (rel_from_idle) begin
+        rel_live_out[TIMER_PROGRESS_BIT] = 1'b1;
+      end
+    end
+  end
+
   wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
   wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
   wire [NUM_BANKS*64-1:0] delay_write;
@@ -847,17 +1033,17 @@ module lcc_conn_store #(
       .WIDTH(IDENT_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(2 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_2222),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222}),
       .SEARCH_STAGES(STAGES_2222[23:0])
   ) u_ident (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
-      .push_data({cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
+      .push_valid({tmo_record_push, cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_data({tmo_ident_new, cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
       .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
       .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
       .search_stored({
@@ -874,19 +1060,24 @@ module lcc_conn_store #(
       .WIDTH(MIN_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(3 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_3332),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_3332}),
       .SEARCH_STAGES(STAGES_3332[23:0])
   ) u_min (
       .clk(clk),
       .rst(rst),
       .push_valid({
-        cmd_write_record, rel_valid_reg[3], enq_valid_reg[3] && enq_accept_reg[3], fb_event_reg[3]
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[3],
+        enq_valid_reg[3] && enq_accept_reg[3],
+        fb_event_reg[3]
       }),
-      .push_bank({cmd_stage_bank, rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
       .push_data({
+        tmo_min_new,
         cmd_min_new,
         min_value[2*MIN_WIDTH+:MIN_WIDTH],
         min_value[MIN_WIDTH+:MIN_WIDTH],
@@ -911,19 +1102,24 @@ module lcc_conn_store #(
       .WIDTH(64),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(5 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_5552),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
       .SEARCH_STAGES(STAGES_5552[23:0])
   ) u_delay (
       .clk(clk),
       .rst(rst),
       .push_valid({
-        cmd_write_record, rel_valid_reg[5], enq_valid_reg[5] && enq_accept_reg[5], fb_event_reg[5]
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[5],
+        enq_valid_reg[5] && enq_accept_reg[5],
+        fb_event_reg[5]
       }),
-      .push_bank({cmd_stage_bank, rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
       .push_data({
+        tmo_delay_new,
         cmd_delay_new,
         delay_value[2*64+:64],
         delay_value[64+:64],
@@ -949,19 +1145,24 @@ module lcc_conn_store #(
       .WIDTH(DECREASE_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(7 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_7772),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_7772}),
       .SEARCH_STAGES(STAGES_7772[23:0])
   ) u_decrease (
       .clk(clk),
       .rst(rst),
       .push_valid({
-        cmd_write_record, rel_valid_reg[7], enq_valid_reg[7] && enq_accept_reg[7], fb_event_reg[7]
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[7],
+        enq_valid_reg[7] && enq_accept_reg[7],
+        fb_event_reg[7]
       }),
-      .push_bank({cmd_stage_bank, rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
       .push_data({
+        tmo_decrease_new,
         cmd_decrease_new,
         decrease_value[2*DECREASE_WIDTH+:DECREASE_WIDTH],
         decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
@@ -985,25 +1186,30 @@ module lcc_conn_store #(
       .WIDTH(88),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(8 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_8882),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
       .SEARCH_STAGES(STAGES_8882[23:0])
   ) u_window (
       .clk(clk),
       .rst(rst),
       .push_valid({
-        cmd_write_record, rel_valid_reg[8], enq_valid_reg[8] && enq_accept_reg[8], fb_event_reg[8]
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[8],
+        enq_valid_reg[8] && enq_accept_reg[8],
+        fb_event_reg[8]
       }),
-      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
       .push_data({
+        tmo_window_new,
         cmd_window_new,
         rel_window_new,
         window_value[88+:88],
         fb_cwnd_out,
         fb_ai_out,
-        fb_inflight_out,
+        fb_bucket_new_out,
         fb_cwnd_out
       }),
       .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
@@ -1024,19 +1230,24 @@ module lcc_conn_store #(
       .WIDTH(SCHED_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(9 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(4),
+      .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES(STAGES_9992),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_9992}),
       .SEARCH_STAGES(STAGES_9992[23:0])
   ) u_sched_state (
       .clk(clk),
       .rst(rst),
       .push_valid({
-        cmd_write_record, rel_valid_reg[9], enq_valid_reg[9] && enq_accept_reg[9], fb_event_reg[9]
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[9],
+        enq_valid_reg[9] && enq_accept_reg[9],
+        fb_event_reg[9]
       }),
-      .push_bank({cmd_stage_bank, rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
       .push_data({
+        tmo_sched_new,
         cmd_sched_new,
         rel_linked_new,
         rel_state_new,
@@ -1057,6 +1268,85 @@ module lcc_conn_store #(
       .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
       .write_data(sched_write)
   );
+  wire [NUM_BANKS*TIMER_LIVE_WIDTH-1:0] timer_live_write;
+  wire [NUM_BANKS*TIMER_FIXED_WIDTH-1:0] timer_fixed_write;
+  wire [2*NUM_BANKS-1:0] timer_aux_write_valid;
+  wire [2*NUM_BANKS*ADDR_WIDTH-1:0] timer_aux_write_addr;
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(TIMER_LIVE_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(APPLY_STAGE + RECORD_WRITE_STAGE),
+      .NUM_PUSH(5),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
+      .SEARCH_STAGES(STAGES_8882[23:0])
+  ) u_timer_live (
+      .clk(clk),
+      .rst(rst),
+      .push_valid({
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[8],
+        enq_valid_reg[8] && enq_accept_reg[8],
+        fb_event_reg[8]
+      }),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .push_data({
+        tmo_timer_new[0+:TIMER_LIVE_WIDTH],
+        cmd_timer_new[0+:TIMER_LIVE_WIDTH],
+        rel_live_out,
+        timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
+        fb_live_out
+      }),
+      .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
+      .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .search_stored({
+        rel_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
+        enq_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
+        fb_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
+      }),
+      .search_data(timer_live_value),
+      .write_valid(timer_aux_write_valid[0+:NUM_BANKS]),
+      .write_addr(timer_aux_write_addr[0+:NUM_BANKS*ADDR_WIDTH]),
+      .write_data(timer_live_write)
+  );
+
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(TIMER_FIXED_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(DATA_STAGE + RECORD_WRITE_STAGE),
+      .NUM_PUSH(5),
+      .NUM_SEARCH(3),
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222}),
+      .SEARCH_STAGES(STAGES_2222[23:0])
+  ) u_timer_fixed (
+      .clk(clk),
+      .rst(rst),
+      .push_valid({tmo_record_push, cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_data({
+        tmo_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
+        cmd_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
+        timer_fixed_value
+      }),
+      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
+      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .search_stored({
+        rel_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
+        enq_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
+        fb_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
+      }),
+      .search_data(timer_fixed_value),
+      .write_valid(timer_aux_write_valid[NUM_BANKS+:NUM_BANKS]),
+      .write_addr(timer_aux_write_addr[NUM_BANKS*ADDR_WIDTH+:NUM_BANKS*ADDR_WIDTH]),
+      .write_data(timer_fixed_write)
+  );
+
 
   // queue groups, ports ENQ, REL, CMD
   lcc_store_forward #(
@@ -1205,17 +1495,17 @@ module lcc_conn_store #(
       .WIDTH(ROW_WIDTH),
       .WRITE_STAGE(PATH_WRITE_STAGE),
       .LAST_STAGE(4 + PATH_WRITE_STAGE),
-      .NUM_PUSH(2),
+      .NUM_PUSH(3),
       .NUM_SEARCH(2),
-      .PUSH_STAGES({8'd2, 8'd4}),
+      .PUSH_STAGES({TIMEOUT_ROW_STAGE[7:0], 8'd2, 8'd4}),
       .SEARCH_STAGES({8'd4, 8'd4})
   ) u_path_row (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_all, fb_event_reg[4]}),
-      .push_bank({cmd_stage_bank, fb_bank_reg[4]}),
-      .push_addr({cmd_stage_addr, fb_addr_reg[4]}),
-      .push_data({cmd_row, fb_row_out}),
+      .push_valid({tmo_row_push, cmd_write_all, fb_event_reg[4]}),
+      .push_bank({tmo_row_bank, cmd_stage_bank, fb_bank_reg[4]}),
+      .push_addr({tmo_row_addr, cmd_stage_addr, fb_addr_reg[4]}),
+      .push_data({tmo_row, cmd_row, fb_row_out}),
       .search_bank({rel_bank_reg[4], fb_bank_reg[4]}),
       .search_addr({rel_addr_reg[4], fb_addr_reg[4]}),
       .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
@@ -1230,6 +1520,8 @@ module lcc_conn_store #(
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_gather
       assign record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH] = {
+        timer_fixed_write[g*TIMER_FIXED_WIDTH+:TIMER_FIXED_WIDTH],
+        timer_live_write[g*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         sched_write[g*SCHED_WIDTH+:SCHED_WIDTH],
         window_write[g*88+:WINDOW_WIDTH],
         decrease_write[g*DECREASE_WIDTH+:DECREASE_WIDTH],
@@ -1420,7 +1712,7 @@ module lcc_conn_store #(
     fb_factor_reg[8]            <= fb_factor;
     rel_entropy_reg[8]          <= rel_select_entropy;
     fb_cwnd_new_reg[9]          <= fb_cwnd_out;
-    fb_inflight_new_reg[9]      <= fb_inflight_out;
+    fb_inflight_new_reg[9]      <= fb_bucket_new_out;
     enq_cwnd_eff_reg[9]         <= window_value[88+66+:22];
     enq_inflight_reg[9]         <= window_value[88+22+:22];
     rel_grant_reg[9]            <= rel_live_8 && rel_grant;
@@ -1469,11 +1761,18 @@ module lcc_conn_store #(
   wire [CONN_BITS-1:0] rel_record_conn = {rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]};
   wire [LENGTH_WIDTH-1:0] rel_record_length = rel_head_reg[INSERT_STAGE][POOL_WIDTH+:LENGTH_WIDTH];
 
-  assign out_reserve = {walk_read, rel_issue, enq_issue};
-  assign out_cancel = {1'b0, rel_at_record && !rel_record, enq_at_record && !enq_reject};
-  assign out_push = {walk_data, rel_record, enq_reject};
+  // Close rejects and probes share source 3. A timeout operation issues only
+  // while no flush runs, and the flush reads no link while a timeout
+  // operation is in flight, so they never reserve or push together.
+  assign out_reserve = {walk_read || tmo_issue, rel_issue, enq_issue};
+  assign out_cancel = {
+    tmo_probe_cancel, rel_at_record && !rel_record, enq_at_record && !enq_reject
+  };
+  assign out_push = {walk_data || tmo_probe_push, rel_record, enq_reject};
   assign out_push_data = {
-    grant_record(KIND_REJECT, walk_conn, {8'd0, REJECT_CLOSED}, walk_length, 19'd0),
+    tmo_probe_push ? tmo_probe_record : grant_record(
+        KIND_REJECT, walk_conn, {8'd0, REJECT_CLOSED}, walk_length, 19'd0
+    ),
     rel_grant_reg[INSERT_STAGE] ? grant_record(
         KIND_GRANT,
         rel_record_conn,
@@ -1539,7 +1838,11 @@ module lcc_conn_store #(
     count_reg[COUNT_FB_PATH] = fb_valid_reg[2] && fb_drop_path;
     count_reg[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
     count_reg[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
-    count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp;
+    count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp &&
+        !fb_written_off;
+    count_reg[COUNT_FB_WRITTEN_OFF] = fb_valid_reg[8] && fb_event_reg[8] && fb_written_off;
+    count_reg[COUNT_TIMEOUT] = tmo_count_timeout;
+    count_reg[COUNT_PROBE] = tmo_count_probe;
   end
 
   assign count_increment = count_reg;
@@ -1548,17 +1851,20 @@ module lcc_conn_store #(
 
   // wheel insert merge
   localparam INSERT_ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
-  wire [2:0] insert_push = {
+  wire [3:0] insert_push = {
+    tmo_schedule_push,
     rel_at_record && rel_insert_reg[INSERT_STAGE],
     enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE],
     fb_valid_reg[INSERT_STAGE] && fb_insert_reg[INSERT_STAGE]
   };
-  wire [2:0] insert_cancel = {
+  wire [3:0] insert_cancel = {
+    tmo_schedule_cancel,
     rel_at_record && !rel_insert_reg[INSERT_STAGE],
     enq_valid_reg[INSERT_STAGE] && !enq_insert_reg[INSERT_STAGE],
     fb_valid_reg[INSERT_STAGE] && !fb_insert_reg[INSERT_STAGE]
   };
-  wire [3*INSERT_ENTRY_WIDTH-1:0] insert_data = {
+  wire [4*INSERT_ENTRY_WIDTH-1:0] insert_data = {
+    tmo_schedule_data,
     rel_class_reg[INSERT_STAGE],
     rel_next_release_reg[INSERT_STAGE],
     rel_node_incarnation_reg[INSERT_STAGE],
@@ -1588,6 +1894,7 @@ module lcc_conn_store #(
       .issue_fb      (fb_issue),
       .issue_enq     (enq_issue),
       .issue_rel     (rel_issue),
+      .issue_timeout (tmo_issue),
       .free_count    (insert_free),
       .m_insert_valid(m_insert_valid),
       .m_insert_ready(m_insert_ready),

@@ -13,6 +13,7 @@ module lcc_sched (
     // enqueue schedule
     input  wire [ 1:0] sched_state_in,
     input  wire [21:0] sched_inflight,
+    input  wire [21:0] sched_inflight_old,
     input  wire [21:0] sched_cwnd,
     input  wire [13:0] sched_length,
     output wire [ 1:0] sched_state_out,
@@ -20,6 +21,7 @@ module lcc_sched (
 
     // release window
     input  wire [21:0] rel_inflight_in,
+    input  wire [21:0] rel_inflight_old,
     input  wire [21:0] rel_cwnd,
     input  wire [13:0] rel_head_length,
     input  wire [11:0] rel_pending_in,
@@ -37,6 +39,7 @@ module lcc_sched (
     input  wire [ 1:0] wake_state_in,
     input  wire [11:0] wake_pending,
     input  wire [21:0] wake_inflight,
+    input  wire [21:0] wake_inflight_old,
     input  wire [21:0] wake_cwnd,
     input  wire [13:0] wake_head_length,
     output wire [ 1:0] wake_state_out,
@@ -45,20 +48,22 @@ module lcc_sched (
 
   `include "lcc_defs.vh"
 
-  // Every fit test a + b <= c is the sign of a + b + ~c, one carry-save
-  // layer and a single carry-propagate add. The width leaves room for the
-  // largest window plus two lengths.
+  // Every fit test a + b <= c is the sign of a + b + ~c, carry-save layers
+  // and a single carry-propagate add. Inflight comes in its two timer
+  // buckets, and the width leaves room for both, the window and two lengths.
   localparam FIT_WIDTH = CWND_WIDTH + 3;
   localparam REASON_NONE = 8'd0;
 
   function fits;
     input [CWND_WIDTH-1:0] inflight;
+    input [CWND_WIDTH-1:0] inflight_old;
     input [LENGTH_WIDTH-1:0] first_length;
     input [LENGTH_WIDTH-1:0] second_length;
     input [CWND_WIDTH-1:0] cwnd;
     reg [FIT_WIDTH-1:0] margin;
     begin
       margin = {{(FIT_WIDTH - CWND_WIDTH) {1'b0}}, inflight}
+          + {{(FIT_WIDTH - CWND_WIDTH) {1'b0}}, inflight_old}
           + {{(FIT_WIDTH - LENGTH_WIDTH) {1'b0}}, first_length}
           + {{(FIT_WIDTH - LENGTH_WIDTH) {1'b0}}, second_length}
           + ~{{(FIT_WIDTH - CWND_WIDTH) {1'b0}}, cwnd};
@@ -94,16 +99,21 @@ module lcc_sched (
   // enqueue schedule
   wire sched_idle = sched_state_in == STATE_IDLE;
   wire sched_wake = fits(
-      sched_inflight, sched_length, NO_LENGTH, sched_cwnd
-  ) || sched_inflight == {CWND_WIDTH{1'b0}};
+      sched_inflight, sched_inflight_old, sched_length, NO_LENGTH, sched_cwnd
+  ) || (sched_inflight == {CWND_WIDTH{1'b0}} && sched_inflight_old == {CWND_WIDTH{1'b0}});
 
   assign sched_insert = sched_idle && sched_wake;
   assign sched_state_out = !sched_idle ? sched_state_in : sched_wake ? STATE_SCHEDULED : STATE_PARKED;
 
   // release window
-  wire rel_nothing_inflight = rel_inflight_in == {CWND_WIDTH{1'b0}};
-  wire rel_head_fits = fits(rel_inflight_in, rel_head_length, NO_LENGTH, rel_cwnd);
-  wire rel_both_fit = fits(rel_inflight_in, rel_head_length, rel_next_length, rel_cwnd);
+  wire rel_nothing_inflight = rel_inflight_in == {CWND_WIDTH{1'b0}}
+      && rel_inflight_old == {CWND_WIDTH{1'b0}};
+  wire rel_head_fits = fits(
+      rel_inflight_in, rel_inflight_old, rel_head_length, NO_LENGTH, rel_cwnd
+  );
+  wire rel_both_fit = fits(
+      rel_inflight_in, rel_inflight_old, rel_head_length, rel_next_length, rel_cwnd
+  );
   wire rel_last = rel_pending_in == ONE_PENDING;
   wire rel_next_wake;
 
@@ -135,8 +145,8 @@ module lcc_sched (
   // feedback wake
   wire wake_parked = wake_state_in == STATE_PARKED && wake_pending != {COUNT_WIDTH{1'b0}};
   wire wake_fits = fits(
-      wake_inflight, wake_head_length, NO_LENGTH, wake_cwnd
-  ) || wake_inflight == {CWND_WIDTH{1'b0}};
+      wake_inflight, wake_inflight_old, wake_head_length, NO_LENGTH, wake_cwnd
+  ) || (wake_inflight == {CWND_WIDTH{1'b0}} && wake_inflight_old == {CWND_WIDTH{1'b0}});
 
   assign wake_insert = wake_parked && wake_fits;
   assign wake_state_out = wake_insert ? STATE_SCHEDULED : wake_state_in;

@@ -27,6 +27,9 @@ localparam RECORD_WRITE_STAGE = 10;
 localparam QUEUE_WRITE_STAGE = 9;
 localparam PACING_WRITE_STAGE = FB_PACE_STAGE + 1;
 localparam PATH_WRITE_STAGE = 5;
+// A timeout operation writes the path row at stage 3 and the rest at stage 6.
+localparam TIMEOUT_ROW_STAGE = 3;
+localparam TIMEOUT_STAGE = 6;
 localparam LAST_STAGE = SCHED_STAGE + PACING_WRITE_STAGE;
 localparam HISTORY_DEPTH = LAST_STAGE;
 
@@ -48,7 +51,10 @@ localparam DELAY_LSB = MIN_LSB + MIN_WIDTH;
 localparam DECREASE_LSB = DELAY_LSB + DELAY_WIDTH;
 localparam WINDOW_LSB = DECREASE_LSB + DECREASE_WIDTH;
 localparam SCHED_LSB = WINDOW_LSB + WINDOW_WIDTH;
-localparam RECORD_WIDTH = SCHED_LSB + SCHED_WIDTH;
+localparam TIMER_LIVE_LSB = SCHED_LSB + SCHED_WIDTH;
+localparam TIMER_FIXED_LSB = TIMER_LIVE_LSB + TIMER_LIVE_WIDTH;
+localparam TIMER_LSB = TIMER_LIVE_LSB;
+localparam RECORD_WIDTH = TIMER_FIXED_LSB + TIMER_FIXED_WIDTH;
 localparam HEAD_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
 localparam QUEUE_WIDTH = HEAD_WIDTH + POOL_WIDTH + COUNT_WIDTH;
 localparam PACING_WIDTH = 64;

@@ -10,6 +10,7 @@ module lcc_store_insert #(
     issue_fb,
     issue_enq,
     issue_rel,
+    issue_timeout,
     free_count,
     m_insert_valid,
     m_insert_ready,
@@ -20,7 +21,7 @@ module lcc_store_insert #(
 
   localparam ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
   localparam POINTER_WIDTH = $clog2(INSERT_DEPTH);
-  localparam NUM_SOURCES = 3;
+  localparam NUM_SOURCES = 4;
 
   input wire clk;
   input wire rst;
@@ -30,6 +31,7 @@ module lcc_store_insert #(
   input wire issue_fb;
   input wire issue_enq;
   input wire issue_rel;
+  input wire issue_timeout;
   output wire [POINTER_WIDTH:0] free_count;
   output wire m_insert_valid;
   input wire m_insert_ready;
@@ -51,7 +53,7 @@ module lcc_store_insert #(
   assign m_insert_time = insert_head[NODE_WIDTH+:32];
   assign m_insert_class = insert_head[NODE_WIDTH+32+:3];
 
-  // Sources write in order FB, ENQ, REL into consecutive entries, and a
+  // Sources write in order FB, ENQ, REL, TMO into consecutive entries, and a
   // cancelled reservation returns its credit without an entry.
   always @(posedge clk) begin : l_insert
     reg     [POINTER_WIDTH-1:0] write_pointer;
@@ -68,7 +70,7 @@ module lcc_store_insert #(
       end
     end
     returns = {{$clog2(INSERT_DEPTH) {1'b0}}, insert_pop} + insert_cancel[0] + insert_cancel[1] +
-        insert_cancel[2];
+        insert_cancel[2] + insert_cancel[3];
     if (rst) begin
       insert_read_reg  <= 0;
       insert_write_reg <= 0;
@@ -78,7 +80,7 @@ module lcc_store_insert #(
       insert_write_reg <= write_pointer;
       if (insert_pop) insert_read_reg <= insert_read_reg + 1'b1;
       insert_count_reg <= insert_count_reg + pushes - insert_pop;
-      insert_free_reg  <= insert_free_reg + returns - issue_fb - issue_enq - issue_rel;
+      insert_free_reg  <= insert_free_reg + returns - issue_fb - issue_enq - issue_rel - issue_timeout;
     end
   end
 

@@ -22,6 +22,9 @@ module lcc_store_issue #(
     s_rel_node,
     cmd_pending,
     cmd_conn,
+    tmo_pending,
+    tmo_conn,
+    tmo_credit_ok,
     out_credit_ok,
     insert_free,
     fb_issue,
@@ -35,6 +38,7 @@ module lcc_store_issue #(
     rel_issue_bank,
     rel_issue_node,
     cmd_issue,
+    tmo_issue,
     bank_rd_en,
     bank_rd_addr
 );
@@ -60,6 +64,9 @@ module lcc_store_issue #(
   input wire [NODE_WIDTH-1:0] s_rel_node;
   input wire cmd_pending;
   input wire [CONN_BITS-1:0] cmd_conn;
+  input wire tmo_pending;
+  input wire [CONN_BITS-1:0] tmo_conn;
+  input wire tmo_credit_ok;
   input wire [1:0] out_credit_ok;
   input wire [$clog2(INSERT_DEPTH):0] insert_free;
   output reg fb_issue;
@@ -73,6 +80,7 @@ module lcc_store_issue #(
   output reg [BANK_WIDTH-1:0] rel_issue_bank;
   output wire [NODE_WIDTH-1:0] rel_issue_node;
   output reg cmd_issue;
+  output reg tmo_issue;
   output reg [NUM_BANKS-1:0] bank_rd_en;
   output reg [NUM_BANKS*ADDR_WIDTH-1:0] bank_rd_addr;
 
@@ -81,6 +89,9 @@ module lcc_store_issue #(
   localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
   localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
   localparam HOLD_CMD = PACING_WRITE_STAGE;
+  // A timeout operation writes the record at stage 6, so younger ops of its
+  // connection wait until it is past stage 4 and read its values.
+  localparam HOLD_BEHIND_MAINT = TIMEOUT_STAGE - DATA_STAGE;
 
   localparam CLIENT_DEPTH = 4;
   localparam FB_QUEUE_DEPTH = 2;
@@ -89,12 +100,14 @@ module lcc_store_issue #(
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam CMD_FB_HOLD_WAIT = 64;
+  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 2;
 
   // issue history per bank
-  reg                  history_valid_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           1:0] history_type_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           7:0] history_select_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg                  history_valid_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           1:0] history_type_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [ADDR_WIDTH-1:0] history_addr_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           7:0] history_select_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg                  history_timeout_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
 
   function automatic hold_needed;
     input [1:0] op_type;
@@ -113,6 +126,7 @@ module lcc_store_issue #(
           limit = HOLD_REL_BEHIND_REL;
         else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
           limit = HOLD_REL_BEHIND_FB;
+        else if (history_timeout_reg[op_bank][age]) limit = HOLD_BEHIND_MAINT;
         if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
         if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
@@ -167,18 +181,28 @@ module lcc_store_issue #(
   reg [1:0] rel_pointer_reg;
   reg [3:0] cmd_share_reg;
   reg [6:0] cmd_wait_reg;
+  reg [3:0] tmo_share_reg;
+  reg [6:0] tmo_wait_reg;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn[BANK_WIDTH-1:0];
   wire cmd_can = cmd_pending && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+  wire [BANK_WIDTH-1:0] tmo_bank = tmo_conn[BANK_WIDTH-1:0];
+  wire tmo_can = tmo_pending && tmo_credit_ok && !hold_needed(
+      TYPE_CMD, tmo_bank, tmo_conn[CONN_BITS-1:BANK_WIDTH]
+  );
 
   // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
   // cycles stays at issue, and the command then takes its bank as soon as its
   // older ops are done, so that the command start is bounded.
   wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
   wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
+  wire tmo_holds_fb = tmo_pending && tmo_wait_reg == CMD_FB_HOLD_WAIT[6:0];
+  // A timeout operation takes its bank only when no command takes one.
+  wire tmo_force = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
 
   // Grant work of the connection of a waiting command stays at issue, since
   // arrivals every few cycles would otherwise keep the command held forever.
   wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending} << cmd_bank;
+  wire [NUM_BANKS-1:0] tmo_waits_in = {{(NUM_BANKS - 1) {1'b0}}, tmo_pending} << tmo_bank;
 
   reg [1:0] fb_pick;
   reg [NUM_BANKS-1:0] bank_taken;
@@ -194,10 +218,12 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) &&
+          !(tmo_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
-          (cmd_waits_in[b] &&
-           rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+          (cmd_waits_in[b] && rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[
+           CONN_BITS-1:BANK_WIDTH]) || (tmo_waits_in[b] && rel_head[b][BANK_WIDTH+:ADDR_WIDTH] ==
+                                        tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_can[b] = init_done && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
           !rel_held[b];
       // A held head goes to the back so that releases of other connections
@@ -205,7 +231,8 @@ module lcc_store_issue #(
       rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
       grant_wants[b] = enq_can[b] || rel_can[b];
       fb_yield[b] = (grant_wants[b] && grant_wait_reg[b] == GRANT_WAIT_LIMIT) ||
-          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]);
+          (cmd_force && cmd_bank == b[BANK_WIDTH-1:0]) ||
+          (tmo_force && tmo_bank == b[BANK_WIDTH-1:0]);
     end
     fb_cand_valid[0] = fb_count_reg > 0;
     fb_cand_valid[1] = fb_count_reg > 1;
@@ -222,7 +249,8 @@ module lcc_store_issue #(
     for (c = 2; c >= 0; c = c - 1) begin
       fb_cand_ok[c] = fb_cand_valid[c] && insert_ok_fb &&
           !hold_needed(TYPE_FB, fb_cand_data[c][1:0], fb_cand_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn);
+          !(cmd_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == cmd_conn) &&
+          !(tmo_holds_fb && fb_cand_data[c][CONN_BITS-1:0] == tmo_conn);
       if (fb_cand_ok[c] && !fb_yield[fb_cand_data[c][1:0]]) begin
         fb_issue = 1'b1;
         fb_pick = c[1:0];
@@ -232,6 +260,7 @@ module lcc_store_issue #(
     bank_taken = {NUM_BANKS{1'b0}};
     if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
     if (cmd_force) bank_taken[cmd_bank] = 1'b1;
+    if (tmo_force) bank_taken[tmo_bank] = 1'b1;
     enq_issue = 1'b0;
     enq_issue_bank = {BANK_WIDTH{1'b0}};
     rel_issue = 1'b0;
@@ -258,6 +287,7 @@ module lcc_store_issue #(
       end
     end
     cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
+    tmo_issue = tmo_can && !cmd_issue && (tmo_force || !bank_taken[tmo_bank]);
   end
 
   // issued ops
@@ -292,6 +322,8 @@ module lcc_store_issue #(
       rel_pointer_reg <= 2'd0;
       cmd_share_reg   <= 4'd0;
       cmd_wait_reg    <= 7'd0;
+      tmo_share_reg   <= 4'd0;
+      tmo_wait_reg    <= 7'd0;
     end else begin : l_queues
       reg [$clog2(CLIENT_DEPTH):0] count_next;
       reg all_enq_room;
@@ -364,6 +396,13 @@ module lcc_store_issue #(
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
       else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+      if (tmo_issue || !tmo_pending) tmo_share_reg <= 4'd0;
+      else if (tmo_can && tmo_share_reg != TMO_SHARE_LAST[3:0])
+        tmo_share_reg <= tmo_share_reg + 1'b1;
+      // Only waits behind ops of its connection count towards holding its
+      // feedback. A timeout operation short of credits holds nothing.
+      if (tmo_issue || !tmo_pending) tmo_wait_reg <= 7'd0;
+      else if (!tmo_holds_fb && tmo_credit_ok) tmo_wait_reg <= tmo_wait_reg + 1'b1;
     end
   end
 
@@ -373,13 +412,15 @@ module lcc_store_issue #(
     integer s;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
-        history_valid_reg[b][s]  <= history_valid_reg[b][s-1];
-        history_type_reg[b][s]   <= history_type_reg[b][s-1];
-        history_addr_reg[b][s]   <= history_addr_reg[b][s-1];
+        history_valid_reg[b][s] <= history_valid_reg[b][s-1];
+        history_type_reg[b][s] <= history_type_reg[b][s-1];
+        history_addr_reg[b][s] <= history_addr_reg[b][s-1];
         history_select_reg[b][s] <= history_select_reg[b][s-1];
+        history_timeout_reg[b][s] <= history_timeout_reg[b][s-1];
       end
-      history_valid_reg[b][1]  <= 1'b0;
-      history_select_reg[b][1] <= profile_select;
+      history_valid_reg[b][1]   <= 1'b0;
+      history_select_reg[b][1]  <= profile_select;
+      history_timeout_reg[b][1] <= tmo_issue && tmo_bank == b[BANK_WIDTH-1:0];
       if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
         history_valid_reg[b][1] <= 1'b1;
         history_type_reg[b][1]  <= TYPE_FB;
@@ -399,6 +440,11 @@ module lcc_store_issue #(
         history_valid_reg[b][1] <= 1'b1;
         history_type_reg[b][1]  <= TYPE_CMD;
         history_addr_reg[b][1]  <= cmd_conn[CONN_BITS-1:BANK_WIDTH];
+      end
+      if (tmo_issue && tmo_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_CMD;
+        history_addr_reg[b][1]  <= tmo_conn[CONN_BITS-1:BANK_WIDTH];
       end
       if (rst) begin
         for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
@@ -429,6 +475,10 @@ module lcc_store_issue #(
       if (cmd_issue && cmd_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] = 1'b1;
         bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = cmd_conn[CONN_BITS-1:BANK_WIDTH];
+      end
+      if (tmo_issue && tmo_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = tmo_conn[CONN_BITS-1:BANK_WIDTH];
       end
     end
   end

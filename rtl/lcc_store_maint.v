@@ -39,6 +39,10 @@ module lcc_store_maint #(
     pace_new,
     release_new,
     row_new,
+    timer_new,
+    open_insert_valid,
+    open_insert_node,
+    open_insert_tick,
     link_busy,
     link_rd_data,
     flush_credit_ok,
@@ -46,7 +50,8 @@ module lcc_store_maint #(
     walk_data,
     walk_node,
     walk_conn,
-    walk_length
+    walk_length,
+    walk_busy
 );
 
   `include "lcc_defs.vh"
@@ -66,7 +71,7 @@ module lcc_store_maint #(
   input wire [CLASS_WIDTH-1:0] s_cmd_class;
   output wire cmd_done;
   output wire cmd_refused;
-  output wire [255:0] cmd_read_data;
+  output wire [CONN_DATA_WORDS*32-1:0] cmd_read_data;
   output wire op_pending;
   output wire [CONN_BITS-1:0] op_conn;
   input wire op_issue;
@@ -88,6 +93,10 @@ module lcc_store_maint #(
   output wire [31:0] pace_new;
   output wire [31:0] release_new;
   output reg [ROW_WIDTH-1:0] row_new;
+  output wire [TIMER_WIDTH-1:0] timer_new;
+  output wire open_insert_valid;
+  output wire [NODE_WIDTH-1:0] open_insert_node;
+  output wire [TIMER_TICK_WIDTH-1:0] open_insert_tick;
   input wire link_busy;
   input wire [LINK_WIDTH-1:0] link_rd_data;
   input wire flush_credit_ok;
@@ -96,6 +105,7 @@ module lcc_store_maint #(
   output wire [POOL_WIDTH-1:0] walk_node;
   output wire [CONN_BITS-1:0] walk_conn;
   output wire [LENGTH_WIDTH-1:0] walk_length;
+  output wire walk_busy;
 
   function automatic [PW-1:0] profile_of;
     input [2:0] class_index;
@@ -149,7 +159,7 @@ module lcc_store_maint #(
   reg cmd_valid_reg[1:3];
   reg [1:0] cmd_stage_op_reg[1:3];
   reg cmd_refuse_reg;
-  reg [255:0] cmd_read_reg;
+  reg [CONN_DATA_WORDS*32-1:0] cmd_read_reg;
 
   wire [BANK_WIDTH-1:0] cmd_stage_bank = cmd_conn_reg[BANK_WIDTH-1:0];
   wire [ADDR_WIDTH-1:0] cmd_stage_addr = cmd_conn_reg[CONN_BITS-1:BANK_WIDTH];
@@ -218,10 +228,46 @@ module lcc_store_maint #(
   assign pace_new = cmd_pace_min;
   assign release_new = cmd_time_reg;
 
+  // An open starts the timer fields afresh and puts the timer node of the
+  // new incarnation in the wheel, unless that node is still held, in which
+  // case its next fire serves the new connection.
+  wire [TIMER_WIDTH-1:0] cmd_timer = cmd_rec[TIMER_LSB+:TIMER_WIDTH];
+  wire [1:0] cmd_timer_linked = cmd_timer[TIMER_LINKED_LSB+:2];
+  wire [TIMER_TICK_WIDTH-1:0] cmd_first_due = cmd_time_reg[TIMER_TICK_SHIFT+:TIMER_TICK_WIDTH] + {
+    {(TIMER_TICK_WIDTH - RTO_WIDTH) {1'b0}}, cmd_profile[PROFILE_RTO_MIN_LSB+:RTO_WIDTH]
+  };
+  reg [TIMER_WIDTH-1:0] cmd_timer_open;
+
+  always @* begin
+    cmd_timer_open = {TIMER_WIDTH{1'b0}};
+    cmd_timer_open[TIMER_DUE_LSB+:TIMER_TICK_WIDTH] = cmd_first_due;
+    cmd_timer_open[TIMER_LINKED_LSB+:2] = cmd_timer_linked | (2'b01 << !cmd_incarnation);
+  end
+
+  assign timer_new = cmd_is_open ? cmd_timer_open : cmd_timer;
+  assign open_insert_valid = cmd_write_all && !cmd_timer_linked[!cmd_incarnation];
+  assign open_insert_node = {!cmd_incarnation, cmd_conn_reg};
+  assign open_insert_tick = cmd_first_due;
+
   // read result
   wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
   wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
-  wire [255:0] cmd_read_value = {
+  wire [TIMER_WIDTH-1:0] cmd_read_timer = cmd_rec[TIMER_LSB+:TIMER_WIDTH];
+  wire [CONN_DATA_WORDS*32-1:0] cmd_read_value = {
+    12'd0,
+    cmd_read_timer[TIMER_DUE_LSB+:TIMER_TICK_WIDTH],
+    cmd_read_timer[TIMER_BOUNDARY_OLD_LSB+:32],
+    cmd_read_timer[TIMER_BOUNDARY_LSB+:32],
+    cmd_read_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH],
+    cmd_read_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH],
+    20'd0,
+    cmd_read_timer[TIMER_LINKED_LSB+:2],
+    cmd_read_timer[TIMER_PROBE_NEXT_LSB+:4],
+    cmd_read_timer[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH],
+    cmd_read_timer[TIMER_PROGRESS_BIT],
+    cmd_read_timer[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH],
+    10'd0,
+    cmd_read_timer[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH],
     cmd_rd_pacing[32+:32],
     clamp_pace(cmd_rd_pacing[0+:32], cmd_conn_profile),
     cmd_rec[WINDOW_LSB+44+:16],
@@ -231,7 +277,7 @@ module lcc_store_maint #(
     8'd0,
     clamp_srtt(cmd_rec[DELAY_LSB+:24], cmd_conn_profile),
     10'd0,
-    cmd_rec[WINDOW_LSB+22+:22],
+    cmd_rec[WINDOW_LSB+22+:22] + cmd_read_timer[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH],
     10'd0,
     clamp_cwnd(cmd_rec[WINDOW_LSB+:22], cmd_conn_profile),
     cmd_word0
@@ -271,6 +317,7 @@ module lcc_store_maint #(
   assign walk_node   = walk_node_reg;
   assign walk_conn   = walk_conn_reg;
   assign walk_length = walk_length_reg;
+  assign walk_busy   = walk_active_reg;
 
   always @(posedge clk) begin
     walk_done_reg <= 1'b0;

@@ -23,7 +23,6 @@ module lcc_timeout_op #(
     s_row,
     s_timer,
     m_valid,
-    m_stale,
     m_conn,
     m_cwnd,
     m_cwnd_bounded,
@@ -79,7 +78,6 @@ module lcc_timeout_op #(
   input wire [NUM_PATHS*SLOT_WIDTH-1:0] s_row;
   input wire [TIMER_WIDTH-1:0] s_timer;
   output wire m_valid;
-  output wire m_stale;
   output wire [$clog2(NUM_CONN)-1:0] m_conn;
   output wire [CWND_WIDTH-1:0] m_cwnd;
   output wire [CWND_WIDTH-1:0] m_cwnd_bounded;
@@ -544,7 +542,6 @@ module lcc_timeout_op #(
   end
 
   assign m_valid          = d_valid_reg;
-  assign m_stale          = d_stale_reg;
   assign m_conn           = d_conn_reg;
   assign m_cwnd           = d_cwnd_reg;
   assign m_cwnd_bounded   = d_cwnd_bounded_reg;

@@ -90,17 +90,11 @@ module lcc_top #(
   wire                          cmd_done;
   wire                          cmd_refused;
   wire [CONN_DATA_WORDS*32-1:0] cmd_read_data;
-  wire [                 255:0] store_read_data;
   wire [  PATH_COUNT_WIDTH-1:0] path_timeout_count;
   wire [      NUM_COUNTERS-1:0] count_increment;
   wire [      NUM_COUNTERS-1:0] store_count_increment;
   wire                          admit_count_range;
   wire                          admit_count_length;
-
-  // The timer words of a connection read and the path timeout count stay 0
-  // until the store runs timeout operations.
-  assign cmd_read_data = {{((CONN_DATA_WORDS - 8) * 32) {1'b0}}, store_read_data};
-  assign path_timeout_count = {PATH_COUNT_WIDTH{1'b0}};
 
   assign count_increment = store_count_increment
                          | ({{(NUM_COUNTERS - 1) {1'b0}}, admit_count_range} << COUNT_TX_RANGE)
@@ -315,7 +309,7 @@ module lcc_top #(
       .s_cmd_class       (cmd_class),
       .cmd_done          (cmd_done),
       .cmd_refused       (cmd_refused),
-      .cmd_read_data     (store_read_data),
+      .cmd_read_data     (cmd_read_data),
       .m_insert_valid    (insert_valid),
       .m_insert_ready    (insert_ready),
       .m_insert_node     (insert_node),
@@ -329,6 +323,7 @@ module lcc_top #(
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (store_count_increment),
+      .path_timeout_count(path_timeout_count),
       .fb_window_valid   (),
       .fb_window_sequence()
   );

@@ -24,10 +24,10 @@ module lcc_conn_store_checker #(
     input wire [                        2:0] fb_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_free,
-    input wire [                        3:0] window_push_valid,
-    input wire [                        7:0] window_push_bank,
-    input wire [ 4*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
-    input wire [                      351:0] window_push_data,
+    input wire [                        4:0] window_push_valid,
+    input wire [                        9:0] window_push_bank,
+    input wire [ 5*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
+    input wire [                      439:0] window_push_data,
     input wire [                        2:0] window_search_valid,
     input wire [                        5:0] window_search_bank,
     input wire [ 3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
@@ -40,6 +40,9 @@ module lcc_conn_store_checker #(
     input wire                               cmd_accept,
     input wire [       $clog2(NUM_CONN)-1:0] cmd_conn,
     input wire                               cmd_issue,
+    input wire                               tmo_issue,
+    input wire [       $clog2(NUM_CONN)-1:0] tmo_conn,
+    input wire                               tmo_holds_fb,
     input wire                               fb_window_valid,
     input wire [                       15:0] fb_window_sequence
 );
@@ -48,6 +51,7 @@ module lcc_conn_store_checker #(
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam FB_WINDOW_BUDGET = 11;
   localparam CMD_FB_HOLD_WAIT = 64;
+  localparam TIMEOUT_HOLD = 4;
   localparam CMD_START_BOUND = 98;
 
   // one op per bank and cycle, so each bank array sees at most one read
@@ -118,7 +122,8 @@ module lcc_conn_store_checker #(
             );
         end
       end
-      for (port = 0; port < 4; port = port + 1) begin
+      // pushers FB, ENQ, REL, CMD and the timeout operation
+      for (port = 0; port < 5; port = port + 1) begin
         if (window_push_valid[port]) begin
           window_shadow[{
             window_push_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_push_bank[2*port+:2]
@@ -143,6 +148,10 @@ module lcc_conn_store_checker #(
   reg [CONN_BITS-1:0] cmd_conn_reg;
   wire fb_held_now = cmd_waiting && cycle - cmd_accept_cycle > CMD_FB_HOLD_WAIT;
   integer window_budget;
+  // Feedback of a connection also waits behind its timeout operation, once
+  // that has waited 64 cycles and while it is in its first stages.
+  integer timeout_hold_left;
+  reg [CONN_BITS-1:0] timeout_hold_conn;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -151,9 +160,19 @@ module lcc_conn_store_checker #(
         held_cycles[conn_index] <= 0;
       end
       cmd_waiting <= 1'b0;
+      timeout_hold_left <= 0;
     end else begin
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
+      if (tmo_holds_fb) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
+      else if (timeout_hold_left != 0)
+        held_cycles[timeout_hold_conn] <= held_cycles[timeout_hold_conn] + 1;
+      if (tmo_issue) begin
+        timeout_hold_left <= TIMEOUT_HOLD;
+        timeout_hold_conn <= tmo_conn;
+      end else if (timeout_hold_left != 0) begin
+        timeout_hold_left <= timeout_hold_left - 1;
+      end
       if (cmd_accept) begin
         cmd_waiting <= 1'b1;
         cmd_accept_cycle <= cycle;
@@ -199,7 +218,8 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .issue_fb({4{fb_issue}} & (4'b1 << fb_issue_bank)),
     .issue_enq({4{enq_issue}} & (4'b1 << enq_issue_bank)),
     .issue_rel({4{rel_issue}} & (4'b1 << rel_issue_bank)),
-    .issue_cmd({4{cmd_issue}} & (4'b1 << u_issue.cmd_bank)),
+    .issue_cmd(({4{cmd_issue}} & (4'b1 << u_issue.cmd_bank)) |
+               ({4{tmo_issue}} & (4'b1 << u_issue.tmo_bank))),
     .record_write(record_wr_valid),
     .aux_write(aux_write_valid),
     .queue_write(queue_wr_valid),
@@ -241,6 +261,9 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .cmd_accept(u_maint.cmd_accept_in && u_maint.cmd_in_range),
     .cmd_conn(s_cmd_conn[CONN_BITS-1:0]),
     .cmd_issue(cmd_issue),
+    .tmo_issue(tmo_issue),
+    .tmo_conn(tmo_conn),
+    .tmo_holds_fb(u_issue.tmo_holds_fb),
     .fb_window_valid(fb_window_valid),
     .fb_window_sequence(fb_window_sequence)
 );

@@ -5,7 +5,7 @@ class store_model;
   int num_paths;
   int trim_en;
   int mp_en;
-  bit [303:0] profile;
+  bit [342:0] profile;
 
   bit active[];
   bit [7:0] generation[];
@@ -34,7 +34,7 @@ class store_model;
   bit [48:0] expect_insert[$];
   int expect_free[3][$];
 
-  function new(int conns, int paths, int trim, int mp, bit [303:0] prof);
+  function new(int conns, int paths, int trim, int mp, bit [342:0] prof);
     num_conn = conns;
     num_paths = paths;
     trim_en = trim;
@@ -461,7 +461,7 @@ module tb_store;
   logic [2:0] s_cmd_class;
   wire cmd_done;
   wire cmd_refused;
-  wire [255:0] cmd_read_data;
+  wire [14*32-1:0] cmd_read_data;
   wire m_insert_valid;
   logic m_insert_ready;
   wire [NODE_WIDTH-1:0] m_insert_node;
@@ -474,11 +474,12 @@ module tb_store;
   logic [2:0] out_credit_ok;
   wire [2:0] free_valid;
   wire [3*POOL_WIDTH-1:0] free_node;
-  wire [22:0] count_increment;
+  wire [26:0] count_increment;
+  wire [4:0] path_timeout_count;
   wire fb_window_valid;
   wire [15:0] fb_window_sequence;
   wire init_done;
-  bit [303:0] profile;
+  bit [342:0] profile;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -526,6 +527,7 @@ module tb_store;
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (count_increment),
+      .path_timeout_count(path_timeout_count),
       .fb_window_valid   (fb_window_valid),
       .fb_window_sequence(fb_window_sequence)
   );
@@ -687,8 +689,9 @@ module tb_store;
         bit [255:0] want_data = expect_cmd_data.pop_front();
         if (cmd_refused != want_refused)
           error($sformatf("command refused %0d, expected %0d", cmd_refused, want_refused));
-        if (want_read && cmd_done && cmd_read_data != want_data)
-          error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data, want_data));
+        // the model keeps no timer state, so the timer words are not compared
+        if (want_read && cmd_done && cmd_read_data[255:0] != want_data)
+          error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data[255:0], want_data));
         checked["command"]++;
       end
     end
@@ -902,6 +905,10 @@ module tb_store;
     profile[293+:4] = 2;
     profile[297+:4] = 4;
     profile[301+:3] = 3;
+    profile[304+:16] = 977;  // RTO_MIN
+    profile[320+:4] = 4;
+    profile[324+:3] = 6;
+    profile[327+:16] = 65535;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
