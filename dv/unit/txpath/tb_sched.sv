@@ -10,11 +10,13 @@ interface sched_bus;
   logic [ 7:0] enq_reason;
   logic [ 1:0] sched_state_in;
   logic [21:0] sched_inflight;
+  logic [21:0] sched_inflight_old;
   logic [21:0] sched_cwnd;
   logic [13:0] sched_length;
   logic [ 1:0] sched_state_out;
   logic        sched_insert;
   logic [21:0] rel_inflight_in;
+  logic [21:0] rel_inflight_old;
   logic [21:0] rel_cwnd;
   logic [13:0] rel_head_length;
   logic [11:0] rel_pending_in;
@@ -30,6 +32,7 @@ interface sched_bus;
   logic [ 1:0] wake_state_in;
   logic [11:0] wake_pending;
   logic [21:0] wake_inflight;
+  logic [21:0] wake_inflight_old;
   logic [21:0] wake_cwnd;
   logic [13:0] wake_head_length;
   logic [ 1:0] wake_state_out;
@@ -137,6 +140,18 @@ class sched_test;
     end
   endtask
 
+  // Inflight reaches the block in its two timer buckets. The new bucket
+  // holds the rest, and a release adds its length to the new bucket only.
+  function int split_old(int inflight);
+    case ($urandom_range(
+        3
+    ))
+      0: return 0;
+      1: return inflight;
+      default: return $urandom_range(inflight);
+    endcase
+  endfunction
+
   task check_schedule(int rounds);
     repeat (rounds) begin
       int cwnd = pick(22'h3fffff, $urandom_range(22'h3fffff));
@@ -145,8 +160,10 @@ class sched_test;
       int state = $urandom_range(2);
       int expected_state = state;
       bit expected_insert = 0;
+      int old = split_old(inflight);
       vif.sched_state_in = state;
-      vif.sched_inflight = inflight;
+      vif.sched_inflight = inflight - old;
+      vif.sched_inflight_old = old;
       vif.sched_cwnd = cwnd;
       vif.sched_length = length;
       #1;
@@ -186,8 +203,10 @@ class sched_test;
       int pending = ($urandom_range(2) == 0) ? 1 : pick(4095, 2);
       bit grant, reject, park, pop, insert;
       int inflight_out, pending_out, state_out;
+      int old = split_old(inflight);
       if (pending == 0) pending = 1;
-      vif.rel_inflight_in = inflight;
+      vif.rel_inflight_in = inflight - old;
+      vif.rel_inflight_old = old;
       vif.rel_cwnd = cwnd;
       vif.rel_head_length = head;
       vif.rel_pending_in = pending;
@@ -208,7 +227,7 @@ class sched_test;
       end else state_out = sched_model::PARKED;
       checks++;
       if (vif.rel_grant != grant || vif.rel_reject_window != reject || vif.rel_park != park || vif.rel_pop != pop
-          || vif.rel_inflight_out != inflight_out || vif.rel_pending_out != pending_out
+          || vif.rel_inflight_out != inflight_out - old || vif.rel_pending_out != pending_out
           || vif.rel_state_out != state_out || vif.rel_insert != insert)
         fail($sformatf(
              "release inflight %0d cwnd %0d head %0d next %0d pending %0d: got %0b%0b%0b%0b %0d %0d %0d %0b, expected %0b%0b%0b%0b %0d %0d %0d %0b",
@@ -246,9 +265,11 @@ class sched_test;
       int pending = ($urandom_range(7) == 0) ? 0 : pick(4095, 1);
       int expected_state = state;
       bit expected_insert = 0;
+      int old = split_old(inflight);
       vif.wake_state_in = state;
       vif.wake_pending = pending;
-      vif.wake_inflight = inflight;
+      vif.wake_inflight = inflight - old;
+      vif.wake_inflight_old = old;
       vif.wake_cwnd = cwnd;
       vif.wake_head_length = head;
       #1;
@@ -357,41 +378,44 @@ module tb_sched;
   product_bus pbus (.clk(clk));
 
   lcc_sched u_sched (
-      .enq_active       (bus.enq_active),
-      .enq_conn_class   (bus.enq_conn_class),
-      .enq_class        (bus.enq_class),
-      .enq_length       (bus.enq_length),
-      .enq_cwnd_min     (bus.enq_cwnd_min),
-      .enq_pending      (bus.enq_pending),
-      .enq_pending_limit(bus.enq_pending_limit),
-      .enq_accept       (bus.enq_accept),
-      .enq_reason       (bus.enq_reason),
-      .sched_state_in   (bus.sched_state_in),
-      .sched_inflight   (bus.sched_inflight),
-      .sched_cwnd       (bus.sched_cwnd),
-      .sched_length     (bus.sched_length),
-      .sched_state_out  (bus.sched_state_out),
-      .sched_insert     (bus.sched_insert),
-      .rel_inflight_in  (bus.rel_inflight_in),
-      .rel_cwnd         (bus.rel_cwnd),
-      .rel_head_length  (bus.rel_head_length),
-      .rel_pending_in   (bus.rel_pending_in),
-      .rel_next_length  (bus.rel_next_length),
-      .rel_grant        (bus.rel_grant),
-      .rel_reject_window(bus.rel_reject_window),
-      .rel_park         (bus.rel_park),
-      .rel_pop          (bus.rel_pop),
-      .rel_inflight_out (bus.rel_inflight_out),
-      .rel_pending_out  (bus.rel_pending_out),
-      .rel_state_out    (bus.rel_state_out),
-      .rel_insert       (bus.rel_insert),
-      .wake_state_in    (bus.wake_state_in),
-      .wake_pending     (bus.wake_pending),
-      .wake_inflight    (bus.wake_inflight),
-      .wake_cwnd        (bus.wake_cwnd),
-      .wake_head_length (bus.wake_head_length),
-      .wake_state_out   (bus.wake_state_out),
-      .wake_insert      (bus.wake_insert)
+      .enq_active        (bus.enq_active),
+      .enq_conn_class    (bus.enq_conn_class),
+      .enq_class         (bus.enq_class),
+      .enq_length        (bus.enq_length),
+      .enq_cwnd_min      (bus.enq_cwnd_min),
+      .enq_pending       (bus.enq_pending),
+      .enq_pending_limit (bus.enq_pending_limit),
+      .enq_accept        (bus.enq_accept),
+      .enq_reason        (bus.enq_reason),
+      .sched_state_in    (bus.sched_state_in),
+      .sched_inflight    (bus.sched_inflight),
+      .sched_inflight_old(bus.sched_inflight_old),
+      .sched_cwnd        (bus.sched_cwnd),
+      .sched_length      (bus.sched_length),
+      .sched_state_out   (bus.sched_state_out),
+      .sched_insert      (bus.sched_insert),
+      .rel_inflight_in   (bus.rel_inflight_in),
+      .rel_inflight_old  (bus.rel_inflight_old),
+      .rel_cwnd          (bus.rel_cwnd),
+      .rel_head_length   (bus.rel_head_length),
+      .rel_pending_in    (bus.rel_pending_in),
+      .rel_next_length   (bus.rel_next_length),
+      .rel_grant         (bus.rel_grant),
+      .rel_reject_window (bus.rel_reject_window),
+      .rel_park          (bus.rel_park),
+      .rel_pop           (bus.rel_pop),
+      .rel_inflight_out  (bus.rel_inflight_out),
+      .rel_pending_out   (bus.rel_pending_out),
+      .rel_state_out     (bus.rel_state_out),
+      .rel_insert        (bus.rel_insert),
+      .wake_state_in     (bus.wake_state_in),
+      .wake_pending      (bus.wake_pending),
+      .wake_inflight     (bus.wake_inflight),
+      .wake_inflight_old (bus.wake_inflight_old),
+      .wake_cwnd         (bus.wake_cwnd),
+      .wake_head_length  (bus.wake_head_length),
+      .wake_state_out    (bus.wake_state_out),
+      .wake_insert       (bus.wake_insert)
   );
 
   lcc_release_time u_release_time (
