@@ -34,8 +34,10 @@ lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
                                    and path arrays of the four banks
 lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, refusals,
                                    read result and the close flush walker
-lcc_store_insert    u_insert       wheel insert queue, merge of the three
+lcc_store_insert    u_insert       wheel insert queue, merge of the four
                                    sources and the insert credit count
+lcc_store_timeout   u_timeout      timer wheel, fired node waiting for issue,
+                                   timeout operation stages 1 to 6
 ==================  =============  ============================================
 
 The localparams of the stage plan and the record layout, and the clamps of
@@ -48,9 +50,10 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        183     10
+record        active, generation, class, incarnation, min_rtt,        333     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
-              inflight, ai_count, state, two linked flags
+              inflight, ai_count, state, two linked flags, and the
+              timer fields in two groups
 queue         head, head length, tail, pending                       50      9
 pacing        pace, next_release                                     64      19
 path          NUM_PATHS slots of 16 bits                             256     5
@@ -148,8 +151,42 @@ tail                                   2     8     2
 pending                                2     8     2
 pace                             18          3     2
 next_release                     9           9     2
+timer, live                      8     8     8     2
+timer, fixed                     2     2     2     2
 path slots                       4                 2
 ===============================  ====  ====  ====  ===
+
+Timeout operations
+------------------
+
+``lcc_store_timeout`` holds the timer wheel. A node the wheel hands on waits
+in a register as the pending timeout operation (TMO), which
+``lcc_store_issue`` issues like a command: after every older operation of
+its connection has passed stage 19, with requests and releases of the
+connection held behind it and its feedback held once it has waited 64
+cycles in which it had its credits. A command goes first. A TMO takes a
+bank no other client takes, and after 14 cycles in which it could issue it
+takes its bank from the others. It issues only with an output credit on
+source 3, at least 16 free insert credits and no close flush running, and
+the flush walker reads no link while a TMO is in flight, so the probe and
+the close rejects never meet on source 3.
+
+The TMO reads the arrays at stage 2 and runs ``lcc_timeout_op`` over four
+more stages. It pushes the checked path row at stage 3 and every record
+group at stage 6, the ones it does not change with the values it read, so
+the record write at stage 10 is whole. The probe, the pacing insert of a
+woken connection and the next timer insert leave at stage 6, and an open's
+first timer insert is delayed to the same stage so that the wheel takes one
+insert a cycle. Operations of the connection issued after a TMO wait until
+it has passed stage 4, so that they read its values. The live timer group
+(old bucket, backoff, progress, slot marks) is written by feedback and
+releases at stage 8 beside the window. The fixed group (boundaries, fire
+count, due tick, probe cursor, timer linked flags) is written only by TMO
+and commands, and the other operations pass it through.
+
+The record keeps the new bucket as inflight and the old bucket in the live
+timer group. Every window test adds the two, and feedback credits the
+bucket its echo selects.
 
 Issue holds
 -----------
@@ -165,8 +202,10 @@ Younger            Older                Held while the older one is at stage
 ENQ                REL                  1 to 6 (pending, head, tail)
 REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
-CMD                any                  1 to 19 (all fields read from the RAM)
+CMD, TMO           any                  1 to 19 (all fields read from the RAM)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
+FB                 TMO not yet issued   from the TMO's 64th waiting cycle
+any                TMO                  1 to 4 (groups it writes at stage 6)
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
