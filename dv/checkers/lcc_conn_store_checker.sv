@@ -47,7 +47,9 @@ module lcc_conn_store_checker #(
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam FB_WINDOW_BUDGET = 11;
   localparam CMD_FB_HOLD_WAIT = 64;
-  localparam TIMEOUT_HOLD = 4;
+  // the issue cycle, the four stages of the hold, and the two feedback
+  // records of the connection that the queue can hold ahead of a record
+  localparam TIMEOUT_HOLD = 7;
   localparam CMD_START_BOUND = 98;
 
   // one op per bank and cycle, so each bank array sees at most one read
@@ -155,11 +157,11 @@ module lcc_conn_store_checker #(
     end else begin
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
-      if (tmo_holds_fb) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
+      if (tmo_holds_fb || tmo_issue) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
       else if (timeout_hold_left != 0)
         held_cycles[timeout_hold_conn] <= held_cycles[timeout_hold_conn] + 1;
       if (tmo_issue) begin
-        timeout_hold_left <= TIMEOUT_HOLD;
+        timeout_hold_left <= TIMEOUT_HOLD - 1;
         timeout_hold_conn <= tmo_conn;
       end else if (timeout_hold_left != 0) begin
         timeout_hold_left <= timeout_hold_left - 1;
