@@ -23,8 +23,8 @@ exist yet says so.
    * - R1
      - Every connection in flight with a 40 us RTO: timer nodes fired about 0.45 a cycle and each took a pacing-drain slot, so grants and feedback fell to about 0.55 a cycle.
      - high
-     - Timers get their own wheel and a maintenance client that takes idle bank cycles with a guaranteed share. The store's maintenance client has that share already.
-     - Not built. The timeout tracker is not part of this release, so the throughput test with every timer armed does not exist yet.
+     - Timers have their own wheel (lcc_timer_wheel) and run as timeout operations on the store's maintenance client, which takes idle bank cycles and after 14 cycles takes its bank. The specification states the largest timer rate, one fire in 16 cycles, and the RTO_MIN floor at each NUM_CONN.
+     - system_throughput_timers, written by the verification engineer for every timer armed at the floor. Its result is not yet recorded here.
    * - R2
      - A connection idles 3 s, or engine time steps forward 3 s. Stored 32-bit times then look 1.3 s in the future and the next grant waits that long.
      - high
@@ -74,12 +74,12 @@ exist yet says so.
      - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
      - medium
      - Every score-0 slot is charged a bad event at each timer fire.
-     - Not built (timeout tracker).
+     - top_timer_path_check, and system_dead_path for the whole loop.
    * - R12
      - A grant sent just before a timer fire times out a healthy slot.
      - medium
-     - A slot times out only for a grant at least one srtt older than the previous fire.
-     - Not built (timeout tracker).
+     - A slot times out only for a grant placed before the previous fire and not acknowledged since, which is at least one period, so at least one srtt, old.
+     - top_timer_path_check
    * - R13
      - The 19-bit release time wraps when the output is stalled for more than 2^18 ns.
      - low
@@ -89,7 +89,7 @@ exist yet says so.
      - Bytes lost without any feedback stay in inflight while other paths keep ACKing, so the window shrinks for good.
      - high
      - Inflight kept in two timer-period buckets, the older written off at each fire.
-     - Not built (timeout tracker). The rule is in the specification.
+     - top_timer_lost_bytes, top_timer_late_ack
    * - R15
      - A parked connection whose head exceeds a lowered window when inflight reaches 0 is never released.
      - high
@@ -109,7 +109,7 @@ exist yet says so.
      - Recycled slots put traffic back on a dead path, since a new entropy can lead there again.
      - medium
      - A recycled slot restarts at score 0 and gets its initial score only when a probe on it is ACKed.
-     - Not built (needs the probe of the timeout tracker). The rule is in the specification.
+     - top_timer_recycled_probe
    * - R19
      - A run of same-connection feedback records exceeds 12 cycles through two-cycle holds and bank waits.
      - high
