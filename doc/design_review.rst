@@ -78,7 +78,7 @@ exist yet says so.
    * - R12
      - A grant sent just before a timer fire times out a healthy slot.
      - medium
-     - A slot times out only for a grant placed before the previous fire and not acknowledged since, which is at least one period, so at least one srtt, old.
+     - A slot times out only for a grant placed before the previous fire and not acknowledged since. Such a grant is at least one period old, which is at least one srtt unless RTO_MAX caps the period.
      - top_timer_path_check
    * - R13
      - The 19-bit release time wraps when the output is stalled for more than 2^18 ns.
