@@ -101,9 +101,10 @@ module lcc_conn_store #(
   `include "lcc_store_defs.vh"
 
   localparam INSERT_DEPTH = 64;
-  // A timeout operation may schedule its connection, so it issues with the
-  // insert credits grant work needs and one more for itself.
-  localparam TIMEOUT_INSERT_FREE = 16;
+  // A timeout operation needs at most one insert, like feedback, and issues
+  // with the credits feedback needs, so that grant work at full rate cannot
+  // starve it of them.
+  localparam TIMEOUT_INSERT_FREE = 3;
 
   // bank arrays
   wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
