@@ -37,8 +37,10 @@ lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
 lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
                                    stages 1 and 2, refusals, read result and
                                    the close flush walker
-lcc_store_insert    u_insert       wheel insert queue, merge of the three
+lcc_store_insert    u_insert       wheel insert queue, merge of the four
                                    sources and the insert credit count
+lcc_store_timeout   u_timeout      timer wheel, fired node waiting for issue,
+                                   timeout operation stages 1 to 6
 ==================  =============  ============================================
 
 The localparams of the stage plan and the record layout, and the clamps of
@@ -51,9 +53,10 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        183     10
+record        active, generation, class, incarnation, min_rtt,        333     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
-              inflight, ai_count, state, two linked flags
+              inflight, ai_count, state, two linked flags, and the
+              timer fields in two groups
 queue         head, head length, tail, pending                       50      9
 pacing        pace, next_release                                     64      19
 path          NUM_PATHS slots of 16 bits                             256     5
@@ -117,9 +120,10 @@ A SCRUB reads the RAM values in stage 2 as a command does and applies the
 rules of the specification (Scrub) to next_release, last_decrease and
 min_rtt, with the engine time of its issue cycle. When it changes a field it
 writes the record groups and the pacing groups at stage 2, with every other
-field as read, and it leaves the queue and path groups alone. A SCRUB that
-changes nothing writes nothing. A READ passes next_release and min_rtt
-through the same rules, at the command's time, before it returns them.
+field as read, the two timer groups included, and it leaves the queue and
+path groups alone. A SCRUB that changes nothing writes nothing. A READ
+passes next_release and min_rtt through the same rules, at the command's
+time, before it returns them.
 
 Commands reach the maintenance pipeline through an operation interface. A
 SCRUB is chosen by ``lcc_store_issue``, which sees the pending SCRUB of
@@ -165,8 +169,41 @@ tail                                   2     8     2
 pending                                2     8     2
 pace                             18          3     2    2
 next_release                     9           9     2    2
+timer, live                      8     8     8     2    2
+timer, fixed                     2     2     2     2    2
 path slots                       4                 2
 ===============================  ====  ====  ====  ===  =====
+
+Timeout operations
+------------------
+
+``lcc_store_timeout`` holds the timer wheel. A node the wheel hands on waits
+in a register as the pending timeout operation (TMO), which
+``lcc_store_issue`` issues like a command: after every older operation of
+its connection has passed stage 19, with requests and releases of the
+connection held behind it and its feedback held once it has waited 64
+cycles in which it had its credits. Its share of the maintenance pipeline
+and of the banks is set out under Issue and credits. It issues only with an output credit on
+source 3, at least 16 free insert credits and no close flush running, and
+the flush walker reads no link while a TMO is in flight, so the probe and
+the close rejects never meet on source 3.
+
+The TMO reads the arrays at stage 2 and runs ``lcc_timeout_op`` over four
+more stages. It pushes the checked path row at stage 3 and every record
+group at stage 6, the ones it does not change with the values it read, so
+the record write at stage 10 is whole. The probe, the pacing insert of a
+woken connection and the next timer insert leave at stage 6, and an open's
+first timer insert is delayed to the same stage so that the wheel takes one
+insert a cycle. Operations of the connection issued after a TMO wait until
+it has passed stage 4, so that they read its values. The live timer group
+(old bucket, backoff, progress, slot marks) is written by feedback and
+releases at stage 8 beside the window. The fixed group (boundaries, fire
+count, due tick, probe cursor, timer linked flags) is written only by TMO
+and commands, and the other operations pass it through.
+
+The record keeps the new bucket as inflight and the old bucket in the live
+timer group. Every window test adds the two, and feedback credits the
+bucket its echo selects.
 
 Issue holds
 -----------
@@ -182,9 +219,11 @@ Younger            Older                Held while the older one is at stage
 ENQ                REL                  1 to 6 (pending, head, tail)
 REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
-CMD                any                  1 to 19 (all fields read from the RAM)
+CMD, TMO           any                  1 to 19 (all fields read from the RAM)
 SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
+FB                 TMO not yet issued   from the TMO's 64th waiting cycle
+any                TMO                  1 to 4 (groups it writes at stage 6)
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
@@ -247,11 +286,17 @@ still gets that bank in every other cycle, and FB then takes at most one
 record every two cycles on it.
 
 The maintenance pipeline starts at most one operation a cycle, and a command
-that can issue goes first. A SCRUB takes a bank that no other client takes.
-Once ``s_scrub_urgent`` shows that it has waited 32 cycles, and no command
-can issue, it takes its bank from every other client. The walker offers one
-SCRUB every 16 cycles, so the scrub uses at most one cycle in 64 of each
-bank.
+that can issue goes first. When no command issues and both a TMO and a
+SCRUB can, the kind that lost the last such contest goes first, so the two
+alternate while both wait. ``scrub_first_reg`` holds the turn and starts
+with the TMO. A TMO or a SCRUB takes a bank that no other client takes. A
+TMO takes its bank from every other client after 14 cycles in which it
+could issue, or once it has waited 64 cycles, unless a command takes one. A
+SCRUB does so once ``s_scrub_urgent`` shows that it has waited 32 cycles and
+no command can issue. When both have waited that long, only the one whose
+turn it is takes its bank, so a TMO waits at most one cycle more for a
+SCRUB. The walker offers one SCRUB every 16 cycles, so the scrub uses at
+most one cycle in 64 of each bank.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free

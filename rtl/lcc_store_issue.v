@@ -22,6 +22,9 @@ module lcc_store_issue #(
     s_rel_node,
     cmd_pending,
     cmd_conn,
+    tmo_pending,
+    tmo_conn,
+    tmo_credit_ok,
     s_scrub_valid,
     s_scrub_ready,
     s_scrub_urgent,
@@ -39,6 +42,7 @@ module lcc_store_issue #(
     rel_issue_bank,
     rel_issue_node,
     cmd_issue,
+    tmo_issue,
     scrub_issue,
     scrub_issue_bank,
     scrub_issue_addr,
@@ -67,6 +71,9 @@ module lcc_store_issue #(
   input wire [NODE_WIDTH-1:0] s_rel_node;
   input wire cmd_pending;
   input wire [CONN_BITS-1:0] cmd_conn;
+  input wire tmo_pending;
+  input wire [CONN_BITS-1:0] tmo_conn;
+  input wire tmo_credit_ok;
   input wire [NUM_BANKS-1:0] s_scrub_valid;
   output wire [NUM_BANKS-1:0] s_scrub_ready;
   input wire [NUM_BANKS-1:0] s_scrub_urgent;
@@ -84,6 +91,7 @@ module lcc_store_issue #(
   output reg [BANK_WIDTH-1:0] rel_issue_bank;
   output wire [NODE_WIDTH-1:0] rel_issue_node;
   output reg cmd_issue;
+  output reg tmo_issue;
   output reg scrub_issue;
   output reg [BANK_WIDTH-1:0] scrub_issue_bank;
   output wire [ADDR_WIDTH-1:0] scrub_issue_addr;
@@ -95,18 +103,23 @@ module lcc_store_issue #(
   localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
   localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
   localparam HOLD_CMD = PACING_WRITE_STAGE;
+  // A timeout operation writes the record at stage 6, so younger ops of its
+  // connection wait until it is past stage 4 and read its values.
+  localparam HOLD_BEHIND_MAINT = TIMEOUT_STAGE - DATA_STAGE;
 
   localparam CLIENT_DEPTH = 8;
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam CMD_FB_HOLD_WAIT = 64;
+  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 2;
 
   // issue history per bank
-  reg                  history_valid_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           1:0] history_type_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [ADDR_WIDTH-1:0] history_addr_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           7:0] history_select_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg                  history_valid_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           1:0] history_type_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [ADDR_WIDTH-1:0] history_addr_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg [           7:0] history_select_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
+  reg                  history_timeout_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
 
   function automatic hold_needed;
     input [1:0] op_type;
@@ -125,6 +138,7 @@ module lcc_store_issue #(
           limit = HOLD_REL_BEHIND_REL;
         else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
           limit = HOLD_REL_BEHIND_FB;
+        else if (history_timeout_reg[op_bank][age]) limit = HOLD_BEHIND_MAINT;
         if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
         if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
@@ -184,18 +198,28 @@ module lcc_store_issue #(
   reg [1:0] rel_pointer_reg;
   reg [3:0] cmd_share_reg;
   reg [6:0] cmd_wait_reg;
+  reg [3:0] tmo_share_reg;
+  reg [6:0] tmo_wait_reg;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn[BANK_WIDTH-1:0];
   wire cmd_can = cmd_pending && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+  wire [BANK_WIDTH-1:0] tmo_bank = tmo_conn[BANK_WIDTH-1:0];
+  wire tmo_can = tmo_pending && tmo_credit_ok && !hold_needed(
+      TYPE_CMD, tmo_bank, tmo_conn[CONN_BITS-1:BANK_WIDTH]
+  );
 
   // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
   // cycles stays at issue, and the command then takes its bank as soon as its
   // older ops are done, so that the command start is bounded.
   wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
   wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
+  wire tmo_holds_fb = tmo_pending && tmo_wait_reg == CMD_FB_HOLD_WAIT[6:0];
+  // A timeout operation takes its bank only when no command takes one.
+  wire tmo_force = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
 
   // Grant work of the connection of a waiting command stays at issue, since
   // arrivals every few cycles would otherwise keep the command held forever.
   wire [NUM_BANKS-1:0] cmd_waits_in = {{(NUM_BANKS - 1) {1'b0}}, cmd_pending} << cmd_bank;
+  wire [NUM_BANKS-1:0] tmo_waits_in = {{(NUM_BANKS - 1) {1'b0}}, tmo_pending} << tmo_bank;
 
   // A SCRUB waits like a command but holds nothing. One that has waited
   // half its window takes its bank, unless a command can issue.
@@ -217,6 +241,14 @@ module lcc_store_issue #(
     end
   end
 
+  // When a timeout operation and a SCRUB have both waited long enough to
+  // take a bank, only the one whose turn it is takes one.
+  reg  scrub_first_reg;
+  reg  tmo_wants;
+  reg  scrub_wants;
+  reg  maint_contest;
+  wire tmo_takes = tmo_force && !(scrub_force && scrub_first_reg);
+  wire scrub_takes = scrub_force && !(tmo_force && !scrub_first_reg);
 
   function automatic one_bank;
     input [NUM_BANKS-1:0] banks;
@@ -258,19 +290,22 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) &&
+          !(tmo_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
-          (cmd_waits_in[b] &&
-           rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+          (cmd_waits_in[b] && rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[
+           CONN_BITS-1:BANK_WIDTH]) || (tmo_waits_in[b] && rel_head[b][BANK_WIDTH+:ADDR_WIDTH] ==
+                                        tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_can[b] = init_done && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
           !rel_held[b];
       // A held head goes to the back so that releases of other connections
       // pass it. Releases need no order between connections.
       rel_rotate[b] = init_done && rel_count_reg[b] > 1 && rel_held[b];
     end
-    // banks taken by a forced command or SCRUB
-    cmd_taken  = ({{(NUM_BANKS - 1) {1'b0}}, cmd_force} << cmd_bank) |
-        ({{(NUM_BANKS - 1) {1'b0}}, scrub_force} << scrub_force_bank);
+    // banks taken by a forced maintenance op
+    cmd_taken = ({{(NUM_BANKS - 1) {1'b0}}, cmd_force} << cmd_bank) |
+        ({{(NUM_BANKS - 1) {1'b0}}, tmo_takes} << tmo_bank) |
+        ({{(NUM_BANKS - 1) {1'b0}}, scrub_takes} << scrub_force_bank);
     // grant work needs a bank that it cannot issue as many ops without
     grant_best = grant_issues(enq_can & ~cmd_taken, rel_can & ~cmd_taken);
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -281,7 +316,8 @@ module lcc_store_issue #(
     // the last conflict there, and only once, so that it waits one cycle at most.
     fb_cand_ok = fb_cand_valid && insert_ok_fb &&
         !hold_needed(TYPE_FB, fb_cand_bank, fb_cand_data[BANK_WIDTH+:ADDR_WIDTH]) &&
-        !(cmd_holds_fb && fb_cand_data[CONN_BITS-1:0] == cmd_conn);
+        !(cmd_holds_fb && fb_cand_data[CONN_BITS-1:0] == cmd_conn) &&
+        !(tmo_holds_fb && fb_cand_data[CONN_BITS-1:0] == tmo_conn);
     fb_cand_yields = fb_cand_ok && !fb_cand_yielded && grant_needs[fb_cand_bank] &&
         grant_lost_reg[fb_cand_bank];
     fb_wants = {{(NUM_BANKS - 1) {1'b0}}, fb_cand_ok} << fb_cand_bank;
@@ -327,15 +363,18 @@ module lcc_store_issue #(
     cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
 
     // one maintenance op a cycle, a command first
-    scrub_issue = scrub_force;
+    tmo_wants = tmo_can && (tmo_takes || !bank_taken[tmo_bank]);
+    scrub_wants = scrub_takes;
     scrub_issue_bank = scrub_force_bank;
     for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
-      if (!scrub_force && scrub_can[b] && !bank_taken[b]) begin
-        scrub_issue = 1'b1;
+      if (!scrub_takes && scrub_can[b] && !bank_taken[b]) begin
+        scrub_wants = 1'b1;
         scrub_issue_bank = b[BANK_WIDTH-1:0];
       end
     end
-    if (cmd_issue) scrub_issue = 1'b0;
+    maint_contest = !cmd_issue && (tmo_wants || tmo_force) && (scrub_wants || scrub_force);
+    tmo_issue = !cmd_issue && tmo_wants && !(scrub_wants && scrub_first_reg);
+    scrub_issue = !cmd_issue && scrub_wants && !tmo_issue;
   end
 
   assign scrub_issue_addr = s_scrub_addr[scrub_issue_bank*ADDR_WIDTH+:ADDR_WIDTH];
@@ -370,6 +409,9 @@ module lcc_store_issue #(
       rel_pointer_reg     <= 2'd0;
       cmd_share_reg       <= 4'd0;
       cmd_wait_reg        <= 7'd0;
+      tmo_share_reg       <= 4'd0;
+      tmo_wait_reg        <= 7'd0;
+      scrub_first_reg     <= 1'b0;
     end else begin : l_queues
       reg [$clog2(CLIENT_DEPTH):0] count_next;
       reg all_enq_room;
@@ -433,6 +475,14 @@ module lcc_store_issue #(
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
       else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+      if (tmo_issue || !tmo_pending) tmo_share_reg <= 4'd0;
+      else if (tmo_can && tmo_share_reg != TMO_SHARE_LAST[3:0])
+        tmo_share_reg <= tmo_share_reg + 1'b1;
+      // Only waits behind ops of its connection count towards holding its
+      // feedback. A timeout operation short of credits holds nothing.
+      if (tmo_issue || !tmo_pending) tmo_wait_reg <= 7'd0;
+      else if (!tmo_holds_fb && tmo_credit_ok) tmo_wait_reg <= tmo_wait_reg + 1'b1;
+      if (maint_contest) scrub_first_reg <= tmo_issue;
     end
   end
 
@@ -450,13 +500,15 @@ module lcc_store_issue #(
     integer s;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (s = HISTORY_DEPTH; s >= 2; s = s - 1) begin
-        history_valid_reg[b][s]  <= history_valid_reg[b][s-1];
-        history_type_reg[b][s]   <= history_type_reg[b][s-1];
-        history_addr_reg[b][s]   <= history_addr_reg[b][s-1];
+        history_valid_reg[b][s] <= history_valid_reg[b][s-1];
+        history_type_reg[b][s] <= history_type_reg[b][s-1];
+        history_addr_reg[b][s] <= history_addr_reg[b][s-1];
         history_select_reg[b][s] <= history_select_reg[b][s-1];
+        history_timeout_reg[b][s] <= history_timeout_reg[b][s-1];
       end
-      history_valid_reg[b][1]  <= 1'b0;
-      history_select_reg[b][1] <= profile_select;
+      history_valid_reg[b][1]   <= 1'b0;
+      history_select_reg[b][1]  <= profile_select;
+      history_timeout_reg[b][1] <= tmo_issue && tmo_bank == b[BANK_WIDTH-1:0];
       if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
         history_valid_reg[b][1] <= 1'b1;
         history_type_reg[b][1]  <= TYPE_FB;
@@ -481,6 +533,11 @@ module lcc_store_issue #(
         history_valid_reg[b][1] <= 1'b1;
         history_type_reg[b][1]  <= TYPE_CMD;
         history_addr_reg[b][1]  <= scrub_issue_addr;
+      end
+      if (tmo_issue && tmo_bank == b[BANK_WIDTH-1:0]) begin
+        history_valid_reg[b][1] <= 1'b1;
+        history_type_reg[b][1]  <= TYPE_CMD;
+        history_addr_reg[b][1]  <= tmo_conn[CONN_BITS-1:BANK_WIDTH];
       end
       if (rst) begin
         for (s = 1; s <= HISTORY_DEPTH; s = s + 1) begin
@@ -515,6 +572,10 @@ module lcc_store_issue #(
       if (scrub_issue && scrub_issue_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] = 1'b1;
         bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = scrub_issue_addr;
+      end
+      if (tmo_issue && tmo_bank == b[BANK_WIDTH-1:0]) begin
+        bank_rd_en[b] = 1'b1;
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] = tmo_conn[CONN_BITS-1:BANK_WIDTH];
       end
     end
   end

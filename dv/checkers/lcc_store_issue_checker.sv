@@ -15,7 +15,14 @@ module lcc_store_issue_checker #(
     input wire                     enq_issue,
     input wire [              1:0] enq_issue_bank,
     input wire                     rel_issue,
-    input wire [              1:0] rel_issue_bank
+    input wire [              1:0] rel_issue_bank,
+    input wire                     cmd_issue,
+    input wire                     tmo_issue,
+    input wire                     scrub_issue,
+    input wire                     tmo_takes,
+    input wire                     scrub_takes,
+    input wire                     maint_contest,
+    input wire                     scrub_first
 );
 
   genvar bank;
@@ -42,6 +49,21 @@ module lcc_store_issue_checker #(
       fb_cand_ok && fb_cand_yielded && !cmd_taken[fb_cand_bank] |-> fb_issue)
   else $error("feedback record left at issue after it gave up bank %0d", fb_cand_bank);
 
+  // one maintenance op a cycle
+  assert property (@(posedge clk) disable iff (rst) $onehot0({cmd_issue, tmo_issue, scrub_issue}))
+  else $error("more than one maintenance op issued");
+  assert property (@(posedge clk) disable iff (rst) !(tmo_takes && scrub_takes))
+  else $error("timeout operation and SCRUB both took a bank");
+
+  // timeout and scrub take turns
+  assert property (@(posedge clk) disable iff (rst)
+      maint_contest |-> (scrub_first ? scrub_issue : tmo_issue))
+  else $error("maintenance contest not won by the side that lost the last one");
+  assert property (@(posedge clk) disable iff (rst) maint_contest |=> scrub_first == $past(
+      tmo_issue
+  ))
+  else $error("maintenance turn not handed to the side that lost");
+
 endmodule
 
 bind lcc_store_issue lcc_store_issue_checker #(
@@ -61,5 +83,12 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .enq_issue(enq_issue),
     .enq_issue_bank(enq_issue_bank),
     .rel_issue(rel_issue),
-    .rel_issue_bank(rel_issue_bank)
+    .rel_issue_bank(rel_issue_bank),
+    .cmd_issue(cmd_issue),
+    .tmo_issue(tmo_issue),
+    .scrub_issue(scrub_issue),
+    .tmo_takes(tmo_takes),
+    .scrub_takes(scrub_takes),
+    .maint_contest(maint_contest),
+    .scrub_first(scrub_first_reg)
 );

@@ -38,10 +38,10 @@ module tb_store_scrub;
   logic [159:0] s_fb_data;
   wire cmd_done;
   wire cmd_refused;
-  wire [255:0] cmd_read_data;
+  wire [14*32-1:0] cmd_read_data;
   wire [NUM_COUNTERS-1:0] count_increment;
   wire init_done;
-  bit [303:0] profile;
+  bit [342:0] profile;
   wire [NUM_BANKS-1:0] scrub_valid;
   wire [NUM_BANKS-1:0] scrub_ready;
   wire [NUM_BANKS-1:0] scrub_urgent;
@@ -128,6 +128,7 @@ module tb_store_scrub;
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (count_increment),
+      .path_timeout_count(),
       .fb_window_valid   (),
       .fb_window_sequence()
   );
@@ -156,7 +157,7 @@ module tb_store_scrub;
     @(negedge clk);
     s_cmd_valid = 1'b0;
     do @(posedge clk); while (!cmd_done);
-    data = cmd_read_data;
+    data = cmd_read_data[255:0];
     check(!cmd_refused, $sformatf("op %0d on conn %0d refused", op, conn));
   endtask
 
@@ -220,6 +221,10 @@ module tb_store_scrub;
     profile[293+:4] = 2;
     profile[297+:4] = 4;
     profile[301+:3] = 3;
+    profile[304+:16] = 977;
+    profile[320+:4] = 4;
+    profile[324+:3] = 6;
+    profile[327+:16] = 65535;
     now_ns = 64'h1_0000_0000;
     s_cmd_valid = 1'b0;
     s_fb_valid = 1'b0;
