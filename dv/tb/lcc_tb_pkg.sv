@@ -76,6 +76,26 @@ package lcc_tb_pkg;
   localparam bit MP_EN = `LCC_MP_EN;
   localparam bit TRIM_EN = `LCC_TRIM_EN;
 
+  // The timeout tracker adds four counters after APPLY_REFUSED. A build
+  // without it has 23 and runs with the timer model switched off.
+  localparam bit TIMERS_EN = NUM_COUNTERS > 23;
+  localparam int COUNTER_TIMEOUT = 23;
+  localparam int COUNTER_PATH_TIMEOUT = 24;
+  localparam int COUNTER_PROBE = 25;
+  localparam int COUNTER_FB_WRITTEN_OFF = 26;
+  localparam int TIMER_COUNTERS = 4;
+  localparam int TICK_NS = 1024;
+  localparam int TICK_BITS = 20;
+  localparam int TIMER_FIRE_CYCLES = 141;
+  localparam int MAINTENANCE_CYCLES = 93;
+  // A fire may issue this long after its due tick starts, with one other
+  // maintenance operation ahead of it, before the model applies it anyway.
+  localparam int TIMER_LATE_CYCLES = TIMER_FIRE_CYCLES + 2 * MAINTENANCE_CYCLES;
+  localparam int PROBE_OUTPUT_CYCLES = 300;
+  localparam int SLOT_PROBING_BIT = 15;
+  localparam int CONN_DATA_WORDS = TIMERS_EN ? 14 : 8;
+  localparam int TIMER_PROFILE_WORDS = 16;
+
   // register offsets
   localparam bit [11:0] REG_ID = 12'h000;
   localparam bit [11:0] REG_CONFIG = 12'h004;
@@ -263,6 +283,10 @@ package lcc_tb_pkg;
     bit [3:0] ecn_penalty = 2;
     bit [3:0] trim_penalty = 4;
     bit [2:0] bad_limit = 3;
+    bit [15:0] rto_min = 977;
+    bit [3:0] rto_multiple = 4;
+    bit [2:0] backoff_max = 6;
+    bit [15:0] rto_max = 65535;
 
     function lcc_profile copy();
       lcc_profile other = new();
@@ -270,8 +294,15 @@ package lcc_tb_pkg;
       return other;
     endfunction
 
-    // register images, staging offsets 0x100 to 0x134
+    // register images, staging offsets 0x100 to 0x134, and 0x13C with
+    // the timeout tracker
     function void to_words_array(output bit [31:0] words[PROFILE_WORDS]);
+      bit [31:0] all_words[TIMER_PROFILE_WORDS];
+      all_words_array(all_words);
+      for (int i = 0; i < PROFILE_WORDS; i++) words[i] = all_words[i];
+    endfunction
+
+    function void all_words_array(output bit [31:0] words[TIMER_PROFILE_WORDS]);
       words[0]  = 32'(cwnd_min);
       words[1]  = 32'(cwnd_max);
       words[2]  = 32'(cwnd_init);
@@ -286,6 +317,8 @@ package lcc_tb_pkg;
       words[11] = pace_max;
       words[12] = {4'd0, pending_limit, 3'd0, path_count, weight};
       words[13] = {13'd0, bad_limit, trim_penalty, ecn_penalty, ack_step, score_init};
+      words[14] = {9'd0, backoff_max, rto_multiple, rto_min};
+      words[15] = 32'(rto_max);
     endfunction
 
     function bit [PROFILE_WORDS*32-1:0] to_words();
@@ -327,6 +360,16 @@ package lcc_tb_pkg;
       ecn_penalty = word[11:8];
       trim_penalty = word[15:12];
       bad_limit = word[18:16];
+      for (int i = 14; i < PROFILE_WORDS; i++) begin
+        word = flat[i*32+:32];
+        if (i == 14) begin
+          rto_min = word[15:0];
+          rto_multiple = word[19:16];
+          backoff_max = word[22:20];
+        end else if (i == 15) begin
+          rto_max = word[15:0];
+        end
+      end
     endfunction
 
     // readable mask of each staging word
@@ -342,6 +385,8 @@ package lcc_tb_pkg;
         10, 11: return 32'hFFFF_FFFF;
         12: return 32'h0FFF_1FFF;
         13: return 32'h0007_FFFF;
+        14: return 32'h007F_FFFF;
+        15: return 32'h0000_FFFF;
         default: return 0;
       endcase
     endfunction
@@ -349,7 +394,8 @@ package lcc_tb_pkg;
     function bit valid();
       return weight != 0 && cwnd_min != 0 && cwnd_min <= cwnd_max && path_count != 0 &&
           path_count <= NUM_PATHS && pending_limit != 0 && pace_min <= pace_max && outlier >= 2 &&
-          srtt_shift != 0 && ecn_shift != 0;
+          srtt_shift != 0 && ecn_shift != 0 &&
+          (!TIMERS_EN || (rto_min != 0 && rto_multiple != 0 && rto_max >= rto_min));
     endfunction
 
     // slots a connection of this class uses
@@ -361,7 +407,7 @@ package lcc_tb_pkg;
 
   // connection record as read back through READ
   class lcc_conn_record;
-    bit [31:0] data[8];
+    bit [31:0] data[14];
 
     function bit active();
       return data[0][0];
@@ -404,6 +450,39 @@ package lcc_tb_pkg;
     endfunction
     function bit [31:0] next_release();
       return data[7];
+    endfunction
+    function bit [21:0] inflight_old();
+      return data[8][21:0];
+    endfunction
+    function bit [2:0] backoff();
+      return data[9][2:0];
+    endfunction
+    function bit progress();
+      return data[9][3];
+    endfunction
+    function bit [1:0] fire_count();
+      return data[9][5:4];
+    endfunction
+    function bit [3:0] probe_next();
+      return data[9][9:6];
+    endfunction
+    function bit [1:0] timer_linked();
+      return data[9][11:10];
+    endfunction
+    function bit [15:0] carried();
+      return data[10][15:0];
+    endfunction
+    function bit [15:0] exposed();
+      return data[10][31:16];
+    endfunction
+    function bit [31:0] boundary();
+      return data[11];
+    endfunction
+    function bit [31:0] boundary_old();
+      return data[12];
+    endfunction
+    function bit [19:0] due();
+      return data[13][19:0];
     endfunction
 
     function string sprint();
@@ -473,6 +552,128 @@ package lcc_tb_pkg;
     endfunction
   endclass
 
+  // a probe record a fire has sent and the output has not shown yet
+  class lcc_owed_probe;
+    bit [15:0] entropy;
+    // T + 64 of the fire, somewhere in [time_low, time_high]
+    bit [31:0] time_low;
+    bit [31:0] time_high;
+    int        deadline;
+  endclass
+
+  // Timeout tracker fields of one candidate state. Boundaries, the stored
+  // due tick and the due ticks of the two timer nodes are kept as ranges,
+  // since the issue time of a fire is known only within its bound until a
+  // probe or a READ shows it.
+  class lcc_timer_state;
+    bit            [21:0] inflight_old;
+    bit            [31:0] boundary_low;
+    bit            [31:0] boundary_high;
+    bit            [31:0] boundary_old_low;
+    bit            [31:0] boundary_old_high;
+    bit            [ 1:0] fire_count;
+    bit            [19:0] due_low;
+    bit            [19:0] due_high;
+    bit            [ 2:0] backoff;
+    bit                   progress;
+    bit            [ 3:0] probe_next;
+    bit            [15:0] carried;
+    bit            [15:0] exposed;
+    bit            [ 1:0] linked;
+    bit            [19:0] node_low          [             2];
+    bit            [19:0] node_high         [             2];
+    // cycle in which the node's first and last possible due tick began,
+    // and the stall count then; -1 while ahead
+    int                   open_cycle        [             2];
+    int                   late_cycle        [             2];
+    int                   late_stall        [             2];
+    lcc_owed_probe        owed              [             $];
+    int unsigned          counts            [TIMER_COUNTERS];
+    int unsigned          spread            [TIMER_COUNTERS];
+
+    function new();
+      foreach (open_cycle[i]) begin
+        open_cycle[i] = -1;
+        late_cycle[i] = -1;
+        late_stall[i] = 0;
+      end
+    endfunction
+
+    function lcc_timer_state copy();
+      lcc_timer_state other = new();
+      other.inflight_old = inflight_old;
+      other.boundary_low = boundary_low;
+      other.boundary_high = boundary_high;
+      other.boundary_old_low = boundary_old_low;
+      other.boundary_old_high = boundary_old_high;
+      other.fire_count = fire_count;
+      other.due_low = due_low;
+      other.due_high = due_high;
+      other.backoff = backoff;
+      other.progress = progress;
+      other.probe_next = probe_next;
+      other.carried = carried;
+      other.exposed = exposed;
+      other.linked = linked;
+      other.node_low = node_low;
+      other.node_high = node_high;
+      other.open_cycle = open_cycle;
+      other.late_cycle = late_cycle;
+      other.late_stall = late_stall;
+      foreach (owed[i]) begin
+        lcc_owed_probe probe = new();
+        probe.entropy   = owed[i].entropy;
+        probe.time_low  = owed[i].time_low;
+        probe.time_high = owed[i].time_high;
+        probe.deadline  = owed[i].deadline;
+        other.owed.push_back(probe);
+      end
+      other.counts = counts;
+      other.spread = spread;
+      return other;
+    endfunction
+
+    function bit same(lcc_timer_state other);
+      if (inflight_old != other.inflight_old || boundary_low != other.boundary_low ||
+          boundary_high != other.boundary_high || boundary_old_low != other.boundary_old_low ||
+          boundary_old_high != other.boundary_old_high || fire_count != other.fire_count ||
+          due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
+          progress != other.progress || probe_next != other.probe_next ||
+          carried != other.carried || exposed != other.exposed || linked != other.linked ||
+          node_low != other.node_low || node_high != other.node_high ||
+          open_cycle != other.open_cycle || owed.size() != other.owed.size())
+        return 0;
+      foreach (owed[i])
+      if (owed[i].entropy != other.owed[i].entropy || owed[i].time_low != other.owed[i].time_low ||
+          owed[i].time_high != other.owed[i].time_high)
+        return 0;
+      return 1;
+    endfunction
+
+    function string sprint();
+      return $sformatf(
+          "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d carried %h exposed %h linked %b nodes %0d,%0d owed %0d",
+          inflight_old,
+          boundary_low,
+          boundary_high - boundary_low,
+          boundary_old_low,
+          boundary_old_high - boundary_old_low,
+          fire_count,
+          due_low,
+          due_high - due_low,
+          backoff,
+          progress,
+          probe_next,
+          carried,
+          exposed,
+          linked,
+          node_low[0],
+          node_low[1],
+          owed.size()
+      );
+    endfunction
+  endclass
+
   // One candidate state of a connection, the fields of the spec's
   // connection state table plus the bookkeeping of this candidate.
   class lcc_conn_state;
@@ -506,6 +707,11 @@ package lcc_tb_pkg;
     // counts of merged candidates that reached this state range over
     // fb_counts to fb_counts + fb_spread
     int unsigned            fb_spread          [ 6];
+    lcc_timer_state         timer;
+
+    function new();
+      timer = new();
+    endfunction
 
     function lcc_conn_state copy();
       lcc_conn_state other = new();
@@ -531,6 +737,7 @@ package lcc_tb_pkg;
       other.deferred = deferred;
       other.fb_counts = fb_counts;
       other.fb_spread = fb_spread;
+      other.timer = timer.copy();
       return other;
     endfunction
 
@@ -542,7 +749,9 @@ package lcc_tb_pkg;
           ecn_fraction != other.ecn_fraction || last_decrease != other.last_decrease ||
           next_release != other.next_release || pace != other.pace ||
           next_release_loose != other.next_release_loose || slot != other.slot ||
-          deferred.size() != other.deferred.size())
+          deferred.size() != other.deferred.size() || !timer.same(
+              other.timer
+          ))
         return 0;
       foreach (deferred[i]) if (deferred[i] != other.deferred[i]) return 0;
       return 1;
@@ -567,6 +776,264 @@ package lcc_tb_pkg;
           pace,
           deferred.size()
       );
+    endfunction
+  endclass
+
+  typedef class lcc_ref_model;
+
+  // The timeout tracker's rules on one candidate state.
+  class lcc_timer_model;
+
+    static function bit [19:0] tick(longint unsigned time_ns);
+      return time_ns[29:10];
+    endfunction
+
+    // engine time at which tick `value` starts, placed next to `now`
+    static function longint signed tick_start(bit [19:0] value, longint unsigned now);
+      bit [19:0] distance = value - tick(now);
+      longint signed offset = longint'(distance);
+      if (distance[19]) offset -= longint'(1) << TICK_BITS;
+      return (longint'(now >> 10) + offset) <<< 10;
+    endfunction
+
+    // the tick is not in the future of `now_tick`
+    static function bit tick_reached(bit [19:0] value, bit [19:0] now_tick);
+      bit [19:0] distance = value - now_tick;
+      return distance == 0 || distance[19];
+    endfunction
+
+    // `echo` at or after boundary `b`
+    static function bit at_or_after(bit [31:0] echo, bit [31:0] b);
+      bit [31:0] difference = echo - b;
+      return !difference[31];
+    endfunction
+
+    static function int period_ticks(lcc_conn_state state, lcc_profile profile);
+      longint unsigned product;
+      longint unsigned base;
+      longint unsigned value;
+      product = ((longint'(lcc_ref_model::srtt_eff(state, profile)) >> 4) *
+                 longint'(profile.rto_multiple)) & 64'hFF_FFFF;
+      base = max_u64(profile.rto_min, product >> 10);
+      value = base << state.timer.backoff;
+      return int'(min_u64(profile.rto_max, value));
+    endfunction
+
+    static function longint unsigned period_ns(lcc_conn_state state, lcc_profile profile);
+      return longint'(period_ticks(state, profile)) * TICK_NS;
+    endfunction
+
+    // Splits a state so that each part decides the bucket of `echo` alike.
+    static function void split_for_echo(lcc_conn_state state, bit [31:0] echo,
+                                        output lcc_conn_state parts[$]);
+      lcc_conn_state work[$];
+      parts.delete();
+      work.push_back(state);
+      if (state.timer.fire_count >= 1) split_range(work, echo, 0);
+      if (state.timer.fire_count >= 2) split_range(work, echo, 1);
+      parts = work;
+    endfunction
+
+    static function void split_range(ref lcc_conn_state work[$], input bit [31:0] echo,
+                                     input bit old);
+      lcc_conn_state next[$];
+      foreach (work[i]) begin
+        lcc_timer_state timer = work[i].timer;
+        bit [31:0] low = old ? timer.boundary_old_low : timer.boundary_low;
+        bit [31:0] high = old ? timer.boundary_old_high : timer.boundary_high;
+        if (at_or_after(echo, low) == at_or_after(echo, high)) begin
+          next.push_back(work[i]);
+        end else begin
+          lcc_conn_state prior = work[i].copy();
+          lcc_conn_state later = work[i].copy();
+          // boundaries up to the echo leave it at or after them
+          if (old) begin
+            later.timer.boundary_old_high = echo;
+            prior.timer.boundary_old_low  = echo + 1;
+          end else begin
+            later.timer.boundary_high = echo;
+            prior.timer.boundary_low  = echo + 1;
+          end
+          next.push_back(later);
+          next.push_back(prior);
+        end
+      end
+      work = next;
+    endfunction
+
+    // 0 new, 1 old, 2 written off; the boundary ranges must decide it
+    static function int bucket(lcc_timer_state timer, bit [31:0] echo);
+      if (timer.fire_count == 0) return 0;
+      if (at_or_after(echo, timer.boundary_low)) return 0;
+      if (timer.fire_count == 1) return 1;
+      if (at_or_after(echo, timer.boundary_old_low)) return 1;
+      return 2;
+    endfunction
+
+    static function void open_connection(lcc_conn_state state, lcc_profile profile,
+                                         longint unsigned time_low, longint unsigned time_high);
+      lcc_timer_state timer = state.timer;
+      int node = state.incarnation;
+      timer.inflight_old = 0;
+      timer.boundary_low = 0;
+      timer.boundary_high = 0;
+      timer.boundary_old_low = 0;
+      timer.boundary_old_high = 0;
+      timer.fire_count = 0;
+      timer.backoff = 0;
+      timer.progress = 0;
+      timer.probe_next = 0;
+      timer.carried = 0;
+      timer.exposed = 0;
+      timer.due_low = tick(time_low) + 20'(profile.rto_min);
+      timer.due_high = tick(time_high) + 20'(profile.rto_min);
+      if (!timer.linked[node]) begin
+        timer.node_low[node]   = timer.due_low;
+        timer.node_high[node]  = timer.due_high;
+        timer.open_cycle[node] = -1;
+        timer.late_cycle[node] = -1;
+      end
+      timer.linked[node] = 1'b1;
+    endfunction
+
+    // the slot a grant's entropy names among the used slots, or -1
+    static function int slot_of(int conn, lcc_conn_state state, lcc_profile profile,
+                                bit [15:0] entropy);
+      for (int i = 0; i < profile.used_paths(); i++)
+      if (lcc_ref_model::entropy(conn, i, state.slot[i][SLOT_EPOCH_LSB+:4]) == entropy) return i;
+      return -1;
+    endfunction
+
+    static function void grant(lcc_conn_state state, int slot_index, bit [21:0] inflight_before);
+      if (slot_index >= 0) state.timer.carried[slot_index] = 1'b1;
+      if (inflight_before == 0) state.timer.progress = 1'b1;
+    endfunction
+
+    // Fire of node `node` issued at some T in [time_low, time_high].
+    // `cycle` is the scoreboard cycle, for the deadline of its probe.
+    static function void fire(int conn, lcc_conn_state state, lcc_profile profile, int node,
+                              longint unsigned time_low, longint unsigned time_high, int cycle);
+      lcc_timer_state timer = state.timer;
+      int used = profile.used_paths();
+      bit timed_out = 0;
+      int target = -1;
+      int period;
+      bit [19:0] next_low;
+      bit [19:0] next_high;
+      timer.open_cycle[node] = -1;
+      timer.late_cycle[node] = -1;
+
+      // stale node
+      if (!state.active || state.incarnation != node) begin
+        timer.linked[node] = 1'b0;
+        return;
+      end
+
+      if (state.inflight == 0) begin
+        // idle fire
+        timer.fire_count = 0;
+        timer.carried = 0;
+        timer.exposed = 0;
+      end else begin
+        bit [15:0] slot_value;
+        // write-off
+        state.inflight = state.inflight - timer.inflight_old;
+        timer.inflight_old = state.inflight;
+        timer.boundary_old_low = timer.boundary_low;
+        timer.boundary_old_high = timer.boundary_high;
+        timer.boundary_low = time_low[31:0] + 32'd64;
+        timer.boundary_high = time_high[31:0] + 32'd64;
+        if (timer.fire_count != 2) timer.fire_count++;
+
+        // path check
+        for (int i = 0; i < used; i++) begin
+          bit [3:0] score;
+          bit [2:0] bad;
+          bit charged = 0;
+          slot_value = state.slot[i];
+          score = slot_value[SLOT_SCORE_LSB+:4];
+          bad = slot_value[SLOT_BAD_LSB+:3];
+          if (timer.exposed[i]) begin
+            score   = 0;
+            charged = 1;
+            timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
+          end else if (score == 0) begin
+            charged = 1;
+          end
+          if (charged) begin
+            if (bad != 3'd7) bad = bad + 1;
+            slot_value[SLOT_SCORE_LSB+:4] = score;
+            slot_value[SLOT_BAD_LSB+:3]   = bad;
+            if (bad >= profile.bad_limit) begin
+              slot_value[SLOT_EPOCH_LSB+:4] = slot_value[SLOT_EPOCH_LSB+:4] + 4'd1;
+              slot_value[SLOT_SCORE_LSB+:4] = 0;
+              slot_value[SLOT_BAD_LSB+:3]   = 0;
+              slot_value[SLOT_TRIM_LSB+:4]  = 0;
+              slot_value[SLOT_PROBING_BIT]  = 1'b1;
+            end
+            state.slot[i] = slot_value;
+          end
+        end
+        timer.exposed = 0;
+        for (int i = 0; i < used; i++) timer.exposed[i] = timer.carried[i];
+        timer.carried = 0;
+
+        // connection check
+        if (!timer.progress) begin
+          timed_out = 1;
+          state.cwnd = profile.cwnd_min;
+          state.ai_count = 0;
+          if (timer.backoff < profile.backoff_max) timer.backoff++;
+          timer.counts[0]++;
+        end
+        timer.progress = 0;
+
+        // probe
+        if (timed_out) begin
+          int best_score = -1;
+          for (int i = 0; i < used; i++)
+          if (!state.slot[i][SLOT_PROBING_BIT] && int'(state.slot[i][3:0]) > best_score) begin
+            best_score = int'(state.slot[i][3:0]);
+            target = i;
+          end
+        end
+        if (target < 0) begin
+          for (int k = 0; k < 16 && target < 0; k++) begin
+            int i = (int'(timer.probe_next) + k) % 16;
+            if (i < used && state.slot[i][SLOT_PROBING_BIT]) target = i;
+          end
+          if (target >= 0) timer.probe_next = 4'(target + 1);
+        end
+        if (target >= 0) begin
+          lcc_owed_probe probe = new();
+          probe.entropy   = lcc_ref_model::entropy(conn, target, state.slot[target][7:4]);
+          probe.time_low  = time_low[31:0] + 32'd64;
+          probe.time_high = time_high[31:0] + 32'd64;
+          probe.deadline  = cycle + PROBE_OUTPUT_CYCLES;
+          timer.owed.push_back(probe);
+          timer.counts[COUNTER_PROBE-COUNTER_TIMEOUT]++;
+        end
+      end
+
+      // next fire
+      period = period_ticks(state, profile);
+      next_low = timer.due_low + 20'(period);
+      next_high = timer.due_high + 20'(period);
+      if (tick_reached(next_low, tick(time_low)) || tick_reached(next_high, tick(time_high))) begin
+        // a late fire starts the period again from its own tick
+        bit [19:0] from_time_low = tick(time_low) + 20'(period);
+        bit [19:0] from_time_high = tick(time_high) + 20'(period);
+        if (tick_reached(next_high, tick(time_low))) begin
+          next_low  = from_time_low;
+          next_high = from_time_high;
+        end else begin
+          next_high = from_time_high;
+        end
+      end
+      timer.due_low = next_low;
+      timer.due_high = next_high;
+      timer.node_low[node] = next_low;
+      timer.node_high[node] = next_high;
     endfunction
   endclass
 
@@ -716,8 +1183,17 @@ package lcc_tb_pkg;
       int slot_index;
       bit [3:0] score, epoch, trim;
       bit [2:0] bad;
+      bit probing;
+      int bucket;
+      bit [21:0] remainder;
 
       if (!connection_checks(state, feedback, profile)) return 0;
+      bucket = lcc_timer_model::bucket(state.timer, feedback.echo);
+      case (bucket)
+        0: remainder = state.inflight - state.timer.inflight_old;
+        1: remainder = state.timer.inflight_old;
+        default: remainder = 0;
+      endcase
 
       srtt_pre = srtt_eff(state, profile);
       ecn_pre = state.ecn_fraction;
@@ -772,9 +1248,12 @@ package lcc_tb_pkg;
       else x = min_u64(profile.md_max, x_d);
       eligible = srtt_pre == 0 ||
           24'(event_item.event_time[23:0] - state.last_decrease) >= (srtt_pre >> 4);
-      if (feedback.acked_bytes > state.inflight) begin
+      if (bucket == 2) begin
+        state.timer.counts[COUNTER_FB_WRITTEN_OFF-COUNTER_TIMEOUT]++;
+        credit = 0;
+      end else if (feedback.acked_bytes > remainder) begin
         state.fb_counts[COUNT_FB_ACKED_CLAMP-13]++;
-        credit = state.inflight;
+        credit = remainder;
       end else begin
         credit = 22'(feedback.acked_bytes);
       end
@@ -806,7 +1285,12 @@ package lcc_tb_pkg;
       epoch = slot_value[SLOT_EPOCH_LSB+:4];
       trim = slot_value[SLOT_TRIM_LSB+:4];
       bad = slot_value[SLOT_BAD_LSB+:3];
-      if (is_ack && e == 0) begin
+      probing = slot_value[SLOT_PROBING_BIT];
+      if (is_ack && e == 0 && probing) begin
+        score = profile.score_init;
+        bad = 0;
+        probing = 0;
+      end else if (is_ack && e == 0) begin
         score = 4'(min_u64(15, longint'(score) + profile.ack_step));
         bad   = 0;
       end else begin
@@ -817,10 +1301,12 @@ package lcc_tb_pkg;
         if (bad >= profile.bad_limit) begin
           epoch = epoch + 1;
           score = profile.score_init;
-          bad   = 0;
-          trim  = 0;
+          bad = 0;
+          trim = 0;
+          probing = 0;
         end
       end
+      slot_value[SLOT_PROBING_BIT] = probing;
       slot_value[SLOT_SCORE_LSB+:4] = score;
       slot_value[SLOT_EPOCH_LSB+:4] = epoch;
       slot_value[SLOT_TRIM_LSB+:4] = trim;
@@ -828,6 +1314,13 @@ package lcc_tb_pkg;
       state.slot[slot_index] = slot_value;
 
       state.inflight = state.inflight - credit;
+      if (bucket == 1) state.timer.inflight_old = state.timer.inflight_old - credit;
+      if (is_ack && credit != 0) begin
+        state.timer.progress = 1'b1;
+        state.timer.backoff  = 0;
+      end
+      state.timer.carried[slot_index] = 1'b0;
+      state.timer.exposed[slot_index] = 1'b0;
       state.srtt = srtt_new;
       state.min_rtt = min_rtt_new;
       state.min_start = min_start_new;
@@ -868,6 +1361,7 @@ package lcc_tb_pkg;
       state.next_release = command_time[31:0];
       state.pace = profile.pace_min;
       foreach (state.slot[i]) state.slot[i] = 16'(profile.score_init);
+      lcc_timer_model::open_connection(state, profile, command_time, command_time);
     endfunction
   endclass
 
@@ -1023,6 +1517,8 @@ package lcc_tb_pkg;
       command_conn_register = 0;
       outstanding_count = 0;
       apply_written = 1'b0;
+      timer_next_ns = 0;
+      timer_dirty = 1'b1;
     endfunction
 
     function lcc_conn_entry entry(int conn);
@@ -1082,6 +1578,16 @@ package lcc_tb_pkg;
               kept[j].fb_counts[c] = 32'(low);
               kept[j].fb_spread[c] = 32'(high - low);
             end
+            foreach (state.timer.counts[c]) begin
+              lcc_timer_state kept_timer = kept[j].timer;
+              longint unsigned low = min_u64(kept_timer.counts[c], state.timer.counts[c]);
+              longint unsigned high = max_u64(
+                  kept_timer.counts[c] + kept_timer.spread[c],
+                  state.timer.counts[c] + state.timer.spread[c]
+              );
+              kept_timer.counts[c] = 32'(low);
+              kept_timer.spread[c] = 32'(high - low);
+            end
           end
         end
         if (!duplicate) kept.push_back(state);
@@ -1097,18 +1603,47 @@ package lcc_tb_pkg;
     // A deferred feedback event can only stay deferred while a release
     // issued before its ordering window can still be in the output path.
     function void expire_deferred(lcc_conn_entry item, bit force_all);
+      lcc_conn_state kept[$];
       foreach (item.candidates[i]) begin
         lcc_conn_state state = item.candidates[i];
-        if (state.deferred.size() == 0) continue;
-        if (force_all ||
+        if (state.deferred.size() != 0 && (force_all ||
             cycle - state.deferred[0].feedback.cycle - (stall_cycles - state.deferred[0].stall_at_handshake) >
-            FB_ORDER_CYCLES + 64) begin
-          foreach (state.deferred[j])
-          void'(lcc_ref_model::apply_feedback(state, state.deferred[j]));
-          state.deferred.delete();
+            FB_ORDER_CYCLES + 64)) begin
+          lcc_conn_state parts[$];
+          apply_deferred(state, parts);
+          foreach (parts[k]) kept.push_back(parts[k]);
+        end else begin
+          kept.push_back(state);
         end
       end
+      item.candidates = kept;
       prune_duplicates(item);
+    endfunction
+
+    // A feedback event on a state, split where the timer boundaries leave
+    // its bucket open.
+    function void apply_split(lcc_conn_state state, lcc_fb_event event_item,
+                              output lcc_conn_state parts[$]);
+      lcc_timer_model::split_for_echo(state, event_item.feedback.echo, parts);
+      foreach (parts[k]) void'(lcc_ref_model::apply_feedback(parts[k], event_item));
+    endfunction
+
+    // the state's deferred feedback applied in order
+    function void apply_deferred(lcc_conn_state state, output lcc_conn_state parts[$]);
+      lcc_fb_event   events[$] = state.deferred;
+      lcc_conn_state work  [$];
+      state.deferred.delete();
+      work.push_back(state);
+      foreach (events[j]) begin
+        lcc_conn_state next[$];
+        foreach (work[k]) begin
+          lcc_conn_state split[$];
+          apply_split(work[k], events[j], split);
+          foreach (split[m]) next.push_back(split[m]);
+        end
+        work = next;
+      end
+      parts = work;
     endfunction
 
     // per-cycle housekeeping
@@ -1119,6 +1654,7 @@ package lcc_tb_pkg;
         stalled_ever = 1'b1;
         last_stall_time = engine_time;
       end
+      if (TIMERS_EN) timer_scan();
     endfunction
 
     // Drops history entries that no ordering window can reach any more.
@@ -1315,6 +1851,7 @@ package lcc_tb_pkg;
       item = entry(feedback.conn);
       expire_deferred(item, 0);
       trim_history(item);
+      timer_branch(item, feedback.conn);
       event_item.queued = item.queue.size() != 0;
       if (event_item.queued) event_item.head_length = item.queue[0].request.length;
       if (item.read_open && (cycle - item.read_cycle <= COMMAND_WINDOW_CYCLES || command_busy))
@@ -1360,10 +1897,12 @@ package lcc_tb_pkg;
             next.push_back(later);
           end
           if (state.deferred.size() == 0) begin
-            lcc_conn_state now = state.copy();
-            void'(lcc_ref_model::apply_feedback(now, use_item));
-            check_bounds(now, profiles[p], "feedback");
-            next.push_back(now);
+            lcc_conn_state parts[$];
+            apply_split(state.copy(), use_item, parts);
+            foreach (parts[k]) begin
+              check_bounds(parts[k], profiles[p], "feedback");
+              next.push_back(parts[k]);
+            end
           end
         end
       end
@@ -1391,12 +1930,16 @@ package lcc_tb_pkg;
 
     function void output_record(lcc_output_record record);
       lcc_conn_entry item;
-      if (record.kind == KIND_PROBE || record.kind == 2'd3) begin
+      if (record.kind == 2'd3 || (record.kind == KIND_PROBE && !TIMERS_EN)) begin
         error($sformatf("unexpected record %s", record.sprint()));
         return;
       end
       item = entry(record.conn);
       expire_deferred(item, 0);
+      if (record.kind == KIND_PROBE) begin
+        probe_record(item, record);
+        return;
+      end
       if (record.kind == KIND_REJECT) begin
         rejects++;
         if (record.release_time != 0 || record.entropy[15:8] != 0)
@@ -1477,6 +2020,7 @@ package lcc_tb_pkg;
       pop_queue(item);
       if (item.loose) return;
       trim_history(item);
+      timer_branch(item, record.conn);
       release_states(item.candidates, record, head, next, reasons);
       if (item.command_item != null) begin
         lcc_conn_state pre_next[$];
@@ -1523,11 +2067,10 @@ package lcc_tb_pkg;
           string why;
           trial_late = 0;
           if (try_release(trial, profiles[p], record, head, why)) begin
+            lcc_conn_state parts[$];
             if (!trial_late) all_late = 0;
-            foreach (trial.deferred[j])
-            void'(lcc_ref_model::apply_feedback(trial, trial.deferred[j]));
-            trial.deferred.delete();
-            next.push_back(trial);
+            apply_deferred(trial, parts);
+            foreach (parts[k]) next.push_back(parts[k]);
           end else begin
             reasons.push_back(why);
           end
@@ -1638,23 +2181,238 @@ package lcc_tb_pkg;
           return 0;
         end
         if (state.release_lower < low) state.release_lower = low;
-        lcc_ref_model::apply_grant(state, profile, record.length, release_time);
+        begin
+          bit [21:0] inflight_before = state.inflight;
+          lcc_ref_model::apply_grant(state, profile, record.length, release_time);
+          lcc_timer_model::grant(state, lcc_timer_model::slot_of(
+                                 record.conn, state, profile, record.entropy), inflight_before);
+        end
         entries[record.conn].last_release_time = release_time;
         entries[record.conn].has_release = 1;
       end
       return 1;
     endfunction
 
+    // A probing slot has weight 0. With every weight 0 each slot not
+    // probing has weight 1, or each used slot when all are probing.
     function bit entropy_ok(int conn, lcc_conn_state state, lcc_profile profile,
                             bit [15:0] entropy);
       int used = profile.used_paths();
       bit any_score = 0;
-      for (int i = 0; i < used; i++) if (state.slot[i][3:0] != 0) any_score = 1;
+      bit any_live = 0;
       for (int i = 0; i < used; i++) begin
-        if (any_score && state.slot[i][3:0] == 0) continue;
+        if (!state.slot[i][SLOT_PROBING_BIT]) any_live = 1;
+        if (!state.slot[i][SLOT_PROBING_BIT] && state.slot[i][3:0] != 0) any_score = 1;
+      end
+      for (int i = 0; i < used; i++) begin
+        bit probing = state.slot[i][SLOT_PROBING_BIT];
+        if (any_score && (probing || state.slot[i][3:0] == 0)) continue;
+        if (!any_score && any_live && probing) continue;
         if (lcc_ref_model::entropy(conn, i, state.slot[i][7:4]) == entropy) return 1;
       end
       return 0;
+    endfunction
+
+    // timeout tracker
+
+    // engine time after which timer_scan must look at every connection
+    longint unsigned timer_next_ns;
+    bit              timer_dirty;
+
+    // Adds, for every candidate whose timer node may have fired already,
+    // a copy with that fire applied. Called before each operation of the
+    // connection, so the fire falls at every place between them.
+    function void timer_branch(lcc_conn_entry item, int conn);
+      lcc_conn_state added[$];
+      if (!TIMERS_EN || item.loose) return;
+      foreach (item.candidates[i]) begin
+        lcc_conn_state work[$];
+        work.push_back(item.candidates[i]);
+        for (int node = 0; node < 2; node++) begin
+          lcc_conn_state more[$];
+          foreach (work[k]) begin
+            lcc_timer_state timer = work[k].timer;
+            if (timer.linked[node] && timer.open_cycle[node] >= 0) begin
+              lcc_conn_state fired = work[k].copy();
+              fire_now(conn, fired, node, engine_time + 32);
+              more.push_back(fired);
+            end
+          end
+          foreach (more[k]) begin
+            work.push_back(more[k]);
+            added.push_back(more[k]);
+          end
+        end
+      end
+      foreach (added[i]) item.candidates.push_back(added[i]);
+      if (added.size() != 0) begin
+        timer_dirty = 1;
+        prune_duplicates(item);
+      end
+    endfunction
+
+    // applies the fire of `node`, issued by `latest` at the latest
+    function void fire_now(int conn, lcc_conn_state state, int node, longint unsigned latest);
+      lcc_profile profile = active_profile[state.class_id];
+      longint signed start = lcc_timer_model::tick_start(state.timer.node_low[node], engine_time);
+      longint unsigned earliest = (start < 0) ? 0 : longint'(start);
+      if (earliest > latest) earliest = latest;
+      lcc_timer_model::fire(conn, state, profile, node, earliest, latest, cycle);
+      check_bounds(state, profile, "timeout");
+    endfunction
+
+    // Opens the fire window of every node whose due tick has come, applies
+    // the fires that can wait no longer, and drops candidates whose probe
+    // never came.
+    function void timer_scan();
+      bit [19:0] now_tick = lcc_timer_model::tick(engine_time);
+      longint unsigned next_ns = 64'hFFFF_FFFF_FFFF_FFFF;
+      bit open_any = 0;
+      if (!timer_dirty && engine_time < timer_next_ns) return;
+      timer_dirty = 0;
+      foreach (entries[conn]) begin
+        lcc_conn_entry item = entries[conn];
+        lcc_conn_state kept[$];
+        bit changed = 0;
+        bit owed_any = 0;
+        if (item.loose) continue;
+        foreach (item.candidates[i]) begin
+          lcc_conn_state state = item.candidates[i];
+          lcc_timer_state timer = state.timer;
+          bit missing = 0;
+          for (int node = 0; node < 2; node++) begin
+            if (!timer.linked[node]) continue;
+            if (timer.open_cycle[node] < 0) begin
+              if (lcc_timer_model::tick_reached(timer.node_low[node], now_tick)) begin
+                timer.open_cycle[node] = cycle;
+                changed = 1;
+              end else begin
+                longint signed start = lcc_timer_model::tick_start(
+                    timer.node_low[node], engine_time
+                );
+                if (start >= 0 && longint'(start) < next_ns) next_ns = longint'(start);
+              end
+            end
+            if (timer.open_cycle[node] >= 0 && timer.late_cycle[node] < 0 &&
+                lcc_timer_model::tick_reached(
+                    timer.node_high[node], now_tick
+                )) begin
+              timer.late_cycle[node] = cycle;
+              timer.late_stall[node] = stall_cycles;
+            end
+            if (timer.late_cycle[node] >= 0 && cycle - timer.late_cycle[node] -
+                (stall_cycles - timer.late_stall[node]) > TIMER_LATE_CYCLES) begin
+              fire_now(conn, state, node, engine_time);
+              changed = 1;
+              timer_dirty = 1;
+            end
+            if (timer.open_cycle[node] >= 0) open_any = 1;
+          end
+          foreach (timer.owed[k]) begin
+            owed_any = 1;
+            if (cycle > timer.owed[k].deadline + stall_cycles - 0) missing = 1;
+          end
+          if (missing) changed = 1;
+          else kept.push_back(state);
+        end
+        if (owed_any) open_any = 1;
+        if (changed) begin
+          if (kept.size() == 0)
+            error($sformatf(
+                  "conn %0d: no probe record for the fire of the model (%s)",
+                  conn,
+                  item.candidates[0].timer.sprint()
+                  ));
+          else item.candidates = kept;
+          prune_duplicates(item);
+        end
+      end
+      // open windows and owed probes are looked at every cycle
+      timer_next_ns = open_any ? engine_time : next_ns;
+    endfunction
+
+    // A probe record must be the probe of a fire in some candidate, applied
+    // already or still open.
+    function void probe_record(lcc_conn_entry item, lcc_output_record record);
+      lcc_conn_state kept[$];
+      if (record.length != 0)
+        error($sformatf("probe with length %0d: %s", record.length, record.sprint()));
+      if (item.loose) return;
+      timer_branch(item, record.conn);
+      foreach (item.candidates[i]) begin
+        lcc_timer_state timer = item.candidates[i].timer;
+        foreach (timer.owed[k]) begin
+          lcc_owed_probe probe = timer.owed[k];
+          bit [31:0] offset = 32'(19'(record.release_time - probe.time_low[18:0]));
+          bit [31:0] value = probe.time_low + offset;
+          if (probe.entropy == record.entropy && offset <= probe.time_high - probe.time_low) begin
+            lcc_conn_state state = item.candidates[i].copy();
+            pin_fire_time(state.timer, probe, value);
+            state.timer.owed.delete(k);
+            kept.push_back(state);
+            break;
+          end
+        end
+      end
+      if (kept.size() == 0) begin
+        error($sformatf(
+              "%s matches no probe of the model (%s)",
+              record.sprint(),
+              item.candidates[0].timer.sprint()
+              ));
+        return;
+      end
+      item.candidates = kept;
+      prune_duplicates(item);
+    endfunction
+
+    // The probe shows T + 64 of its fire, which is the boundary it set.
+    function void pin_fire_time(lcc_timer_state timer, lcc_owed_probe probe, bit [31:0] value);
+      if (timer.boundary_low == probe.time_low && timer.boundary_high == probe.time_high) begin
+        timer.boundary_low  = value;
+        timer.boundary_high = value;
+      end else if (timer.boundary_old_low == probe.time_low &&
+                   timer.boundary_old_high == probe.time_high) begin
+        timer.boundary_old_low  = value;
+        timer.boundary_old_high = value;
+      end
+    endfunction
+
+    function string timer_difference(lcc_timer_state timer, lcc_conn_record record);
+      bit [31:0] offset;
+      if (record.inflight_old() != timer.inflight_old) return "inflight_old";
+      if (record.backoff() != timer.backoff) return "backoff";
+      if (record.progress() != timer.progress) return "progress";
+      if (record.fire_count() != timer.fire_count) return "fire_count";
+      if (record.probe_next() != timer.probe_next) return "probe_next";
+      if (record.timer_linked() != timer.linked) return "timer linked";
+      if (record.carried() != timer.carried) return "carried";
+      if (record.exposed() != timer.exposed) return "exposed";
+      offset = record.boundary() - timer.boundary_low;
+      if (offset > timer.boundary_high - timer.boundary_low) return "boundary";
+      offset = record.boundary_old() - timer.boundary_old_low;
+      if (offset > timer.boundary_old_high - timer.boundary_old_low) return "boundary_old";
+      if (20'(record.due() - timer.due_low) > 20'(timer.due_high - timer.due_low)) return "due";
+      if (record.data[13][31:20] != 0) return "CONN_DATA13 upper bits";
+      return "";
+    endfunction
+
+    // a READ shows the stored boundaries and due exactly
+    function void pin_timer(lcc_timer_state timer, lcc_conn_record record);
+      bit [19:0] due_offset = record.due() - timer.due_low;
+      for (int node = 0; node < 2; node++)
+      if (timer.node_low[node] == timer.due_low && timer.node_high[node] == timer.due_high) begin
+        timer.node_low[node]  = record.due();
+        timer.node_high[node] = record.due();
+      end
+      timer.boundary_low = record.boundary();
+      timer.boundary_high = record.boundary();
+      timer.boundary_old_low = record.boundary_old();
+      timer.boundary_old_high = record.boundary_old();
+      if (due_offset <= 20'(timer.due_high - timer.due_low)) begin
+        timer.due_low  = record.due();
+        timer.due_high = record.due();
+      end
     endfunction
 
     // registers and commands
@@ -1778,6 +2536,7 @@ package lcc_tb_pkg;
       item = entry(conn);
       expire_deferred(item, 0);
       trim_history(item);
+      timer_branch(item, conn);
       if (op == CMD_READ) begin
         // the READ may come before feedback that follows its write
         item.read_open  = 1;
@@ -1859,8 +2618,19 @@ package lcc_tb_pkg;
       item.command_done_cycle = done_cycle;
       if (op == CMD_OPEN && !command_predicted_refused) begin
         foreach (item.candidates[i])
-        if (item.candidates[i].next_release_loose)
+        if (item.candidates[i].next_release_loose) begin
+          lcc_timer_state timer = item.candidates[i].timer;
+          bit [19:0] due_high = lcc_timer_model::tick(
+              done_time
+          ) + 20'(active_profile[item.candidates[i].class_id].rto_min);
           item.candidates[i].next_release_high = done_time[31:0];
+          for (int node = 0; node < 2; node++)
+          if (timer.linked[node] && timer.node_low[node] == timer.due_low &&
+              timer.node_high[node] == timer.due_high)
+            timer.node_high[node] = due_high;
+          timer.due_high = due_high;
+        end
+        timer_dirty = 1;
       end
       if (refused != command_predicted_refused) begin
         if (command_refusal_loose && op == CMD_OPEN && refused) begin
@@ -1905,13 +2675,10 @@ package lcc_tb_pkg;
       // a READ placed before feedback of its window shows an earlier state
       if (kept.size() == 0)
         foreach (item.read_alternatives[i]) begin
-          foreach (item.read_alternatives[i].deferred[j])
-          void'(lcc_ref_model::apply_feedback(
-              item.read_alternatives[i], item.read_alternatives[i].deferred[j]
-          ));
-          item.read_alternatives[i].deferred.delete();
-          if (record_difference(conn, item, item.read_alternatives[i], record) == "")
-            other_order = 1;
+          lcc_conn_state parts[$];
+          apply_deferred(item.read_alternatives[i], parts);
+          foreach (parts[k])
+          if (record_difference(conn, item, parts[k], record) == "") other_order = 1;
         end
       item.read_alternatives.delete();
       if (other_order) return;
@@ -1932,7 +2699,9 @@ package lcc_tb_pkg;
           state.next_release_loose = 0;
           state.next_release = record.next_release();
         end
+        if (TIMERS_EN) pin_timer(state.timer, record);
       end
+      prune_duplicates(item);
     endfunction
 
     function string record_difference(int conn, lcc_conn_entry item, lcc_conn_state state,
@@ -1985,6 +2754,7 @@ package lcc_tb_pkg;
       end else if (record.next_release() != state.next_release) begin
         return "next_release";
       end
+      if (TIMERS_EN) return timer_difference(state.timer, record);
       return "";
     endfunction
 
@@ -2012,6 +2782,28 @@ package lcc_tb_pkg;
           end
         end
       end
+      if (index >= COUNTER_TIMEOUT && index < COUNTER_TIMEOUT + TIMER_COUNTERS) begin
+        foreach (entries[conn]) begin
+          longint unsigned entry_low = 64'hFFFF_FFFF;
+          longint unsigned entry_high = 0;
+          foreach (entries[conn].candidates[i]) begin
+            lcc_timer_state timer = entries[conn].candidates[i].timer;
+            entry_low = min_u64(entry_low, timer.counts[index-COUNTER_TIMEOUT]);
+            entry_high = max_u64(
+                entry_high,
+                timer.counts[index-COUNTER_TIMEOUT] + timer.spread[index-COUNTER_TIMEOUT]
+            );
+          end
+          if (entries[conn].loose) begin
+            entry_low  = 0;
+            entry_high = 64'hFFFF_FFFF;
+          end
+          if (entries[conn].candidates.size() != 0) begin
+            low += entry_low;
+            high += entry_high;
+          end
+        end
+      end
       if (low > 64'hFFFF_FFFF) low = 64'hFFFF_FFFF;
       if (high > 64'hFFFF_FFFF) high = 64'hFFFF_FFFF;
       if (value < low || value > high)
@@ -2027,6 +2819,12 @@ package lcc_tb_pkg;
         foreach (entries[conn].candidates[i]) begin
           entries[conn].candidates[i].fb_counts[index-13] = 0;
           entries[conn].candidates[i].fb_spread[index-13] = 0;
+        end
+      if (index >= COUNTER_TIMEOUT && index < COUNTER_TIMEOUT + TIMER_COUNTERS)
+        foreach (entries[conn])
+        foreach (entries[conn].candidates[i]) begin
+          entries[conn].candidates[i].timer.counts[index-COUNTER_TIMEOUT] = 0;
+          entries[conn].candidates[i].timer.spread[index-COUNTER_TIMEOUT] = 0;
         end
     endfunction
 
@@ -2368,7 +3166,8 @@ package lcc_tb_pkg;
       bit [31:0] status;
       record = new();
       command(conn, CMD_READ, 0, status);
-      for (int i = 0; i < 8; i++) read_register(REG_CONN_DATA0 + 12'(4 * i), record.data[i]);
+      for (int i = 0; i < CONN_DATA_WORDS; i++)
+        read_register(REG_CONN_DATA0 + 12'(4 * i), record.data[i]);
     endtask
 
     // Reads a connection and compares it with the model. Call it only when
