@@ -1,0 +1,8 @@
+TIMER_WHEEL_FILES := $(sort $(wildcard rtl/*.v)) dv/unit/timer_wheel/tb_timer_wheel.sv
+
+$(eval $(call lcc_test,timer_wheel_random,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=random))
+$(eval $(call lcc_test,timer_wheel_bound,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=bound))
+$(eval $(call lcc_test,timer_wheel_overflow,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=overflow))
+$(eval $(call lcc_test,timer_wheel_reopen,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=reopen))
+$(eval $(call lcc_test,timer_wheel_small,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=random,TB_NUM_CONN=64))
+$(eval $(call lcc_test,timer_wheel_full_size,tb_timer_wheel,$(TIMER_WHEEL_FILES),+wheel_test=random,TB_NUM_CONN=8192))
