@@ -146,6 +146,9 @@ module tb_top;
 `ifdef LCC_SYSTEM_TESTS
     if (test == null) test = lcc_create_system_test(test_name, env);
 `endif
+`ifdef LCC_TIMEOUT_TESTS
+    if (test == null) test = lcc_create_timeout_test(test_name, env);
+`endif
     if (test == null) begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");

@@ -1,0 +1,659 @@
+import lcc_tb_pkg::*;
+
+// Directed tests of the timeout tracker. The scoreboard applies every fire
+// of the model and matches every probe record; each test adds its own
+// expectation on top.
+
+class lcc_timeout_test extends lcc_directed_test;
+  lcc_output_record probes      [$];
+  lcc_output_record grants      [$];
+  // grants not yet acknowledged, by connection
+  lcc_output_record unacked[int]    [$];
+  bit               feeding;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // a class with a short timer and a window that only the timer closes
+  function lcc_profile timer_profile(int rto_min, int rto_multiple = 1, int backoff_max = 6);
+    lcc_profile profile = new();
+    profile.rto_min = 16'(rto_min);
+    profile.rto_multiple = 4'(rto_multiple);
+    profile.backoff_max = 3'(backoff_max);
+    return profile;
+  endfunction
+
+  function void fixed_cwnd(lcc_profile profile, int window);
+    profile.cwnd_min  = 22'(window);
+    profile.cwnd_max  = 22'(window);
+    profile.cwnd_init = 22'(window);
+  endfunction
+
+  // requests spaced `spacing` ns apart once released
+  function void fixed_pace(lcc_profile profile, int length, int spacing);
+    bit [31:0] pace = 32'((longint'(spacing) << 16) / length);
+    profile.pace_min = pace;
+    profile.pace_max = pace;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.kind == KIND_PROBE) probes.push_back(record);
+    if (record.kind == KIND_GRANT) begin
+      grants.push_back(record);
+      unacked[record.conn].push_back(record);
+    end
+  endfunction
+
+  function int probe_count(int conn);
+    int total = 0;
+    foreach (probes[i]) if (probes[i].conn == conn) total++;
+    return total;
+  endfunction
+
+  task wait_probes(int conn, int total, int limit);
+    int start = env.cycle;
+    while (probe_count(conn) < total && env.cycle - start < limit) env.wait_cycles(1);
+    check(probe_count(conn) >= total, $sformatf(
+          "conn %0d: %0d probes in %0d cycles, expected %0d", conn, probe_count(conn), limit, total
+          ));
+  endtask
+
+  // slot of a record's entropy, and its epoch
+  function int slot_of(lcc_output_record record, output int epoch);
+    bit [15:0] folded = record.entropy ^ 16'((32'(record.conn) * 40503) & 32'hFFFF);
+    epoch = folded[7:4];
+    return int'(folded[3:0]);
+  endfunction
+
+  // full release time of a grant or probe
+  function longint unsigned release_of(lcc_output_record record);
+    bit [18:0] difference = record.release_time - record.engine_time[18:0];
+    longint signed offset = longint'(difference);
+    if (difference[18]) offset -= longint'(1) << 19;
+    return longint'(record.engine_time) + offset;
+  endfunction
+
+  // acknowledges a grant or probe on its own slot with its release time
+  // as echo
+  task ack_record(lcc_output_record record, int acked_bytes = -1);
+    int epoch;
+    int slot = slot_of(record, epoch);
+    lcc_feedback feedback;
+    bit [31:0] echo;
+    longint unsigned release_ns = release_of(record);
+    echo = release_ns[31:0];
+    env.wait_inputs_sent();
+    feedback = env.make_feedback(
+        record.conn,
+        slot,
+        FB_TYPE_ACK,
+        (acked_bytes < 0) ? int'(record.length) : acked_bytes,
+        1,
+        0,
+        echo
+    );
+    env.send_feedback(feedback);
+    env.wait_inputs_sent();
+  endtask
+
+  // keeps `depth` requests of one connection waiting while `feeding`
+  task feed(int conn, int class_id, int length, int depth);
+    feeding = 1;
+    fork
+      begin
+        while (feeding) begin
+          if (env.scoreboard.entry(conn).queue.size() < depth && env.request_queue.size() == 0)
+            void'(env.send_request(conn, length, class_id));
+          env.wait_cycles(20);
+        end
+      end
+    join_none
+  endtask
+
+  function lcc_conn_state model_state(int conn);
+    lcc_conn_entry item = env.scoreboard.entry(conn);
+    return item.candidates[0];
+  endfunction
+
+  // start of the tick in which the timer of `conn` is next due, by the model
+  function longint unsigned next_due_ns(int conn);
+    lcc_conn_state state = model_state(conn);
+    longint signed start = lcc_timer_model::tick_start(state.timer.due_low, env.engine_time);
+    return (start < 0) ? 0 : longint'(start);
+  endfunction
+
+  task wait_until(longint unsigned time_ns);
+    while (env.engine_time < time_ns) env.wait_cycles(1);
+  endtask
+
+  task expect_counter_at_least(int index, int value);
+    bit [31:0] seen;
+    env.read_counter(index, seen);
+    check(seen >= value, $sformatf(
+          "counter %0d reads %0d, expected at least %0d", index, seen, value));
+  endtask
+
+  // stop the feeder and flush what is left
+  task close_all(int conn);
+    feeding = 0;
+    env.wait_cycles(40);
+    env.wait_inputs_sent();
+    close_checked(conn);
+  endtask
+endclass
+
+// Without any acknowledgement every active fire times the connection out.
+// The period doubles with each timeout up to BACKOFF_MAX, and an ACK that
+// credits bytes starts it again from RTO_MIN.
+class test_timer_backoff extends lcc_timeout_test;
+  localparam int CONN = 40;
+  localparam int CLASS_ID = 1;
+  localparam int RTO_TICKS = 4;
+  localparam int CAP = 3;
+  localparam int LENGTH = 1000;
+  // two periods of grants at 2 us apart stay far below the window
+  localparam int WINDOW = 200000;
+  localparam int SPACING_NS = 2000;
+  localparam int TOLERANCE_NS = 512;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  function longint signed interval(int first);
+    return longint'(release_of(probes[first+1])) - longint'(release_of(probes[first]));
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS, 1, CAP);
+    lcc_conn_record record;
+    bit [31:0] timeouts;
+    fixed_cwnd(profile, WINDOW);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    feed(CONN, CLASS_ID, LENGTH, 8);
+
+    // timeouts from the second active fire on, backoff 1, 2, 3, 3, 3
+    wait_probes(CONN, CAP + 3, 200000);
+    for (int k = 0; k + 1 < CAP + 3; k++) begin
+      int shift = (k + 1 < CAP) ? k + 1 : CAP;
+      longint signed expected = longint'(RTO_TICKS << shift) * TICK_NS;
+      longint signed seen = interval(k);
+      check(seen >= expected - TOLERANCE_NS && seen <= expected + TOLERANCE_NS, $sformatf(
+            "probes %0d and %0d are %0d ns apart, expected %0d", k, k + 1, seen, expected));
+    end
+    env.read_connection(CONN, record);
+    check(record.backoff() == CAP, $sformatf(
+          "backoff %0d at the cap, expected %0d", record.backoff(), CAP));
+    env.check_connection(CONN);
+
+    // a crediting ACK of the newest grant clears the backoff
+    ack_record(last_grant[CONN]);
+    env.wait_cycles(40);
+    env.read_connection(CONN, record);
+    check(record.backoff() == 0 && record.progress(), $sformatf(
+          "after an ACK backoff %0d progress %0d", record.backoff(), record.progress()));
+    env.check_connection(CONN);
+
+    // the next timeout starts the doubling again
+    env.read_counter(COUNTER_TIMEOUT, timeouts);
+    begin
+      bit [31:0] now_count = timeouts;
+      int start = env.cycle;
+      while (now_count == timeouts && env.cycle - start < 100000) begin
+        env.wait_cycles(500);
+        env.read_counter(COUNTER_TIMEOUT, now_count);
+      end
+      check(now_count == timeouts + 1, $sformatf(
+            "TIMEOUT went from %0d to %0d after the ACK", timeouts, now_count));
+    end
+    env.read_connection(CONN, record);
+    check(record.backoff() == 1, $sformatf(
+          "backoff %0d after the first timeout that follows the ACK", record.backoff()));
+    env.check_connection(CONN);
+    close_all(CONN);
+    expect_counter_at_least(COUNTER_TIMEOUT, CAP + 5);
+    check_exact(CONN);
+  endtask
+endclass
+
+// The probe of a connection timeout: kind 1, length 0, the entropy of the
+// best live slot, and T + 64 of its fire in the release field, within the
+// steady fire bound of the due tick.
+class test_timer_probe_format extends lcc_timeout_test;
+  localparam int CONN = 41;
+  localparam int CLASS_ID = 2;
+  localparam int RTO_TICKS = 4;
+  localparam int LENGTH = 1500;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    lcc_conn_record record;
+    lcc_output_record probe;
+    int epoch;
+    int grant_slot;
+    int best;
+    longint unsigned fire_start;
+    longint unsigned fire_time;
+    longint signed latency;
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, LENGTH, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    grant_slot = slot_of(last_grant[CONN], epoch);
+
+    // the first fire only moves the bucket, the second times out
+    wait_probes(CONN, 1, 40000);
+    if (probes.size() == 0) return;
+    probe = probes[0];
+    best  = (grant_slot == 0) ? 1 : 0;
+    check(probe.kind == KIND_PROBE && probe.conn == CONN && probe.length == 0, $sformatf(
+          "probe record %s", probe.sprint()));
+    check(probe.entropy == lcc_ref_model::entropy(CONN, best, 0), $sformatf(
+          "probe entropy %h, expected slot %0d's %h",
+          probe.entropy,
+          best,
+          lcc_ref_model::entropy(
+              CONN, best, 0
+          )
+          ));
+    check(probe.raw[63:45] == probe.release_time && probe.raw[1:0] == 2'd1,
+          "probe record fields misplaced");
+
+    // the fire after the timeout runs at backoff 1, so the stored due is
+    // the fire's own tick plus twice RTO_MIN
+    env.read_connection(CONN, record);
+    fire_start =
+        longint'(lcc_timer_model::tick_start(record.due() - 20'(2 * RTO_TICKS), env.engine_time));
+    fire_time = release_of(probe) - DECISION_LATENCY_NS;
+    latency = longint'(fire_time) - longint'(fire_start);
+    $display("probe: fire issued %0d ns after its due tick began", latency);
+    check(
+        latency >= 0 && latency <= TIMER_FIRE_CYCLES * env.time_step_max, $sformatf(
+        "fire issued %0d ns after its due tick began, bound %0d cycles", latency, TIMER_FIRE_CYCLES
+        ));
+    check(record.inflight() == 0 && record.cwnd() == profile.cwnd_min, $sformatf(
+          "after the timeout: %s", record.sprint()));
+    env.check_connection(CONN);
+    expect_counter(COUNTER_TIMEOUT, 1);
+    expect_counter(COUNTER_PATH_TIMEOUT, 1);
+    expect_counter(COUNTER_PROBE, 1);
+
+    // the probe's acknowledgement credits nothing and counts no clamp
+    ack_record(probe);
+    env.wait_cycles(40);
+    env.check_connection(CONN);
+    expect_counter(COUNT_FB_ACKED_CLAMP, 0);
+    check_exact(CONN);
+  endtask
+endclass
+
+// One slot loses every packet without feedback while the others are
+// acknowledged 2 us after release. No byte may stay in inflight for more
+// than two periods plus the fire bound.
+class test_timer_lost_bytes extends lcc_timeout_test;
+  localparam int CONN = 42;
+  localparam int CLASS_ID = 3;
+  localparam int RTO_TICKS = 8;
+  localparam int LOST_SLOT = 2;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 500;
+  localparam int ACK_DELAY_NS = 2000;
+  localparam int TRAFFIC_NS = 80000;
+  lcc_output_record pending_acks[$];
+  // engine time of each acknowledgement, by the grant's release time
+  longint unsigned acked_at[longint unsigned];
+  int lost;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // the network: the lost slot's first entropy is a black hole
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    int slot;
+    super.on_output(record);
+    if (record.kind != KIND_GRANT && record.kind != KIND_PROBE) return;
+    slot = slot_of(record, epoch);
+    if (slot == LOST_SLOT && epoch == 0) begin
+      if (record.kind == KIND_GRANT) lost++;
+      return;
+    end
+    pending_acks.push_back(record);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    int epoch;
+    super.on_cycle(cycle);
+    while (pending_acks.size() != 0 && release_of(
+        pending_acks[0]
+    ) + ACK_DELAY_NS <= env.engine_time) begin
+      lcc_output_record record = pending_acks.pop_front();
+      longint unsigned  release_ns = release_of(record);
+      env.send_feedback(
+          env.make_feedback(
+          record.conn, slot_of(record, epoch), FB_TYPE_ACK, record.length, 1, 0, release_ns[31:0]));
+      acked_at[release_ns] = env.engine_time;
+    end
+  endfunction
+
+  // Bytes that may still be in inflight at `now`: grants not yet
+  // acknowledged that were released within two periods and the bound.
+  function longint unsigned allowed_inflight(longint unsigned now, longint unsigned period);
+    longint unsigned total = 0;
+    longint unsigned horizon = 2 * period + 2 * TIMER_LATE_CYCLES * env.time_step_max;
+    foreach (grants[i]) begin
+      longint unsigned release_ns = release_of(grants[i]);
+      if (acked_at.exists(release_ns) && acked_at[release_ns] + 200 < now) continue;
+      if (release_ns + horizon >= now) total += grants[i].length;
+    end
+    return total;
+  endfunction
+
+  task read_and_bound(longint unsigned period);
+    lcc_conn_record  record;
+    longint unsigned allowed;
+    env.read_connection(CONN, record);
+    allowed = allowed_inflight(env.engine_time, period);
+    $display("lost bytes: inflight %0d, allowed %0d, %0d grants lost so far", record.inflight(),
+             allowed, lost);
+    check(record.inflight() <= allowed, $sformatf(
+          "inflight %0d holds bytes older than two periods, at most %0d allowed",
+          record.inflight(),
+          allowed
+          ));
+  endtask
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    longint unsigned start;
+    longint unsigned period = RTO_TICKS * TICK_NS;
+    lcc_conn_record record;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    start = env.engine_time;
+    feed(CONN, CLASS_ID, LENGTH, 8);
+    for (int k = 1; k <= 4; k++) begin
+      wait_until(start + k * TRAFFIC_NS / 4);
+      read_and_bound(period);
+    end
+    expect_counter(COUNTER_TIMEOUT, 0);
+    feeding = 0;
+    env.wait_cycles(2 * ACK_DELAY_NS);
+    wait_until(env.engine_time + 2 * period + 2 * TIMER_LATE_CYCLES * env.time_step_max);
+    env.read_connection(CONN, record);
+    check(record.inflight() == 0, $sformatf(
+          "inflight %0d two periods after the last grant, with %0d grants lost",
+          record.inflight(),
+          lost
+          ));
+    check(lost > 0, "no grant went to the lost slot");
+    env.check_connection(CONN);
+    expect_counter_at_least(COUNTER_PATH_TIMEOUT, 1);
+    close_all(CONN);
+  endtask
+endclass
+
+// An ACK for bytes already written off credits nothing, leaves the bytes
+// of the new bucket alone and counts FB_WRITTEN_OFF.
+class test_timer_late_ack extends lcc_timeout_test;
+  localparam int CONN = 43;
+  localparam int CLASS_ID = 4;
+  localparam int RTO_TICKS = 6;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record   record;
+    lcc_output_record first;
+    lcc_output_record second;
+    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    first = last_grant[CONN];
+
+    // the second active fire writes the first grant off and times out
+    wait_probes(CONN, 1, 60000);
+    env.read_connection(CONN, record);
+    check(record.inflight() == 0 && record.fire_count() == 2, $sformatf(
+          "after two active fires: %s fire_count %0d", record.sprint(), record.fire_count()));
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 2);
+    second = last_grant[CONN];
+
+    ack_record(first);
+    env.wait_cycles(40);
+    env.read_connection(CONN, record);
+    check(record.inflight() == 2000, $sformatf(
+          "late ACK of 3000 written-off bytes left inflight %0d, expected 2000", record.inflight()
+          ));
+    env.check_connection(CONN);
+    expect_counter(COUNTER_FB_WRITTEN_OFF, 1);
+    expect_counter(COUNT_FB_ACKED_CLAMP, 0);
+
+    ack_record(second);
+    env.wait_cycles(40);
+    env.read_connection(CONN, record);
+    check(record.inflight() == 0, $sformatf(
+          "inflight %0d after the ACK of the new bucket", record.inflight()));
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A slot recycled by the timer restarts at score 0 with its probing mark.
+// It carries its probe and no grant until the probe is acknowledged, and
+// grants return to it afterwards.
+class test_timer_recycled_probe extends lcc_timeout_test;
+  localparam int CONN = 44;
+  localparam int CLASS_ID = 5;
+  localparam int RTO_TICKS = 8;
+  localparam int DEAD_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int ACK_DELAY_NS = 2000;
+  localparam int PROBE_HOLD_NS = 4000;
+  lcc_output_record pending_acks[$];
+  lcc_output_record slot_probe;
+  bit probe_acked;
+  int grants_while_probing;
+  int grants_after_ack;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    int slot;
+    super.on_output(record);
+    if (record.kind != KIND_GRANT && record.kind != KIND_PROBE) return;
+    slot = slot_of(record, epoch);
+    if (slot == DEAD_SLOT) begin
+      if (record.kind == KIND_PROBE && epoch != 0 && slot_probe == null) slot_probe = record;
+      if (record.kind == KIND_GRANT && slot_probe != null && !probe_acked) grants_while_probing++;
+      if (record.kind == KIND_GRANT && probe_acked) grants_after_ack++;
+      if (epoch == 0 || record.kind == KIND_PROBE) return;
+    end
+    pending_acks.push_back(record);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    int epoch;
+    super.on_cycle(cycle);
+    while (pending_acks.size() != 0 && release_of(
+        pending_acks[0]
+    ) + ACK_DELAY_NS <= env.engine_time) begin
+      lcc_output_record record = pending_acks.pop_front();
+      longint unsigned  release_ns = release_of(record);
+      env.send_feedback(
+          env.make_feedback(
+          record.conn, slot_of(record, epoch), FB_TYPE_ACK, record.length, 1, 0, release_ns[31:0]));
+    end
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    int limit = 400000;
+    int start;
+    profile.path_count = 2;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    feed(CONN, CLASS_ID, LENGTH, 8);
+    start = env.cycle;
+    while (slot_probe == null && env.cycle - start < limit) env.wait_cycles(1);
+    check(slot_probe != null, "no probe on the recycled slot");
+    if (slot_probe == null) begin
+      close_all(CONN);
+      return;
+    end
+    wait_until(release_of(slot_probe) + PROBE_HOLD_NS);
+    check(grants_while_probing == 0, $sformatf(
+          "%0d grants on the recycled slot before its probe was acknowledged", grants_while_probing
+          ));
+    ack_record(slot_probe);
+    probe_acked = 1;
+    env.wait_cycles(20000);
+    check(grants_after_ack > 0, "no grant on the slot after its probe was acknowledged");
+    env.check_connection(CONN);
+    close_all(CONN);
+  endtask
+endclass
+
+// Close and reopen with timer nodes in the wheel. The node of the other
+// incarnation is dropped when it fires, and a node still held for the
+// incarnation an open reuses acts for the new connection.
+class test_timer_close_reopen extends lcc_timeout_test;
+  localparam int CONN = 45;
+  localparam int CLASS_ID = 6;
+  localparam int RTO_TICKS = 8;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    lcc_feedback stale;
+    longint unsigned reopened;
+    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, 1200, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    stale = env.make_feedback(CONN, 0, FB_TYPE_ACK, 1200, 1, 0, 32'(release_of(last_grant[CONN])));
+
+    // two more opens inside one period: incarnation 1, 0, then 1 again
+    close_checked(CONN);
+    open_checked(CONN, CLASS_ID);
+    close_checked(CONN);
+    open_checked(CONN, CLASS_ID);
+    reopened = env.engine_time;
+    env.read_connection(CONN, record);
+    check(record.timer_linked() == 2'b11, $sformatf(
+          "timer linked %b with both nodes held", record.timer_linked()));
+    env.check_connection(CONN);
+    env.send_feedback(stale);
+    void'(env.send_request(CONN, 1300, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 2);
+
+    // the node of incarnation 0 fires stale, the kept node acts, and the
+    // second active fire without feedback times the connection out
+    wait_probes(CONN, 1, 80000);
+    env.read_connection(CONN, record);
+    check(record.timer_linked() == 2'b10, $sformatf(
+          "timer linked %b after the stale node fired", record.timer_linked()));
+    check(probes.size() != 0 && release_of(probes[0]) > reopened + RTO_TICKS * TICK_NS,
+          "probe before the reopened connection's first period ended");
+    env.check_connection(CONN);
+    expect_counter(COUNT_FB_GENERATION, 1);
+    expect_counter(COUNTER_TIMEOUT, 1);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A parked connection that gets no feedback is woken by its connection
+// timeout and granted at CWND_MIN.
+class test_timer_parked_timeout extends lcc_timeout_test;
+  localparam int CONN = 46;
+  localparam int CLASS_ID = 7;
+  localparam int RTO_TICKS = 6;
+  localparam int LENGTH = 9000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    lcc_conn_record record;
+    fixed_cwnd(profile, 9216);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, LENGTH, CLASS_ID));
+    void'(env.send_request(CONN, LENGTH, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    env.wait_cycles(200);
+    env.read_connection(CONN, record);
+    check(record.state() == STATE_PARKED, $sformatf("not parked: %s", record.sprint()));
+    check(count_outputs(CONN, KIND_GRANT) == 1, "second request granted above the window");
+    env.check_connection(CONN);
+    wait_probes(CONN, 1, 60000);
+    check(count_outputs(CONN, KIND_GRANT) == 1, "second request granted before the timeout");
+    wait_outputs(CONN, KIND_GRANT, 2, 400);
+    check(last_grant[CONN].engine_time >= release_of(probes[0]) - DECISION_LATENCY_NS,
+          "second grant before the fire that timed the connection out");
+    env.wait_answered();
+    env.check_connection(CONN);
+    expect_counter(COUNTER_TIMEOUT, 1);
+    check_exact(CONN);
+  endtask
+endclass
+
+function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
+  case (name)
+    "timer_backoff": begin
+      test_timer_backoff item = new(env);
+      return item;
+    end
+    "timer_probe_format": begin
+      test_timer_probe_format item = new(env);
+      return item;
+    end
+    "timer_lost_bytes": begin
+      test_timer_lost_bytes item = new(env);
+      return item;
+    end
+    "timer_late_ack": begin
+      test_timer_late_ack item = new(env);
+      return item;
+    end
+    "timer_recycled_probe": begin
+      test_timer_recycled_probe item = new(env);
+      return item;
+    end
+    "timer_close_reopen": begin
+      test_timer_close_reopen item = new(env);
+      return item;
+    end
+    "timer_parked_timeout": begin
+      test_timer_parked_timeout item = new(env);
+      return item;
+    end
+    default: return null;
+  endcase
+endfunction
