@@ -79,11 +79,15 @@ package lcc_plant_pkg;
   endclass
 
   // Switch queues between the NIC and the receivers, one a network path,
-  // and the return path that carries ACK, ECN-echo and NACK records.
+  // and the return path that carries ACK, ECN-echo and NACK records. With
+  // a bottleneck rate set, every path then feeds one shared egress queue.
   class lcc_plant;
     int unsigned           path_rate                              [PLANT_PATHS];
     longint unsigned       path_free_ps                           [PLANT_PATHS];
     bit                    blackholed                             [PLANT_PATHS];
+    int unsigned           bottleneck_rate;
+    longint unsigned       bottleneck_free_ps;
+    int unsigned           bottleneck_peak;
     longint unsigned       one_way_ns;
     int unsigned           jitter_ns;
     int unsigned           reorder_percent;
@@ -104,7 +108,10 @@ package lcc_plant_pkg;
     longint unsigned       entropy_errors;
     longint unsigned       delivered_bytes[int][longint unsigned];
     longint unsigned       path_packets                           [PLANT_PATHS][longint unsigned];
+    longint unsigned       path_probes                            [PLANT_PATHS][longint unsigned];
     int unsigned           peak_depth                             [PLANT_PATHS];
+    longint unsigned       probe_packets;
+    longint unsigned       probe_bad_entropy;
 
     function new();
       one_way_ns = 3000;
@@ -115,6 +122,7 @@ package lcc_plant_pkg;
       trim_threshold = 192 * 1024;
       ecn_echo_percent = 50;
       bin_ns = 1000;
+      bottleneck_rate = 0;
       set_capacity(100000);
       reset();
     endfunction
@@ -125,6 +133,7 @@ package lcc_plant_pkg;
         path_free_ps[p] = 0;
         blackholed[p]   = 0;
       end
+      bottleneck_free_ps = 0;
       generation.delete();
       pending.delete();
     endfunction
@@ -132,6 +141,13 @@ package lcc_plant_pkg;
     // total bottleneck in bytes a microsecond, spread evenly over the paths
     function void set_capacity(int unsigned bytes_per_us);
       foreach (path_rate[p]) path_rate[p] = bytes_per_us / PLANT_PATHS;
+    endfunction
+
+    // one egress queue of `bytes_per_us` shared by every path, which each
+    // carry `path_bytes_per_us`
+    function void set_bottleneck(int unsigned bytes_per_us, int unsigned path_bytes_per_us);
+      bottleneck_rate = bytes_per_us;
+      foreach (path_rate[p]) path_rate[p] = path_bytes_per_us;
     endfunction
 
     // every open and every close increments the generation
@@ -143,6 +159,11 @@ package lcc_plant_pkg;
     function int unsigned queue_depth(int path, longint unsigned now_ps);
       if (path_free_ps[path] <= now_ps) return 0;
       return int'(((path_free_ps[path] - now_ps) * path_rate[path]) / (1000 * PICOSECONDS));
+    endfunction
+
+    function int unsigned bottleneck_depth(longint unsigned now_ps);
+      if (bottleneck_free_ps <= now_ps) return 0;
+      return int'(((bottleneck_free_ps - now_ps) * bottleneck_rate) / (1000 * PICOSECONDS));
     endfunction
 
     function void schedule(longint unsigned due, lcc_feedback feedback);
@@ -183,7 +204,8 @@ package lcc_plant_pkg;
     endfunction
 
     // A grant becomes a packet that leaves the NIC at its release time, or
-    // at once when the grant arrives after it.
+    // at once when the grant arrives after it. A probe is a packet of its
+    // length on its own entropy, acknowledged like a grant.
     function void take_grant(lcc_output_record grant);
       longint unsigned release_ns;
       longint unsigned departure;
@@ -194,32 +216,62 @@ package lcc_plant_pkg;
       int path;
       int unsigned depth;
       bit marked;
-      if (grant.kind != KIND_GRANT) return;
-      if (!decode_entropy(grant.conn, grant.entropy, slot, epoch)) entropy_errors++;
+      bit trimmed;
+      if (grant.kind != KIND_GRANT && grant.kind != KIND_PROBE) return;
+      if (!decode_entropy(grant.conn, grant.entropy, slot, epoch)) begin
+        if (grant.kind == KIND_PROBE) probe_bad_entropy++;
+        else entropy_errors++;
+      end
       release_ns = full_release_time(grant.release_time, grant.engine_time);
       departure = max_u64(release_ns, grant.engine_time);
       path = network_path(grant.entropy);
-      sent_packets++;
-      path_packets[path][departure/bin_ns]++;
+      if (grant.kind == KIND_PROBE) begin
+        probe_packets++;
+        path_probes[path][departure/bin_ns]++;
+      end else begin
+        sent_packets++;
+        path_packets[path][departure/bin_ns]++;
+      end
       if (blackholed[path]) begin
         dropped_packets++;
         return;
       end
+
+      // network path queue
       arrival_ps = (departure + one_way_ns / 2) * PICOSECONDS;
       depth = queue_depth(path, arrival_ps);
       if (depth > peak_depth[path]) peak_depth[path] = depth;
-      if (depth > trim_threshold) begin
+      trimmed = depth > trim_threshold;
+      marked  = depth > ecn_threshold;
+      done_ps = arrival_ps;
+      if (!trimmed) begin
+        done_ps = max_u64(path_free_ps[path], arrival_ps) +
+            (longint'(grant.length) * 1000 * PICOSECONDS) / path_rate[path];
+        path_free_ps[path] = done_ps;
+      end
+
+      // shared bottleneck
+      if (!trimmed && bottleneck_rate != 0) begin
+        depth = bottleneck_depth(done_ps);
+        if (depth > bottleneck_peak) bottleneck_peak = depth;
+        trimmed = depth > trim_threshold;
+        marked  = marked || depth > ecn_threshold;
+        if (!trimmed) begin
+          done_ps = max_u64(bottleneck_free_ps, done_ps) +
+              (longint'(grant.length) * 1000 * PICOSECONDS) / bottleneck_rate;
+          bottleneck_free_ps = done_ps;
+        end
+      end
+
+      if (trimmed) begin
         trimmed_packets++;
-        schedule(arrival_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
+        schedule(done_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
                  grant.conn, slot, FB_TYPE_NACK, grant.length, 1, 0, release_ns[31:0]));
         return;
       end
-      marked = depth > ecn_threshold;
       if (marked) marked_packets++;
-      done_ps = max_u64(path_free_ps[path], arrival_ps) +
-          (longint'(grant.length) * 1000 * PICOSECONDS) / path_rate[path];
-      path_free_ps[path] = done_ps;
-      delivered_bytes[grant.conn][(done_ps/PICOSECONDS)/bin_ns] += grant.length;
+      if (grant.kind == KIND_GRANT)
+        delivered_bytes[grant.conn][(done_ps/PICOSECONDS)/bin_ns] += grant.length;
       if (marked && $urandom_range(99) < ecn_echo_percent)
         schedule(done_ps / PICOSECONDS + one_way_ns / 2 + return_delay(), make(
                  grant.conn, slot, FB_TYPE_ECN, grant.length, 1, 1, release_ns[31:0]));
@@ -255,10 +307,21 @@ package lcc_plant_pkg;
       return total;
     endfunction
 
+    function longint unsigned probes_between(int path, longint unsigned first,
+                                             longint unsigned last);
+      longint unsigned total = 0;
+      for (longint unsigned b = first / bin_ns; b < last / bin_ns; b++)
+      if (path_probes[path].exists(b)) total += path_probes[path][b];
+      return total;
+    endfunction
+
     function void print();
       $display("plant: %0d packets sent, %0d marked, %0d trimmed, %0d blackholed, %0d bad entropy",
                sent_packets, marked_packets, trimmed_packets, dropped_packets, entropy_errors);
+      $display("plant: %0d probes sent, %0d on an entropy not of their connection", probe_packets,
+               probe_bad_entropy);
       foreach (peak_depth[p]) $display("plant: path %0d peak queue %0d bytes", p, peak_depth[p]);
+      if (bottleneck_rate != 0) $display("plant: bottleneck peak queue %0d bytes", bottleneck_peak);
     endfunction
   endclass
 

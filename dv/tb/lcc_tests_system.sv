@@ -43,6 +43,7 @@ class lcc_system_test extends lcc_base_test;
   longint unsigned window_feedback;
   longint unsigned window_requests;
   longint unsigned window_rejects;
+  longint unsigned window_probes;
 
   function new(lcc_env env);
     super.new(env);
@@ -199,7 +200,13 @@ class lcc_system_test extends lcc_base_test;
   virtual function void on_output(lcc_output_record record);
     if (in_window(record.cycle)) begin
       if (record.kind == KIND_GRANT) window_grants++;
+      else if (record.kind == KIND_PROBE) window_probes++;
       else window_rejects++;
+    end
+    // a probe answers no request
+    if (record.kind == KIND_PROBE) begin
+      if (closed_loop) plant.take_grant(record);
+      return;
     end
     if (record.kind == KIND_GRANT) begin
       if (closed_loop) begin
@@ -256,9 +263,9 @@ class lcc_system_test extends lcc_base_test;
   function void report_window(string title);
     int cycles = window_last - window_first + 1;
     $display(
-        "%s: %0d cycles, %0d grants (%.4f a cycle), %0d feedback (%.4f a cycle), %0d requests, %0d rejects",
+        "%s: %0d cycles, %0d grants (%.4f a cycle), %0d feedback (%.4f a cycle), %0d requests, %0d rejects, %0d probes",
         title, cycles, window_grants, real'(window_grants) / real'(cycles), window_feedback,
-        real'(window_feedback) / real'(cycles), window_requests, window_rejects);
+        real'(window_feedback) / real'(cycles), window_requests, window_rejects, window_probes);
   endfunction
 endclass
 
@@ -323,6 +330,59 @@ class test_system_throughput extends lcc_system_test;
     check(meter.waiting() == 0, $sformatf(
           "%0d valid feedback events never reached the store probe", meter.waiting()));
   endtask
+endclass
+
+// The throughput measurement with the timer of every open connection at
+// the RTO_MIN floor for their number. The floor is taken with the 2.5 ns
+// of engine time a cycle that this harness runs, so the fires come at the
+// specified largest rate of one in 16 cycles.
+class test_system_throughput_timers extends test_system_throughput;
+  localparam int SAMPLES = 16;
+  int floor_ticks;
+  bit [19:0] open_due[int];
+  longint unsigned opened_at;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = new();
+    longint unsigned period_ns;
+    floor_ticks = (CONNECTIONS * 16 * 25 + 10 * TICK_NS - 1) / (10 * TICK_NS);
+    profile.rto_min = 16'(floor_ticks);
+    apply_checked(0, profile);
+    opened_at = env.engine_time;
+    super.body();
+    period_ns = longint'(floor_ticks) * TICK_NS;
+    $display("throughput: RTO_MIN %0d ticks over %0d connections, one fire in %.1f cycles",
+             floor_ticks, CONNECTIONS, real'(period_ns) / (2.5 * CONNECTIONS));
+    // sampled timers kept firing at their period through the run
+    for (int i = 0; i < SAMPLES; i++) begin
+      int conn = i * (CONNECTIONS / SAMPLES);
+      lcc_conn_record record;
+      longint unsigned advanced;
+      env.read_connection(conn, record);
+      env.scoreboard.compare_record(conn, record, env.engine_time);
+      advanced = longint'(20'(record.due() - open_due[conn])) * TICK_NS;
+      check(advanced + 2 * period_ns >= env.engine_time - opened_at, $sformatf(
+            "conn %0d: due moved %0d ns in a run of %0d ns with a period of %0d ns",
+            conn,
+            advanced,
+            env.engine_time - opened_at,
+            period_ns
+            ));
+    end
+  endtask
+
+  virtual function void on_cycle(int cycle);
+    super.on_cycle(cycle);
+    if (open_due.size() == 0 && open_conns.size() == CONNECTIONS)
+      foreach (open_conns[i]) begin
+        lcc_conn_entry item = env.scoreboard.entry(open_conns[i]);
+        open_due[open_conns[i]] = item.candidates[0].timer.due_low;
+      end
+  endfunction
 endclass
 
 // Pacing accuracy of backlogged connections at 80% grant load.
@@ -491,6 +551,11 @@ class lcc_network_test extends lcc_system_test;
       total += bytes;
     end
     gbps = real'(total) * 8.0 / real'(last - first);
+    begin
+      string line = "";
+      foreach (shares[i]) line = {line, $sformatf(" %0d", longint'(shares[i]) / 1000)};
+      $display("network: kB a connection from %0d to %0d ns:%s", first, last, line);
+    end
     return jain_index(shares);
   endfunction
 
@@ -503,10 +568,95 @@ class lcc_network_test extends lcc_system_test;
   endtask
 endclass
 
-class test_system_noisy extends lcc_network_test;
-  localparam int LATE_START_RTTS = 5;
+// The network tests' plant: eight network paths of 400 Gb/s into one
+// shared 800 Gb/s bottleneck, and the dead path they watch.
+class lcc_bottleneck_test extends lcc_network_test;
+  localparam int PATH_BYTES_PER_US = 50000;
+  localparam int DEAD_PATH = 3;
   localparam int WINDOW_RTTS = 5;
-  localparam int TOTAL_RTTS = 50;
+  // about 2.7 base RTTs; srtt times RTO_MULTIPLE sets the period above it
+  localparam int RTO_MIN_TICKS = 16;
+  longint unsigned origin;
+  longint unsigned dead_at;
+  longint unsigned timeout_ns;
+  lcc_profile      timer_class;
+
+  function new(lcc_env env);
+    super.new(env);
+    plant.set_bottleneck(BOTTLENECK_BYTES_PER_US, PATH_BYTES_PER_US);
+  endfunction
+
+  // class 0 with a timer floor near the RTT instead of the reset 1 ms
+  task configure();
+    timer_class = new();
+    timer_class.rto_min = RTO_MIN_TICKS;
+    apply_checked(0, timer_class);
+  endtask
+
+  // bytes through the bottleneck over its capacity in [first, last)
+  function real utilization(longint unsigned first, longint unsigned last);
+    longint unsigned total = 0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) total += plant.bytes_between(conn, first, last);
+    return real'(total) * 1000.0 / (real'(BOTTLENECK_BYTES_PER_US) * real'(last - first));
+  endfunction
+
+  // The longest timer period of the open connections, from the model's
+  // srtt and backoff and the timer fields this test applied. Three of them
+  // bound the time to leave a dead path.
+  function longint unsigned longest_timer_period();
+    longint unsigned longest = 0;
+    foreach (open_conns[i]) begin
+      lcc_conn_entry item = env.scoreboard.entry(open_conns[i]);
+      foreach (item.candidates[k])
+      longest = max_u64(longest, lcc_timer_model::period_ns(item.candidates[k], timer_class));
+    end
+    return longest;
+  endfunction
+
+  function void blackhole();
+    dead_at = env.engine_time;
+    timeout_ns = longest_timer_period();
+    plant.blackholed[DEAD_PATH] = 1;
+    $display("network: path %0d blackholed at %0d ns, timer period %0d ns", DEAD_PATH,
+             dead_at - origin, timeout_ns);
+  endfunction
+
+  // data packets and probes on the dead path from three timeouts after it
+  // died until `last`
+  function void check_dead_path(longint unsigned last);
+    longint unsigned first = dead_at + 3 * timeout_ns;
+    longint unsigned on_dead;
+    longint unsigned probes;
+    check(last >= first + WINDOW_RTTS * BASE_RTT_NS, $sformatf(
+          "run ends %0d ns after the black hole, too soon to check three timeouts of %0d ns",
+          last - dead_at,
+          timeout_ns
+          ));
+    on_dead = plant.packets_between(DEAD_PATH, first, last);
+    probes  = plant.probes_between(DEAD_PATH, first, last);
+    $display("network: %0d packets and %0d probes on the dead path from %0d to %0d ns", on_dead,
+             probes, first - origin, last - origin);
+    check(on_dead == 0, $sformatf(
+          "%0d packets sent on the dead path more than three timeouts after it died", on_dead));
+  endfunction
+
+  // Requests behind lost bytes wait for the timers, so the connections are
+  // closed to flush whatever is still queued before the model checks.
+  virtual task finish();
+    transport.stop();
+    env.wait_cycles(4 * BASE_RTT_NS / 2);
+    for (int conn = 0; conn < CONNECTIONS; conn++) close_checked(conn);
+    super.finish();
+  endtask
+endclass
+
+// Fairness over the shared bottleneck with jitter, reordering, malformed
+// feedback and a path that dies halfway through the run.
+class test_system_noisy extends lcc_bottleneck_test;
+  localparam int LATE_START_RTTS = 5;
+  localparam int FAIR_BY_RTTS = 50;
+  localparam int BLACKHOLE_RTTS = 50;
+  localparam int TOTAL_RTTS = 110;
 
   function new(lcc_env env);
     super.new(env);
@@ -516,41 +666,68 @@ class test_system_noisy extends lcc_network_test;
   endfunction
 
   task body();
-    longint unsigned origin;
+    longint unsigned run_end;
     int first_fair = -1;
-    real last_index = 0.0;
+    int unfair_windows = 0;
+    int windows = 0;
+    real lowest = 1.0;
+    configure();
     for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
     traffic = 1;
     origin  = env.engine_time;
     for (int conn = 0; conn < CONNECTIONS / 2; conn++) transport.add(conn, 0, -1);
     wait_until(origin + LATE_START_RTTS * BASE_RTT_NS);
     for (int conn = CONNECTIONS / 2; conn < CONNECTIONS; conn++) transport.add(conn, 0, -1);
-    wait_until(origin + TOTAL_RTTS * BASE_RTT_NS + 4 * BASE_RTT_NS);
-    for (int w = LATE_START_RTTS; w + WINDOW_RTTS <= TOTAL_RTTS; w += WINDOW_RTTS) begin
+    wait_until(origin + BLACKHOLE_RTTS * BASE_RTT_NS);
+    blackhole();
+    run_end = max_u64(origin + TOTAL_RTTS * BASE_RTT_NS,
+                      dead_at + 3 * timeout_ns + 2 * WINDOW_RTTS * BASE_RTT_NS);
+    run_end = origin + ((run_end - origin + WINDOW_RTTS * BASE_RTT_NS - 1) /
+                        (WINDOW_RTTS * BASE_RTT_NS)) * (WINDOW_RTTS * BASE_RTT_NS);
+    wait_until(run_end + 4 * BASE_RTT_NS);
+    for (
+        longint unsigned w = LATE_START_RTTS;
+        origin + (w + WINDOW_RTTS) * BASE_RTT_NS <= run_end;
+        w += WINDOW_RTTS
+    ) begin
       real gbps;
-      real index = fairness(
-          origin + w * BASE_RTT_NS, origin + (w + WINDOW_RTTS) * BASE_RTT_NS, gbps
-      );
-      $display("noisy: RTTs %0d to %0d: Jain index %.4f, %.1f Gb/s", w, w + WINDOW_RTTS, index,
-               gbps);
-      if (index >= 0.9 && first_fair < 0) first_fair = w + WINDOW_RTTS;
-      last_index = index;
+      longint unsigned first = origin + w * BASE_RTT_NS;
+      longint unsigned last = first + WINDOW_RTTS * BASE_RTT_NS;
+      real index = fairness(first, last, gbps);
+      $display("noisy: RTTs %0d to %0d: Jain index %.4f, %.1f Gb/s, bottleneck %.1f%%", w,
+               w + WINDOW_RTTS, index, gbps, 100.0 * utilization(first, last));
+      if (first_fair >= 0) begin
+        windows++;
+        if (index < 0.9) unfair_windows++;
+        if (index < lowest) lowest = index;
+      end
+      if (index >= 0.9 && first_fair < 0) first_fair = int'(w) + WINDOW_RTTS;
     end
-    $display("noisy: fairness 0.9 first reached by RTT %0d, final window %.4f", first_fair,
-             last_index);
-    check(first_fair > 0, "Jain index of 16 connections below 0.9 in every window up to 50 RTTs");
-    check(last_index >= 0.9, $sformatf("Jain index %.4f in the window ending at 50 RTTs", last_index
+    $display(
+        "noisy: fairness 0.9 first reached by RTT %0d, lowest later window %.4f, %0d of %0d later windows below 0.9",
+        first_fair, lowest, unfair_windows, windows);
+    $display("noisy: bottleneck %.1f%% from RTT %0d to %0d, %.1f%% after RTT %0d",
+             100.0 * utilization(origin + LATE_START_RTTS * BASE_RTT_NS, run_end), LATE_START_RTTS,
+             (run_end - origin) / BASE_RTT_NS, 100.0 * utilization(
+             origin + FAIR_BY_RTTS * BASE_RTT_NS, run_end), FAIR_BY_RTTS);
+    check(first_fair > 0 && first_fair <= FAIR_BY_RTTS, $sformatf(
+          "Jain index of 16 connections below 0.9 in every window ending by RTT %0d", FAIR_BY_RTTS
           ));
+    check(unfair_windows == 0, $sformatf(
+          "%0d windows after the first fair one have a Jain index below 0.9, lowest %.4f",
+          unfair_windows,
+          lowest
+          ));
+    check(windows >= 10, $sformatf("only %0d windows after the first fair one", windows));
+    check_dead_path(run_end);
   endtask
 endclass
 
 // One network path turns into a black hole. Every slot on it must be left
 // within three timeouts while the other paths keep carrying traffic.
-class test_system_dead_path extends lcc_network_test;
-  localparam int DEAD_PATH = 3;
+class test_system_dead_path extends lcc_bottleneck_test;
   localparam int BLACKHOLE_RTTS = 10;
-  localparam longint unsigned TIMEOUT_NS = 50000;
-  localparam int CHECK_RTTS = 5;
+  localparam int CHECK_RTTS = 10;
 
   function new(lcc_env env);
     super.new(env);
@@ -558,50 +735,29 @@ class test_system_dead_path extends lcc_network_test;
   endfunction
 
   task body();
-    longint unsigned origin;
-    longint unsigned dead_at;
     longint unsigned check_from;
     longint unsigned check_to;
-    longint unsigned on_dead;
-    longint unsigned live_bytes;
     real gbps;
-    real live_gbps;
+    real live_share;
+    configure();
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       open_checked(conn, 0);
       transport.add(conn, 0, -1);
     end
     traffic = 1;
-    origin = env.engine_time;
-    dead_at = origin + BLACKHOLE_RTTS * BASE_RTT_NS;
-    check_from = dead_at + 3 * TIMEOUT_NS;
-    check_to = check_from + CHECK_RTTS * BASE_RTT_NS;
-    wait_until(dead_at);
-    plant.blackholed[DEAD_PATH] = 1;
+    origin  = env.engine_time;
+    wait_until(origin + BLACKHOLE_RTTS * BASE_RTT_NS);
+    blackhole();
+    check_from = dead_at + 3 * timeout_ns;
+    check_to   = check_from + CHECK_RTTS * BASE_RTT_NS;
     wait_until(check_to + 2 * BASE_RTT_NS);
-    on_dead = plant.packets_between(DEAD_PATH, check_from, check_to);
-    live_bytes = 0;
-    for (int conn = 0; conn < CONNECTIONS; conn++)
-      live_bytes += plant.bytes_between(conn, check_from, check_to);
-    live_gbps = real'(live_bytes) * 8.0 / real'(check_to - check_from);
     void'(fairness(origin, dead_at, gbps));
-    $display("dead path: %.1f Gb/s before the black hole, %.1f Gb/s after three timeouts", gbps,
-             live_gbps);
-    $display("dead path: %0d packets sent on the dead path after three timeouts", on_dead);
-    check(on_dead == 0, $sformatf(
-          "%0d packets sent on the dead path more than three timeouts after it died", on_dead));
-    check(
-        live_gbps >= 0.5 * 800.0 * 7.0 / 8.0, $sformatf(
-        "%.1f Gb/s on the live paths after three timeouts, below half of their 700 Gb/s", live_gbps
-        ));
-  endtask
-
-  // Requests on a connection whose window is full of lost bytes are never
-  // answered without timers, so the connections are closed to flush them.
-  virtual task finish();
-    transport.stop();
-    env.wait_cycles(4 * BASE_RTT_NS / 2);
-    for (int conn = 0; conn < CONNECTIONS; conn++) close_checked(conn);
-    super.finish();
+    live_share = utilization(check_from, check_to);
+    $display("dead path: %.1f Gb/s before the black hole, bottleneck %.1f%% after three timeouts",
+             gbps, 100.0 * live_share);
+    check_dead_path(check_to);
+    check(live_share >= 0.5, $sformatf(
+          "bottleneck %.1f%% busy after three timeouts, below half", 100.0 * live_share));
   endtask
 endclass
 
@@ -727,6 +883,10 @@ function automatic lcc_base_test lcc_create_system_test(string name, lcc_env env
   case (name)
     "system_throughput": begin
       test_system_throughput item = new(env);
+      return item;
+    end
+    "system_throughput_timers": begin
+      test_system_throughput_timers item = new(env);
       return item;
     end
     "system_pacing": begin

@@ -11,6 +11,7 @@ $(call lcc_test,$(1),tb_top,$(SYSTEM_FILES),+TEST=$(2) $(3),LCC_SYSTEM_TESTS $(4
 endef
 
 $(eval $(call lcc_system_test,system_throughput,system_throughput,+SEED=1,))
+$(eval $(call lcc_system_test,system_throughput_timers,system_throughput_timers,+SEED=1,))
 $(eval $(call lcc_system_test,system_pacing,system_pacing,+SEED=2,))
 $(eval $(call lcc_system_test,system_noisy,system_noisy,+SEED=3,))
 $(eval $(call lcc_system_test,system_dead_path,system_dead_path,+SEED=4,))
