@@ -35,9 +35,14 @@ paced releases within   99%          100% (47,951 of 47,951), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    3 grants differ                 no    ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9953 at RTTs 5 to 10, 0.8748  no    ``system_noisy``
-50 RTTs                              at RTTs 45 to 50
-dead path left within   0 packets    6 packets                       no    ``system_dead_path``
+Jain's index by         0.9          0.9362 at RTTs 5 to 10          yes   ``system_noisy``
+50 RTTs
+Jain's index in every   0.9          0.2498 lowest, 11 of 20         no    ``system_noisy``
+later window                         windows below 0.9
+dead path left within   0 packets    106 packets                     no    ``system_noisy``
+three timeouts
+bottleneck utilization  reported     87.9% from RTT 5 to 110         n/a   ``system_noisy``
+dead path left within   0 packets    14 packets                      no    ``system_dead_path``
 three timeouts
 random traffic with     no error     337 and 245 scoreboard errors   no    ``system_random_seed1``,
 the scoreboard                       (PENDING rejects)                     ``system_random_seed2``
@@ -115,56 +120,76 @@ and fails on these three.
 Shared bottleneck
 -----------------
 
-``system_noisy`` runs 16 connections through the plant, which emulates an
-800 Gb/s bottleneck split evenly over eight network paths. The base RTT is
-6 us, the return path adds a uniform jitter of plus or minus 2 us, and 2%
-of the packets are held up to a further 3 us, which reorders them. A
-queue above 48 KiB marks ECN and a queue above 192 KiB trims the packet to
-a NACK. Five percent of the feedback records are malformed, spread over the
-validation checks this build can produce except the acked-bytes clamp. A
-malformed record that would drop its event is sent next to the real one.
-A malformed record that drops only the RTT sample replaces the real one.
-Connections 0 to 7 start at once and connections 8 to 15 join after five
-RTTs.
+``system_noisy`` runs 16 connections of class 0 through the plant. Each
+packet leaves on the network path that its entropy hashes to, one of eight
+paths of 400 Gb/s, and every path then feeds one shared egress queue of
+800 Gb/s, the bottleneck. Either queue marks ECN above 48 KiB and trims the
+packet to a NACK above 192 KiB. The base RTT is 6 us, the return path adds
+a uniform jitter of plus or minus 2 us, and 2% of the packets are held up
+to a further 3 us, which reorders them. Five percent of the feedback
+records are malformed, spread over the validation checks this build can
+produce except the acked-bytes clamp. A malformed record that would drop
+its event is sent next to the real one. A malformed record that drops only
+the RTT sample replaces the real one. Connections 0 to 7 start at once and
+connections 8 to 15 join after five RTTs. Class 0 runs with an RTO_MIN of
+16 ticks, so that the timer period is set by the srtt, at about 28 us.
+
+At RTT 50 the plant drops every packet on network path 3 without feedback.
+Three timer periods after that, no data packet may use the path. Probes
+are counted and reported apart, since a probe on a new entropy may still
+hash to the dead path. The run lasts 110 RTTs.
 
 Jain's index is taken over the bytes each connection passed through the
-bottleneck in windows of five RTTs. The test requires 0.9 in some window
-ending by RTT 50, and in the window that ends at RTT 50.
+bottleneck in windows of five RTTs, and the utilization is the bottleneck's
+bytes over its capacity in the same window. The test requires an index of
+0.9 in some window ending by RTT 50, and 0.9 in every window after that one
+to the end of the run.
 
-=========  ==========  ===========
-RTTs       Jain index  Throughput
-=========  ==========  ===========
-5 to 10    0.9953      773.3 Gb/s
-10 to 15   0.9775      605.1 Gb/s
-15 to 20   0.9236      561.4 Gb/s
-20 to 25   0.9245      550.5 Gb/s
-25 to 30   0.9250      479.5 Gb/s
-30 to 35   0.8734      522.1 Gb/s
-35 to 40   0.9297      587.6 Gb/s
-40 to 45   0.8957      572.3 Gb/s
-45 to 50   0.8748      550.5 Gb/s
-=========  ==========  ===========
+==========  ==========  ===========  ===========
+RTTs        Jain index  Throughput   Utilization
+==========  ==========  ===========  ===========
+5 to 10     0.9362      736.2 Gb/s   92.0%
+10 to 15    0.9519      698.0 Gb/s   87.2%
+15 to 20    0.9580      758.0 Gb/s   94.8%
+20 to 25    0.9511      658.6 Gb/s   82.3%
+25 to 30    0.9536      781.0 Gb/s   97.6%
+30 to 35    0.9564      642.3 Gb/s   80.3%
+35 to 40    0.9560      788.6 Gb/s   98.6%
+40 to 45    0.9691      627.0 Gb/s   78.4%
+45 to 50    0.9717      778.8 Gb/s   97.3%
+50 to 55    0.9125      565.8 Gb/s   70.7%
+55 to 60    0.7285      627.0 Gb/s   78.4%
+60 to 65    0.6100      708.9 Gb/s   88.6%
+65 to 70    0.5586      786.4 Gb/s   98.3%
+70 to 75    0.4734      663.0 Gb/s   82.9%
+75 to 80    0.4054      620.4 Gb/s   77.6%
+80 to 85    0.3768      683.8 Gb/s   85.5%
+85 to 90    0.3469      723.1 Gb/s   90.4%
+90 to 95    0.3248      791.9 Gb/s   99.0%
+95 to 100   0.2981      790.8 Gb/s   98.9%
+100 to 105  0.2753      790.8 Gb/s   98.9%
+105 to 110  0.2498      543.9 Gb/s   68.0%
+==========  ==========  ===========  ===========
 
-The index reaches 0.9 by RTT 10 but ends below it in the last window, so
-the test fails. Run by hand with ``+SEED=21`` and ``+SEED=22``, the same
-test ended at 0.9010 and 0.9468. The control law cuts on ECN only for marked
-events, which raised the last window of this seed from 0.809 under the
-earlier rule. The bottleneck stays at 480 to 590 Gb/s after the first
-window.
+The bottleneck was 87.9% busy from RTT 5 to RTT 110. Until the black hole
+the index stays between 0.93 and 0.98. The tree has no timeout tracker
+yet, so the bytes lost on the dead path stay in inflight, the connections
+that sent on it stall one after another as their windows fill, and the
+index falls to 0.25 while the others take the bottleneck. For the same
+reason 106 packets went to the dead path after three timer periods. The
+test fails on both counts. The build takes about a minute and the run
+21 s.
 
 Dead path
 ---------
 
-``system_dead_path`` uses the same plant without malformed feedback. After
-ten RTTs the plant drops every packet on network path 3 without feedback.
-The test then requires, between three and three and a half timeouts later,
-that no packet is sent on that path and that the seven live paths carry at
-least half of their 700 Gb/s. The specification gives no timeout value, so
-the test takes 50 us. The timeout tracker is not part of this release, so
-the test is expected to fail.
-
-In the measured run six packets went to the dead path in the checked
-window. The packets lost on the dead path stay in inflight for good.
+``system_dead_path`` uses the same plant and class without malformed
+feedback. After ten RTTs network path 3 becomes a black hole. The test
+then requires, over the ten RTTs that start three timer periods later, that
+no data packet is sent on that path and that the bottleneck stays at least
+half busy. In the measured run 14 packets went to the dead path in that
+window, since no timer fires in this tree, and the bottleneck was 94.4%
+busy. The run takes 8 s after a build of about a minute.
 
 Random traffic
 --------------
