@@ -182,7 +182,9 @@ module tb_timer_wheel;
     if (init_done && $urandom_range(99) < insert_percent) begin
       node = free_node();
       if (node >= 0) begin
-        tick = tick_of(now_ns) + 20'($urandom_range(tick_ahead_max, tick_ahead_min));
+        // $urandom_range is unsigned, so the offset is drawn from 0 up
+        tick = tick_of(now_ns) +
+            20'(tick_ahead_min + int'($urandom_range(tick_ahead_max - tick_ahead_min)));
         insert_valid = 1'b1;
         insert_node = NODE_WIDTH'(node);
         insert_tick = tick;
