@@ -71,6 +71,21 @@ produce and removes those that an output record or a READ contradicts.
 - A request whose handshake follows feedback of its connection by 12 cycles
   or fewer may be enqueued and released ahead of that feedback. Each
   trailing run of such feedback is also tried held behind the release.
+- A timer fire may fall before or after each operation of its connection
+  from the start of its due tick until 327 cycles later (the steady fire
+  bound of 141 cycles plus two maintenance operations of 93 cycles),
+  counted without the cycles in which the output stalls. Before each
+  feedback event, release, command, probe and READ of the connection, every
+  candidate whose fire may have happened gets a copy with the fire applied.
+  A candidate whose fire is still open at the end of that window takes it.
+- The issue time ``T`` of a fire is known only within its window, so each
+  candidate keeps ``boundary``, ``boundary_old`` and ``due`` as ranges. A
+  feedback event whose echo falls inside a boundary range splits the
+  candidate at the echo. A probe record pins ``T + 64`` of its fire, and a
+  READ pins the stored values.
+- A fire that sends a probe leaves the candidate owing that probe. A
+  candidate whose probe has not appeared 300 cycles after the fire, not
+  counting stalls, is dropped.
 - Candidates that differ only in the error counts they charged are merged,
   and the counts kept as a range.
 - A connection whose candidates exceed 2,048 leaves bit-exact checking for
@@ -107,14 +122,19 @@ no grant above cwnd_eff at its decision     scoreboard, each grant
 release time against next_release and the   scoreboard, each grant
 decision window
 entropy from a used slot with a score and   scoreboard, each grant
-its epoch
+its epoch, and from a probing slot only
+when every slot has weight 0
 zero release and reason byte in rejects     scoreboard, each reject
-no probe and no kind 3                      scoreboard, each record
+no kind 3, and each probe the probe of a    scoreboard, each record
+fire of the model, with length 0, the
+target slot's entropy and a release field
+in the fire's range
 model cwnd, pace and srtt inside the        scoreboard, each feedback event
 profile's bounds
 READ record equal to the model, with cwnd,  ``check_connection``
-srtt and pace through the class bounds
-all 23 error counters within the model's    end of test
+srtt and pace through the class bounds,
+and the six timer words
+all 27 error counters within the model's    end of test
 range
 stream and AXI4-Lite handshake rules        bound checkers, every cycle
 no record moved for the watchdog period     environment, every cycle
@@ -199,6 +219,74 @@ latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
                         load and in runs of one connection back to back
 ======================  =====================================================
 
+Timeout tracker tests
+---------------------
+
+These tests are registered as ``top_<name>`` in ``dv/tests/top_timeout.mk``
+with the default build, from ``dv/tb/lcc_tests_timeout.sv``. Each sets a
+class with an RTO_MIN of 4 to 8 ticks and an RTO_MULTIPLE of 1, so that
+the period is RTO_MIN while the RTT samples stay below it.
+
+======================  =====================================================
+Test                    Feature or corner case
+======================  =====================================================
+timer_backoff           paced grants without any ACK: a timeout at every
+                        active fire from the second on, probes 8, 16, 32
+                        and 32 ticks apart with a BACKOFF_MAX of 3, READ
+                        backoff 3, then an ACK that credits bytes clears the
+                        backoff and the next timeout sets it to 1
+timer_probe_format      probe of the first connection timeout: kind 1,
+                        length 0, entropy of the best live slot, release
+                        field ``T + 64`` within 141 cycles of the due tick,
+                        TIMEOUT, PATH_TIMEOUT and PROBE at 1, cwnd CWND_MIN
+timer_lost_bytes        one slot's first entropy loses every packet while
+                        the others are acknowledged 2 us after release:
+                        inflight never holds a byte older than two periods
+                        plus the fire bound, and is 0 two periods after the
+                        last grant, with no connection timeout
+timer_late_ack          ACK of a grant written off by the second active fire:
+                        no credit, the new bucket's 2,000 bytes stay,
+                        FB_WRITTEN_OFF 1 and FB_ACKED_CLAMP 0
+timer_recycled_probe    a dead slot is timed out, charged and recycled by
+                        the timer, gets no grant until its probe is
+                        acknowledged 4 us later, and grants again afterwards
+timer_close_reopen      three opens inside one period: both nodes linked,
+                        the other incarnation's node dropped when it fires,
+                        the kept node acting for the new connection, stale
+                        feedback counted FB_GENERATION
+timer_parked_timeout    a parked connection without feedback granted after
+                        the connection timeout of its second active fire
+======================  =====================================================
+
+``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
+the floor for its 512 open connections, taken with the harness's 2.5 ns of
+engine time a cycle, which makes one fire in 16 cycles. It also reads 16
+connections back and requires their stored due tick to have advanced by
+the run's length within two periods.
+
+The timer wheel has a unit testbench, ``dv/unit/timer_wheel``, that drives
+``lcc_timer_wheel`` through its ports against a model of held nodes. Every
+node must be taken exactly once and never before the start of its due tick,
+``node_count`` must equal the held nodes and ``s_insert_ready`` must equal
+``init_done``.
+
+======================  =====================================================
+Test                    Stimulus and extra check
+======================  =====================================================
+timer_wheel_random      inserts in 20% of the cycles, 4 ticks back to 300
+                        ahead, fire port ready 70% of the cycles
+timer_wheel_bound       inserts 0 to 40 ticks ahead, fire port always ready,
+                        each node taken within 48 cycles plus 6 for each
+                        node taken meanwhile, plus one for the port register
+timer_wheel_overflow    1,024 nodes up to 20,480 ticks ahead, then forward
+                        steps of 1,024 ticks, each node due taken within the
+                        catch-up bound, the next step once all are out
+timer_wheel_reopen      both nodes of eight connections inserted again as
+                        soon as they are taken, with the append bound
+timer_wheel_small       the random test with NUM_CONN 64
+timer_wheel_full_size   the random test with NUM_CONN 8192
+======================  =====================================================
+
 Known failures
 --------------
 
@@ -218,7 +306,7 @@ below, or is not built in this release.
 ===  ==============================================================
 Row  Top-level test
 ===  ==============================================================
-R1   not built (no timeout tracker)
+R1   system_throughput_timers
 R2   not built (no scrub); top_time_forward_step shows the case
 R3   top_profile_swap, top_reject_window, top_random_* (apply with
      traffic)
@@ -229,14 +317,14 @@ R7   top_latency_probe
 R8   not built (a layout fact, no test)
 R9   not built at the top level (no crowded slot test)
 R10  top_back_to_back
-R11  not built (no timeout tracker)
-R12  not built (no timeout tracker)
+R11  system_dead_path, system_noisy
+R12  no directed test; the path check rule is in the model
 R13  top_long_backpressure
-R14  not built (no timeout tracker)
+R14  top_timer_lost_bytes
 R15  top_reject_window
 R16  top_rtt_floor
 R17  top_ecn_decrease
-R18  not built (no probe without the timeout tracker)
+R18  top_timer_recycled_probe
 R19  top_latency_probe (runs of one connection back to back)
 ===  ==============================================================
 
