@@ -92,8 +92,8 @@ package lcc_tb_pkg;
   // maintenance operation ahead of it, before the model applies it anyway.
   localparam int TIMER_LATE_CYCLES = TIMER_FIRE_CYCLES + 2 * MAINTENANCE_CYCLES;
   localparam int PROBE_OUTPUT_CYCLES = 300;
-  localparam int SLOT_PROBING_BIT = 15;
-  localparam int CONN_DATA_WORDS = TIMERS_EN ? 14 : 8;
+  localparam int PROBING_MARK_BIT = 15;
+  localparam int CONN_READ_WORDS = TIMERS_EN ? 14 : 8;
   localparam int TIMER_PROFILE_WORDS = 16;
 
   // register offsets
@@ -558,6 +558,7 @@ package lcc_tb_pkg;
     // T + 64 of the fire, somewhere in [time_low, time_high]
     bit [31:0] time_low;
     bit [31:0] time_high;
+    // in cycles without an output stall
     int        deadline;
   endclass
 
@@ -910,7 +911,8 @@ package lcc_tb_pkg;
     endfunction
 
     // Fire of node `node` issued at some T in [time_low, time_high].
-    // `cycle` is the scoreboard cycle, for the deadline of its probe.
+    // `cycle` counts the cycles without an output stall, for the deadline
+    // of its probe.
     static function void fire(int conn, lcc_conn_state state, lcc_profile profile, int node,
                               longint unsigned time_low, longint unsigned time_high, int cycle);
       lcc_timer_state timer = state.timer;
@@ -969,7 +971,7 @@ package lcc_tb_pkg;
               slot_value[SLOT_SCORE_LSB+:4] = 0;
               slot_value[SLOT_BAD_LSB+:3]   = 0;
               slot_value[SLOT_TRIM_LSB+:4]  = 0;
-              slot_value[SLOT_PROBING_BIT]  = 1'b1;
+              slot_value[PROBING_MARK_BIT]  = 1'b1;
             end
             state.slot[i] = slot_value;
           end
@@ -992,7 +994,7 @@ package lcc_tb_pkg;
         if (timed_out) begin
           int best_score = -1;
           for (int i = 0; i < used; i++)
-          if (!state.slot[i][SLOT_PROBING_BIT] && int'(state.slot[i][3:0]) > best_score) begin
+          if (!state.slot[i][PROBING_MARK_BIT] && int'(state.slot[i][3:0]) > best_score) begin
             best_score = int'(state.slot[i][3:0]);
             target = i;
           end
@@ -1000,7 +1002,7 @@ package lcc_tb_pkg;
         if (target < 0) begin
           for (int k = 0; k < 16 && target < 0; k++) begin
             int i = (int'(timer.probe_next) + k) % 16;
-            if (i < used && state.slot[i][SLOT_PROBING_BIT]) target = i;
+            if (i < used && state.slot[i][PROBING_MARK_BIT]) target = i;
           end
           if (target >= 0) timer.probe_next = 4'(target + 1);
         end
@@ -1285,7 +1287,7 @@ package lcc_tb_pkg;
       epoch = slot_value[SLOT_EPOCH_LSB+:4];
       trim = slot_value[SLOT_TRIM_LSB+:4];
       bad = slot_value[SLOT_BAD_LSB+:3];
-      probing = slot_value[SLOT_PROBING_BIT];
+      probing = slot_value[PROBING_MARK_BIT];
       if (is_ack && e == 0 && probing) begin
         score = profile.score_init;
         bad = 0;
@@ -1306,7 +1308,7 @@ package lcc_tb_pkg;
           probing = 0;
         end
       end
-      slot_value[SLOT_PROBING_BIT] = probing;
+      slot_value[PROBING_MARK_BIT] = probing;
       slot_value[SLOT_SCORE_LSB+:4] = score;
       slot_value[SLOT_EPOCH_LSB+:4] = epoch;
       slot_value[SLOT_TRIM_LSB+:4] = trim;
@@ -1519,6 +1521,7 @@ package lcc_tb_pkg;
       apply_written = 1'b0;
       timer_next_ns = 0;
       timer_dirty = 1'b1;
+      timer_watch.delete();
     endfunction
 
     function lcc_conn_entry entry(int conn);
@@ -2201,11 +2204,11 @@ package lcc_tb_pkg;
       bit any_score = 0;
       bit any_live = 0;
       for (int i = 0; i < used; i++) begin
-        if (!state.slot[i][SLOT_PROBING_BIT]) any_live = 1;
-        if (!state.slot[i][SLOT_PROBING_BIT] && state.slot[i][3:0] != 0) any_score = 1;
+        if (!state.slot[i][PROBING_MARK_BIT]) any_live = 1;
+        if (!state.slot[i][PROBING_MARK_BIT] && state.slot[i][3:0] != 0) any_score = 1;
       end
       for (int i = 0; i < used; i++) begin
-        bit probing = state.slot[i][SLOT_PROBING_BIT];
+        bit probing = state.slot[i][PROBING_MARK_BIT];
         if (any_score && (probing || state.slot[i][3:0] == 0)) continue;
         if (!any_score && any_live && probing) continue;
         if (lcc_ref_model::entropy(conn, i, state.slot[i][7:4]) == entropy) return 1;
@@ -2257,78 +2260,91 @@ package lcc_tb_pkg;
       longint signed start = lcc_timer_model::tick_start(state.timer.node_low[node], engine_time);
       longint unsigned earliest = (start < 0) ? 0 : longint'(start);
       if (earliest > latest) earliest = latest;
-      lcc_timer_model::fire(conn, state, profile, node, earliest, latest, cycle);
+      lcc_timer_model::fire(conn, state, profile, node, earliest, latest, cycle - stall_cycles);
       check_bounds(state, profile, "timeout");
     endfunction
 
+    // connections with an open fire window or an owed probe
+    bit timer_watch[int];
+
     // Opens the fire window of every node whose due tick has come, applies
     // the fires that can wait no longer, and drops candidates whose probe
-    // never came.
+    // never came. Only watched connections are visited until the next due
+    // tick starts or a fire or open changes a due tick.
     function void timer_scan();
       bit [19:0] now_tick = lcc_timer_model::tick(engine_time);
-      longint unsigned next_ns = 64'hFFFF_FFFF_FFFF_FFFF;
-      bit open_any = 0;
-      if (!timer_dirty && engine_time < timer_next_ns) return;
-      timer_dirty = 0;
-      foreach (entries[conn]) begin
-        lcc_conn_entry item = entries[conn];
-        lcc_conn_state kept[$];
-        bit changed = 0;
-        bit owed_any = 0;
-        if (item.loose) continue;
-        foreach (item.candidates[i]) begin
-          lcc_conn_state state = item.candidates[i];
-          lcc_timer_state timer = state.timer;
-          bit missing = 0;
-          for (int node = 0; node < 2; node++) begin
-            if (!timer.linked[node]) continue;
-            if (timer.open_cycle[node] < 0) begin
-              if (lcc_timer_model::tick_reached(timer.node_low[node], now_tick)) begin
-                timer.open_cycle[node] = cycle;
-                changed = 1;
-              end else begin
-                longint signed start = lcc_timer_model::tick_start(
-                    timer.node_low[node], engine_time
-                );
-                if (start >= 0 && longint'(start) < next_ns) next_ns = longint'(start);
-              end
-            end
-            if (timer.open_cycle[node] >= 0 && timer.late_cycle[node] < 0 &&
-                lcc_timer_model::tick_reached(
-                    timer.node_high[node], now_tick
-                )) begin
-              timer.late_cycle[node] = cycle;
-              timer.late_stall[node] = stall_cycles;
-            end
-            if (timer.late_cycle[node] >= 0 && cycle - timer.late_cycle[node] -
-                (stall_cycles - timer.late_stall[node]) > TIMER_LATE_CYCLES) begin
-              fire_now(conn, state, node, engine_time);
-              changed = 1;
-              timer_dirty = 1;
-            end
-            if (timer.open_cycle[node] >= 0) open_any = 1;
-          end
-          foreach (timer.owed[k]) begin
-            owed_any = 1;
-            if (cycle > timer.owed[k].deadline + stall_cycles - 0) missing = 1;
-          end
-          if (missing) changed = 1;
-          else kept.push_back(state);
-        end
-        if (owed_any) open_any = 1;
-        if (changed) begin
-          if (kept.size() == 0)
-            error($sformatf(
-                  "conn %0d: no probe record for the fire of the model (%s)",
-                  conn,
-                  item.candidates[0].timer.sprint()
-                  ));
-          else item.candidates = kept;
-          prune_duplicates(item);
-        end
+      bit full = timer_dirty || engine_time >= timer_next_ns;
+      int visit[$];
+      if (!full && timer_watch.size() == 0) return;
+      if (full) begin
+        timer_dirty   = 0;
+        timer_next_ns = 64'hFFFF_FFFF_FFFF_FFFF;
+        timer_watch.delete();
+        foreach (entries[conn]) visit.push_back(conn);
+      end else begin
+        foreach (timer_watch[conn]) visit.push_back(conn);
       end
-      // open windows and owed probes are looked at every cycle
-      timer_next_ns = open_any ? engine_time : next_ns;
+      foreach (visit[v]) begin
+        if (timer_scan_entry(visit[v], now_tick)) timer_watch[visit[v]] = 1;
+        else if (timer_watch.exists(visit[v])) timer_watch.delete(visit[v]);
+      end
+    endfunction
+
+    // one connection of timer_scan; returns 1 while it needs watching
+    function bit timer_scan_entry(int conn, bit [19:0] now_tick);
+      lcc_conn_entry item = entries[conn];
+      lcc_conn_state kept[$];
+      bit changed = 0;
+      bit watch = 0;
+      if (item.loose) return 0;
+      foreach (item.candidates[i]) begin
+        lcc_conn_state state = item.candidates[i];
+        lcc_timer_state timer = state.timer;
+        bit missing = 0;
+        for (int node = 0; node < 2; node++) begin
+          if (!timer.linked[node]) continue;
+          if (timer.open_cycle[node] < 0) begin
+            if (lcc_timer_model::tick_reached(timer.node_low[node], now_tick)) begin
+              timer.open_cycle[node] = cycle;
+              changed = 1;
+            end else begin
+              longint signed start = lcc_timer_model::tick_start(timer.node_low[node], engine_time);
+              if (start >= 0 && longint'(start) < timer_next_ns) timer_next_ns = longint'(start);
+            end
+          end
+          if (timer.open_cycle[node] >= 0 && timer.late_cycle[node] < 0 &&
+              lcc_timer_model::tick_reached(
+                  timer.node_high[node], now_tick
+              )) begin
+            timer.late_cycle[node] = cycle;
+            timer.late_stall[node] = stall_cycles;
+          end
+          if (timer.late_cycle[node] >= 0 && cycle - timer.late_cycle[node] -
+              (stall_cycles - timer.late_stall[node]) > TIMER_LATE_CYCLES) begin
+            fire_now(conn, state, node, engine_time);
+            changed = 1;
+            timer_dirty = 1;
+          end
+          if (timer.open_cycle[node] >= 0) watch = 1;
+        end
+        foreach (timer.owed[k]) begin
+          watch = 1;
+          if (cycle - stall_cycles > timer.owed[k].deadline) missing = 1;
+        end
+        if (missing) changed = 1;
+        else kept.push_back(state);
+      end
+      if (changed) begin
+        if (kept.size() == 0)
+          error($sformatf(
+                "conn %0d: no probe record for the fire of the model (%s)",
+                conn,
+                item.candidates[0].timer.sprint()
+                ));
+        else item.candidates = kept;
+        prune_duplicates(item);
+      end
+      return watch;
     endfunction
 
     // A probe record must be the probe of a fire in some candidate, applied
@@ -2542,6 +2558,9 @@ package lcc_tb_pkg;
         item.read_open  = 1;
         item.read_cycle = cycle;
         item.read_alternatives.delete();
+        // and before a fire that the model applies while it runs
+        if (TIMERS_EN)
+          foreach (item.candidates[i]) item.read_alternatives.push_back(item.candidates[i].copy());
         return;
       end
       command_saved.delete();
@@ -3166,7 +3185,7 @@ package lcc_tb_pkg;
       bit [31:0] status;
       record = new();
       command(conn, CMD_READ, 0, status);
-      for (int i = 0; i < CONN_DATA_WORDS; i++)
+      for (int i = 0; i < CONN_READ_WORDS; i++)
         read_register(REG_CONN_DATA0 + 12'(4 * i), record.data[i]);
     endtask
 
