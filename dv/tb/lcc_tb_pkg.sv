@@ -2394,6 +2394,23 @@ package lcc_tb_pkg;
       end
     endfunction
 
+    function string timer_words(lcc_conn_record record);
+      return $sformatf(
+          "inflight_old %0d boundary %0d old %0d fires %0d due %0d backoff %0d progress %0d probe_next %0d carried %h exposed %h linked %b",
+          record.inflight_old(),
+          record.boundary(),
+          record.boundary_old(),
+          record.fire_count(),
+          record.due(),
+          record.backoff(),
+          record.progress(),
+          record.probe_next(),
+          record.carried(),
+          record.exposed(),
+          record.timer_linked()
+      );
+    endfunction
+
     function string timer_difference(lcc_timer_state timer, lcc_conn_record record);
       bit [31:0] offset;
       if (record.inflight_old() != timer.inflight_old) return "inflight_old";
@@ -2703,11 +2720,15 @@ package lcc_tb_pkg;
       if (other_order) return;
       if (kept.size() == 0) begin
         error($sformatf(
-              "conn %0d read back differs from the model: %s\n  read  %s\n  model %s",
+              "conn %0d read back differs from the model: %s\n  read  %s%s\n  model %s%s",
               conn,
               first_difference,
               record.sprint(),
-              item.candidates[0].sprint()
+              TIMERS_EN ? {"\n  read  ", timer_words(
+                  record
+              )} : "",
+              item.candidates[0].sprint(),
+              TIMERS_EN ? {"\n  model ", item.candidates[0].timer.sprint()} : ""
               ));
         return;
       end
