@@ -256,6 +256,9 @@ timer_close_reopen      three opens inside one period: both nodes linked,
                         feedback counted FB_GENERATION
 timer_parked_timeout    a parked connection without feedback granted after
                         the connection timeout of its second active fire
+timer_path_check        six grants each released about 300 ns before a fire
+                        and acknowledged 3 us later: no path timeout, no
+                        connection timeout and no probe
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
@@ -318,7 +321,7 @@ R8   not built (a layout fact, no test)
 R9   not built at the top level (no crowded slot test)
 R10  top_back_to_back
 R11  system_dead_path, system_noisy
-R12  no directed test; the path check rule is in the model
+R12  top_timer_path_check
 R13  top_long_backpressure
 R14  top_timer_lost_bytes
 R15  top_reject_window

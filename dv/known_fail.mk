@@ -6,6 +6,6 @@ KNOWN_FAIL := system_throughput system_pacing system_noisy system_dead_path \
 # The timeout tracker is not in this tree yet, so no timer fires, no probe
 # is sent and rtl/lcc_timer_wheel.v does not exist.
 KNOWN_FAIL += top_timer_backoff top_timer_probe_format top_timer_lost_bytes top_timer_late_ack \
-  top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout \
+  top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check \
   system_throughput_timers timer_wheel_random timer_wheel_bound timer_wheel_overflow \
   timer_wheel_reopen timer_wheel_small timer_wheel_full_size

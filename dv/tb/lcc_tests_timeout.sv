@@ -622,6 +622,58 @@ class test_timer_parked_timeout extends lcc_timeout_test;
   endtask
 endclass
 
+// Grants released just before a fire and acknowledged within the next
+// period leave their slot untouched: a slot is timed out only for a grant
+// before the last fire with no feedback since.
+class test_timer_path_check extends lcc_timeout_test;
+  localparam int CONN = 47;
+  localparam int CLASS_ID = 1;
+  localparam int RTO_TICKS = 8;
+  localparam int ROUNDS = 6;
+  localparam int ACK_DELAY_NS = 3000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    open_checked(CONN, CLASS_ID);
+    for (int round = 0; round < ROUNDS; round++) begin
+      lcc_output_record grant;
+      longint unsigned  fire_start = next_due_ns(CONN);
+      // the release lands about 300 ns before the due tick starts
+      wait_until(fire_start - 400);
+      void'(env.send_request(CONN, 1000 + round, CLASS_ID));
+      wait_outputs(CONN, KIND_GRANT, round + 1);
+      grant = last_grant[CONN];
+      check(release_of(grant) < fire_start, $sformatf(
+            "round %0d: grant released at %0d, not before the fire at %0d",
+            round,
+            release_of(
+                grant
+            ),
+            fire_start
+            ));
+      wait_until(release_of(grant) + ACK_DELAY_NS);
+      ack_record(grant);
+    end
+    wait_until(next_due_ns(CONN) + 2000);
+    env.read_connection(CONN, record);
+    check(record.exposed() == 0 && record.inflight() == 0, $sformatf(
+          "exposed %h inflight %0d after every grant was acknowledged",
+          record.exposed(),
+          record.inflight()
+          ));
+    env.check_connection(CONN);
+    expect_counter(COUNTER_PATH_TIMEOUT, 0);
+    expect_counter(COUNTER_TIMEOUT, 0);
+    expect_counter(COUNTER_PROBE, 0);
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -646,6 +698,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_close_reopen": begin
       test_timer_close_reopen item = new(env);
+      return item;
+    end
+    "timer_path_check": begin
+      test_timer_path_check item = new(env);
       return item;
     end
     "timer_parked_timeout": begin
