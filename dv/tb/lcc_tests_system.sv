@@ -357,6 +357,8 @@ class test_system_throughput_timers extends test_system_throughput;
     period_ns = longint'(floor_ticks) * TICK_NS;
     $display("throughput: RTO_MIN %0d ticks over %0d connections, one fire in %.1f cycles",
              floor_ticks, CONNECTIONS, real'(period_ns) / (2.5 * CONNECTIONS));
+    check(TIMERS_EN, "this build has no timeout tracker, so no timer fired");
+    if (!TIMERS_EN) return;
     // sampled timers kept firing at their period through the run
     for (int i = 0; i < SAMPLES; i++) begin
       int conn = i * (CONNECTIONS / SAMPLES);
