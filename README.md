@@ -80,12 +80,15 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
 | paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
-| Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
+| Jain's index within 50 RTTs, 16 connections, 8 paths into an 800 Gb/s bottleneck, 5% malformed feedback | 0.9 | 0.9362 at RTTs 5 to 10 | `make test T=system_noisy` |
+| Jain's index in every later window of 5 RTTs, one path blackholed at RTT 50 | 0.9 | 0.2498 lowest, 11 of 20 windows below | `make test T=system_noisy` |
+| bottleneck utilization, RTTs 5 to 110 | reported | 87.9% | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-All 90 unit and top-level tests pass, and the seven system tests fail as
-listed below. The system results manual defines each measurement. The
+The 90 earlier unit and top-level tests pass. The seven system tests and
+the 15 timeout tracker tests, which wait for its RTL, fail as listed below.
+The system results manual defines each measurement. The
 formal proofs of the store's forwarding slots (two configurations, one
 unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
 output merge's credits hold.
@@ -94,10 +97,10 @@ output merge's credits hold.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
+| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 14 packets still go to a blackholed path after three timer periods, and lost bytes stay in inflight. The eight `top_timer_*` tests, `system_throughput_timers` and the six `timer_wheel_*` unit tests fail for the same reason. |
 | SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
 | Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
-| Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
+| Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. Without timers the connections that sent on it stall as lost bytes fill their windows, and 106 packets go to the dead path after three timer periods. |
 | Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
 | `system_random_seed1`, `system_random_seed2`, `system_random_trim_off` | failing tests | The scoreboard reports PENDING rejects it does not expect on class 1 connections, and then grants out of the order it expects. It is not yet settled whether the model or the block is wrong. |
 | Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
