@@ -1,7 +1,6 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_throughput system_pacing system_noisy system_dead_path \
-  system_random_seed1 system_random_seed2 system_random_trim_off
+KNOWN_FAIL := system_throughput system_pacing system_noisy system_dead_path
 
 # The timeout tracker is not in this tree yet, so no timer fires, no probe
 # is sent and rtl/lcc_timer_wheel.v does not exist.
