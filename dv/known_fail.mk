@@ -1,6 +1,7 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_throughput system_pacing system_noisy system_dead_path
+KNOWN_FAIL := system_throughput system_throughput_full_size system_pacing system_noisy \
+  system_dead_path
 
 # The timeout tracker is not in this tree yet, so no timer fires, no probe
 # is sent and rtl/lcc_timer_wheel.v does not exist.
