@@ -637,55 +637,21 @@ package lcc_tb_pkg;
       return other;
     endfunction
 
-    // With `ranges_free` set, states that differ only in their time
-    // ranges count as the same, and widen() then takes the union.
-    function bit same(lcc_timer_state other, bit ranges_free = 0);
-      if (inflight_old != other.inflight_old || fire_count != other.fire_count ||
-          backoff != other.backoff || progress != other.progress ||
-          probe_next != other.probe_next || carried != other.carried ||
-          exposed != other.exposed || linked != other.linked || open_cycle != other.open_cycle ||
-          owed.size() != other.owed.size())
-        return 0;
-      foreach (owed[i]) if (owed[i].entropy != other.owed[i].entropy) return 0;
-      if (ranges_free) return 1;
-      if (boundary_low != other.boundary_low || boundary_high != other.boundary_high ||
-          boundary_old_low != other.boundary_old_low ||
-          boundary_old_high != other.boundary_old_high || due_low != other.due_low ||
-          due_high != other.due_high || node_low != other.node_low || node_high != other.node_high)
+    function bit same(lcc_timer_state other);
+      if (inflight_old != other.inflight_old || boundary_low != other.boundary_low ||
+          boundary_high != other.boundary_high || boundary_old_low != other.boundary_old_low ||
+          boundary_old_high != other.boundary_old_high || fire_count != other.fire_count ||
+          due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
+          progress != other.progress || probe_next != other.probe_next ||
+          carried != other.carried || exposed != other.exposed || linked != other.linked ||
+          node_low != other.node_low || node_high != other.node_high ||
+          open_cycle != other.open_cycle || owed.size() != other.owed.size())
         return 0;
       foreach (owed[i])
-      if (owed[i].time_low != other.owed[i].time_low || owed[i].time_high != other.owed[i].time_high)
+      if (owed[i].entropy != other.owed[i].entropy || owed[i].time_low != other.owed[i].time_low ||
+          owed[i].time_high != other.owed[i].time_high)
         return 0;
       return 1;
-    endfunction
-
-    static function void hull32(ref bit [31:0] low, ref bit [31:0] high, input bit [31:0] other_low,
-                                input bit [31:0] other_high);
-      bit [31:0] below = other_low - low;
-      bit [31:0] above = other_high - high;
-      if (below[31]) low = other_low;
-      if (!above[31]) high = other_high;
-    endfunction
-
-    static function void hull20(ref bit [19:0] low, ref bit [19:0] high, input bit [19:0] other_low,
-                                input bit [19:0] other_high);
-      bit [19:0] below = other_low - low;
-      bit [19:0] above = other_high - high;
-      if (below[19]) low = other_low;
-      if (!above[19]) high = other_high;
-    endfunction
-
-    function void widen(lcc_timer_state other);
-      hull32(boundary_low, boundary_high, other.boundary_low, other.boundary_high);
-      hull32(boundary_old_low, boundary_old_high, other.boundary_old_low, other.boundary_old_high);
-      hull20(due_low, due_high, other.due_low, other.due_high);
-      for (int node = 0; node < 2; node++)
-      hull20(node_low[node], node_high[node], other.node_low[node], other.node_high[node]);
-      foreach (owed[i]) begin
-        hull32(owed[i].time_low, owed[i].time_high, other.owed[i].time_low,
-               other.owed[i].time_high);
-        if (other.owed[i].deadline > owed[i].deadline) owed[i].deadline = other.owed[i].deadline;
-      end
     endfunction
 
     function string sprint();
@@ -779,7 +745,7 @@ package lcc_tb_pkg;
       return other;
     endfunction
 
-    function bit same(lcc_conn_state other, bit ranges_free = 0);
+    function bit same(lcc_conn_state other);
       if (active != other.active || generation != other.generation ||
           class_id != other.class_id || incarnation != other.incarnation || cwnd != other.cwnd ||
           inflight != other.inflight || ai_count != other.ai_count || srtt != other.srtt ||
@@ -788,7 +754,7 @@ package lcc_tb_pkg;
           next_release != other.next_release || pace != other.pace ||
           next_release_loose != other.next_release_loose || slot != other.slot ||
           deferred.size() != other.deferred.size() || !timer.same(
-              other.timer, ranges_free
+              other.timer
           ))
         return 0;
       foreach (deferred[i]) if (deferred[i] != other.deferred[i]) return 0;
@@ -1606,10 +1572,8 @@ package lcc_tb_pkg;
         lcc_conn_state state = item.candidates[i];
         bit duplicate = 0;
         foreach (kept[j]) begin
-          if (!duplicate && kept[j].same(state, TIMERS_EN)) begin
+          if (!duplicate && kept[j].same(state)) begin
             duplicate = 1;
-            // timer ranges merge into their union, which still holds the truth
-            kept[j].timer.widen(state.timer);
             // one state, with the counts of both orders as a range
             foreach (state.fb_counts[c]) begin
               longint unsigned low = min_u64(kept[j].fb_counts[c], state.fb_counts[c]);
