@@ -2212,9 +2212,12 @@ package lcc_tb_pkg;
           release_time = next_release;
           found = 1;
         end else begin
-          longint unsigned base = low + DECISION_LATENCY_NS;
+          longint unsigned earliest = state.next_release_loose ? low : max_u64(
+              low, decision_floor(state, high)
+          );
+          longint unsigned base = earliest + DECISION_LATENCY_NS;
           longint unsigned offset = 19'(record.release_time - base[18:0]);
-          longint unsigned decision = low + offset;
+          longint unsigned decision = earliest + offset;
           if (decision <= high && max_time32(
                   next_release, 32'(decision + DECISION_LATENCY_NS)
               ) == 32'(decision + DECISION_LATENCY_NS)) begin
@@ -2248,6 +2251,21 @@ package lcc_tb_pkg;
 
     // A probing slot has weight 0. With every weight 0 each slot not
     // probing has weight 1, or each used slot when all are probing.
+    // The pacing node of a release is due at next_release or later and is
+    // drained LEAD ns before its 16 ns slot, so the decision comes no
+    // earlier. Without this floor a head that waited in the queue for more
+    // than 2^19 ns leaves a decision window the release field cannot place.
+    function longint unsigned decision_floor(lcc_conn_state state, longint unsigned now);
+      bit [31:0] difference = state.next_release - now[31:0];
+      longint signed offset = longint'(difference);
+      longint signed floor_time;
+      if (difference[31]) offset -= longint'(1) << 32;
+      floor_time = longint'(now) + offset - longint'(lead) - 16;
+      // a next_release ahead of now says nothing the window does not
+      if (floor_time <= 0 || floor_time > longint'(now)) return 0;
+      return longint'(floor_time);
+    endfunction
+
     function bit entropy_ok(int conn, lcc_conn_state state, lcc_profile profile,
                             bit [15:0] entropy);
       int used = profile.used_paths();
