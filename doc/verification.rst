@@ -96,7 +96,9 @@ produce and removes those that an output record or a READ contradicts.
 
 Release times are checked against the model's next_release. A grant's
 release equals next_release, or equals ``T + 64`` for a decision time ``T``
-between the request's arrival and the grant's handshake. The model then
+between the request's arrival and the grant's handshake, and no earlier
+than LEAD plus 16 ns before the next_release that the grant finds, when its
+pacing node is drained at the earliest. The model then
 advances next_release bit-exactly with the connection's pace. Directed and
 random tests also require a paced grant to carry exactly next_release, as
 the Pacing lead rule states. A grant counts as paced when LEAD has its reset
