@@ -1,9 +1,10 @@
 Connection store
 ================
 
-The connection store holds the state of every connection and runs the four
-operation types on it: arrival (ENQ), release (REL), feedback (FB) and
-maintenance commands (CMD). Connections are spread over four banks by
+The connection store holds the state of every connection and runs the
+operation types on it: arrival (ENQ), release (REL), feedback (FB) and the
+maintenance operations, which are connection commands (CMD) and the scrub of
+stored times (SCRUB). Connections are spread over four banks by
 ``conn[1:0]``. Each bank has a record array, a queue array, a pacing array
 and a path array, each a ``lcc_ram_1r1w`` of NUM_CONN / 4 entries. The pool
 link array (NUM_REQ entries of next node and next length) is shared by all
@@ -27,13 +28,15 @@ feedback arithmetic units, the pool link array and the twelve field groups of
 ==================  =============  ============================================
 Module              Instance       Contents
 ==================  =============  ============================================
-lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
-                                   history and holds, insert credit checks,
-                                   bank arbitration, bank read port
+lcc_store_issue     u_issue        client queues of ENQ and REL, the held FB
+                                   record, issue history and holds, insert
+                                   credit checks, bank arbitration, bank read
+                                   port
 lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
                                    and path arrays of the four banks
-lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, refusals,
-                                   read result and the close flush walker
+lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
+                                   stages 1 and 2, refusals, read result and
+                                   the close flush walker
 lcc_store_insert    u_insert       wheel insert queue, merge of the three
                                    sources and the insert credit count
 ==================  =============  ============================================
@@ -110,9 +113,17 @@ with pending requests hands the detached list to the flush walker, which
 reads the pool link array in cycles where REL does not, one request every
 three cycles, and sends a CLOSED reject and a freed node for each.
 
-The maintenance pipeline talks to the rest of the store through an
-operation interface, so that further operation codes can be added in
-``lcc_store_maint`` alone.
+A SCRUB reads the RAM values in stage 2 as a command does and applies the
+rules of the specification (Scrub) to next_release, last_decrease and
+min_rtt, with the engine time of its issue cycle. When it changes a field it
+writes the record groups and the pacing groups at stage 2, with every other
+field as read, and it leaves the queue and path groups alone. A SCRUB that
+changes nothing writes nothing. A READ passes next_release and min_rtt
+through the same rules, at the command's time, before it returns them.
+
+Commands reach the maintenance pipeline through an operation interface. A
+SCRUB is chosen by ``lcc_store_issue``, which sees the pending SCRUB of
+every bank, and reaches the pipeline on the ``scrub_issue`` inputs.
 
 ==================  =========  ===================================================
 Port                Direction  Meaning
@@ -121,8 +132,14 @@ op_pending          out        an accepted operation waits to issue
 op_conn             out        its connection
 op_issue            in         the issue stage started it in this cycle
 \*_rd_data          in         bank array read data of all banks, taken at stage 2
-write_record        out        stage 2 writes the record and queue groups
-write_all           out        stage 2 also writes the pacing and path groups
+scrub_issue         in         the issue stage started a SCRUB in this cycle
+scrub_issue_bank    in         its bank
+scrub_issue_addr    in         its entry
+count_raised        out        a SCRUB changed a stored time (SCRUB_RAISED)
+write_record        out        stage 2 writes the record groups
+write_queue         out        stage 2 writes the queue groups
+write_pacing        out        stage 2 writes the pacing groups
+write_row           out        stage 2 writes the path group
 write_bank          out        bank of the write
 write_addr          out        entry of the write
 \*_new              out        value of each field group pushed at stage 2
@@ -134,22 +151,22 @@ walk_data           out        the walker's link data arrives, and the walker
 
 Final stages of the field groups:
 
-===============================  ====  ====  ====  ===
-Group                            FB    ENQ   REL   CMD
-===============================  ====  ====  ====  ===
-active, generation, class, inc.  2     2     2     2
-min_rtt, min_start               3     3     3     2
-srtt, ecn_fraction               5     5     5     2
-last_decrease                    7     7     7     2
-cwnd, inflight, ai_count         8     8     8     2
-state, linked flags              9     9     9     2
+===============================  ====  ====  ====  ===  =====
+Group                            FB    ENQ   REL   CMD  SCRUB
+===============================  ====  ====  ====  ===  =====
+active, generation, class, inc.  2     2     2     2    2
+min_rtt, min_start               3     3     3     2    2
+srtt, ecn_fraction               5     5     5     2    2
+last_decrease                    7     7     7     2    2
+cwnd, inflight, ai_count         8     8     8     2    2
+state, linked flags              9     9     9     2    2
 head, head length                      2     8     2
 tail                                   2     8     2
 pending                                2     8     2
-pace                             18          3     2
-next_release                     9           9     2
+pace                             18          3     2    2
+next_release                     9           9     2    2
 path slots                       4                 2
-===============================  ====  ====  ====  ===
+===============================  ====  ====  ====  ===  =====
 
 Issue holds
 -----------
@@ -166,6 +183,7 @@ ENQ                REL                  1 to 6 (pending, head, tail)
 REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
 CMD                any                  1 to 19 (all fields read from the RAM)
+SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
@@ -181,31 +199,59 @@ when the profile selection changed meanwhile, and the unit tests measure at
 most 84. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
 so both stay within the 100 cycles of the specification.
 
+A waiting SCRUB holds no other operation. The scrub walker
+(``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
+``s_scrub_valid`` with its entry on ``s_scrub_addr``, and takes it back
+after 64 cycles if it has not issued, so the walker never stalls on a busy
+connection, which it visits again one pass later.
+
 FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
-a command of its connection that has waited 64 cycles. Records of other
-connections issue past a held record, but two held records fill the
-feedback queue and lower ``s_fb_ready`` until the command starts.
+a command of its connection that has waited 64 cycles. A held record keeps
+``s_fb_ready`` low, so the records behind it wait at the port until the
+command starts.
 
 Issue and credits
 -----------------
 
-ENQ and REL have a four-entry queue per bank. A REL held at the head of its
-queue moves to the back when another REL waits behind it, so a REL held
-behind feedback of its connection for up to 15 cycles does not stop the
-releases of other connections in its bank. ENQ keeps its order, since the
-requests of one connection are queued in arrival order. FB has a two-entry
-queue for all banks and also issues straight from ``s_fb`` when its bank is
-free.
-``s_fb_ready`` is low while two feedback records wait. FB takes its bank
-ahead of grant work, because a feedback record arrives in nearly every cycle
-at full load and any cycle it loses adds to the wait of every record behind
-it. Grant work that has lost its bank to FB eight times without issuing there
-gets the bank for one cycle, so feedback to one bank cannot starve it. REL
-and ENQ alternate the first choice of the remaining banks and rotate over
-banks. CMD takes a bank no other client takes and, after 15 cycles in which it
-could issue or once it has waited 64 cycles, takes its bank from every other
-client.
+ENQ and REL have an eight-entry queue per bank, so that each usually has
+work in more than one bank and can turn to another bank when it loses one.
+A REL held at the head of its queue moves to the back when another REL waits
+behind it, so a REL held behind feedback of its connection for up to 15
+cycles does not stop the releases of other connections in its bank. ENQ
+keeps its order, since the requests of one connection are queued in arrival
+order. FB issues straight from ``s_fb``. A record that does not issue is
+held in a one-entry register, and ``s_fb_ready`` stays low until it issues.
+
+FB and grant work alternate priority on a bank. Grant work needs a bank when
+taking that bank away would issue fewer ENQ and REL operations in the cycle,
+so a bank that grant work could replace by another is never a conflict. When
+the FB record wants a bank that grant work needs, the side that lost the last
+conflict on that bank wins it. A record that has given up its bank once does
+not give it up again, and issues in the next cycle unless a command takes the
+bank. REL and ENQ alternate the first choice of the banks FB leaves, rotate
+over banks, and the first one leaves the other its only free bank whenever it
+has another. CMD takes a bank no other client takes and, after 15 cycles in
+which it could issue or once it has waited 64 cycles, takes its bank from
+every other client.
+
+==================  ===================================================
+Side                Longest wait for the other side on one bank
+==================  ===================================================
+FB                  1 cycle for each record
+grant work          1 cycle between two cycles in which it has the bank
+==================  ===================================================
+
+Under feedback that targets one bank in every cycle, grant work therefore
+still gets that bank in every other cycle, and FB then takes at most one
+record every two cycles on it.
+
+The maintenance pipeline starts at most one operation a cycle, and a command
+that can issue goes first. A SCRUB takes a bank that no other client takes.
+Once ``s_scrub_urgent`` shows that it has waited 32 cycles, and no command
+can issue, it takes its bank from every other client. The walker offers one
+SCRUB every 16 cycles, so the scrub uses at most one cycle in 64 of each
+bank.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
@@ -219,15 +265,18 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only behind older records, for a bank yielded to grant work
-or to a command, for a profile change, or behind a command of its connection
-that has waited 64 cycles. In the last case the latency grows by the cycles
-the record spends held, and this is the only case in which the store checker
-allows more than 11 cycles from ``s_fb`` to the window update. Since FB issues one record a
-cycle, a wait once incurred stays with the records behind it until the input
-pauses, and the two-entry queue, whose fill lowers ``s_fb_ready``, caps it.
-The system throughput test, with a record offered in every cycle, measures
-at most 10 cycles from the handshake.
+waits at issue only for a bank given to grant work, to a command or to a
+SCRUB, for a profile change, or behind a command of its connection that has
+waited 64 cycles. In the last case the latency grows by the cycles the record
+spends held, and this is the only case in which the store checker allows more
+than 11 cycles from ``s_fb`` to the window update.
+
+A record issues at most 3 cycles after the cycle in which it would issue
+with no waiting. The record ahead of it can keep FB for two cycles by giving
+up its bank once and then issuing from the held register, and the record
+itself gives up its bank once at most. The latency from the handshake is
+therefore at most 12 cycles outside the exceptions above. The system
+throughput test, with a record offered in every cycle, measures at most 12.
 
 Reset
 -----

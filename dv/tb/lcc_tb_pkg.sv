@@ -118,6 +118,13 @@ package lcc_tb_pkg;
   localparam int HORIZON_RESET = 500000;
   localparam int LEAD_RESET = 256;
 
+  // engine time step credit and the scrub's issue interval
+  localparam longint unsigned STEP_CREDIT_MAX = 64'h2_0000;
+  localparam longint unsigned STEP_CREDIT_RATE = 8;
+  localparam int SCRUB_INTERVAL = 16;
+  // cycles from a counted event to its counter in the CSR block
+  localparam int COUNTER_LAG_CYCLES = 4;
+
   // A feedback event and a release of one connection are ordered freely
   // within this many cycles of the feedback handshake.
   localparam int FB_ORDER_CYCLES = 12;
@@ -690,9 +697,11 @@ package lcc_tb_pkg;
     bit              [21:0] ai_count;
     bit              [23:0] srtt;
     bit              [19:0] min_rtt;
-    bit              [15:0] min_start;
+    // untruncated, in units of 1,024 ns
+    longint                 min_start;
     bit              [15:0] ecn_fraction;
-    bit              [23:0] last_decrease;
+    // untruncated, ns
+    longint                 last_decrease;
     bit              [31:0] next_release;
     bit              [31:0] pace;
     bit              [15:0] slot               [16];
@@ -1174,16 +1183,16 @@ package lcc_tb_pkg;
       bit [21:0] cwnd_pre;
       bit [23:0] srtt_new;
       bit [19:0] min_rtt_new;
-      bit [15:0] min_start_new;
+      longint min_start_new;
       bit [15:0] ecn_new;
       bit [21:0] cwnd_new;
       bit [21:0] ai_new;
-      bit [23:0] last_decrease_new;
+      longint last_decrease_new;
       bit [21:0] credit;
       longint unsigned excess, x_d, x_e, x, e, p, a;
       bit eligible;
       bit marked;
-      bit [15:0] window_now;
+      longint window_now;
       bit [15:0] slot_value;
       int slot_index;
       bit [3:0] score, epoch, trim;
@@ -1213,8 +1222,8 @@ package lcc_tb_pkg;
         if (event_item.sample < rtt_floor(profile)) begin
           state.fb_counts[COUNT_RTT_FLOOR-13]++;
         end else begin
-          window_now = event_item.event_time[25:10];
-          if (state.min_rtt == 0 || 16'(window_now - state.min_start) >= profile.min_window) begin
+          window_now = longint'(event_item.event_time >> 10);
+          if (state.min_rtt == 0 || window_now - state.min_start >= longint'(profile.min_window)) begin
             min_rtt_new   = r;
             min_start_new = window_now;
           end else if (r < state.min_rtt) begin
@@ -1252,7 +1261,7 @@ package lcc_tb_pkg;
       else if (marked) x = min_u64(profile.md_max, x_d + x_e);
       else x = min_u64(profile.md_max, x_d);
       eligible = srtt_pre == 0 ||
-          24'(event_item.event_time[23:0] - state.last_decrease) >= (srtt_pre >> 4);
+          longint'(event_item.event_time) - state.last_decrease >= longint'(srtt_pre >> 4);
       if (bucket == 2) begin
         state.timer.counts[COUNTER_FB_WRITTEN_OFF-COUNTER_TIMEOUT]++;
         credit = 0;
@@ -1268,7 +1277,7 @@ package lcc_tb_pkg;
         longint unsigned cut = (longint'(cwnd_pre) * (256 - x)) >> 8;
         cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
         ai_new = 0;
-        last_decrease_new = event_item.event_time[23:0];
+        last_decrease_new = longint'(event_item.event_time);
       end else if (is_ack && !marked && x == 0 &&
                    (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
         a = longint'(state.ai_count) + credit;
@@ -1362,7 +1371,7 @@ package lcc_tb_pkg;
       state.min_rtt = 0;
       state.min_start = 0;
       state.ecn_fraction = 0;
-      state.last_decrease = command_time[23:0] - 24'h80_0000;
+      state.last_decrease = longint'(command_time) - (longint'(1) << 23);
       state.next_release = command_time[31:0];
       state.pace = profile.pace_min;
       foreach (state.slot[i]) state.slot[i] = 16'(profile.score_init);
@@ -1403,27 +1412,30 @@ package lcc_tb_pkg;
   endclass
 
   class lcc_conn_entry;
-    lcc_conn_state   candidates             [$];
-    lcc_expected     queue                  [$];
-    lcc_expected     immediate              [$];
-    bit              closing;
-    int              close_cycle;
-    int              command_cycle;
-    int              command_done_cycle;
-    bit              loose;
-    int              last_feedback_cycle;
-    longint unsigned last_feedback_time;
-    longint unsigned last_release_time;
-    longint unsigned last_release_handshake;
-    bit              has_release;
-    lcc_history_item history                [$];
+    lcc_conn_state    candidates             [$];
+    lcc_expected      queue                  [$];
+    lcc_expected      immediate              [$];
+    // arrival rejects seen whose request is one of several queued ones
+    lcc_output_record unplaced               [$];
+    bit               closing;
+    int               close_cycle;
+    int               command_cycle;
+    int               command_done_cycle;
+    bit               loose;
+    int               last_feedback_cycle;
+    longint unsigned  last_feedback_time;
+    longint unsigned  last_release_time;
+    longint unsigned  last_release_handshake;
+    bit               has_release;
+    lcc_history_item  history                [$];
     // states without the running command while its window is open
-    lcc_history_item command_item;
-    lcc_conn_state   command_pre            [$];
+    lcc_history_item  command_item;
+    lcc_conn_state    command_pre            [$];
     // states a READ may show besides the current ones
-    bit              read_open;
-    int              read_cycle;
-    lcc_conn_state   read_alternatives      [$];
+    bit               read_open;
+    int               read_cycle;
+    longint unsigned  read_time;
+    lcc_conn_state    read_alternatives      [$];
   endclass
 
   function automatic void copy_states(lcc_conn_state from[$], output lcc_conn_state to[$]);
@@ -1515,6 +1527,8 @@ package lcc_tb_pkg;
         count_low[i]  = 0;
         count_high[i] = 0;
       end
+      count_high[COUNT_SCRUB_RAISED] = 1;
+      count_high[COUNT_SCRUB_SKIPPED] = 1;
       command_busy = 1'b0;
       command_immediate = 1'b0;
       init_done = 1'b0;
@@ -1653,8 +1667,14 @@ package lcc_tb_pkg;
     endfunction
 
     // per-cycle housekeeping
-    function void tick(bit time_backward, bit output_stalled);
+    function void tick(bit time_backward, bit time_limited, bit output_stalled);
       if (time_backward) count(COUNT_TIME_BACKWARD);
+      if (time_limited) count(COUNT_TIME_STEP_LIMITED);
+      // at most one SCRUB becomes pending every 16 cycles
+      if (cycle % SCRUB_INTERVAL == 0) begin
+        count_high[COUNT_SCRUB_RAISED]++;
+        count_high[COUNT_SCRUB_SKIPPED]++;
+      end
       if (output_stalled) begin
         stall_cycles++;
         stalled_ever = 1'b1;
@@ -1753,7 +1773,7 @@ package lcc_tb_pkg;
             mask[REJECT_OVERSIZE] = 1;
             continue;
           end
-          pending_high = item.queue.size() >= profiles[p].pending_limit;
+          pending_high = queued_count(item) >= profiles[p].pending_limit;
           // releases the output has not shown yet may have emptied the queue
           pending_low  = pending_high && !exact_pending(item, profiles[p]);
           if (pending_high) mask[REJECT_PENDING] = 1;
@@ -1767,7 +1787,7 @@ package lcc_tb_pkg;
       end
       expected.reject_mask = mask;
       expected.may_queue   = 1;
-      if (item.queue.size() == 0) begin
+      if (queued_count(item) == 0) begin
         defer_recent_feedback(item);
         foreach (item.candidates[i])
         if (item.candidates[i].release_lower < request.engine_time)
@@ -1904,9 +1924,12 @@ package lcc_tb_pkg;
           end
           if (state.deferred.size() == 0) begin
             lcc_conn_state parts[$];
-            apply_split(state.copy(), use_item, parts);
+            lcc_timer_model::split_for_echo(state.copy(), use_item.feedback.echo, parts);
             foreach (parts[k]) begin
-              check_bounds(parts[k], profiles[p], "feedback");
+              // a dropped event leaves cwnd and pace as stored, which the bounds
+              // of a newer profile need not contain
+              if (lcc_ref_model::apply_feedback(parts[k], use_item))
+                check_bounds(parts[k], profiles[p], "feedback");
               next.push_back(parts[k]);
             end
           end
@@ -1958,6 +1981,7 @@ package lcc_tb_pkg;
           match_immediate(item, record);
           REJECT_WINDOW: release_head(item, record);
           REJECT_CLOSED: begin
+            drop_unplaced_heads(item, record.length);
             if (item.queue.size() != 0 && item.closing && item.queue[0].may_queue &&
                 item.queue[0].request.length == record.length)
               pop_queue(item);
@@ -2000,12 +2024,16 @@ package lcc_tb_pkg;
       error($sformatf("no request expects %s", record.sprint()));
     endfunction
 
-    // Rejects decided in the queue at arrival leave in request order, so the
-    // oldest request that allows the record is the one it answers, and every
-    // older request still waiting in the queue was not rejected at arrival.
+    // Rejects decided in the queue at arrival leave in request order, so
+    // every request older than the one a record answers and still waiting
+    // in the queue was queued. When the oldest request that allows the
+    // record is a definite reject, the record answers it. When several
+    // queued requests allow it, the record stays unplaced until the grants
+    // or later rejects leave only as many of them as records.
     function void match_arrival(lcc_conn_entry item, lcc_output_record record);
       int immediate_index = -1;
       int queue_index = -1;
+      int queue_matches = 0;
       int unsigned answered_id;
       foreach (item.immediate[i]) begin
         if (immediate_index < 0 && item.immediate[i].reject_mask[record.reason] &&
@@ -2013,25 +2041,29 @@ package lcc_tb_pkg;
           immediate_index = i;
       end
       foreach (item.queue[i]) begin
-        if (queue_index < 0 && item.queue[i].reject_mask[record.reason] &&
-            item.queue[i].request.length == record.length)
-          queue_index = i;
+        if (item.queue[i].reject_mask[record.reason] &&
+            item.queue[i].request.length == record.length) begin
+          if (queue_index < 0) queue_index = i;
+          queue_matches++;
+        end
       end
       if (immediate_index < 0 && queue_index < 0) begin
         error($sformatf("no request expects %s", record.sprint()));
         return;
       end
+      outstanding_count--;
       if (queue_index < 0 || (immediate_index >= 0 && item.immediate[immediate_index].request.id <
                                                        item.queue[queue_index].request.id)) begin
         answered_id = item.immediate[immediate_index].request.id;
         item.immediate.delete(immediate_index);
       end else begin
         answered_id = item.queue[queue_index].request.id;
-        item.queue.delete(queue_index);
+        item.unplaced.push_back(record);
+        if (queue_matches > 1) answered_id = item.queue[queue_index].request.id - 1;
+        place_rejects(item);
       end
-      outstanding_count--;
       foreach (item.queue[i])
-      if (item.queue[i].request.id < answered_id)
+      if (item.queue[i].request.id < answered_id && !unplaced_allows(item, item.queue[i]))
         item.queue[i].reject_mask = item.queue[i].reject_mask & ~ARRIVAL_REJECTS;
       foreach (item.immediate[i]) begin
         lcc_expected older = item.immediate[i];
@@ -2041,6 +2073,69 @@ package lcc_tb_pkg;
                 "%s leaves before the reject of earlier %s", record.sprint(), older.request.sprint()
                 ));
       end
+    endfunction
+
+    function bit unplaced_allows(lcc_conn_entry item, lcc_expected expected);
+      foreach (item.unplaced[k])
+      if (expected.reject_mask[item.unplaced[k].reason] &&
+          expected.request.length == item.unplaced[k].length)
+        return 1;
+      return 0;
+    endfunction
+
+    // An unplaced reject answers its queued requests once no more of them
+    // are left than such rejects.
+    function void place_rejects(lcc_conn_entry item);
+      for (int k = 0; k < item.unplaced.size();) begin
+        lcc_output_record record = item.unplaced[k];
+        int records = 0;
+        int requests = 0;
+        foreach (item.unplaced[j])
+        if (item.unplaced[j].reason == record.reason && item.unplaced[j].length == record.length)
+          records++;
+        foreach (item.queue[i])
+        if (item.queue[i].reject_mask[record.reason] && item.queue[i].request.length == record.length)
+          requests++;
+        if (requests > records) begin
+          k++;
+          continue;
+        end
+        if (requests < records)
+          error($sformatf(
+                "%0d requests left for %0d rejects like %s", requests, records, record.sprint()));
+        for (int i = item.queue.size() - 1; i >= 0; i--)
+        if (item.queue[i].reject_mask[record.reason] && item.queue[i].request.length == record.length)
+          item.queue.delete(i);
+        for (int j = item.unplaced.size() - 1; j >= 0; j--)
+        if (item.unplaced[j].reason == record.reason && item.unplaced[j].length == record.length)
+          item.unplaced.delete(j);
+        k = 0;
+      end
+    endfunction
+
+    // A queued request that allows an unplaced reject and is passed over by
+    // a later answer of its connection is the one that reject answered.
+    function bit take_unplaced(lcc_conn_entry item, lcc_expected expected);
+      foreach (item.unplaced[k]) begin
+        if (expected.reject_mask[item.unplaced[k].reason] &&
+            expected.request.length == item.unplaced[k].length) begin
+          item.unplaced.delete(k);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Queued requests ahead of an answer of another length that unplaced
+    // rejects answered.
+    function void drop_unplaced_heads(lcc_conn_entry item, int length);
+      while (item.queue.size() != 0 && item.queue[0].request.length != length &&
+             take_unplaced(item, item.queue[0])) void'(item.queue.pop_front());
+    endfunction
+
+    // requests the connection holds, without those unplaced rejects answered
+    function int queued_count(lcc_conn_entry item);
+      return item.queue.size() - item.unplaced.size();
     endfunction
 
     // A grant or WINDOW reject answers the head of the connection's queue.
@@ -2056,6 +2151,7 @@ package lcc_tb_pkg;
       while (item.queue.size() != 0 && item.queue[0].reject_mask != 0 &&
              item.queue[0].request.length != record.length) begin
         lcc_expected moved = item.queue.pop_front();
+        if (take_unplaced(item, moved)) continue;
         moved.may_queue = 0;
         item.immediate.push_back(moved);
       end
@@ -2071,6 +2167,7 @@ package lcc_tb_pkg;
       end
       if (!head.may_queue) error($sformatf("%s for a request rejected at once", record.sprint()));
       pop_queue(item);
+      place_rejects(item);
       if (item.loose) return;
       trim_history(item);
       timer_branch(item, record.conn);
@@ -2122,6 +2219,8 @@ package lcc_tb_pkg;
           if (try_release(trial, profiles[p], record, head, why)) begin
             lcc_conn_state parts[$];
             if (!trial_late) all_late = 0;
+            // feedback held behind this release may follow later ones too
+            if (trial.deferred.size() != 0) next.push_back(trial.copy());
             apply_deferred(trial, parts);
             foreach (parts[k]) next.push_back(parts[k]);
           end else begin
@@ -2212,18 +2311,22 @@ package lcc_tb_pkg;
           release_time = next_release;
           found = 1;
         end else begin
-          longint unsigned earliest = state.next_release_loose ? low : max_u64(
-              low, decision_floor(state, high)
-          );
-          longint unsigned base = earliest + DECISION_LATENCY_NS;
+          longint unsigned base = low + DECISION_LATENCY_NS;
           longint unsigned offset = 19'(record.release_time - base[18:0]);
-          longint unsigned decision = earliest + offset;
-          if (decision <= high && max_time32(
-                  next_release, 32'(decision + DECISION_LATENCY_NS)
-              ) == 32'(decision + DECISION_LATENCY_NS)) begin
-            release_time = 32'(decision + DECISION_LATENCY_NS);
-            found = 1;
-            state.release_lower = decision;
+          // a window longer than the field's range holds one decision time
+          // every 2^19 ns, and the earliest one past next_release is taken
+          for (
+              longint unsigned decision = low + offset;
+              !found && decision <= high;
+              decision += longint'(1) << RELEASE_FIELD_WIDTH
+          ) begin
+            if (max_time32(
+                    next_release, 32'(decision + DECISION_LATENCY_NS)
+                ) == 32'(decision + DECISION_LATENCY_NS)) begin
+              release_time = 32'(decision + DECISION_LATENCY_NS);
+              found = 1;
+              state.release_lower = decision;
+            end
           end
         end
         if (!found) begin
@@ -2251,21 +2354,6 @@ package lcc_tb_pkg;
 
     // A probing slot has weight 0. With every weight 0 each slot not
     // probing has weight 1, or each used slot when all are probing.
-    // The pacing node of a release is due at next_release or later and is
-    // drained LEAD ns before its 16 ns slot, so the decision comes no
-    // earlier. Without this floor a head that waited in the queue for more
-    // than 2^19 ns leaves a decision window the release field cannot place.
-    function longint unsigned decision_floor(lcc_conn_state state, longint unsigned now);
-      bit [31:0] difference = state.next_release - now[31:0];
-      longint signed offset = longint'(difference);
-      longint signed floor_time;
-      if (difference[31]) offset -= longint'(1) << 32;
-      floor_time = longint'(now) + offset - longint'(lead) - 16;
-      // a next_release ahead of now says nothing the window does not
-      if (floor_time <= 0 || floor_time > longint'(now)) return 0;
-      return longint'(floor_time);
-    endfunction
-
     function bit entropy_ok(int conn, lcc_conn_state state, lcc_profile profile,
                             bit [15:0] entropy);
       int used = profile.used_paths();
@@ -2586,6 +2674,42 @@ package lcc_tb_pkg;
         foreach (others[i]) item.candidates.push_back(others[i]);
         prune_duplicates(item);
       end
+      foreach (entries[conn]) begin
+        lcc_conn_entry item = entries[conn];
+        if (item.candidates.size() != 0 && item.candidates[0].class_id == class_id)
+          reconsider_arrivals(item, previous_profile[class_id], candidate);
+      end
+    endfunction
+
+    // Requests whose handshake shortly precedes the write response may be
+    // checked on arrival with the new profile instead of the old one.
+    function void reconsider_arrivals(lcc_conn_entry item, lcc_profile old_profile,
+                                      lcc_profile new_profile);
+      bit [15:0] queue_decided = (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
+      lcc_expected kept[$];
+      foreach (item.queue[i]) begin
+        lcc_expected expected = item.queue[i];
+        if (cycle - expected.request.cycle > APPLY_WINDOW_CYCLES) continue;
+        if (expected.request.length > new_profile.cwnd_min)
+          expected.reject_mask[REJECT_OVERSIZE] = 1;
+        else if (new_profile.pending_limit < old_profile.pending_limit)
+          expected.reject_mask[REJECT_PENDING] = 1;
+      end
+      foreach (item.immediate[i]) begin
+        lcc_expected expected = item.immediate[i];
+        int position = 0;
+        foreach (item.queue[j]) if (item.queue[j].request.id < expected.request.id) position++;
+        if (cycle - expected.request.cycle <= APPLY_WINDOW_CYCLES && expected.reject_mask != 0 &&
+            (expected.reject_mask & ~queue_decided) == 0 &&
+            expected.request.length <= new_profile.cwnd_min &&
+            position < new_profile.pending_limit) begin
+          expected.may_queue = 1;
+          item.queue.insert(position, expected);
+        end else begin
+          kept.push_back(expected);
+        end
+      end
+      item.immediate = kept;
     endfunction
 
     // The effect of an OPEN or CLOSE on each state.
@@ -2642,6 +2766,7 @@ package lcc_tb_pkg;
         // the READ may come before feedback that follows its write
         item.read_open  = 1;
         item.read_cycle = cycle;
+        item.read_time  = engine_time;
         item.read_alternatives.delete();
         // and before a fire that the model applies while it runs
         if (TIMERS_EN)
@@ -2817,11 +2942,18 @@ package lcc_tb_pkg;
       prune_duplicates(item);
     endfunction
 
+    // A READ shows min_rtt 0 once its window started 2^15 units before it.
+    function bit [19:0] read_min_rtt(lcc_conn_state state, longint unsigned read_time);
+      if (state.min_rtt != 0 && longint'(read_time >> 10) - state.min_start >= (longint'(1) << 15))
+        return 0;
+      return state.min_rtt;
+    endfunction
+
     function string record_difference(int conn, lcc_conn_entry item, lcc_conn_state state,
                                       lcc_conn_record record);
       lcc_profile profiles[$];
       lcc_profile profile = active_profile[state.class_id];
-      int pending = item.queue.size();
+      int pending = queued_count(item);
       bit bounded_match = 0;
       bit [1:0] state_low, state_high;
       if (record.active() != state.active) return "active";
@@ -2857,7 +2989,7 @@ package lcc_tb_pkg;
         return "pace";
       end
       if (record.inflight() != state.inflight) return "inflight";
-      if (record.min_rtt() != state.min_rtt) return "min_rtt";
+      if (record.min_rtt() != read_min_rtt(state, item.read_time)) return "min_rtt";
       if (record.data[4][31:20] != 0) return "CONN_DATA4 upper bits";
       if (record.ecn_fraction() != state.ecn_fraction) return "ecn_fraction";
       if (record.ai_count_low() != state.ai_count[15:0]) return "ai_count";
@@ -2923,10 +3055,22 @@ package lcc_tb_pkg;
         error($sformatf("counter %0d reads %0d, model %0d to %0d", index, value, low, high));
     endfunction
 
+    // A counter that can count in every cycle of its own read: the value
+    // read lies between the count a few cycles before the read started
+    // and the count now.
+    function void compare_running_counter(int index, bit [31:0] value, longint unsigned earlier);
+      longint unsigned low = earlier > COUNTER_LAG_CYCLES ? earlier - COUNTER_LAG_CYCLES : 0;
+      longint unsigned high = count_high[index];
+      if (low > 64'hFFFF_FFFF) low = 64'hFFFF_FFFF;
+      if (high > 64'hFFFF_FFFF) high = 64'hFFFF_FFFF;
+      if (value < low || value > high)
+        error($sformatf("counter %0d reads %0d, model %0d to %0d", index, value, low, high));
+    endfunction
+
     // A counter the test clears: forget what the candidates charged.
     function void forget_counter(int index);
       count_low[index]  = 0;
-      count_high[index] = 0;
+      count_high[index] = (index == COUNT_SCRUB_RAISED || index == COUNT_SCRUB_SKIPPED) ? 1 : 0;
       if (index >= COUNT_FB_INACTIVE && index <= COUNT_RTT_OUTLIER)
         foreach (entries[conn])
         foreach (entries[conn].candidates[i]) begin
@@ -2943,7 +3087,8 @@ package lcc_tb_pkg;
 
     function void final_checks();
       foreach (entries[conn]) begin
-        if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0)
+        if (entries[conn].queue.size() != 0 || entries[conn].immediate.size() != 0 ||
+            entries[conn].unplaced.size() != 0)
           error($sformatf(
                 "conn %0d: %0d queued and %0d immediate answers missing",
                 conn,
@@ -3056,6 +3201,10 @@ package lcc_tb_pkg;
     longint unsigned            engine_time;
     longint unsigned            engine_time_before;
     int unsigned                time_backward_cycles;
+    // step credit of engine time, and whether the bound applies yet
+    longint unsigned            step_credit;
+    bit                         time_bounded;
+    bit                         time_limited;
 
     // stimulus queues and knobs
     lcc_request                 request_queue        [$];
@@ -3295,8 +3444,10 @@ package lcc_tb_pkg;
     task check_counters();
       bit [31:0] value;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
+        longint unsigned earlier = scoreboard.count_low[i];
         read_counter(i, value);
-        scoreboard.compare_counter(i, value);
+        if (i == COUNT_TIME_STEP_LIMITED) scoreboard.compare_running_counter(i, value, earlier);
+        else scoreboard.compare_counter(i, value);
       end
     endtask
 
@@ -3318,14 +3469,28 @@ package lcc_tb_pkg;
       bit feedback_handshake;
       bit output_handshake;
       cycle++;
-      scoreboard.cycle   = cycle;
+      scoreboard.cycle = cycle;
       engine_time_before = engine_time;
+      time_limited = 1'b0;
       if (clock_vif.rst) begin
         engine_time = 0;
+        step_credit = STEP_CREDIT_MAX;
+        time_bounded = 1'b0;
         time_backward_cycles = 0;
       end else begin
-        if (clock_vif.time_ns < engine_time) time_backward_cycles++;
-        engine_time = max_u64(engine_time, clock_vif.time_ns);
+        if (fb_vif.tready) time_bounded = 1'b1;
+        if (clock_vif.time_ns < engine_time) begin
+          time_backward_cycles++;
+          step_credit = min_u64(STEP_CREDIT_MAX, step_credit + STEP_CREDIT_RATE);
+        end else if (!time_bounded) begin
+          engine_time = clock_vif.time_ns;
+        end else begin
+          longint unsigned step = clock_vif.time_ns - engine_time;
+          longint unsigned advance = min_u64(step, step_credit);
+          time_limited = advance < step;
+          engine_time += advance;
+          step_credit = min_u64(STEP_CREDIT_MAX, step_credit - advance + STEP_CREDIT_RATE);
+        end
       end
       scoreboard.engine_time = engine_time;
       if (clock_vif.rst) return;
@@ -3369,7 +3534,7 @@ package lcc_tb_pkg;
       observe_axil();
       if (clock_vif.probe_valid === 1'b1)
         foreach (observers[i]) observers[i].on_window_final(cycle, clock_vif.probe_sequence);
-      scoreboard.tick(clock_vif.time_ns < engine_time_before,
+      scoreboard.tick(clock_vif.time_ns < engine_time_before, time_limited,
                       txgnt_vif.tvalid && !txgnt_vif.tready);
       foreach (observers[i]) observers[i].on_cycle(cycle);
 
