@@ -76,9 +76,9 @@ package lcc_tb_pkg;
   localparam bit MP_EN = `LCC_MP_EN;
   localparam bit TRIM_EN = `LCC_TRIM_EN;
 
-  // The timeout tracker adds four counters after APPLY_REFUSED. A build
-  // without it has 23 and runs with the timer model switched off.
-  localparam bit TIMERS_EN = NUM_COUNTERS > 23;
+  // The timeout tracker adds the RTO and RTO_MAX profile words. A build
+  // without them runs with the timer model switched off.
+  localparam bit TIMERS_EN = PROFILE_WORDS > 14;
   localparam int COUNTER_TIMEOUT = 23;
   localparam int COUNTER_PATH_TIMEOUT = 24;
   localparam int COUNTER_PROBE = 25;
