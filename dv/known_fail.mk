@@ -3,3 +3,4 @@
 KNOWN_FAIL := system_noisy system_dead_path system_random_seed2 system_random_trim_off \
   top_apply_latency top_random_classes_seed1 top_random_classes_seed2 \
   top_idle_stored_times top_forward_step_traffic
+

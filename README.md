@@ -85,7 +85,9 @@ packages none of these.
 | feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 28, test stopped at the first event above 12 | `make test T=top_apply_latency` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
-| Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
+| Jain's index within 50 RTTs, 16 connections, 8 paths into an 800 Gb/s bottleneck, 5% malformed feedback | 0.9 | 0.9362 at RTTs 5 to 10 | `make test T=system_noisy` |
+| Jain's index in every later window of 5 RTTs, one path blackholed at RTT 50 | 0.9 | 0.2498 lowest, 11 of 20 windows below | `make test T=system_noisy` |
+| bottleneck utilization, RTTs 5 to 110 | reported | 87.9% | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
@@ -100,10 +102,10 @@ output merge's credits hold.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
+| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 14 packets still go to a blackholed path after three timer periods, and lost bytes stay in inflight. The eight `top_timer_*` tests, `system_throughput_timers` and the six `timer_wheel_*` unit tests fail for the same reason. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
-| Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
+| Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. Without timers the connections that sent on it stall as lost bytes fill their windows, and 106 packets go to the dead path after three timer periods. |
 | Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
 | Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. In `system_random_trim_off` connection 470 is closed at cycle 4932 and opened at cycle 5006, and a request of 6,261 bytes with its handshake at cycle 4981, 25 cycles before the OPEN write, is granted at cycle 5081. Both tests passed before the store changes merged from main. |
 | `top_random_seed1`, `top_random_seed2`, `top_random_trim_off`, `system_random_seed2`, `system_random_trim_off` | failing tests | 15, 4, 6,937 and 152 scoreboard errors (release fields the model does not expect, grants out of order, PENDING rejects), and in `top_random_trim_off` a feedback event 32 cycles from `s_fb` to its window update. The same errors appear with the store's issue arbitration of four-entry queues and feedback first, so they do not come from the bank arbitration. Not yet diagnosed. |
