@@ -40,14 +40,16 @@ by one at most. Since a link read takes three cycles before the next read of
 the same sub-list can be issued, four sub-lists let the drain release one
 node a cycle from one slot.
 
-Slots are filled from two sides with separate arrays. The direct side takes
-inserts from the port, and the engine side takes the nodes moved by the
+Fine slots are filled from two sides with separate arrays. The direct side
+takes inserts from the port, and the engine side takes the nodes moved by the
 cascade and by the rescan. A fine slot therefore has up to eight sub-lists,
-four direct and four from the engine, and so has a coarse slot, four direct
-and four from the rescan. An occupancy bit per slot and side marks the head
-table entries that are in use. No RAM content needs clearing after reset,
-because every entry that is read is qualified by an occupancy bit, a list
-head or a lane register, all of which are reset.
+four direct and four from the engine. A coarse slot has one head table entry
+of four sub-lists, shared by inserts and by rescan placements. An insert
+always has the coarse head table, and a rescan placement waits for a cycle
+in which no insert uses it. An occupancy bit per head table entry marks the
+entries that are in use. No RAM content needs clearing after reset, because
+every entry that is read is qualified by an occupancy bit, a list head or a
+lane register, all of which are reset.
 
 Inserts
 -------
@@ -107,6 +109,12 @@ by the insert rules, one node a cycle. The cascade slot then moves on by one
 slot, or, when the drain slot has reached it, straight to the next occupied
 coarse slot, never beyond the delayed first future slot.
 
+Cascaded and rescanned nodes wait for placement in separate queues of eight.
+A cascaded node always goes to the fine wheel and has the engine's fine side
+first. A rescanned node bound for the coarse wheel or the overflow list uses
+other arrays, so it is placed in the same cycle as a cascaded node and never
+holds one up.
+
 A coarse slot may start its cascade three coarse slot times before the drain
 slot reaches it, which is 49.152 us or 22,341 cycles of 2.2 ns. The worst
 case is every node in one coarse slot. The cascade then takes at most 16,384
@@ -120,14 +128,31 @@ stays within 16,384 node cycles.
 Overflow
 --------
 
-The overflow list holds nodes more than one coarse turn ahead, with their
-full 60-bit slot. It is kept as four sub-lists filled in rotation. A rescan
-takes the whole list and sorts every node again by the insert rules, one node
-a cycle, when the earliest overflow node comes within 2,048 coarse slots of
-the cascade slot or is already due. Nodes still beyond the coarse wheel go
-back on a new overflow list. A rescan thus runs at most once per half coarse
-turn in steady operation and has 33.5 ms to finish, which it does in a few
-tens of microseconds.
+The overflow list holds nodes more than one coarse turn ahead. It is kept as
+four sub-lists filled in rotation, and its links share one array with the
+coarse slot lists. A rescan takes the whole list and sorts every node again
+by the insert rules, one node a cycle, when the earliest overflow node comes
+within 2,048 coarse slots of the cascade slot or is already due. Nodes still
+beyond the coarse wheel go back on a new overflow list. A rescan thus runs at
+most once per half coarse turn in steady operation and has 33.5 ms to finish.
+
+A link keeps the low 32 bits of its node's fine slot. The cascade takes the
+upper bits from the cascade slot, and the rescan from the earliest coarse
+slot of the list, which is kept in full and which no node of the list
+precedes. An insert time lies within 2^31 ns of the present, so the nodes of
+one list span less than 2^28 fine slots in steady operation, far inside the
+2^32 that the link can tell apart.
+
+Cascade link reads come before rescan link reads. A rescan placement to the
+coarse wheel or back to the overflow list waits while an insert to either is
+in the same pipeline stage, since both write the coarse head table or the
+shared link array. In steady operation the cascade slot is three coarse
+slots ahead of the drain slot, so a node inserted beyond the fine wheel is
+held for at least 49 us, or 22,341 cycles, and a node is inserted there, or
+cascaded, at most once in any 22,341 cycles. With 16,384 nodes at full size
+the rescan keeps at least 5,957 of any 22,341 cycles for its reads and as
+many for its placements, and it places a full list within 3 * 22,341
+cycles, or 148 us, well inside its 33.5 ms.
 
 Ready lists and pops
 --------------------
@@ -154,22 +179,42 @@ Fine direct heads, insert copy  4,096 x (4W+6)   insert                insert
 Fine direct heads, load copy    4,096 x (4W+4)   insert                drain load
 Fine engine heads               4,096 x (4W+6)   engine placement      drain load, else engine
                                                                        placement
-Coarse direct heads             4,096 x (4W+6)   insert                insert, else engine load
-Coarse rescan heads             4,096 x (4W+6)   engine placement      engine load, else engine
-                                                                       placement
+Coarse heads                    4,096 x (4W+6)   insert, else rescan   insert, else engine load,
+                                                 placement             else rescan placement
 Fine direct links               N x (W+4)        insert                drain
 Fine engine links               N x (W+4)        engine placement      drain
-Coarse direct links             N x (W+14)       insert                engine
-Overflow links                  N x (W+64)       insert, else engine   engine
+Coarse and overflow links       N x (W+36)       insert, else rescan   cascade, else rescan
                                                  placement
 Ready links                     N x W            release               pop
 ==============================  ===============  ====================  =========================
 
-At 8,192 connections this is 3.82 Mbit, or 928 macros of 128 x 64 with the
-RAM wrapper's tiling. The fine direct heads are kept twice because both the
-insert and the drain read them every cycle. Where a port is shared, the side
-named first has it, and the other waits in a queue that cannot stall the
-insert port.
+The fine direct heads are kept twice because both the insert and the drain
+read them every cycle. Where a port is shared, the side named first has it,
+and the other waits without stalling the insert port. A cascade placement
+always goes to the fine wheel, so it never waits for an insert.
+
+In synthesis every array is tiled from 128 x 64 register-file macros. The
+table gives the sizes and macro counts at full size (8,192 connections,
+W = 14, N = 16,384) and at the place-and-route size (1,024 connections,
+W = 11, N = 2,048).
+
+==============================  ===================  ======  ===================  ======
+Array                           Full size            Macros  Place and route      Macros
+==============================  ===================  ======  ===================  ======
+Fine direct heads, insert copy  4,096 x 62           32      4,096 x 50           32
+Fine direct heads, load copy    4,096 x 60           32      4,096 x 48           32
+Fine engine heads               4,096 x 62           32      4,096 x 50           32
+Coarse heads                    4,096 x 62           32      4,096 x 50           32
+Fine direct links               16,384 x 18          128     2,048 x 15           16
+Fine engine links               16,384 x 18          128     2,048 x 15           16
+Coarse and overflow links       16,384 x 50          128     2,048 x 47           16
+Ready links                     16,384 x 14          128     2,048 x 11           16
+Total                           2.65 Mbit            640     0.99 Mbit            192
+==============================  ===================  ======  ===================  ======
+
+The macro totals are the register-file instances that Yosys elaborates from
+``lcc_calendar`` with ``SYNTHESIS`` defined, as ``make elab`` reads the
+design.
 
 Release bound
 -------------

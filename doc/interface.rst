@@ -723,10 +723,12 @@ calendar release bound                48 cycles plus 6 for each node made
                                       node's insert and its drain time
 calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
                                       cycles for N held nodes
+calendar overflow node time           low 32 bits of its 16 ns slot, within
+                                      2^32 slots of its list's earliest
 connection record                     183 bits, plus 50 queue, 64 pacing and
                                       16 per path slot
-RAM macros (128 x 64), full size      608 store and pool, 928 calendar
-RAM macros, place-and-route size      64 store and pool, 256 calendar
+RAM macros (128 x 64), full size      608 store and pool, 640 calendar
+RAM macros, place-and-route size      64 store and pool, 192 calendar
 ====================================  ========================================
 
 The background scrub that keeps stored times within range of engine time is
@@ -735,5 +737,7 @@ that steps forward, by more than one of the stored ranges above can
 therefore misjudge that stored time once. The effects are bounded: a late
 next_release delays the next grant by up to 2^31 ns, a stale last_decrease
 blocks one decrease for up to one srtt, and a stale min_start keeps a
-minimum for up to one window. The drain time of a pacing node is LEAD ns
-before the start of its 16 ns slot.
+minimum for up to one window. A pacing node put on the calendar's overflow
+list after a forward step of more than 64 s, while the list already holds an
+earlier node, can be released up to 2^31 ns early. The drain time of a
+pacing node is LEAD ns before the start of its 16 ns slot.

@@ -10,17 +10,13 @@ module lcc_cal_engine #(
     input  wire [            49:0] rescan_bound,
     output wire                    load_ready,
     input  wire                    load_valid,
-    input  wire                    load_direct,
-    input  wire                    load_rescan,
-    input  wire [             3:0] direct_heads_valid,
-    input  wire [4*NODE_WIDTH-1:0] direct_heads,
-    input  wire [             3:0] rescan_heads_valid,
-    input  wire [4*NODE_WIDTH-1:0] rescan_heads,
+    input  wire [             3:0] heads_valid,
+    input  wire [4*NODE_WIDTH-1:0] heads,
     output wire                    cascade_busy,
     input  wire                    coarse_write_valid,
     input  wire [  NODE_WIDTH-1:0] coarse_write_node,
-    input  wire [ NODE_WIDTH+13:0] coarse_write_link,
-    input  wire                    push_soon,
+    input  wire [ NODE_WIDTH+35:0] coarse_write_link,
+    input  wire                    insert_soon,
     input  wire                    push_valid,
     input  wire [  NODE_WIDTH-1:0] push_node,
     input  wire [             2:0] push_class,
@@ -30,7 +26,8 @@ module lcc_cal_engine #(
     output wire                    place_coarse,
     output wire [            11:0] place_fine_position,
     output wire [            11:0] place_coarse_position,
-    output wire [  NODE_WIDTH-1:0] place_node,
+    output wire [  NODE_WIDTH-1:0] place_fine_node,
+    output wire [  NODE_WIDTH-1:0] place_coarse_node,
     input  wire                    fine_link_valid,
     input  wire [  NODE_WIDTH-1:0] fine_link_node,
     input  wire                    coarse_link_valid,
@@ -49,43 +46,31 @@ module lcc_cal_engine #(
   localparam SLOT_WIDTH60 = 60;
   localparam COARSE_WIDTH = 50;
   localparam OFFSET_WIDTH = 10;
+  localparam SLOT_LOW_WIDTH = 32;
+  localparam SLOT_HIGH_WIDTH = SLOT_WIDTH60 - SLOT_LOW_WIDTH;
   localparam SUBLISTS = 4;
-  localparam LANES = 2 * SUBLISTS;
-  localparam PICK_WIDTH = 3;
   localparam FIFO_DEPTH = 8;
   localparam FIFO_INDEX_WIDTH = 3;
   localparam TALLY_WIDTH = NODE_WIDTH + 1;
   localparam [COARSE_WIDTH-1:0] NO_SLOT = {COARSE_WIDTH{1'b1}};
   localparam [TALLY_WIDTH-1:0] ONE = 1;
+  localparam [SLOT_HIGH_WIDTH-1:0] ONE_HIGH = 1;
+  localparam [FIFO_INDEX_WIDTH:0] ONE_ENTRY = 1;
+  localparam [FIFO_INDEX_WIDTH:0] NO_ENTRY = 0;
 
-  // direct coarse link of valid, next, class and fine offset
-  localparam COARSE_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH + OFFSET_WIDTH;
-  localparam COARSE_CLASS_LSB = OFFSET_WIDTH;
-  localparam COARSE_NEXT_LSB = OFFSET_WIDTH + CLASS_WIDTH;
-  localparam COARSE_VALID_BIT = COARSE_NEXT_LSB + NODE_WIDTH;
+  // Coarse slot lists and the overflow list share one link array. A link
+  // holds valid, next, class and the low 32 bits of the fine slot. A
+  // cascade takes the upper bits from the cascade slot, and a rescan from
+  // the earliest coarse slot of the list it scans.
+  localparam LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH + SLOT_LOW_WIDTH;
+  localparam LINK_CLASS_LSB = SLOT_LOW_WIDTH;
+  localparam LINK_NEXT_LSB = SLOT_LOW_WIDTH + CLASS_WIDTH;
+  localparam LINK_VALID_BIT = LINK_NEXT_LSB + NODE_WIDTH;
 
-  // overflow link of valid, next, class and slot, also for rescanned lists
-  localparam OVERFLOW_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH + SLOT_WIDTH60;
-  localparam OVERFLOW_CLASS_LSB = SLOT_WIDTH60;
-  localparam OVERFLOW_NEXT_LSB = SLOT_WIDTH60 + CLASS_WIDTH;
-  localparam OVERFLOW_VALID_BIT = OVERFLOW_NEXT_LSB + NODE_WIDTH;
-
-  // placement entry of rescan flag, node, class and slot
-  localparam ENTRY_WIDTH = 1 + NODE_WIDTH + CLASS_WIDTH + SLOT_WIDTH60;
+  // placement entry of node, class and slot
+  localparam ENTRY_WIDTH = NODE_WIDTH + CLASS_WIDTH + SLOT_WIDTH60;
   localparam ENTRY_CLASS_LSB = SLOT_WIDTH60;
   localparam ENTRY_NODE_LSB = SLOT_WIDTH60 + CLASS_WIDTH;
-  localparam ENTRY_RESCAN_BIT = ENTRY_NODE_LSB + NODE_WIDTH;
-
-  function [PICK_WIDTH-1:0] lowest_set;
-    input [LANES-1:0] word;
-    integer bit_index;
-    begin
-      lowest_set = {PICK_WIDTH{1'b0}};
-      for (bit_index = LANES - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (word[bit_index]) lowest_set = bit_index[PICK_WIDTH-1:0];
-      end
-    end
-  endfunction
 
   function [1:0] lowest_of_four;
     input [SUBLISTS-1:0] word;
@@ -94,12 +79,11 @@ module lcc_cal_engine #(
     end
   endfunction
 
-  // Lanes 0 to 3 follow the direct sub-lists of the coarse slot, lanes 4 to
-  // 7 the rescanned sub-lists, whose links are in the overflow array.
-  reg [LANES-1:0] lane_valid_reg;
-  reg [LANES-1:0] lane_busy_reg;
-  reg [NODE_WIDTH-1:0] lane_head_reg[0:LANES-1];
-  reg [PICK_WIDTH-1:0] lane_turn_reg;
+  // one lane for each sub-list of the coarse slot
+  reg [SUBLISTS-1:0] lane_valid_reg;
+  reg [SUBLISTS-1:0] lane_busy_reg;
+  reg [NODE_WIDTH-1:0] lane_head_reg[0:SUBLISTS-1];
+  reg [1:0] lane_turn_reg;
   // The overflow list is four sub-lists filled in rotation, so that a rescan
   // reads one node a cycle.
   reg scan_active_reg;
@@ -108,42 +92,40 @@ module lcc_cal_engine #(
   reg [NODE_WIDTH-1:0] scan_head_reg[0:SUBLISTS-1];
   reg [1:0] scan_turn_reg;
   reg [COARSE_WIDTH-1:0] scan_min_reg;
+  reg [SLOT_LOW_WIDTH-1:0] scan_low_reg;
+  reg [SLOT_HIGH_WIDTH-1:0] scan_high_reg;
+  reg [SLOT_HIGH_WIDTH-1:0] scan_high_next_reg;
   reg [SUBLISTS-1:0] fill_valid_reg;
   reg [NODE_WIDTH-1:0] fill_head_reg[0:SUBLISTS-1];
   reg [1:0] fill_turn_reg;
   reg [COARSE_WIDTH-1:0] fill_min_reg;
-  reg [FIFO_INDEX_WIDTH:0] pending_reg;
+  reg [FIFO_INDEX_WIDTH:0] cascade_pending_reg;
+  reg [FIFO_INDEX_WIDTH:0] rescan_pending_reg;
   reg [TALLY_WIDTH-1:0] cascade_count_reg;
   reg [TALLY_WIDTH-1:0] rescan_count_reg;
   reg load1_valid_reg;
-  reg [1:0] load1_sources_reg;
   reg load2_valid_reg;
-  reg [1:0] load2_sources_reg;
 
   // read issue
-  wire [LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
-  wire credit = pending_reg < FIFO_DEPTH;
-  wire issue_lane = credit && (|lane_ready);
+  wire [SUBLISTS-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
+  wire issue_lane = cascade_pending_reg < FIFO_DEPTH && (|lane_ready);
   wire [SUBLISTS-1:0] scan_ready = scan_valid_reg & ~scan_busy_reg;
-  wire issue_scan = credit && !(|lane_ready) && (|scan_ready);
+  wire issue_scan = rescan_pending_reg < FIFO_DEPTH && !issue_lane && (|scan_ready);
   wire [2*SUBLISTS-1:0] scan_twice = {scan_ready, scan_ready};
   wire [SUBLISTS-1:0] scan_rotated = scan_twice[{1'b0, scan_turn_reg}+:SUBLISTS];
   wire [1:0] pick_scan = scan_turn_reg + lowest_of_four(scan_rotated);
-  wire [2*LANES-1:0] lane_twice = {lane_ready, lane_ready};
-  wire [LANES-1:0] lane_rotated = lane_twice[{1'b0, lane_turn_reg}+:LANES];
-  wire [PICK_WIDTH-1:0] pick_lane = lane_turn_reg + lowest_set(lane_rotated);
-  wire pick_overflow = pick_lane[2];
+  wire [2*SUBLISTS-1:0] lane_twice = {lane_ready, lane_ready};
+  wire [SUBLISTS-1:0] lane_rotated = lane_twice[{1'b0, lane_turn_reg}+:SUBLISTS];
+  wire [1:0] pick_lane = lane_turn_reg + lowest_of_four(lane_rotated);
   wire [NODE_WIDTH-1:0] issue_node = issue_lane ? lane_head_reg[pick_lane] : scan_head_reg[pick_scan];
-  wire read_direct = issue_lane && !pick_overflow;
-  wire read_overflow = (issue_lane && pick_overflow) || issue_scan;
 
   reg read1_valid_reg;
   reg read1_scan_reg;
-  reg [PICK_WIDTH-1:0] read1_lane_reg;
+  reg [1:0] read1_lane_reg;
   reg [NODE_WIDTH-1:0] read1_node_reg;
   reg read2_valid_reg;
   reg read2_scan_reg;
-  reg [PICK_WIDTH-1:0] read2_lane_reg;
+  reg [1:0] read2_lane_reg;
   reg [NODE_WIDTH-1:0] read2_node_reg;
 
   always @(posedge clk) begin
@@ -155,152 +137,184 @@ module lcc_cal_engine #(
       read2_valid_reg <= read1_valid_reg;
     end
     read1_scan_reg <= issue_scan;
-    read1_lane_reg <= issue_lane ? pick_lane : {1'b0, pick_scan};
+    read1_lane_reg <= issue_lane ? pick_lane : pick_scan;
     read1_node_reg <= issue_node;
     read2_scan_reg <= read1_scan_reg;
     read2_lane_reg <= read1_lane_reg;
     read2_node_reg <= read1_node_reg;
   end
 
-  // link arrays
-  wire [  COARSE_LINK_WIDTH-1:0] coarse_link;
-  wire [OVERFLOW_LINK_WIDTH-1:0] overflow_link;
-  reg                            overflow_write_valid;
-  reg  [         NODE_WIDTH-1:0] overflow_write_node;
-  reg  [OVERFLOW_LINK_WIDTH-1:0] overflow_write_link;
+  // links
+  wire [LINK_WIDTH-1:0] link;
+  reg                   link_write_valid;
+  reg  [NODE_WIDTH-1:0] link_write_node;
+  reg  [LINK_WIDTH-1:0] link_write_data;
 
   lcc_ram_1r1w #(
       .DEPTH(NUM_NODES),
-      .WIDTH(COARSE_LINK_WIDTH)
-  ) u_coarse_links (
+      .WIDTH(LINK_WIDTH)
+  ) u_links (
       .clk    (clk),
-      .rd_en  (read_direct),
+      .rd_en  (issue_lane || issue_scan),
       .rd_addr(issue_node),
-      .rd_data(coarse_link),
-      .wr_en  (coarse_write_valid),
-      .wr_addr(coarse_write_node),
-      .wr_data(coarse_write_link)
+      .rd_data(link),
+      .wr_en  (link_write_valid),
+      .wr_addr(link_write_node),
+      .wr_data(link_write_data)
   );
 
-  lcc_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(OVERFLOW_LINK_WIDTH)
-  ) u_overflow_links (
-      .clk    (clk),
-      .rd_en  (read_overflow),
-      .rd_addr(issue_node),
-      .rd_data(overflow_link),
-      .wr_en  (overflow_write_valid),
-      .wr_addr(overflow_write_node),
-      .wr_data(overflow_write_link)
-  );
+  wire read_next_valid = link[LINK_VALID_BIT];
+  wire [NODE_WIDTH-1:0] read_next = link[LINK_NEXT_LSB+:NODE_WIDTH];
+  wire [CLASS_WIDTH-1:0] read_class = link[LINK_CLASS_LSB+:CLASS_WIDTH];
+  wire [SLOT_LOW_WIDTH-1:0] read_low = link[SLOT_LOW_WIDTH-1:0];
+  // Every node of a scanned list is at or after its earliest coarse slot,
+  // and less than 2^32 fine slots after it.
+  wire [SLOT_HIGH_WIDTH-1:0] scan_high = (read_low < scan_low_reg) ? scan_high_next_reg : scan_high_reg;
+  wire [SLOT_WIDTH60-1:0] read_slot = read2_scan_reg ? {scan_high, read_low} :
+      {cascade_slot, read_low[OFFSET_WIDTH-1:0]};
 
-  wire read_from_overflow = read2_scan_reg || read2_lane_reg[2];
-  wire read_next_valid = read_from_overflow ? overflow_link[OVERFLOW_VALID_BIT] : coarse_link[COARSE_VALID_BIT];
-  wire [NODE_WIDTH-1:0] read_next = read_from_overflow ?
-      overflow_link[OVERFLOW_NEXT_LSB+:NODE_WIDTH] : coarse_link[COARSE_NEXT_LSB+:NODE_WIDTH];
-  wire [CLASS_WIDTH-1:0] read_class = read_from_overflow ?
-      overflow_link[OVERFLOW_CLASS_LSB+:CLASS_WIDTH] : coarse_link[COARSE_CLASS_LSB+:CLASS_WIDTH];
-  wire [SLOT_WIDTH60-1:0] read_slot = read_from_overflow ? overflow_link[SLOT_WIDTH60-1:0] :
-      {cascade_slot, coarse_link[OFFSET_WIDTH-1:0]};
-
-  // placement queue
-  reg [ENTRY_WIDTH-1:0] fifo_entry_reg[0:FIFO_DEPTH-1];
-  reg [FIFO_INDEX_WIDTH-1:0] fifo_read_reg;
-  reg [FIFO_INDEX_WIDTH-1:0] fifo_write_reg;
-  reg [FIFO_INDEX_WIDTH:0] fifo_count_reg;
-  wire [ENTRY_WIDTH-1:0] head_entry = fifo_entry_reg[fifo_read_reg];
-  wire head_rescan = head_entry[ENTRY_RESCAN_BIT];
-  wire [NODE_WIDTH-1:0] head_node = head_entry[ENTRY_NODE_LSB+:NODE_WIDTH];
-  wire [CLASS_WIDTH-1:0] head_class = head_entry[ENTRY_CLASS_LSB+:CLASS_WIDTH];
-  wire [SLOT_WIDTH60-1:0] head_slot = head_entry[SLOT_WIDTH60-1:0];
+  // Cascaded and rescanned nodes wait in separate placement queues. A
+  // cascaded node always goes to the fine wheel, and it has the fine side
+  // first. A rescanned node bound for the coarse wheel or the overflow list
+  // is placed in the same cycle when those arrays are free of inserts.
+  reg [ENTRY_WIDTH-1:0] cascade_entry_reg[0:FIFO_DEPTH-1];
+  reg [FIFO_INDEX_WIDTH-1:0] cascade_read_reg;
+  reg [FIFO_INDEX_WIDTH-1:0] cascade_write_reg;
+  reg [FIFO_INDEX_WIDTH:0] cascade_queued_reg;
+  reg [ENTRY_WIDTH-1:0] rescan_entry_reg[0:FIFO_DEPTH-1];
+  reg [FIFO_INDEX_WIDTH-1:0] rescan_read_reg;
+  reg [FIFO_INDEX_WIDTH-1:0] rescan_write_reg;
+  reg [FIFO_INDEX_WIDTH:0] rescan_queued_reg;
+  wire cascade_any = cascade_queued_reg != 0;
+  wire rescan_any = rescan_queued_reg != 0;
+  wire [ENTRY_WIDTH-1:0] cascade_head = cascade_entry_reg[cascade_read_reg];
+  wire [ENTRY_WIDTH-1:0] rescan_head = rescan_entry_reg[rescan_read_reg];
+  wire [SLOT_WIDTH60-1:0] cascade_head_slot = cascade_head[SLOT_WIDTH60-1:0];
+  wire [SLOT_WIDTH60-1:0] rescan_head_slot = rescan_head[SLOT_WIDTH60-1:0];
 
   // A node whose slot is already due is placed in the first future slot.
-  wire before_future = head_slot < first_future;
-  wire slot_fine = head_slot < fine_bound;
-  wire slot_coarse = head_slot[59:10] < coarse_bound;
   wire future_fine = first_future < fine_bound;
-  wire [SLOT_WIDTH60-1:0] target_slot = before_future ? first_future : head_slot;
-  wire target_due = before_future && !future_fine;
-  wire target_fine = before_future ? future_fine : slot_fine;
-  wire target_coarse = !before_future && !slot_fine && slot_coarse;
-  wire target_overflow = !before_future && !slot_fine && !slot_coarse;
+  wire cascade_before = cascade_head_slot < first_future;
+  wire rescan_before = rescan_head_slot < first_future;
+  wire rescan_slot_fine = rescan_head_slot < fine_bound;
+  wire rescan_slot_coarse = rescan_head_slot[59:10] < coarse_bound;
+  wire rescan_near = rescan_before || rescan_slot_fine;
+  wire rescan_coarse = !rescan_near && rescan_slot_coarse;
 
-  // The overflow array has one write port, and direct pushes come first.
-  wire stall = (target_fine && fine_read_taken) || (target_coarse && load_valid && load_rescan)
-      || ((target_coarse || target_overflow) && push_soon);
-  wire commit = fifo_count_reg != 0 && !stall;
+  // fine side, the cascade head or a rescanned node due soon
+  wire near_rescan = !cascade_any;
+  wire near_valid = cascade_any || (rescan_any && rescan_near);
+  wire [NODE_WIDTH-1:0] near_node = near_rescan ? rescan_head[ENTRY_NODE_LSB+:NODE_WIDTH] :
+      cascade_head[ENTRY_NODE_LSB+:NODE_WIDTH];
+  wire [CLASS_WIDTH-1:0] near_class = near_rescan ? rescan_head[ENTRY_CLASS_LSB+:CLASS_WIDTH] :
+      cascade_head[ENTRY_CLASS_LSB+:CLASS_WIDTH];
+  wire [11:0] near_offset = near_rescan ? rescan_head_slot[11:0] : cascade_head_slot[11:0];
+  wire near_before = near_rescan ? rescan_before : cascade_before;
+  wire [11:0] near_position = near_before ? first_future[11:0] : near_offset;
+  wire near_due = near_before && !future_fine;
+  wire near_commit = near_valid && !(!near_due && fine_read_taken);
 
-  assign place_fine            = commit && target_fine;
-  assign place_coarse          = commit && target_coarse;
-  assign place_fine_position   = target_slot[11:0];
-  assign place_coarse_position = target_slot[21:10];
-  assign place_node            = head_node;
+  // The coarse head table and the link array each take one insert a cycle,
+  // and inserts come first. A slot load comes before a placement.
+  wire far_commit = rescan_any && !rescan_near && !insert_soon && !(rescan_coarse && load_valid);
 
-  reg                    place1_valid_reg;
-  reg                    place1_rescan_reg;
-  reg [             1:0] place1_target_reg;
-  reg [  NODE_WIDTH-1:0] place1_node_reg;
-  reg [ CLASS_WIDTH-1:0] place1_class_reg;
-  reg [SLOT_WIDTH60-1:0] place1_slot_reg;
-  reg                    place2_valid_reg;
-  reg                    place2_rescan_reg;
-  reg [             1:0] place2_target_reg;
-  reg [  NODE_WIDTH-1:0] place2_node_reg;
-  reg [ CLASS_WIDTH-1:0] place2_class_reg;
-  reg [SLOT_WIDTH60-1:0] place2_slot_reg;
+  wire commit_cascade = near_commit && !near_rescan;
+  wire commit_rescan = (near_commit && near_rescan) || far_commit;
+
+  assign place_fine            = near_commit && !near_due;
+  assign place_coarse          = far_commit && rescan_coarse;
+  assign place_fine_position   = near_position;
+  assign place_coarse_position = rescan_head_slot[21:10];
+  assign place_fine_node       = near_node;
+  assign place_coarse_node     = rescan_head[ENTRY_NODE_LSB+:NODE_WIDTH];
+
+  reg                    near1_valid_reg;
+  reg                    near1_due_reg;
+  reg                    near1_rescan_reg;
+  reg [  NODE_WIDTH-1:0] near1_node_reg;
+  reg [ CLASS_WIDTH-1:0] near1_class_reg;
+  reg                    near2_valid_reg;
+  reg                    near2_due_reg;
+  reg                    near2_rescan_reg;
+  reg [  NODE_WIDTH-1:0] near2_node_reg;
+  reg [ CLASS_WIDTH-1:0] near2_class_reg;
+  reg                    far1_valid_reg;
+  reg                    far1_overflow_reg;
+  reg [  NODE_WIDTH-1:0] far1_node_reg;
+  reg [ CLASS_WIDTH-1:0] far1_class_reg;
+  reg [SLOT_WIDTH60-1:0] far1_slot_reg;
+  reg                    far2_valid_reg;
+  reg                    far2_overflow_reg;
+  reg [  NODE_WIDTH-1:0] far2_node_reg;
+  reg [ CLASS_WIDTH-1:0] far2_class_reg;
+  reg [SLOT_WIDTH60-1:0] far2_slot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      place1_valid_reg <= 1'b0;
-      place2_valid_reg <= 1'b0;
+      near1_valid_reg <= 1'b0;
+      near2_valid_reg <= 1'b0;
+      far1_valid_reg  <= 1'b0;
+      far2_valid_reg  <= 1'b0;
     end else begin
-      place1_valid_reg <= commit;
-      place2_valid_reg <= place1_valid_reg;
+      near1_valid_reg <= near_commit;
+      near2_valid_reg <= near1_valid_reg;
+      far1_valid_reg  <= far_commit;
+      far2_valid_reg  <= far1_valid_reg;
     end
-    place1_rescan_reg <= head_rescan;
-    place1_target_reg <= {target_coarse || target_due, target_fine || target_due};
-    place1_node_reg   <= head_node;
-    place1_class_reg  <= head_class;
-    place1_slot_reg   <= target_slot;
-    place2_rescan_reg <= place1_rescan_reg;
-    place2_target_reg <= place1_target_reg;
-    place2_node_reg   <= place1_node_reg;
-    place2_class_reg  <= place1_class_reg;
-    place2_slot_reg   <= place1_slot_reg;
+    near1_due_reg     <= near_due;
+    near1_rescan_reg  <= near_rescan;
+    near1_node_reg    <= near_node;
+    near1_class_reg   <= near_class;
+    near2_due_reg     <= near1_due_reg;
+    near2_rescan_reg  <= near1_rescan_reg;
+    near2_node_reg    <= near1_node_reg;
+    near2_class_reg   <= near1_class_reg;
+    far1_overflow_reg <= !rescan_coarse;
+    far1_node_reg     <= rescan_head[ENTRY_NODE_LSB+:NODE_WIDTH];
+    far1_class_reg    <= rescan_head[ENTRY_CLASS_LSB+:CLASS_WIDTH];
+    far1_slot_reg     <= rescan_head_slot;
+    far2_overflow_reg <= far1_overflow_reg;
+    far2_node_reg     <= far1_node_reg;
+    far2_class_reg    <= far1_class_reg;
+    far2_slot_reg     <= far1_slot_reg;
   end
 
-  wire place2_fine = place2_valid_reg && place2_target_reg == 2'b01;
-  wire place2_coarse = place2_valid_reg && place2_target_reg == 2'b10;
-  wire place2_due = place2_valid_reg && place2_target_reg == 2'b11;
-  wire place2_overflow = place2_valid_reg && place2_target_reg == 2'b00;
+  wire far2_coarse = far2_valid_reg && !far2_overflow_reg;
+  wire far2_overflow = far2_valid_reg && far2_overflow_reg;
 
-  assign fine_write_valid = place2_fine || place2_due;
-  assign fine_write_due   = place2_due;
-  assign fine_write_node  = place2_node_reg;
-  assign fine_write_link  = {fine_link_valid, fine_link_node, place2_class_reg};
+  assign fine_write_valid = near2_valid_reg;
+  assign fine_write_due   = near2_due_reg;
+  assign fine_write_node  = near2_node_reg;
+  assign fine_write_link  = {fine_link_valid, fine_link_node, near2_class_reg};
 
   // overflow list pushes
-  wire push_any = push_valid || place2_overflow;
-  wire [NODE_WIDTH-1:0] push_any_node = push_valid ? push_node : place2_node_reg;
-  wire [COARSE_WIDTH-1:0] push_any_coarse = push_valid ? push_slot[59:10] : place2_slot_reg[59:10];
+  wire push_any = push_valid || far2_overflow;
+  wire [NODE_WIDTH-1:0] push_any_node = push_valid ? push_node : far2_node_reg;
+  wire [COARSE_WIDTH-1:0] push_any_coarse = push_valid ? push_slot[59:10] : far2_slot_reg[59:10];
   wire fill_any = |fill_valid_reg;
   wire push_lower = !fill_any || push_any_coarse < fill_min_reg;
   wire fill_turn_valid = fill_valid_reg[fill_turn_reg];
   wire [NODE_WIDTH-1:0] fill_turn_head = fill_head_reg[fill_turn_reg];
 
   always @* begin
-    overflow_write_valid = push_any || place2_coarse;
-    if (push_valid) begin
-      overflow_write_node = push_node;
-      overflow_write_link = {fill_turn_valid, fill_turn_head, push_class, push_slot};
-    end else if (place2_overflow) begin
-      overflow_write_node = place2_node_reg;
-      overflow_write_link = {fill_turn_valid, fill_turn_head, place2_class_reg, place2_slot_reg};
+    link_write_valid = coarse_write_valid || push_any || far2_coarse;
+    if (coarse_write_valid) begin
+      link_write_node = coarse_write_node;
+      link_write_data = coarse_write_link;
+    end else if (push_valid) begin
+      link_write_node = push_node;
+      link_write_data = {
+        fill_turn_valid, fill_turn_head, push_class, push_slot[SLOT_LOW_WIDTH-1:0]
+      };
+    end else if (far2_overflow) begin
+      link_write_node = far2_node_reg;
+      link_write_data = {
+        fill_turn_valid, fill_turn_head, far2_class_reg, far2_slot_reg[SLOT_LOW_WIDTH-1:0]
+      };
     end else begin
-      overflow_write_node = place2_node_reg;
-      overflow_write_link = {
-        coarse_link_valid, coarse_link_node, place2_class_reg, place2_slot_reg
+      link_write_node = far2_node_reg;
+      link_write_data = {
+        coarse_link_valid, coarse_link_node, far2_class_reg, far2_slot_reg[SLOT_LOW_WIDTH-1:0]
       };
     end
   end
@@ -312,48 +326,57 @@ module lcc_cal_engine #(
       && (fill_min_reg < rescan_bound || fill_min_reg < first_future[59:10]);
   wire scan_end = scan_active_reg && !(|scan_valid_reg) && !(|scan_busy_reg) && rescan_count_reg == 0;
   wire read2_done = read2_valid_reg;
-  wire place2_done = place2_valid_reg;
 
   // counts
-  wire [FIFO_INDEX_WIDTH:0] pending_up = {{FIFO_INDEX_WIDTH{1'b0}}, issue_lane || issue_scan};
-  wire [FIFO_INDEX_WIDTH:0] pending_down = {{FIFO_INDEX_WIDTH{1'b0}}, commit};
+  wire [FIFO_INDEX_WIDTH:0] cascade_issued = issue_lane ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] cascade_placed = commit_cascade ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] cascade_returned = (read2_done && !read2_scan_reg) ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] rescan_issued = issue_scan ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] rescan_placed = commit_rescan ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] rescan_returned = (read2_done && read2_scan_reg) ? ONE_ENTRY : NO_ENTRY;
   wire [TALLY_WIDTH-1:0] cascade_up = issue_lane ? ONE : {TALLY_WIDTH{1'b0}};
-  wire [TALLY_WIDTH-1:0] cascade_down = (place2_done && !place2_rescan_reg) ? ONE : {TALLY_WIDTH{1'b0}};
+  wire [TALLY_WIDTH-1:0] cascade_down = (near2_valid_reg && !near2_rescan_reg) ? ONE : {TALLY_WIDTH{1'b0}};
   wire [TALLY_WIDTH-1:0] rescan_up = issue_scan ? ONE : {TALLY_WIDTH{1'b0}};
-  wire [TALLY_WIDTH-1:0] rescan_down = (place2_done && place2_rescan_reg) ? ONE : {TALLY_WIDTH{1'b0}};
+  wire [TALLY_WIDTH-1:0] rescan_down = ((near2_valid_reg && near2_rescan_reg) || far2_valid_reg) ? ONE :
+      {TALLY_WIDTH{1'b0}};
 
   integer lane;
 
   always @(posedge clk) begin
     if (rst) begin
-      lane_valid_reg    <= {LANES{1'b0}};
-      lane_busy_reg     <= {LANES{1'b0}};
-      lane_turn_reg     <= {PICK_WIDTH{1'b0}};
-      scan_active_reg   <= 1'b0;
-      scan_valid_reg    <= {SUBLISTS{1'b0}};
-      scan_busy_reg     <= {SUBLISTS{1'b0}};
-      scan_turn_reg     <= 2'd0;
-      fill_valid_reg    <= {SUBLISTS{1'b0}};
-      fill_turn_reg     <= 2'd0;
-      fill_min_reg      <= NO_SLOT;
-      scan_min_reg      <= NO_SLOT;
-      pending_reg       <= {(FIFO_INDEX_WIDTH + 1) {1'b0}};
-      cascade_count_reg <= {TALLY_WIDTH{1'b0}};
-      rescan_count_reg  <= {TALLY_WIDTH{1'b0}};
-      fifo_read_reg     <= {FIFO_INDEX_WIDTH{1'b0}};
-      fifo_write_reg    <= {FIFO_INDEX_WIDTH{1'b0}};
-      fifo_count_reg    <= {(FIFO_INDEX_WIDTH + 1) {1'b0}};
-      load1_valid_reg   <= 1'b0;
-      load2_valid_reg   <= 1'b0;
+      lane_valid_reg      <= {SUBLISTS{1'b0}};
+      lane_busy_reg       <= {SUBLISTS{1'b0}};
+      lane_turn_reg       <= 2'd0;
+      scan_active_reg     <= 1'b0;
+      scan_valid_reg      <= {SUBLISTS{1'b0}};
+      scan_busy_reg       <= {SUBLISTS{1'b0}};
+      scan_turn_reg       <= 2'd0;
+      fill_valid_reg      <= {SUBLISTS{1'b0}};
+      fill_turn_reg       <= 2'd0;
+      fill_min_reg        <= NO_SLOT;
+      scan_min_reg        <= NO_SLOT;
+      cascade_pending_reg <= NO_ENTRY;
+      rescan_pending_reg  <= NO_ENTRY;
+      cascade_count_reg   <= {TALLY_WIDTH{1'b0}};
+      rescan_count_reg    <= {TALLY_WIDTH{1'b0}};
+      cascade_read_reg    <= {FIFO_INDEX_WIDTH{1'b0}};
+      cascade_write_reg   <= {FIFO_INDEX_WIDTH{1'b0}};
+      cascade_queued_reg  <= NO_ENTRY;
+      rescan_read_reg     <= {FIFO_INDEX_WIDTH{1'b0}};
+      rescan_write_reg    <= {FIFO_INDEX_WIDTH{1'b0}};
+      rescan_queued_reg   <= NO_ENTRY;
+      load1_valid_reg     <= 1'b0;
+      load2_valid_reg     <= 1'b0;
     end else begin
-      pending_reg       <= pending_reg + pending_up - pending_down;
+      cascade_pending_reg <= cascade_pending_reg + cascade_issued - cascade_placed;
+      rescan_pending_reg <= rescan_pending_reg + rescan_issued - rescan_placed;
       cascade_count_reg <= cascade_count_reg + cascade_up - cascade_down;
-      rescan_count_reg  <= rescan_count_reg + rescan_up - rescan_down;
+      rescan_count_reg <= rescan_count_reg + rescan_up - rescan_down;
 
       // issue
       if (issue_lane) begin
         lane_busy_reg[pick_lane] <= 1'b1;
-        lane_turn_reg <= pick_lane + 3'd1;
+        lane_turn_reg <= pick_lane + 2'd1;
       end
       if (issue_scan) begin
         scan_busy_reg[pick_scan] <= 1'b1;
@@ -371,25 +394,30 @@ module lcc_cal_engine #(
           lane_valid_reg[read2_lane_reg] <= read_next_valid;
           lane_head_reg[read2_lane_reg]  <= read_next;
         end
-        fifo_entry_reg[fifo_write_reg] <= {read2_scan_reg, read2_node_reg, read_class, read_slot};
-        fifo_write_reg <= fifo_write_reg + 3'd1;
+        if (read2_scan_reg) begin
+          rescan_entry_reg[rescan_write_reg] <= {read2_node_reg, read_class, read_slot};
+          rescan_write_reg <= rescan_write_reg + 3'd1;
+        end else begin
+          cascade_entry_reg[cascade_write_reg] <= {read2_node_reg, read_class, read_slot};
+          cascade_write_reg <= cascade_write_reg + 3'd1;
+        end
       end
-      if (commit) begin
-        fifo_read_reg <= fifo_read_reg + 3'd1;
+      if (commit_cascade) begin
+        cascade_read_reg <= cascade_read_reg + 3'd1;
       end
-      fifo_count_reg <= fifo_count_reg + {{FIFO_INDEX_WIDTH{1'b0}}, read2_done} - {{FIFO_INDEX_WIDTH{1'b0}}, commit};
+      if (commit_rescan) begin
+        rescan_read_reg <= rescan_read_reg + 3'd1;
+      end
+      cascade_queued_reg <= cascade_queued_reg + cascade_returned - cascade_placed;
+      rescan_queued_reg <= rescan_queued_reg + rescan_returned - rescan_placed;
 
       // slot load
       load1_valid_reg <= load_valid;
-      load1_sources_reg <= {load_rescan, load_direct};
       load2_valid_reg <= load1_valid_reg;
-      load2_sources_reg <= load1_sources_reg;
       if (load2_valid_reg) begin
         for (lane = 0; lane < SUBLISTS; lane = lane + 1) begin
-          lane_valid_reg[lane] <= direct_heads_valid[lane] && load2_sources_reg[0];
-          lane_head_reg[lane] <= direct_heads[lane*NODE_WIDTH+:NODE_WIDTH];
-          lane_valid_reg[SUBLISTS+lane] <= rescan_heads_valid[lane] && load2_sources_reg[1];
-          lane_head_reg[SUBLISTS+lane] <= rescan_heads[lane*NODE_WIDTH+:NODE_WIDTH];
+          lane_valid_reg[lane] <= heads_valid[lane];
+          lane_head_reg[lane]  <= heads[lane*NODE_WIDTH+:NODE_WIDTH];
         end
       end
 
@@ -407,6 +435,9 @@ module lcc_cal_engine #(
         scan_valid_reg  <= fill_valid_reg;
         scan_min_reg    <= fill_min_reg;
         fill_valid_reg  <= {SUBLISTS{1'b0}};
+        scan_low_reg    <= {fill_min_reg[SLOT_LOW_WIDTH-OFFSET_WIDTH-1:0], {OFFSET_WIDTH{1'b0}}};
+        scan_high_reg   <= fill_min_reg[COARSE_WIDTH-1:SLOT_LOW_WIDTH-OFFSET_WIDTH];
+        scan_high_next_reg <= fill_min_reg[COARSE_WIDTH-1:SLOT_LOW_WIDTH-OFFSET_WIDTH] + ONE_HIGH;
         fill_min_reg    <= NO_SLOT;
         for (lane = 0; lane < SUBLISTS; lane = lane + 1) begin
           scan_head_reg[lane] <= fill_head_reg[lane];

@@ -52,7 +52,9 @@ module lcc_cal_heads #(
   end
 
   // The entry read two cycles ago misses the writes of the two inserts ahead,
-  // so those are forwarded.
+  // so those are forwarded. They are forwarded even when the slot looked
+  // empty, because the occupancy bit of a coarse slot is set by a rescan
+  // placement in the same cycle in which an insert to that slot is sorted.
   wire [ENTRY_WIDTH-1:0] read_entry;
   reg                    last_valid_reg;
   reg  [           11:0] last_slot_reg;
@@ -63,12 +65,12 @@ module lcc_cal_heads #(
   reg  [ENTRY_WIDTH-1:0] current_entry;
 
   always @* begin
-    if (!stage2_occupied_reg) begin
-      current_entry = {ENTRY_WIDTH{1'b0}};
-    end else if (last_valid_reg && last_slot_reg == stage2_slot_reg) begin
+    if (last_valid_reg && last_slot_reg == stage2_slot_reg) begin
       current_entry = last_entry_reg;
     end else if (older_valid_reg && older_slot_reg == stage2_slot_reg) begin
       current_entry = older_entry_reg;
+    end else if (!stage2_occupied_reg) begin
+      current_entry = {ENTRY_WIDTH{1'b0}};
     end else begin
       current_entry = read_entry;
     end

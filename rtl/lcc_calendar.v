@@ -26,6 +26,7 @@ module lcc_calendar #(
   localparam FINE_WIDTH = 60;
   localparam COARSE_WIDTH = 50;
   localparam OFFSET_WIDTH = 10;
+  localparam SLOT_LOW_WIDTH = 32;
   localparam FINE_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
   localparam SUBLISTS = 4;
   localparam [COARSE_WIDTH-1:0] ONE_COARSE = 1;
@@ -118,8 +119,7 @@ module lcc_calendar #(
   // occupancy, one bit a slot for each head table
   reg [SLOTS-1:0] fine_direct_reg;
   reg [SLOTS-1:0] fine_cascade_reg;
-  reg [SLOTS-1:0] coarse_direct_reg;
-  reg [SLOTS-1:0] coarse_rescan_reg;
+  reg [SLOTS-1:0] coarse_reg;
 
   // insert accept
   wire accept = s_insert_valid && init_done_reg;
@@ -174,7 +174,7 @@ module lcc_calendar #(
   wire [POSITION_WIDTH-1:0] insert_fine_position = insert_target[11:0];
   wire [POSITION_WIDTH-1:0] insert_coarse_position = insert_target[21:10];
   wire insert_occupied = insert_fine ? fine_direct_reg[insert_fine_position] :
-      coarse_direct_reg[insert_coarse_position];
+      coarse_reg[insert_coarse_position];
   wire insert_fine_set = insert2_valid_reg && insert_fine;
   wire insert_coarse_set = insert2_valid_reg && insert_coarse;
 
@@ -224,6 +224,7 @@ module lcc_calendar #(
   wire insert3_coarse = insert3_valid_reg && insert3_target_reg == 2'b10;
   wire insert3_overflow = insert3_valid_reg && insert3_target_reg == 2'b00;
   wire insert_coarse_read = insert3_coarse && insert3_occupied_reg;
+  wire insert3_far = insert3_coarse || insert3_overflow;
   wire insert5_fine = insert5_valid_reg && insert5_target_reg == 2'b01;
   wire insert5_coarse = insert5_valid_reg && insert5_target_reg == 2'b10;
   wire insert5_due = insert5_valid_reg && insert5_target_reg == 2'b11;
@@ -232,20 +233,16 @@ module lcc_calendar #(
   // head tables
   wire direct_fine_link_valid;
   wire [NODE_WIDTH-1:0] direct_fine_link_node;
-  wire direct_coarse_link_valid;
-  wire [NODE_WIDTH-1:0] direct_coarse_link_node;
+  wire coarse_link_valid;
+  wire [NODE_WIDTH-1:0] coarse_link_node;
   wire cascade_fine_link_valid;
   wire [NODE_WIDTH-1:0] cascade_fine_link_node;
-  wire rescan_coarse_link_valid;
-  wire [NODE_WIDTH-1:0] rescan_coarse_link_node;
   wire [SUBLISTS-1:0] fine_direct_heads_valid;
   wire [SUBLISTS*NODE_WIDTH-1:0] fine_direct_heads;
   wire [SUBLISTS-1:0] fine_cascade_heads_valid;
   wire [SUBLISTS*NODE_WIDTH-1:0] fine_cascade_heads;
-  wire [SUBLISTS-1:0] coarse_direct_heads_valid;
-  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_direct_heads;
-  wire [SUBLISTS-1:0] coarse_rescan_heads_valid;
-  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_rescan_heads;
+  wire [SUBLISTS-1:0] coarse_heads_valid;
+  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_heads;
 
   reg drain_load_reg;
   reg drain_load_due_reg;
@@ -253,14 +250,13 @@ module lcc_calendar #(
   reg drain_load_direct_reg;
   reg drain_load_cascade_reg;
   wire cascade_load;
-  wire cascade_load_direct;
-  wire cascade_load_rescan;
   wire [POSITION_WIDTH-1:0] cascade_position = cascade_slot_reg[11:0];
   wire engine_place_fine;
   wire engine_place_coarse;
   wire [POSITION_WIDTH-1:0] engine_fine_position;
   wire [POSITION_WIDTH-1:0] engine_coarse_position;
-  wire [NODE_WIDTH-1:0] engine_place_node;
+  wire [NODE_WIDTH-1:0] engine_fine_node;
+  wire [NODE_WIDTH-1:0] engine_coarse_node;
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
@@ -288,7 +284,7 @@ module lcc_calendar #(
       .rst             (rst),
       .rmw_valid       (engine_place_fine),
       .rmw_slot        (engine_fine_position),
-      .rmw_node        (engine_place_node),
+      .rmw_node        (engine_fine_node),
       .rmw_occupied    (fine_cascade_reg[engine_fine_position]),
       .link_valid      (cascade_fine_link_valid),
       .link_node       (cascade_fine_link_node),
@@ -298,40 +294,30 @@ module lcc_calendar #(
       .load_heads      (fine_cascade_heads)
   );
 
-  lcc_cal_heads #(
-      .NODE_WIDTH(NODE_WIDTH),
-      .COPIES    (1)
-  ) u_coarse_direct_heads (
-      .clk             (clk),
-      .rst             (rst),
-      .rmw_valid       (insert3_coarse),
-      .rmw_slot        (insert3_slot_reg[21:10]),
-      .rmw_node        (insert3_node_reg),
-      .rmw_occupied    (insert3_occupied_reg),
-      .link_valid      (direct_coarse_link_valid),
-      .link_node       (direct_coarse_link_node),
-      .load_valid      (cascade_load_direct),
-      .load_slot       (cascade_position),
-      .load_heads_valid(coarse_direct_heads_valid),
-      .load_heads      (coarse_direct_heads)
-  );
+  // Inserts and rescan placements share the coarse head table. The engine
+  // holds a placement back while an insert is at this stage.
+  wire coarse_rmw_insert = insert3_coarse;
+  wire coarse_rmw_valid = insert3_coarse || engine_place_coarse;
+  wire [POSITION_WIDTH-1:0] coarse_rmw_slot = coarse_rmw_insert ? insert3_slot_reg[21:10] : engine_coarse_position;
+  wire [NODE_WIDTH-1:0] coarse_rmw_node = coarse_rmw_insert ? insert3_node_reg : engine_coarse_node;
+  wire coarse_rmw_occupied = coarse_rmw_insert ? insert3_occupied_reg : coarse_reg[engine_coarse_position];
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
       .COPIES    (1)
-  ) u_coarse_rescan_heads (
+  ) u_coarse_heads (
       .clk             (clk),
       .rst             (rst),
-      .rmw_valid       (engine_place_coarse),
-      .rmw_slot        (engine_coarse_position),
-      .rmw_node        (engine_place_node),
-      .rmw_occupied    (coarse_rescan_reg[engine_coarse_position]),
-      .link_valid      (rescan_coarse_link_valid),
-      .link_node       (rescan_coarse_link_node),
-      .load_valid      (cascade_load_rescan),
+      .rmw_valid       (coarse_rmw_valid),
+      .rmw_slot        (coarse_rmw_slot),
+      .rmw_node        (coarse_rmw_node),
+      .rmw_occupied    (coarse_rmw_occupied),
+      .link_valid      (coarse_link_valid),
+      .link_node       (coarse_link_node),
+      .load_valid      (cascade_load),
       .load_slot       (cascade_position),
-      .load_heads_valid(coarse_rescan_heads_valid),
-      .load_heads      (coarse_rescan_heads)
+      .load_heads_valid(coarse_heads_valid),
+      .load_heads      (coarse_heads)
   );
 
   // drain
@@ -391,22 +377,15 @@ module lcc_calendar #(
       .rescan_bound(rescan_bound_reg),
       .load_ready(engine_load_ready),
       .load_valid(cascade_load),
-      .load_direct(cascade_load_direct),
-      .load_rescan(cascade_load_rescan),
-      .direct_heads_valid(coarse_direct_heads_valid),
-      .direct_heads(coarse_direct_heads),
-      .rescan_heads_valid(coarse_rescan_heads_valid),
-      .rescan_heads(coarse_rescan_heads),
+      .heads_valid(coarse_heads_valid),
+      .heads(coarse_heads),
       .cascade_busy(engine_cascade_busy),
       .coarse_write_valid(insert5_coarse),
       .coarse_write_node(insert5_node_reg),
       .coarse_write_link({
-        direct_coarse_link_valid,
-        direct_coarse_link_node,
-        insert5_class_reg,
-        insert5_slot_reg[OFFSET_WIDTH-1:0]
+        coarse_link_valid, coarse_link_node, insert5_class_reg, insert5_slot_reg[SLOT_LOW_WIDTH-1:0]
       }),
-      .push_soon(insert3_overflow),
+      .insert_soon(insert3_far),
       .push_valid(insert5_overflow),
       .push_node(insert5_node_reg),
       .push_class(insert5_class_reg),
@@ -416,11 +395,12 @@ module lcc_calendar #(
       .place_coarse(engine_place_coarse),
       .place_fine_position(engine_fine_position),
       .place_coarse_position(engine_coarse_position),
-      .place_node(engine_place_node),
+      .place_fine_node(engine_fine_node),
+      .place_coarse_node(engine_coarse_node),
       .fine_link_valid(cascade_fine_link_valid),
       .fine_link_node(cascade_fine_link_node),
-      .coarse_link_valid(rescan_coarse_link_valid),
-      .coarse_link_node(rescan_coarse_link_node),
+      .coarse_link_valid(coarse_link_valid),
+      .coarse_link_node(coarse_link_node),
       .fine_write_valid(cascade_write_valid),
       .fine_write_due(cascade_write_due),
       .fine_write_node(cascade_write_node),
@@ -466,7 +446,7 @@ module lcc_calendar #(
   ) u_coarse_find (
       .clk     (clk),
       .rst     (rst),
-      .occupied(coarse_direct_reg | coarse_rescan_reg),
+      .occupied(coarse_reg),
       .base    (cascade_slot_reg + ONE_COARSE),
       .found   (coarse_found),
       .first   (coarse_first)
@@ -501,15 +481,11 @@ module lcc_calendar #(
   reg [COARSE_WIDTH-1:0] jump_far_reg;
   reg [COARSE_WIDTH-1:0] jump_near_reg;
   reg [COARSE_WIDTH-1:0] jump_target_reg;
-  wire cascade_has_direct = coarse_direct_reg[cascade_position];
-  wire cascade_has_rescan = coarse_rescan_reg[cascade_position];
   wire cascade_settled = cascade_age_reg == CASCADE_SETTLE;
-  wire cascade_occupied = cascade_has_direct || cascade_has_rescan;
+  wire cascade_occupied = coarse_reg[cascade_position];
 
   assign cascade_load = !cascade_loaded_reg && cascade_settled && cascade_occupied && engine_load_ready
-      && !(cascade_has_direct && insert_coarse_read);
-  assign cascade_load_direct = cascade_load && cascade_has_direct;
-  assign cascade_load_rescan = cascade_load && cascade_has_rescan;
+      && !insert_coarse_read;
 
   wire cascade_finished = cascade_done_reg || (!cascade_loaded_reg && cascade_settled && !cascade_occupied);
   wire cascade_step = cascade_finished && cascade_slot_reg < cascade_limit_reg;
@@ -603,10 +579,9 @@ module lcc_calendar #(
   // occupancy updates
   always @(posedge clk) begin
     if (rst) begin
-      fine_direct_reg   <= {SLOTS{1'b0}};
-      fine_cascade_reg  <= {SLOTS{1'b0}};
-      coarse_direct_reg <= {SLOTS{1'b0}};
-      coarse_rescan_reg <= {SLOTS{1'b0}};
+      fine_direct_reg  <= {SLOTS{1'b0}};
+      fine_cascade_reg <= {SLOTS{1'b0}};
+      coarse_reg       <= {SLOTS{1'b0}};
     end else begin
       if (drain_load_next) begin
         fine_direct_reg[drain_position]  <= 1'b0;
@@ -619,14 +594,13 @@ module lcc_calendar #(
         fine_cascade_reg[engine_fine_position] <= 1'b1;
       end
       if (cascade_load) begin
-        coarse_direct_reg[cascade_position] <= 1'b0;
-        coarse_rescan_reg[cascade_position] <= 1'b0;
+        coarse_reg[cascade_position] <= 1'b0;
       end
       if (insert_coarse_set) begin
-        coarse_direct_reg[insert_coarse_position] <= 1'b1;
+        coarse_reg[insert_coarse_position] <= 1'b1;
       end
       if (engine_place_coarse) begin
-        coarse_rescan_reg[engine_coarse_position] <= 1'b1;
+        coarse_reg[engine_coarse_position] <= 1'b1;
       end
     end
   end

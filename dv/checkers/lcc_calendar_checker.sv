@@ -30,11 +30,10 @@ module lcc_calendar_checker #(
     input wire [        11:0] engine_coarse_position,
     input wire                engine_coarse_occupied,
     input wire                cascade_load,
-    input wire                cascade_load_direct,
-    input wire                cascade_load_rescan,
     input wire [        11:0] cascade_position,
-    input wire                overflow_push,
-    input wire                engine_overflow_write
+    input wire                insert_coarse_rmw,
+    input wire                insert_link_write,
+    input wire                engine_link_write
 );
 
   // nodes held, counted from the ports
@@ -99,18 +98,18 @@ module lcc_calendar_checker #(
   assert property (@(posedge clk) disable iff (rst) !(drain_load_cascade && engine_place_fine && engine_fine_occupied))
   else $error("calendar cascade fine heads read twice in a cycle");
 
-  coarse_direct_heads_one_read :
-  assert property (@(posedge clk) disable iff (rst) !(cascade_load_direct && insert_coarse_read))
-  else $error("calendar direct coarse heads read twice in a cycle");
-
-  coarse_rescan_heads_one_read :
+  coarse_heads_one_read :
   assert property (@(posedge clk) disable iff (rst)
-      !(cascade_load_rescan && engine_place_coarse && engine_coarse_occupied))
-  else $error("calendar rescan coarse heads read twice in a cycle");
+      !(cascade_load && (insert_coarse_read || (engine_place_coarse && engine_coarse_occupied))))
+  else $error("calendar coarse heads read twice in a cycle");
 
-  overflow_links_one_write :
-  assert property (@(posedge clk) disable iff (rst) !(overflow_push && engine_overflow_write))
-  else $error("calendar overflow links written twice in a cycle");
+  coarse_heads_one_update :
+  assert property (@(posedge clk) disable iff (rst) !(insert_coarse_rmw && engine_place_coarse))
+  else $error("calendar coarse heads updated twice in a cycle");
+
+  coarse_links_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(insert_link_write && engine_link_write))
+  else $error("calendar coarse and overflow links written twice in a cycle");
 
   // a slot is never placed into while it is loaded
   fine_set_not_loaded :
@@ -157,13 +156,12 @@ bind lcc_calendar lcc_calendar_checker #(
     .engine_fine_occupied  (fine_cascade_reg[engine_fine_position]),
     .engine_place_coarse   (engine_place_coarse),
     .engine_coarse_position(engine_coarse_position),
-    .engine_coarse_occupied(coarse_rescan_reg[engine_coarse_position]),
+    .engine_coarse_occupied(coarse_reg[engine_coarse_position]),
     .cascade_load          (cascade_load),
-    .cascade_load_direct   (cascade_load_direct),
-    .cascade_load_rescan   (cascade_load_rescan),
     .cascade_position      (cascade_position),
-    .overflow_push         (insert5_overflow),
-    .engine_overflow_write (u_engine.place2_coarse || u_engine.place2_overflow)
+    .insert_coarse_rmw     (insert3_coarse),
+    .insert_link_write     (insert5_coarse || insert5_overflow),
+    .engine_link_write     (u_engine.far2_valid_reg)
 );
 
 module lcc_cal_heads_checker #(
@@ -210,4 +208,66 @@ bind lcc_cal_heads lcc_cal_heads_checker #(
     .stage2_slot (stage2_slot_reg),
     .load_valid  (load_valid),
     .load_slot   (load_slot)
+);
+
+module lcc_cal_engine_checker #(
+    parameter DEPTH = 8
+) (
+    input wire       clk,
+    input wire       rst,
+    input wire [3:0] cascade_queued,
+    input wire [3:0] cascade_pending,
+    input wire [3:0] rescan_queued,
+    input wire [3:0] rescan_pending,
+    input wire       cascade_return,
+    input wire       rescan_return,
+    input wire       commit_cascade,
+    input wire       commit_rescan,
+    input wire       cascade_waiting,
+    input wire       cascade_head_near
+);
+
+  // placement queues
+  cascade_queue_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      cascade_queued <= cascade_pending && cascade_pending <= DEPTH)
+  else $error("calendar cascade queue holds %0d of %0d pending", cascade_queued, cascade_pending);
+
+  rescan_queue_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      rescan_queued <= rescan_pending && rescan_pending <= DEPTH)
+  else $error("calendar rescan queue holds %0d of %0d pending", rescan_queued, rescan_pending);
+
+  cascade_queue_no_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      cascade_return && !commit_cascade |-> cascade_queued < DEPTH)
+  else $error("calendar cascade queue written while full");
+
+  rescan_queue_no_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      rescan_return && !commit_rescan |-> rescan_queued < DEPTH)
+  else $error("calendar rescan queue written while full");
+
+  // a cascaded node belongs to the fine wheel
+  cascade_stays_fine :
+  assert property (@(posedge clk) disable iff (rst) cascade_waiting |-> cascade_head_near)
+  else $error("calendar cascaded node beyond the fine wheel");
+
+endmodule
+
+bind lcc_cal_engine lcc_cal_engine_checker #(
+    .DEPTH(FIFO_DEPTH)
+) u_lcc_cal_engine_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .cascade_queued   (cascade_queued_reg),
+    .cascade_pending  (cascade_pending_reg),
+    .rescan_queued    (rescan_queued_reg),
+    .rescan_pending   (rescan_pending_reg),
+    .cascade_return   (read2_done && !read2_scan_reg),
+    .rescan_return    (read2_done && read2_scan_reg),
+    .commit_cascade   (commit_cascade),
+    .commit_rescan    (commit_rescan),
+    .cascade_waiting  (cascade_any),
+    .cascade_head_near(cascade_before || cascade_head_slot < fine_bound)
 );
