@@ -235,9 +235,11 @@ occupied slot once, and every node held is ready within
 ``18 * min(4096, N) + 3 * N + 4000`` cycles, 126,000 cycles at 8,192
 connections.
 
-The unit tests check every release against these bounds. The largest
-surplus over the steady bound seen is 26 cycles, and the longest catch-up
-seen is 63,043 cycles, with time running at 4 us a cycle.
+The calendar unit tests (the ``calendar_`` tests of ``make test``) check
+every release against these bounds. In their last run a release came at most
+26 cycles after the part for the nodes ahead of it, and the longest catch-up
+was 45,825 cycles, in ``calendar_overflow`` with time running at 4 us a
+cycle.
 
 Reset
 -----
