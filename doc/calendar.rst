@@ -22,6 +22,12 @@ Coarse wheel         4,096      16.384 us           67.1 ms
 Overflow list        one list   any                 beyond the coarse
 ===================  =========  ==================  =================
 
+The slot counts are the parameters ``FINE_SLOTS`` and ``COARSE_SLOTS`` of
+``lcc_calendar``, 4,096 each by default, and every slot and position width
+follows from them. A coarse slot always spans a quarter of the fine wheel.
+The block uses the defaults, and smaller counts serve proofs at reduced
+size. The figures in this manual are for the defaults.
+
 Three pointers place the wheels in absolute time. The drain slot is the next
 fine slot the drain will load, and the cascade slot is the next coarse slot
 whose nodes are moved into the fine wheel. The first future slot is the first

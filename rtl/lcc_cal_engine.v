@@ -1,51 +1,55 @@
 module lcc_cal_engine #(
-    parameter NODE_WIDTH = 14
+    parameter NODE_WIDTH            = 14,
+    parameter FINE_SLOTS            = 4096,
+    parameter COARSE_SLOTS          = 4096,
+    parameter FINE_POSITION_WIDTH   = $clog2(FINE_SLOTS),
+    parameter COARSE_POSITION_WIDTH = $clog2(COARSE_SLOTS),
+    parameter OFFSET_WIDTH          = FINE_POSITION_WIDTH - 2,
+    parameter COARSE_WIDTH          = 60 - OFFSET_WIDTH
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire [            49:0] cascade_slot,
-    input  wire [            59:0] first_future,
-    input  wire [            59:0] fine_bound,
-    input  wire [            49:0] coarse_bound,
-    input  wire [            49:0] rescan_bound,
-    output wire                    load_ready,
-    input  wire                    load_valid,
-    input  wire [             3:0] heads_valid,
-    input  wire [4*NODE_WIDTH-1:0] heads,
-    output wire                    cascade_busy,
-    input  wire                    coarse_write_valid,
-    input  wire [  NODE_WIDTH-1:0] coarse_write_node,
-    input  wire [ NODE_WIDTH+35:0] coarse_write_link,
-    input  wire                    insert_soon,
-    input  wire                    push_valid,
-    input  wire [  NODE_WIDTH-1:0] push_node,
-    input  wire [             2:0] push_class,
-    input  wire [            59:0] push_slot,
-    input  wire                    fine_read_taken,
-    output wire                    place_fine,
-    output wire                    place_coarse,
-    output wire [            11:0] place_fine_position,
-    output wire [            11:0] place_coarse_position,
-    output wire [  NODE_WIDTH-1:0] place_fine_node,
-    output wire [  NODE_WIDTH-1:0] place_coarse_node,
-    input  wire                    fine_link_valid,
-    input  wire [  NODE_WIDTH-1:0] fine_link_node,
-    input  wire                    coarse_link_valid,
-    input  wire [  NODE_WIDTH-1:0] coarse_link_node,
-    output wire                    fine_write_valid,
-    output wire                    fine_write_due,
-    output wire [  NODE_WIDTH-1:0] fine_write_node,
-    output wire [  NODE_WIDTH+3:0] fine_write_link,
-    output wire                    overflow_any,
-    output wire [            49:0] overflow_min
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire [         COARSE_WIDTH-1:0] cascade_slot,
+    input  wire [                     59:0] first_future,
+    input  wire [                     59:0] fine_bound,
+    input  wire [         COARSE_WIDTH-1:0] coarse_bound,
+    input  wire [         COARSE_WIDTH-1:0] rescan_bound,
+    output wire                             load_ready,
+    input  wire                             load_valid,
+    input  wire [                      3:0] heads_valid,
+    input  wire [         4*NODE_WIDTH-1:0] heads,
+    output wire                             cascade_busy,
+    input  wire                             coarse_write_valid,
+    input  wire [           NODE_WIDTH-1:0] coarse_write_node,
+    input  wire [          NODE_WIDTH+35:0] coarse_write_link,
+    input  wire                             insert_soon,
+    input  wire                             push_valid,
+    input  wire [           NODE_WIDTH-1:0] push_node,
+    input  wire [                      2:0] push_class,
+    input  wire [                     59:0] push_slot,
+    input  wire                             fine_read_taken,
+    output wire                             place_fine,
+    output wire                             place_coarse,
+    output wire [  FINE_POSITION_WIDTH-1:0] place_fine_position,
+    output wire [COARSE_POSITION_WIDTH-1:0] place_coarse_position,
+    output wire [           NODE_WIDTH-1:0] place_fine_node,
+    output wire [           NODE_WIDTH-1:0] place_coarse_node,
+    input  wire                             fine_link_valid,
+    input  wire [           NODE_WIDTH-1:0] fine_link_node,
+    input  wire                             coarse_link_valid,
+    input  wire [           NODE_WIDTH-1:0] coarse_link_node,
+    output wire                             fine_write_valid,
+    output wire                             fine_write_due,
+    output wire [           NODE_WIDTH-1:0] fine_write_node,
+    output wire [           NODE_WIDTH+3:0] fine_write_link,
+    output wire                             overflow_any,
+    output wire [         COARSE_WIDTH-1:0] overflow_min
 );
 
   `include "lcc_defs.vh"
 
   localparam NUM_NODES = 1 << NODE_WIDTH;
   localparam SLOT_WIDTH60 = 60;
-  localparam COARSE_WIDTH = 50;
-  localparam OFFSET_WIDTH = 10;
   localparam SLOT_LOW_WIDTH = 32;
   localparam SLOT_HIGH_WIDTH = SLOT_WIDTH60 - SLOT_LOW_WIDTH;
   localparam SUBLISTS = 4;
@@ -197,7 +201,7 @@ module lcc_cal_engine #(
   wire cascade_before = cascade_head_slot < first_future;
   wire rescan_before = rescan_head_slot < first_future;
   wire rescan_slot_fine = rescan_head_slot < fine_bound;
-  wire rescan_slot_coarse = rescan_head_slot[59:10] < coarse_bound;
+  wire rescan_slot_coarse = rescan_head_slot[SLOT_WIDTH60-1:OFFSET_WIDTH] < coarse_bound;
   wire rescan_near = rescan_before || rescan_slot_fine;
   wire rescan_coarse = !rescan_near && rescan_slot_coarse;
 
@@ -208,9 +212,11 @@ module lcc_cal_engine #(
       cascade_head[ENTRY_NODE_LSB+:NODE_WIDTH];
   wire [CLASS_WIDTH-1:0] near_class = near_rescan ? rescan_head[ENTRY_CLASS_LSB+:CLASS_WIDTH] :
       cascade_head[ENTRY_CLASS_LSB+:CLASS_WIDTH];
-  wire [11:0] near_offset = near_rescan ? rescan_head_slot[11:0] : cascade_head_slot[11:0];
+  wire [FINE_POSITION_WIDTH-1:0] near_offset = near_rescan ? rescan_head_slot[FINE_POSITION_WIDTH-1:0] :
+      cascade_head_slot[FINE_POSITION_WIDTH-1:0];
   wire near_before = near_rescan ? rescan_before : cascade_before;
-  wire [11:0] near_position = near_before ? first_future[11:0] : near_offset;
+  wire [FINE_POSITION_WIDTH-1:0] near_position = near_before ? first_future[FINE_POSITION_WIDTH-1:0] :
+      near_offset;
   wire near_due = near_before && !future_fine;
   wire near_commit = near_valid && !(!near_due && fine_read_taken);
 
@@ -224,7 +230,7 @@ module lcc_cal_engine #(
   assign place_fine            = near_commit && !near_due;
   assign place_coarse          = far_commit && rescan_coarse;
   assign place_fine_position   = near_position;
-  assign place_coarse_position = rescan_head_slot[21:10];
+  assign place_coarse_position = rescan_head_slot[OFFSET_WIDTH+:COARSE_POSITION_WIDTH];
   assign place_fine_node       = near_node;
   assign place_coarse_node     = rescan_head[ENTRY_NODE_LSB+:NODE_WIDTH];
 
@@ -290,7 +296,8 @@ module lcc_cal_engine #(
   // overflow list pushes
   wire push_any = push_valid || far2_overflow;
   wire [NODE_WIDTH-1:0] push_any_node = push_valid ? push_node : far2_node_reg;
-  wire [COARSE_WIDTH-1:0] push_any_coarse = push_valid ? push_slot[59:10] : far2_slot_reg[59:10];
+  wire [COARSE_WIDTH-1:0] push_any_coarse = push_valid ? push_slot[SLOT_WIDTH60-1:OFFSET_WIDTH] :
+      far2_slot_reg[SLOT_WIDTH60-1:OFFSET_WIDTH];
   wire fill_any = |fill_valid_reg;
   wire push_lower = !fill_any || push_any_coarse < fill_min_reg;
   wire fill_turn_valid = fill_valid_reg[fill_turn_reg];
@@ -323,7 +330,7 @@ module lcc_cal_engine #(
   // starts once the earliest overflow node is due or within half a coarse
   // turn of the cascade slot.
   wire scan_start = !scan_active_reg && fill_any && !push_any
-      && (fill_min_reg < rescan_bound || fill_min_reg < first_future[59:10]);
+      && (fill_min_reg < rescan_bound || fill_min_reg < first_future[SLOT_WIDTH60-1:OFFSET_WIDTH]);
   wire scan_end = scan_active_reg && !(|scan_valid_reg) && !(|scan_busy_reg) && rescan_count_reg == 0;
   wire read2_done = read2_valid_reg;
 

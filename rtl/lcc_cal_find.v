@@ -1,28 +1,45 @@
 module lcc_cal_find #(
+    parameter SLOTS      = 4096,
     parameter BASE_WIDTH = 60
 ) (
     input  wire                  clk,
     input  wire                  rst,
-    input  wire [        4095:0] occupied,
+    input  wire [     SLOTS-1:0] occupied,
     input  wire [BASE_WIDTH-1:0] base,
     output wire                  found,
     output wire [BASE_WIDTH-1:0] first
 );
 
-  localparam GROUPS = 64;
-  localparam GROUP_SIZE = 64;
-  localparam INDEX_WIDTH = 6;
-  localparam DELTA_WIDTH = 13;
-  localparam [DELTA_WIDTH-1:0] SPAN = 13'd4096;
-  localparam [GROUP_SIZE-1:0] ALL_BUT_START = {1'b0, {(GROUP_SIZE - 1) {1'b1}}};
+  // The slots split into groups of about the square root of their number.
+  localparam POSITION_WIDTH = $clog2(SLOTS);
+  localparam BIT_WIDTH = POSITION_WIDTH / 2;
+  localparam GROUP_WIDTH = POSITION_WIDTH - BIT_WIDTH;
+  localparam GROUP_SIZE = 1 << BIT_WIDTH;
+  localparam GROUPS = 1 << GROUP_WIDTH;
+  localparam DELTA_WIDTH = POSITION_WIDTH + 1;
+  localparam [DELTA_WIDTH-1:0] SPAN = SLOTS[DELTA_WIDTH-1:0];
+  localparam [BIT_WIDTH:0] GROUP_SPAN = GROUP_SIZE;
+  localparam [GROUP_WIDTH:0] ONE_GROUP = 1;
+  localparam [GROUPS-1:0] ALL_BUT_START = {1'b0, {(GROUPS - 1) {1'b1}}};
 
-  function [INDEX_WIDTH-1:0] lowest_set;
+  function [BIT_WIDTH-1:0] lowest_bit;
     input [GROUP_SIZE-1:0] word;
     integer bit_index;
     begin
-      lowest_set = {INDEX_WIDTH{1'b0}};
+      lowest_bit = {BIT_WIDTH{1'b0}};
       for (bit_index = GROUP_SIZE - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (word[bit_index]) lowest_set = bit_index[INDEX_WIDTH-1:0];
+        if (word[bit_index]) lowest_bit = bit_index[BIT_WIDTH-1:0];
+      end
+    end
+  endfunction
+
+  function [GROUP_WIDTH-1:0] lowest_group;
+    input [GROUPS-1:0] word;
+    integer group_index;
+    begin
+      lowest_group = {GROUP_WIDTH{1'b0}};
+      for (group_index = GROUPS - 1; group_index >= 0; group_index = group_index - 1) begin
+        if (word[group_index]) lowest_group = group_index[GROUP_WIDTH-1:0];
       end
     end
   endfunction
@@ -30,7 +47,7 @@ module lcc_cal_find #(
   // group summary
   reg     [    GROUPS-1:0] summary_reg;
   reg     [BASE_WIDTH-1:0] base_summary_reg;
-  reg     [ INDEX_WIDTH:0] to_next_group_reg;
+  reg     [   BIT_WIDTH:0] to_next_group_reg;
   integer                  group;
 
   always @(posedge clk) begin
@@ -42,28 +59,28 @@ module lcc_cal_find #(
       end
     end
     base_summary_reg  <= base;
-    to_next_group_reg <= 7'd64 - {1'b0, base[5:0]};
+    to_next_group_reg <= GROUP_SPAN - {1'b0, base[BIT_WIDTH-1:0]};
   end
 
   // start group and the next occupied group after it
-  wire [INDEX_WIDTH-1:0] start_group = base_summary_reg[11:6];
-  wire [INDEX_WIDTH-1:0] start_bit = base_summary_reg[5:0];
-  wire [GROUP_SIZE-1:0] start_word = occupied[{start_group, 6'd0}+:GROUP_SIZE];
+  wire [GROUP_WIDTH-1:0] start_group = base_summary_reg[POSITION_WIDTH-1:BIT_WIDTH];
+  wire [BIT_WIDTH-1:0] start_bit = base_summary_reg[BIT_WIDTH-1:0];
+  wire [GROUP_SIZE-1:0] start_word = occupied[{start_group, {BIT_WIDTH{1'b0}}}+:GROUP_SIZE];
   wire [GROUP_SIZE-1:0] at_or_above = {GROUP_SIZE{1'b1}} << start_bit;
   wire [2*GROUPS-1:0] summary_twice = {summary_reg, summary_reg};
-  wire [GROUPS-1:0] after_start = summary_twice[{1'b0, start_group}+7'd1+:GROUPS] & ALL_BUT_START;
-  wire [INDEX_WIDTH-1:0] after_index = lowest_set(after_start);
+  wire [GROUPS-1:0] after_start = summary_twice[{1'b0, start_group}+ONE_GROUP+:GROUPS] & ALL_BUT_START;
+  wire [GROUP_WIDTH-1:0] after_index = lowest_group(after_start);
   wire [DELTA_WIDTH-1:0] after_offset =
-      {1'b0, after_index, 6'd0} + {{(DELTA_WIDTH - INDEX_WIDTH - 1) {1'b0}}, to_next_group_reg};
-  wire [DELTA_WIDTH-1:0] wrap_offset = SPAN - {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit};
+      {1'b0, after_index, {BIT_WIDTH{1'b0}}} + {{(DELTA_WIDTH - BIT_WIDTH - 1) {1'b0}}, to_next_group_reg};
+  wire [DELTA_WIDTH-1:0] wrap_offset = SPAN - {{(DELTA_WIDTH - BIT_WIDTH) {1'b0}}, start_bit};
 
   reg [GROUP_SIZE-1:0] upper_word_reg;
   reg [GROUP_SIZE-1:0] lower_word_reg;
   reg later_any_reg;
-  reg [INDEX_WIDTH-1:0] later_group_reg;
+  reg [GROUP_WIDTH-1:0] later_group_reg;
   reg [DELTA_WIDTH-1:0] later_offset_reg;
   reg [DELTA_WIDTH-1:0] wrap_offset_reg;
-  reg [INDEX_WIDTH-1:0] start_bit_reg;
+  reg [BIT_WIDTH-1:0] start_bit_reg;
   reg [BASE_WIDTH-1:0] base_group_reg;
 
   always @(posedge clk) begin
@@ -76,7 +93,7 @@ module lcc_cal_find #(
       lower_word_reg <= start_word & ~at_or_above;
       later_any_reg  <= |after_start;
     end
-    later_group_reg  <= start_group + 6'd1 + after_index;
+    later_group_reg  <= start_group + ONE_GROUP[GROUP_WIDTH-1:0] + after_index;
     later_offset_reg <= after_offset;
     wrap_offset_reg  <= wrap_offset;
     start_bit_reg    <= start_bit;
@@ -85,22 +102,26 @@ module lcc_cal_find #(
 
   // The later group is read again from the current bits. A group emptied
   // since the summary gives its first slot, which is still a safe stop.
-  wire [GROUP_SIZE-1:0] later_word = occupied[{later_group_reg, 6'd0}+:GROUP_SIZE];
-  wire [DELTA_WIDTH-1:0] start_bit_wide = {{(DELTA_WIDTH - INDEX_WIDTH) {1'b0}}, start_bit_reg};
-  wire [INDEX_WIDTH-1:0] upper_bit = lowest_set(upper_word_reg);
-  wire [INDEX_WIDTH-1:0] later_bit = lowest_set(later_word);
-  wire [INDEX_WIDTH-1:0] lower_bit = lowest_set(lower_word_reg);
+  wire [GROUP_SIZE-1:0] later_word = occupied[{later_group_reg, {BIT_WIDTH{1'b0}}}+:GROUP_SIZE];
+  wire [DELTA_WIDTH-1:0] start_bit_wide = {{(DELTA_WIDTH - BIT_WIDTH) {1'b0}}, start_bit_reg};
+  wire [DELTA_WIDTH-1:0] upper_bit = {
+    {(DELTA_WIDTH - BIT_WIDTH) {1'b0}}, lowest_bit(upper_word_reg)
+  };
+  wire [DELTA_WIDTH-1:0] later_bit = {{(DELTA_WIDTH - BIT_WIDTH) {1'b0}}, lowest_bit(later_word)};
+  wire [DELTA_WIDTH-1:0] lower_bit = {
+    {(DELTA_WIDTH - BIT_WIDTH) {1'b0}}, lowest_bit(lower_word_reg)
+  };
   reg [DELTA_WIDTH-1:0] delta;
   reg delta_found;
 
   always @* begin
     delta_found = 1'b1;
     if (|upper_word_reg) begin
-      delta = {7'd0, upper_bit} - start_bit_wide;
+      delta = upper_bit - start_bit_wide;
     end else if (later_any_reg) begin
-      delta = later_offset_reg + {7'd0, later_bit};
+      delta = later_offset_reg + later_bit;
     end else if (|lower_word_reg) begin
-      delta = wrap_offset_reg + {7'd0, lower_bit};
+      delta = wrap_offset_reg + lower_bit;
     end else begin
       delta       = SPAN;
       delta_found = 1'b0;

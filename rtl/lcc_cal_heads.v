@@ -1,22 +1,23 @@
 module lcc_cal_heads #(
     parameter NODE_WIDTH = 14,
+    parameter SLOTS = 4096,
     parameter COPIES = 1
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    rmw_valid,
-    input  wire [            11:0] rmw_slot,
-    input  wire [  NODE_WIDTH-1:0] rmw_node,
-    input  wire                    rmw_occupied,
-    output wire                    link_valid,
-    output wire [  NODE_WIDTH-1:0] link_node,
-    input  wire                    load_valid,
-    input  wire [            11:0] load_slot,
-    output wire [             3:0] load_heads_valid,
-    output wire [4*NODE_WIDTH-1:0] load_heads
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     rmw_valid,
+    input  wire [$clog2(SLOTS)-1:0] rmw_slot,
+    input  wire [   NODE_WIDTH-1:0] rmw_node,
+    input  wire                     rmw_occupied,
+    output wire                     link_valid,
+    output wire [   NODE_WIDTH-1:0] link_node,
+    input  wire                     load_valid,
+    input  wire [$clog2(SLOTS)-1:0] load_slot,
+    output wire [              3:0] load_heads_valid,
+    output wire [ 4*NODE_WIDTH-1:0] load_heads
 );
 
-  localparam SLOTS = 4096;
+  localparam POSITION_WIDTH = $clog2(SLOTS);
   localparam SUBLISTS = 4;
   localparam TURN_WIDTH = 2;
   localparam HEADS_WIDTH = SUBLISTS * NODE_WIDTH;
@@ -26,14 +27,14 @@ module lcc_cal_heads #(
   localparam LOAD_WIDTH = HEADS_WIDTH + SUBLISTS;
 
   // insert pipeline
-  reg                  stage1_valid_reg;
-  reg [          11:0] stage1_slot_reg;
-  reg [NODE_WIDTH-1:0] stage1_node_reg;
-  reg                  stage1_occupied_reg;
-  reg                  stage2_valid_reg;
-  reg [          11:0] stage2_slot_reg;
-  reg [NODE_WIDTH-1:0] stage2_node_reg;
-  reg                  stage2_occupied_reg;
+  reg                      stage1_valid_reg;
+  reg [POSITION_WIDTH-1:0] stage1_slot_reg;
+  reg [    NODE_WIDTH-1:0] stage1_node_reg;
+  reg                      stage1_occupied_reg;
+  reg                      stage2_valid_reg;
+  reg [POSITION_WIDTH-1:0] stage2_slot_reg;
+  reg [    NODE_WIDTH-1:0] stage2_node_reg;
+  reg                      stage2_occupied_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -55,14 +56,14 @@ module lcc_cal_heads #(
   // so those are forwarded. They are forwarded even when the slot looked
   // empty, because the occupancy bit of a coarse slot is set by a rescan
   // placement in the same cycle in which an insert to that slot is sorted.
-  wire [ENTRY_WIDTH-1:0] read_entry;
-  reg                    last_valid_reg;
-  reg  [           11:0] last_slot_reg;
-  reg  [ENTRY_WIDTH-1:0] last_entry_reg;
-  reg                    older_valid_reg;
-  reg  [           11:0] older_slot_reg;
-  reg  [ENTRY_WIDTH-1:0] older_entry_reg;
-  reg  [ENTRY_WIDTH-1:0] current_entry;
+  wire [   ENTRY_WIDTH-1:0] read_entry;
+  reg                       last_valid_reg;
+  reg  [POSITION_WIDTH-1:0] last_slot_reg;
+  reg  [   ENTRY_WIDTH-1:0] last_entry_reg;
+  reg                       older_valid_reg;
+  reg  [POSITION_WIDTH-1:0] older_slot_reg;
+  reg  [   ENTRY_WIDTH-1:0] older_entry_reg;
+  reg  [   ENTRY_WIDTH-1:0] current_entry;
 
   always @* begin
     if (last_valid_reg && last_slot_reg == stage2_slot_reg) begin

@@ -1,6 +1,8 @@
 module lcc_calendar #(
-    parameter NUM_CONN   = 8192,
-    parameter NODE_WIDTH = $clog2(NUM_CONN) + 1
+    parameter NUM_CONN     = 8192,
+    parameter NODE_WIDTH   = $clog2(NUM_CONN) + 1,
+    parameter FINE_SLOTS   = 4096,
+    parameter COARSE_SLOTS = 4096
 ) (
     input  wire                  clk,
     input  wire                  rst,
@@ -21,19 +23,22 @@ module lcc_calendar #(
 
   `include "lcc_defs.vh"
 
-  localparam SLOTS = 4096;
-  localparam POSITION_WIDTH = 12;
+  // A coarse slot spans a quarter of the fine wheel.
+  localparam FINE_POSITION_WIDTH = $clog2(FINE_SLOTS);
+  localparam COARSE_POSITION_WIDTH = $clog2(COARSE_SLOTS);
+  localparam OFFSET_WIDTH = FINE_POSITION_WIDTH - 2;
   localparam FINE_WIDTH = 60;
-  localparam COARSE_WIDTH = 50;
-  localparam OFFSET_WIDTH = 10;
+  localparam COARSE_WIDTH = FINE_WIDTH - OFFSET_WIDTH;
   localparam SLOT_LOW_WIDTH = 32;
   localparam FINE_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
   localparam SUBLISTS = 4;
   localparam [COARSE_WIDTH-1:0] ONE_COARSE = 1;
   localparam [FINE_WIDTH-1:0] ONE_FINE = 1;
   localparam [COARSE_WIDTH-1:0] FINE_SPAN_COARSE = 3;
-  localparam [COARSE_WIDTH-1:0] COARSE_SPAN = SLOTS;
-  localparam [COARSE_WIDTH-1:0] RESCAN_MARGIN = SLOTS / 2;
+  localparam [COARSE_WIDTH-1:0] COARSE_SPAN = {
+    {(COARSE_WIDTH - COARSE_POSITION_WIDTH - 1) {1'b0}}, COARSE_SLOTS[COARSE_POSITION_WIDTH:0]
+  };
+  localparam [COARSE_WIDTH-1:0] RESCAN_MARGIN = COARSE_SPAN >> 1;
   localparam [COARSE_WIDTH-1:0] NO_SLOT = {COARSE_WIDTH{1'b1}};
   localparam [OFFSET_WIDTH-1:0] SLOT_START = {OFFSET_WIDTH{1'b0}};
 
@@ -117,9 +122,9 @@ module lcc_calendar #(
   reg [COARSE_WIDTH-1:0] rescan_bound_reg;
 
   // occupancy, one bit a slot for each head table
-  reg [SLOTS-1:0] fine_direct_reg;
-  reg [SLOTS-1:0] fine_cascade_reg;
-  reg [SLOTS-1:0] coarse_reg;
+  reg [FINE_SLOTS-1:0] fine_direct_reg;
+  reg [FINE_SLOTS-1:0] fine_cascade_reg;
+  reg [COARSE_SLOTS-1:0] coarse_reg;
 
   // insert accept
   wire accept = s_insert_valid && init_done_reg;
@@ -165,14 +170,15 @@ module lcc_calendar #(
   // slot is beyond the fine wheel. Other nodes go by distance.
   wire insert_before_future = insert2_slot_reg < first_future_reg;
   wire insert_slot_fine = insert2_slot_reg < fine_bound_reg;
-  wire insert_slot_coarse = insert2_slot_reg[59:10] < coarse_bound_reg;
+  wire insert_slot_coarse = insert2_slot_reg[FINE_WIDTH-1:OFFSET_WIDTH] < coarse_bound_reg;
   wire future_fine = first_future_reg < fine_bound_reg;
   wire [FINE_WIDTH-1:0] insert_target = insert_before_future ? first_future_reg : insert2_slot_reg;
   wire insert_due = insert_before_future && !future_fine;
   wire insert_fine = insert_before_future ? future_fine : insert_slot_fine;
   wire insert_coarse = !insert_before_future && !insert_slot_fine && insert_slot_coarse;
-  wire [POSITION_WIDTH-1:0] insert_fine_position = insert_target[11:0];
-  wire [POSITION_WIDTH-1:0] insert_coarse_position = insert_target[21:10];
+  wire [FINE_POSITION_WIDTH-1:0] insert_fine_position = insert_target[FINE_POSITION_WIDTH-1:0];
+  wire [COARSE_POSITION_WIDTH-1:0] insert_coarse_position =
+      insert_target[OFFSET_WIDTH+:COARSE_POSITION_WIDTH];
   wire insert_occupied = insert_fine ? fine_direct_reg[insert_fine_position] :
       coarse_reg[insert_coarse_position];
   wire insert_fine_set = insert2_valid_reg && insert_fine;
@@ -246,26 +252,27 @@ module lcc_calendar #(
 
   reg drain_load_reg;
   reg drain_load_due_reg;
-  reg [POSITION_WIDTH-1:0] drain_load_position_reg;
+  reg [FINE_POSITION_WIDTH-1:0] drain_load_position_reg;
   reg drain_load_direct_reg;
   reg drain_load_cascade_reg;
   wire cascade_load;
-  wire [POSITION_WIDTH-1:0] cascade_position = cascade_slot_reg[11:0];
+  wire [COARSE_POSITION_WIDTH-1:0] cascade_position = cascade_slot_reg[COARSE_POSITION_WIDTH-1:0];
   wire engine_place_fine;
   wire engine_place_coarse;
-  wire [POSITION_WIDTH-1:0] engine_fine_position;
-  wire [POSITION_WIDTH-1:0] engine_coarse_position;
+  wire [FINE_POSITION_WIDTH-1:0] engine_fine_position;
+  wire [COARSE_POSITION_WIDTH-1:0] engine_coarse_position;
   wire [NODE_WIDTH-1:0] engine_fine_node;
   wire [NODE_WIDTH-1:0] engine_coarse_node;
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (FINE_SLOTS),
       .COPIES    (2)
   ) u_fine_direct_heads (
       .clk             (clk),
       .rst             (rst),
       .rmw_valid       (insert3_fine),
-      .rmw_slot        (insert3_slot_reg[11:0]),
+      .rmw_slot        (insert3_slot_reg[FINE_POSITION_WIDTH-1:0]),
       .rmw_node        (insert3_node_reg),
       .rmw_occupied    (insert3_occupied_reg),
       .link_valid      (direct_fine_link_valid),
@@ -278,6 +285,7 @@ module lcc_calendar #(
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (FINE_SLOTS),
       .COPIES    (1)
   ) u_fine_cascade_heads (
       .clk             (clk),
@@ -298,12 +306,14 @@ module lcc_calendar #(
   // holds a placement back while an insert is at this stage.
   wire coarse_rmw_insert = insert3_coarse;
   wire coarse_rmw_valid = insert3_coarse || engine_place_coarse;
-  wire [POSITION_WIDTH-1:0] coarse_rmw_slot = coarse_rmw_insert ? insert3_slot_reg[21:10] : engine_coarse_position;
+  wire [COARSE_POSITION_WIDTH-1:0] coarse_rmw_slot =
+      coarse_rmw_insert ? insert3_slot_reg[OFFSET_WIDTH+:COARSE_POSITION_WIDTH] : engine_coarse_position;
   wire [NODE_WIDTH-1:0] coarse_rmw_node = coarse_rmw_insert ? insert3_node_reg : engine_coarse_node;
   wire coarse_rmw_occupied = coarse_rmw_insert ? insert3_occupied_reg : coarse_reg[engine_coarse_position];
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (COARSE_SLOTS),
       .COPIES    (1)
   ) u_coarse_heads (
       .clk             (clk),
@@ -366,7 +376,9 @@ module lcc_calendar #(
   wire [COARSE_WIDTH-1:0] overflow_min;
 
   lcc_cal_engine #(
-      .NODE_WIDTH(NODE_WIDTH)
+      .NODE_WIDTH  (NODE_WIDTH),
+      .FINE_SLOTS  (FINE_SLOTS),
+      .COARSE_SLOTS(COARSE_SLOTS)
   ) u_engine (
       .clk(clk),
       .rst(rst),
@@ -431,6 +443,7 @@ module lcc_calendar #(
   wire [COARSE_WIDTH-1:0] coarse_first;
 
   lcc_cal_find #(
+      .SLOTS     (FINE_SLOTS),
       .BASE_WIDTH(FINE_WIDTH)
   ) u_fine_find (
       .clk     (clk),
@@ -442,6 +455,7 @@ module lcc_calendar #(
   );
 
   lcc_cal_find #(
+      .SLOTS     (COARSE_SLOTS),
       .BASE_WIDTH(COARSE_WIDTH)
   ) u_coarse_find (
       .clk     (clk),
@@ -454,7 +468,7 @@ module lcc_calendar #(
 
   // drain pointer
   reg [FINE_WIDTH-1:0] drain_cap_reg;
-  wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[11:0];
+  wire [FINE_POSITION_WIDTH-1:0] drain_position = drain_slot_reg[FINE_POSITION_WIDTH-1:0];
   wire drain_has_direct = fine_direct_reg[drain_position];
   wire drain_has_cascade = fine_cascade_reg[drain_position];
   wire drain_due = drain_slot_reg < drain_cap_reg;
@@ -501,9 +515,9 @@ module lcc_calendar #(
   // The cascade slot may pass overflow nodes only where they are already
   // due, since the rescan then places them in the first future slot.
   reg  [COARSE_WIDTH-1:0] overflow_cap_reg;
-  wire [COARSE_WIDTH-1:0] limit_coarse = drain_limit[59:10];
+  wire [COARSE_WIDTH-1:0] limit_coarse = drain_limit[FINE_WIDTH-1:OFFSET_WIDTH];
   wire [COARSE_WIDTH-1:0] coarse_hint = coarse_found ? coarse_first : NO_SLOT;
-  wire [COARSE_WIDTH-1:0] fine_hint = fine_found ? fine_first[59:10] : NO_SLOT;
+  wire [COARSE_WIDTH-1:0] fine_hint = fine_found ? fine_first[FINE_WIDTH-1:OFFSET_WIDTH] : NO_SLOT;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -512,7 +526,7 @@ module lcc_calendar #(
       drain_load_reg          <= 1'b0;
       drain_load_due_reg      <= 1'b0;
       due_turn_reg            <= 1'b0;
-      drain_load_position_reg <= {POSITION_WIDTH{1'b0}};
+      drain_load_position_reg <= {FINE_POSITION_WIDTH{1'b0}};
       drain_load_direct_reg   <= 1'b0;
       drain_load_cascade_reg  <= 1'b0;
       cascade_slot_reg        <= {COARSE_WIDTH{1'b0}};
@@ -567,7 +581,7 @@ module lcc_calendar #(
       fine_bound_reg <= {cascade_slot_reg + ONE_COARSE, SLOT_START};
       coarse_bound_reg <= cascade_slot_reg + COARSE_SPAN;
       rescan_bound_reg <= cascade_slot_reg + RESCAN_MARGIN;
-      drain_coarse_reg <= drain_slot_reg[59:10] + FINE_SPAN_COARSE;
+      drain_coarse_reg <= drain_slot_reg[FINE_WIDTH-1:OFFSET_WIDTH] + FINE_SPAN_COARSE;
       overflow_cap_reg  <= !overflow_any ? NO_SLOT : (overflow_min > limit_coarse) ? overflow_min : limit_coarse;
       cascade_limit_reg <= (overflow_cap_reg < drain_coarse_reg) ? overflow_cap_reg : drain_coarse_reg;
       jump_far_reg <= limit_coarse;
@@ -579,9 +593,9 @@ module lcc_calendar #(
   // occupancy updates
   always @(posedge clk) begin
     if (rst) begin
-      fine_direct_reg  <= {SLOTS{1'b0}};
-      fine_cascade_reg <= {SLOTS{1'b0}};
-      coarse_reg       <= {SLOTS{1'b0}};
+      fine_direct_reg  <= {FINE_SLOTS{1'b0}};
+      fine_cascade_reg <= {FINE_SLOTS{1'b0}};
+      coarse_reg       <= {COARSE_SLOTS{1'b0}};
     end else begin
       if (drain_load_next) begin
         fine_direct_reg[drain_position]  <= 1'b0;

@@ -1,39 +1,43 @@
 module lcc_calendar_checker #(
-    parameter NODE_WIDTH = 14
+    parameter NODE_WIDTH            = 14,
+    parameter FINE_POSITION_WIDTH   = 12,
+    parameter COARSE_POSITION_WIDTH = 12,
+    parameter OFFSET_WIDTH          = 10,
+    parameter COARSE_WIDTH          = 50
 ) (
-    input wire                clk,
-    input wire                rst,
-    input wire                init_done,
-    input wire                s_insert_valid,
-    input wire                s_insert_ready,
-    input wire [         7:0] ready_nonempty,
-    input wire                pop_valid,
-    input wire [         2:0] pop_class,
-    input wire [NODE_WIDTH:0] node_count,
-    input wire [        59:0] drain_slot,
-    input wire [        59:0] drain_limit,
-    input wire [        49:0] cascade_slot,
-    input wire                overflow_any,
-    input wire [        49:0] overflow_min,
-    input wire                drain_load,
-    input wire                drain_load_cascade,
-    input wire [        11:0] drain_position,
-    input wire                insert_fine_set,
-    input wire [        11:0] insert_fine_position,
-    input wire                insert_coarse_set,
-    input wire [        11:0] insert_coarse_position,
-    input wire                insert_coarse_read,
-    input wire                engine_place_fine,
-    input wire [        11:0] engine_fine_position,
-    input wire                engine_fine_occupied,
-    input wire                engine_place_coarse,
-    input wire [        11:0] engine_coarse_position,
-    input wire                engine_coarse_occupied,
-    input wire                cascade_load,
-    input wire [        11:0] cascade_position,
-    input wire                insert_coarse_rmw,
-    input wire                insert_link_write,
-    input wire                engine_link_write
+    input wire                             clk,
+    input wire                             rst,
+    input wire                             init_done,
+    input wire                             s_insert_valid,
+    input wire                             s_insert_ready,
+    input wire [                      7:0] ready_nonempty,
+    input wire                             pop_valid,
+    input wire [                      2:0] pop_class,
+    input wire [             NODE_WIDTH:0] node_count,
+    input wire [                     59:0] drain_slot,
+    input wire [                     59:0] drain_limit,
+    input wire [         COARSE_WIDTH-1:0] cascade_slot,
+    input wire                             overflow_any,
+    input wire [         COARSE_WIDTH-1:0] overflow_min,
+    input wire                             drain_load,
+    input wire                             drain_load_cascade,
+    input wire [  FINE_POSITION_WIDTH-1:0] drain_position,
+    input wire                             insert_fine_set,
+    input wire [  FINE_POSITION_WIDTH-1:0] insert_fine_position,
+    input wire                             insert_coarse_set,
+    input wire [COARSE_POSITION_WIDTH-1:0] insert_coarse_position,
+    input wire                             insert_coarse_read,
+    input wire                             engine_place_fine,
+    input wire [  FINE_POSITION_WIDTH-1:0] engine_fine_position,
+    input wire                             engine_fine_occupied,
+    input wire                             engine_place_coarse,
+    input wire [COARSE_POSITION_WIDTH-1:0] engine_coarse_position,
+    input wire                             engine_coarse_occupied,
+    input wire                             cascade_load,
+    input wire [COARSE_POSITION_WIDTH-1:0] cascade_position,
+    input wire                             insert_coarse_rmw,
+    input wire                             insert_link_write,
+    input wire                             engine_link_write
 );
 
   // nodes held, counted from the ports
@@ -67,11 +71,11 @@ module lcc_calendar_checker #(
   else $error("calendar drain slot %0d beyond the limit %0d", drain_slot, drain_limit);
 
   drain_below_cascade :
-  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, 10'd0})
+  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, {OFFSET_WIDTH{1'b0}}})
   else $error("calendar drain slot %0d beyond cascade slot %0d", drain_slot, cascade_slot);
 
   cascade_within_fine_wheel :
-  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:10] + 50'd3)
+  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:OFFSET_WIDTH] + 3)
   else
     $error(
         "calendar cascade slot %0d more than three ahead of drain slot %0d",
@@ -81,7 +85,7 @@ module lcc_calendar_checker #(
 
   cascade_not_past_overflow :
   assert property (@(posedge clk) disable iff (rst)
-      overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:10])
+      overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:OFFSET_WIDTH])
   else
     $error(
         "calendar cascade slot %0d passed overflow slot %0d before it was due",
@@ -127,7 +131,11 @@ module lcc_calendar_checker #(
 endmodule
 
 bind lcc_calendar lcc_calendar_checker #(
-    .NODE_WIDTH(NODE_WIDTH)
+    .NODE_WIDTH           (NODE_WIDTH),
+    .FINE_POSITION_WIDTH  (FINE_POSITION_WIDTH),
+    .COARSE_POSITION_WIDTH(COARSE_POSITION_WIDTH),
+    .OFFSET_WIDTH         (OFFSET_WIDTH),
+    .COARSE_WIDTH         (COARSE_WIDTH)
 ) u_lcc_calendar_checker (
     .clk                   (clk),
     .rst                   (rst),
@@ -165,19 +173,20 @@ bind lcc_calendar lcc_calendar_checker #(
 );
 
 module lcc_cal_heads_checker #(
+    parameter POSITION_WIDTH = 12,
     parameter COPIES = 1
 ) (
-    input wire        clk,
-    input wire        rst,
-    input wire        rmw_valid,
-    input wire [11:0] rmw_slot,
-    input wire        rmw_occupied,
-    input wire        stage1_valid,
-    input wire [11:0] stage1_slot,
-    input wire        stage2_valid,
-    input wire [11:0] stage2_slot,
-    input wire        load_valid,
-    input wire [11:0] load_slot
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      rmw_valid,
+    input wire [POSITION_WIDTH-1:0] rmw_slot,
+    input wire                      rmw_occupied,
+    input wire                      stage1_valid,
+    input wire [POSITION_WIDTH-1:0] stage1_slot,
+    input wire                      stage2_valid,
+    input wire [POSITION_WIDTH-1:0] stage2_slot,
+    input wire                      load_valid,
+    input wire [POSITION_WIDTH-1:0] load_slot
 );
 
   // a load must see every insert to its slot and must not race a new one
@@ -195,7 +204,8 @@ module lcc_cal_heads_checker #(
 endmodule
 
 bind lcc_cal_heads lcc_cal_heads_checker #(
-    .COPIES(COPIES)
+    .POSITION_WIDTH(POSITION_WIDTH),
+    .COPIES        (COPIES)
 ) u_lcc_cal_heads_checker (
     .clk         (clk),
     .rst         (rst),
