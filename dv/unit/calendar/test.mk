@@ -13,3 +13,5 @@ $(eval $(call lcc_test,calendar_random,tb_calendar,$(CALENDAR_FILES),+calendar_t
 $(eval $(call lcc_test,calendar_all_pnr,tb_calendar,$(CALENDAR_FILES),+calendar_test=all,TB_NUM_CONN=1024))
 $(eval $(call lcc_test,calendar_pop_empty,tb_calendar,$(CALENDAR_FILES),+calendar_test=random +fault_pop_empty,,popped empty class))
 $(eval $(call lcc_test,calendar_find,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv))
+$(eval $(call lcc_test,calendar_find_64,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv,,TB_FIND_SLOTS=64))
+$(eval $(call lcc_test,calendar_find_32,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv,,TB_FIND_SLOTS=32))
