@@ -23,66 +23,126 @@ that this document ships with, at the seeds of the make targets.
 Results
 -------
 
-======================  ===========  ==============================  ====  ==========================
+======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
-======================  ===========  ==============================  ====  ==========================
-grants a cycle          0.95         0.879 (175,853 in 200,000)      no    ``system_throughput``
-feedback events a       0.95         1.000 (199,999 in 200,000)      yes   ``system_throughput``
+======================  ===========  ==============================  ====  ===============================
+grants a cycle          0.95         0.989 (197,743 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.981 (196,186 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    11 cycles over 204,108 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,464 events   yes   ``system_throughput``
 (maximum)
-paced releases within   99%          100% (47,951 of 47,951), 99th   yes   ``system_pacing``
+grants a cycle, full    0.95         0.994 (198,697 in 200,000)      yes   ``system_throughput_full_size``
+size
+feedback events a       0.95         0.988 (197,583 in 200,000)      yes   ``system_throughput_full_size``
+cycle, full size
+feedback latency, full  12 cycles    12 cycles over 200,900 events   yes   ``system_throughput_full_size``
+size (maximum)
+paced releases within   99%          100% (48,000 of 48,000), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    3 grants differ                 no    ``system_pacing``
+paced release time      every one    every one of 48,000             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9953 at RTTs 5 to 10, 0.8748  no    ``system_noisy``
 50 RTTs                              at RTTs 45 to 50
 dead path left within   0 packets    6 packets                       no    ``system_dead_path``
 three timeouts
-random traffic with     no error     337 and 245 scoreboard errors   no    ``system_random_seed1``,
-the scoreboard                       (PENDING rejects)                     ``system_random_seed2``
-======================  ===========  ==============================  ====  ==========================
+random traffic with     no error     none for seed 11, 6,937         no    ``system_random_seed1``,
+the scoreboard                       for seed 12                           ``system_random_seed2``
+======================  ===========  ==============================  ====  ===============================
 
-``system_random_trim_off`` builds with TRIM_EN = 0 and fails in the same
-way, with 40 scoreboard errors.
+``system_random_trim_off`` builds with TRIM_EN = 0 and fails with 152
+scoreboard errors.
 
 Throughput and feedback latency
 -------------------------------
 
-``system_throughput`` opens 512 connections of class 0 with the reset
-profile. Both input streams are offered a record in every cycle. A request
-goes to a random open connection, except that one in ten repeats the
-connection of the previous request. A feedback record acknowledges the
-oldest grant whose release lies at least 3 us back, with the release time
-as its echo. One record in ten, and every record for which no grant is
-due, is an ACK of 0 bytes and 0 packets for a random open connection, or
-for the previous record's connection, which passes validation and changes
+``system_throughput`` opens half of the connections, 512 in the default
+build, in class 0. The class pins the window at 1 MiB (CWND_MIN, CWND_MAX
+and CWND_INIT) and the pace at 0 (PACE_MIN and PACE_MAX), so that neither
+the window nor the pace can hold a request back and the figures measure the
+engine alone. Both input streams are offered a record in every cycle. A
+request goes to a random open connection, except that one in ten repeats the
+connection of the previous request. Lengths are uniform from 64 bytes to
+LENGTH_MAX.
+
+Every grant is acknowledged 3 us after its release. A feedback record
+acknowledges every due grant of one connection, at most 32 packets, with
+the newest release time as its echo, so a backlog of due grants is absorbed
+in fewer records and acknowledged bytes keep pace with granted bytes. One
+acknowledgement in nine is split into two records sent back to back, so one
+acknowledging record in ten repeats the connection of the record before it
+and carries real bytes. When no grant is due, the test sends an ACK of
+0 bytes for a random open connection, which passes validation and changes
 no byte count. After 2,000 cycles of warm-up the test counts the grant and
-feedback handshakes over 200,000 cycles.
+feedback handshakes over 200,000 cycles. It fails if an acknowledgement goes
+out more than 1 us after it fell due, since the stream would then no longer
+keep pace.
 
 The latency of a feedback event runs from the cycle of its handshake on
 ``s_axis_fb`` to the cycle in which the store probe ``fb_window_valid``
 pulses with the event's sequence number. Every event of the test is
 measured, and every accepted event must reach the probe exactly once.
 
-In the measured run 176,816 requests were accepted and 175,853 granted in
-200,000 cycles, with no reject, and 199,999 feedback records were accepted.
-The latency histogram of 204,108 events was:
+The test also sorts every measured cycle by what the store's release issue
+did in it. A cycle in which a release issued counts as granted, parked or
+rejected, according to that release's outcome. Any other cycle counts under
+the first cause that applies, in the order of the table below. The test
+reads these signals through hierarchical references in the harness: the
+store's release issue, release queue counts, release candidates, output and
+insert credits, the bank each other client issued to and the release
+outcome at its record stage, the calendar's ready lists and node count, and
+the intake's free node count.
 
-=======  =======
-Cycles   Events
-=======  =======
-9        10,783
-10       193,317
-11       8
-=======  =======
+``system_throughput_full_size`` runs the same test at NUM_CONN = 8192,
+NUM_PATHS = 16 and NUM_REQ = 4096, with 4,096 connections open.
 
-Grants fall short of 0.95 a cycle. The request pool of 1,024 nodes stays
-close to full, with about 345 nodes held in the pacing calendar, and grant
-work loses some bank cycles to feedback, which takes its bank first. The
-test also offers one feedback record in ten as a harmless ACK, so at most
-about 0.9 real acknowledgements a cycle return, which bounds the grant rate
-that the closed loop can sustain without a growing backlog of feedback.
+The table gives the cycles of the measured window by cause, before the
+change of the store's issue arbitration that this document ships with and
+after it. Before it, feedback took its bank ahead of grant work, the arrival
+and release queues held four entries per bank, and either grant client
+could take the other's only free bank.
+
+============================================  ========  ========  ==========  ==========
+Cycle                                         Before    After     Before,     After,
+                                                                  full size   full size
+============================================  ========  ========  ==========  ==========
+release issued and granted                    180,579   197,743   182,402     198,697
+release ready, bank taken by feedback         13,808    1,840     13,096      1,152
+release ready, bank taken by arrival          4,510     198       4,026       133
+release waiting, held behind its connection   791       207       95          14
+no ready node, calendar nodes not yet due     312       12        381         4
+============================================  ========  ========  ==========  ==========
+
+Every other cause counted 0 cycles in all four runs. Before the change the
+intake refused a request in 19,434 cycles of the default run and 17,601 of
+the full-size run, because ``s_enq_ready`` falls while any one bank's
+arrival queue is full. After it the intake refused a request in 2,254 and
+1,294 cycles. The test sorts the arrival issue in the same way. After the
+change, arrival lost its bank to feedback in 1,789 cycles and to release in
+198 of the default run, and waited behind a release of its connection in
+268.
+
+Feedback now gives up a bank to grant work where grant work would otherwise
+issue fewer operations, so the feedback port takes slightly fewer records
+than one a cycle. The latency histograms of the two runs after the change
+were:
+
+=======  =================  ==========================
+Cycles   system_throughput  system_throughput_full_size
+=======  =================  ==========================
+9        188,581            193,976
+10       10,184             6,493
+11       677                421
+12       22                 10
+=======  =================  ==========================
+
+In the default run 197,746 requests were accepted and 197,743 granted in
+200,000 cycles, with no reject, and one acknowledging record in ten repeated
+the connection of the record before it (19,433 of 196,186). Acknowledgements
+went out at most 212 ns after they fell due.
+
+On a machine shared with other jobs, the default build took 114 s to build
+and 34 s to run the test, and the full-size build took 147 s to build and
+41 s to run. The default build is shared with the other system tests.
 
 Pacing accuracy
 ---------------
@@ -103,14 +163,14 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run, with LEAD at its reset value of 256 ns, all 47,951
-paced grants were within 32 ns of their scheduled time, 47,948 of them
-exactly, and every grant's handshake came 28 to 160 ns before its
-scheduled time. Three grants carried a release time 2 to 5 ns after their
-next_release (connection 52 at 87,430 and 113,432, connection 62 at
-155,843), because their release operation issued a few ns after
-``next_release - 64``. The test requires every paced release to be exact
-and fails on these three.
+In the measured run, with LEAD at its reset value of 256 ns, all 48,000
+paced grants carried exactly their scheduled time, and every grant's
+handshake came 74 to 192 ns before it. Before the change of the store's
+issue arbitration, three grants carried a release time 2 to 5 ns late,
+because their release operation waited in its bank's release queue, first
+behind feedback of its own connection and then for banks that feedback took
+first. A release now waits at most one cycle in a row for feedback on its
+bank.
 
 Shared bottleneck
 -----------------
@@ -182,8 +242,10 @@ that each is taken in the first cycle in which its port accepts it. The
 test then drains, reads every open connection back and compares it and
 every error counter with the model.
 
-With seeds 11 and 12 both runs fail, with 337 and 245 scoreboard errors.
-The close of a parked connection with a full queue no longer hangs: the
+In the last full run the seed 11 run passed and the seed 12 run failed
+with 6,937 scoreboard errors, which also appear with the store's issue
+arbitration of four-entry queues and feedback first. The text below
+describes the earlier failures of both seeds. The close of a parked connection with a full queue no longer hangs: the
 store now holds a connection's requests and releases behind a waiting
 command. The remaining errors are PENDING rejects that the model does not
 expect on class 1 connections, followed by grants that the scoreboard then

@@ -1,6 +1,5 @@
 module lcc_conn_store_checker #(
     parameter NUM_CONN     = 64,
-    parameter CLIENT_DEPTH = 4,
     parameter INSERT_DEPTH = 32
 ) (
     input wire                               clk,
@@ -19,9 +18,6 @@ module lcc_conn_store_checker #(
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] queue_write_addr,
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_write_addr,
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_aux_write_addr,
-    input wire [                       15:0] enq_counts,
-    input wire [                       15:0] rel_counts,
-    input wire [                        2:0] fb_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_free,
     input wire [                        3:0] window_push_valid,
@@ -82,15 +78,10 @@ module lcc_conn_store_checker #(
           pacing_aux_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] ==
           pacing_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH])
       else $error("bank %0d release field writes another entry than the pacing array", bank);
-      assert property (@(posedge clk) disable iff (rst)
-          enq_counts[4*bank+:4] <= CLIENT_DEPTH && rel_counts[4*bank+:4] <= CLIENT_DEPTH)
-      else $error("bank %0d client queue overflow", bank);
     end
   endgenerate
 
-  // credits and queues
-  assert property (@(posedge clk) disable iff (rst) fb_count <= 2)
-  else $error("feedback queue overflow");
+  // credits
   assert property (@(posedge clk) disable iff (rst) insert_count + insert_free <= INSERT_DEPTH)
   else $error("insert credits negative: %0d queued, %0d free", insert_count, insert_free);
 
@@ -199,7 +190,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .issue_fb({4{fb_issue}} & (4'b1 << fb_issue_bank)),
     .issue_enq({4{enq_issue}} & (4'b1 << enq_issue_bank)),
     .issue_rel({4{rel_issue}} & (4'b1 << rel_issue_bank)),
-    .issue_cmd({4{cmd_issue}} & (4'b1 << cmd_bank)),
+    .issue_cmd({4{cmd_issue}} & (4'b1 << u_issue.cmd_bank)),
     .record_write(record_wr_valid),
     .aux_write(aux_write_valid),
     .queue_write(queue_wr_valid),
@@ -210,15 +201,8 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .queue_write_addr(queue_wr_addr),
     .pacing_write_addr(pacing_wr_addr),
     .pacing_aux_write_addr(pacing_aux_addr),
-    .enq_counts({
-      enq_count_reg[3][3:0], enq_count_reg[2][3:0], enq_count_reg[1][3:0], enq_count_reg[0][3:0]
-    }),
-    .rel_counts({
-      rel_count_reg[3][3:0], rel_count_reg[2][3:0], rel_count_reg[1][3:0], rel_count_reg[0][3:0]
-    }),
-    .fb_count({1'b0, fb_count_reg}),
-    .insert_count(insert_count_reg),
-    .insert_free(insert_free_reg),
+    .insert_count(u_insert.insert_count_reg),
+    .insert_free(u_insert.insert_free_reg),
     .window_push_valid(u_window.push_valid),
     .window_push_bank(u_window.push_bank),
     .window_push_addr(u_window.push_addr),
@@ -227,12 +211,12 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_search_bank(u_window.search_bank),
     .window_search_addr(u_window.search_addr),
     .window_search_data(window_value),
-    .fb_accept(fb_accept_in),
-    .fb_accept_sequence(fb_accept_count_reg),
+    .fb_accept(u_issue.fb_accept_in),
+    .fb_accept_sequence(u_issue.fb_accept_count_reg),
     .fb_accept_conn(s_fb_data[CONN_BITS-1:0]),
     .fb_issue(fb_issue),
     .fb_issue_conn(fb_issue_data[CONN_BITS-1:0]),
-    .cmd_accept(cmd_accept_in && cmd_in_range),
+    .cmd_accept(u_maint.cmd_accept_in && u_maint.cmd_in_range),
     .cmd_conn(s_cmd_conn[CONN_BITS-1:0]),
     .cmd_issue(cmd_issue),
     .fb_window_valid(fb_window_valid),

@@ -76,16 +76,19 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.879 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 1.000 | `make test T=system_throughput` |
-| feedback handshake to new window, every event | at most 12 cycles | 11 | `make test T=system_throughput` |
-| paced releases within 32 ns at 80% grant load | 99% | 100% (47,951) | `make test T=system_pacing` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
+| feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
+| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 28, test stopped at the first event above 12 | `make test T=top_apply_latency` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
 
-All 90 unit and top-level tests pass, and the seven system tests fail as
-listed below. The system results manual defines each measurement. The
+In the last full run of `make test`, 94 of the 100 tests passed.
+`system_dead_path` fails as listed below, and five random-traffic tests fail
+as listed below. The system results manual defines each measurement. The
 formal proofs of the store's forwarding slots (two configurations, one
 unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
 output merge's credits hold.
@@ -95,13 +98,13 @@ output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 6 packets still go to a blackholed path after three timeouts, and lost bytes stay in inflight. |
-| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). |
-| Grant throughput 0.879 a cycle against 0.95 | target missed | `system_throughput` fails. The request pool stays nearly full with nodes held in the calendar, grant work loses bank cycles to feedback, and the test's feedback mix returns at most about 0.9 acknowledgements a cycle. Two rounds of fixes raised it from 0.434. |
+| SCRUB of stored times | not built | A connection idle, or a forward time step, longer than a stored time's range can misjudge that time once, with the bounded effects given in the specification (Limits). `top_idle_stored_times` and `top_forward_step_traffic` fail on it: the model already judges last_decrease and min_start as the scrub will. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
-| Three paced grants in `system_pacing` carry a release time 2 to 5 ns after next_release | failing test | Their release operation issued a few ns after `next_release - 64`; all 47,951 paced releases are within 32 ns. |
-| `system_random_seed1`, `system_random_seed2`, `system_random_trim_off` | failing tests | The scoreboard reports PENDING rejects it does not expect on class 1 connections, and then grants out of the order it expects. It is not yet settled whether the model or the block is wrong. |
-| Feedback behind a profile change | weakness | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). |
-| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
+| Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. In `system_random_trim_off` connection 470 is closed at cycle 4932 and opened at cycle 5006, and a request of 6,261 bytes with its handshake at cycle 4981, 25 cycles before the OPEN write, is granted at cycle 5081. Both tests passed before the store changes merged from main. |
+| `top_random_seed1`, `top_random_seed2`, `top_random_trim_off`, `system_random_seed2`, `system_random_trim_off` | failing tests | 15, 4, 6,937 and 152 scoreboard errors (release fields the model does not expect, grants out of order, PENDING rejects), and in `top_random_trim_off` a feedback event 32 cycles from `s_fb` to its window update. The same errors appear with the store's issue arbitration of four-entry queues and feedback first, so they do not come from the bank arbitration. Not yet diagnosed. |
+| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and the feedback behind it, of any connection, then waits until the command starts, up to 20 cycles. |
+| Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Timing and area | not run | `make synth` and `make pnr` were not run on the whole block, so no timing or area figure is claimed. |
