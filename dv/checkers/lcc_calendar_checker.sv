@@ -1,40 +1,43 @@
 module lcc_calendar_checker #(
-    parameter NODE_WIDTH = 14
+    parameter NODE_WIDTH            = 14,
+    parameter FINE_POSITION_WIDTH   = 12,
+    parameter COARSE_POSITION_WIDTH = 12,
+    parameter OFFSET_WIDTH          = 10,
+    parameter COARSE_WIDTH          = 50
 ) (
-    input wire                clk,
-    input wire                rst,
-    input wire                init_done,
-    input wire                s_insert_valid,
-    input wire                s_insert_ready,
-    input wire [         7:0] ready_nonempty,
-    input wire                pop_valid,
-    input wire [         2:0] pop_class,
-    input wire [NODE_WIDTH:0] node_count,
-    input wire [        59:0] drain_slot,
-    input wire [        59:0] drain_limit,
-    input wire [        49:0] cascade_slot,
-    input wire                overflow_any,
-    input wire [        49:0] overflow_min,
-    input wire                drain_load,
-    input wire                drain_load_cascade,
-    input wire [        11:0] drain_position,
-    input wire                insert_fine_set,
-    input wire [        11:0] insert_fine_position,
-    input wire                insert_coarse_set,
-    input wire [        11:0] insert_coarse_position,
-    input wire                insert_coarse_read,
-    input wire                engine_place_fine,
-    input wire [        11:0] engine_fine_position,
-    input wire                engine_fine_occupied,
-    input wire                engine_place_coarse,
-    input wire [        11:0] engine_coarse_position,
-    input wire                engine_coarse_occupied,
-    input wire                cascade_load,
-    input wire                cascade_load_direct,
-    input wire                cascade_load_rescan,
-    input wire [        11:0] cascade_position,
-    input wire                overflow_push,
-    input wire                engine_overflow_write
+    input wire                             clk,
+    input wire                             rst,
+    input wire                             init_done,
+    input wire                             s_insert_valid,
+    input wire                             s_insert_ready,
+    input wire [                      7:0] ready_nonempty,
+    input wire                             pop_valid,
+    input wire [                      2:0] pop_class,
+    input wire [             NODE_WIDTH:0] node_count,
+    input wire [                     59:0] drain_slot,
+    input wire [                     59:0] drain_limit,
+    input wire [         COARSE_WIDTH-1:0] cascade_slot,
+    input wire                             overflow_any,
+    input wire [         COARSE_WIDTH-1:0] overflow_min,
+    input wire                             drain_load,
+    input wire                             drain_load_cascade,
+    input wire [  FINE_POSITION_WIDTH-1:0] drain_position,
+    input wire                             insert_fine_set,
+    input wire [  FINE_POSITION_WIDTH-1:0] insert_fine_position,
+    input wire                             insert_coarse_set,
+    input wire [COARSE_POSITION_WIDTH-1:0] insert_coarse_position,
+    input wire                             insert_coarse_read,
+    input wire                             engine_place_fine,
+    input wire [  FINE_POSITION_WIDTH-1:0] engine_fine_position,
+    input wire                             engine_fine_occupied,
+    input wire                             engine_place_coarse,
+    input wire [COARSE_POSITION_WIDTH-1:0] engine_coarse_position,
+    input wire                             engine_coarse_occupied,
+    input wire                             cascade_load,
+    input wire [COARSE_POSITION_WIDTH-1:0] cascade_position,
+    input wire                             insert_coarse_rmw,
+    input wire                             insert_link_write,
+    input wire                             engine_link_write
 );
 
   // nodes held, counted from the ports
@@ -68,11 +71,11 @@ module lcc_calendar_checker #(
   else $error("calendar drain slot %0d beyond the limit %0d", drain_slot, drain_limit);
 
   drain_below_cascade :
-  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, 10'd0})
+  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, {OFFSET_WIDTH{1'b0}}})
   else $error("calendar drain slot %0d beyond cascade slot %0d", drain_slot, cascade_slot);
 
   cascade_within_fine_wheel :
-  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:10] + 50'd3)
+  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:OFFSET_WIDTH] + 3)
   else
     $error(
         "calendar cascade slot %0d more than three ahead of drain slot %0d",
@@ -82,7 +85,7 @@ module lcc_calendar_checker #(
 
   cascade_not_past_overflow :
   assert property (@(posedge clk) disable iff (rst)
-      overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:10])
+      overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:OFFSET_WIDTH])
   else
     $error(
         "calendar cascade slot %0d passed overflow slot %0d before it was due",
@@ -99,18 +102,18 @@ module lcc_calendar_checker #(
   assert property (@(posedge clk) disable iff (rst) !(drain_load_cascade && engine_place_fine && engine_fine_occupied))
   else $error("calendar cascade fine heads read twice in a cycle");
 
-  coarse_direct_heads_one_read :
-  assert property (@(posedge clk) disable iff (rst) !(cascade_load_direct && insert_coarse_read))
-  else $error("calendar direct coarse heads read twice in a cycle");
-
-  coarse_rescan_heads_one_read :
+  coarse_heads_one_read :
   assert property (@(posedge clk) disable iff (rst)
-      !(cascade_load_rescan && engine_place_coarse && engine_coarse_occupied))
-  else $error("calendar rescan coarse heads read twice in a cycle");
+      !(cascade_load && (insert_coarse_read || (engine_place_coarse && engine_coarse_occupied))))
+  else $error("calendar coarse heads read twice in a cycle");
 
-  overflow_links_one_write :
-  assert property (@(posedge clk) disable iff (rst) !(overflow_push && engine_overflow_write))
-  else $error("calendar overflow links written twice in a cycle");
+  coarse_heads_one_update :
+  assert property (@(posedge clk) disable iff (rst) !(insert_coarse_rmw && engine_place_coarse))
+  else $error("calendar coarse heads updated twice in a cycle");
+
+  coarse_links_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(insert_link_write && engine_link_write))
+  else $error("calendar coarse and overflow links written twice in a cycle");
 
   // a slot is never placed into while it is loaded
   fine_set_not_loaded :
@@ -128,7 +131,11 @@ module lcc_calendar_checker #(
 endmodule
 
 bind lcc_calendar lcc_calendar_checker #(
-    .NODE_WIDTH(NODE_WIDTH)
+    .NODE_WIDTH           (NODE_WIDTH),
+    .FINE_POSITION_WIDTH  (FINE_POSITION_WIDTH),
+    .COARSE_POSITION_WIDTH(COARSE_POSITION_WIDTH),
+    .OFFSET_WIDTH         (OFFSET_WIDTH),
+    .COARSE_WIDTH         (COARSE_WIDTH)
 ) u_lcc_calendar_checker (
     .clk                   (clk),
     .rst                   (rst),
@@ -157,29 +164,29 @@ bind lcc_calendar lcc_calendar_checker #(
     .engine_fine_occupied  (fine_cascade_reg[engine_fine_position]),
     .engine_place_coarse   (engine_place_coarse),
     .engine_coarse_position(engine_coarse_position),
-    .engine_coarse_occupied(coarse_rescan_reg[engine_coarse_position]),
+    .engine_coarse_occupied(coarse_reg[engine_coarse_position]),
     .cascade_load          (cascade_load),
-    .cascade_load_direct   (cascade_load_direct),
-    .cascade_load_rescan   (cascade_load_rescan),
     .cascade_position      (cascade_position),
-    .overflow_push         (insert5_overflow),
-    .engine_overflow_write (u_engine.place2_coarse || u_engine.place2_overflow)
+    .insert_coarse_rmw     (insert3_coarse),
+    .insert_link_write     (insert5_coarse || insert5_overflow),
+    .engine_link_write     (u_engine.far2_valid_reg)
 );
 
 module lcc_cal_heads_checker #(
+    parameter POSITION_WIDTH = 12,
     parameter COPIES = 1
 ) (
-    input wire        clk,
-    input wire        rst,
-    input wire        rmw_valid,
-    input wire [11:0] rmw_slot,
-    input wire        rmw_occupied,
-    input wire        stage1_valid,
-    input wire [11:0] stage1_slot,
-    input wire        stage2_valid,
-    input wire [11:0] stage2_slot,
-    input wire        load_valid,
-    input wire [11:0] load_slot
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      rmw_valid,
+    input wire [POSITION_WIDTH-1:0] rmw_slot,
+    input wire                      rmw_occupied,
+    input wire                      stage1_valid,
+    input wire [POSITION_WIDTH-1:0] stage1_slot,
+    input wire                      stage2_valid,
+    input wire [POSITION_WIDTH-1:0] stage2_slot,
+    input wire                      load_valid,
+    input wire [POSITION_WIDTH-1:0] load_slot
 );
 
   // a load must see every insert to its slot and must not race a new one
@@ -197,7 +204,8 @@ module lcc_cal_heads_checker #(
 endmodule
 
 bind lcc_cal_heads lcc_cal_heads_checker #(
-    .COPIES(COPIES)
+    .POSITION_WIDTH(POSITION_WIDTH),
+    .COPIES        (COPIES)
 ) u_lcc_cal_heads_checker (
     .clk         (clk),
     .rst         (rst),
@@ -210,4 +218,66 @@ bind lcc_cal_heads lcc_cal_heads_checker #(
     .stage2_slot (stage2_slot_reg),
     .load_valid  (load_valid),
     .load_slot   (load_slot)
+);
+
+module lcc_cal_engine_checker #(
+    parameter DEPTH = 8
+) (
+    input wire       clk,
+    input wire       rst,
+    input wire [3:0] cascade_queued,
+    input wire [3:0] cascade_pending,
+    input wire [3:0] rescan_queued,
+    input wire [3:0] rescan_pending,
+    input wire       cascade_return,
+    input wire       rescan_return,
+    input wire       commit_cascade,
+    input wire       commit_rescan,
+    input wire       cascade_waiting,
+    input wire       cascade_head_near
+);
+
+  // placement queues
+  cascade_queue_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      cascade_queued <= cascade_pending && cascade_pending <= DEPTH)
+  else $error("calendar cascade queue holds %0d of %0d pending", cascade_queued, cascade_pending);
+
+  rescan_queue_bounded :
+  assert property (@(posedge clk) disable iff (rst)
+      rescan_queued <= rescan_pending && rescan_pending <= DEPTH)
+  else $error("calendar rescan queue holds %0d of %0d pending", rescan_queued, rescan_pending);
+
+  cascade_queue_no_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      cascade_return && !commit_cascade |-> cascade_queued < DEPTH)
+  else $error("calendar cascade queue written while full");
+
+  rescan_queue_no_overrun :
+  assert property (@(posedge clk) disable iff (rst)
+      rescan_return && !commit_rescan |-> rescan_queued < DEPTH)
+  else $error("calendar rescan queue written while full");
+
+  // a cascaded node belongs to the fine wheel
+  cascade_stays_fine :
+  assert property (@(posedge clk) disable iff (rst) cascade_waiting |-> cascade_head_near)
+  else $error("calendar cascaded node beyond the fine wheel");
+
+endmodule
+
+bind lcc_cal_engine lcc_cal_engine_checker #(
+    .DEPTH(FIFO_DEPTH)
+) u_lcc_cal_engine_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .cascade_queued   (cascade_queued_reg),
+    .cascade_pending  (cascade_pending_reg),
+    .rescan_queued    (rescan_queued_reg),
+    .rescan_pending   (rescan_pending_reg),
+    .cascade_return   (read2_done && !read2_scan_reg),
+    .rescan_return    (read2_done && read2_scan_reg),
+    .commit_cascade   (commit_cascade),
+    .commit_rescan    (commit_rescan),
+    .cascade_waiting  (cascade_any),
+    .cascade_head_near(cascade_before || cascade_head_slot < fine_bound)
 );
