@@ -1,6 +1,7 @@
 CALENDAR_FILES := rtl/lcc_calendar.v rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v \
   rtl/lcc_cal_drain.v rtl/lcc_cal_engine.v rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v \
-  dv/checkers/lcc_calendar_checker.sv dv/unit/calendar/tb_calendar.sv
+  dv/checkers/lcc_calendar_checker.sv dv/checkers/lcc_calendar_formal_checker.sv \
+  dv/unit/calendar/tb_calendar.sv
 
 $(eval $(call lcc_test,calendar_crowded,tb_calendar,$(CALENDAR_FILES),+calendar_test=crowded))
 $(eval $(call lcc_test,calendar_crowded_coarse,tb_calendar,$(CALENDAR_FILES),+calendar_test=crowded_coarse))
