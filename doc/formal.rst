@@ -8,7 +8,8 @@ inputs, keeps its own reference state and asserts the claim with immediate
 assertions. SymbiYosys runs the proofs with ``read_slang`` as the front end.
 ``make formal`` runs every proof one after the other, prints one line per
 proof and exits non-zero when any proof is not proven. Logs and traces go to
-``build/formal/<name>``. The whole run takes about two minutes.
+``build/formal/<name>``. The whole run takes about four minutes, three of
+them for the two calendar proofs.
 
 Results
 -------
@@ -29,6 +30,10 @@ skid                 3 data bits                            abc pdr           un
 fifo                 DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
 fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
 out                  DEPTH 2, 4 sources                     abc pdr           unbounded        proven
+calendar             4 connections, 16 fine and 16 coarse   smtbmc yices      bounded, 58      no failure
+                     slots, time at the clock                                 cycles
+calendar_jump        as calendar, time also stepping 160    smtbmc yices      bounded, 58      no failure
+                     ns every fourth cycle                                    cycles
 ===================  =====================================  ================  ===============  ==========
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
@@ -128,6 +133,103 @@ claims are these.
 A copy of the merge that grants a credit when the count reaches DEPTH failed
 at cycle 8.
 
+Pacing calendar conservation
+----------------------------
+
+The harness ``lcc_calendar_proof`` drives ``lcc_calendar`` at a reduced size
+of 4 connections, so 8 nodes, with 16 fine slots and 16 coarse slots. A fine
+slot is still 16 ns, so a coarse slot is 64 ns, the fine wheel spans 256 ns,
+the coarse wheel 1,024 ns, and nodes further ahead go to the overflow list.
+Each cycle the harness may insert any node it does not hold, with any class
+and any 32-bit insert time, and may pop any class whose ``ready_nonempty``
+bit is high. At this size every calendar array is small enough for the
+flip-flop form of ``lcc_ram_1r1w``, which serves as the RAM model. The arrays
+start with arbitrary contents, so the proofs also show that none of them
+needs clearing after reset.
+
+Time is not a free input. It starts at a fixed value and advances by 3, 2, 2,
+2 and 2 ns in turn, as at a 2.2 ns clock, with LEAD at 200 ns. The
+``calendar_jump`` proof adds a forward step of 160 ns in every fourth cycle
+once ``init_done`` is high, so time passes a whole fine wheel in seven
+cycles. With a free start time or a free LEAD the solver did not get past
+the first releases, near cycle 45, in several minutes, so each proof follows
+one time line and the free insert times place the nodes anywhere relative
+to it.
+
+For each node the harness keeps whether it is held, from its insert to its
+pop, and whether it is released, that is appended to its ready list inside
+the calendar. It also keeps the node's class, its fine slot, the number of
+nodes of its class ahead of it in the ready list, and the cycles it has
+waited and the releases of other nodes since it started waiting. A node
+starts waiting in the later of its insert cycle and the first cycle in which
+``now_ns + LEAD`` reaches the start of its slot.
+
+=========================  =====================================================
+Claim                      Assertion
+=========================  =====================================================
+released once, only after  a released node is held and not already released
+an insert
+in its class               the release carries the class of the insert
+never before drain time    in the release cycle, ``now_ns + LEAD`` has reached
+                           the start of the node's slot
+popped in order            a popped node is released, of the popped class, and
+                           has no node of its class ahead of it
+ready flags                ``ready_nonempty[c]`` is high exactly when class c
+                           holds a released node that is not yet popped
+node count                 ``node_count`` equals inserts less pops
+release bound              at its release, and in every cycle while it waits,
+(``calendar`` only)        a node has waited at most 48 cycles plus 6 for each
+                           other node released meanwhile
+=========================  =====================================================
+
+The bound in every waiting cycle is stronger than the specification, which
+states it at the release, but it is what catches a node that is never
+released. ``init_done`` rises at cycle 34, so the first insert is in cycle
+34, and a lost node breaks the bound no earlier than cycle 83.
+
+Both proofs are bounded at 58 cycles. Cover statements in the harness, run
+with the ``cover`` task of ``calendar.sby`` on the ``calendar_jump`` time
+line, show what that depth reaches. The cascade moves a node from a coarse
+slot into the fine wheel at cycle 46, and a node whose slot lies a whole
+fine wheel beyond ``now_ns + LEAD`` of cycle 34 is released at cycle 56. A
+release of a node that was inserted beyond the fine wheel was not reached up
+to cycle 57, and the cover run was stopped while it searched cycle 58.
+
+What the proofs do not show follows from their depth and their time lines.
+
+* Loss. No node can break the bound within either depth, so the proofs do
+  not show that every node is released. They show that nothing is released
+  twice, early, in the wrong class or without an insert, and that pops
+  follow the ready lists.
+* The release bound holds for every release within the depth, but all of
+  those come at most 23 cycles after the first insert, well inside the
+  fixed 48 cycles.
+* Each proof follows one time line. Backward steps, changes of LEAD and
+  steps larger than 160 ns are not covered.
+* The overflow list and its rescan are not shown to be reached.
+* An unbounded proof was not tried, since the bounded check already takes
+  over a minute a cycle beyond cycle 60.
+
+Altered copies of the calendar in ``build/formal`` show where the harness
+fails and where it does not.
+
+=================================================  ===============  ===============
+Copy                                               calendar         calendar_jump
+=================================================  ===============  ===============
+drain takes a fine slot as due two slots early     fails, cycle 48  not run
+drain drops the second direct sub-list of each     no failure       not run
+slot it loads
+cascade drops the second sub-list of each coarse   no failure       no failure
+slot
+cascade dates its nodes one coarse slot early      not run          no failure
+cascade puts every node in the first future slot   not run          no failure
+=================================================  ===============  ===============
+
+The early drain breaks the drain time claim. The dropped sub-lists lose
+nodes and break no other claim, and a lost node can break the bound only
+from cycle 83. The misdated cascaded nodes are not released by cycle 57, so
+the proofs do not check where the cascade puts a node.
+
 Simulation checkers
 -------------------
 
@@ -151,6 +253,9 @@ lcc_fifo_formal_checker             held records within DEPTH, count equals held
                                     full
 lcc_out_formal_checker              reservations plus buffered records within
                                     DEPTH for every source
+lcc_calendar_formal_checker         every calendar claim above but the node count,
+                                    which lcc_calendar_checker asserts, with the
+                                    release bound only in steady operation
 ==================================  ===============================================
 
 The store forwarding checker learns the issue cycle of each push and read
@@ -158,6 +263,17 @@ from the port's stage in the module parameters. It does not check the bank
 array value when no writer is in flight. With a search window one stage
 short in a copy of the module it stopped the store test at cycle 68.
 
+The calendar checker follows each node by its drain time in a map ordered by
+slot, and keeps the waiting node nearest its bound first, so that it costs
+little per cycle at 16,384 nodes. It treats operation as steady from reset,
+and again once the catch-up bound of ``18 * min(4096, N) + 3 * N + 4000``
+cycles has passed since time last moved back, moved forward by more than
+3 ns in a cycle, or LEAD changed. Only nodes that start waiting in steady
+operation, and release before the next such change, are held to the
+release bound. With a
+drain that drops the second direct sub-list of every slot in a copy of the
+calendar, it stopped ``calendar_random`` after 233 cycles.
+
 The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
-checkers added.
+checkers added. Every ``calendar_`` unit test binds the calendar checker.

@@ -7,7 +7,9 @@ FORMAL_PROOFS := \
   skid:skid.sby:-:unbounded \
   fifo:fifo.sby:-:unbounded \
   fifo_depth3:fifo_depth3.sby:-:unbounded \
-  out:out.sby:-:unbounded
+  out:out.sby:-:unbounded \
+  calendar:calendar.sby:steady:bounded_58 \
+  calendar_jump:calendar.sby:jump:bounded_58
 
 .PHONY: formal
 formal:

@@ -1,0 +1,34 @@
+[tasks]
+steady
+jump
+cover
+
+[options]
+steady: mode bmc
+steady: depth 58
+jump: mode bmc
+jump: depth 58
+cover: mode cover
+cover: depth 60
+
+[engines]
+smtbmc yices
+
+[script]
+steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=1
+jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
+cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
+prep -top lcc_calendar_proof
+memory_map
+opt -fast
+
+[files]
+../rtl/lcc_calendar.v
+../rtl/lcc_cal_find.v
+../rtl/lcc_cal_heads.v
+../rtl/lcc_cal_ready.v
+../rtl/lcc_cal_drain.v
+../rtl/lcc_cal_engine.v
+../rtl/lcc_ram_1r1w.v
+../rtl/lcc_defs.vh
+lcc_calendar_proof.sv
