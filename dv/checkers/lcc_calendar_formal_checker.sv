@@ -33,8 +33,11 @@ module lcc_calendar_formal_checker #(
   logic [NUM_NODES-1:0] released;
   logic [2:0] node_class[NUM_NODES];
   logic [59:0] node_slot[NUM_NODES];
-  longint ahead[NUM_NODES];
-  longint class_count[NUM_CLASSES];
+  // Releases and pops of each class are numbered, so a pop must take the
+  // node whose release number equals the class's pop number.
+  longint release_number[NUM_NODES];
+  longint class_released[NUM_CLASSES];
+  longint class_popped[NUM_CLASSES];
   // A node is waiting from the later of its insert and its drain time. Its
   // key is its start cycle less six times the releases before it, so that
   // the node with the least key is the one closest to its bound.
@@ -63,7 +66,7 @@ module lcc_calendar_formal_checker #(
   longint worst_key;
 
   for (genvar klass = 0; klass < NUM_CLASSES; klass++) begin : g_class_ready
-    assign class_ready[klass] = class_count[klass] != 0;
+    assign class_ready[klass] = class_released[klass] != class_popped[klass];
   end
 
   always_comb begin
@@ -111,7 +114,10 @@ module lcc_calendar_formal_checker #(
       bounded = '0;
       keys_held.delete();
       due_later.delete();
-      foreach (class_count[klass]) class_count[klass] = 0;
+      foreach (class_released[klass]) begin
+        class_released[klass] = 0;
+        class_popped[klass]   = 0;
+      end
       cycle = 0;
       releases = 0;
       last_fast_cycle = -CATCH_UP_CYCLES;
@@ -137,21 +143,16 @@ module lcc_calendar_formal_checker #(
         due_later.delete(slot);
       end
       if (pop_valid) begin
-        for (int node = 0; node < NUM_NODES; node++) begin
-          if (released[node] && node_class[node] == pop_class && node != int'(pop_node)) begin
-            ahead[node]--;
-          end
-        end
         held[pop_node] = 1'b0;
         released[pop_node] = 1'b0;
-        class_count[pop_class]--;
+        class_popped[pop_class]++;
       end
       if (release_valid) begin
         end_wait(int'(release_node));
         forget_due(int'(release_node));
         released[release_node] = 1'b1;
-        ahead[release_node] = class_count[release_class];
-        class_count[release_class]++;
+        release_number[release_node] = class_released[release_class];
+        class_released[release_class]++;
         releases++;
       end
       if (accept) begin
@@ -199,7 +200,8 @@ module lcc_calendar_formal_checker #(
 
   pop_once_in_order :
   assert property (@(posedge clk) disable iff (rst)
-      pop_valid |-> released[pop_node] && node_class[pop_node] == pop_class && ahead[pop_node] == 0)
+      pop_valid |-> released[pop_node] && node_class[pop_node] == pop_class &&
+      release_number[pop_node] == class_popped[pop_class])
   else $error("calendar popped node %0d out of its class %0d order", pop_node, pop_class);
 
   ready_exact :
