@@ -276,4 +276,5 @@ calendar, it stopped ``calendar_random`` after 233 cycles.
 
 The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
-checkers added. Every ``calendar_`` unit test binds the calendar checker.
+checkers added. The calendar checker is bound in every ``calendar_`` unit
+test, and like every checker in the top-level and system tests.
