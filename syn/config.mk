@@ -22,6 +22,12 @@ export SDC_FILE = $(LCC_ROOT)/syn/constraint.sdc
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Only lcc_ram_1r1w arrays of more than 4,096 bits are RAM, and those are
+# macro instances. Every other register array is a pipeline, forwarding
+# slot or small FIFO that has to stay in flops, so the frontend is told not
+# to infer memories from unpacked arrays.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
 export ADDER_MAP_FILE :=
 
 # corners
