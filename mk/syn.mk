@@ -1,12 +1,24 @@
 NUM_CORES ?= 4
+SYNTH_VARIANT ?= full
 
 ORFS_MAKE = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/orfs LCC_ROOT=$(CURDIR) \
   NUM_CORES=$(NUM_CORES)
 
+SYNTH_RESULTS = build/orfs/results/asap7/lcc/$(SYNTH_VARIANT)
+SYNTH_REPORTS = build/orfs/reports/asap7/lcc/$(SYNTH_VARIANT)
+SYNTH_TIMING = $(SYNTH_REPORTS)/lcc_timing.rpt
+
 .PHONY: synth pnr
 synth:
-	$(ORFS_MAKE) FLOW_VARIANT=full synth
+	$(ORFS_MAKE) FLOW_VARIANT=$(SYNTH_VARIANT) synth
+	LCC_LIBS="$$($(ORFS_MAKE) FLOW_VARIANT=$(SYNTH_VARIANT) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  LCC_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v LCC_SDC=$(SYNTH_RESULTS)/1_synth.sdc \
+	  sta -no_init -no_splash -exit syn/synth_timing.tcl > $(SYNTH_TIMING)
+	grep -Eq '^WNS -?[0-9.]+ ps$$' $(SYNTH_TIMING)
+	grep -Eq '^TNS -?[0-9.]+ ps$$' $(SYNTH_TIMING)
+	test $$(grep -Ec '^ +-?[0-9.]+ +[0-9]+ \S+ -> \S+$$' $(SYNTH_TIMING)) -eq 10
+	sed -n '/^WNS/,/^Startpoint/p' $(SYNTH_TIMING) | sed '$$d'
 
 pnr:
 	$(ORFS_MAKE) FLOW_VARIANT=pnr finish

@@ -1,0 +1,71 @@
+foreach library $::env(LCC_LIBS) {
+  read_liberty $library
+}
+read_verilog $::env(LCC_NETLIST)
+link_design lcc_top
+read_sdc $::env(LCC_SDC)
+
+# The reset net has no buffer tree before placement, so its paths are not
+# timed here. Every other input, output and register pin is.
+set_false_path -from [get_ports rst]
+
+proc logic_depth {path_end} {
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [$point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] == "output"} {
+      incr depth
+    }
+  }
+  if {![get_property [get_property $path_end startpoint] is_port]} {
+    incr depth -1
+  }
+  return $depth
+}
+
+puts [format "WNS %.1f ps" [sta::worst_slack -max]]
+puts [format "TNS %.1f ps" [sta::total_negative_slack -max]]
+set paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+
+puts [format "%9s %6s  %s" slack depth "start -> end"]
+foreach path_end $paths {
+  puts [format "%9.1f %6d  %s -> %s" [get_property $path_end slack] [logic_depth $path_end] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+}
+puts ""
+
+# unit figures
+array set macro_bits {fakeregfile_32x46 1472 fakeregfile_64x64 4096 fakeregfile_128x64 8192}
+set units {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  if {![regexp {^(u_[A-Za-z0-9_]+)[./]} [get_full_name $cell] -> unit]} {
+    set unit lcc_top
+  }
+  if {![info exists area($unit)]} {
+    lappend units $unit
+    set area($unit) 0.0
+    set flops($unit) 0
+    set macros($unit) 0
+    set bits($unit) 0
+  }
+  set reference [get_property $cell ref_name]
+  set area($unit) [expr {$area($unit) + [get_property [get_lib_cells -of_objects $cell] area]}]
+  if {[string match DFF* $reference]} {
+    incr flops($unit)
+  }
+  if {[info exists macro_bits($reference)]} {
+    incr macros($unit)
+    incr bits($unit) $macro_bits($reference)
+  }
+}
+puts [format "%-16s %14s %8s %7s %10s" unit "area (um2)" flops macros "RAM bits"]
+foreach unit [lsort $units] {
+  puts [format "%-16s %14.1f %8d %7d %10d" $unit $area($unit) $flops($unit) $macros($unit) $bits($unit)]
+}
+puts ""
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format full
