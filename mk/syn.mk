@@ -17,7 +17,8 @@ synth:
 	  sta -no_init -no_splash -exit syn/synth_timing.tcl > $(SYNTH_TIMING)
 	grep -Eq '^WNS -?[0-9.]+ ps$$' $(SYNTH_TIMING)
 	grep -Eq '^TNS -?[0-9.]+ ps$$' $(SYNTH_TIMING)
-	test $$(grep -Ec '^ +-?[0-9.]+ +[0-9]+ \S+ -> \S+$$' $(SYNTH_TIMING)) -eq 10
+	test $$(grep -Ec '^ +-?[0-9.]+ +[0-9]+ +\S+ -> \S+$$' $(SYNTH_TIMING)) -eq 10
+	grep -Eq '^lcc_top +[0-9.]+ +[0-9]+ +[0-9]+ +[0-9]+$$' $(SYNTH_TIMING)
 	sed -n '/^WNS/,/^Startpoint/p' $(SYNTH_TIMING) | sed '$$d'
 
 pnr:

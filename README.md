@@ -64,7 +64,8 @@ make lint elab test formal mutants
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests |
-| `make synth`, `make pnr` | OpenROAD-flow-scripts on ASAP7 from `syn/`, at full size and at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
+| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths and each unit's area, flops and macros, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths; not run in CI |
+| `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 GNU make, g++ and Python 3. `.ci/run` installs from Debian whichever of
