@@ -190,3 +190,53 @@ expect on class 1 connections, followed by grants that the scoreboard then
 finds out of order, for example on connection 359 from cycle 6,564 on. The
 block holds eight queued requests at such a reject in the replays made so
 far, so it is not yet settled whether the model or the block is wrong.
+
+Synthesis
+---------
+
+``make synth`` runs the stock OpenROAD-flow-scripts synthesis of
+``lcc_top`` for ASAP7 from ``syn/config.mk`` and then times the netlist
+with OpenSTA through ``syn/synth_timing.tcl``. The timing uses the slow
+corner libraries and the 2.2 ns clock of ``syn/constraint.sdc``. The reset
+input is not timed, because its net has no buffer tree before placement.
+The report ``build/orfs/reports/asap7/lcc/full/lcc_timing.rpt`` gives WNS,
+TNS, the ten worst endpoints with their start points and logic depth, the
+cell area, flop count, macro count and macro RAM bits of each top-level
+instance, and the ten paths in full. The target fails when WNS, TNS, one of
+the ten path lines or the unit table is missing. ``make synth
+SYNTH_VARIANT=pnr`` does the same at 1,024 connections with 8 paths and
+writes its report under ``pnr`` in place of ``full``.
+
+The flow stops on any inferred memory of more than 4,096 bits. Before
+``--no-implicit-memories`` was set, ``make synth`` stopped there, because
+Yosys inferred 156 memories from register arrays and eight of them exceeded
+the limit.
+
+==========================================  =============  ======
+Array                                       Shape          Bits
+==========================================  =============  ======
+store forwarding slots, path rows           4 x 2,304      9,216
+store FB pipeline, raw path rows            8 x 1,024      8,192
+store REL pipeline, raw path rows           8 x 1,024      8,192
+store forwarding slots, window              4 x 1,584      6,336
+store FB, ENQ and REL pipelines, records    2 x 2,928      5,856 each
+store forwarding slots, pace                4 x 1,408      5,632
+==========================================  =============  ======
+
+All eight are pipeline registers or forwarding slots. They are read at
+constant indices, every slot or stage at once, so a one-port RAM cannot
+hold them and they stay in flops. The frontend therefore runs with
+``--no-implicit-memories``, which turns no register array into a memory,
+and the limit stays at 4,096 bits as a check. With it, the full-size
+``make synth`` passes the memory check.
+
+Every RAM is an ``lcc_ram_1r1w`` of more than 4,096 bits at both sizes.
+A Yosys elaboration of ``rtl/lcc.f`` and ``rtl/lcc_pnr.f`` with
+``SYNTHESIS`` defined, run by hand in the way ``make elab`` reads them,
+tiles all 37 wrapper instances from ``fakeregfile_128x64`` macros, 1,536 at
+full size and 320 at the place and route size, as the RAM budget in the
+Architecture manual gives.
+
+No timing or area figure is given yet. The first full-size run spent more
+than 100 minutes in ABC mapping with the flow's speed script, on a
+netlist of about 635,000 nodes, and neither size has finished.

@@ -104,5 +104,5 @@ output merge's credits hold.
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Timing and area | not run | `make synth` and `make pnr` were not run on the whole block, so no timing or area figure is claimed. |
+| Timing and area | not measured | `make synth` now passes the flow's memory check at full size, but its ABC mapping with the flow's speed script ran for more than 100 minutes on the full block without finishing, and the place and route size was not run. No timing or area figure is claimed, and `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
