@@ -678,7 +678,8 @@ together, the outcome is stated here.
   before any release operation that issues 12 or more cycles after the
   feedback handshake, and after any release whose grant handshake precedes
   the feedback handshake. Between those two points the order is free, and
-  either order's result is correct.
+  either order's result is correct. Several releases may fall between those
+  points, and the event may be applied after any number of them.
 - Feedback and a request of one connection. The order is free in the same
   window, measured from the two handshakes.
 - Close with a scheduled pacing node. The node stays in the calendar and is
@@ -693,7 +694,9 @@ together, the outcome is stated here.
 - Profile apply with operations in flight. Each operation uses entirely the
   old or entirely the new profile. An operation of a feedback event whose
   handshake precedes the APPLY write's response by fewer than 16 cycles may
-  use either.
+  use either. So may the arrival checks of a request whose handshake
+  precedes the response by fewer than 16 cycles (OVERSIZE against CWND_MIN
+  and PENDING against PENDING_LIMIT).
 - Feedback for a closed, or closed and reopened, connection is dropped by
   check 6 or 7.
 - A request of a connection whose handshake is within 16 cycles of the
@@ -701,6 +704,14 @@ together, the outcome is stated here.
   before or after the command. Feedback of the connection whose handshake
   falls between that write and the command's completion may be applied
   before or after the command.
+- Feedback and grant work on one bank. Feedback records and the arrival
+  and release operations share the four banks of the connection store by
+  ``conn[1:0]``. Where a feedback record and grant work need the same bank
+  in a cycle, the side that lost the last such conflict on that bank wins,
+  and a record gives up its bank once at most. A feedback record therefore
+  waits at most one cycle for grant work, and grant work gets a contended
+  bank in at least every other cycle. The 12-cycle window update bound
+  holds under this rule.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of

@@ -47,9 +47,11 @@ produce and removes those that an output record or a READ contradicts.
 
 - A feedback event that arrives while a release of its connection may be in
   flight produces two candidates, one with the event applied and one with
-  the event held until after that release. The held event is applied when
-  the next grant or WINDOW reject of the connection is seen, or once the
-  output path can no longer hold such a release.
+  the event held until after that release. At each grant or WINDOW reject
+  of the connection the held event is tried both applied after that record
+  and still held, since several releases can issue before it is applied. It
+  is applied for good once the output path can no longer hold such a
+  release.
 - Each connection keeps a history of its last 20 cycles of operations, with
   the candidate states before each feedback event. Feedback that precedes a
   command's write is applied before the command. Feedback from the write
@@ -60,14 +62,22 @@ produce and removes those that an output record or a READ contradicts.
   each feedback event between its write and its completion.
 - A request within 16 cycles of an OPEN or CLOSE write may be rejected
   INACTIVE or be queued, and a request queued within 16 cycles before a
-  CLOSE may be rejected INACTIVE or CLOSED.
+  CLOSE may be rejected INACTIVE or CLOSED. A request rejected on arrival
+  (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may instead be
+  rejected INACTIVE.
 - A request that meets a full queue while releases of the connection may be
   in flight may be rejected PENDING or queued.
+- Rejects decided on arrival leave in request order, so such a reject shows
+  that every older request still unanswered was queued. When the reject
+  fits several queued requests of the same length, it stays unplaced until
+  a grant passes one of them or only as many remain as unplaced rejects.
 - An operation whose handshake precedes the APPLY write's response may use
   either profile. Feedback in the 20 cycles before the APPLY write is
   replayed with each event free to take either profile. After the response
   every new operation uses the new profile. A release may use the old
-  profile when its request arrived before the response.
+  profile when its request arrived before the response. A request within
+  16 cycles before the APPLY write may meet the new CWND_MIN and
+  PENDING_LIMIT on arrival.
 - A request whose handshake follows feedback of its connection by 12 cycles
   or fewer may be enqueued and released ahead of that feedback. Each
   trailing run of such feedback is also tried held behind the release.
@@ -79,9 +89,18 @@ produce and removes those that an output record or a READ contradicts.
   bounded. ``check_exact`` in a
   directed test fails when that happens.
 
+The model keeps last_decrease and min_start as untruncated times, and a
+READ shows min_rtt as 0 once its window started 2^15 units of 1,024 ns
+before the READ. This is what the scrub of stored times makes of them, so
+that an idle connection or a forward time step beyond a stored time's range
+is judged as if the time were never truncated. next_release is still kept
+in 32 bits and compared within 2^31 ns.
+
 Release times are checked against the model's next_release. A grant's
 release equals next_release, or equals ``T + 64`` for a decision time ``T``
-between the request's arrival and the grant's handshake. The model then
+between the request's arrival and the grant's handshake. When that span is
+longer than the release field's 2^19 ns, the earliest decision time that
+fits the field and lies past next_release is taken. The model then
 advances next_release bit-exactly with the connection's pace. Directed and
 random tests also require a paced grant to carry exactly next_release, as
 the Pacing lead rule states. A grant counts as paced when LEAD has its reset
@@ -197,15 +216,62 @@ random_*                3,000 random requests over 64 connections of four
 latency_probe           ``fb_window_valid`` within 12 cycles of each of 928
                         accepted feedback records, in order, at a moderate
                         load and in runs of one connection back to back
+pending_same_length     PENDING rejects behind a held output, one of them for
+                        a request of the same length as an earlier queued one
+pending_equal_lengths   a PENDING reject that fits two queued requests of one
+                        length, decided by the grants that follow
+close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
+                        write, answered CLASS or INACTIVE
+close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
+                        requests under feedback load, and an OPEN as soon as
+                        the close is done; none from more than 16 cycles
+                        before the OPEN write may join the new connection
+random_classes_*        closed-loop traffic on 24 connections of all eight
+                        classes, each class on a random profile, a random
+                        class given a new random profile every 300 to 1,500
+                        cycles, malformed feedback, bad requests, output
+                        backpressure, a close and reopen; seeds 21 and 22
+release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
+                        67.1 ms, taken after a time step to 50 us before it,
+                        with other connections granted meanwhile
+apply_latency           feedback window latency of every event at full load
+                        on both streams while class 2 flips between two
+                        profiles every 100 to 500 cycles
+idle_stored_times       a connection idle for 2^24 ns plus 2 us after a
+                        decrease, then a decrease due, and another idle for
+                        2^26 ns plus 5 us after its minimum's window started,
+                        then a READ and a larger sample
+forward_step_traffic    traffic on eight connections across a forward step of
+                        2^33 ns, and a quiet connection read before and after
+                        it and given a larger sample
+backward_step_traffic   traffic across a backward step of 5 us, TIME_BACKWARD
+                        equal to the cycles spent behind engine time
 ======================  =====================================================
 
 Known failures
 --------------
 
-In the last ``make test`` run every top-level test passed, among them
-top_pace_spacing and top_random_seed1, whose paced grants all carry
-next_release with the reset LEAD of 256, and top_fb_grant_same_cycle, which
-takes a held grant in the cycle of a feedback handshake of its connection.
+In the last run of the top-level tests every test passed except
+top_apply_latency, top_random_classes_seed1, top_random_classes_seed2,
+top_idle_stored_times, top_forward_step_traffic and top_random_trim_off.
+Among those that passed are top_pace_spacing and top_random_seed1, whose
+paced grants all carry next_release with the reset LEAD of 256, and
+top_fb_grant_same_cycle, which takes a held grant in the cycle of a
+feedback handshake of its connection.
+
+The first three stop on the store's checker at the first feedback event
+that reaches its window update more than 12 cycles after its handshake,
+shortly after a profile apply (28 cycles in top_apply_latency, 23 and 30 in
+the two seeds of top_random_classes). top_random_trim_off stops on the same
+check, with 32 cycles.
+
+top_idle_stored_times and top_forward_step_traffic fail until the scrub of
+stored times is built. Without it the block compares last_decrease within
+2^24 ns and min_start within 2^16 units, so after the idle it skips a
+decrease that is due and keeps an expired minimum, and a READ after the idle
+shows the old minimum. Across the forward step some releases also carry
+``T + 64`` while the model's 32-bit next_release lies ahead of ``T``.
+
 The system tests that fail are listed with their figures in the system
 results and in the README's known issues.
 

@@ -9,4 +9,13 @@ $(call lcc_test,$(1),tb_top,$(LCC_ORDER_FILES),+TEST=$(2) $(3),LCC_SYSTEM_TESTS 
 endef
 
 $(eval $(call lcc_order_test,top_pending_same_length,pending_same_length,,))
+$(eval $(call lcc_order_test,top_pending_equal_lengths,pending_equal_lengths,,))
 $(eval $(call lcc_order_test,top_close_arrival_race,close_arrival_race,,))
+$(eval $(call lcc_order_test,top_close_flush_reopen,close_flush_reopen,,))
+$(eval $(call lcc_order_test,top_random_classes_seed1,random_classes,+SEED=21,))
+$(eval $(call lcc_order_test,top_random_classes_seed2,random_classes,+SEED=22,))
+$(eval $(call lcc_order_test,top_release_beyond_horizon,release_beyond_horizon,,))
+$(eval $(call lcc_order_test,top_apply_latency,apply_latency,+SEED=31,))
+$(eval $(call lcc_order_test,top_idle_stored_times,idle_stored_times,,))
+$(eval $(call lcc_order_test,top_forward_step_traffic,forward_step_traffic,+SEED=41,))
+$(eval $(call lcc_order_test,top_backward_step_traffic,backward_step_traffic,+SEED=42,))
