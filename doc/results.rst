@@ -299,6 +299,16 @@ tiles all 37 wrapper instances from ``fakeregfile_128x64`` macros, 1,536 at
 full size and 320 at the place and route size, as the RAM budget in the
 Architecture manual gives.
 
-No timing or area figure is given yet. The first full-size run spent more
-than 100 minutes in ABC mapping with the flow's speed script, on a
-netlist of about 635,000 nodes, and neither size has finished.
+No timing or area figure is given yet, because neither size finished
+synthesis. The full-size ``make synth``, of the tree before the store was
+split into its ``lcc_store_*`` modules, handed a flat netlist of 635,277
+nodes to ABC with the flow's speed script and had not come back after two
+hours. ``make synth SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1``, which maps
+each module above the platform's keep size on its own, mapped the intake
+and the calendar's submodules within eight minutes and then spent more
+than eight minutes on ``lcc_calendar`` itself, whose own logic came to
+167,565 nodes. The calendar's four slot bitmaps of 4,096 bits each, and
+their set, clear and search logic, do not shrink at the place and route
+size. Before elaboration drops unused bits, the full-size block holds
+about 112,800 flop bits, among them those four bitmaps, the intake's free
+map of 4,096 bits and the store's pipeline registers and forwarding slots.

@@ -108,5 +108,5 @@ output merge's credits hold.
 | Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Timing and area | not measured | `make synth` now passes the flow's memory check at full size, but its ABC mapping with the flow's speed script ran for more than 100 minutes on the full block without finishing, and the place and route size was not run. No timing or area figure is claimed, and `make pnr` was not run. |
+| Timing and area | not measured | `make synth` passes the flow's memory check at full size, but neither size finished synthesis. Flat ABC mapping of the full block (635,277 nodes) ran for more than two hours, and the hierarchical run at the place and route size (`SYNTH_HIERARCHICAL=1`) spent more than eight minutes on the calendar's own logic (167,565 nodes). No timing or area figure is claimed, and `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
