@@ -299,16 +299,20 @@ tiles all 37 wrapper instances from ``fakeregfile_128x64`` macros, 1,536 at
 full size and 320 at the place and route size, as the RAM budget in the
 Architecture manual gives.
 
-No timing or area figure is given yet, because neither size finished
-synthesis. The full-size ``make synth``, of the tree before the store was
-split into its ``lcc_store_*`` modules, handed a flat netlist of 635,277
-nodes to ABC with the flow's speed script and had not come back after two
-hours. ``make synth SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1``, which maps
-each module above the platform's keep size on its own, mapped the intake
-and the calendar's submodules within eight minutes and then spent more
-than eight minutes on ``lcc_calendar`` itself, whose own logic came to
-167,565 nodes. The calendar's four slot bitmaps of 4,096 bits each, and
-their set, clear and search logic, do not shrink at the place and route
-size. Before elaboration drops unused bits, the full-size block holds
+The full-size ``make synth`` finished once, of the tree before the store
+was split into its ``lcc_store_*`` modules, after 137 minutes. ABC mapped
+its flat netlist of 635,277 nodes with the flow's speed script in about 130
+of them. Its ``synth_stat.txt`` gives 641,211 cells and 508,627 um2, of
+which 1,536 ``fakeregfile_128x64`` macros take 422,689 um2 and 90,046 flops
+take 32,822 um2. Its timing report and the unit table had not finished when
+this was written, so no timing figure and no unit figure is given.
+
+``make synth SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1``, which maps each
+module above the platform's keep size on its own, mapped the intake and
+the calendar's submodules within eight minutes and then spent more than
+twelve minutes on ``lcc_calendar`` itself, whose own logic came to 167,565
+nodes, without finishing. The calendar's four slot bitmaps of 4,096 bits
+each, and their set, clear and search logic, do not shrink at the place and
+route size. Before elaboration drops unused bits, the full-size block holds
 about 112,800 flop bits, among them those four bitmaps, the intake's free
 map of 4,096 bits and the store's pipeline registers and forwarding slots.
