@@ -304,8 +304,26 @@ was split into its ``lcc_store_*`` modules, after 137 minutes. ABC mapped
 its flat netlist of 635,277 nodes with the flow's speed script in about 130
 of them. Its ``synth_stat.txt`` gives 641,211 cells and 508,627 um2, of
 which 1,536 ``fakeregfile_128x64`` macros take 422,689 um2 and 90,046 flops
-take 32,822 um2. Its timing report and the unit table had not finished when
-this was written, so no timing figure and no unit figure is given.
+take 32,822 um2. Its OpenSTA report, run with ``syn/synth_timing.tcl`` on that netlist,
+gives WNS -13,252.3 ps and TNS -122,170,008 ps at 2.2 ns. The worst paths
+all start at ``u_calendar.u_engine.lane_turn_reg[0]`` and end at
+``u_calendar.u_engine.read1_node_reg`` (logic depth 15 to 18) or at the
+read address of the coarse link macros (-10,906.1 ps, depth 18). Before
+placement that register drives all 256 macro rows without buffers, so part
+of the delay is fanout. The netlist is flat, so the unit table gives flops
+and macros by unit but puts every unnamed gate under ``lcc_top``.
+
+==============  =======  =====  ==========
+Unit            Flops    RAMs   RAM bits
+==============  =======  =====  ==========
+store           52,250   608    4,980,736
+calendar        24,179   928    7,602,176
+CSR             6,213    0      0
+intake          4,347    0      0
+output merge    2,527    0      0
+skids, WRR      464      0      0
+top level       66       0      0
+==============  =======  =====  ==========
 
 ``make synth SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1``, which maps each
 module above the platform's keep size on its own, mapped the intake and

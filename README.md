@@ -86,6 +86,7 @@ packages none of these.
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
+| WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
 
 In the last full run of `make test`, 94 of the 100 tests passed.
@@ -109,5 +110,5 @@ output merge's credits hold.
 | Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Timing and area | not measured | `make synth` at full size finished once, on the tree before the store split, after 137 minutes, 130 of them in flat ABC mapping of 635,277 nodes. Its area is in the results table, and its OpenSTA report had not finished when this was written. The place and route size run (`SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1`) spent more than twelve minutes on the calendar's own logic (167,565 nodes) and had not finished. No timing figure is claimed, and `make pnr` was not run. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made. The place and route size run had not finished, and `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
