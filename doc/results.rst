@@ -252,3 +252,85 @@ expect on class 1 connections, followed by grants that the scoreboard then
 finds out of order, for example on connection 359 from cycle 6,564 on. The
 block holds eight queued requests at such a reject in the replays made so
 far, so it is not yet settled whether the model or the block is wrong.
+
+Synthesis
+---------
+
+``make synth`` runs the stock OpenROAD-flow-scripts synthesis of
+``lcc_top`` for ASAP7 from ``syn/config.mk`` and then times the netlist
+with OpenSTA through ``syn/synth_timing.tcl``. The timing uses the slow
+corner libraries and the 2.2 ns clock of ``syn/constraint.sdc``. The reset
+input is not timed, because its net has no buffer tree before placement.
+The report ``build/orfs/reports/asap7/lcc/full/lcc_timing.rpt`` gives WNS,
+TNS, the ten worst endpoints with their start points and logic depth, the
+cell area, flop count, macro count and macro RAM bits of each top-level
+instance, and the ten paths in full. The target fails when WNS, TNS, one of
+the ten path lines or the unit table is missing. ``make synth
+SYNTH_VARIANT=pnr`` does the same at 1,024 connections with 8 paths and
+writes its report under ``pnr`` in place of ``full``.
+
+The flow stops on any inferred memory of more than 4,096 bits. Before
+``--no-implicit-memories`` was set, ``make synth`` stopped there, because
+Yosys inferred 156 memories from register arrays and eight of them exceeded
+the limit.
+
+==========================================  =============  ======
+Array                                       Shape          Bits
+==========================================  =============  ======
+store forwarding slots, path rows           4 x 2,304      9,216
+store FB pipeline, raw path rows            8 x 1,024      8,192
+store REL pipeline, raw path rows           8 x 1,024      8,192
+store forwarding slots, window              4 x 1,584      6,336
+store FB, ENQ and REL pipelines, records    2 x 2,928      5,856 each
+store forwarding slots, pace                4 x 1,408      5,632
+==========================================  =============  ======
+
+All eight are pipeline registers or forwarding slots. They are read at
+constant indices, every slot or stage at once, so a one-port RAM cannot
+hold them and they stay in flops. The frontend therefore runs with
+``--no-implicit-memories``, which turns no register array into a memory,
+and the limit stays at 4,096 bits as a check. With it, the full-size
+``make synth`` passes the memory check.
+
+Every RAM is an ``lcc_ram_1r1w`` of more than 4,096 bits at both sizes.
+A Yosys elaboration of ``rtl/lcc.f`` and ``rtl/lcc_pnr.f`` with
+``SYNTHESIS`` defined, run by hand in the way ``make elab`` reads them,
+tiles all 37 wrapper instances from ``fakeregfile_128x64`` macros, 1,536 at
+full size and 320 at the place and route size, as the RAM budget in the
+Architecture manual gives.
+
+The full-size ``make synth`` finished once, of the tree before the store
+was split into its ``lcc_store_*`` modules, after 137 minutes. ABC mapped
+its flat netlist of 635,277 nodes with the flow's speed script in about 130
+of them. Its ``synth_stat.txt`` gives 641,211 cells and 508,627 um2, of
+which 1,536 ``fakeregfile_128x64`` macros take 422,689 um2 and 90,046 flops
+take 32,822 um2. Its OpenSTA report, run with ``syn/synth_timing.tcl`` on that netlist,
+gives WNS -13,252.3 ps and TNS -122,170,008 ps at 2.2 ns. The worst paths
+all start at ``u_calendar.u_engine.lane_turn_reg[0]`` and end at
+``u_calendar.u_engine.read1_node_reg`` (logic depth 15 to 18) or at the
+read address of the coarse link macros (-10,906.1 ps, depth 18). Before
+placement that register drives all 256 macro rows without buffers, so part
+of the delay is fanout. The netlist is flat, so the unit table gives flops
+and macros by unit but puts every unnamed gate under ``lcc_top``.
+
+==============  =======  =====  ==========
+Unit            Flops    RAMs   RAM bits
+==============  =======  =====  ==========
+store           52,250   608    4,980,736
+calendar        24,179   928    7,602,176
+CSR             6,213    0      0
+intake          4,347    0      0
+output merge    2,527    0      0
+skids, WRR      464      0      0
+top level       66       0      0
+==============  =======  =====  ==========
+
+``make synth SYNTH_VARIANT=pnr SYNTH_HIERARCHICAL=1``, which maps each
+module above the platform's keep size on its own, mapped the intake and
+the calendar's submodules within eight minutes and then spent more than
+twelve minutes on ``lcc_calendar`` itself, whose own logic came to 167,565
+nodes, without finishing. The calendar's four slot bitmaps of 4,096 bits
+each, and their set, clear and search logic, do not shrink at the place and
+route size. Before elaboration drops unused bits, the full-size block holds
+about 112,800 flop bits, among them those four bitmaps, the intake's free
+map of 4,096 bits and the store's pipeline registers and forwarding slots.
