@@ -1,6 +1,8 @@
 module lcc_calendar #(
-    parameter NUM_CONN   = 8192,
-    parameter NODE_WIDTH = $clog2(NUM_CONN) + 1
+    parameter NUM_CONN     = 8192,
+    parameter NODE_WIDTH   = $clog2(NUM_CONN) + 1,
+    parameter FINE_SLOTS   = 4096,
+    parameter COARSE_SLOTS = 4096
 ) (
     input  wire                  clk,
     input  wire                  rst,
@@ -21,18 +23,22 @@ module lcc_calendar #(
 
   `include "lcc_defs.vh"
 
-  localparam SLOTS = 4096;
-  localparam POSITION_WIDTH = 12;
+  // A coarse slot spans a quarter of the fine wheel.
+  localparam FINE_POSITION_WIDTH = $clog2(FINE_SLOTS);
+  localparam COARSE_POSITION_WIDTH = $clog2(COARSE_SLOTS);
+  localparam OFFSET_WIDTH = FINE_POSITION_WIDTH - 2;
   localparam FINE_WIDTH = 60;
-  localparam COARSE_WIDTH = 50;
-  localparam OFFSET_WIDTH = 10;
+  localparam COARSE_WIDTH = FINE_WIDTH - OFFSET_WIDTH;
+  localparam SLOT_LOW_WIDTH = 32;
   localparam FINE_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
   localparam SUBLISTS = 4;
   localparam [COARSE_WIDTH-1:0] ONE_COARSE = 1;
   localparam [FINE_WIDTH-1:0] ONE_FINE = 1;
   localparam [COARSE_WIDTH-1:0] FINE_SPAN_COARSE = 3;
-  localparam [COARSE_WIDTH-1:0] COARSE_SPAN = SLOTS;
-  localparam [COARSE_WIDTH-1:0] RESCAN_MARGIN = SLOTS / 2;
+  localparam [COARSE_WIDTH-1:0] COARSE_SPAN = {
+    {(COARSE_WIDTH - COARSE_POSITION_WIDTH - 1) {1'b0}}, COARSE_SLOTS[COARSE_POSITION_WIDTH:0]
+  };
+  localparam [COARSE_WIDTH-1:0] RESCAN_MARGIN = COARSE_SPAN >> 1;
   localparam [COARSE_WIDTH-1:0] NO_SLOT = {COARSE_WIDTH{1'b1}};
   localparam [OFFSET_WIDTH-1:0] SLOT_START = {OFFSET_WIDTH{1'b0}};
 
@@ -116,10 +122,9 @@ module lcc_calendar #(
   reg [COARSE_WIDTH-1:0] rescan_bound_reg;
 
   // occupancy, one bit a slot for each head table
-  reg [SLOTS-1:0] fine_direct_reg;
-  reg [SLOTS-1:0] fine_cascade_reg;
-  reg [SLOTS-1:0] coarse_direct_reg;
-  reg [SLOTS-1:0] coarse_rescan_reg;
+  reg [FINE_SLOTS-1:0] fine_direct_reg;
+  reg [FINE_SLOTS-1:0] fine_cascade_reg;
+  reg [COARSE_SLOTS-1:0] coarse_reg;
 
   // insert accept
   wire accept = s_insert_valid && init_done_reg;
@@ -165,16 +170,17 @@ module lcc_calendar #(
   // slot is beyond the fine wheel. Other nodes go by distance.
   wire insert_before_future = insert2_slot_reg < first_future_reg;
   wire insert_slot_fine = insert2_slot_reg < fine_bound_reg;
-  wire insert_slot_coarse = insert2_slot_reg[59:10] < coarse_bound_reg;
+  wire insert_slot_coarse = insert2_slot_reg[FINE_WIDTH-1:OFFSET_WIDTH] < coarse_bound_reg;
   wire future_fine = first_future_reg < fine_bound_reg;
   wire [FINE_WIDTH-1:0] insert_target = insert_before_future ? first_future_reg : insert2_slot_reg;
   wire insert_due = insert_before_future && !future_fine;
   wire insert_fine = insert_before_future ? future_fine : insert_slot_fine;
   wire insert_coarse = !insert_before_future && !insert_slot_fine && insert_slot_coarse;
-  wire [POSITION_WIDTH-1:0] insert_fine_position = insert_target[11:0];
-  wire [POSITION_WIDTH-1:0] insert_coarse_position = insert_target[21:10];
+  wire [FINE_POSITION_WIDTH-1:0] insert_fine_position = insert_target[FINE_POSITION_WIDTH-1:0];
+  wire [COARSE_POSITION_WIDTH-1:0] insert_coarse_position =
+      insert_target[OFFSET_WIDTH+:COARSE_POSITION_WIDTH];
   wire insert_occupied = insert_fine ? fine_direct_reg[insert_fine_position] :
-      coarse_direct_reg[insert_coarse_position];
+      coarse_reg[insert_coarse_position];
   wire insert_fine_set = insert2_valid_reg && insert_fine;
   wire insert_coarse_set = insert2_valid_reg && insert_coarse;
 
@@ -224,6 +230,7 @@ module lcc_calendar #(
   wire insert3_coarse = insert3_valid_reg && insert3_target_reg == 2'b10;
   wire insert3_overflow = insert3_valid_reg && insert3_target_reg == 2'b00;
   wire insert_coarse_read = insert3_coarse && insert3_occupied_reg;
+  wire insert3_far = insert3_coarse || insert3_overflow;
   wire insert5_fine = insert5_valid_reg && insert5_target_reg == 2'b01;
   wire insert5_coarse = insert5_valid_reg && insert5_target_reg == 2'b10;
   wire insert5_due = insert5_valid_reg && insert5_target_reg == 2'b11;
@@ -232,44 +239,40 @@ module lcc_calendar #(
   // head tables
   wire direct_fine_link_valid;
   wire [NODE_WIDTH-1:0] direct_fine_link_node;
-  wire direct_coarse_link_valid;
-  wire [NODE_WIDTH-1:0] direct_coarse_link_node;
+  wire coarse_link_valid;
+  wire [NODE_WIDTH-1:0] coarse_link_node;
   wire cascade_fine_link_valid;
   wire [NODE_WIDTH-1:0] cascade_fine_link_node;
-  wire rescan_coarse_link_valid;
-  wire [NODE_WIDTH-1:0] rescan_coarse_link_node;
   wire [SUBLISTS-1:0] fine_direct_heads_valid;
   wire [SUBLISTS*NODE_WIDTH-1:0] fine_direct_heads;
   wire [SUBLISTS-1:0] fine_cascade_heads_valid;
   wire [SUBLISTS*NODE_WIDTH-1:0] fine_cascade_heads;
-  wire [SUBLISTS-1:0] coarse_direct_heads_valid;
-  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_direct_heads;
-  wire [SUBLISTS-1:0] coarse_rescan_heads_valid;
-  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_rescan_heads;
+  wire [SUBLISTS-1:0] coarse_heads_valid;
+  wire [SUBLISTS*NODE_WIDTH-1:0] coarse_heads;
 
   reg drain_load_reg;
   reg drain_load_due_reg;
-  reg [POSITION_WIDTH-1:0] drain_load_position_reg;
+  reg [FINE_POSITION_WIDTH-1:0] drain_load_position_reg;
   reg drain_load_direct_reg;
   reg drain_load_cascade_reg;
   wire cascade_load;
-  wire cascade_load_direct;
-  wire cascade_load_rescan;
-  wire [POSITION_WIDTH-1:0] cascade_position = cascade_slot_reg[11:0];
+  wire [COARSE_POSITION_WIDTH-1:0] cascade_position = cascade_slot_reg[COARSE_POSITION_WIDTH-1:0];
   wire engine_place_fine;
   wire engine_place_coarse;
-  wire [POSITION_WIDTH-1:0] engine_fine_position;
-  wire [POSITION_WIDTH-1:0] engine_coarse_position;
-  wire [NODE_WIDTH-1:0] engine_place_node;
+  wire [FINE_POSITION_WIDTH-1:0] engine_fine_position;
+  wire [COARSE_POSITION_WIDTH-1:0] engine_coarse_position;
+  wire [NODE_WIDTH-1:0] engine_fine_node;
+  wire [NODE_WIDTH-1:0] engine_coarse_node;
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (FINE_SLOTS),
       .COPIES    (2)
   ) u_fine_direct_heads (
       .clk             (clk),
       .rst             (rst),
       .rmw_valid       (insert3_fine),
-      .rmw_slot        (insert3_slot_reg[11:0]),
+      .rmw_slot        (insert3_slot_reg[FINE_POSITION_WIDTH-1:0]),
       .rmw_node        (insert3_node_reg),
       .rmw_occupied    (insert3_occupied_reg),
       .link_valid      (direct_fine_link_valid),
@@ -282,13 +285,14 @@ module lcc_calendar #(
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (FINE_SLOTS),
       .COPIES    (1)
   ) u_fine_cascade_heads (
       .clk             (clk),
       .rst             (rst),
       .rmw_valid       (engine_place_fine),
       .rmw_slot        (engine_fine_position),
-      .rmw_node        (engine_place_node),
+      .rmw_node        (engine_fine_node),
       .rmw_occupied    (fine_cascade_reg[engine_fine_position]),
       .link_valid      (cascade_fine_link_valid),
       .link_node       (cascade_fine_link_node),
@@ -298,40 +302,32 @@ module lcc_calendar #(
       .load_heads      (fine_cascade_heads)
   );
 
-  lcc_cal_heads #(
-      .NODE_WIDTH(NODE_WIDTH),
-      .COPIES    (1)
-  ) u_coarse_direct_heads (
-      .clk             (clk),
-      .rst             (rst),
-      .rmw_valid       (insert3_coarse),
-      .rmw_slot        (insert3_slot_reg[21:10]),
-      .rmw_node        (insert3_node_reg),
-      .rmw_occupied    (insert3_occupied_reg),
-      .link_valid      (direct_coarse_link_valid),
-      .link_node       (direct_coarse_link_node),
-      .load_valid      (cascade_load_direct),
-      .load_slot       (cascade_position),
-      .load_heads_valid(coarse_direct_heads_valid),
-      .load_heads      (coarse_direct_heads)
-  );
+  // Inserts and rescan placements share the coarse head table. The engine
+  // holds a placement back while an insert is at this stage.
+  wire coarse_rmw_insert = insert3_coarse;
+  wire coarse_rmw_valid = insert3_coarse || engine_place_coarse;
+  wire [COARSE_POSITION_WIDTH-1:0] coarse_rmw_slot =
+      coarse_rmw_insert ? insert3_slot_reg[OFFSET_WIDTH+:COARSE_POSITION_WIDTH] : engine_coarse_position;
+  wire [NODE_WIDTH-1:0] coarse_rmw_node = coarse_rmw_insert ? insert3_node_reg : engine_coarse_node;
+  wire coarse_rmw_occupied = coarse_rmw_insert ? insert3_occupied_reg : coarse_reg[engine_coarse_position];
 
   lcc_cal_heads #(
       .NODE_WIDTH(NODE_WIDTH),
+      .SLOTS     (COARSE_SLOTS),
       .COPIES    (1)
-  ) u_coarse_rescan_heads (
+  ) u_coarse_heads (
       .clk             (clk),
       .rst             (rst),
-      .rmw_valid       (engine_place_coarse),
-      .rmw_slot        (engine_coarse_position),
-      .rmw_node        (engine_place_node),
-      .rmw_occupied    (coarse_rescan_reg[engine_coarse_position]),
-      .link_valid      (rescan_coarse_link_valid),
-      .link_node       (rescan_coarse_link_node),
-      .load_valid      (cascade_load_rescan),
+      .rmw_valid       (coarse_rmw_valid),
+      .rmw_slot        (coarse_rmw_slot),
+      .rmw_node        (coarse_rmw_node),
+      .rmw_occupied    (coarse_rmw_occupied),
+      .link_valid      (coarse_link_valid),
+      .link_node       (coarse_link_node),
+      .load_valid      (cascade_load),
       .load_slot       (cascade_position),
-      .load_heads_valid(coarse_rescan_heads_valid),
-      .load_heads      (coarse_rescan_heads)
+      .load_heads_valid(coarse_heads_valid),
+      .load_heads      (coarse_heads)
   );
 
   // drain
@@ -380,7 +376,9 @@ module lcc_calendar #(
   wire [COARSE_WIDTH-1:0] overflow_min;
 
   lcc_cal_engine #(
-      .NODE_WIDTH(NODE_WIDTH)
+      .NODE_WIDTH  (NODE_WIDTH),
+      .FINE_SLOTS  (FINE_SLOTS),
+      .COARSE_SLOTS(COARSE_SLOTS)
   ) u_engine (
       .clk(clk),
       .rst(rst),
@@ -391,22 +389,15 @@ module lcc_calendar #(
       .rescan_bound(rescan_bound_reg),
       .load_ready(engine_load_ready),
       .load_valid(cascade_load),
-      .load_direct(cascade_load_direct),
-      .load_rescan(cascade_load_rescan),
-      .direct_heads_valid(coarse_direct_heads_valid),
-      .direct_heads(coarse_direct_heads),
-      .rescan_heads_valid(coarse_rescan_heads_valid),
-      .rescan_heads(coarse_rescan_heads),
+      .heads_valid(coarse_heads_valid),
+      .heads(coarse_heads),
       .cascade_busy(engine_cascade_busy),
       .coarse_write_valid(insert5_coarse),
       .coarse_write_node(insert5_node_reg),
       .coarse_write_link({
-        direct_coarse_link_valid,
-        direct_coarse_link_node,
-        insert5_class_reg,
-        insert5_slot_reg[OFFSET_WIDTH-1:0]
+        coarse_link_valid, coarse_link_node, insert5_class_reg, insert5_slot_reg[SLOT_LOW_WIDTH-1:0]
       }),
-      .push_soon(insert3_overflow),
+      .insert_soon(insert3_far),
       .push_valid(insert5_overflow),
       .push_node(insert5_node_reg),
       .push_class(insert5_class_reg),
@@ -416,11 +407,12 @@ module lcc_calendar #(
       .place_coarse(engine_place_coarse),
       .place_fine_position(engine_fine_position),
       .place_coarse_position(engine_coarse_position),
-      .place_node(engine_place_node),
+      .place_fine_node(engine_fine_node),
+      .place_coarse_node(engine_coarse_node),
       .fine_link_valid(cascade_fine_link_valid),
       .fine_link_node(cascade_fine_link_node),
-      .coarse_link_valid(rescan_coarse_link_valid),
-      .coarse_link_node(rescan_coarse_link_node),
+      .coarse_link_valid(coarse_link_valid),
+      .coarse_link_node(coarse_link_node),
       .fine_write_valid(cascade_write_valid),
       .fine_write_due(cascade_write_due),
       .fine_write_node(cascade_write_node),
@@ -451,6 +443,7 @@ module lcc_calendar #(
   wire [COARSE_WIDTH-1:0] coarse_first;
 
   lcc_cal_find #(
+      .SLOTS     (FINE_SLOTS),
       .BASE_WIDTH(FINE_WIDTH)
   ) u_fine_find (
       .clk     (clk),
@@ -462,11 +455,12 @@ module lcc_calendar #(
   );
 
   lcc_cal_find #(
+      .SLOTS     (COARSE_SLOTS),
       .BASE_WIDTH(COARSE_WIDTH)
   ) u_coarse_find (
       .clk     (clk),
       .rst     (rst),
-      .occupied(coarse_direct_reg | coarse_rescan_reg),
+      .occupied(coarse_reg),
       .base    (cascade_slot_reg + ONE_COARSE),
       .found   (coarse_found),
       .first   (coarse_first)
@@ -474,7 +468,7 @@ module lcc_calendar #(
 
   // drain pointer
   reg [FINE_WIDTH-1:0] drain_cap_reg;
-  wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[11:0];
+  wire [FINE_POSITION_WIDTH-1:0] drain_position = drain_slot_reg[FINE_POSITION_WIDTH-1:0];
   wire drain_has_direct = fine_direct_reg[drain_position];
   wire drain_has_cascade = fine_cascade_reg[drain_position];
   wire drain_due = drain_slot_reg < drain_cap_reg;
@@ -501,15 +495,11 @@ module lcc_calendar #(
   reg [COARSE_WIDTH-1:0] jump_far_reg;
   reg [COARSE_WIDTH-1:0] jump_near_reg;
   reg [COARSE_WIDTH-1:0] jump_target_reg;
-  wire cascade_has_direct = coarse_direct_reg[cascade_position];
-  wire cascade_has_rescan = coarse_rescan_reg[cascade_position];
   wire cascade_settled = cascade_age_reg == CASCADE_SETTLE;
-  wire cascade_occupied = cascade_has_direct || cascade_has_rescan;
+  wire cascade_occupied = coarse_reg[cascade_position];
 
   assign cascade_load = !cascade_loaded_reg && cascade_settled && cascade_occupied && engine_load_ready
-      && !(cascade_has_direct && insert_coarse_read);
-  assign cascade_load_direct = cascade_load && cascade_has_direct;
-  assign cascade_load_rescan = cascade_load && cascade_has_rescan;
+      && !insert_coarse_read;
 
   wire cascade_finished = cascade_done_reg || (!cascade_loaded_reg && cascade_settled && !cascade_occupied);
   wire cascade_step = cascade_finished && cascade_slot_reg < cascade_limit_reg;
@@ -525,9 +515,9 @@ module lcc_calendar #(
   // The cascade slot may pass overflow nodes only where they are already
   // due, since the rescan then places them in the first future slot.
   reg  [COARSE_WIDTH-1:0] overflow_cap_reg;
-  wire [COARSE_WIDTH-1:0] limit_coarse = drain_limit[59:10];
+  wire [COARSE_WIDTH-1:0] limit_coarse = drain_limit[FINE_WIDTH-1:OFFSET_WIDTH];
   wire [COARSE_WIDTH-1:0] coarse_hint = coarse_found ? coarse_first : NO_SLOT;
-  wire [COARSE_WIDTH-1:0] fine_hint = fine_found ? fine_first[59:10] : NO_SLOT;
+  wire [COARSE_WIDTH-1:0] fine_hint = fine_found ? fine_first[FINE_WIDTH-1:OFFSET_WIDTH] : NO_SLOT;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -536,7 +526,7 @@ module lcc_calendar #(
       drain_load_reg          <= 1'b0;
       drain_load_due_reg      <= 1'b0;
       due_turn_reg            <= 1'b0;
-      drain_load_position_reg <= {POSITION_WIDTH{1'b0}};
+      drain_load_position_reg <= {FINE_POSITION_WIDTH{1'b0}};
       drain_load_direct_reg   <= 1'b0;
       drain_load_cascade_reg  <= 1'b0;
       cascade_slot_reg        <= {COARSE_WIDTH{1'b0}};
@@ -591,7 +581,7 @@ module lcc_calendar #(
       fine_bound_reg <= {cascade_slot_reg + ONE_COARSE, SLOT_START};
       coarse_bound_reg <= cascade_slot_reg + COARSE_SPAN;
       rescan_bound_reg <= cascade_slot_reg + RESCAN_MARGIN;
-      drain_coarse_reg <= drain_slot_reg[59:10] + FINE_SPAN_COARSE;
+      drain_coarse_reg <= drain_slot_reg[FINE_WIDTH-1:OFFSET_WIDTH] + FINE_SPAN_COARSE;
       overflow_cap_reg  <= !overflow_any ? NO_SLOT : (overflow_min > limit_coarse) ? overflow_min : limit_coarse;
       cascade_limit_reg <= (overflow_cap_reg < drain_coarse_reg) ? overflow_cap_reg : drain_coarse_reg;
       jump_far_reg <= limit_coarse;
@@ -603,10 +593,9 @@ module lcc_calendar #(
   // occupancy updates
   always @(posedge clk) begin
     if (rst) begin
-      fine_direct_reg   <= {SLOTS{1'b0}};
-      fine_cascade_reg  <= {SLOTS{1'b0}};
-      coarse_direct_reg <= {SLOTS{1'b0}};
-      coarse_rescan_reg <= {SLOTS{1'b0}};
+      fine_direct_reg  <= {FINE_SLOTS{1'b0}};
+      fine_cascade_reg <= {FINE_SLOTS{1'b0}};
+      coarse_reg       <= {COARSE_SLOTS{1'b0}};
     end else begin
       if (drain_load_next) begin
         fine_direct_reg[drain_position]  <= 1'b0;
@@ -619,14 +608,13 @@ module lcc_calendar #(
         fine_cascade_reg[engine_fine_position] <= 1'b1;
       end
       if (cascade_load) begin
-        coarse_direct_reg[cascade_position] <= 1'b0;
-        coarse_rescan_reg[cascade_position] <= 1'b0;
+        coarse_reg[cascade_position] <= 1'b0;
       end
       if (insert_coarse_set) begin
-        coarse_direct_reg[insert_coarse_position] <= 1'b1;
+        coarse_reg[insert_coarse_position] <= 1'b1;
       end
       if (engine_place_coarse) begin
-        coarse_rescan_reg[engine_coarse_position] <= 1'b1;
+        coarse_reg[engine_coarse_position] <= 1'b1;
       end
     end
   end
