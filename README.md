@@ -42,8 +42,12 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
 - Engine time that follows a large forward step of `time_ns` in bounded
   increments, and a background scrub that visits every connection once in
   16 x NUM_CONN cycles and keeps its stored times within range.
+- A timeout tracker whose timer wheel fires a retransmission timer for every
+  open connection. A fire writes off lost bytes, backs off, sends a probe
+  and times out silent path slots. Timeout operations share the store's
+  maintenance pipeline with commands and the scrub, one operation a cycle.
 - Eight class profiles with a staging copy and double-buffered active
-  profiles, connection open, close and read commands, and 23 saturating
+  profiles, connection open, close and read commands, and 30 saturating
   error counters behind AXI4-Lite. `sw/lcc_regs.h` gives the register map.
 - Build options MP_EN and TRIM_EN, and the sizes NUM_CONN, NUM_PATHS and
   NUM_REQ.
