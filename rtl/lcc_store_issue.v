@@ -83,6 +83,8 @@ module lcc_store_issue #(
   localparam HOLD_CMD = PACING_WRITE_STAGE;
 
   localparam CLIENT_DEPTH = 8;
+  localparam FB_QUEUE_DEPTH = 2;
+  localparam FB_CANDIDATES = FB_QUEUE_DEPTH + 1;
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
@@ -128,10 +130,10 @@ module lcc_store_issue #(
   reg [$clog2(CLIENT_DEPTH):0] rel_count_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_read_reg[0:NUM_BANKS-1];
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
-  reg fb_held_reg;
-  reg [159:0] fb_held_data_reg;
-  reg [15:0] fb_held_sequence_reg;
-  reg fb_held_yielded_reg;
+  reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
+  reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_yielded_reg;
+  reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
   reg [15:0] fb_accept_count_reg;
   reg enq_ready_reg;
   reg rel_ready_reg;
@@ -154,12 +156,18 @@ module lcc_store_issue #(
   reg [NUM_BANKS-1:0] rel_can;
   reg [NUM_BANKS-1:0] rel_held;
   reg [NUM_BANKS-1:0] rel_rotate;
-  wire fb_cand_valid = fb_held_reg || fb_accept_in;
-  wire [159:0] fb_cand_data = fb_held_reg ? fb_held_data_reg : s_fb_data;
-  wire [15:0] fb_cand_sequence = fb_held_reg ? fb_held_sequence_reg : fb_accept_count_reg;
-  wire fb_cand_yielded = fb_held_reg && fb_held_yielded_reg;
-  wire [BANK_WIDTH-1:0] fb_cand_bank = fb_cand_data[BANK_WIDTH-1:0];
+  reg [FB_CANDIDATES-1:0] fb_valid;
+  reg [159:0] fb_data[0:FB_CANDIDATES-1];
+  reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
+  reg [FB_CANDIDATES-1:0] fb_yielded;
+  reg [FB_CANDIDATES-1:0] fb_ok;
+  reg [$clog2(FB_CANDIDATES)-1:0] fb_first;
+  reg [$clog2(FB_CANDIDATES)-1:0] fb_pick;
+  reg fb_pick_found;
   reg fb_cand_ok;
+  reg fb_cand_yielded;
+  reg [BANK_WIDTH-1:0] fb_cand_bank;
+  reg fb_cand_same_grant;
   reg fb_cand_yields;
   reg [NUM_BANKS-1:0] fb_wants;
   reg [NUM_BANKS-1:0] grant_needs;
@@ -227,6 +235,14 @@ module lcc_store_issue #(
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
           (cmd_waits_in[b] &&
            rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+      // A queued feedback record may have waited past the point from which a
+      // release of its connection must see it applied, so the release waits.
+      for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
+        if (c < fb_count_reg && fb_queue_reg[c][BANK_WIDTH-1:0] == b[BANK_WIDTH-1:0] &&
+            fb_queue_reg[c][BANK_WIDTH+:ADDR_WIDTH] == rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) begin
+          rel_held[b] = 1'b1;
+        end
+      end
       rel_can[b] = init_done && rel_count_reg[b] != 0 && out_credit_ok[1] && insert_ok_grant &&
           !rel_held[b];
       // A held head goes to the back so that releases of other connections
@@ -240,16 +256,48 @@ module lcc_store_issue #(
       grant_needs[b] = grant_issues(enq_can & ~cmd_taken & ~(1 << b),
                                     rel_can & ~cmd_taken & ~(1 << b)) < grant_best;
     end
-    // A feedback record gives a needed bank to grant work when grant work lost
-    // the last conflict there, and only once, so that it waits one cycle at most.
-    fb_cand_ok = fb_cand_valid && insert_ok_fb &&
-        !hold_needed(TYPE_FB, fb_cand_bank, fb_cand_data[BANK_WIDTH+:ADDR_WIDTH]) &&
-        !(cmd_holds_fb && fb_cand_data[CONN_BITS-1:0] == cmd_conn);
-    fb_cand_yields = fb_cand_ok && !fb_cand_yielded && grant_needs[fb_cand_bank] &&
-        grant_lost_reg[fb_cand_bank];
-    fb_wants = {{(NUM_BANKS - 1) {1'b0}}, fb_cand_ok} << fb_cand_bank;
-    fb_issue = fb_cand_ok && !fb_cand_yields && !cmd_taken[fb_cand_bank];
-    fb_issue_bank = fb_cand_bank;
+    // feedback candidates, oldest first
+    for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
+      fb_valid[c] = c < fb_count_reg;
+      fb_data[c] = fb_queue_reg[c];
+      fb_sequence[c] = fb_queue_sequence_reg[c];
+      fb_yielded[c] = fb_queue_yielded_reg[c];
+    end
+    fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
+    fb_data[FB_QUEUE_DEPTH] = s_fb_data;
+    fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
+    fb_yielded[FB_QUEUE_DEPTH] = 1'b0;
+    fb_wants = {NUM_BANKS{1'b0}};
+    fb_first = {$clog2(FB_CANDIDATES) {1'b0}};
+    fb_pick = {$clog2(FB_CANDIDATES) {1'b0}};
+    fb_pick_found = 1'b0;
+    for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
+      fb_ok[c] = fb_valid[c] && insert_ok_fb &&
+          !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_holds_fb && fb_data[c][CONN_BITS-1:0] == cmd_conn);
+      if (fb_ok[c]) begin
+        fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
+        fb_first = c[$clog2(FB_CANDIDATES)-1:0];
+      end
+      if (fb_ok[c] && !cmd_taken[fb_data[c][BANK_WIDTH-1:0]]) begin
+        fb_pick = c[$clog2(FB_CANDIDATES)-1:0];
+        fb_pick_found = 1'b1;
+      end
+    end
+    // A held record lets records of other connections pass. Only the oldest
+    // record that could issue gives a needed bank to grant work, when grant
+    // work lost the last conflict there and only once, and no feedback issues
+    // in that cycle, so that the bank stays free for grant work.
+    fb_cand_ok = |fb_ok;
+    fb_cand_yielded = fb_yielded[fb_first];
+    fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
+    fb_cand_same_grant =
+        enq_head[fb_cand_bank][0+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH] ||
+        rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
+    fb_cand_yields = fb_cand_ok && !fb_cand_yielded && !fb_cand_same_grant &&
+        grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
+    fb_issue = fb_pick_found && !fb_cand_yields;
+    fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
     bank_taken = cmd_taken;
     if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
     // The grant client that picks first leaves the other one its only free
@@ -293,8 +341,8 @@ module lcc_store_issue #(
   // issued ops
   assign enq_issue_entry = enq_head[enq_issue_bank];
   assign rel_issue_node = rel_head[rel_issue_bank];
-  assign fb_issue_data = fb_cand_data;
-  assign fb_issue_sequence = fb_cand_sequence;
+  assign fb_issue_data = fb_data[fb_pick];
+  assign fb_issue_sequence = fb_sequence[fb_pick];
 
   // client queue and arbitration state
   always @(posedge clk) begin : l_client
@@ -308,7 +356,7 @@ module lcc_store_issue #(
         rel_read_reg[b]  <= 0;
         rel_write_reg[b] <= 0;
       end
-      fb_held_reg         <= 1'b0;
+      fb_count_reg        <= 0;
       fb_accept_count_reg <= 16'd0;
       enq_ready_reg       <= 1'b0;
       rel_ready_reg       <= 1'b0;
@@ -324,6 +372,7 @@ module lcc_store_issue #(
       reg all_enq_room;
       reg all_rel_room;
       reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
+      reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
       all_enq_room = 1'b1;
       all_rel_room = 1'b1;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -368,10 +417,21 @@ module lcc_store_issue #(
       end
       enq_ready_reg <= init_done && all_enq_room;
       rel_ready_reg <= init_done && all_rel_room;
-      // A record that did not issue is held, and s_fb takes no other until it
-      // issues, so that a record waits behind one other at most.
-      fb_held_reg   <= fb_cand_valid && !fb_issue;
-      fb_ready_reg  <= init_done && !(fb_cand_valid && !fb_issue);
+      // records that did not issue stay queued, oldest first
+      fb_next = 0;
+      for (b = 0; b < FB_CANDIDATES; b = b + 1) begin
+        if (fb_valid[b] && !(fb_issue && fb_pick == b[$clog2(FB_CANDIDATES)-1:0])) begin
+          fb_queue_reg[fb_next[0]] <= fb_data[b];
+          fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[b];
+          fb_queue_yielded_reg[fb_next[0]] <= fb_yielded[b] ||
+              (fb_cand_yields && fb_first == b[$clog2(
+              FB_CANDIDATES
+          )-1:0]);
+          fb_next = fb_next + 1'b1;
+        end
+      end
+      fb_count_reg <= fb_next;
+      fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH;
       if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
       if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
         rel_first_reg <= !rel_first_reg;
@@ -382,14 +442,6 @@ module lcc_store_issue #(
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
       else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fb_cand_valid && !fb_issue) begin
-      fb_held_data_reg     <= fb_cand_data;
-      fb_held_sequence_reg <= fb_cand_sequence;
-      fb_held_yielded_reg  <= fb_cand_yielded || fb_cand_yields;
     end
   end
 
