@@ -185,25 +185,32 @@ FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
 a command of its connection that has waited 64 cycles. Records of other
 connections issue past a held record, but two held records fill the
-feedback queue and lower ``s_fb_ready`` until the command starts.
+feedback queue and lower ``s_fb_ready`` until one of them issues. A REL
+waits while a record of its connection is in the feedback queue, since that
+record may already be past the point from which the release must see it
+applied.
 
 Issue and credits
 -----------------
 
-ENQ and REL have a four-entry queue per bank. A REL held at the head of its
+ENQ and REL have an eight-entry queue per bank. A REL held at the head of its
 queue moves to the back when another REL waits behind it, so a REL held
 behind feedback of its connection for up to 15 cycles does not stop the
 releases of other connections in its bank. ENQ keeps its order, since the
 requests of one connection are queued in arrival order. FB has a two-entry
 queue for all banks and also issues straight from ``s_fb`` when its bank is
 free.
-``s_fb_ready`` is low while two feedback records wait. FB takes its bank
-ahead of grant work, because a feedback record arrives in nearly every cycle
-at full load and any cycle it loses adds to the wait of every record behind
-it. Grant work that has lost its bank to FB eight times without issuing there
-gets the bank for one cycle, so feedback to one bank cannot starve it. REL
-and ENQ alternate the first choice of the remaining banks and rotate over
-banks. CMD takes a bank no other client takes and, after 15 cycles in which it
+``s_fb_ready`` is low while two feedback records wait. The oldest record
+that can issue goes first, and FB takes its bank ahead of grant work, because
+a feedback record arrives in nearly every cycle at full load and any cycle it
+loses adds to the wait of every record behind it. Grant work needs a bank
+when it would issue fewer operations without it. Where grant work needs the
+bank of the oldest record and lost the last conflict there, the record gives
+the bank up for one cycle, once, and no feedback issues in that cycle. A
+record never gives its bank to grant work of its own connection. REL and ENQ
+alternate the first choice of the remaining banks and rotate over banks, and
+the client that picks first leaves the other its only free bank when it has
+another. CMD takes a bank no other client takes and, after 15 cycles in which it
 could issue or once it has waited 64 cycles, takes its bank from every other
 client.
 

@@ -1,6 +1,7 @@
 module lcc_store_issue_checker #(
     parameter CLIENT_DEPTH = 8,
-    parameter COUNT_WIDTH  = 4
+    parameter COUNT_WIDTH  = 4,
+    parameter CONN_BITS    = 10
 ) (
     input wire                     clk,
     input wire                     rst,
@@ -15,7 +16,11 @@ module lcc_store_issue_checker #(
     input wire                     enq_issue,
     input wire [              1:0] enq_issue_bank,
     input wire                     rel_issue,
-    input wire [              1:0] rel_issue_bank
+    input wire [              1:0] rel_issue_bank,
+    input wire [    CONN_BITS-1:0] rel_issue_conn,
+    input wire [              1:0] fb_queue_count,
+    input wire [    CONN_BITS-1:0] fb_queue_conn0,
+    input wire [    CONN_BITS-1:0] fb_queue_conn1
 );
 
   genvar bank;
@@ -42,11 +47,19 @@ module lcc_store_issue_checker #(
       fb_cand_ok && fb_cand_yielded && !cmd_taken[fb_cand_bank] |-> fb_issue)
   else $error("feedback record left at issue after it gave up bank %0d", fb_cand_bank);
 
+  // a release never passes queued feedback of its connection
+  assert property (@(posedge clk) disable iff (rst)
+      rel_issue |->
+      !(fb_queue_count > 0 && fb_queue_conn0 == rel_issue_conn) &&
+      !(fb_queue_count > 1 && fb_queue_conn1 == rel_issue_conn))
+  else $error("release of connection %0d issued past queued feedback", rel_issue_conn);
+
 endmodule
 
 bind lcc_store_issue lcc_store_issue_checker #(
     .CLIENT_DEPTH(CLIENT_DEPTH),
-    .COUNT_WIDTH ($clog2(CLIENT_DEPTH) + 1)
+    .COUNT_WIDTH ($clog2(CLIENT_DEPTH) + 1),
+    .CONN_BITS   (CONN_BITS)
 ) u_store_issue_checker (
     .clk(clk),
     .rst(rst),
@@ -61,5 +74,9 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .enq_issue(enq_issue),
     .enq_issue_bank(enq_issue_bank),
     .rel_issue(rel_issue),
-    .rel_issue_bank(rel_issue_bank)
+    .rel_issue_bank(rel_issue_bank),
+    .rel_issue_conn(rel_issue_node[CONN_BITS-1:0]),
+    .fb_queue_count(fb_count_reg),
+    .fb_queue_conn0(fb_queue_reg[0][CONN_BITS-1:0]),
+    .fb_queue_conn1(fb_queue_reg[1][CONN_BITS-1:0])
 );
