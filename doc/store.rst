@@ -200,19 +200,22 @@ releases of other connections in its bank. ENQ keeps its order, since the
 requests of one connection are queued in arrival order. FB has a two-entry
 queue for all banks and also issues straight from ``s_fb`` when its bank is
 free.
-``s_fb_ready`` is low while two feedback records wait. The oldest record
-that can issue goes first, and FB takes its bank ahead of grant work, because
-a feedback record arrives in nearly every cycle at full load and any cycle it
-loses adds to the wait of every record behind it. Grant work needs a bank
-when it would issue fewer operations without it. Where grant work needs the
-bank of the oldest record and lost the last conflict there, the record gives
-the bank up for one cycle, once, and no feedback issues in that cycle. A
-record never gives its bank to grant work of its own connection. REL and ENQ
-alternate the first choice of the remaining banks and rotate over banks, and
-the client that picks first leaves the other its only free bank when it has
-another. CMD takes a bank no other client takes and, after 15 cycles in which it
-could issue or once it has waited 64 cycles, takes its bank from every other
-client.
+``s_fb_ready`` is low while two feedback records wait, and also while one
+waits that could issue but lost its bank for a cycle, so that the records
+behind it wait upstream rather than in the store. A record held behind a
+profile change, a command or insert credit lets one more record in. The
+oldest record that can issue goes first, and FB takes its bank ahead of
+grant work, because a feedback record arrives in nearly every cycle at full
+load and any cycle it loses adds to the wait of every record behind it.
+Grant work needs a bank when it would issue fewer operations without it.
+Where grant work needs the bank of the oldest record and lost the last
+conflict there, the record gives the bank up for one cycle, once, and no
+feedback issues in that cycle. A record never gives its bank to grant work
+of its own connection. REL and ENQ alternate the first choice of the
+remaining banks and rotate over banks, and the client that picks first
+leaves the other its only free bank when it has another. CMD takes a bank
+no other client takes and, after 15 cycles in which it could issue or once
+it has waited 64 cycles, takes its bank from every other client.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free

@@ -85,6 +85,7 @@ module lcc_store_issue #(
   localparam CLIENT_DEPTH = 8;
   localparam FB_QUEUE_DEPTH = 2;
   localparam FB_CANDIDATES = FB_QUEUE_DEPTH + 1;
+  localparam FB_PICK_WIDTH = $clog2(FB_CANDIDATES);
   localparam INSERT_FB_RESERVE = 12;
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
@@ -161,8 +162,8 @@ module lcc_store_issue #(
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
   reg [FB_CANDIDATES-1:0] fb_yielded;
   reg [FB_CANDIDATES-1:0] fb_ok;
-  reg [$clog2(FB_CANDIDATES)-1:0] fb_first;
-  reg [$clog2(FB_CANDIDATES)-1:0] fb_pick;
+  reg [FB_PICK_WIDTH-1:0] fb_first;
+  reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_pick_found;
   reg fb_cand_ok;
   reg fb_cand_yielded;
@@ -268,8 +269,8 @@ module lcc_store_issue #(
     fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
     fb_yielded[FB_QUEUE_DEPTH] = 1'b0;
     fb_wants = {NUM_BANKS{1'b0}};
-    fb_first = {$clog2(FB_CANDIDATES) {1'b0}};
-    fb_pick = {$clog2(FB_CANDIDATES) {1'b0}};
+    fb_first = {FB_PICK_WIDTH{1'b0}};
+    fb_pick = {FB_PICK_WIDTH{1'b0}};
     fb_pick_found = 1'b0;
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
       fb_ok[c] = fb_valid[c] && insert_ok_fb &&
@@ -277,10 +278,10 @@ module lcc_store_issue #(
           !(cmd_holds_fb && fb_data[c][CONN_BITS-1:0] == cmd_conn);
       if (fb_ok[c]) begin
         fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
-        fb_first = c[$clog2(FB_CANDIDATES)-1:0];
+        fb_first = c[FB_PICK_WIDTH-1:0];
       end
       if (fb_ok[c] && !cmd_taken[fb_data[c][BANK_WIDTH-1:0]]) begin
-        fb_pick = c[$clog2(FB_CANDIDATES)-1:0];
+        fb_pick = c[FB_PICK_WIDTH-1:0];
         fb_pick_found = 1'b1;
       end
     end
@@ -373,6 +374,7 @@ module lcc_store_issue #(
       reg all_rel_room;
       reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_index;
       reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
+      reg fb_kept_ok;
       all_enq_room = 1'b1;
       all_rel_room = 1'b1;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -419,19 +421,22 @@ module lcc_store_issue #(
       rel_ready_reg <= init_done && all_rel_room;
       // records that did not issue stay queued, oldest first
       fb_next = 0;
+      fb_kept_ok = 1'b0;
       for (b = 0; b < FB_CANDIDATES; b = b + 1) begin
-        if (fb_valid[b] && !(fb_issue && fb_pick == b[$clog2(FB_CANDIDATES)-1:0])) begin
+        if (fb_valid[b] && !(fb_issue && fb_pick == b[FB_PICK_WIDTH-1:0])) begin
           fb_queue_reg[fb_next[0]] <= fb_data[b];
           fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[b];
-          fb_queue_yielded_reg[fb_next[0]] <= fb_yielded[b] ||
-              (fb_cand_yields && fb_first == b[$clog2(
-              FB_CANDIDATES
-          )-1:0]);
+          fb_queue_yielded_reg[fb_next[0]] <=
+              fb_yielded[b] || (fb_cand_yields && fb_first == b[FB_PICK_WIDTH-1:0]);
           fb_next = fb_next + 1'b1;
+          if (fb_ok[b]) fb_kept_ok = 1'b1;
         end
       end
       fb_count_reg <= fb_next;
-      fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH;
+      // A record that lost its bank for a cycle stops s_fb, so that the wait
+      // stays ahead of the s_axis_fb handshake. Only records held behind a
+      // profile change, a command or insert credit let another one in.
+      fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH && !fb_kept_ok;
       if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
       if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
         rel_first_reg <= !rel_first_reg;
