@@ -187,16 +187,22 @@ FB                 CMD not yet issued   from the command's 64th waiting cycle
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
-While a command waits at issue, ENQ and REL of its connection wait too, so
-that a steady stream of requests cannot hold the command back. Feedback of
-the connection keeps issuing, to keep its latency, until the command has
-waited 64 cycles since its handshake on ``s_cmd``. From then on FB of the
-connection waits at issue as well, and the command takes its bank from every
-other client as soon as the operations issued before it have passed stage 19.
-The command therefore issues at most 84 cycles after its handshake, or 93
-when the profile selection changed meanwhile, and the unit tests measure at
-most 84. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
-so both stay within the 100 cycles of the specification.
+A command first waits for the ENQs of its connection that were already in
+its bank's queue when it came, because such a request can precede the
+CMD_CTRL write by more than the 16 cycles in which the two may pass each
+other. While a command waits at issue, later ENQs and every REL of its
+connection wait too, so that a steady stream of requests cannot hold the
+command back. Feedback of the connection keeps issuing, to keep its latency,
+until the command has waited 64 cycles since its handshake on ``s_cmd``.
+From then on FB of the connection waits at issue as well, and the command
+takes its bank from every other client as soon as the operations issued
+before it have passed stage 19. Without earlier ENQs of its connection the
+command therefore issues at most 84 cycles after its handshake, or 93 when
+the profile selection changed meanwhile. Earlier ENQs can add to this, up to
+the drain of the eight-entry queue, which has no bound of its own. The CSR
+block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
+checker holds every command to the remaining 98 cycles of the 100 in the
+specification.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on

@@ -97,6 +97,7 @@ module lcc_store_issue #(
   localparam HOLD_CMD = PACING_WRITE_STAGE;
 
   localparam CLIENT_DEPTH = 8;
+  localparam CLIENT_INDEX_WIDTH = $clog2(CLIENT_DEPTH);
   localparam FB_QUEUE_DEPTH = 2;
   localparam FB_CANDIDATES = FB_QUEUE_DEPTH + 1;
   localparam FB_PICK_WIDTH = $clog2(FB_CANDIDATES);
@@ -194,12 +195,38 @@ module lcc_store_issue #(
   reg [3:0] cmd_share_reg;
   reg [6:0] cmd_wait_reg;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn[BANK_WIDTH-1:0];
-  wire cmd_can = cmd_pending && !hold_needed(TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]);
 
   // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
   // cycles stays at issue, and the command then takes its bank as soon as its
   // older ops are done, so that the command start is bounded.
   wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
+
+  // A command waits for the arrivals of its connection that were queued in
+  // its bank when it came, since they may be older than the CMD_CTRL write by
+  // more than the reordering window. Later arrivals wait for the command. The
+  // wait ends with the feedback hold, because a stalled output would
+  // otherwise keep the command past its start bound.
+  reg [CLIENT_INDEX_WIDTH:0] cmd_enq_older_reg;
+  wire cmd_fresh = cmd_pending && cmd_wait_reg == 7'd0;
+  wire [CLIENT_INDEX_WIDTH:0] cmd_enq_older = cmd_fresh ? enq_count_reg[cmd_bank] : cmd_enq_older_reg;
+  reg cmd_enq_before;
+  always @* begin : l_cmd_enq_before
+    integer k;
+    reg [CLIENT_INDEX_WIDTH-1:0] index;
+    cmd_enq_before = 1'b0;
+    for (k = 0; k < CLIENT_DEPTH; k = k + 1) begin
+      index = enq_read_reg[cmd_bank] + k[CLIENT_INDEX_WIDTH-1:0];
+      if (k < cmd_enq_older &&
+          enq_queue_reg[cmd_bank][index][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) begin
+        cmd_enq_before = 1'b1;
+      end
+    end
+  end
+
+  wire cmd_can = cmd_pending && !(cmd_enq_before && !cmd_holds_fb) && !hold_needed(
+      TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]
+  );
+
   wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
 
   // Grant work of the connection of a waiting command stays at issue, since
@@ -267,7 +294,8 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
+          !(cmd_waits_in[b] && cmd_enq_older == 0 &&
+            enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
           (cmd_waits_in[b] &&
            rel_head[b][BANK_WIDTH+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]);
@@ -419,6 +447,7 @@ module lcc_store_issue #(
       rel_pointer_reg     <= 2'd0;
       cmd_share_reg       <= 4'd0;
       cmd_wait_reg        <= 7'd0;
+      cmd_enq_older_reg   <= 0;
     end else begin : l_queues
       reg [$clog2(CLIENT_DEPTH):0] count_next;
       reg all_enq_room;
@@ -496,6 +525,8 @@ module lcc_store_issue #(
       if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_share_reg <= 4'd0;
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      cmd_enq_older_reg <= cmd_enq_older -
+          {{CLIENT_INDEX_WIDTH{1'b0}}, enq_issue && enq_issue_bank == cmd_bank && cmd_enq_older != 0};
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
       else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
     end
