@@ -1,5 +1,5 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_noisy system_dead_path system_random_seed2 system_random_trim_off \
+KNOWN_FAIL := system_noisy system_dead_path \
   top_apply_latency top_random_classes_seed1 top_random_classes_seed2 \
   top_idle_stored_times top_forward_step_traffic
