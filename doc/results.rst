@@ -26,10 +26,10 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,743 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.981 (196,186 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,851 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.982 (196,428 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,464 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,704 events   yes   ``system_throughput``
 (maximum)
 grants a cycle, full    0.95         0.994 (198,697 in 200,000)      yes   ``system_throughput_full_size``
 size
@@ -105,21 +105,21 @@ could take the other's only free bank.
 Cycle                                         Before    After     Before,     After,
                                                                   full size   full size
 ============================================  ========  ========  ==========  ==========
-release issued and granted                    180,579   197,743   182,402     198,697
-release ready, bank taken by feedback         13,808    1,840     13,096      1,152
-release ready, bank taken by arrival          4,510     198       4,026       133
-release waiting, held behind its connection   791       207       95          14
-no ready node, calendar nodes not yet due     312       12        381         4
+release issued and granted                    180,579   197,850   182,402     198,697
+release ready, bank taken by feedback         13,808    1,745     13,096      1,152
+release ready, bank taken by arrival          4,510     213       4,026       133
+release waiting, held behind its connection   791       171       95          14
+no ready node, calendar nodes not yet due     312       18        381         4
 ============================================  ========  ========  ==========  ==========
 
 Every other cause counted 0 cycles in all four runs. Before the change the
 intake refused a request in 19,434 cycles of the default run and 17,601 of
 the full-size run, because ``s_enq_ready`` falls while any one bank's
-arrival queue is full. After it the intake refused a request in 2,254 and
+arrival queue is full. After it the intake refused a request in 2,143 and
 1,294 cycles. The test sorts the arrival issue in the same way. After the
-change, arrival lost its bank to feedback in 1,789 cycles and to release in
-198 of the default run, and waited behind a release of its connection in
-268.
+change, arrival lost its bank to feedback in 1,675 cycles and to release in
+184 of the default run, and waited behind a release of its connection in
+282.
 
 Feedback now gives up a bank to grant work where grant work would otherwise
 issue fewer operations, so the feedback port takes slightly fewer records
@@ -129,16 +129,16 @@ were:
 =======  =================  ==========================
 Cycles   system_throughput  system_throughput_full_size
 =======  =================  ==========================
-9        188,581            193,976
-10       10,184             6,493
-11       677                421
-12       22                 10
+9        189,471            193,976
+10       9,584              6,493
+11       626                421
+12       23                 10
 =======  =================  ==========================
 
-In the default run 197,746 requests were accepted and 197,743 granted in
+In the default run 197,857 requests were accepted and 197,851 granted in
 200,000 cycles, with no reject, and one acknowledging record in ten repeated
-the connection of the record before it (19,433 of 196,186). Acknowledgements
-went out at most 212 ns after they fell due.
+the connection of the record before it (19,391 of 196,428). Acknowledgements
+went out at most 192 ns after they fell due.
 
 On a machine shared with other jobs, the default build took 114 s to build
 and 34 s to run the test, and the full-size build took 147 s to build and
