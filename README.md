@@ -82,7 +82,7 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
-| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 28, test stopped at the first event above 12 | `make test T=top_apply_latency` |
+| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | test stopped by the store checker at an event of 27 cycles from `s_fb` | `make test T=top_apply_latency` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
@@ -104,7 +104,7 @@ output merge's credits hold.
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
 | Jain's index 0.8748 in the last window of `system_noisy` | target missed | The index reaches 0.9 by RTT 10 but dips below it later; seeds 21 and 22, run by hand, end at 0.90 and 0.95. The bottleneck stays at 480 to 590 Gb/s of 800. |
-| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` on it (28, 23, 30 and 17 cycles). In `top_random_trim_off` feedback 142 of connection 15 waits 8 cycles at issue just after an apply. |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` on it (27, 26, 15 and 17 cycles from `s_fb` to the window update in the last run). In `top_random_trim_off` feedback 142 of connection 15 waits 8 cycles at issue just after an apply. |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held until the command starts, up to 20 cycles. Records of other connections issue past it, but a second held record fills the two-entry feedback queue and stops `s_fb` until one of them issues. |
 | Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (23 of 199,704 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
