@@ -31,11 +31,11 @@ feedback events a       0.95         0.982 (196,428 in 200,000)      yes   ``sys
 cycle
 feedback latency        12 cycles    12 cycles over 199,704 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.994 (198,697 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.993 (198,661 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.988 (197,583 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.987 (197,485 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 200,900 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 200,793 events   yes   ``system_throughput_full_size``
 size (maximum)
 paced releases within   99%          100% (48,000 of 48,000), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
@@ -97,7 +97,7 @@ NUM_PATHS = 16 and NUM_REQ = 4096, with 4,096 connections open.
 
 The table gives the cycles of the measured window by cause, before the
 change of the store's issue arbitration that this document ships with and
-after it. Before it, feedback took its bank ahead of grant work, the arrival
+after it, with the two-entry feedback queue of the current tree. Before it, feedback took its bank ahead of grant work, the arrival
 and release queues held four entries per bank, and either grant client
 could take the other's only free bank.
 
@@ -105,18 +105,18 @@ could take the other's only free bank.
 Cycle                                         Before    After     Before,     After,
                                                                   full size   full size
 ============================================  ========  ========  ==========  ==========
-release issued and granted                    180,579   197,850   182,402     198,697
-release ready, bank taken by feedback         13,808    1,745     13,096      1,152
-release ready, bank taken by arrival          4,510     213       4,026       133
-release waiting, held behind its connection   791       171       95          14
-no ready node, calendar nodes not yet due     312       18        381         4
+release issued and granted                    180,579   197,850   182,402     198,661
+release ready, bank taken by feedback         13,808    1,745     13,096      1,182
+release ready, bank taken by arrival          4,510     213       4,026       125
+release waiting, held behind its connection   791       171       95          19
+no ready node, calendar nodes not yet due     312       18        381         11
 ============================================  ========  ========  ==========  ==========
 
 Every other cause counted 0 cycles in all four runs. Before the change the
 intake refused a request in 19,434 cycles of the default run and 17,601 of
 the full-size run, because ``s_enq_ready`` falls while any one bank's
 arrival queue is full. After it the intake refused a request in 2,143 and
-1,294 cycles. The test sorts the arrival issue in the same way. After the
+1,333 cycles. The test sorts the arrival issue in the same way. After the
 change, arrival lost its bank to feedback in 1,675 cycles and to release in
 184 of the default run, and waited behind a release of its connection in
 282.
@@ -129,10 +129,10 @@ were:
 =======  =================  ==========================
 Cycles   system_throughput  system_throughput_full_size
 =======  =================  ==========================
-9        189,471            193,976
-10       9,584              6,493
-11       626                421
-12       23                 10
+9        189,471            193,585
+10       9,584              6,771
+11       626                420
+12       23                 17
 =======  =================  ==========================
 
 In the default run 197,857 requests were accepted and 197,851 granted in

@@ -83,7 +83,7 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
 | feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | test stopped by the store checker at an event of 27 cycles from `s_fb` | `make test T=top_apply_latency` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.993, 0.987, 12 | `make test T=system_throughput_full_size` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths, 5% malformed feedback | 0.9 | 0.9953 at RTTs 5 to 10, 0.8748 at RTTs 45 to 50 | `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
