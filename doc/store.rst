@@ -244,7 +244,8 @@ side that lost the last conflict on that bank wins it, and no FB issues in a
 cycle in which the record gives its bank up. A record that has given up its
 bank once does not give it up again, and issues in the next cycle unless a
 command takes the bank. A record never gives its bank to grant work of its
-own connection. REL and ENQ alternate the first choice of the banks FB leaves, rotate
+own connection, nor while another record waits behind it, so that its wait
+does not pass on to that record. REL and ENQ alternate the first choice of the banks FB leaves, rotate
 over banks, and the first one leaves the other its only free bank whenever it
 has another. CMD takes a bank no other client takes and, after 15 cycles in
 which it could issue or once it has waited 64 cycles, takes its bank from

@@ -353,7 +353,9 @@ module lcc_store_issue #(
     // A held record lets records of other connections pass. Only the oldest
     // record that could issue gives a needed bank to grant work, when grant
     // work lost the last conflict there and only once, and no feedback issues
-    // in that cycle, so that the bank stays free for grant work.
+    // in that cycle, so that the bank stays free for grant work. A record with
+    // another one behind it never gives up its bank, so that the wait does
+    // not pass on to the record behind.
     fb_cand_ok = |fb_ok;
     fb_cand_yielded = fb_yielded[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
@@ -361,6 +363,7 @@ module lcc_store_issue #(
         enq_head[fb_cand_bank][0+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH] ||
         rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
     fb_cand_yields = fb_cand_ok && !fb_cand_yielded && !fb_cand_same_grant &&
+        (fb_valid & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) == {FB_CANDIDATES{1'b0}} &&
         grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
     fb_issue = fb_pick_found && !fb_cand_yields;
     fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
