@@ -28,10 +28,9 @@ feedback arithmetic units, the pool link array and the twelve field groups of
 ==================  =============  ============================================
 Module              Instance       Contents
 ==================  =============  ============================================
-lcc_store_issue     u_issue        client queues of ENQ and REL, the held FB
-                                   record, issue history and holds, insert
-                                   credit checks, bank arbitration, bank read
-                                   port
+lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
+                                   history and holds, insert credit checks,
+                                   bank arbitration, bank read port
 lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
                                    and path arrays of the four banks
 lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
@@ -227,16 +226,22 @@ any                TMO                  1 to 4 (groups it writes at stage 6)
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
-While a command waits at issue, ENQ and REL of its connection wait too, so
-that a steady stream of requests cannot hold the command back. Feedback of
-the connection keeps issuing, to keep its latency, until the command has
-waited 64 cycles since its handshake on ``s_cmd``. From then on FB of the
-connection waits at issue as well, and the command takes its bank from every
-other client as soon as the operations issued before it have passed stage 19.
-The command therefore issues at most 84 cycles after its handshake, or 93
-when the profile selection changed meanwhile, and the unit tests measure at
-most 84. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
-so both stay within the 100 cycles of the specification.
+A command first waits for the ENQs of its connection that were already in
+its bank's queue when it came, because such a request can precede the
+CMD_CTRL write by more than the 16 cycles in which the two may pass each
+other. While a command waits at issue, later ENQs and every REL of its
+connection wait too, so that a steady stream of requests cannot hold the
+command back. Feedback of the connection keeps issuing, to keep its latency,
+until the command has waited 64 cycles since its handshake on ``s_cmd``.
+From then on FB of the connection waits at issue as well, and the command
+takes its bank from every other client as soon as the operations issued
+before it have passed stage 19. Without earlier ENQs of its connection the
+command therefore issues at most 84 cycles after its handshake, or 93 when
+the profile selection changed meanwhile. Earlier ENQs can add to this, up to
+the drain of the eight-entry queue, which has no bound of its own. The CSR
+block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
+checker holds every command to the remaining 98 cycles of the 100 in the
+specification.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
@@ -246,9 +251,12 @@ connection, which it visits again one pass later.
 
 FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
-a command of its connection that has waited 64 cycles. A held record keeps
-``s_fb_ready`` low, so the records behind it wait at the port until the
-command starts.
+a command of its connection that has waited 64 cycles. Records of other
+connections issue past a held record, but two held records fill the
+feedback queue and lower ``s_fb_ready`` until one of them issues. A REL
+waits while a record of its connection is in the feedback queue, since that
+record may already be past the point from which the release must see it
+applied.
 
 Issue and credits
 -----------------
@@ -259,16 +267,24 @@ A REL held at the head of its queue moves to the back when another REL waits
 behind it, so a REL held behind feedback of its connection for up to 15
 cycles does not stop the releases of other connections in its bank. ENQ
 keeps its order, since the requests of one connection are queued in arrival
-order. FB issues straight from ``s_fb``. A record that does not issue is
-held in a one-entry register, and ``s_fb_ready`` stays low until it issues.
+order. FB has a two-entry queue for all banks and also issues straight from
+``s_fb``. ``s_fb_ready`` is low while two records wait, and also while one
+waits that could issue but lost its bank for a cycle, so that the records
+behind it wait upstream rather than in the store. A record held behind a
+profile change, a command or insert credit lets one more record in, and
+records of other connections issue past it. The oldest record that can
+issue goes first.
 
 FB and grant work alternate priority on a bank. Grant work needs a bank when
 taking that bank away would issue fewer ENQ and REL operations in the cycle,
 so a bank that grant work could replace by another is never a conflict. When
-the FB record wants a bank that grant work needs, the side that lost the last
-conflict on that bank wins it. A record that has given up its bank once does
-not give it up again, and issues in the next cycle unless a command takes the
-bank. REL and ENQ alternate the first choice of the banks FB leaves, rotate
+the oldest FB record that can issue wants a bank that grant work needs, the
+side that lost the last conflict on that bank wins it, and no FB issues in a
+cycle in which the record gives its bank up. A record that has given up its
+bank once does not give it up again, and issues in the next cycle unless a
+command takes the bank. A record never gives its bank to grant work of its
+own connection, nor while another record waits behind it, so that its wait
+does not pass on to that record. REL and ENQ alternate the first choice of the banks FB leaves, rotate
 over banks, and the first one leaves the other its only free bank whenever it
 has another. CMD takes a bank no other client takes and, after 15 cycles in
 which it could issue or once it has waited 64 cycles, takes its bank from

@@ -1,6 +1,7 @@
 module lcc_store_issue_checker #(
     parameter CLIENT_DEPTH = 8,
-    parameter COUNT_WIDTH  = 4
+    parameter COUNT_WIDTH  = 4,
+    parameter CONN_BITS    = 10
 ) (
     input wire                     clk,
     input wire                     rst,
@@ -22,7 +23,11 @@ module lcc_store_issue_checker #(
     input wire                     tmo_takes,
     input wire                     scrub_takes,
     input wire                     maint_contest,
-    input wire                     scrub_first
+    input wire                     scrub_first,
+    input wire [    CONN_BITS-1:0] rel_issue_conn,
+    input wire [              1:0] fb_queue_count,
+    input wire [    CONN_BITS-1:0] fb_queue_conn0,
+    input wire [    CONN_BITS-1:0] fb_queue_conn1
 );
 
   genvar bank;
@@ -64,11 +69,19 @@ module lcc_store_issue_checker #(
   ))
   else $error("maintenance turn not handed to the side that lost");
 
+  // a release never passes queued feedback of its connection
+  assert property (@(posedge clk) disable iff (rst)
+      rel_issue |->
+      !(fb_queue_count > 0 && fb_queue_conn0 == rel_issue_conn) &&
+      !(fb_queue_count > 1 && fb_queue_conn1 == rel_issue_conn))
+  else $error("release of connection %0d issued past queued feedback", rel_issue_conn);
+
 endmodule
 
 bind lcc_store_issue lcc_store_issue_checker #(
     .CLIENT_DEPTH(CLIENT_DEPTH),
-    .COUNT_WIDTH ($clog2(CLIENT_DEPTH) + 1)
+    .COUNT_WIDTH ($clog2(CLIENT_DEPTH) + 1),
+    .CONN_BITS   (CONN_BITS)
 ) u_store_issue_checker (
     .clk(clk),
     .rst(rst),
@@ -90,5 +103,9 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .tmo_takes(tmo_takes),
     .scrub_takes(scrub_takes),
     .maint_contest(maint_contest),
-    .scrub_first(scrub_first_reg)
+    .scrub_first(scrub_first_reg),
+    .rel_issue_conn(rel_issue_node[CONN_BITS-1:0]),
+    .fb_queue_count(fb_count_reg),
+    .fb_queue_conn0(fb_queue_reg[0][CONN_BITS-1:0]),
+    .fb_queue_conn1(fb_queue_reg[1][CONN_BITS-1:0])
 );

@@ -85,10 +85,10 @@ packages none of these.
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
-| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | 28, test stopped at the first event above 12 | `make test T=top_apply_latency` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | test stopped by the store checker at an event of 27 cycles from `s_fb` | `make test T=top_apply_latency` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.993, 0.987, 12 | `make test T=system_throughput_full_size` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
 | Jain's index within 50 RTTs, 16 connections, 8 paths into an 800 Gb/s bottleneck, 5% malformed feedback | 0.9 | 0.9362 at RTTs 5 to 10 | `make test T=system_noisy` |
 | Jain's index in every later window of 5 RTTs, one path blackholed at RTT 50 | 0.9 | 0.2498 lowest, 11 of 20 windows below | `make test T=system_noisy` |
@@ -113,11 +113,9 @@ output merge's credits hold.
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
 | Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. Without timers the connections that sent on it stall as lost bytes fill their windows, and 106 packets go to the dead path after three timer periods. |
-| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1` and `top_random_classes_seed2` on it (28, 23 and 30 cycles). |
-| Requests held behind a close join the next open | failing tests | `system_random_seed2` closes connection 359 (CMD_CTRL write at cycle 1076) and opens it again (write at cycle 1136). Request 361, whose handshake was at cycle 1117, 19 cycles before the OPEN write, is granted at cycle 1204 by the new connection instead of being rejected INACTIVE before the open. In `system_random_trim_off` connection 470 is closed at cycle 4932 and opened at cycle 5006, and a request of 6,261 bytes with its handshake at cycle 4981, 25 cycles before the OPEN write, is granted at cycle 5081. Both tests passed before the store changes merged from main. |
-| `top_random_seed1`, `top_random_seed2`, `top_random_trim_off`, `system_random_seed2`, `system_random_trim_off` | failing tests | 15, 4, 6,937 and 152 scoreboard errors (release fields the model does not expect, grants out of order, PENDING rejects), and in `top_random_trim_off` a feedback event 32 cycles from `s_fb` to its window update. The same errors appear with the store's issue arbitration of four-entry queues and feedback first, so they do not come from the bank arbitration. Not yet diagnosed. |
-| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and the feedback behind it, of any connection, then waits until the command starts, up to 20 cycles. |
-| Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (22 of 199,464 events in `system_throughput`). |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` on it (27, 26, 15 and 17 cycles from `s_fb` to the window update in the last run). In `top_random_trim_off` feedback 142 of connection 15 waits 8 cycles at issue just after an apply. |
+| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held until the command starts, up to 20 cycles. Records of other connections issue past it, but a second held record fills the two-entry feedback queue and stops `s_fb` until one of them issues. |
+| Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (23 of 199,704 events in `system_throughput`). |
 | Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made. The place and route size run had not finished, and `make pnr` was not run. |
