@@ -109,10 +109,12 @@ output merge's credits hold.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timeout tracker (retransmission timers, TMO operations, probes, path timeouts) | not built | Later work. The rules it must follow are in the specification (Timeout tracker). `system_dead_path` fails: 14 packets still go to a blackholed path after three timer periods, and lost bytes stay in inflight. The eight `top_timer_*` tests, `system_throughput_timers` and the six `timer_wheel_*` unit tests fail for the same reason. |
+| Dead path after timer fires | failing test | `system_dead_path` failed on the timeout tracker's own branch, with 23 data packets still sent on the blackholed path after three timer periods. It was not run after the tracker was merged with the scrub. |
+| `system_throughput_timers` | failing test | Its base test applies a profile again with the reset RTO_MIN, so the run meant to carry timer fires has none, and the fix belongs in the test. Before branch issue merged it also stopped on a feedback event 12 cycles from `s_fb` to its window update. |
+| `top_release_beyond_horizon` | failing test | The watchdog sees no record move for 200,000 cycles while engine time follows the 72 ms jump, and the late grant leaves 10 ns after its release time. Branch issue, which has no timeout tracker, fails the same way, so the cause lies in code the two share. Not yet diagnosed. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
-| Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. Without timers the connections that sent on it stall as lost bytes fill their windows, and 106 packets go to the dead path after three timer periods. |
+| Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. This figure was measured before the timeout tracker merged, and `system_noisy` was not run since. |
 | Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` on it (27, 26, 15 and 17 cycles from `s_fb` to the window update in the last run). In `top_random_trim_off` feedback 142 of connection 15 waits 8 cycles at issue just after an apply. |
 | Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held until the command starts, up to 20 cycles. Records of other connections issue past it, but a second held record fills the two-entry feedback queue and stops `s_fb` until one of them issues. |
 | Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (23 of 199,704 events in `system_throughput`). |
