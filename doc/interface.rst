@@ -732,7 +732,8 @@ a cycle, with random connections.
 Timeout operations, connection commands and the scrub share one
 maintenance client, which issues at most one operation a cycle. A command
 goes first. Timeout and scrub operations alternate, so that when both can
-issue, the kind that lost the last time goes first. A timeout operation
+issue, the kind that lost the last time goes first, unless only the other
+one has waited long enough to take its bank. A timeout operation
 takes a bank that no other client takes in that cycle. After 14 cycles in
 which it could have issued but found its bank taken, it takes its bank from
 every other client, and a scrub operation can delay it by one more cycle.

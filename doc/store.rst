@@ -304,8 +304,8 @@ record every two cycles on it.
 The maintenance pipeline starts at most one operation a cycle, and a command
 that can issue goes first. When no command issues and both a TMO and a
 SCRUB can, the kind that lost the last such contest goes first, so the two
-alternate while both wait. ``scrub_first_reg`` holds the turn and starts
-with the TMO. A TMO or a SCRUB takes a bank that no other client takes. A
+alternate while both wait, unless only the other one has taken its bank.
+``scrub_first_reg`` holds the turn and starts with the TMO. A TMO or a SCRUB takes a bank that no other client takes. A
 TMO takes its bank from every other client after 14 cycles in which it
 could issue, or once it has waited 64 cycles, unless a command takes one. A
 SCRUB does so once ``s_scrub_urgent`` shows that it has waited 32 cycles and

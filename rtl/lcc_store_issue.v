@@ -278,7 +278,8 @@ module lcc_store_issue #(
   end
 
   // When a timeout operation and a SCRUB have both waited long enough to
-  // take a bank, only the one whose turn it is takes one.
+  // take a bank, only the one whose turn it is takes one. One that took its
+  // bank goes ahead of the other, so that no taken bank is left idle.
   reg  scrub_first_reg;
   reg  tmo_wants;
   reg  scrub_wants;
@@ -453,7 +454,8 @@ module lcc_store_issue #(
       end
     end
     maint_contest = !cmd_issue && (tmo_wants || tmo_force) && (scrub_wants || scrub_force);
-    tmo_issue = !cmd_issue && tmo_wants && !(scrub_wants && scrub_first_reg);
+    tmo_issue = !cmd_issue && tmo_wants &&
+        !(scrub_wants && (scrub_takes || (!tmo_takes && scrub_first_reg)));
     scrub_issue = !cmd_issue && scrub_wants && !tmo_issue;
   end
 

@@ -62,8 +62,8 @@ module lcc_store_issue_checker #(
 
   // timeout and scrub take turns
   assert property (@(posedge clk) disable iff (rst)
-      maint_contest |-> (scrub_first ? scrub_issue : tmo_issue))
-  else $error("maintenance contest not won by the side that lost the last one");
+      maint_contest |-> (tmo_takes || (!scrub_takes && !scrub_first) ? tmo_issue : scrub_issue))
+  else $error("maintenance contest not won by the side that took its bank or lost the last one");
   assert property (@(posedge clk) disable iff (rst) maint_contest |=> scrub_first == $past(
       tmo_issue
   ))
