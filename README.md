@@ -110,7 +110,7 @@ output merge's credits hold.
 | Issue | Kind | Reason |
 |---|---|---|
 | Dead path after timer fires | failing test | `system_dead_path` failed on the timeout tracker's own branch, with 23 data packets still sent on the blackholed path after three timer periods. It was not run after the tracker was merged with the scrub. |
-| `system_throughput_timers` | failing test | Its base test applies a profile again with the reset RTO_MIN, so the run meant to carry timer fires has none, and the fix belongs in the test. Before branch issue merged it also stopped on a feedback event 12 cycles from `s_fb` to its window update. |
+| `system_throughput_timers` | failing test | With RTO_MIN at the floor of 20 ticks for 512 connections, the store checker stops the run at feedback 4297, 12 cycles from `s_fb` to its window update, about 10 us after the first fires are due. Whether timeout operations, the scrub or both hold that record is not yet traced. |
 | `top_release_beyond_horizon` | failing test | The watchdog sees no record move for 200,000 cycles while engine time follows the 72 ms jump, and the late grant leaves 10 ns after its release time. Branch issue, which has no timeout tracker, fails the same way, so the cause lies in code the two share. Not yet diagnosed. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
