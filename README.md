@@ -16,12 +16,14 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
 ## Block diagram
 
 ```
+ time_ns ------> engine time (lcc_engine_time, step credit) ------------> E to every unit
  s_axis_txreq -> skid -> intake (lcc_admit) --------------> ENQ --+
  s_axis_fb ----> skid (event time) -----------------------> FB ---+--> connection store (lcc_conn_store)
  pacing calendar -> class ready lists -> WRR -------------> REL --+    4 banks, forwarding, 4 pipelines
  CSR commands (lcc_csr) ----------------------------------> CMD --+         |
-                                                                           +--> wheel inserts -> lcc_calendar
- m_axis_txgnt <- skid <- output merge (lcc_out) <- grants, rejects <-------+
+ timer wheel (lcc_timer_wheel, inside the store) -------> TMO --+         +--> pacing inserts -> lcc_calendar
+ scrub walker (lcc_scrub_walk) ---------------------------> SCRUB +         +--> timer inserts -> lcc_timer_wheel
+ m_axis_txgnt <- skid <- output merge (lcc_out) <- grants, probes, rejects -+
  s_axil <-> lcc_csr: profiles, commands, counters, connection read
 ```
 
