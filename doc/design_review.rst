@@ -24,12 +24,12 @@ exist yet says so.
      - Every connection in flight with a 40 us RTO: timer nodes fired about 0.45 a cycle and each took a pacing-drain slot, so grants and feedback fell to about 0.55 a cycle.
      - high
      - Timers have their own wheel (lcc_timer_wheel) and run as timeout operations on the store's maintenance client, which takes idle bank cycles and after 14 cycles takes its bank. The specification states the largest timer rate, one fire in 16 cycles, and the RTO_MIN floor at each NUM_CONN.
-     - system_throughput_timers, written by the verification engineer for every timer armed at the floor. Its result is not yet recorded here.
+     - system_throughput_timers, with every timer armed at the floor. It fails, as the README's known issues say.
    * - R2
      - A connection idles 3 s, or engine time steps forward 3 s. Stored 32-bit times then look 1.3 s in the future and the next grant waits that long.
      - high
      - SCRUB operations visit every connection once in 16 x NUM_CONN cycles and raise a stale next_release or last_decrease, or clear an expired minimum window. Engine time follows a forward step with a credit of 2^17 ns that grows by 8 ns a cycle, so it advances at most 1,180,152 ns between two visits at 8,192 connections.
-     - store_scrub (each rule at its stale age, READ of stale values, a busy connection skipped), top_time_forward_step (a 2^32 ns step followed through the credit, TIME_STEP_LIMITED). Top-level tests of the scrub against the reference model do not exist yet.
+     - store_scrub (each rule at its stale age, READ of stale values, a busy connection skipped), top_time_forward_step (a 2^32 ns step followed through the credit, TIME_STEP_LIMITED), top_idle_stored_times and top_forward_step_traffic (idle connections and a 2^33 ns step under traffic, against the reference model), top_backward_step_traffic.
    * - R3
      - A profile apply lowers the minimum window below a queued request, or the maximum window. The stored cwnd stays out of bounds and a connection with nothing in flight parks forever.
      - high
@@ -59,7 +59,7 @@ exist yet says so.
      - The record as first listed needed over 300 bits plus a 256-bit path row.
      - medium
      - Record of at most 192 bits, with the queue entry, path row and pacing words in separate arrays read in the same op slot.
-     - Record layout in the architecture manual; make synth was not run in this release.
+     - Record layout in the architecture manual. The timeout tracker's fields take the record to 333 bits, over the budget, as the README's known issues say.
    * - R9
      - With a registered RAM output, a slot's list drains at one node every two cycles.
      - high

@@ -375,9 +375,10 @@ below, or is not built in this release.
 ===  ==============================================================
 Row  Top-level test
 ===  ==============================================================
-R1   not built (no timeout tracker)
-R2   top_time_forward_step (step credit); the scrub rules only in
-     the store unit test store_scrub, no top-level scrub test yet
+R1   system_throughput_timers (fails, see the known failures)
+R2   top_time_forward_step, top_idle_stored_times,
+     top_forward_step_traffic; each scrub rule at its stale age in the
+     store unit test store_scrub
 R3   top_profile_swap, top_reject_window, top_random_* (apply with
      traffic)
 R4   not built at the top level (no class weight test)
