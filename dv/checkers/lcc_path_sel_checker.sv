@@ -37,7 +37,8 @@ module lcc_path_sel_checker #(
     used = (MP_EN == 0) ? 1 : (int'(count_q[LATENCY-1]) < NUM_PATHS) ? int'(count_q[LATENCY-1]) : NUM_PATHS;
     any_scored = 1'b0;
     for (int slot = 0; slot < NUM_PATHS; slot++) begin
-      if (slot < used && row_q[LATENCY-1][16*slot+:4] != 4'd0) any_scored = 1'b1;
+      if (slot < used && !row_q[LATENCY-1][16*slot+15] && row_q[LATENCY-1][16*slot+:4] != 4'd0)
+        any_scored = 1'b1;
     end
   end
 
@@ -51,8 +52,9 @@ module lcc_path_sel_checker #(
 
   slot_scored :
   assert property (@(posedge clk) disable iff (rst)
-      out_valid && any_scored && int'(out_slot) < NUM_PATHS |-> row_q[LATENCY-1][16*out_slot+:4] != 4'd0)
-  else $error("path selection chose slot %0d with score 0", out_slot);
+      out_valid && any_scored && int'(out_slot) < NUM_PATHS |->
+      row_q[LATENCY-1][16*out_slot+:4] != 4'd0 && !row_q[LATENCY-1][16*out_slot+15])
+  else $error("path selection chose slot %0d with score 0 or probing", out_slot);
 
 endmodule
 

@@ -36,18 +36,37 @@ class path_model;
     return hash ^ {tag, tag};
   endfunction
 
+  // A probing slot has weight 0 while a used slot does not probe.
+  static function int weight_of(bit [255:0] row, int slot, int used, bit any_scored, bit any_live);
+    if (slot >= used) return 0;
+    if (any_scored) return row[16*slot+15] ? 0 : int'(row[16*slot+:4]);
+    if (any_live) return row[16*slot+15] ? 0 : 1;
+    return 1;
+  endfunction
+
+  static function void row_flags(bit [255:0] row, int used, output bit any_scored,
+                                 output bit any_live);
+    any_scored = 0;
+    any_live = 0;
+    for (int slot = 0; slot < used; slot++) begin
+      if (!row[16*slot+15]) any_live = 1;
+      if (!row[16*slot+15] && row[16*slot+:4] != 0) any_scored = 1;
+    end
+  endfunction
+
   // The draw uses the LFSR value before its step.
   function int select(bit [255:0] row, int path_count, int num_paths, bit mp_en);
     int weight[16];
     int total = 0;
     int running = 0;
-    bit any_scored = 0;
+    bit any_scored;
+    bit any_live;
     int used = mp_en ? ((path_count < num_paths) ? path_count : num_paths) : 1;
     bit [15:0] draw;
     int point;
-    for (int slot = 0; slot < used; slot++) if (row[16*slot+:4] != 0) any_scored = 1;
+    row_flags(row, used, any_scored, any_live);
     for (int slot = 0; slot < 16; slot++) begin
-      weight[slot] = (slot >= used) ? 0 : any_scored ? int'(row[16*slot+:4]) : 1;
+      weight[slot] = weight_of(row, slot, used, any_scored, any_live);
       total += weight[slot];
     end
     if (!mp_en) return 0;
@@ -69,12 +88,14 @@ class path_model;
     int trim = slot_in[11:8];
     int bad = slot_in[14:12];
     bit bad_event = 0;
+    bit good = 0;
     recycled = 0;
     if (kind == 1) marked = 1;
     if (kind == 0 || kind == 1) begin
       if (!marked) begin
-        score = (score + ack_step > 15) ? 15 : score + ack_step;
+        score = slot_in[15] ? score_init : (score + ack_step > 15) ? 15 : score + ack_step;
         bad   = 0;
+        good  = 1;
       end else begin
         score = (score < ecn_penalty) ? 0 : score - ecn_penalty;
         bad_event = 1;
@@ -94,7 +115,7 @@ class path_model;
         trim = 0;
       end
     end
-    return {slot_in[15], 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
+    return {slot_in[15] && !recycled && !good, 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
   endfunction
 endclass
 
@@ -166,10 +187,12 @@ class path_test;
     if (valid) begin
       int slot = model.select(row, path_count, num_paths, mp_en);
       int used = mp_en ? ((path_count < num_paths) ? path_count : num_paths) : 1;
-      bit any_scored = 0;
-      for (int index = 0; index < used; index++) if (row[16*index+:4] != 0) any_scored = 1;
+      bit any_scored;
+      bit any_live;
+      path_model::row_flags(row, used, any_scored, any_live);
       if (slot >= used) fail($sformatf("model chose unused slot %0d", slot));
-      if (any_scored && row[16*slot+:4] == 0) fail($sformatf("model chose score-0 slot %0d", slot));
+      if (any_scored && (row[16*slot+:4] == 0 || row[16*slot+15]))
+        fail($sformatf("model chose score-0 or probing slot %0d", slot));
       expected_slot_q.push_back(slot);
       expected_entropy_q.push_back(path_model::entropy(conn, slot, row[16*slot+4+:4]));
       expected_cycle_q.push_back(cycle);
@@ -198,14 +221,16 @@ class path_test;
   task statistics(bit [255:0] row, int path_count, int draws);
     int used = mp_en ? ((path_count < num_paths) ? path_count : num_paths) : 1;
     int total = 0;
-    bit any_scored = 0;
+    bit any_scored;
+    bit any_live;
     foreach (slot_hits[slot]) slot_hits[slot] = 0;
-    for (int slot = 0; slot < used; slot++) if (row[16*slot+:4] != 0) any_scored = 1;
-    for (int slot = 0; slot < used; slot++) total += any_scored ? int'(row[16*slot+:4]) : 1;
+    path_model::row_flags(row, used, any_scored, any_live);
+    for (int slot = 0; slot < used; slot++)
+      total += path_model::weight_of(row, slot, used, any_scored, any_live);
     for (int draw = 0; draw < draws; draw++) step(1, row, path_count, draw % 8192);
     drain();
     for (int slot = 0; slot < 16; slot++) begin
-      int  weight = (slot >= used) ? 0 : any_scored ? int'(row[16*slot+:4]) : 1;
+      int  weight = path_model::weight_of(row, slot, used, any_scored, any_live);
       real expected = real'(weight) / real'(total);
       real observed = real'(slot_hits[slot]) / real'(draws);
       if (weight == 0 && slot_hits[slot] != 0)
@@ -315,7 +340,8 @@ class path_test;
         fail($sformatf("trim %0d recycled %0b", event_index, vif.update_recycled));
       slot = vif.update_slot_out;
     end
-    if (slot != 16'h8018) fail($sformatf("slot after recycle %h, expected 8018", slot));
+    // a recycle by feedback also ends probing
+    if (slot != 16'h0018) fail($sformatf("slot after recycle %h, expected 0018", slot));
   endtask
 endclass
 
