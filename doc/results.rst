@@ -26,36 +26,35 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,851 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.982 (196,428 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,800 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.982 (196,424 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,704 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,713 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.993 (198,661 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.993 (198,515 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.987 (197,485 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.986 (197,245 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 200,793 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 200,546 events   yes   ``system_throughput_full_size``
 size (maximum)
-paced releases within   99%          100% (48,000 of 48,000), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (47,967 of 47,967), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 48,000             yes   ``system_pacing``
+paced release time      every one    every one of 47,967             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9362 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9439 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
-Jain's index in every   0.9          0.2498 lowest, 11 of 20         no    ``system_noisy``
+Jain's index in every   0.9          0.6587 lowest, 5 of 20          no    ``system_noisy``
 later window                         windows below 0.9
-dead path left within   0 packets    106 packets                     no    ``system_noisy``
+dead path left within   0 packets    93 packets                      no    ``system_noisy``
 three timeouts
-bottleneck utilization  reported     87.9% from RTT 5 to 110         n/a   ``system_noisy``
-dead path left within   0 packets    14 packets                      no    ``system_dead_path``
+bottleneck utilization  reported     63% to 99% by window, RTT 5     n/a   ``system_noisy``
+                                     to 110
+dead path left within   0 packets    22 packets                      no    ``system_dead_path``
 three timeouts
-random traffic with     no error     none for seed 11, 6,937         no    ``system_random_seed1``,
-the scoreboard                       for seed 12                           ``system_random_seed2``
+random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
+the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
+                                                                           ``system_random_trim_off``
 ======================  ===========  ==============================  ====  ===============================
-
-``system_random_trim_off`` builds with TRIM_EN = 0 and fails with 152
-scoreboard errors.
 
 Throughput and feedback latency
 -------------------------------
@@ -208,37 +207,39 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9362      736.2 Gb/s   92.0%
-10 to 15    0.9519      698.0 Gb/s   87.2%
-15 to 20    0.9580      758.0 Gb/s   94.8%
-20 to 25    0.9511      658.6 Gb/s   82.3%
-25 to 30    0.9536      781.0 Gb/s   97.6%
-30 to 35    0.9564      642.3 Gb/s   80.3%
-35 to 40    0.9560      788.6 Gb/s   98.6%
-40 to 45    0.9691      627.0 Gb/s   78.4%
-45 to 50    0.9717      778.8 Gb/s   97.3%
-50 to 55    0.9125      565.8 Gb/s   70.7%
-55 to 60    0.7285      627.0 Gb/s   78.4%
-60 to 65    0.6100      708.9 Gb/s   88.6%
-65 to 70    0.5586      786.4 Gb/s   98.3%
-70 to 75    0.4734      663.0 Gb/s   82.9%
-75 to 80    0.4054      620.4 Gb/s   77.6%
-80 to 85    0.3768      683.8 Gb/s   85.5%
-85 to 90    0.3469      723.1 Gb/s   90.4%
-90 to 95    0.3248      791.9 Gb/s   99.0%
-95 to 100   0.2981      790.8 Gb/s   98.9%
-100 to 105  0.2753      790.8 Gb/s   98.9%
-105 to 110  0.2498      543.9 Gb/s   68.0%
+5 to 10     0.9439      727.4 Gb/s   90.9%
+10 to 15    0.9576      715.4 Gb/s   89.4%
+15 to 20    0.9584      678.3 Gb/s   84.8%
+20 to 25    0.9750      717.6 Gb/s   89.7%
+25 to 30    0.9620      724.2 Gb/s   90.5%
+30 to 35    0.9688      702.3 Gb/s   87.8%
+35 to 40    0.9765      769.0 Gb/s   96.1%
+40 to 45    0.9703      646.6 Gb/s   80.8%
+45 to 50    0.9752      777.7 Gb/s   97.2%
+50 to 55    0.8489      505.7 Gb/s   63.2%
+55 to 60    0.6587      519.9 Gb/s   65.0%
+60 to 65    0.8706      790.8 Gb/s   98.9%
+65 to 70    0.9334      576.7 Gb/s   72.1%
+70 to 75    0.9530      756.9 Gb/s   94.6%
+75 to 80    0.9106      634.6 Gb/s   79.3%
+80 to 85    0.8806      775.5 Gb/s   96.9%
+85 to 90    0.9198      595.3 Gb/s   74.4%
+90 to 95    0.8414      699.1 Gb/s   87.4%
+95 to 100   0.9078      661.9 Gb/s   82.7%
+100 to 105  0.9086      571.3 Gb/s   71.4%
+105 to 110  0.9533      775.5 Gb/s   96.9%
 ==========  ==========  ===========  ===========
 
-The bottleneck was 87.9% busy from RTT 5 to RTT 110. Until the black hole
-the index stays between 0.93 and 0.98. The tree has no timeout tracker
-yet, so the bytes lost on the dead path stay in inflight, the connections
-that sent on it stall one after another as their windows fill, and the
-index falls to 0.25 while the others take the bottleneck. For the same
-reason 106 packets went to the dead path after three timer periods. The
-test fails on both counts. The build takes about a minute and the run
-21 s.
+Until the black hole the index stays between 0.94 and 0.98, with the
+bottleneck 81% to 97% busy. After it the timeout tracker writes off the lost
+bytes and recycles the dead slots, and the index recovers to 0.93 by RTTs 65
+to 70, but five later windows stay below 0.9, the lowest 0.6587 at RTTs 55
+to 60. 93 data packets still went to the dead path more than three timer
+periods after it died, because a recycle by ECN or NACK feedback gives a new
+entropy its initial score without a probe and a timed-out slot gets weight 1
+again when every used slot is at score 0. The test fails on both counts. The
+run takes about nine minutes, most of it in the reference model's timer
+candidates.
 
 Dead path
 ---------
@@ -247,9 +248,8 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In the measured run 14 packets went to the dead path in that
-window, since no timer fires in this tree, and the bottleneck was 94.4%
-busy. The run takes 8 s after a build of about a minute.
+half busy. In the measured run 22 data packets went to the dead path in that
+window, for the reasons given under the noisy network test.
 
 Random traffic
 --------------
@@ -267,16 +267,12 @@ that each is taken in the first cycle in which its port accepts it. The
 test then drains, reads every open connection back and compares it and
 every error counter with the model.
 
-In the last full run the seed 11 run passed and the seed 12 run failed
-with 6,937 scoreboard errors, which also appear with the store's issue
-arbitration of four-entry queues and feedback first. The text below
-describes the earlier failures of both seeds. The close of a parked connection with a full queue no longer hangs: the
-store now holds a connection's requests and releases behind a waiting
-command. The remaining errors are PENDING rejects that the model does not
-expect on class 1 connections, followed by grants that the scoreboard then
-finds out of order, for example on connection 359 from cycle 6,564 on. The
-block holds eight queued requests at such a reject in the replays made so
-far, so it is not yet settled whether the model or the block is wrong.
+In the last full run all three seeds passed. Their earlier PENDING
+rejects came from the scoreboard, which matched an arrival reject to the
+oldest queued request of the same length. The specification now states that
+the arrival rejects of one connection leave in request order, and the
+directed tests top_pending_same_length, top_pending_equal_lengths and
+top_close_arrival_race keep the reduced cases.
 
 Synthesis
 ---------

@@ -344,24 +344,15 @@ Known failures
 
 In the last run of the top-level tests every test passed except
 top_apply_latency, top_random_classes_seed1, top_random_classes_seed2,
-top_idle_stored_times, top_forward_step_traffic and top_random_trim_off.
-Among those that passed are top_pace_spacing and top_random_seed1, whose
-paced grants all carry next_release with the reset LEAD of 256, and
-top_fb_grant_same_cycle, which takes a held grant in the cycle of a
-feedback handshake of its connection.
+top_random_trim_off and top_release_beyond_horizon.
 
-The first three stop on the store's checker at the first feedback event
-that reaches its window update more than 12 cycles after its handshake,
-shortly after a profile apply (28 cycles in top_apply_latency, 23 and 30 in
-the two seeds of top_random_classes). top_random_trim_off stops on the same
-check, with 32 cycles.
-
-top_idle_stored_times and top_forward_step_traffic fail until the scrub of
-stored times is built. Without it the block compares last_decrease within
-2^24 ns and min_start within 2^16 units, so after the idle it skips a
-decrease that is due and keeps an expired minimum, and a READ after the idle
-shows the old minimum. Across the forward step some releases also carry
-``T + 64`` while the model's 32-bit next_release lies ahead of ``T``.
+The first four stop on the store's checker at the first feedback event that
+reaches its window update more than 12 cycles after its handshake, shortly
+after a profile apply (19 cycles in top_apply_latency, 18 and 23 in the two
+seeds of top_random_classes, 16 in top_random_trim_off).
+top_release_beyond_horizon steps ``time_ns`` 72 ms at once, and engine time
+follows such a step at 8 ns a cycle, so the environment's watchdog fires
+during the catch-up and the grant leaves while engine time still runs fast.
 
 The system tests that fail are listed with their figures in the system
 results and in the README's known issues.

@@ -88,39 +88,46 @@ packages none of these.
 |---|---|---|---|
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
-| feedback handshake to new window, every event | at most 12 cycles | 12 | `make test T=system_throughput` |
-| feedback handshake to new window, every event, profile applies every 100 to 500 cycles | at most 12 cycles | test stopped by the store checker at an event of 27 cycles from `s_fb` | `make test T=top_apply_latency` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.993, 0.987, 12 | `make test T=system_throughput_full_size` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | 100%, every one of 48,000 | `make test T=system_pacing` |
-| Jain's index within 50 RTTs, 16 connections, 8 paths into an 800 Gb/s bottleneck, 5% malformed feedback | 0.9 | 0.9362 at RTTs 5 to 10 | `make test T=system_noisy` |
-| Jain's index in every later window of 5 RTTs, one path blackholed at RTT 50 | 0.9 | 0.2498 lowest, 11 of 20 windows below | `make test T=system_noisy` |
-| bottleneck utilization, RTTs 5 to 110 | reported | 87.9% | `make test T=system_noisy` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.993, 0.986, 12 | `make test T=system_throughput_full_size` |
+| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | stopped at 30.9 us by a 12-cycle feedback event that its checker does not allow | `make test T=system_throughput_timers` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 19 cycles, test stopped at the first event above 12 | `make test T=top_apply_latency` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 47,967 exact | `make test T=system_pacing` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9439 at RTTs 5 to 10; 5 of the 20 later windows below 0.9, lowest 0.6587 at RTTs 55 to 60 after the black hole; bottleneck 63% to 99% busy by window | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 22 in `system_dead_path`, 93 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults caught | 30 | 28 killed, 2 waived as equivalent | `make mutants` |
+| planted faults caught | 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
 
-In the last full run of `make test`, 94 of the 100 tests passed.
-`system_dead_path` fails as listed below, and five random-traffic tests fail
-as listed below. The system results manual defines each measurement. The
-formal proofs of the store's forwarding slots (two configurations, one
-unbounded and one bounded at 20 cycles), the skid buffer, the FIFO and the
-output merge's credits hold.
+The system results manual defines each measurement. Every proof of
+`make formal` holds: the store's forwarding slots (unbounded, and bounded at
+20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
+merge's credits, and the calendar's conservation bounded at 58 cycles.
+In the last run of `make test`, every test passed except the ten in
+`dv/known_fail.mk`, each listed below, and `txpath_path_sel`, which failed
+on the probing rule of path selection until its testbench was brought up to
+the specification and then passed alone.
 
 ## Known issues
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Dead path after timer fires | failing test | `system_dead_path` failed on the timeout tracker's own branch, with 23 data packets still sent on the blackholed path after three timer periods. It was not run after the tracker was merged with the scrub. |
-| `system_throughput_timers` | failing test | With RTO_MIN at the floor of 20 ticks for 512 connections, the store checker stops the run at feedback 4297, 12 cycles from `s_fb` to its window update, about 10 us after the first fires are due. Whether timeout operations, the scrub or both hold that record is not yet traced. |
-| `top_release_beyond_horizon` | failing test | The watchdog sees no record move for 200,000 cycles while engine time follows the 72 ms jump, and the late grant leaves 10 ns after its release time. Branch issue, which has no timeout tracker, fails the same way, so the cause lies in code the two share. Not yet diagnosed. |
+| Data on a dead path after three timer periods | failing tests | `system_dead_path` and `system_noisy` see data packets on the blackholed path after three timer periods, with no scoreboard error. The specification lets a recycle by ECN or NACK feedback give the new entropy SCORE_INIT without a probe, and gives a timed-out slot weight 1 again when every used slot is at score 0, so the rules themselves must change. |
+| Jain's index after the black hole | failing test | In `system_noisy` the index drops below 0.9 in windows after the path dies (figures above). |
+| Timers at the RTO_MIN floor | failing test | `system_throughput_timers` stops at 30.9 us on the store checker, when feedback 4297 takes 12 cycles while timeout operations are issuing. Not traced. |
+| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles. `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` stop on it. |
+| Release beyond the coarse horizon | failing test | `top_release_beyond_horizon` steps `time_ns` 72 ms at once. Engine time follows such a step at 8 ns a cycle, so the test's watchdog fires during the catch-up and the grant leaves while engine time still runs fast. The test must be adapted to the step credit. |
+| Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
-| Jain's index 0.2498 after the black hole in `system_noisy` | target missed | The index stays between 0.93 and 0.98 until path 3 is blackholed at RTT 50. This figure was measured before the timeout tracker merged, and `system_noisy` was not run since. |
-| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles (23 cycles seen once in an earlier run). The store checker stops `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` on it (27, 26, 15 and 17 cycles from `s_fb` to the window update in the last run). In `top_random_trim_off` feedback 142 of connection 15 waits 8 cycles at issue just after an apply. |
-| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held until the command starts, up to 20 cycles. Records of other connections issue past it, but a second held record fills the two-entry feedback queue and stops `s_fb` until one of them issues. |
-| Feedback latency margin | weakness | Feedback gives up a bank to grant work once per record, so a record can issue 3 cycles late and the window update reaches the full 12 cycles (23 of 199,704 events in `system_throughput`). |
-| Pacing calendar RAM | weakness | The calendar needs 3.82 Mbit at full size, about four times the plan's estimate, so that inserts, cascade, rescan and drain never share a RAM port. |
+| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
+| Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
+| Timer edge cases | weakness | A probe's acknowledgement names the slot, not its epoch, so a late ACK for a probe sent before a recycle counts for the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
+| RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made. The place and route size run had not finished, and `make pnr` was not run. |
+| Connection store size | weakness | `rtl/lcc_conn_store.v` still holds the FB and ENQ/REL pipelines and the field groups, about 1,800 lines, above the house limit of about 600 lines of logic. |
+| Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
+| Planted faults of the new units | not built | No row of the planted-fault table lies in the timer wheel, the timeout operation, the scrub walker or the engine time follower yet. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made yet. The place-and-route size run did not finish, and `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
