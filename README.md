@@ -104,7 +104,7 @@ The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
 20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
 merge's credits, and the calendar's conservation bounded at 58 cycles.
-In the last run of `make test`, every test passed except the ten in
+In the last run of `make test`, every test passed except the eight in
 `dv/known_fail.mk`, each listed below, and `txpath_path_sel`, which failed
 on the probing rule of path selection until its testbench was brought up to
 the specification and then passed alone.
