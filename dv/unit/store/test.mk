@@ -4,7 +4,8 @@ STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_issue.v rtl/lcc_store_banks.v 
   rtl/lcc_pace.v rtl/lcc_recip.v rtl/lcc_sched.v rtl/lcc_path_sel.v rtl/lcc_release_time.v \
   rtl/lcc_release_product.v rtl/lcc_store_timeout.v rtl/lcc_timeout_op.v rtl/lcc_timer_wheel.v \
   rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v rtl/lcc_cal_drain.v \
-  dv/checkers/lcc_conn_store_checker.sv dv/checkers/lcc_store_issue_checker.sv dv/unit/store/tb_store.sv
+  dv/checkers/lcc_conn_store_checker.sv dv/checkers/lcc_store_issue_checker.sv \
+  dv/unit/store/lcc_store_tb_profile_pkg.sv dv/unit/store/tb_store.sv
 
 $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
 $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2,))
