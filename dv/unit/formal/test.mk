@@ -5,7 +5,8 @@ FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_issue.v rtl/lcc_store_b
   rtl/lcc_release_product.v rtl/lcc_store_timeout.v rtl/lcc_timeout_op.v rtl/lcc_timer_wheel.v \
   rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v rtl/lcc_cal_drain.v \
   dv/checkers/lcc_conn_store_checker.sv dv/checkers/lcc_store_issue_checker.sv \
-  dv/checkers/lcc_store_forward_formal_checker.sv dv/unit/store/tb_store.sv
+  dv/checkers/lcc_store_forward_formal_checker.sv dv/unit/store/lcc_store_tb_profile_pkg.sv \
+  dv/unit/store/tb_store.sv
 
 $(eval $(call lcc_test,formal_store_forward,tb_store,$(FORMAL_STORE_FILES),+cycles=5000 +seed=1,))
 $(eval $(call lcc_test,formal_skid,tb_skid,rtl/lcc_skid.v dv/checkers/lcc_axis_checker.sv \
