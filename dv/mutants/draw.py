@@ -43,6 +43,13 @@ UNITS = {
     "rtl/lcc_cal_drain.v": "calendar_random calendar_crowded calendar_pops",
     "rtl/lcc_cal_engine.v": "calendar_crowded_coarse calendar_overflow calendar_jump calendar_random",
     "rtl/lcc_cal_ready.v": "calendar_pops calendar_random",
+    "rtl/lcc_timer_wheel.v": "timer_wheel_random timer_wheel_bound timer_wheel_overflow timer_wheel_reopen",
+    "rtl/lcc_timeout_op.v": "store top_timer_backoff top_timer_probe_format top_timer_lost_bytes top_timer_late_ack"
+    " top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check",
+    "rtl/lcc_store_timeout.v": "store store_scrub top_timer_backoff top_timer_probe_format top_timer_lost_bytes"
+    " top_timer_late_ack top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check",
+    "rtl/lcc_scrub_walk.v": "store_scrub",
+    "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic",
 }
 
 # fixed operator list, tried in this order; the first that applies is used
@@ -66,6 +73,8 @@ OPERATORS = [
 ]
 
 DECLARATION = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|integer|genvar|module|endmodule|`include|\.)")
+# a net declared with its driver is logic, like an assign
+NET_ASSIGNMENT = re.compile(r"^\s*wire\b[^=;]*=(?!=)")
 LOOP = re.compile(r"\bfor\s*\(")
 ARITHMETIC = re.compile(r"[+*]| - |>>|<<| < | > |>=")
 CONTROL = re.compile(r"\b(if|case|else)\b|\?|&&|\|\||valid|ready|state|hold|issue|grant|credit|busy|done")
@@ -91,10 +100,11 @@ def candidates(path):
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             body = line.split("//")[0].rstrip()
-            if not body.strip() or DECLARATION.match(body) or "<=" not in body and "=" not in body:
+            declaration = DECLARATION.match(body) and not NET_ASSIGNMENT.match(body)
+            if not body.strip() or declaration or "<=" not in body and "=" not in body:
                 if not (body.strip().startswith("if") or "?" in body):
                     continue
-            if DECLARATION.match(body):
+            if declaration:
                 continue
             if LOOP.search(body):
                 continue
@@ -112,6 +122,8 @@ def candidates(path):
 
 
 def shuf(lines, seed, count):
+    if count == 0:
+        return []
     source = f"/tmp/lcc_mutant_seed_{seed}"
     with open(source, "wb") as handle:
         for index in range(4096):
@@ -134,7 +146,11 @@ def add(seed, count, paths):
     keyed = {f"{path}:{number}": (path, number, kind, body, change) for path, number, kind, body, change in pool}
     control = [key for key, row in keyed.items() if row[2] == "control"]
     data = [key for key, row in keyed.items() if row[2] == "data"]
-    chosen = shuf(control, seed + "c", (count + 1) // 2) + shuf(data, seed + "d", count // 2)
+    # a file short of one kind gives the rest of its rows to the other
+    data_count = min(len(data), count // 2)
+    control_count = min(len(control), count - data_count)
+    data_count = min(len(data), count - control_count)
+    chosen = shuf(control, seed + "c", control_count) + shuf(data, seed + "d", data_count)
     for index, key in enumerate(chosen, last + 1):
         path, number, kind, body, (old, new) = keyed[key]
         text = body.strip()
