@@ -272,9 +272,11 @@ Timeout tracker tests
 ---------------------
 
 These tests are registered as ``top_<name>`` in ``dv/tests/top_timeout.mk``
-with the default build, from ``dv/tb/lcc_tests_timeout.sv``. Each sets a
-class with an RTO_MIN of 4 to 8 ticks and an RTO_MULTIPLE of 1, so that
-the period is RTO_MIN while the RTT samples stay below it.
+with the default build, from ``dv/tb/lcc_tests_timeout.sv``. Each timer
+test sets a class with an RTO_MIN of 4 to 8 ticks and an RTO_MULTIPLE of 1,
+so that the period is RTO_MIN while the RTT samples stay below it. The last
+test of the table checks the engine time's step credit and keeps the reset
+profile.
 
 ======================  =====================================================
 Test                    Feature or corner case
@@ -308,6 +310,16 @@ timer_parked_timeout    a parked connection without feedback granted after
 timer_path_check        six grants each released about 300 ns before a fire
                         and acknowledged 3 us later: no path timeout, no
                         connection timeout and no probe
+timer_late_fire         output held while a CLOSE of another connection
+                        flushes 40 requests, so that the first active fire
+                        comes more than a period after its due tick: fire
+                        count 1, due set to the fire's own tick plus the
+                        period, and the next probe not before that tick
+time_backward_credit    ``time_ns`` held 8,000 cycles behind engine time,
+                        then a forward step of 120 us: taken at once with
+                        the full credit, TIME_STEP_LIMITED 0, TIME_BACKWARD
+                        equal to the cycles spent behind, and a grant after
+                        the step checked against the model
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at

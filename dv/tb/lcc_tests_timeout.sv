@@ -682,6 +682,152 @@ class test_timer_path_check extends lcc_timeout_test;
   endtask
 endclass
 
+// A fire held past a whole period by a stalled output starts its period
+// again from its own tick. The output is held while a CLOSE of another
+// connection flushes its queue, so that the flush fills the output's
+// buffer and no timeout operation can take an output credit.
+class test_timer_late_fire extends lcc_timeout_test;
+  localparam int CONN = 48;
+  localparam int CLASS_ID = 1;
+  localparam int FLUSH_CONN = 49;
+  localparam int FLUSH_CLASS_ID = 2;
+  localparam int RTO_TICKS = 8;
+  localparam int FLUSH_LENGTH = 9000;
+  localparam int FLUSH_QUEUED = 40;
+  localparam int HOLD_MARGIN_NS = 2000;
+
+  bit closed;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    lcc_profile flush_profile = new();
+    lcc_conn_record record;
+    bit [19:0] first_due;
+    bit [19:0] fire_tick;
+    bit [19:0] expected_due;
+    bit [19:0] period_ahead;
+    longint unsigned hold_start;
+    longint unsigned fire_time;
+    longint unsigned late_start;
+    apply_checked(CLASS_ID, profile);
+    fixed_cwnd(flush_profile, 9216);
+    apply_checked(FLUSH_CLASS_ID, flush_profile);
+
+    // a parked connection with a long queue to flush
+    open_checked(FLUSH_CONN, FLUSH_CLASS_ID);
+    for (int i = 0; i <= FLUSH_QUEUED; i++)
+      void'(env.send_request(FLUSH_CONN, FLUSH_LENGTH - i, FLUSH_CLASS_ID));
+    wait_outputs(FLUSH_CONN, KIND_GRANT, 1);
+    env.wait_inputs_sent();
+
+    // the timed connection carries one unacknowledged grant
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, 1000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    env.read_connection(CONN, record);
+    first_due = record.due();
+    check(record.fire_count() == 0, $sformatf(
+          "fire_count %0d before the first fire", record.fire_count()));
+
+    // hold the output and flush
+    env.ready_mode = READY_LOW;
+    hold_start = env.engine_time;
+    fork
+      begin
+        close_checked(FLUSH_CONN);
+        closed = 1;
+      end
+    join_none
+    late_start = lcc_timer_model::tick_start(first_due + 20'(RTO_TICKS), env.engine_time);
+    check(hold_start + 1000 < lcc_timer_model::tick_start(first_due, env.engine_time), $sformatf(
+          "output held at %0d ns, too close to the due tick at %0d ns",
+          hold_start,
+          lcc_timer_model::tick_start(
+              first_due, env.engine_time
+          )
+          ));
+    wait_until(late_start + HOLD_MARGIN_NS);
+    env.ready_mode = READY_ALWAYS;
+    while (!closed) env.wait_cycles(1);
+
+    // one fire, later than a period after its due tick
+    env.read_connection(CONN, record);
+    fire_time = longint'(record.boundary() - 32'd64);
+    fire_tick = lcc_timer_model::tick(fire_time);
+    $display("late fire: due tick %0d, fire in tick %0d, stored due %0d", first_due, fire_tick,
+             record.due());
+    check(record.fire_count() == 1, $sformatf(
+          "fire_count %0d less than a period after the held fire", record.fire_count()));
+    check(lcc_timer_model::tick_reached(first_due + 20'(RTO_TICKS), fire_tick), $sformatf(
+          "fire in tick %0d was not held a period past its due tick %0d", fire_tick, first_due));
+    period_ahead = first_due + 20'(RTO_TICKS) - fire_tick;
+    expected_due = (period_ahead == 0 || period_ahead[19]) ? fire_tick + 20'(RTO_TICKS) :
+        first_due + 20'(RTO_TICKS);
+    check(record.due() == expected_due, $sformatf(
+          "due %0d after a fire in tick %0d, expected %0d", record.due(), fire_tick, expected_due));
+    env.check_connection(CONN);
+
+    // the next fire times the connection out no earlier than its new due
+    wait_probes(CONN, 1, 40000);
+    if (probes.size() != 0) begin
+      longint unsigned due_start = lcc_timer_model::tick_start(expected_due, env.engine_time);
+      check(release_of(probes[0]) - DECISION_LATENCY_NS >= due_start, $sformatf(
+            "probe fired at %0d ns, before its due tick began at %0d ns",
+            release_of(
+                probes[0]
+            ) - DECISION_LATENCY_NS,
+            due_start
+            ));
+    end
+    expect_counter(COUNTER_TIMEOUT, 1);
+    check_exact(CONN);
+  endtask
+endclass
+
+// While time_ns lies behind engine time the step credit grows to its
+// maximum, so a forward step within 2^17 ns right after is taken at once.
+class test_time_backward_credit extends lcc_directed_test;
+  localparam int CONN = 50;
+  localparam longint unsigned BACK_NS = 30000;
+  localparam int BEHIND_CYCLES = 8000;
+  localparam longint unsigned STEP_NS = 120000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    longint unsigned target;
+    int unsigned backward_before;
+    bit [31:0] value;
+    open_checked(CONN, 0);
+    void'(env.send_request(CONN, 2000, 0));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    while (env.engine_time < 2 * BACK_NS) env.wait_cycles(100);
+    backward_before = env.time_backward_cycles;
+    env.force_time(env.engine_time - BACK_NS);
+    env.wait_cycles(BEHIND_CYCLES);
+    check(env.clock_vif.time_ns < env.engine_time, "time_ns caught up before the forward step");
+    check(env.time_backward_cycles - backward_before >= BEHIND_CYCLES - 2, $sformatf(
+          "only %0d cycles behind engine time", env.time_backward_cycles - backward_before));
+    target = env.engine_time + STEP_NS;
+    env.force_time(target);
+    env.wait_cycles(4);
+    void'(env.send_request(CONN, 3000, 0));
+    wait_outputs(CONN, KIND_GRANT, 2);
+    env.check_connection(CONN);
+    expect_counter(COUNT_TIME_STEP_LIMITED, 0);
+    env.read_counter(COUNT_TIME_BACKWARD, value);
+    check(value == env.time_backward_cycles, $sformatf(
+          "TIME_BACKWARD reads %0d, %0d cycles were behind", value, env.time_backward_cycles));
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -714,6 +860,14 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_parked_timeout": begin
       test_timer_parked_timeout item = new(env);
+      return item;
+    end
+    "timer_late_fire": begin
+      test_timer_late_fire item = new(env);
+      return item;
+    end
+    "time_backward_credit": begin
+      test_time_backward_credit item = new(env);
       return item;
     end
     default: return null;
