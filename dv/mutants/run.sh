@@ -29,7 +29,7 @@ PY
   detail=""
   for test in $tests; do
     make -C "$copy" --no-print-directory test T="$test" >"$copy/make.log" 2>&1
-    result=$(cat "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL no result")
+    result=$(head -n 1 "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL no result")
     case "$result" in
       PASS) ;;
       "FAIL build error"*) verdict=NOT-BUILT; detail="build error in $test"; break ;;
