@@ -286,4 +286,56 @@ package lcc_fbmath_ref_pkg;
     return min64(pace_max, max64(pace_min, min64(TWO32 - 1, (srtt * r.y1) >> (4 + r.k))));
   endfunction
 
+  // random operands for the unit benches
+  virtual class random_draw;
+    function longint pick(int unsigned high, int unsigned low = 0);
+      return longint'($urandom_range(high, low));
+    endfunction
+
+    function longint jitter(int unsigned span);
+      return longint'($urandom_range(2 * span)) - longint'(span);
+    endfunction
+
+    function bit coin();
+      return bit'($urandom_range(1));
+    endfunction
+
+    function longint spread(int width);
+      int bits = $urandom_range(width);
+      longint value = {$urandom, $urandom};
+      return bits == 0 ? 0 : value & ((64'd1 << bits) - 1);
+    endfunction
+  endclass
+
+  // error count, outcome tally and verdict
+  virtual class unit_test extends random_draw;
+    int errors;
+    int checked;
+    int outcome_count[string];
+
+    virtual function void fail(string what);
+      errors++;
+      if (errors <= 20) $display("error: %s", what);
+    endfunction
+
+    function void tally(string outcome);
+      if (outcome_count.exists(outcome)) outcome_count[outcome]++;
+      else outcome_count[outcome] = 1;
+    endfunction
+
+    // The test passes only with no error, every expected outcome reached and
+    // more than min_checked results compared.
+    function void finish(string summary, string expected_outcomes[$] = '{}, int min_checked = 0);
+      string missing = "";
+      foreach (expected_outcomes[i])
+      if (!outcome_count.exists(expected_outcomes[i]))
+        missing = {missing, " ", expected_outcomes[i]};
+      $display("%s", summary);
+      foreach (outcome_count[outcome]) $display("  %-20s %0d", outcome, outcome_count[outcome]);
+      if (missing != "") $display("outcomes never reached:%s", missing);
+      if (errors == 0 && missing == "" && checked > min_checked) $display("TEST PASSED");
+      else $display("TEST FAILED");
+    endfunction
+  endclass
+
 endpackage

@@ -45,7 +45,7 @@ interface ctrl_law_bus;
 endinterface
 
 // one event's operands, as the law sees them
-class law_event;
+class law_event extends random_draw;
   bit is_nack;
   bit marked;
   longint srtt_pre;
@@ -64,24 +64,6 @@ class law_event;
   longint cwnd_min;
   longint cwnd_max;
   longint ai_step;
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
-  function longint jitter(int unsigned span);
-    return longint'($urandom_range(2 * span)) - longint'(span);
-  endfunction
-
-  function bit coin();
-    return bit'($urandom_range(1));
-  endfunction
-
-  function longint spread(int width);
-    int bits = $urandom_range(width);
-    longint value = {$urandom, $urandom};
-    return bits == 0 ? 0 : value & ((64'd1 << bits) - 1);
-  endfunction
 
   // Operands stay inside the contract of the store: cwnd already bounded,
   // CWND_MIN at least 1 and at most CWND_MAX, srtt either 0 or at least 16.
@@ -137,32 +119,11 @@ class law_event;
   endfunction
 endclass
 
-class ctrl_law_test;
+class ctrl_law_test extends unit_test;
   virtual ctrl_law_bus vif;
-  int errors;
-  int checked;
-  int outcome_count[string];
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
-  function bit coin();
-    return bit'($urandom_range(1));
-  endfunction
 
   function new(virtual ctrl_law_bus vif);
     this.vif = vif;
-  endfunction
-
-  function void fail(string what);
-    errors++;
-    if (errors <= 20) $display("error: %s", what);
-  endfunction
-
-  function void tally(string outcome);
-    if (outcome_count.exists(outcome)) outcome_count[outcome]++;
-    else outcome_count[outcome] = 1;
   endfunction
 
   task check_excess(longint srtt_pre, longint rtt_target, string label);
@@ -535,7 +496,6 @@ class ctrl_law_test;
   endtask
 
   task run();
-    string missing = "";
     string expected_outcomes[$] = '{
         "excess clamp",
         "cut at md_max",
@@ -556,14 +516,7 @@ class ctrl_law_test;
     };
     run_directed();
     run_random(100000);
-    foreach (expected_outcomes[i])
-      if (!outcome_count.exists(expected_outcomes[i]))
-        missing = {missing, " ", expected_outcomes[i]};
-    $display("ctrl_law: %0d step vectors, %0d errors", checked, errors);
-    foreach (outcome_count[outcome]) $display("  %-20s %0d", outcome, outcome_count[outcome]);
-    if (missing != "") $display("outcomes never reached:%s", missing);
-    if (errors == 0 && missing == "") $display("TEST PASSED");
-    else $display("TEST FAILED");
+    finish($sformatf("ctrl_law: %0d step vectors, %0d errors", checked, errors), expected_outcomes);
   endtask
 endclass
 

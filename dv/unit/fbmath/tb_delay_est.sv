@@ -25,42 +25,11 @@ interface delay_est_bus;
   logic [23:0] srtt_out;
 endinterface
 
-class delay_est_test;
+class delay_est_test extends unit_test;
   virtual delay_est_bus vif;
-  int errors;
-  int checked;
-  int outcome_count[string];
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
-  function longint jitter(int unsigned span);
-    return longint'($urandom_range(2 * span)) - longint'(span);
-  endfunction
-
-  function bit coin();
-    return bit'($urandom_range(1));
-  endfunction
 
   function new(virtual delay_est_bus vif);
     this.vif = vif;
-  endfunction
-
-  function void fail(string what);
-    errors++;
-    if (errors <= 20) $display("error: %s", what);
-  endfunction
-
-  function void tally(string outcome);
-    if (outcome_count.exists(outcome)) outcome_count[outcome]++;
-    else outcome_count[outcome] = 1;
-  endfunction
-
-  function longint spread(int width);
-    int bits = $urandom_range(width);
-    longint value = {$urandom, $urandom};
-    return bits == 0 ? 0 : value & ((64'd1 << bits) - 1);
   endfunction
 
   task check_min(bit valid, longint r, longint rtt_floor, longint w, longint min_window,
@@ -220,7 +189,6 @@ class delay_est_test;
   endtask
 
   task run();
-    string missing = "";
     string expected_outcomes[$] = '{
         "floor",
         "expired",
@@ -233,14 +201,7 @@ class delay_est_test;
     };
     run_directed();
     run_random(200000);
-    foreach (expected_outcomes[i])
-      if (!outcome_count.exists(expected_outcomes[i]))
-        missing = {missing, " ", expected_outcomes[i]};
-    $display("delay_est: %0d vectors, %0d errors", checked, errors);
-    foreach (outcome_count[outcome]) $display("  %-12s %0d", outcome, outcome_count[outcome]);
-    if (missing != "") $display("outcomes never reached:%s", missing);
-    if (errors == 0 && missing == "") $display("TEST PASSED");
-    else $display("TEST FAILED");
+    finish($sformatf("delay_est: %0d vectors, %0d errors", checked, errors), expected_outcomes);
   endtask
 endclass
 

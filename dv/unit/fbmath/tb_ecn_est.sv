@@ -14,28 +14,11 @@ interface ecn_est_bus;
   logic [15:0] fraction_out;
 endinterface
 
-class ecn_est_test;
+class ecn_est_test extends unit_test;
   virtual ecn_est_bus vif;
-  int errors;
-  int checked;
-  int outcome_count[string];
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
 
   function new(virtual ecn_est_bus vif);
     this.vif = vif;
-  endfunction
-
-  function void fail(string what);
-    errors++;
-    if (errors <= 20) $display("error: %s", what);
-  endfunction
-
-  function void tally(string outcome);
-    if (outcome_count.exists(outcome)) outcome_count[outcome]++;
-    else outcome_count[outcome] = 1;
   endfunction
 
   task check_sample(longint fb_type, longint p, longint ecn_count, string label);
@@ -129,7 +112,6 @@ class ecn_est_test;
   endtask
 
   task run();
-    string missing = "";
     string expected_outcomes[$] = '{
         "no sample",
         "unmarked",
@@ -139,14 +121,7 @@ class ecn_est_test;
     };
     run_directed();
     run_random(200000);
-    foreach (expected_outcomes[i])
-      if (!outcome_count.exists(expected_outcomes[i]))
-        missing = {missing, " ", expected_outcomes[i]};
-    $display("ecn_est: %0d vectors, %0d errors", checked, errors);
-    foreach (outcome_count[outcome]) $display("  %-12s %0d", outcome, outcome_count[outcome]);
-    if (missing != "") $display("outcomes never reached:%s", missing);
-    if (errors == 0 && missing == "") $display("TEST PASSED");
-    else $display("TEST FAILED");
+    finish($sformatf("ecn_est: %0d vectors, %0d errors", checked, errors), expected_outcomes);
   endtask
 endclass
 

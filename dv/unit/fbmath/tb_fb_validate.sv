@@ -37,28 +37,14 @@ interface fb_validate_bus;
   logic         state_drop;
 endinterface
 
-class fb_validate_test;
+class fb_validate_test extends unit_test;
   virtual fb_validate_bus vif;
   longint num_conn;
   longint num_paths;
   bit mp_en;
   bit trim_en;
-  int errors;
   int front_checked;
   int record_checked;
-  int outcome_count[string];
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
-  function longint jitter(int unsigned span);
-    return longint'($urandom_range(2 * span)) - longint'(span);
-  endfunction
-
-  function bit coin();
-    return bit'($urandom_range(1));
-  endfunction
 
   function new(virtual fb_validate_bus vif, longint num_conn, longint num_paths, bit mp_en,
                bit trim_en);
@@ -67,16 +53,6 @@ class fb_validate_test;
     this.num_paths = num_paths;
     this.mp_en = mp_en;
     this.trim_en = trim_en;
-  endfunction
-
-  function void fail(string what);
-    errors++;
-    if (errors <= 20) $display("error: %s", what);
-  endfunction
-
-  function void tally(string outcome);
-    if (outcome_count.exists(outcome)) outcome_count[outcome]++;
-    else outcome_count[outcome] = 1;
   endfunction
 
   function bit [127:0] make_fb(longint conn, longint fb_type, longint echo);
@@ -88,11 +64,6 @@ class fb_validate_test;
   endfunction
 
   // random value of a random bit length, so small and large values both occur
-  function longint spread(int width);
-    int bits = $urandom_range(width);
-    longint value = {$urandom, $urandom};
-    return bits == 0 ? 0 : value & ((64'd1 << bits) - 1);
-  endfunction
 
   task check_front(bit [127:0] fb, longint now32, longint horizon, string label);
     front_checks_t expect_value = front_checks(fb, now32, horizon, num_conn, trim_en);
@@ -242,7 +213,6 @@ class fb_validate_test;
   endtask
 
   task run();
-    string missing = "";
     string expected_outcomes[$] = '{
         "type",
         "future",
@@ -258,16 +228,17 @@ class fb_validate_test;
     else expected_outcomes.push_back("nack");
     run_directed();
     run_random(200000);
-    foreach (expected_outcomes[i])
-      if (!outcome_count.exists(expected_outcomes[i]))
-        missing = {missing, " ", expected_outcomes[i]};
-    $display(
-        "fb_validate NUM_CONN %0d NUM_PATHS %0d MP_EN %0d TRIM_EN %0d: %0d front and %0d record vectors, %0d errors",
-        num_conn, num_paths, mp_en, trim_en, front_checked, record_checked, errors);
-    foreach (outcome_count[outcome]) $display("  %-12s %0d", outcome, outcome_count[outcome]);
-    if (missing != "") $display("outcomes never reached:%s", missing);
-    if (errors == 0 && missing == "") $display("TEST PASSED");
-    else $display("TEST FAILED");
+    checked = front_checked + record_checked;
+    finish($sformatf(
+           "fb_validate NUM_CONN %0d NUM_PATHS %0d MP_EN %0d TRIM_EN %0d: %0d front and %0d record vectors, %0d errors",
+           num_conn,
+           num_paths,
+           mp_en,
+           trim_en,
+           front_checked,
+           record_checked,
+           errors
+           ), expected_outcomes);
   endtask
 endclass
 

@@ -21,43 +21,21 @@ typedef struct {
   longint pace_max;
 } pace_input_t;
 
-class pace_test;
+class pace_test extends unit_test;
   localparam int LATENCY = 9;
 
   virtual pace_bus vif;
-  int errors;
-  int checked;
   int cycle;
   // state 0 idle, 1 valid, 2 not known before the first reset edge
   pace_input_t sent[$];
-  int outcome_count[string];
-
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
-  function bit coin();
-    return bit'($urandom_range(1));
-  endfunction
 
   function new(virtual pace_bus vif);
     this.vif = vif;
   endfunction
 
-  function void fail(string what);
+  virtual function void fail(string what);
     errors++;
     if (errors <= 20) $display("cycle %0d: %s", cycle, what);
-  endfunction
-
-  function void tally(string outcome);
-    if (outcome_count.exists(outcome)) outcome_count[outcome]++;
-    else outcome_count[outcome] = 1;
-  endfunction
-
-  function longint spread(int width);
-    int bits = $urandom_range(width);
-    longint value = {$urandom, $urandom};
-    return bits == 0 ? 0 : value & ((64'd1 << bits) - 1);
   endfunction
 
   function void classify(pace_input_t in, longint expect_pace);
@@ -148,7 +126,6 @@ class pace_test;
   endtask
 
   task run();
-    string missing = "";
     string expected_outcomes[$] = '{
         "srtt zero",
         "saturated",
@@ -177,14 +154,8 @@ class pace_test;
     // idle cycles between inputs
     repeat (20000) random_step(coin());
     repeat (LATENCY + 2) step(0, 0, 1, 0, 0, 0);
-    foreach (expected_outcomes[i])
-      if (!outcome_count.exists(expected_outcomes[i]))
-        missing = {missing, " ", expected_outcomes[i]};
-    $display("pace: %0d results checked bit-exactly, %0d errors", checked, errors);
-    foreach (outcome_count[outcome]) $display("  %-14s %0d", outcome, outcome_count[outcome]);
-    if (missing != "") $display("outcomes never reached:%s", missing);
-    if (errors == 0 && missing == "" && checked > 200000) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    finish($sformatf("pace: %0d results checked bit-exactly, %0d errors", checked, errors),
+           expected_outcomes, 200000);
   endtask
 endclass
 

@@ -11,13 +11,11 @@ interface recip_bus (
   logic [ 4:0] out_shift;
 endinterface
 
-class recip_test;
+class recip_test extends unit_test;
   localparam int LATENCY = 5;
   localparam real ERROR_BOUND = 2.0 ** -12;
 
   virtual recip_bus vif;
-  int errors;
-  int checked;
   int cycle;
   // 0 idle, 1 valid, 2 not known before the first reset edge
   int sent_state[$];
@@ -27,15 +25,11 @@ class recip_test;
   longint worst_mantissa;
   int worst_shift;
 
-  function longint pick(int unsigned high, int unsigned low = 0);
-    return longint'($urandom_range(high, low));
-  endfunction
-
   function new(virtual recip_bus vif);
     this.vif = vif;
   endfunction
 
-  function void fail(string what);
+  virtual function void fail(string what);
     errors++;
     if (errors <= 20) $display("cycle %0d: %s", cycle, what);
   endfunction
@@ -116,12 +110,16 @@ class recip_test;
       step(n < 50000 || pick(2) != 0, c, 0);
     end
     repeat (LATENCY + 2) step(0, 0, 0);
-    $display(
-        "recip: %0d results checked bit-exactly and against 2^-12, %0d errors, worst relative error %e (%.3f of 2^-12) at c %0d (y1 %0d, k %0d)",
-        checked, errors, worst_error, worst_error / ERROR_BOUND, worst_value, worst_mantissa,
-        worst_shift);
-    if (errors == 0 && checked > 150000) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    finish($sformatf(
+           "recip: %0d results checked bit-exactly and against 2^-12, %0d errors, worst relative error %e (%.3f of 2^-12) at c %0d (y1 %0d, k %0d)",
+           checked,
+           errors,
+           worst_error,
+           worst_error / ERROR_BOUND,
+           worst_value,
+           worst_mantissa,
+           worst_shift
+           ), '{}, 150000);
   endtask
 endclass
 
