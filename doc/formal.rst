@@ -22,10 +22,11 @@ number of cycles after reset and says nothing beyond them.
 Proof                Size                                   Engine            Kind             Result
 ===================  =====================================  ================  ===============  ==========
 store_forward        2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
-                     stage 3, 3 operation types, 1 bit
+                     stage 3, 3 operation types, 1 bit,
+                     1-bit bounds
 store_forward_mixed  2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
                      stage 4, 4 operation types, 2 data                       cycles
-                     bits
+                     bits, 2-bit bounds, zero kept
 skid                 3 data bits                            abc pdr           unbounded        proven
 fifo                 DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
 fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
@@ -79,15 +80,22 @@ Type         store_forward stages         store_forward_mixed stages
 ===========  ===========================  ==============================
 
 This rule gives exactly the holds listed in the store document, section Issue
-holds, for the field groups that forward between operation types. The
-harness does not model the profile views that the store applies to the
-stored value, so the proof covers forwarding between operations that
-sampled the same profile selection.
+holds, for the field groups that forward between operation types.
 
-Two altered copies of the module in ``build/formal`` showed that the harness
-fails where it should. A search window that stops one stage short of the
-write stage failed at cycle 5, and a search that prefers the oldest slot over
-the youngest failed at cycle 4.
+Each operation also draws its own low and high bound at issue, as an
+operation takes them from its own class profile, and the proof claims that
+the bounded field the module hands to the reader equals the reference value
+bounded by the reader's bounds. A writer's bounds play no part, so the proof
+covers readers and writers that sampled different profile selections. The
+mixed configuration keeps a zero field at zero, as the srtt bound does, and
+the small one bounds every value, as the cwnd and pace bounds do.
+
+Three altered copies of the module in ``build/formal`` showed that the
+harness fails where it should. A search window that stops one stage short of
+the write stage failed at cycle 5, and a search that prefers the oldest slot
+over the youngest failed at cycle 4. A copy whose bounded field always came
+from the array value rather than from the slot that matched failed the mixed
+configuration at step 3.
 
 Skid buffer and FIFO
 --------------------

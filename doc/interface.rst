@@ -1139,7 +1139,12 @@ together, the outcome is stated here.
   handshake precedes the APPLY write's response by fewer than 16 cycles may
   use either. So may the arrival checks of a request whose handshake
   precedes the response by fewer than 16 cycles (OVERSIZE against CWND_MIN
-  and PENDING against PENDING_LIMIT).
+  and PENDING against PENDING_LIMIT). Operations of one connection keep
+  their order across an apply. An operation with the new profile reads the
+  values that the operations before it left, whichever profile those used,
+  through the new profile (see Bounds seen by an operation), and an apply
+  does not delay any operation, so the 12-cycle window update bound holds
+  across it.
 - Timer fires. A timeout operation waits, as a command does, until the
   operations of its connection already in flight have finished. Requests
   and releases of the connection wait behind it, and its feedback keeps

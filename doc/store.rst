@@ -79,11 +79,36 @@ wrote before the reader's RAM read. The RAM write data is the content of the
 slots at the write stage, so the write needs no selection by operation type.
 
 Operations that write a group without changing it (ENQ and REL on the delay
-fields, for example) pass on the value they read. The slots keep the stored
-value and, for cwnd, srtt and pace, also the bounded value, so that the
-one-cycle recurrences on cwnd and inflight add no clamp after the forwarding
-multiplexer. Forwarding between two operations of one connection happens only
-when both sampled the same profile selection.
+fields, for example) pass on the value they read. The slots hold stored
+values only, exactly as the arrays would hold them.
+
+Three groups also give each reader one field through the reader's own class
+profile, as the specification's bounds define it: cwnd_eff in the window
+group, srtt_eff in the delay group and pace_eff in the pace group. The reader
+passes its low and high bound with its search, and the group bounds the
+array value and every slot that can match before it picks one, so the bound
+runs beside the slot match and adds no step after the forwarding multiplexer
+on the one-cycle recurrences of cwnd, inflight and srtt. A reader therefore
+sees the same value whether it takes it from a slot or from the array, also
+when the writer issued under another profile selection, and a profile apply
+holds no operation at issue.
+
+===========  ============  ====================================  =============
+Group        Field         Bounds                                Readers
+===========  ============  ====================================  =============
+window       cwnd          CWND_MIN to CWND_MAX                  FB, ENQ, REL
+                                                                 at stage 8
+delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 5
+                           0 kept
+pace         pace          PACE_MIN to PACE_MAX                  REL at stage 3
+===========  ============  ====================================  =============
+
+The other fields that a profile governs need no bounded copy. Each reader
+compares min_start with its own MIN_WINDOW, uses the path slots below its
+own PATH_COUNT, and checks pending against its own PENDING_LIMIT, all on the
+stored values. Timeout operations and commands read the arrays after every
+older operation of their connection has written them, and apply their own
+profile there.
 
 Stage plan
 ----------
@@ -223,8 +248,11 @@ SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
 FB                 TMO not yet issued   from the TMO's 64th waiting cycle
 any                TMO                  1 to 4 (groups it writes at stage 6)
-any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
+
+A change of the profile selection holds nothing, since every reader bounds
+the values it reads through its own profile (see Forwarding). The issue
+history of each bank therefore reaches back 19 stages, the longest hold.
 
 A command first waits for the ENQs of its connection that were already in
 its bank's queue when it came, because such a request can precede the
@@ -236,8 +264,7 @@ until the command has waited 64 cycles since its handshake on ``s_cmd``.
 From then on FB of the connection waits at issue as well, and the command
 takes its bank from every other client as soon as the operations issued
 before it have passed stage 19. Without earlier ENQs of its connection the
-command therefore issues at most 84 cycles after its handshake, or 93 when
-the profile selection changed meanwhile. Earlier ENQs can add to this, up to
+command therefore issues at most 84 cycles after its handshake. Earlier ENQs can add to this, up to
 the drain of the eight-entry queue, which has no bound of its own. The CSR
 block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
 checker holds every command to the remaining 98 cycles of the 100 in the
@@ -249,9 +276,9 @@ A waiting SCRUB holds no other operation. The scrub walker
 after 64 cycles if it has not issued, so the walker never stalls on a busy
 connection, which it visits again one pass later.
 
-FB is never held by FB, ENQ or REL. It is held when the profile selection
-changed while an older operation of its connection is in flight, and behind
-a command of its connection that has waited 64 cycles. Records of other
+FB is never held by FB, ENQ or REL. It waits while a TMO of its connection
+is at stages 1 to 4, and behind a command or a TMO of its connection that
+has waited 64 cycles. Records of other
 connections issue past a held record, but two held records fill the
 feedback queue and lower ``s_fb_ready`` until one of them issues. A REL
 waits while a record of its connection is in the feedback queue, since that
@@ -271,7 +298,7 @@ order. FB has a two-entry queue for all banks and also issues straight from
 ``s_fb``. ``s_fb_ready`` is low while two records wait, and also while one
 waits that could issue but lost its bank for a cycle, so that the records
 behind it wait upstream rather than in the store. A record held behind a
-profile change, a command or insert credit lets one more record in, and
+command, a TMO or insert credit lets one more record in, and
 records of other connections issue past it. The oldest record that can
 issue goes first.
 
@@ -327,10 +354,10 @@ Latency
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
 waits at issue only for a bank given to grant work, to a command or to a
-SCRUB, for a profile change, or behind a command of its connection that has
-waited 64 cycles. In the last case the latency grows by the cycles the record
-spends held, and this is the only case in which the store checker allows more
-than 11 cycles from ``s_fb`` to the window update.
+SCRUB, or behind a command or TMO of its connection. In the last case the
+latency grows by the cycles the record spends held, and this is the only
+case in which the store checker allows more than 11 cycles from ``s_fb`` to
+the window update.
 
 A record issues at most 3 cycles after the cycle in which it would issue
 with no waiting. The record ahead of it can keep FB for two cycles by giving

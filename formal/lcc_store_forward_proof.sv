@@ -1,13 +1,14 @@
 module lcc_store_forward_proof #(
-    parameter NUM_BANKS   = 2,
-    parameter ADDR_WIDTH  = 1,
-    parameter WIDTH       = 2,
-    parameter WRITE_STAGE = 4,
-    parameter NUM_TYPES   = 4,
+    parameter NUM_BANKS      = 2,
+    parameter ADDR_WIDTH     = 1,
+    parameter WIDTH          = 2,
+    parameter WRITE_STAGE    = 4,
+    parameter NUM_TYPES      = 4,
     // Stage 0 in either list means that the operation type does not read or
     // does not write the group.
-    parameter READ_STAGES = 32'h02_01_01_00,
-    parameter PUSH_STAGES = 32'h02_01_03_01
+    parameter READ_STAGES    = 32'h02_01_01_00,
+    parameter PUSH_STAGES    = 32'h02_01_03_01,
+    parameter VIEW_KEEP_ZERO = 0
 ) (
     input wire                                   clk,
     input wire                                   rst,
@@ -15,7 +16,9 @@ module lcc_store_forward_proof #(
     input wire [                  NUM_TYPES-1:0] issue_write,
     input wire [NUM_TYPES*$clog2(NUM_BANKS)-1:0] issue_bank,
     input wire [       NUM_TYPES*ADDR_WIDTH-1:0] issue_addr,
-    input wire [            NUM_TYPES*WIDTH-1:0] issue_data
+    input wire [            NUM_TYPES*WIDTH-1:0] issue_data,
+    input wire [            NUM_TYPES*WIDTH-1:0] issue_low,
+    input wire [            NUM_TYPES*WIDTH-1:0] issue_high
 );
 
   localparam BANK_WIDTH = $clog2(NUM_BANKS);
@@ -68,6 +71,8 @@ module lcc_store_forward_proof #(
   reg  [               WIDTH-1:0] op_data_reg        [0:NUM_TYPES-1] [1:DEPTH-1];
   reg  [               WIDTH-1:0] op_expect_reg      [0:NUM_TYPES-1] [1:DEPTH-1];
   reg  [               WIDTH-1:0] op_stored_reg      [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [               WIDTH-1:0] op_low_reg         [0:NUM_TYPES-1] [1:DEPTH-1];
+  reg  [               WIDTH-1:0] op_high_reg        [0:NUM_TYPES-1] [1:DEPTH-1];
 
   // issue-order reference and the bank arrays
   reg  [               WIDTH-1:0] reference_reg      [ 0:NUM_CONN-1];
@@ -75,7 +80,7 @@ module lcc_store_forward_proof #(
 
   reg                             started_reg = 1'b0;
 
-  wire [     NUM_TYPES*WIDTH-1:0] search_data;
+  wire [   NUM_TYPES*2*WIDTH-1:0] search_data;
   wire [           NUM_BANKS-1:0] write_valid;
   wire [NUM_BANKS*ADDR_WIDTH-1:0] write_addr;
   wire [     NUM_BANKS*WIDTH-1:0] write_data;
@@ -86,7 +91,17 @@ module lcc_store_forward_proof #(
   reg  [     NUM_TYPES*WIDTH-1:0] push_data;
   reg  [NUM_TYPES*BANK_WIDTH-1:0] search_bank;
   reg  [NUM_TYPES*ADDR_WIDTH-1:0] search_addr;
-  reg  [     NUM_TYPES*WIDTH-1:0] search_stored;
+  reg  [   NUM_TYPES*3*WIDTH-1:0] search_stored;
+
+  // the field as a reader with these bounds sees it
+  function automatic [WIDTH-1:0] bounded(input [WIDTH-1:0] field, input [WIDTH-1:0] low,
+                                         input [WIDTH-1:0] high);
+    bounded = field;
+    if (VIEW_KEEP_ZERO == 0 || field != {WIDTH{1'b0}}) begin
+      if (bounded < low) bounded = low;
+      if (bounded > high) bounded = high;
+    end
+  endfunction
 
   function automatic [CONN_WIDTH-1:0] conn(input [BANK_WIDTH-1:0] bank,
                                            input [ADDR_WIDTH-1:0] addr);
@@ -104,7 +119,11 @@ module lcc_store_forward_proof #(
       push_data[kind*WIDTH+:WIDTH] = op_data_reg[kind][push_slot(kind)];
       search_bank[kind*BANK_WIDTH+:BANK_WIDTH] = op_bank_reg[kind][read_slot(kind)];
       search_addr[kind*ADDR_WIDTH+:ADDR_WIDTH] = op_addr_reg[kind][read_slot(kind)];
-      search_stored[kind*WIDTH+:WIDTH] = op_stored_reg[kind][read_slot(kind)];
+      search_stored[kind*3*WIDTH+:3*WIDTH] = {
+        op_high_reg[kind][read_slot(kind)],
+        op_low_reg[kind][read_slot(kind)],
+        op_stored_reg[kind][read_slot(kind)]
+      };
     end
   end
 
@@ -117,7 +136,9 @@ module lcc_store_forward_proof #(
       .NUM_PUSH(NUM_TYPES),
       .NUM_SEARCH(NUM_TYPES),
       .PUSH_STAGES(PUSH_STAGES),
-      .SEARCH_STAGES(READ_STAGES)
+      .SEARCH_STAGES(READ_STAGES),
+      .VIEW_WIDTH(WIDTH),
+      .VIEW_KEEP_ZERO(VIEW_KEEP_ZERO)
   ) u_forward (
       .clk(clk),
       .rst(rst),
@@ -140,6 +161,8 @@ module lcc_store_forward_proof #(
   reg [BANK_WIDTH-1:0] issue_bank_of[0:NUM_TYPES-1];
   reg [ADDR_WIDTH-1:0] issue_addr_of[0:NUM_TYPES-1];
   reg [     WIDTH-1:0] issue_data_of[0:NUM_TYPES-1];
+  reg [     WIDTH-1:0] issue_low_of [0:NUM_TYPES-1];
+  reg [     WIDTH-1:0] issue_high_of[0:NUM_TYPES-1];
 
   always @* begin : l_issue
     integer kind;
@@ -149,6 +172,8 @@ module lcc_store_forward_proof #(
       issue_bank_of[kind] = issue_bank[kind*BANK_WIDTH+:BANK_WIDTH];
       issue_addr_of[kind] = issue_addr[kind*ADDR_WIDTH+:ADDR_WIDTH];
       issue_data_of[kind] = issue_data[kind*WIDTH+:WIDTH];
+      issue_low_of[kind]  = issue_low[kind*WIDTH+:WIDTH];
+      issue_high_of[kind] = issue_high[kind*WIDTH+:WIDTH];
     end
   end
 
@@ -184,9 +209,15 @@ module lcc_store_forward_proof #(
   // the claim
   always @* begin : l_claim
     integer kind;
+    integer slot;
+    reg [WIDTH-1:0] expect_view;
     for (kind = 0; kind < NUM_TYPES; kind = kind + 1) begin
-      if (started_reg && !rst && read_stage(kind) != 0 && op_valid_reg[kind][read_slot(kind)]) begin
-        assert (search_data[kind*WIDTH+:WIDTH] == op_expect_reg[kind][read_slot(kind)]);
+      slot = read_slot(kind);
+      expect_view =
+          bounded(op_expect_reg[kind][slot], op_low_reg[kind][slot], op_high_reg[kind][slot]);
+      if (started_reg && !rst && read_stage(kind) != 0 && op_valid_reg[kind][slot]) begin
+        assert (search_data[kind*2*WIDTH+:WIDTH] == op_expect_reg[kind][slot]);
+        assert (search_data[kind*2*WIDTH+WIDTH+:WIDTH] == expect_view);
       end
     end
   end
@@ -204,6 +235,8 @@ module lcc_store_forward_proof #(
       op_data_reg[kind][1]   <= issue_data_of[kind];
       op_expect_reg[kind][1] <= reference_reg[conn(issue_bank_of[kind], issue_addr_of[kind])];
       op_stored_reg[kind][1] <= ram_reg[conn(issue_bank_of[kind], issue_addr_of[kind])];
+      op_low_reg[kind][1]    <= issue_low_of[kind];
+      op_high_reg[kind][1]   <= issue_high_of[kind];
       for (stage = 2; stage < DEPTH; stage = stage + 1) begin
         op_valid_reg[kind][stage]  <= op_valid_reg[kind][stage-1] && !rst;
         op_write_reg[kind][stage]  <= op_write_reg[kind][stage-1];
@@ -212,6 +245,8 @@ module lcc_store_forward_proof #(
         op_data_reg[kind][stage]   <= op_data_reg[kind][stage-1];
         op_expect_reg[kind][stage] <= op_expect_reg[kind][stage-1];
         op_stored_reg[kind][stage] <= op_stored_reg[kind][stage-1];
+        op_low_reg[kind][stage]    <= op_low_reg[kind][stage-1];
+        op_high_reg[kind][stage]   <= op_high_reg[kind][stage-1];
       end
     end
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin

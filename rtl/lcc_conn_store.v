@@ -173,7 +173,6 @@ module lcc_conn_store #(
       .clk              (clk),
       .rst              (rst),
       .init_done        (init_done),
-      .profile_select   (profile_select),
       .s_enq_valid      (s_enq_valid),
       .s_enq_ready      (s_enq_ready),
       .s_enq_conn       (s_enq_conn),
@@ -838,13 +837,13 @@ module lcc_conn_store #(
   wire [ADDR_WIDTH-1:0] cmd_stage_addr;
   wire [IDENT_WIDTH-1:0] cmd_ident_new;
   wire [MIN_WIDTH-1:0] cmd_min_new;
-  wire [63:0] cmd_delay_new;
+  wire [DELAY_WIDTH-1:0] cmd_delay_new;
   wire [DECREASE_WIDTH-1:0] cmd_decrease_new;
-  wire [87:0] cmd_window_new;
+  wire [WINDOW_WIDTH-1:0] cmd_window_new;
   wire [SCHED_WIDTH-1:0] cmd_sched_new;
   wire [HEAD_WIDTH-1:0] cmd_head_new;
   wire [POOL_WIDTH-1:0] cmd_tail_new;
-  wire [63:0] cmd_pace_new;
+  wire [PACE_WIDTH-1:0] cmd_pace_new;
   wire [31:0] cmd_release_new;
   wire [ROW_WIDTH-1:0] cmd_row;
   wire [TIMER_WIDTH-1:0] cmd_timer_new;
@@ -924,9 +923,9 @@ module lcc_conn_store #(
   wire [ADDR_WIDTH-1:0] tmo_addr;
   wire [IDENT_WIDTH-1:0] tmo_ident_new;
   wire [MIN_WIDTH-1:0] tmo_min_new;
-  wire [63:0] tmo_delay_new;
+  wire [DELAY_WIDTH-1:0] tmo_delay_new;
   wire [DECREASE_WIDTH-1:0] tmo_decrease_new;
-  wire [87:0] tmo_window_new;
+  wire [WINDOW_WIDTH-1:0] tmo_window_new;
   wire [SCHED_WIDTH-1:0] tmo_sched_new;
   wire [TIMER_WIDTH-1:0] tmo_timer_new;
   wire tmo_probe_push;
@@ -988,24 +987,36 @@ module lcc_conn_store #(
       .in_flight        (tmo_in_flight)
   );
 
-  // stored values seen by each reader, bounded through the reader's profile
+  // bounds of the values each reader sees, from its own profile
   wire [PW-1:0] enq_profile_5 = profile_of(enq_class_reg[5], enq_select_reg[5]);
   wire [PW-1:0] rel_profile_5 = profile_of(rel_class_reg[5], rel_select_reg[5]);
   wire [PW-1:0] enq_profile_8 = profile_of(enq_class_reg[8], enq_select_reg[8]);
 
-  function automatic [63:0] delay_view;
-    input [DELAY_WIDTH-1:0] delay;
+  function automatic [2*SRTT_WIDTH-1:0] srtt_bounds;
     input [PW-1:0] profile;
+    reg [RTT_WIDTH-1:0] floor_value;
     begin
-      delay_view = {clamp_srtt(delay[0+:24], profile), delay};
+      floor_value = profile[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH];
+      if (floor_value == {RTT_WIDTH{1'b0}}) floor_value = {{(RTT_WIDTH - 1) {1'b0}}, 1'b1};
+      srtt_bounds = {{SRTT_WIDTH{1'b1}}, floor_value, {SRTT_FRACTION_BITS{1'b0}}};
     end
   endfunction
 
-  function automatic [87:0] window_view;
-    input [WINDOW_WIDTH-1:0] window;
+  function automatic [2*CWND_WIDTH-1:0] cwnd_bounds;
     input [PW-1:0] profile;
     begin
-      window_view = {clamp_cwnd(window[0+:22], profile), window};
+      cwnd_bounds = {
+        profile[PROFILE_CWND_MAX_LSB+:CWND_WIDTH], profile[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]
+      };
+    end
+  endfunction
+
+  function automatic [2*PACE_WIDTH-1:0] pace_bounds;
+    input [PW-1:0] profile;
+    begin
+      pace_bounds = {
+        profile[PROFILE_PACE_MAX_LSB+:PACE_WIDTH], profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH]
+      };
     end
   endfunction
 
@@ -1021,8 +1032,8 @@ module lcc_conn_store #(
   wire enq_push_2 = enq_valid_reg[2] && enq_accept;
   wire [HEAD_WIDTH-1:0] enq_head_new = enq_pending_now == 0 ? {enq_length_reg[2], enq_node_reg[2]} : enq_head_now;
   wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
-  wire [87:0] rel_window_new = {
-    window_value[2*88+44+:44],
+  wire [WINDOW_WIDTH-1:0] rel_window_new = {
+    window_value[2*88+44+:22],
     rel_stale_reg[8] ? window_value[2*88+22+:22] : rel_inflight_out,
     window_value[2*88+:22]
   };
@@ -1045,14 +1056,14 @@ module lcc_conn_store #(
 
   wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
   wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
-  wire [NUM_BANKS*64-1:0] delay_write;
+  wire [NUM_BANKS*DELAY_WIDTH-1:0] delay_write;
   wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
-  wire [NUM_BANKS*88-1:0] window_write;
+  wire [NUM_BANKS*WINDOW_WIDTH-1:0] window_write;
   wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
   wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
   wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
   wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
-  wire [NUM_BANKS*64-1:0] pace_write;
+  wire [NUM_BANKS*PACE_WIDTH-1:0] pace_write;
   wire [NUM_BANKS*32-1:0] release_write;
   wire [4*7-1:0] aux_write_valid;
   wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
@@ -1128,13 +1139,15 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(64),
+      .WIDTH(DELAY_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(5 + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
-      .SEARCH_STAGES(STAGES_5552[23:0])
+      .SEARCH_STAGES(STAGES_5552[23:0]),
+      .VIEW_WIDTH(SRTT_WIDTH),
+      .VIEW_KEEP_ZERO(1)
   ) u_delay (
       .clk(clk),
       .rst(rst),
@@ -1150,18 +1163,20 @@ module lcc_conn_store #(
       .push_data({
         tmo_delay_new,
         cmd_delay_new,
-        delay_value[2*64+:64],
-        delay_value[64+:64],
-        fb_srtt_eff_new,
+        delay_value[2*64+:DELAY_WIDTH],
+        delay_value[64+:DELAY_WIDTH],
         fb_fraction_out,
         fb_srtt_raw_new
       }),
       .search_bank({rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
       .search_addr({rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
       .search_stored({
-        delay_view(rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], rel_profile_5),
-        delay_view(enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], enq_profile_5),
-        delay_view(fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], fb_profile_5)
+        srtt_bounds(rel_profile_5),
+        rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
+        srtt_bounds(enq_profile_5),
+        enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
+        srtt_bounds(fb_profile_5),
+        fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH]
       }),
       .search_data(delay_value),
       .write_valid(aux_write_valid[4+:4]),
@@ -1212,13 +1227,14 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(88),
+      .WIDTH(WINDOW_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(8 + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0])
+      .SEARCH_STAGES(STAGES_8882[23:0]),
+      .VIEW_WIDTH(CWND_WIDTH)
   ) u_window (
       .clk(clk),
       .rst(rst),
@@ -1235,8 +1251,7 @@ module lcc_conn_store #(
         tmo_window_new,
         cmd_window_new,
         rel_window_new,
-        window_value[88+:88],
-        fb_cwnd_out,
+        window_value[88+:WINDOW_WIDTH],
         fb_ai_out,
         fb_bucket_new_out,
         fb_cwnd_out
@@ -1244,9 +1259,12 @@ module lcc_conn_store #(
       .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
       .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
       .search_stored({
-        window_view(rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], rel_profile_8),
-        window_view(enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], enq_profile_8),
-        window_view(fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], fb_profile_8)
+        cwnd_bounds(rel_profile_8),
+        rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
+        cwnd_bounds(enq_profile_8),
+        enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
+        cwnd_bounds(fb_profile_8),
+        fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH]
       }),
       .search_data(window_value),
       .write_valid(aux_write_valid[12+:4]),
@@ -1467,25 +1485,24 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(64),
+      .WIDTH(PACE_WIDTH),
       .WRITE_STAGE(PACING_WRITE_STAGE),
       .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE),
       .NUM_PUSH(3),
       .NUM_SEARCH(1),
       .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}),
-      .SEARCH_STAGES(8'd3)
+      .SEARCH_STAGES(8'd3),
+      .VIEW_WIDTH(PACE_WIDTH)
   ) u_pace_value (
       .clk(clk),
       .rst(rst),
       .push_valid({cmd_write_pacing, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
       .push_bank({cmd_stage_bank, rel_bank_reg[3], fb_bank_reg[FB_PACE_STAGE]}),
       .push_addr({cmd_stage_addr, rel_addr_reg[3], fb_addr_reg[FB_PACE_STAGE]}),
-      .push_data({cmd_pace_new, pace_value, fb_pace, fb_pace}),
+      .push_data({cmd_pace_new, pace_value[0+:PACE_WIDTH], fb_pace}),
       .search_bank(rel_bank_reg[3]),
       .search_addr(rel_addr_reg[3]),
-      .search_stored({
-        clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]
-      }),
+      .search_stored({pace_bounds(rel_profile_3), rel_raw_pacing_reg[3][0+:PACE_WIDTH]}),
       .search_data(pace_value),
       .write_valid(pacing_wr_valid),
       .write_addr(pacing_wr_addr),
@@ -1552,9 +1569,9 @@ module lcc_conn_store #(
         timer_fixed_write[g*TIMER_FIXED_WIDTH+:TIMER_FIXED_WIDTH],
         timer_live_write[g*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         sched_write[g*SCHED_WIDTH+:SCHED_WIDTH],
-        window_write[g*88+:WINDOW_WIDTH],
+        window_write[g*WINDOW_WIDTH+:WINDOW_WIDTH],
         decrease_write[g*DECREASE_WIDTH+:DECREASE_WIDTH],
-        delay_write[g*64+:DELAY_WIDTH],
+        delay_write[g*DELAY_WIDTH+:DELAY_WIDTH],
         min_write[g*MIN_WIDTH+:MIN_WIDTH],
         ident_write[g*IDENT_WIDTH+:IDENT_WIDTH]
       };
@@ -1564,7 +1581,7 @@ module lcc_conn_store #(
         head_write[g*HEAD_WIDTH+:HEAD_WIDTH]
       };
       assign pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH] = {
-        release_write[g*32+:32], pace_write[g*64+:32]
+        release_write[g*32+:32], pace_write[g*PACE_WIDTH+:PACE_WIDTH]
       };
     end
   endgenerate

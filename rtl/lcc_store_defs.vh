@@ -31,7 +31,6 @@ localparam PATH_WRITE_STAGE = 5;
 localparam TIMEOUT_ROW_STAGE = 3;
 localparam TIMEOUT_STAGE = 6;
 localparam LAST_STAGE = SCHED_STAGE + PACING_WRITE_STAGE;
-localparam HISTORY_DEPTH = LAST_STAGE;
 
 localparam TYPE_FB = 2'd0;
 localparam TYPE_ENQ = 2'd1;

@@ -1,31 +1,40 @@
 module lcc_store_forward #(
-    parameter NUM_BANKS     = 4,
-    parameter ADDR_WIDTH    = 4,
-    parameter WIDTH         = 8,
-    parameter WRITE_STAGE   = 10,
-    parameter LAST_STAGE    = 19,
-    parameter NUM_PUSH      = 4,
-    parameter NUM_SEARCH    = 3,
-    parameter PUSH_STAGES   = 32'h02020202,
-    parameter SEARCH_STAGES = 24'h020202
+    parameter NUM_BANKS      = 4,
+    parameter ADDR_WIDTH     = 4,
+    parameter WIDTH          = 8,
+    parameter WRITE_STAGE    = 10,
+    parameter LAST_STAGE     = 19,
+    parameter NUM_PUSH       = 4,
+    parameter NUM_SEARCH     = 3,
+    parameter PUSH_STAGES    = 32'h02020202,
+    parameter SEARCH_STAGES  = 24'h020202,
+    // A group with VIEW_WIDTH above 0 also gives each reader the field at
+    // VIEW_LSB bounded by the reader's own low and high bound, which the
+    // reader passes above its stored value. With VIEW_KEEP_ZERO a zero field
+    // stays zero.
+    parameter VIEW_LSB       = 0,
+    parameter VIEW_WIDTH     = 0,
+    parameter VIEW_KEEP_ZERO = 0
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst,
-    input  wire [                    NUM_PUSH-1:0] push_valid,
-    input  wire [  NUM_PUSH*$clog2(NUM_BANKS)-1:0] push_bank,
-    input  wire [         NUM_PUSH*ADDR_WIDTH-1:0] push_addr,
-    input  wire [              NUM_PUSH*WIDTH-1:0] push_data,
-    input  wire [NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
-    input  wire [       NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
-    input  wire [            NUM_SEARCH*WIDTH-1:0] search_stored,
-    output reg  [            NUM_SEARCH*WIDTH-1:0] search_data,
-    output wire [                   NUM_BANKS-1:0] write_valid,
-    output wire [        NUM_BANKS*ADDR_WIDTH-1:0] write_addr,
-    output wire [             NUM_BANKS*WIDTH-1:0] write_data
+    input  wire                                       clk,
+    input  wire                                       rst,
+    input  wire [                       NUM_PUSH-1:0] push_valid,
+    input  wire [     NUM_PUSH*$clog2(NUM_BANKS)-1:0] push_bank,
+    input  wire [            NUM_PUSH*ADDR_WIDTH-1:0] push_addr,
+    input  wire [                 NUM_PUSH*WIDTH-1:0] push_data,
+    input  wire [   NUM_SEARCH*$clog2(NUM_BANKS)-1:0] search_bank,
+    input  wire [          NUM_SEARCH*ADDR_WIDTH-1:0] search_addr,
+    input  wire [NUM_SEARCH*(WIDTH+2*VIEW_WIDTH)-1:0] search_stored,
+    output wire [  NUM_SEARCH*(WIDTH+VIEW_WIDTH)-1:0] search_data,
+    output wire [                      NUM_BANKS-1:0] write_valid,
+    output wire [           NUM_BANKS*ADDR_WIDTH-1:0] write_addr,
+    output wire [                NUM_BANKS*WIDTH-1:0] write_data
 );
 
   localparam BANK_WIDTH = $clog2(NUM_BANKS);
   localparam STAGE_WIDTH = 8;
+  localparam STORED_WIDTH = WIDTH + 2 * VIEW_WIDTH;
+  localparam DATA_WIDTH = WIDTH + VIEW_WIDTH;
 
   // slot (bank, stage) holds the final value of the op of that bank at that stage
   reg                  slot_valid_reg[0:NUM_BANKS-1][0:LAST_STAGE];
@@ -63,24 +72,76 @@ module lcc_store_forward #(
   end
 
   // youngest older value for each reader
+  reg hit[0:NUM_SEARCH-1][1:LAST_STAGE];
+  reg [WIDTH-1:0] value[0:NUM_SEARCH-1];
+
   always @* begin : l_search
-    integer reader;
+    integer index;
     integer stage;
     reg [STAGE_WIDTH-1:0] first;
     reg [BANK_WIDTH-1:0] bank;
-    search_data = search_stored;
-    for (reader = 0; reader < NUM_SEARCH; reader = reader + 1) begin
-      first = SEARCH_STAGES[reader*STAGE_WIDTH+:STAGE_WIDTH];
-      bank  = search_bank[reader*BANK_WIDTH+:BANK_WIDTH];
+    for (index = 0; index < NUM_SEARCH; index = index + 1) begin
+      first = SEARCH_STAGES[index*STAGE_WIDTH+:STAGE_WIDTH];
+      bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
+      value[index] = search_stored[index*STORED_WIDTH+:WIDTH];
       for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
-        if (stage[STAGE_WIDTH-1:0] > first && stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
+        hit[index][stage] = stage[STAGE_WIDTH-1:0] > first &&
+            stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
             slot_valid_reg[bank][stage] &&
-            slot_addr_reg[bank][stage] == search_addr[reader*ADDR_WIDTH+:ADDR_WIDTH]) begin
-          search_data[reader*WIDTH+:WIDTH] = slot_data_reg[bank][stage];
-        end
+            slot_addr_reg[bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
+        if (hit[index][stage]) value[index] = slot_data_reg[bank][stage];
       end
     end
   end
+
+  genvar reader;
+  generate
+    if (VIEW_WIDTH > 0) begin : g_view
+      function automatic [VIEW_WIDTH-1:0] bounded;
+        input [VIEW_WIDTH-1:0] field;
+        input [VIEW_WIDTH-1:0] low;
+        input [VIEW_WIDTH-1:0] high;
+        begin
+          bounded = field;
+          if (VIEW_KEEP_ZERO == 0 || field != {VIEW_WIDTH{1'b0}}) begin
+            if (bounded < low) bounded = low;
+            if (bounded > high) bounded = high;
+          end
+        end
+      endfunction
+
+      // Every candidate is bounded before the pick, so that the bound adds
+      // no step after the forwarding multiplexer.
+      reg [VIEW_WIDTH-1:0] view[0:NUM_SEARCH-1];
+
+      always @* begin : l_view
+        integer index;
+        integer stage;
+        reg [BANK_WIDTH-1:0] bank;
+        reg [VIEW_WIDTH-1:0] low;
+        reg [VIEW_WIDTH-1:0] high;
+        for (index = 0; index < NUM_SEARCH; index = index + 1) begin
+          bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
+          low = search_stored[index*STORED_WIDTH+WIDTH+:VIEW_WIDTH];
+          high = search_stored[index*STORED_WIDTH+WIDTH+VIEW_WIDTH+:VIEW_WIDTH];
+          view[index] = bounded(search_stored[index*STORED_WIDTH+VIEW_LSB+:VIEW_WIDTH], low, high);
+          for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
+            if (hit[index][stage]) begin
+              view[index] = bounded(slot_data_reg[bank][stage][VIEW_LSB+:VIEW_WIDTH], low, high);
+            end
+          end
+        end
+      end
+
+      for (reader = 0; reader < NUM_SEARCH; reader = reader + 1) begin : g_reader
+        assign search_data[reader*DATA_WIDTH+:DATA_WIDTH] = {view[reader], value[reader]};
+      end
+    end else begin : g_plain
+      for (reader = 0; reader < NUM_SEARCH; reader = reader + 1) begin : g_reader
+        assign search_data[reader*DATA_WIDTH+:DATA_WIDTH] = value[reader];
+      end
+    end
+  endgenerate
 
   // array write port
   genvar write_bank;

@@ -7,7 +7,6 @@ module lcc_store_issue #(
     clk,
     rst,
     init_done,
-    profile_select,
     s_enq_valid,
     s_enq_ready,
     s_enq_conn,
@@ -56,7 +55,6 @@ module lcc_store_issue #(
   input wire clk;
   input wire rst;
   input wire init_done;
-  input wire [NUM_CLASSES-1:0] profile_select;
   input wire s_enq_valid;
   output wire s_enq_ready;
   input wire [CONN_FIELD_WIDTH-1:0] s_enq_conn;
@@ -106,6 +104,8 @@ module lcc_store_issue #(
   // A timeout operation writes the record at stage 6, so younger ops of its
   // connection wait until it is past stage 4 and read its values.
   localparam HOLD_BEHIND_MAINT = TIMEOUT_STAGE - DATA_STAGE;
+  // the longest hold
+  localparam HISTORY_DEPTH = HOLD_CMD;
 
   localparam CLIENT_DEPTH = 8;
   localparam CLIENT_INDEX_WIDTH = $clog2(CLIENT_DEPTH);
@@ -122,7 +122,6 @@ module lcc_store_issue #(
   reg                  history_valid_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
   reg [           1:0] history_type_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
   reg [ADDR_WIDTH-1:0] history_addr_reg   [0:NUM_BANKS-1][1:HISTORY_DEPTH];
-  reg [           7:0] history_select_reg [0:NUM_BANKS-1][1:HISTORY_DEPTH];
   reg                  history_timeout_reg[0:NUM_BANKS-1][1:HISTORY_DEPTH];
 
   function automatic hold_needed;
@@ -143,7 +142,6 @@ module lcc_store_issue #(
         else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
           limit = HOLD_REL_BEHIND_FB;
         else if (history_timeout_reg[op_bank][age]) limit = HOLD_BEHIND_MAINT;
-        if (history_select_reg[op_bank][age] != profile_select) limit = HISTORY_DEPTH;
         if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
         end
@@ -562,7 +560,7 @@ module lcc_store_issue #(
       fb_count_reg <= fb_next;
       // A record that lost its bank for a cycle stops s_fb, so that the wait
       // stays ahead of the s_axis_fb handshake. Only records held behind a
-      // profile change, a command or insert credit let another one in.
+      // command, a timeout operation or insert credit let another one in.
       fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH && !fb_kept_ok;
       if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
       if ((enq_issue || rel_issue) && (|(enq_can & ~(1 << enq_issue_bank))) && (|rel_can)) begin
@@ -596,11 +594,9 @@ module lcc_store_issue #(
         history_valid_reg[b][s] <= history_valid_reg[b][s-1];
         history_type_reg[b][s] <= history_type_reg[b][s-1];
         history_addr_reg[b][s] <= history_addr_reg[b][s-1];
-        history_select_reg[b][s] <= history_select_reg[b][s-1];
         history_timeout_reg[b][s] <= history_timeout_reg[b][s-1];
       end
       history_valid_reg[b][1]   <= 1'b0;
-      history_select_reg[b][1]  <= profile_select;
       history_timeout_reg[b][1] <= tmo_issue && tmo_bank == b[BANK_WIDTH-1:0];
       if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
         history_valid_reg[b][1] <= 1'b1;

@@ -96,13 +96,13 @@ module lcc_store_maint #(
   output wire [ADDR_WIDTH-1:0] write_addr;
   output wire [IDENT_WIDTH-1:0] ident_new;
   output wire [MIN_WIDTH-1:0] min_new;
-  output wire [63:0] delay_new;
+  output wire [DELAY_WIDTH-1:0] delay_new;
   output wire [DECREASE_WIDTH-1:0] decrease_new;
-  output wire [87:0] window_new;
+  output wire [WINDOW_WIDTH-1:0] window_new;
   output wire [SCHED_WIDTH-1:0] sched_new;
   output wire [HEAD_WIDTH-1:0] head_new;
   output wire [POOL_WIDTH-1:0] tail_new;
-  output wire [63:0] pace_new;
+  output wire [PACE_WIDTH-1:0] pace_new;
   output wire [31:0] release_new;
   output reg [ROW_WIDTH-1:0] row_new;
   output wire [TIMER_WIDTH-1:0] timer_new;
@@ -181,20 +181,17 @@ module lcc_store_maint #(
   reg [BANK_WIDTH-1:0] scrub_bank_reg[1:2];
   reg [ADDR_WIDTH-1:0] scrub_addr_reg[1:2];
   reg [31:0] scrub_time_reg[1:2];
-  reg [NUM_CLASSES-1:0] scrub_select_reg[1:2];
   reg scrub_raised_reg;
 
   always @(posedge clk) begin
-    scrub_valid_reg[1]  <= scrub_issue;
-    scrub_valid_reg[2]  <= scrub_valid_reg[1];
-    scrub_bank_reg[1]   <= scrub_issue_bank;
-    scrub_bank_reg[2]   <= scrub_bank_reg[1];
-    scrub_addr_reg[1]   <= scrub_issue_addr;
-    scrub_addr_reg[2]   <= scrub_addr_reg[1];
-    scrub_time_reg[1]   <= now_ns;
-    scrub_time_reg[2]   <= scrub_time_reg[1];
-    scrub_select_reg[1] <= profile_select;
-    scrub_select_reg[2] <= scrub_select_reg[1];
+    scrub_valid_reg[1] <= scrub_issue;
+    scrub_valid_reg[2] <= scrub_valid_reg[1];
+    scrub_bank_reg[1]  <= scrub_issue_bank;
+    scrub_bank_reg[2]  <= scrub_bank_reg[1];
+    scrub_addr_reg[1]  <= scrub_issue_addr;
+    scrub_addr_reg[2]  <= scrub_addr_reg[1];
+    scrub_time_reg[1]  <= now_ns;
+    scrub_time_reg[2]  <= scrub_time_reg[1];
     if (rst) begin
       scrub_valid_reg[1] <= 1'b0;
       scrub_valid_reg[2] <= 1'b0;
@@ -248,14 +245,12 @@ module lcc_store_maint #(
   wire cmd_write_record = cmd_at_data && (cmd_open_ok || cmd_close_ok);
   wire cmd_write_all = cmd_at_data && cmd_open_ok;
   wire [MIN_WIDTH-1:0] cmd_min_new = cmd_is_open ? {MIN_WIDTH{1'b0}} : cmd_rec[MIN_LSB+:MIN_WIDTH];
-  wire [63:0] cmd_delay_new = cmd_is_open ? 64'd0 : {clamp_srtt(
-      cmd_rec[DELAY_LSB+:24], cmd_profile
-  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]};
+  wire [DELAY_WIDTH-1:0] cmd_delay_new = cmd_is_open ? {DELAY_WIDTH{1'b0}} :
+      cmd_rec[DELAY_LSB+:DELAY_WIDTH];
   wire [DECREASE_WIDTH-1:0] cmd_decrease_new = cmd_is_open ? cmd_last_decrease :
       cmd_rec[DECREASE_LSB+:DECREASE_WIDTH];
-  wire [87:0] cmd_window_new = cmd_is_open ? {cmd_cwnd_init, 44'd0, cmd_cwnd_init} : {clamp_cwnd(
-      cmd_rec[WINDOW_LSB+:22], cmd_profile
-  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]};
+  wire [WINDOW_WIDTH-1:0] cmd_window_new = cmd_is_open ? {44'd0, cmd_cwnd_init} :
+      cmd_rec[WINDOW_LSB+:WINDOW_WIDTH];
 
   // Stored times as a SCRUB leaves them. A READ returns them the same way,
   // at its own time, without writing them.
@@ -275,7 +270,6 @@ module lcc_store_maint #(
   wire window_stale = cmd_active && stored_min_rtt != {RTT_WIDTH{1'b0}} &&
       window_age[MIN_START_WIDTH-1];
   wire scrub_write = scrub_at_data && (release_stale || decrease_stale || window_stale);
-  wire [PW-1:0] scrub_profile = profile_of(cmd_rec[9+:3], scrub_select_reg[2]);
 
   wire [31:0] scrub_release = release_stale ? scrub_time - RELEASE_SCRUB_AGE : stored_release;
   wire [DECREASE_WIDTH-1:0] scrub_decrease = decrease_stale ?
@@ -300,19 +294,13 @@ module lcc_store_maint #(
   assign write_addr = cmd_stage_addr;
   assign ident_new = scrub_at_data ? cmd_rec[IDENT_LSB+:IDENT_WIDTH] : cmd_ident_new;
   assign min_new = scrub_at_data ? scrub_min : cmd_min_new;
-  assign delay_new = scrub_at_data ? {clamp_srtt(
-      cmd_rec[DELAY_LSB+:24], scrub_profile
-  ), cmd_rec[DELAY_LSB+:DELAY_WIDTH]} : cmd_delay_new;
+  assign delay_new = scrub_at_data ? cmd_rec[DELAY_LSB+:DELAY_WIDTH] : cmd_delay_new;
   assign decrease_new = scrub_at_data ? scrub_decrease : cmd_decrease_new;
-  assign window_new = scrub_at_data ? {clamp_cwnd(
-      cmd_rec[WINDOW_LSB+:22], scrub_profile
-  ), cmd_rec[WINDOW_LSB+:WINDOW_WIDTH]} : cmd_window_new;
+  assign window_new = scrub_at_data ? cmd_rec[WINDOW_LSB+:WINDOW_WIDTH] : cmd_window_new;
   assign sched_new = scrub_at_data ? cmd_rec[SCHED_LSB+:SCHED_WIDTH] : {cmd_linked, STATE_IDLE};
   assign head_new = cmd_rd_queue[0+:HEAD_WIDTH];
   assign tail_new = cmd_rd_queue[HEAD_WIDTH+:POOL_WIDTH];
-  assign pace_new = scrub_at_data ? {clamp_pace(
-      stored_pace, scrub_profile
-  ), stored_pace} : {cmd_pace_min, cmd_pace_min};
+  assign pace_new = scrub_at_data ? stored_pace : cmd_pace_min;
   assign release_new = scrub_at_data ? scrub_release : cmd_time_reg;
 
   // An open starts the timer fields afresh and puts the timer node of the

@@ -80,9 +80,9 @@ module lcc_store_timeout #(
   output wire [ADDR_WIDTH-1:0] record_addr;
   output wire [IDENT_WIDTH-1:0] ident_new;
   output wire [MIN_WIDTH-1:0] min_new;
-  output wire [63:0] delay_new;
+  output wire [DELAY_WIDTH-1:0] delay_new;
   output wire [DECREASE_WIDTH-1:0] decrease_new;
-  output wire [87:0] window_new;
+  output wire [WINDOW_WIDTH-1:0] window_new;
   output wire [SCHED_WIDTH-1:0] sched_new;
   output wire [TIMER_WIDTH-1:0] timer_new;
   output wire probe_push;
@@ -196,7 +196,6 @@ module lcc_store_timeout #(
   wire op_valid;
   wire [CONN_BITS-1:0] op_conn_out;
   wire [CWND_WIDTH-1:0] op_cwnd;
-  wire [CWND_WIDTH-1:0] op_cwnd_bounded;
   wire [CWND_WIDTH-1:0] op_inflight;
   wire [CWND_WIDTH-1:0] op_ai_count;
   wire [STATE_WIDTH-1:0] op_state;
@@ -239,7 +238,6 @@ module lcc_store_timeout #(
       .m_valid           (op_valid),
       .m_conn            (op_conn_out),
       .m_cwnd            (op_cwnd),
-      .m_cwnd_bounded    (op_cwnd_bounded),
       .m_inflight        (op_inflight),
       .m_ai_count        (op_ai_count),
       .m_state           (op_state),
@@ -259,7 +257,7 @@ module lcc_store_timeout #(
   // the record groups a timeout operation passes through
   reg [IDENT_WIDTH-1:0] ident_reg[1:TIMEOUT_LATENCY];
   reg [MIN_WIDTH-1:0] min_reg[1:TIMEOUT_LATENCY];
-  reg [63:0] delay_reg[1:TIMEOUT_LATENCY];
+  reg [DELAY_WIDTH-1:0] delay_reg[1:TIMEOUT_LATENCY];
   reg [DECREASE_WIDTH-1:0] decrease_reg[1:TIMEOUT_LATENCY];
   reg [1:0] linked_reg[1:TIMEOUT_LATENCY];
   reg [CLASS_WIDTH-1:0] class_reg[1:TIMEOUT_LATENCY];
@@ -272,9 +270,7 @@ module lcc_store_timeout #(
     integer stage;
     ident_reg[1] <= record[IDENT_LSB+:IDENT_WIDTH];
     min_reg[1] <= record[MIN_LSB+:MIN_WIDTH];
-    delay_reg[1] <= {
-      clamp_srtt(record[DELAY_LSB+:SRTT_WIDTH], class_profile), record[DELAY_LSB+:DELAY_WIDTH]
-    };
+    delay_reg[1] <= record[DELAY_LSB+:DELAY_WIDTH];
     decrease_reg[1] <= record[DECREASE_LSB+:DECREASE_WIDTH];
     linked_reg[1] <= record[SCHED_LSB+STATE_WIDTH+:2];
     class_reg[1] <= record[IDENT_LSB+9+:CLASS_WIDTH];
@@ -323,7 +319,7 @@ module lcc_store_timeout #(
   assign min_new = min_reg[TIMEOUT_LATENCY];
   assign delay_new = delay_reg[TIMEOUT_LATENCY];
   assign decrease_new = decrease_reg[TIMEOUT_LATENCY];
-  assign window_new = {op_cwnd_bounded, op_ai_count, op_inflight, op_cwnd};
+  assign window_new = {op_ai_count, op_inflight, op_cwnd};
   assign sched_new = {linked_reg[TIMEOUT_LATENCY] | ({1'b0, op_schedule} << incarnation), op_state};
   assign timer_new = op_timer;
 

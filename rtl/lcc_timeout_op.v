@@ -25,7 +25,6 @@ module lcc_timeout_op #(
     m_valid,
     m_conn,
     m_cwnd,
-    m_cwnd_bounded,
     m_inflight,
     m_ai_count,
     m_state,
@@ -80,7 +79,6 @@ module lcc_timeout_op #(
   output wire m_valid;
   output wire [$clog2(NUM_CONN)-1:0] m_conn;
   output wire [CWND_WIDTH-1:0] m_cwnd;
-  output wire [CWND_WIDTH-1:0] m_cwnd_bounded;
   output wire [CWND_WIDTH-1:0] m_inflight;
   output wire [CWND_WIDTH-1:0] m_ai_count;
   output wire [STATE_WIDTH-1:0] m_state;
@@ -357,7 +355,6 @@ module lcc_timeout_op #(
   reg b_node_incarnation_reg;
   reg [TIME32_WIDTH-1:0] b_time_reg;
   reg [CWND_WIDTH-1:0] b_cwnd_reg;
-  reg [CWND_WIDTH-1:0] b_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] b_inflight_reg;
   reg [CWND_WIDTH-1:0] b_ai_count_reg;
   reg [STATE_WIDTH-1:0] b_state_reg;
@@ -388,7 +385,6 @@ module lcc_timeout_op #(
     b_node_incarnation_reg <= a_node_incarnation_reg;
     b_time_reg <= a_time_reg;
     b_cwnd_reg <= a_cwnd_reg;
-    b_cwnd_bounded_reg <= a_cwnd_bounded_reg;
     b_inflight_reg <= a_inflight_reg;
     b_ai_count_reg <= a_ai_count_reg;
     b_state_reg <= a_state_reg;
@@ -436,7 +432,6 @@ module lcc_timeout_op #(
   reg c_node_incarnation_reg;
   reg [TIMER_TICK_WIDTH-1:0] c_tick_reg;
   reg [CWND_WIDTH-1:0] c_cwnd_reg;
-  reg [CWND_WIDTH-1:0] c_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] c_inflight_reg;
   reg [CWND_WIDTH-1:0] c_ai_count_reg;
   reg [STATE_WIDTH-1:0] c_state_reg;
@@ -460,7 +455,6 @@ module lcc_timeout_op #(
     c_node_incarnation_reg <= b_node_incarnation_reg;
     c_tick_reg <= b_time_reg[TIMER_TICK_SHIFT+:TIMER_TICK_WIDTH];
     c_cwnd_reg <= b_cwnd_reg;
-    c_cwnd_bounded_reg <= b_cwnd_bounded_reg;
     c_inflight_reg <= b_inflight_reg;
     c_ai_count_reg <= b_ai_count_reg;
     c_state_reg <= b_schedule_reg ? STATE_SCHEDULED : b_state_reg;
@@ -505,7 +499,6 @@ module lcc_timeout_op #(
   reg [CONN_BITS-1:0] d_conn_reg;
   reg d_node_incarnation_reg;
   reg [CWND_WIDTH-1:0] d_cwnd_reg;
-  reg [CWND_WIDTH-1:0] d_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] d_inflight_reg;
   reg [CWND_WIDTH-1:0] d_ai_count_reg;
   reg [STATE_WIDTH-1:0] d_state_reg;
@@ -528,7 +521,6 @@ module lcc_timeout_op #(
     d_conn_reg             <= c_conn_reg;
     d_node_incarnation_reg <= c_node_incarnation_reg;
     d_cwnd_reg             <= c_cwnd_reg;
-    d_cwnd_bounded_reg     <= c_cwnd_bounded_reg;
     d_inflight_reg         <= c_inflight_reg;
     d_ai_count_reg         <= c_ai_count_reg;
     d_state_reg            <= c_state_reg;
@@ -544,7 +536,6 @@ module lcc_timeout_op #(
   assign m_valid          = d_valid_reg;
   assign m_conn           = d_conn_reg;
   assign m_cwnd           = d_cwnd_reg;
-  assign m_cwnd_bounded   = d_cwnd_bounded_reg;
   assign m_inflight       = d_inflight_reg;
   assign m_ai_count       = d_ai_count_reg;
   assign m_state          = d_state_reg;

@@ -23,7 +23,7 @@ module lcc_conn_store_checker #(
     input wire [                        4:0] window_push_valid,
     input wire [                        9:0] window_push_bank,
     input wire [ 5*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
-    input wire [                      439:0] window_push_data,
+    input wire [                      329:0] window_push_data,
     input wire [                        2:0] window_search_valid,
     input wire [                        5:0] window_search_bank,
     input wire [ 3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
@@ -120,7 +120,7 @@ module lcc_conn_store_checker #(
         if (window_push_valid[port]) begin
           window_shadow[{
             window_push_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_push_bank[2*port+:2]
-          }] <= window_push_data[88*port+:66];
+          }] <= window_push_data[66*port+:66];
         end
       end
     end
