@@ -342,14 +342,24 @@ timer_wheel_full_size   the random test with NUM_CONN 8192
 Known failures
 --------------
 
-In the last run of the top-level tests every test passed except
-top_apply_latency, top_random_classes_seed1, top_random_classes_seed2,
-top_random_trim_off and top_release_beyond_horizon.
+The top-level tests known to fail are top_random_classes_seed1 and
+top_release_beyond_horizon. top_apply_latency, top_random_classes_seed2 and
+top_random_trim_off, which stopped on feedback held behind a profile change,
+pass since the store no longer holds an operation for a profile change.
 
-The first four stop on the store's checker at the first feedback event that
-reaches its window update more than 12 cycles after its handshake, shortly
-after a profile apply (19 cycles in top_apply_latency, 18 and 23 in the two
-seeds of top_random_classes, 16 in top_random_trim_off).
+top_random_classes_seed1 checks a request of connection 129 against the new
+profile of its class, although its handshake came 24 cycles before the
+APPLY write's response and the specification allows the new profile only
+within 16 cycles. With the output ready in 70% of the cycles, the requests
+of that connection before the failure reached stage 2 of the store's ENQ
+pipeline 20 to 29 cycles after their handshake, and the arrival checks use
+the profile selection of the cycle in which the ENQ issues. The store queues
+the request that the old PENDING_LIMIT rejects, the scoreboard reports each
+later reject of that connection as leaving before the expected one, and the
+drain ends with that request unanswered. The same test on the tree before
+the profile hold was removed, with the window latency assertion turned off
+in a copy, fails in the same way at cycle 5,221.
+
 top_release_beyond_horizon steps ``time_ns`` 72 ms at once, and engine time
 follows such a step at 8 ns a cycle, so the environment's watchdog fires
 during the catch-up and the grant leaves while engine time still runs fast.
