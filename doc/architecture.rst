@@ -40,8 +40,11 @@ lcc_scrub_walk       scrub walker, one SCRUB offered every 16 cycles
 lcc_skid             two-entry skid buffer with registered ready and valid
 lcc_admit            request intake checks, pool free map with a two-level
                      find-first, one node a cycle
-lcc_conn_store       top of the connection store, the ENQ, REL and FB
-                     pipelines, forwarding, the pool link array
+lcc_conn_store       top of the connection store, forwarding field groups,
+                     stored values seen by each reader
+lcc_store_feedback   FB pipeline from validation to pace and wheel insert
+lcc_store_release    ENQ and REL pipelines, the pool link array, grant and
+                     reject records
 lcc_store_issue      client queues, issue holds and bank arbitration
 lcc_store_banks      bank arrays and their reset sweep
 lcc_store_maint      CMD and SCRUB pipeline, refusals and the close flush

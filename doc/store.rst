@@ -21,30 +21,63 @@ Structure
 ---------
 
 ``lcc_conn_store`` is the top of the store and has the ports of the whole
-block. It holds the stage registers of the ENQ, REL and FB pipelines, the
-feedback arithmetic units, the pool link array and the twelve field groups of
-``lcc_store_forward``. Four sub-modules hold the rest.
+block. It holds the field groups of ``lcc_store_forward``, the stored values
+that each reader sees at its search stage, bounded through the reader's
+profile, and the array write data. It connects seven sub-modules, which hold
+the rest.
 
-==================  =============  ============================================
-Module              Instance       Contents
-==================  =============  ============================================
-lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
-                                   history and holds, insert credit checks,
-                                   bank arbitration, bank read port
-lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
-                                   and path arrays of the four banks
-lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
-                                   stages 1 and 2, refusals, read result and
-                                   the close flush walker
-lcc_store_insert    u_insert       wheel insert queue, merge of the four
-                                   sources and the insert credit count
-lcc_store_timeout   u_timeout      timer wheel, fired node waiting for issue,
-                                   timeout operation stages 1 to 6
-==================  =============  ============================================
+==================  ===================  ==========================================
+Module              Instance             Contents
+==================  ===================  ==========================================
+lcc_store_issue     u_issue              client queues of ENQ, REL and FB, issue
+                                         history and holds, insert credit checks,
+                                         bank arbitration, bank read port
+lcc_store_banks     u_banks              reset sweep and the record, queue, pacing
+                                         and path arrays of the four banks
+lcc_store_feedback  u_feedback_pipeline  FB stage registers, validation, ECN and
+                                         delay estimators, path slot update,
+                                         control law, timer buckets and marks,
+                                         wake step, pace, FB drop counters and
+                                         wheel insert request
+lcc_store_release   u_release_pipeline   ENQ and REL stage registers, queue check,
+                                         release product, path selection, release
+                                         time, pool link array, grant and reject
+                                         records, freed nodes, their counters and
+                                         wheel insert requests
+lcc_store_maint     u_maint              command intake, CMD stages 1 to 3, SCRUB
+                                         stages 1 and 2, refusals, read result and
+                                         the close flush walker
+lcc_store_insert    u_insert             wheel insert queue, merge of the four
+                                         sources and the insert credit count
+lcc_store_timeout   u_timeout            timer wheel, fired node waiting for issue,
+                                         timeout operation stages 1 to 6
+==================  ===================  ==========================================
 
-The localparams of the stage plan and the record layout, and the clamps of
-stored values through a profile, are in ``lcc_store_defs.vh``, which each
-store module includes after ``lcc_defs.vh``.
+The two pipeline modules and the field groups meet at these ports. Stage
+buses are flat, with stage s at index s - 1, or s - 2 for the push
+conditions, whose stage 2 entry is the decision of that stage and not a
+register.
+
+=========================  =========  =============================================
+Port                       Direction  Meaning
+=========================  =========  =============================================
+stage_bank, \*_stage_bank  out        bank of the operation in each stage
+stage_addr, \*_stage_addr  out        entry of the operation in each stage
+stage_event                out        the FB event writes its groups, from stage 2
+\*_stage_valid             out        an ENQ or REL is in the stage
+enq_stage_accept           out        the ENQ passed its queue check
+rel_stage_stale            out        the REL's node is stale
+\*_value, \*_in, \*_now    in         forwarded value of a group at the reader's
+                                      search stage
+\*_new                     out        value the operation writes to a group
+profile_N, \*_profile_N    out        class profile of the reader at stage N, which
+                                      bounds the stored value it sees
+=========================  =========  =============================================
+
+The localparams of the stage plan and the record layout, the clamps of
+stored values through a profile, and the functions shared by the pipelines
+are in ``lcc_store_defs.vh``, which each store module includes after
+``lcc_defs.vh``.
 
 Arrays
 ------

@@ -9,6 +9,8 @@ rtl/lcc_ram_1r1w.v
 rtl/lcc_ram_tile.v
 rtl/lcc_csr.v
 rtl/lcc_conn_store.v
+rtl/lcc_store_feedback.v
+rtl/lcc_store_release.v
 rtl/lcc_store_forward.v
 rtl/lcc_store_insert.v
 rtl/lcc_store_maint.v

@@ -244,120 +244,51 @@ module lcc_conn_store #(
       .path_wr_data   (path_wr_data)
   );
 
-  // profile lookup
-  function automatic [PW-1:0] profile_of;
-    input [2:0] class_index;
-    input [7:0] select;
-    begin
-      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
-          profile_buffer0[class_index*PW+:PW];
+  // stage positions of the FB, ENQ and REL pipelines
+  wire [LAST_STAGE-2:0] fb_stage_event;
+  wire [LAST_STAGE*BANK_WIDTH-1:0] fb_stage_bank;
+  wire [LAST_STAGE*ADDR_WIDTH-1:0] fb_stage_addr;
+  wire [LAST_STAGE-1:0] enq_stage_valid;
+  wire [LAST_STAGE-2:0] enq_stage_accept;
+  wire [LAST_STAGE*BANK_WIDTH-1:0] enq_stage_bank;
+  wire [LAST_STAGE*ADDR_WIDTH-1:0] enq_stage_addr;
+  wire [LAST_STAGE-1:0] rel_stage_valid;
+  wire [LAST_STAGE-2:0] rel_stage_stale;
+  wire [LAST_STAGE*BANK_WIDTH-1:0] rel_stage_bank;
+  wire [LAST_STAGE*ADDR_WIDTH-1:0] rel_stage_addr;
+  wire fb_event[2:LAST_STAGE];
+  wire [BANK_WIDTH-1:0] fb_bank[1:LAST_STAGE];
+  wire [ADDR_WIDTH-1:0] fb_addr[1:LAST_STAGE];
+  wire enq_valid[1:LAST_STAGE];
+  wire enq_accept[2:LAST_STAGE];
+  wire [BANK_WIDTH-1:0] enq_bank[1:LAST_STAGE];
+  wire [ADDR_WIDTH-1:0] enq_addr[1:LAST_STAGE];
+  wire rel_valid[1:LAST_STAGE];
+  wire rel_stale[2:LAST_STAGE];
+  wire [BANK_WIDTH-1:0] rel_bank[1:LAST_STAGE];
+  wire [ADDR_WIDTH-1:0] rel_addr[1:LAST_STAGE];
+
+  genvar stage;
+  generate
+    for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin : g_stage
+      assign fb_bank[stage]   = fb_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
+      assign fb_addr[stage]   = fb_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
+      assign enq_valid[stage] = enq_stage_valid[stage-1];
+      assign enq_bank[stage]  = enq_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
+      assign enq_addr[stage]  = enq_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
+      assign rel_valid[stage] = rel_stage_valid[stage-1];
+      assign rel_bank[stage]  = rel_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
+      assign rel_addr[stage]  = rel_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
     end
-  endfunction
-
-  // wrap-safe later of two 32-bit times
-  function automatic [31:0] later_time;
-    input [31:0] stored;
-    input [31:0] now;
-    begin
-      later_time = $signed(stored - now) < 0 ? now : stored;
+    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin : g_decision
+      assign fb_event[stage]   = fb_stage_event[stage-2];
+      assign enq_accept[stage] = enq_stage_accept[stage-2];
+      assign rel_stale[stage]  = rel_stage_stale[stage-2];
     end
-  endfunction
+  endgenerate
 
-  // pipeline stage registers
-  reg fb_valid_reg[1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0] fb_bank_reg[1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0] fb_addr_reg[1:LAST_STAGE];
-  reg [127:0] fb_record_reg[1:LAST_STAGE];
-  reg [31:0] fb_time_reg[1:LAST_STAGE];
-  reg [7:0] fb_select_reg[1:LAST_STAGE];
-  reg [15:0] fb_sequence_reg[1:LAST_STAGE];
-  reg fb_ok_reg[2:LAST_STAGE];
-  reg fb_sample_valid_reg[2:LAST_STAGE];
-  reg [19:0] fb_sample_reg[2:LAST_STAGE];
-  reg fb_ecn_valid_reg[2:LAST_STAGE];
-  reg [15:0] fb_ecn_sample_reg[2:LAST_STAGE];
-  reg fb_marked_reg[2:LAST_STAGE];
-  reg fb_event_reg[3:LAST_STAGE];
-  reg [2:0] fb_class_reg[3:LAST_STAGE];
-  reg fb_incarnation_reg[3:LAST_STAGE];
-  reg [RECORD_WIDTH-1:0] fb_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0] fb_raw_queue_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] fb_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0] fb_raw_path_reg[3:LAST_STAGE];
-  reg [19:0] fb_min_reg[4:LAST_STAGE];
-  reg fb_pass_reg[4:LAST_STAGE];
-  reg fb_srtt_valid_reg[5:LAST_STAGE];
-  reg [15:0] fb_excess_reg[6:LAST_STAGE];
-  reg fb_below_reg[6:LAST_STAGE];
-  reg [23:0] fb_srtt_pre_reg[6:LAST_STAGE];
-  reg [15:0] fb_ecn_pre_reg[6:LAST_STAGE];
-  reg [23:0] fb_srtt_new_reg[6:LAST_STAGE];
-  reg [15:0] fb_term_delay_reg[7:LAST_STAGE];
-  reg [7:0] fb_term_ecn_reg[7:LAST_STAGE];
-  reg fb_decrease_reg[8:LAST_STAGE];
-  reg fb_increase_reg[8:LAST_STAGE];
-  reg [8:0] fb_factor_reg[8:LAST_STAGE];
-  reg [21:0] fb_cwnd_new_reg[9:LAST_STAGE];
-  reg [21:0] fb_inflight_new_reg[9:LAST_STAGE];
-  reg fb_insert_reg[10:LAST_STAGE];
-  reg [31:0] fb_next_release_reg[10:LAST_STAGE];
-
-  reg enq_valid_reg[1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0] enq_bank_reg[1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0] enq_addr_reg[1:LAST_STAGE];
-  reg [LENGTH_WIDTH-1:0] enq_length_reg[1:LAST_STAGE];
-  reg [2:0] enq_class_reg[1:LAST_STAGE];
-  reg [POOL_WIDTH-1:0] enq_node_reg[1:LAST_STAGE];
-  reg [31:0] enq_time_reg[1:LAST_STAGE];
-  reg [7:0] enq_select_reg[1:LAST_STAGE];
-  reg enq_accept_reg[3:LAST_STAGE];
-  reg [7:0] enq_reason_reg[3:LAST_STAGE];
-  reg enq_incarnation_reg[3:LAST_STAGE];
-  reg enq_was_empty_reg[3:LAST_STAGE];
-  reg [RECORD_WIDTH-1:0] enq_raw_record_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] enq_raw_pacing_reg[3:LAST_STAGE];
-  reg [21:0] enq_cwnd_eff_reg[9:LAST_STAGE];
-  reg [21:0] enq_inflight_reg[9:LAST_STAGE];
-  reg enq_insert_reg[10:LAST_STAGE];
-  reg [31:0] enq_next_release_reg[10:LAST_STAGE];
-
-  reg rel_valid_reg[1:LAST_STAGE];
-  reg [BANK_WIDTH-1:0] rel_bank_reg[1:LAST_STAGE];
-  reg [ADDR_WIDTH-1:0] rel_addr_reg[1:LAST_STAGE];
-  reg rel_node_incarnation_reg[1:LAST_STAGE];
-  reg [31:0] rel_time_reg[1:LAST_STAGE];
-  reg [7:0] rel_select_reg[1:LAST_STAGE];
-  reg rel_stale_reg[3:LAST_STAGE];
-  reg [2:0] rel_class_reg[3:LAST_STAGE];
-  reg [HEAD_WIDTH-1:0] rel_head_reg[3:LAST_STAGE];
-  reg [RECORD_WIDTH-1:0] rel_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0] rel_raw_queue_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] rel_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0] rel_raw_path_reg[3:LAST_STAGE];
-  reg [LINK_WIDTH-1:0] rel_link_reg[5:LAST_STAGE];
-  reg [29:0] rel_product_reg[6:LAST_STAGE];
-  reg [15:0] rel_entropy_reg[8:LAST_STAGE];
-  reg rel_grant_reg[9:LAST_STAGE];
-  reg rel_reject_reg[9:LAST_STAGE];
-  reg rel_pop_reg[9:LAST_STAGE];
-  reg rel_insert_reg[9:LAST_STAGE];
-  reg [1:0] rel_state_reg[9:LAST_STAGE];
-  reg [31:0] rel_release_reg[10:LAST_STAGE];
-  reg [31:0] rel_next_release_reg[10:LAST_STAGE];
-
-
-  // bank read data by pipeline
-  wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] fb_rd_queue = queue_rd_data[fb_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] fb_rd_pacing = pacing_rd_data[fb_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [ROW_WIDTH-1:0] fb_rd_path = path_rd_data[fb_bank_reg[2]*ROW_WIDTH+:ROW_WIDTH];
-  wire [RECORD_WIDTH-1:0] enq_rd_record = record_rd_data[enq_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] enq_rd_queue = queue_rd_data[enq_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] enq_rd_pacing = pacing_rd_data[enq_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [RECORD_WIDTH-1:0] rel_rd_record = record_rd_data[rel_bank_reg[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] rel_rd_queue = queue_rd_data[rel_bank_reg[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] rel_rd_pacing = pacing_rd_data[rel_bank_reg[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [ROW_WIDTH-1:0] rel_rd_path = path_rd_data[rel_bank_reg[2]*ROW_WIDTH+:ROW_WIDTH];
+  wire enq_push_2 = enq_valid[2] && enq_accept[2];
+  wire rel_live_8 = rel_valid[8] && !rel_stale[8];
 
   // forwarding groups
   localparam [31:0] STAGES_2222 = {8'd2, 8'd2, 8'd2, 8'd2};
@@ -379,454 +310,200 @@ module lcc_conn_store #(
   wire [63:0] pace_value;
   wire [3*32-1:0] release_value;
   wire [2*ROW_WIDTH-1:0] path_value;
-
-  // FB stage 1: stateless validation and ECN sample
-  wire fb_drop_range;
-  wire fb_drop_type;
-  wire fb_drop_trim;
-  wire fb_event_drop;
-  wire fb_ts_future;
-  wire fb_ts_old;
-  wire fb_sample_valid;
-  wire [19:0] fb_sample;
-  wire fb_drop_inactive;
-  wire fb_drop_generation;
-  wire fb_drop_path;
-  wire fb_state_drop;
-  wire fb_ecn_sample_valid;
-  wire [15:0] fb_ecn_sample;
-  wire fb_marked;
-  wire [15:0] fb_fraction_out;
-
-  wire [PW-1:0] fb_profile_2 = profile_of(ident_value[IDENT_LSB+9+:3], fb_select_reg[2]);
-  wire fb_rec_active = ident_value[0];
-  wire [7:0] fb_rec_generation = ident_value[8:1];
-
-  lcc_fb_validate #(
-      .NUM_CONN (NUM_CONN),
-      .NUM_PATHS(NUM_PATHS),
-      .MP_EN    (MP_EN),
-      .TRIM_EN  (TRIM_EN)
-  ) u_fb_validate (
-      .fb_data        (fb_record_reg[1]),
-      .now32          (fb_time_reg[1]),
-      .rtt_horizon    (rtt_horizon),
-      .drop_range     (fb_drop_range),
-      .drop_type      (fb_drop_type),
-      .drop_trim      (fb_drop_trim),
-      .event_drop     (fb_event_drop),
-      .ts_future      (fb_ts_future),
-      .ts_old         (fb_ts_old),
-      .sample_valid   (fb_sample_valid),
-      .sample         (fb_sample),
-      .event_valid    (fb_valid_reg[2] && fb_ok_reg[2]),
-      .rec_active     (fb_rec_active),
-      .rec_generation (fb_rec_generation),
-      .path_count     (fb_profile_2[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
-      .fb_generation  (fb_record_reg[2][FB_GENERATION_LSB+:GENERATION_WIDTH]),
-      .fb_path        (fb_record_reg[2][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
-      .drop_inactive  (fb_drop_inactive),
-      .drop_generation(fb_drop_generation),
-      .drop_path      (fb_drop_path),
-      .state_drop     (fb_state_drop)
-  );
-
-  wire [PW-1:0] fb_profile_5 = profile_of(fb_class_reg[5], fb_select_reg[5]);
-
-  lcc_ecn_est u_ecn_est (
-      .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .acked_packets   (fb_record_reg[1][FB_ACKED_PACKETS_LSB+:ACKED_PACKETS_WIDTH]),
-      .ecn_count       (fb_record_reg[1][FB_ECN_COUNT_LSB+:ECN_COUNT_WIDTH]),
-      .ecn_sample_valid(fb_ecn_sample_valid),
-      .ecn_sample      (fb_ecn_sample),
-      .marked          (fb_marked),
-      .average_valid   (fb_event_reg[5] && fb_ecn_valid_reg[5]),
-      .average_sample  (fb_ecn_sample_reg[5]),
-      .fraction_in     (delay_value[24+:16]),
-      .ecn_shift       (fb_profile_5[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH]),
-      .fraction_out    (fb_fraction_out)
-  );
-
-  wire fb_event_2 = fb_valid_reg[2] && fb_ok_reg[2] && !fb_state_drop;
-
-  // FB stages 3 to 5: delay estimator and path slot
-  wire [PW-1:0] fb_profile_3 = profile_of(fb_class_reg[3], fb_select_reg[3]);
-  wire [PW-1:0] fb_profile_4 = profile_of(fb_class_reg[4], fb_select_reg[4]);
-  wire fb_floor_reject;
-  wire fb_sample_pass;
-  wire [19:0] fb_min_out;
-  wire [15:0] fb_min_start_out;
-  wire fb_outlier;
-  wire fb_srtt_sample_valid;
-  wire [23:0] fb_srtt_out;
-
-  lcc_delay_est u_delay_est (
-      .sample_valid     (fb_event_reg[3] && fb_sample_valid_reg[3]),
-      .sample           (fb_sample_reg[3]),
-      .rtt_floor        (fb_profile_3[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH]),
-      .now_window       (fb_time_reg[3][25:10]),
-      .min_window       (fb_profile_3[PROFILE_MIN_WINDOW_LSB+:WINDOW_TIME_WIDTH]),
-      .min_rtt_in       (min_value[0+:20]),
-      .min_start_in     (min_value[20+:16]),
-      .floor_reject     (fb_floor_reject),
-      .sample_pass      (fb_sample_pass),
-      .min_rtt_out      (fb_min_out),
-      .min_start_out    (fb_min_start_out),
-      .outlier_valid    (fb_pass_reg[4]),
-      .outlier_sample   (fb_sample_reg[4]),
-      .outlier_min      (fb_min_reg[4]),
-      .outlier_mult     (fb_profile_4[PROFILE_OUTLIER_LSB+:MULTIPLE_WIDTH]),
-      .outlier          (fb_outlier),
-      .srtt_sample_valid(fb_srtt_sample_valid),
-      .srtt_valid       (fb_srtt_valid_reg[5]),
-      .srtt_sample      (fb_sample_reg[5]),
-      .srtt_in          (delay_value[40+:24]),
-      .srtt_shift       (fb_profile_5[PROFILE_SRTT_SHIFT_LSB+:SHIFT_WIDTH]),
-      .srtt_out         (fb_srtt_out)
-  );
-
-  wire [3:0] fb_path_index = fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH];
-  wire [ROW_WIDTH-1:0] fb_row_in = path_value[0+:ROW_WIDTH];
-  wire [15:0] fb_slot_in = fb_row_in[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH];
-  wire [15:0] fb_slot_out;
-  reg [ROW_WIDTH-1:0] fb_row_out;
-
-  always @* begin
-    fb_row_out = fb_row_in;
-    fb_row_out[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH] = fb_slot_out;
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_path_sel #(
-      .NUM_PATHS(NUM_PATHS),
-      .MP_EN    (MP_EN)
-  ) u_fb_path (
-      .clk            (clk),
-      .rst            (rst),
-      .in_valid       (1'b0),
-      .in_row         ({ROW_WIDTH{1'b0}}),
-      .in_path_count  (5'd0),
-      .in_conn        (13'd0),
-      .out_valid      (),
-      .out_slot       (),
-      .out_entropy    (),
-      .update_valid   (fb_event_reg[4]),
-      .update_slot_in (fb_slot_in),
-      .update_type    (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .update_marked  (fb_marked_reg[4]),
-      .ack_step       (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
-      .ecn_penalty    (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
-      .trim_penalty   (fb_profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
-      .bad_limit      (fb_profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
-      .score_init     (fb_profile_4[PROFILE_SCORE_INIT_LSB+:4]),
-      .update_slot_out(fb_slot_out),
-      .update_recycled(),
-      .entropy_conn   (13'd0),
-      .entropy_slot   (4'd0),
-      .entropy_epoch  (4'd0),
-      .entropy_value  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  wire [23:0] fb_srtt_pre = delay_value[40+:24];
-  wire [23:0] fb_srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : delay_value[0+:24];
-  wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
-
-  // FB stages 5 to 8: control law
-  wire [PW-1:0] fb_profile_6 = profile_of(fb_class_reg[6], fb_select_reg[6]);
-  wire [PW-1:0] fb_profile_7 = profile_of(fb_class_reg[7], fb_select_reg[7]);
-  wire [PW-1:0] fb_profile_8 = profile_of(fb_class_reg[8], fb_select_reg[8]);
-  wire [PW-1:0] fb_profile_9 = profile_of(fb_class_reg[9], fb_select_reg[9]);
-  wire [15:0] fb_excess;
-  wire fb_below_target;
-  wire [15:0] fb_term_delay;
-  wire [7:0] fb_term_ecn;
-  wire fb_decrease;
-  wire fb_increase_allowed;
-  wire [8:0] fb_factor;
-  wire [23:0] fb_last_decrease_out;
-  wire [21:0] fb_cwnd_out;
-  wire [21:0] fb_inflight_out;
-  wire [21:0] fb_ai_out;
-  wire fb_acked_clamp;
-
-  // timer buckets, marks and progress
   wire [3*TIMER_LIVE_WIDTH-1:0] timer_live_value;
   wire [3*TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
-  reg [31:0] fb_boundary_3_reg;
-  reg [31:0] fb_boundary_old_3_reg;
-  reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_3_reg;
-  reg fb_bucket_old_reg[4:APPLY_STAGE];
-  reg fb_written_off_reg[4:APPLY_STAGE];
-  reg [CWND_WIDTH-1:0] fb_old_9_reg;
-  reg [CWND_WIDTH-1:0] enq_old_9_reg;
-  reg [PATH_FIELD_WIDTH-1:0] rel_slot_8_reg;
-  wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
 
-  // An echo is at or after a boundary when it lies less than 2^31 ns past it.
-  localparam FIXED_BOUNDARY_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
-  localparam FIXED_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_LIVE_WIDTH;
-  localparam FIXED_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_LIVE_WIDTH;
-  wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
-  // only the sign of each distance is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
-  wire [31:0] fb_after_boundary_old = fb_echo_3 - fb_boundary_old_3_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
-  wire fb_echo_old = fb_fire_count_3_reg == 2'd1 || !fb_after_boundary_old[31];
-
-  wire [TIMER_LIVE_WIDTH-1:0] rel_live_in = timer_live_value[2*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH];
-  wire [TIMER_LIVE_WIDTH-1:0] fb_live_in = timer_live_value[0+:TIMER_LIVE_WIDTH];
-  wire [CWND_WIDTH-1:0] fb_old_in = fb_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
-  wire fb_old_bucket = fb_bucket_old_reg[APPLY_STAGE];
-  wire fb_written_off = fb_written_off_reg[APPLY_STAGE];
-  wire [CWND_WIDTH-1:0] fb_remainder = fb_written_off ? {CWND_WIDTH{1'b0}} :
-      fb_old_bucket ? fb_old_in : window_value[22+:22];
-  wire [CWND_WIDTH-1:0] fb_bucket_new_out = (fb_old_bucket || fb_written_off) ?
-      window_value[22+:22] : fb_inflight_out;
-  wire [CWND_WIDTH-1:0] fb_bucket_old_out = fb_old_bucket ? fb_inflight_out : fb_old_in;
-  wire fb_acknowledge_8 = fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] != FB_TYPE_NACK;
-  wire [PATH_FIELD_WIDTH-1:0] fb_path_8 = fb_record_reg[8][FB_PATH_LSB+:PATH_FIELD_WIDTH];
-  reg [TIMER_LIVE_WIDTH-1:0] fb_live_out;
-
-  always @* begin
-    fb_live_out = fb_live_in;
-    fb_live_out[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = fb_bucket_old_out;
-    if (fb_acknowledge_8 && fb_inflight_out != fb_remainder) begin
-      fb_live_out[TIMER_PROGRESS_BIT] = 1'b1;
-      fb_live_out[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
-    end
-    fb_live_out[TIMER_CARRIED_LSB+{28'd0, fb_path_8}] = 1'b0;
-    fb_live_out[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
-  end
-
-  always @(posedge clk) begin : l_timer_pipeline
-    integer s;
-    fb_boundary_3_reg <= timer_fixed_value[FIXED_BOUNDARY_LSB+:32];
-    fb_boundary_old_3_reg <= timer_fixed_value[FIXED_BOUNDARY_OLD_LSB+:32];
-    fb_fire_count_3_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
-    fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
-    fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
-    for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
-      fb_bucket_old_reg[s]  <= fb_bucket_old_reg[s-1];
-      fb_written_off_reg[s] <= fb_written_off_reg[s-1];
-    end
-    fb_old_9_reg   <= fb_bucket_old_out;
-    enq_old_9_reg  <= timer_live_value[TIMER_LIVE_WIDTH+TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
-    rel_slot_8_reg <= rel_select_slot;
-  end
-
-  lcc_ctrl_law u_law (
-      .srtt_pre           (fb_srtt_pre),
-      .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
-      .excess             (fb_excess),
-      .below_target       (fb_below_target),
-      .ecn_pre            (fb_ecn_pre_reg[6]),
-      .gain_d             (fb_profile_6[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
-      .gain_e             (fb_profile_6[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
-      .excess_in          (fb_excess_reg[6]),
-      .term_delay         (fb_term_delay),
-      .term_ecn           (fb_term_ecn),
-      .event_valid        (fb_event_reg[7]),
-      .is_nack            (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .decide_marked      (fb_marked_reg[7]),
-      .term_delay_in      (fb_term_delay_reg[7]),
-      .term_ecn_in        (fb_term_ecn_reg[7]),
-      .below_target_in    (fb_below_reg[7]),
-      .md_max             (fb_profile_7[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
-      .trim_md            (fb_profile_7[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
-      .now24              (fb_time_reg[7][23:0]),
-      .last_decrease_in   (decrease_value[0+:24]),
-      .decide_srtt_pre    (fb_srtt_pre_reg[7]),
-      .decrease           (fb_decrease),
-      .increase_allowed   (fb_increase_allowed),
-      .factor             (fb_factor),
-      .last_decrease_out  (fb_last_decrease_out),
-      .apply_valid        (fb_event_reg[8]),
-      .apply_nack         (fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .acked_bytes        (fb_record_reg[8][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
-      .decrease_in        (fb_decrease_reg[8]),
-      .increase_allowed_in(fb_increase_reg[8]),
-      .factor_in          (fb_factor_reg[8]),
-      .cwnd_in            (window_value[66+:22]),
-      .inflight_in        (fb_remainder),
-      .ai_in              (window_value[44+:22]),
-      .cwnd_min           (fb_profile_8[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
-      .cwnd_max           (fb_profile_8[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
-      .ai_step            (fb_profile_8[PROFILE_AI_STEP_LSB+:16]),
-      .cwnd_out           (fb_cwnd_out),
-      .inflight_out       (fb_inflight_out),
-      .ai_out             (fb_ai_out),
-      .acked_clamp        (fb_acked_clamp)
-  );
-
-  // scheduling steps for ENQ, REL and FB
-  wire [PW-1:0] enq_profile_2 = profile_of(enq_class_reg[2], enq_select_reg[2]);
-  wire [PW-1:0] rel_profile_3 = profile_of(rel_class_reg[3], rel_select_reg[3]);
-  wire [PW-1:0] rel_profile_4 = profile_of(rel_class_reg[4], rel_select_reg[4]);
-  wire [PW-1:0] rel_profile_8 = profile_of(rel_class_reg[8], rel_select_reg[8]);
   wire [IDENT_WIDTH-1:0] enq_ident = ident_value[IDENT_WIDTH+:IDENT_WIDTH];
   wire [IDENT_WIDTH-1:0] rel_ident = ident_value[2*IDENT_WIDTH+:IDENT_WIDTH];
-  wire [HEAD_WIDTH-1:0] enq_head_now = head_value[0+:HEAD_WIDTH];
-  wire [POOL_WIDTH-1:0] enq_tail_now = tail_value[0+:POOL_WIDTH];
-  wire [COUNT_WIDTH-1:0] enq_pending_now = pending_value[0+:COUNT_WIDTH];
-  wire enq_accept;
-  wire [7:0] enq_reason;
-  wire [1:0] enq_state_out;
-  wire enq_insert;
-  wire rel_grant;
-  wire rel_reject_window;
-  wire rel_pop;
-  wire [21:0] rel_inflight_out;
-  wire [11:0] rel_pending_out;
-  wire [1:0] rel_state_out;
-  wire rel_insert;
+
+  // FB pipeline
+  wire [PW-1:0] fb_profile_5;
+  wire [PW-1:0] fb_profile_8;
+  wire [19:0] fb_min_out;
+  wire [15:0] fb_min_start_out;
+  wire [23:0] fb_srtt_raw_new;
+  wire [23:0] fb_srtt_eff_new;
+  wire [15:0] fb_fraction_out;
+  wire [23:0] fb_last_decrease_out;
+  wire [21:0] fb_cwnd_out;
+  wire [21:0] fb_ai_out;
+  wire [CWND_WIDTH-1:0] fb_bucket_new_out;
+  wire [TIMER_LIVE_WIDTH-1:0] fb_live_out;
+  wire [1:0] fb_linked_new;
   wire [1:0] fb_state_out;
-  wire fb_insert;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_sched u_sched (
-      .enq_active        (enq_ident[0]),
-      .enq_conn_class    (enq_ident[9+:3]),
-      .enq_class         (enq_class_reg[2]),
-      .enq_length        (enq_length_reg[2]),
-      .enq_cwnd_min      (enq_profile_2[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
-      .enq_pending       (enq_pending_now),
-      .enq_pending_limit (enq_profile_2[PROFILE_PENDING_LIMIT_LSB+:COUNT_WIDTH]),
-      .enq_accept        (enq_accept),
-      .enq_reason        (enq_reason),
-      .sched_state_in    (sched_value[SCHED_WIDTH+:2]),
-      .sched_inflight    (enq_inflight_reg[9]),
-      .sched_inflight_old(enq_old_9_reg),
-      .sched_cwnd        (enq_cwnd_eff_reg[9]),
-      .sched_length      (enq_length_reg[9]),
-      .sched_state_out   (enq_state_out),
-      .sched_insert      (enq_insert),
-      .rel_inflight_in   (window_value[2*88+22+:22]),
-      .rel_inflight_old  (rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH]),
-      .rel_cwnd          (window_value[2*88+66+:22]),
-      .rel_head_length   (rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
-      .rel_pending_in    (pending_value[COUNT_WIDTH+:COUNT_WIDTH]),
-      .rel_next_length   (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
-      .rel_grant         (rel_grant),
-      .rel_reject_window (rel_reject_window),
-      .rel_park          (),
-      .rel_pop           (rel_pop),
-      .rel_inflight_out  (rel_inflight_out),
-      .rel_pending_out   (rel_pending_out),
-      .rel_state_out     (rel_state_out),
-      .rel_insert        (rel_insert),
-      .wake_state_in     (sched_value[0+:2]),
-      .wake_pending      (pending_value[2*COUNT_WIDTH+:COUNT_WIDTH]),
-      .wake_inflight     (fb_inflight_new_reg[9]),
-      .wake_inflight_old (fb_old_9_reg),
-      .wake_cwnd         (fb_cwnd_new_reg[9]),
-      .wake_head_length  (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
-      .wake_state_out    (fb_state_out),
-      .wake_insert       (fb_insert)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // FB pace
+  wire [ROW_WIDTH-1:0] fb_row_out;
   wire fb_pace_valid;
   wire [31:0] fb_pace;
+  wire fb_insert_push;
+  wire fb_insert_cancel;
+  wire [INSERT_ENTRY_WIDTH-1:0] fb_insert_data;
+  wire [NUM_COUNTERS-1:0] fb_count;
 
-  lcc_pace u_pace (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (fb_valid_reg[SCHED_STAGE] && fb_event_reg[SCHED_STAGE]),
-      .srtt     (fb_srtt_new_reg[SCHED_STAGE]),
-      .cwnd     (fb_cwnd_new_reg[SCHED_STAGE]),
-      .pace_min (fb_profile_9[PROFILE_PACE_MIN_LSB+:PACE_WIDTH]),
-      .pace_max (fb_profile_9[PROFILE_PACE_MAX_LSB+:PACE_WIDTH]),
-      .out_valid(fb_pace_valid),
-      .pace     (fb_pace)
-  );
-
-  // REL: release product, path selection, release time
-  wire rel_stale_2 = !rel_ident[0] || rel_ident[12] != rel_node_incarnation_reg[2];
-  wire [HEAD_WIDTH-1:0] rel_head_now = head_value[HEAD_WIDTH+:HEAD_WIDTH];
-  wire [29:0] rel_product;
-  wire [15:0] rel_select_entropy;
-  wire [31:0] rel_release_time;
-  wire [31:0] rel_next_release_out;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_release_product u_release_product (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (rel_valid_reg[REL_PACE_STAGE]),
-      .length   (rel_head_reg[REL_PACE_STAGE][POOL_WIDTH+:LENGTH_WIDTH]),
-      .pace     (pace_value[32+:32]),
-      .out_valid(),
-      .product  (rel_product)
-  );
-
-  lcc_path_sel #(
+  lcc_store_feedback #(
+      .NUM_CONN (NUM_CONN),
       .NUM_PATHS(NUM_PATHS),
-      .MP_EN    (MP_EN)
-  ) u_rel_path (
-      .clk(clk),
-      .rst(rst),
-      .in_valid(rel_valid_reg[REL_PATH_STAGE]),
-      .in_row(path_value[ROW_WIDTH+:ROW_WIDTH]),
-      .in_path_count(rel_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH]),
-      .in_conn({
-        {(13 - CONN_BITS) {1'b0}}, rel_addr_reg[REL_PATH_STAGE], rel_bank_reg[REL_PATH_STAGE]
-      }),
-      .out_valid(),
-      .out_slot(rel_select_slot),
-      .out_entropy(rel_select_entropy),
-      .update_valid(1'b0),
-      .update_slot_in(16'd0),
-      .update_type(3'd0),
-      .update_marked(1'b0),
-      .ack_step(4'd0),
-      .ecn_penalty(4'd0),
-      .trim_penalty(4'd0),
-      .bad_limit(3'd0),
-      .score_init(4'd0),
-      .update_slot_out(),
-      .update_recycled(),
-      .entropy_conn(13'd0),
-      .entropy_slot(4'd0),
-      .entropy_epoch(4'd0),
-      .entropy_value()
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN),
+      .TRIM_EN  (TRIM_EN)
+  ) u_feedback_pipeline (
+      .clk              (clk),
+      .rst              (rst),
+      .rtt_horizon      (rtt_horizon),
+      .profile_select   (profile_select),
+      .profile_buffer0  (profile_buffer0),
+      .profile_buffer1  (profile_buffer1),
+      .issue            (fb_issue),
+      .issue_bank       (fb_issue_bank),
+      .issue_data       (fb_issue_data),
+      .issue_sequence   (fb_issue_sequence),
+      .stage_event      (fb_stage_event),
+      .stage_bank       (fb_stage_bank),
+      .stage_addr       (fb_stage_addr),
+      .profile_5        (fb_profile_5),
+      .profile_8        (fb_profile_8),
+      .ident_value      (ident_value[0+:IDENT_WIDTH]),
+      .min_value        (min_value[0+:MIN_WIDTH]),
+      .delay_value      (delay_value[0+:64]),
+      .decrease_value   (decrease_value[0+:DECREASE_WIDTH]),
+      .window_value     (window_value[0+:88]),
+      .sched_value      (sched_value[0+:SCHED_WIDTH]),
+      .head_length      (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
+      .pending_value    (pending_value[2*COUNT_WIDTH+:COUNT_WIDTH]),
+      .release_value    (release_value[0+:32]),
+      .path_value       (path_value[0+:ROW_WIDTH]),
+      .timer_live_value (timer_live_value[0+:TIMER_LIVE_WIDTH]),
+      .timer_fixed_value(timer_fixed_value[0+:TIMER_FIXED_WIDTH]),
+      .min_rtt_new      (fb_min_out),
+      .min_start_new    (fb_min_start_out),
+      .srtt_raw_new     (fb_srtt_raw_new),
+      .srtt_new         (fb_srtt_eff_new),
+      .fraction_new     (fb_fraction_out),
+      .last_decrease_new(fb_last_decrease_out),
+      .cwnd_new         (fb_cwnd_out),
+      .ai_new           (fb_ai_out),
+      .inflight_new     (fb_bucket_new_out),
+      .live_new         (fb_live_out),
+      .linked_new       (fb_linked_new),
+      .state_new        (fb_state_out),
+      .row_new          (fb_row_out),
+      .pace_valid       (fb_pace_valid),
+      .pace             (fb_pace),
+      .insert_push      (fb_insert_push),
+      .insert_cancel    (fb_insert_cancel),
+      .insert_data      (fb_insert_data),
+      .count_increment  (fb_count),
+      .window_valid     (fb_window_valid),
+      .window_sequence  (fb_window_sequence)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  lcc_release_time u_release_time (
-      .next_release_in (release_value[32+:32]),
-      .now32           (rel_time_reg[SCHED_STAGE]),
-      .product         (rel_product_reg[SCHED_STAGE]),
-      .release_time    (rel_release_time),
-      .next_release_out(rel_next_release_out)
-  );
-
-  // pool link array
-  wire link_wr_en = enq_valid_reg[2] && enq_accept && enq_pending_now != 0;
+  // ENQ and REL pipelines
+  wire [PW-1:0] enq_profile_5;
+  wire [PW-1:0] enq_profile_8;
+  wire [PW-1:0] rel_profile_3;
+  wire [PW-1:0] rel_profile_5;
+  wire [PW-1:0] rel_profile_8;
+  wire [HEAD_WIDTH-1:0] enq_head_new;
+  wire [POOL_WIDTH-1:0] enq_tail_new;
+  wire [COUNT_WIDTH-1:0] enq_pending_new;
+  wire [1:0] enq_linked_new;
+  wire [1:0] enq_state_out;
+  wire [87:0] rel_window_new;
+  wire [1:0] rel_linked_new;
+  wire [1:0] rel_state_new;
+  wire [TIMER_LIVE_WIDTH-1:0] rel_live_out;
+  wire [HEAD_WIDTH-1:0] rel_head_new;
+  wire [11:0] rel_pending_out;
+  wire [31:0] rel_release_new;
   wire walk_read;
   wire walk_data;
   wire [POOL_WIDTH-1:0] walk_node;
   wire [CONN_BITS-1:0] walk_conn;
   wire [LENGTH_WIDTH-1:0] walk_length;
-  wire link_rd_en = (rel_valid_reg[2] && !rel_stale_2) || walk_read;
-  wire [POOL_WIDTH-1:0] link_rd_addr = rel_valid_reg[2] ? rel_head_now[0+:POOL_WIDTH] : walk_node;
   wire [LINK_WIDTH-1:0] link_rd_data;
+  wire [1:0] release_out_cancel;
+  wire [1:0] release_out_push;
+  wire [127:0] release_out_push_data;
+  wire [1:0] release_free_valid;
+  wire [2*POOL_WIDTH-1:0] release_free_node;
+  wire [1:0] release_insert_push;
+  wire [1:0] release_insert_cancel;
+  wire [2*INSERT_ENTRY_WIDTH-1:0] release_insert_data;
+  wire [NUM_COUNTERS-1:0] release_count;
 
-  lcc_ram_1r1w #(
-      .DEPTH(NUM_REQ),
-      .WIDTH(LINK_WIDTH)
-  ) u_link (
-      .clk    (clk),
-      .rd_en  (link_rd_en),
-      .rd_addr(link_rd_addr),
-      .rd_data(link_rd_data),
-      .wr_en  (link_wr_en),
-      .wr_addr(enq_tail_now),
-      .wr_data({enq_length_reg[2], enq_node_reg[2]})
+  lcc_store_release #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
+      .MP_EN    (MP_EN)
+  ) u_release_pipeline (
+      .clk             (clk),
+      .rst             (rst),
+      .now_ns          (now_ns[31:0]),
+      .profile_select  (profile_select),
+      .profile_buffer0 (profile_buffer0),
+      .profile_buffer1 (profile_buffer1),
+      .enq_issue       (enq_issue),
+      .enq_issue_bank  (enq_issue_bank),
+      .enq_issue_entry (enq_issue_entry),
+      .rel_issue       (rel_issue),
+      .rel_issue_bank  (rel_issue_bank),
+      .rel_issue_node  (rel_issue_node),
+      .enq_stage_valid (enq_stage_valid),
+      .enq_stage_accept(enq_stage_accept),
+      .enq_stage_bank  (enq_stage_bank),
+      .enq_stage_addr  (enq_stage_addr),
+      .rel_stage_valid (rel_stage_valid),
+      .rel_stage_stale (rel_stage_stale),
+      .rel_stage_bank  (rel_stage_bank),
+      .rel_stage_addr  (rel_stage_addr),
+      .enq_profile_5   (enq_profile_5),
+      .enq_profile_8   (enq_profile_8),
+      .rel_profile_3   (rel_profile_3),
+      .rel_profile_5   (rel_profile_5),
+      .rel_profile_8   (rel_profile_8),
+      .enq_ident       (enq_ident),
+      .enq_head_now    (head_value[0+:HEAD_WIDTH]),
+      .enq_tail_now    (tail_value[0+:POOL_WIDTH]),
+      .enq_pending_now (pending_value[0+:COUNT_WIDTH]),
+      .enq_window_in   (window_value[88+:88]),
+      .enq_sched_in    (sched_value[SCHED_WIDTH+:SCHED_WIDTH]),
+      .enq_live_in     (timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH]),
+      .enq_release_in  (release_value[64+:32]),
+      .rel_ident       (rel_ident),
+      .rel_head_now    (head_value[HEAD_WIDTH+:HEAD_WIDTH]),
+      .rel_pending_in  (pending_value[COUNT_WIDTH+:COUNT_WIDTH]),
+      .rel_window_in   (window_value[2*88+:88]),
+      .rel_sched_in    (sched_value[2*SCHED_WIDTH+:SCHED_WIDTH]),
+      .rel_live_in     (timer_live_value[2*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH]),
+      .rel_pace_in     (pace_value),
+      .rel_release_in  (release_value[32+:32]),
+      .rel_row_in      (path_value[ROW_WIDTH+:ROW_WIDTH]),
+      .enq_head_new    (enq_head_new),
+      .enq_tail_new    (enq_tail_new),
+      .enq_pending_new (enq_pending_new),
+      .enq_linked_new  (enq_linked_new),
+      .enq_state_new   (enq_state_out),
+      .rel_window_new  (rel_window_new),
+      .rel_linked_new  (rel_linked_new),
+      .rel_state_new   (rel_state_new),
+      .rel_live_new    (rel_live_out),
+      .rel_head_new    (rel_head_new),
+      .rel_pending_new (rel_pending_out),
+      .rel_release_new (rel_release_new),
+      .walk_read       (walk_read),
+      .walk_node       (walk_node),
+      .link_rd_data    (link_rd_data),
+      .out_cancel      (release_out_cancel),
+      .out_push        (release_out_push),
+      .out_push_data   (release_out_push_data),
+      .free_valid      (release_free_valid),
+      .free_node       (release_free_node),
+      .insert_push     (release_insert_push),
+      .insert_cancel   (release_insert_cancel),
+      .insert_data     (release_insert_data),
+      .count_increment (release_count)
   );
+
 
   // maintenance pipeline
   wire cmd_write_record;
@@ -903,7 +580,7 @@ module lcc_conn_store #(
       .open_insert_valid(open_insert_valid),
       .open_insert_node (open_insert_node),
       .open_insert_tick (open_insert_tick),
-      .link_busy        (rel_valid_reg[2]),
+      .link_busy        (rel_valid[2]),
       .link_rd_data     (link_rd_data),
       .flush_credit_ok  (out_credit_ok[2] && !tmo_in_flight),
       .walk_read        (walk_read),
@@ -989,10 +666,6 @@ module lcc_conn_store #(
   );
 
   // stored values seen by each reader, bounded through the reader's profile
-  wire [PW-1:0] enq_profile_5 = profile_of(enq_class_reg[5], enq_select_reg[5]);
-  wire [PW-1:0] rel_profile_5 = profile_of(rel_class_reg[5], rel_select_reg[5]);
-  wire [PW-1:0] enq_profile_8 = profile_of(enq_class_reg[8], enq_select_reg[8]);
-
   function automatic [63:0] delay_view;
     input [DELAY_WIDTH-1:0] delay;
     input [PW-1:0] profile;
@@ -1009,39 +682,56 @@ module lcc_conn_store #(
     end
   endfunction
 
-  // final values pushed by each op
-  wire [1:0] fb_linked_new = sched_value[2+:2] | ({1'b0, fb_insert} << fb_incarnation_reg[9]);
-  wire [1:0] enq_linked_new = sched_value[SCHED_WIDTH+2+:2] | ({1'b0, enq_insert} << enq_incarnation_reg[9]);
-  wire rel_stale_9 = rel_stale_reg[9];
-  wire [1:0] rel_linked_cleared = sched_value[2*SCHED_WIDTH+2+:2] &
-      ~(2'b01 << rel_node_incarnation_reg[9]);
-  wire [1:0] rel_linked_new = rel_linked_cleared |
-      ({1'b0, rel_insert_reg[9] && !rel_stale_9} << rel_node_incarnation_reg[9]);
-  wire [1:0] rel_state_new = rel_stale_9 ? sched_value[2*SCHED_WIDTH+:2] : rel_state_reg[9];
-  wire enq_push_2 = enq_valid_reg[2] && enq_accept;
-  wire [HEAD_WIDTH-1:0] enq_head_new = enq_pending_now == 0 ? {enq_length_reg[2], enq_node_reg[2]} : enq_head_now;
-  wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
-  wire [87:0] rel_window_new = {
-    window_value[2*88+44+:44],
-    rel_stale_reg[8] ? window_value[2*88+22+:22] : rel_inflight_out,
-    window_value[2*88+:22]
-  };
-  wire [HEAD_WIDTH-1:0] rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
-  wire [31:0] rel_release_new = rel_grant_reg[9] ? rel_next_release_out : release_value[32+:32];
 
-  wire rel_from_idle = window_value[2*88+22+:22] == {CWND_WIDTH{1'b0}}
-      && rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] == {CWND_WIDTH{1'b0}};
-  reg [TIMER_LIVE_WIDTH-1:0] rel_live_out;
+  // stored values by reader stage
+  wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] fb_rd_queue = queue_rd_data[fb_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] fb_rd_pacing = pacing_rd_data[fb_bank[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] fb_rd_path = path_rd_data[fb_bank[2]*ROW_WIDTH+:ROW_WIDTH];
+  wire [RECORD_WIDTH-1:0] enq_rd_record = record_rd_data[enq_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] enq_rd_queue = queue_rd_data[enq_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] enq_rd_pacing = pacing_rd_data[enq_bank[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [RECORD_WIDTH-1:0] rel_rd_record = record_rd_data[rel_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
+  wire [QUEUE_WIDTH-1:0] rel_rd_queue = queue_rd_data[rel_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
+  wire [PACING_WIDTH-1:0] rel_rd_pacing = pacing_rd_data[rel_bank[2]*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] rel_rd_path = path_rd_data[rel_bank[2]*ROW_WIDTH+:ROW_WIDTH];
+  reg [RECORD_WIDTH-1:0] fb_raw_record_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0] fb_raw_queue_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] fb_raw_pacing_reg[3:LAST_STAGE];
+  reg [ROW_WIDTH-1:0] fb_raw_path_reg[3:LAST_STAGE];
+  reg [RECORD_WIDTH-1:0] enq_raw_record_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] enq_raw_pacing_reg[3:LAST_STAGE];
+  reg [RECORD_WIDTH-1:0] rel_raw_record_reg[3:LAST_STAGE];
+  reg [QUEUE_WIDTH-1:0] rel_raw_queue_reg[3:LAST_STAGE];
+  reg [PACING_WIDTH-1:0] rel_raw_pacing_reg[3:LAST_STAGE];
+  reg [ROW_WIDTH-1:0] rel_raw_path_reg[3:LAST_STAGE];
 
-  always @* begin
-    rel_live_out = rel_live_in;
-    if (rel_live_8 && rel_grant) begin
-      rel_live_out[TIMER_CARRIED_LSB+{28'd0, rel_slot_8_reg}] = 1'b1;
-      if (rel_from_idle) begin
-        rel_live_out[TIMER_PROGRESS_BIT] = 1'b1;
-      end
+  always @(posedge clk) begin : l_stored
+    integer s;
+    for (s = LAST_STAGE; s >= 4; s = s - 1) begin
+      fb_raw_record_reg[s]  <= fb_raw_record_reg[s-1];
+      fb_raw_queue_reg[s]   <= fb_raw_queue_reg[s-1];
+      fb_raw_pacing_reg[s]  <= fb_raw_pacing_reg[s-1];
+      fb_raw_path_reg[s]    <= fb_raw_path_reg[s-1];
+      enq_raw_record_reg[s] <= enq_raw_record_reg[s-1];
+      enq_raw_pacing_reg[s] <= enq_raw_pacing_reg[s-1];
+      rel_raw_record_reg[s] <= rel_raw_record_reg[s-1];
+      rel_raw_queue_reg[s]  <= rel_raw_queue_reg[s-1];
+      rel_raw_pacing_reg[s] <= rel_raw_pacing_reg[s-1];
+      rel_raw_path_reg[s]   <= rel_raw_path_reg[s-1];
     end
+    fb_raw_record_reg[3]  <= fb_rd_record;
+    fb_raw_queue_reg[3]   <= fb_rd_queue;
+    fb_raw_pacing_reg[3]  <= fb_rd_pacing;
+    fb_raw_path_reg[3]    <= fb_rd_path;
+    enq_raw_record_reg[3] <= enq_rd_record;
+    enq_raw_pacing_reg[3] <= enq_rd_pacing;
+    rel_raw_record_reg[3] <= rel_rd_record;
+    rel_raw_queue_reg[3]  <= rel_rd_queue;
+    rel_raw_pacing_reg[3] <= rel_rd_pacing;
+    rel_raw_path_reg[3]   <= rel_rd_path;
   end
+
 
   wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
   wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
@@ -1069,12 +759,12 @@ module lcc_conn_store #(
   ) u_ident (
       .clk(clk),
       .rst(rst),
-      .push_valid({tmo_record_push, cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_valid({tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[2]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[2]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[2]}),
       .push_data({tmo_ident_new, cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
-      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .search_bank({rel_bank[2], enq_bank[2], fb_bank[2]}),
+      .search_addr({rel_addr[2], enq_addr[2], fb_addr[2]}),
       .search_stored({
         rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]
       }),
@@ -1097,14 +787,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[3],
-        enq_valid_reg[3] && enq_accept_reg[3],
-        fb_event_reg[3]
+        tmo_record_push, cmd_write_record, rel_valid[3], enq_valid[3] && enq_accept[3], fb_event[3]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[3], enq_bank[3], fb_bank[3]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[3], enq_addr[3], fb_addr[3]}),
       .push_data({
         tmo_min_new,
         cmd_min_new,
@@ -1113,8 +799,8 @@ module lcc_conn_store #(
         fb_min_start_out,
         fb_min_out
       }),
-      .search_bank({rel_bank_reg[3], enq_bank_reg[3], fb_bank_reg[3]}),
-      .search_addr({rel_addr_reg[3], enq_addr_reg[3], fb_addr_reg[3]}),
+      .search_bank({rel_bank[3], enq_bank[3], fb_bank[3]}),
+      .search_addr({rel_addr[3], enq_addr[3], fb_addr[3]}),
       .search_stored({
         rel_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
         enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
@@ -1139,14 +825,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[5],
-        enq_valid_reg[5] && enq_accept_reg[5],
-        fb_event_reg[5]
+        tmo_record_push, cmd_write_record, rel_valid[5], enq_valid[5] && enq_accept[5], fb_event[5]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[5], enq_bank[5], fb_bank[5]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[5], enq_addr[5], fb_addr[5]}),
       .push_data({
         tmo_delay_new,
         cmd_delay_new,
@@ -1156,8 +838,8 @@ module lcc_conn_store #(
         fb_fraction_out,
         fb_srtt_raw_new
       }),
-      .search_bank({rel_bank_reg[5], enq_bank_reg[5], fb_bank_reg[5]}),
-      .search_addr({rel_addr_reg[5], enq_addr_reg[5], fb_addr_reg[5]}),
+      .search_bank({rel_bank[5], enq_bank[5], fb_bank[5]}),
+      .search_addr({rel_addr[5], enq_addr[5], fb_addr[5]}),
       .search_stored({
         delay_view(rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], rel_profile_5),
         delay_view(enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], enq_profile_5),
@@ -1182,14 +864,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[7],
-        enq_valid_reg[7] && enq_accept_reg[7],
-        fb_event_reg[7]
+        tmo_record_push, cmd_write_record, rel_valid[7], enq_valid[7] && enq_accept[7], fb_event[7]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[7], enq_bank[7], fb_bank[7]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[7], enq_addr[7], fb_addr[7]}),
       .push_data({
         tmo_decrease_new,
         cmd_decrease_new,
@@ -1197,8 +875,8 @@ module lcc_conn_store #(
         decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
         fb_last_decrease_out
       }),
-      .search_bank({rel_bank_reg[7], enq_bank_reg[7], fb_bank_reg[7]}),
-      .search_addr({rel_addr_reg[7], enq_addr_reg[7], fb_addr_reg[7]}),
+      .search_bank({rel_bank[7], enq_bank[7], fb_bank[7]}),
+      .search_addr({rel_addr[7], enq_addr[7], fb_addr[7]}),
       .search_stored({
         rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
         enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
@@ -1223,14 +901,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[8],
-        enq_valid_reg[8] && enq_accept_reg[8],
-        fb_event_reg[8]
+        tmo_record_push, cmd_write_record, rel_valid[8], enq_valid[8] && enq_accept[8], fb_event[8]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[8], enq_bank[8], fb_bank[8]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[8], enq_addr[8], fb_addr[8]}),
       .push_data({
         tmo_window_new,
         cmd_window_new,
@@ -1241,8 +915,8 @@ module lcc_conn_store #(
         fb_bucket_new_out,
         fb_cwnd_out
       }),
-      .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
-      .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
       .search_stored({
         window_view(rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], rel_profile_8),
         window_view(enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], enq_profile_8),
@@ -1267,14 +941,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[9],
-        enq_valid_reg[9] && enq_accept_reg[9],
-        fb_event_reg[9]
+        tmo_record_push, cmd_write_record, rel_valid[9], enq_valid[9] && enq_accept[9], fb_event[9]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[9], enq_bank[9], fb_bank[9]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[9], enq_addr[9], fb_addr[9]}),
       .push_data({
         tmo_sched_new,
         cmd_sched_new,
@@ -1285,8 +955,8 @@ module lcc_conn_store #(
         fb_linked_new,
         fb_state_out
       }),
-      .search_bank({rel_bank_reg[9], enq_bank_reg[9], fb_bank_reg[9]}),
-      .search_addr({rel_addr_reg[9], enq_addr_reg[9], fb_addr_reg[9]}),
+      .search_bank({rel_bank[9], enq_bank[9], fb_bank[9]}),
+      .search_addr({rel_addr[9], enq_addr[9], fb_addr[9]}),
       .search_stored({
         rel_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
         enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
@@ -1315,14 +985,10 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({
-        tmo_record_push,
-        cmd_write_record,
-        rel_valid_reg[8],
-        enq_valid_reg[8] && enq_accept_reg[8],
-        fb_event_reg[8]
+        tmo_record_push, cmd_write_record, rel_valid[8], enq_valid[8] && enq_accept[8], fb_event[8]
       }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[8], enq_bank[8], fb_bank[8]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[8], enq_addr[8], fb_addr[8]}),
       .push_data({
         tmo_timer_new[0+:TIMER_LIVE_WIDTH],
         cmd_timer_new[0+:TIMER_LIVE_WIDTH],
@@ -1330,8 +996,8 @@ module lcc_conn_store #(
         timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         fb_live_out
       }),
-      .search_bank({rel_bank_reg[8], enq_bank_reg[8], fb_bank_reg[8]}),
-      .search_addr({rel_addr_reg[8], enq_addr_reg[8], fb_addr_reg[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
       .search_stored({
         rel_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
         enq_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
@@ -1355,16 +1021,16 @@ module lcc_conn_store #(
   ) u_timer_fixed (
       .clk(clk),
       .rst(rst),
-      .push_valid({tmo_record_push, cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_valid({tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[2]}),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[2]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[2]}),
       .push_data({
         tmo_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         cmd_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         timer_fixed_value
       }),
-      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .search_bank({rel_bank[2], enq_bank[2], fb_bank[2]}),
+      .search_addr({rel_addr[2], enq_addr[2], fb_addr[2]}),
       .search_stored({
         rel_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
         enq_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
@@ -1391,11 +1057,11 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
+      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
       .push_data({cmd_head_new, rel_head_new, enq_head_new}),
-      .search_bank({fb_bank_reg[9], rel_bank_reg[2], enq_bank_reg[2]}),
-      .search_addr({fb_addr_reg[9], rel_addr_reg[2], enq_addr_reg[2]}),
+      .search_bank({fb_bank[9], rel_bank[2], enq_bank[2]}),
+      .search_addr({fb_addr[9], rel_addr[2], enq_addr[2]}),
       .search_stored({
         fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]
       }),
@@ -1418,11 +1084,11 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
-      .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_node_reg[2]}),
-      .search_bank({rel_bank_reg[8], enq_bank_reg[2]}),
-      .search_addr({rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
+      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
+      .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_tail_new}),
+      .search_bank({rel_bank[8], enq_bank[2]}),
+      .search_addr({rel_addr[8], enq_addr[2]}),
       .search_stored({
         rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]
       }),
@@ -1445,11 +1111,11 @@ module lcc_conn_store #(
       .clk(clk),
       .rst(rst),
       .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[8], enq_bank_reg[2]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[8], enq_addr_reg[2]}),
-      .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_now + 1'b1}),
-      .search_bank({fb_bank_reg[9], rel_bank_reg[8], enq_bank_reg[2]}),
-      .search_addr({fb_addr_reg[9], rel_addr_reg[8], enq_addr_reg[2]}),
+      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
+      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
+      .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_new}),
+      .search_bank({fb_bank[9], rel_bank[8], enq_bank[2]}),
+      .search_addr({fb_addr[9], rel_addr[8], enq_addr[2]}),
       .search_stored({
         fb_raw_queue_reg[9][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
         rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
@@ -1477,12 +1143,12 @@ module lcc_conn_store #(
   ) u_pace_value (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_pacing, rel_valid_reg[3] && !rel_stale_reg[3], fb_pace_valid}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[3], fb_bank_reg[FB_PACE_STAGE]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[3], fb_addr_reg[FB_PACE_STAGE]}),
+      .push_valid({cmd_write_pacing, rel_valid[3] && !rel_stale[3], fb_pace_valid}),
+      .push_bank({cmd_stage_bank, rel_bank[3], fb_bank[FB_PACE_STAGE]}),
+      .push_addr({cmd_stage_addr, rel_addr[3], fb_addr[FB_PACE_STAGE]}),
       .push_data({cmd_pace_new, pace_value, fb_pace, fb_pace}),
-      .search_bank(rel_bank_reg[3]),
-      .search_addr(rel_addr_reg[3]),
+      .search_bank(rel_bank[3]),
+      .search_addr(rel_addr[3]),
       .search_stored({
         clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]
       }),
@@ -1504,12 +1170,12 @@ module lcc_conn_store #(
   ) u_release (
       .clk(clk),
       .rst(rst),
-      .push_valid({cmd_write_pacing, rel_valid_reg[9] && !rel_stale_9, fb_event_reg[9]}),
-      .push_bank({cmd_stage_bank, rel_bank_reg[9], fb_bank_reg[9]}),
-      .push_addr({cmd_stage_addr, rel_addr_reg[9], fb_addr_reg[9]}),
+      .push_valid({cmd_write_pacing, rel_valid[9] && !rel_stale[9], fb_event[9]}),
+      .push_bank({cmd_stage_bank, rel_bank[9], fb_bank[9]}),
+      .push_addr({cmd_stage_addr, rel_addr[9], fb_addr[9]}),
       .push_data({cmd_release_new, rel_release_new, release_value[0+:32]}),
-      .search_bank({enq_bank_reg[9], rel_bank_reg[9], fb_bank_reg[9]}),
-      .search_addr({enq_addr_reg[9], rel_addr_reg[9], fb_addr_reg[9]}),
+      .search_bank({enq_bank[9], rel_bank[9], fb_bank[9]}),
+      .search_addr({enq_addr[9], rel_addr[9], fb_addr[9]}),
       .search_stored({
         enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]
       }),
@@ -1531,12 +1197,12 @@ module lcc_conn_store #(
   ) u_path_row (
       .clk(clk),
       .rst(rst),
-      .push_valid({tmo_row_push, cmd_write_row, fb_event_reg[4]}),
-      .push_bank({tmo_row_bank, cmd_stage_bank, fb_bank_reg[4]}),
-      .push_addr({tmo_row_addr, cmd_stage_addr, fb_addr_reg[4]}),
+      .push_valid({tmo_row_push, cmd_write_row, fb_event[4]}),
+      .push_bank({tmo_row_bank, cmd_stage_bank, fb_bank[4]}),
+      .push_addr({tmo_row_addr, cmd_stage_addr, fb_addr[4]}),
       .push_data({tmo_row, cmd_row, fb_row_out}),
-      .search_bank({rel_bank_reg[4], fb_bank_reg[4]}),
-      .search_addr({rel_addr_reg[4], fb_addr_reg[4]}),
+      .search_bank({rel_bank[4], fb_bank[4]}),
+      .search_addr({rel_addr[4], fb_addr[4]}),
       .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
       .search_data(path_value),
       .write_valid(path_wr_valid),
@@ -1569,347 +1235,41 @@ module lcc_conn_store #(
     end
   endgenerate
 
-  // pipeline registers
-  always @(posedge clk) begin : l_pipeline
-    integer s;
-    for (s = LAST_STAGE; s >= 2; s = s - 1) begin
-      fb_valid_reg[s]             <= fb_valid_reg[s-1];
-      fb_bank_reg[s]              <= fb_bank_reg[s-1];
-      fb_addr_reg[s]              <= fb_addr_reg[s-1];
-      fb_record_reg[s]            <= fb_record_reg[s-1];
-      fb_time_reg[s]              <= fb_time_reg[s-1];
-      fb_select_reg[s]            <= fb_select_reg[s-1];
-      fb_sequence_reg[s]          <= fb_sequence_reg[s-1];
-      enq_valid_reg[s]            <= enq_valid_reg[s-1];
-      enq_bank_reg[s]             <= enq_bank_reg[s-1];
-      enq_addr_reg[s]             <= enq_addr_reg[s-1];
-      enq_length_reg[s]           <= enq_length_reg[s-1];
-      enq_class_reg[s]            <= enq_class_reg[s-1];
-      enq_node_reg[s]             <= enq_node_reg[s-1];
-      enq_time_reg[s]             <= enq_time_reg[s-1];
-      enq_select_reg[s]           <= enq_select_reg[s-1];
-      rel_valid_reg[s]            <= rel_valid_reg[s-1];
-      rel_bank_reg[s]             <= rel_bank_reg[s-1];
-      rel_addr_reg[s]             <= rel_addr_reg[s-1];
-      rel_node_incarnation_reg[s] <= rel_node_incarnation_reg[s-1];
-      rel_time_reg[s]             <= rel_time_reg[s-1];
-      rel_select_reg[s]           <= rel_select_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 3; s = s - 1) begin
-      fb_ok_reg[s]           <= fb_ok_reg[s-1];
-      fb_sample_valid_reg[s] <= fb_sample_valid_reg[s-1];
-      fb_sample_reg[s]       <= fb_sample_reg[s-1];
-      fb_ecn_valid_reg[s]    <= fb_ecn_valid_reg[s-1];
-      fb_ecn_sample_reg[s]   <= fb_ecn_sample_reg[s-1];
-      fb_marked_reg[s]       <= fb_marked_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 4; s = s - 1) begin
-      fb_event_reg[s]        <= fb_event_reg[s-1];
-      fb_class_reg[s]        <= fb_class_reg[s-1];
-      fb_incarnation_reg[s]  <= fb_incarnation_reg[s-1];
-      fb_raw_record_reg[s]   <= fb_raw_record_reg[s-1];
-      fb_raw_queue_reg[s]    <= fb_raw_queue_reg[s-1];
-      fb_raw_pacing_reg[s]   <= fb_raw_pacing_reg[s-1];
-      fb_raw_path_reg[s]     <= fb_raw_path_reg[s-1];
-      enq_accept_reg[s]      <= enq_accept_reg[s-1];
-      enq_reason_reg[s]      <= enq_reason_reg[s-1];
-      enq_incarnation_reg[s] <= enq_incarnation_reg[s-1];
-      enq_was_empty_reg[s]   <= enq_was_empty_reg[s-1];
-      enq_raw_record_reg[s]  <= enq_raw_record_reg[s-1];
-      enq_raw_pacing_reg[s]  <= enq_raw_pacing_reg[s-1];
-      rel_stale_reg[s]       <= rel_stale_reg[s-1];
-      rel_class_reg[s]       <= rel_class_reg[s-1];
-      rel_head_reg[s]        <= rel_head_reg[s-1];
-      rel_raw_record_reg[s]  <= rel_raw_record_reg[s-1];
-      rel_raw_queue_reg[s]   <= rel_raw_queue_reg[s-1];
-      rel_raw_pacing_reg[s]  <= rel_raw_pacing_reg[s-1];
-      rel_raw_path_reg[s]    <= rel_raw_path_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 5; s = s - 1) begin
-      fb_min_reg[s]  <= fb_min_reg[s-1];
-      fb_pass_reg[s] <= fb_pass_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 6; s = s - 1) begin
-      fb_srtt_valid_reg[s] <= fb_srtt_valid_reg[s-1];
-      rel_link_reg[s]      <= rel_link_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 7; s = s - 1) begin
-      fb_excess_reg[s]   <= fb_excess_reg[s-1];
-      fb_below_reg[s]    <= fb_below_reg[s-1];
-      fb_srtt_pre_reg[s] <= fb_srtt_pre_reg[s-1];
-      fb_ecn_pre_reg[s]  <= fb_ecn_pre_reg[s-1];
-      fb_srtt_new_reg[s] <= fb_srtt_new_reg[s-1];
-      rel_product_reg[s] <= rel_product_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 8; s = s - 1) begin
-      fb_term_delay_reg[s] <= fb_term_delay_reg[s-1];
-      fb_term_ecn_reg[s]   <= fb_term_ecn_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 9; s = s - 1) begin
-      fb_decrease_reg[s] <= fb_decrease_reg[s-1];
-      fb_increase_reg[s] <= fb_increase_reg[s-1];
-      fb_factor_reg[s]   <= fb_factor_reg[s-1];
-      rel_entropy_reg[s] <= rel_entropy_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 10; s = s - 1) begin
-      fb_cwnd_new_reg[s]     <= fb_cwnd_new_reg[s-1];
-      fb_inflight_new_reg[s] <= fb_inflight_new_reg[s-1];
-      enq_cwnd_eff_reg[s]    <= enq_cwnd_eff_reg[s-1];
-      enq_inflight_reg[s]    <= enq_inflight_reg[s-1];
-      rel_grant_reg[s]       <= rel_grant_reg[s-1];
-      rel_reject_reg[s]      <= rel_reject_reg[s-1];
-      rel_pop_reg[s]         <= rel_pop_reg[s-1];
-      rel_insert_reg[s]      <= rel_insert_reg[s-1];
-      rel_state_reg[s]       <= rel_state_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 11; s = s - 1) begin
-      fb_insert_reg[s]        <= fb_insert_reg[s-1];
-      fb_next_release_reg[s]  <= fb_next_release_reg[s-1];
-      enq_insert_reg[s]       <= enq_insert_reg[s-1];
-      enq_next_release_reg[s] <= enq_next_release_reg[s-1];
-      rel_release_reg[s]      <= rel_release_reg[s-1];
-      rel_next_release_reg[s] <= rel_next_release_reg[s-1];
-    end
-
-    // stage 1
-    fb_valid_reg[1]             <= fb_issue;
-    fb_bank_reg[1]              <= fb_issue_bank;
-    fb_addr_reg[1]              <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
-    fb_record_reg[1]            <= fb_issue_data[127:0];
-    fb_time_reg[1]              <= fb_issue_data[159:128];
-    fb_select_reg[1]            <= profile_select;
-    fb_sequence_reg[1]          <= fb_issue_sequence;
-    enq_valid_reg[1]            <= enq_issue;
-    enq_bank_reg[1]             <= enq_issue_bank;
-    enq_addr_reg[1]             <= enq_issue_entry[0+:ADDR_WIDTH];
-    enq_length_reg[1]           <= enq_issue_entry[ADDR_WIDTH+:LENGTH_WIDTH];
-    enq_class_reg[1]            <= enq_issue_entry[ADDR_WIDTH+LENGTH_WIDTH+:CLASS_WIDTH];
-    enq_node_reg[1]             <= enq_issue_entry[ADDR_WIDTH+LENGTH_WIDTH+CLASS_WIDTH+:POOL_WIDTH];
-    enq_time_reg[1]             <= now_ns[31:0];
-    enq_select_reg[1]           <= profile_select;
-    rel_valid_reg[1]            <= rel_issue;
-    rel_bank_reg[1]             <= rel_issue_bank;
-    rel_addr_reg[1]             <= rel_issue_node[BANK_WIDTH+:ADDR_WIDTH];
-    rel_node_incarnation_reg[1] <= rel_issue_node[CONN_BITS];
-    rel_time_reg[1]             <= now_ns[31:0];
-    rel_select_reg[1]           <= profile_select;
-
-    // FB stage 1 results
-    fb_ok_reg[2]                <= !fb_event_drop;
-    fb_sample_valid_reg[2]      <= fb_sample_valid;
-    fb_sample_reg[2]            <= fb_sample;
-    fb_ecn_valid_reg[2]         <= fb_ecn_sample_valid;
-    fb_ecn_sample_reg[2]        <= fb_ecn_sample;
-    fb_marked_reg[2]            <= fb_marked;
-
-    // stage 2 results
-    fb_event_reg[3]             <= fb_event_2;
-    fb_class_reg[3]             <= ident_value[9+:3];
-    fb_incarnation_reg[3]       <= ident_value[12];
-    fb_raw_record_reg[3]        <= fb_rd_record;
-    fb_raw_queue_reg[3]         <= fb_rd_queue;
-    fb_raw_pacing_reg[3]        <= fb_rd_pacing;
-    fb_raw_path_reg[3]          <= fb_rd_path;
-    enq_accept_reg[3]           <= enq_accept;
-    enq_reason_reg[3]           <= enq_reason;
-    enq_incarnation_reg[3]      <= enq_ident[12];
-    enq_was_empty_reg[3]        <= enq_pending_now == 0;
-    enq_raw_record_reg[3]       <= enq_rd_record;
-    enq_raw_pacing_reg[3]       <= enq_rd_pacing;
-    rel_stale_reg[3]            <= rel_stale_2;
-    rel_class_reg[3]            <= rel_ident[9+:3];
-    rel_head_reg[3]             <= rel_head_now;
-    rel_raw_record_reg[3]       <= rel_rd_record;
-    rel_raw_queue_reg[3]        <= rel_rd_queue;
-    rel_raw_pacing_reg[3]       <= rel_rd_pacing;
-    rel_raw_path_reg[3]         <= rel_rd_path;
-
-    fb_min_reg[4]               <= fb_min_out;
-    fb_pass_reg[4]              <= fb_sample_pass;
-    fb_srtt_valid_reg[5]        <= fb_srtt_sample_valid;
-    rel_link_reg[5]             <= link_rd_data;
-    fb_excess_reg[6]            <= fb_excess;
-    fb_below_reg[6]             <= fb_below_target;
-    fb_srtt_pre_reg[6]          <= fb_srtt_pre;
-    fb_ecn_pre_reg[6]           <= delay_value[24+:16];
-    fb_srtt_new_reg[6]          <= fb_srtt_eff_new;
-    rel_product_reg[6]          <= rel_product;
-    fb_term_delay_reg[7]        <= fb_term_delay;
-    fb_term_ecn_reg[7]          <= fb_term_ecn;
-    fb_decrease_reg[8]          <= fb_decrease;
-    fb_increase_reg[8]          <= fb_increase_allowed;
-    fb_factor_reg[8]            <= fb_factor;
-    rel_entropy_reg[8]          <= rel_select_entropy;
-    fb_cwnd_new_reg[9]          <= fb_cwnd_out;
-    fb_inflight_new_reg[9]      <= fb_bucket_new_out;
-    enq_cwnd_eff_reg[9]         <= window_value[88+66+:22];
-    enq_inflight_reg[9]         <= window_value[88+22+:22];
-    rel_grant_reg[9]            <= rel_live_8 && rel_grant;
-    rel_reject_reg[9]           <= rel_live_8 && rel_reject_window;
-    rel_pop_reg[9]              <= rel_live_8 && rel_pop;
-    rel_insert_reg[9]           <= rel_live_8 && rel_insert;
-    rel_state_reg[9]            <= rel_state_out;
-    fb_insert_reg[10]           <= fb_event_reg[9] && fb_insert;
-    fb_next_release_reg[10]     <= release_value[0+:32];
-    enq_insert_reg[10]          <= enq_accept_reg[9] && enq_insert;
-    enq_next_release_reg[10]    <= release_value[64+:32];
-    rel_release_reg[10]         <= rel_release_time;
-    rel_next_release_reg[10]    <= rel_release_new;
-
-    if (rst) begin
-      for (s = 1; s <= LAST_STAGE; s = s + 1) begin
-        fb_valid_reg[s]  <= 1'b0;
-        enq_valid_reg[s] <= 1'b0;
-        rel_valid_reg[s] <= 1'b0;
-      end
-      for (s = 3; s <= LAST_STAGE; s = s + 1) begin
-        fb_event_reg[s] <= 1'b0;
-      end
-    end
-  end
-
-  // records
-  function automatic [63:0] grant_record;
-    input [1:0] kind;
-    input [CONN_BITS-1:0] conn;
-    input [15:0] entropy;
-    input [13:0] length;
-    input [18:0] release_field;
-    begin
-      grant_record = {release_field, length, entropy, {(13 - CONN_BITS) {1'b0}}, conn, kind};
-    end
-  endfunction
-
-  wire enq_at_record = enq_valid_reg[ENQ_RECORD_STAGE];
-  wire enq_reject = enq_at_record && !enq_accept_reg[ENQ_RECORD_STAGE];
-  wire [CONN_BITS-1:0] enq_record_conn = {
-    enq_addr_reg[ENQ_RECORD_STAGE], enq_bank_reg[ENQ_RECORD_STAGE]
-  };
-  wire rel_at_record = rel_valid_reg[INSERT_STAGE];
-  wire rel_record = rel_at_record && (rel_grant_reg[INSERT_STAGE] || rel_reject_reg[INSERT_STAGE]);
-  wire [CONN_BITS-1:0] rel_record_conn = {rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]};
-  wire [LENGTH_WIDTH-1:0] rel_record_length = rel_head_reg[INSERT_STAGE][POOL_WIDTH+:LENGTH_WIDTH];
-
   // Close rejects and probes share source 3. A timeout operation issues only
   // while no flush runs, and the flush reads no link while a timeout
   // operation is in flight, so they never reserve or push together.
   assign out_reserve = {walk_read || tmo_issue, rel_issue, enq_issue};
-  assign out_cancel = {
-    tmo_probe_cancel, rel_at_record && !rel_record, enq_at_record && !enq_reject
-  };
-  assign out_push = {walk_data || tmo_probe_push, rel_record, enq_reject};
+  assign out_cancel = {tmo_probe_cancel, release_out_cancel};
+  assign out_push = {walk_data || tmo_probe_push, release_out_push};
   assign out_push_data = {
     tmo_probe_push ? tmo_probe_record : grant_record(
         KIND_REJECT, walk_conn, {8'd0, REJECT_CLOSED}, walk_length, 19'd0
     ),
-    rel_grant_reg[INSERT_STAGE] ? grant_record(
-        KIND_GRANT,
-        rel_record_conn,
-        rel_entropy_reg[INSERT_STAGE],
-        rel_record_length,
-        rel_release_reg[INSERT_STAGE][18:0]
-    ) : grant_record(
-        KIND_REJECT, rel_record_conn, {8'd0, REJECT_WINDOW}, rel_record_length, 19'd0
-    ),
-    grant_record(
-        KIND_REJECT,
-        enq_record_conn,
-        {
-          8'd0, enq_reason_reg[ENQ_RECORD_STAGE]
-        },
-        enq_length_reg[ENQ_RECORD_STAGE],
-        19'd0
-    )
+    release_out_push_data
   };
 
   // pool nodes returned
-  assign free_valid = {walk_data, enq_reject, rel_at_record && rel_pop_reg[INSERT_STAGE]};
-  assign free_node = {
-    walk_node, enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]
-  };
-
-  // stateless drop flags
-  reg fb_drop_range_reg;
-  reg fb_drop_type_reg;
-  reg fb_drop_trim_reg;
-  reg fb_ts_future_reg;
-  reg fb_ts_old_reg;
-
-  always @(posedge clk) begin
-    fb_drop_range_reg <= fb_drop_range;
-    fb_drop_type_reg  <= fb_drop_type;
-    fb_drop_trim_reg  <= fb_drop_trim;
-    fb_ts_future_reg  <= fb_ts_future;
-    fb_ts_old_reg     <= fb_ts_old;
-  end
+  assign free_valid = {walk_data, release_free_valid};
+  assign free_node = {walk_node, release_free_node};
 
   // error counters
-  reg [NUM_COUNTERS-1:0] count_reg;
+  reg [NUM_COUNTERS-1:0] count_maint;
 
   always @* begin
-    count_reg = {NUM_COUNTERS{1'b0}};
-    if (enq_reject) begin
-      count_reg[COUNT_TX_INACTIVE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_INACTIVE;
-      count_reg[COUNT_TX_CLASS]    = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_CLASS;
-      count_reg[COUNT_TX_OVERSIZE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_OVERSIZE;
-      count_reg[COUNT_TX_PENDING]  = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_PENDING;
-    end
-    count_reg[COUNT_TX_WINDOW] = rel_at_record && rel_reject_reg[INSERT_STAGE];
-    count_reg[COUNT_TX_CLOSED] = walk_data;
-    count_reg[COUNT_STALE_NODE] = rel_at_record && rel_stale_reg[INSERT_STAGE];
-    count_reg[COUNT_FB_RANGE] = fb_valid_reg[2] && fb_drop_range_reg;
-    count_reg[COUNT_FB_TYPE] = fb_valid_reg[2] && fb_drop_type_reg;
-    count_reg[COUNT_FB_TRIM_DISABLED] = fb_valid_reg[2] && fb_drop_trim_reg;
-    count_reg[COUNT_FB_TS_FUTURE] = fb_valid_reg[2] && fb_ts_future_reg;
-    count_reg[COUNT_FB_TS_OLD] = fb_valid_reg[2] && fb_ts_old_reg;
-    count_reg[COUNT_FB_INACTIVE] = fb_valid_reg[2] && fb_drop_inactive;
-    count_reg[COUNT_FB_GENERATION] = fb_valid_reg[2] && fb_drop_generation;
-    count_reg[COUNT_FB_PATH] = fb_valid_reg[2] && fb_drop_path;
-    count_reg[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
-    count_reg[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
-    count_reg[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] && fb_acked_clamp &&
-        !fb_written_off;
-    count_reg[COUNT_FB_WRITTEN_OFF] = fb_valid_reg[8] && fb_event_reg[8] && fb_written_off;
-    count_reg[COUNT_TIMEOUT] = tmo_count_timeout;
-    count_reg[COUNT_PROBE] = tmo_count_probe;
-    count_reg[COUNT_SCRUB_RAISED] = scrub_count_raised;
+    count_maint = {NUM_COUNTERS{1'b0}};
+    count_maint[COUNT_TX_CLOSED] = walk_data;
+    count_maint[COUNT_TIMEOUT] = tmo_count_timeout;
+    count_maint[COUNT_PROBE] = tmo_count_probe;
+    count_maint[COUNT_SCRUB_RAISED] = scrub_count_raised;
   end
 
-  assign count_increment = count_reg;
-  assign fb_window_valid = fb_valid_reg[APPLY_STAGE];
-  assign fb_window_sequence = fb_sequence_reg[APPLY_STAGE];
+  assign count_increment = count_maint | fb_count | release_count;
 
   // wheel insert merge
-  localparam INSERT_ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
-  wire [3:0] insert_push = {
-    tmo_schedule_push,
-    rel_at_record && rel_insert_reg[INSERT_STAGE],
-    enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE],
-    fb_valid_reg[INSERT_STAGE] && fb_insert_reg[INSERT_STAGE]
-  };
-  wire [3:0] insert_cancel = {
-    tmo_schedule_cancel,
-    rel_at_record && !rel_insert_reg[INSERT_STAGE],
-    enq_valid_reg[INSERT_STAGE] && !enq_insert_reg[INSERT_STAGE],
-    fb_valid_reg[INSERT_STAGE] && !fb_insert_reg[INSERT_STAGE]
-  };
+  wire [3:0] insert_push = {tmo_schedule_push, release_insert_push, fb_insert_push};
+  wire [3:0] insert_cancel = {tmo_schedule_cancel, release_insert_cancel, fb_insert_cancel};
   wire [4*INSERT_ENTRY_WIDTH-1:0] insert_data = {
-    tmo_schedule_data,
-    rel_class_reg[INSERT_STAGE],
-    rel_next_release_reg[INSERT_STAGE],
-    rel_node_incarnation_reg[INSERT_STAGE],
-    rel_addr_reg[INSERT_STAGE],
-    rel_bank_reg[INSERT_STAGE],
-    enq_class_reg[INSERT_STAGE],
-    later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
-    enq_incarnation_reg[INSERT_STAGE],
-    enq_addr_reg[INSERT_STAGE],
-    enq_bank_reg[INSERT_STAGE],
-    fb_class_reg[INSERT_STAGE],
-    later_time(fb_next_release_reg[INSERT_STAGE], fb_time_reg[INSERT_STAGE]),
-    fb_incarnation_reg[INSERT_STAGE],
-    fb_addr_reg[INSERT_STAGE],
-    fb_bank_reg[INSERT_STAGE]
+    tmo_schedule_data, release_insert_data, fb_insert_data
   };
 
   lcc_store_insert #(

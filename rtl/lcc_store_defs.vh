@@ -60,6 +60,7 @@ localparam QUEUE_WIDTH = HEAD_WIDTH + POOL_WIDTH + COUNT_WIDTH;
 localparam PACING_WIDTH = 64;
 localparam LINK_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
 localparam ENQ_ENTRY_WIDTH = ADDR_WIDTH + LENGTH_WIDTH + CLASS_WIDTH + POOL_WIDTH;
+localparam INSERT_ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
 
 // stored values bounded through a profile
 function automatic [21:0] clamp_cwnd;
@@ -98,5 +99,26 @@ function automatic [23:0] clamp_srtt;
     if (floor_value == 0) floor_value = 20'd1;
     low = {floor_value, 4'd0};
     clamp_srtt = (value != 0 && value < low) ? low : value;
+  end
+endfunction
+
+// wrap-safe later of two 32-bit times
+function automatic [31:0] later_time;
+  input [31:0] stored;
+  input [31:0] now;
+  begin
+    later_time = $signed(stored - now) < 0 ? now : stored;
+  end
+endfunction
+
+// grant and reject records of the output merge
+function automatic [63:0] grant_record;
+  input [1:0] kind;
+  input [CONN_BITS-1:0] conn;
+  input [15:0] entropy;
+  input [13:0] length;
+  input [18:0] release_field;
+  begin
+    grant_record = {release_field, length, entropy, {(13 - CONN_BITS) {1'b0}}, conn, kind};
   end
 endfunction

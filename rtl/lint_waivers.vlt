@@ -20,12 +20,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_issue.v" -match "*'s_enq_conn'
 
 // A class profile is passed whole, and each stage or clamp reads only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*profile*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*profile*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*profile*'*"
 
 // Forwarding slots carry the bounded srtt, cwnd and pace next to the stored value, and
 // some readers need only part of a group; the arrays store the unbounded values.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'window_value'[21:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'head_value'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*_write'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*_value'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_in'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_ident'[*"
 
 // Every field group has its own write port; the array takes the first group's port and
 // the bound checker compares the others with it.

@@ -229,7 +229,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_push_bank(u_window.push_bank),
     .window_push_addr(u_window.push_addr),
     .window_push_data(u_window.push_data),
-    .window_search_valid({rel_valid_reg[8], enq_valid_reg[8], fb_valid_reg[8]}),
+    .window_search_valid({rel_valid[8], enq_valid[8], u_feedback_pipeline.fb_valid_reg[8]}),
     .window_search_bank(u_window.search_bank),
     .window_search_addr(u_window.search_addr),
     .window_search_data(window_value),

@@ -32,6 +32,8 @@ UNITS = {
     "rtl/lcc_fifo.v": "fifo",
     "rtl/lcc_ram_1r1w.v": "ram ram_macro",
     "rtl/lcc_conn_store.v": "store store_seed2",
+    "rtl/lcc_store_feedback.v": "store store_seed2",
+    "rtl/lcc_store_release.v": "store store_seed2",
     "rtl/lcc_store_issue.v": "store store_seed2",
     "rtl/lcc_store_banks.v": "store store_seed2",
     "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait",

@@ -126,7 +126,7 @@ the specification and then passed alone.
 | Timer edge cases | weakness | A probe's acknowledgement names the slot, not its epoch, so a late ACK for a probe sent before a recycle counts for the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
 | RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | `rtl/lcc_conn_store.v` still holds the FB and ENQ/REL pipelines and the field groups, about 1,800 lines, above the house limit of about 600 lines of logic. |
+| Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` (651 lines) and `rtl/lcc_store_release.v` (564 lines). `rtl/lcc_conn_store.v` keeps the fourteen field groups (439 lines), the stored values seen by each reader, the array write data and the wiring of seven sub-modules, 1,296 lines in all, still above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Planted faults of the new units | not built | No row of the planted-fault table lies in the timer wheel, the timeout operation, the scrub walker or the engine time follower yet. |
 | Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made yet. The place-and-route size run did not finish, and `make pnr` was not run. |
