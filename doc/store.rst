@@ -21,30 +21,63 @@ Structure
 ---------
 
 ``lcc_conn_store`` is the top of the store and has the ports of the whole
-block. It holds the stage registers of the ENQ, REL and FB pipelines, the
-feedback arithmetic units, the pool link array and the twelve field groups of
-``lcc_store_forward``. Four sub-modules hold the rest.
+block. It holds the field groups of ``lcc_store_forward``, the bounds that
+each reader's profile sets on the values it sees, and the array write data.
+It connects seven sub-modules, which hold the rest.
 
-==================  =============  ============================================
-Module              Instance       Contents
-==================  =============  ============================================
-lcc_store_issue     u_issue        client queues of ENQ, REL and FB, issue
-                                   history and holds, insert credit checks,
-                                   bank arbitration, bank read port
-lcc_store_banks     u_banks        reset sweep and the record, queue, pacing
-                                   and path arrays of the four banks
-lcc_store_maint     u_maint        command intake, CMD stages 1 to 3, SCRUB
-                                   stages 1 and 2, refusals, read result and
-                                   the close flush walker
-lcc_store_insert    u_insert       wheel insert queue, merge of the four
-                                   sources and the insert credit count
-lcc_store_timeout   u_timeout      timer wheel, fired node waiting for issue,
-                                   timeout operation stages 1 to 6
-==================  =============  ============================================
+==================  ===================  ==========================================
+Module              Instance             Contents
+==================  ===================  ==========================================
+lcc_store_issue     u_issue              client queues of ENQ, REL and FB, issue
+                                         history and holds, insert credit checks,
+                                         bank arbitration, bank read port
+lcc_store_banks     u_banks              reset sweep and the record, queue, pacing
+                                         and path arrays of the four banks
+lcc_store_feedback  u_feedback_pipeline  FB stage registers, validation, ECN and
+                                         delay estimators, path slot update,
+                                         control law, timer buckets and marks,
+                                         wake step, pace, FB drop counters and
+                                         wheel insert request
+lcc_store_release   u_release_pipeline   ENQ and REL stage registers, queue check,
+                                         release product, path selection, release
+                                         time, pool link array, grant and reject
+                                         records, freed nodes, their counters and
+                                         wheel insert requests
+lcc_store_maint     u_maint              command intake, CMD stages 1 to 3, SCRUB
+                                         stages 1 and 2, refusals, read result and
+                                         the close flush walker
+lcc_store_insert    u_insert             wheel insert queue, merge of the four
+                                         sources and the insert credit count
+lcc_store_timeout   u_timeout            timer wheel, fired node waiting for issue,
+                                         timeout operation stages 1 to 6
+==================  ===================  ==========================================
 
-The localparams of the stage plan and the record layout, and the clamps of
-stored values through a profile, are in ``lcc_store_defs.vh``, which each
-store module includes after ``lcc_defs.vh``.
+The two pipeline modules and the field groups meet at these ports. Stage
+buses are flat, with stage s at index s - 1, or s - 2 for the push
+conditions, whose stage 2 entry is the decision of that stage and not a
+register.
+
+=========================  =========  =============================================
+Port                       Direction  Meaning
+=========================  =========  =============================================
+stage_bank, \*_stage_bank  out        bank of the operation in each stage
+stage_addr, \*_stage_addr  out        entry of the operation in each stage
+stage_event                out        the FB event writes its groups, from stage 2
+\*_stage_valid             out        an ENQ or REL is in the stage
+enq_stage_accept           out        the ENQ passed its queue check
+rel_stage_stale            out        the REL's node is stale
+\*_value, \*_in, \*_now    in         forwarded value of a group at the reader's
+                                      search stage, with the bounded field above
+                                      it in the window, delay and pace groups
+\*_new                     out        value the operation writes to a group
+profile_N, \*_profile_N    out        class profile of the reader at stage N, which
+                                      gives the bounds of the values it sees
+=========================  =========  =============================================
+
+The localparams of the stage plan and the record layout, the clamps of
+stored values through a profile, and the functions shared by the pipelines
+are in ``lcc_store_defs.vh``, which each store module includes after
+``lcc_defs.vh``.
 
 Arrays
 ------
@@ -264,11 +297,11 @@ until the command has waited 64 cycles since its handshake on ``s_cmd``.
 From then on FB of the connection waits at issue as well, and the command
 takes its bank from every other client as soon as the operations issued
 before it have passed stage 19. Without earlier ENQs of its connection the
-command therefore issues at most 84 cycles after its handshake. Earlier ENQs can add to this, up to
-the drain of the eight-entry queue, which has no bound of its own. The CSR
-block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
-checker holds every command to the remaining 98 cycles of the 100 in the
-specification.
+command therefore issues at most 84 cycles after its handshake. Earlier ENQs
+can add to this, up to the drain of the eight-entry queue, which has no
+bound of its own. The CSR block adds 2 cycles from the CMD_CTRL write to
+``s_cmd``, and the store checker holds every command to the remaining 98
+cycles of the 100 in the specification.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
@@ -278,19 +311,18 @@ connection, which it visits again one pass later.
 
 FB is never held by FB, ENQ or REL. It waits while a TMO of its connection
 is at stages 1 to 4, and behind a command or a TMO of its connection that
-has waited 64 cycles. Records of other
-connections issue past a held record, but two held records fill the
-feedback queue and lower ``s_fb_ready`` until one of them issues. A REL
-waits while a record of its connection is in the feedback queue, since that
-record may already be past the point from which the release must see it
-applied.
+has waited 64 cycles. Records of other connections issue past a held record,
+but two held records fill the feedback queue and lower ``s_fb_ready`` until
+one of them issues. A REL waits while a record of its connection is in the
+feedback queue, since that record may already be past the point from which
+the release must see it applied.
 
 Issue and credits
 -----------------
 
 ENQ and REL have an eight-entry queue per bank, so that each usually has
-work in more than one bank and can turn to another bank when it loses one.
-A REL held at the head of its queue moves to the back when another REL waits
+work in more than one bank and can turn to another bank when it loses one. A
+REL held at the head of its queue moves to the back when another REL waits
 behind it, so a REL held behind feedback of its connection for up to 15
 cycles does not stop the releases of other connections in its bank. ENQ
 keeps its order, since the requests of one connection are queued in arrival
@@ -298,9 +330,9 @@ order. FB has a two-entry queue for all banks and also issues straight from
 ``s_fb``. ``s_fb_ready`` is low while two records wait, and also while one
 waits that could issue but lost its bank for a cycle, so that the records
 behind it wait upstream rather than in the store. A record held behind a
-command, a TMO or insert credit lets one more record in, and
-records of other connections issue past it. The oldest record that can
-issue goes first.
+command, a TMO or insert credit lets one more record in, and records of
+other connections issue past it. The oldest record that can issue goes
+first.
 
 FB and grant work alternate priority on a bank. Grant work needs a bank when
 taking that bank away would issue fewer ENQ and REL operations in the cycle,
