@@ -1137,9 +1137,11 @@ together, the outcome is stated here.
 - Profile apply with operations in flight. Each operation uses entirely the
   old or entirely the new profile. An operation of a feedback event whose
   handshake precedes the APPLY write's response by fewer than 16 cycles may
-  use either. So may the arrival checks of a request whose handshake
-  precedes the response by fewer than 16 cycles (OVERSIZE against CWND_MIN
-  and PENDING against PENDING_LIMIT). Operations of one connection keep
+  use either. So may the arrival checks of any request whose handshake
+  precedes the response (OVERSIZE against CWND_MIN and PENDING against
+  PENDING_LIMIT), because they are made when the request's arrival
+  operation issues, and that operation waits for an output credit when the
+  output is stalled. Operations of one connection keep
   their order across an apply. An operation with the new profile reads the
   values that the operations before it left, whichever profile those used,
   through the new profile (see Bounds seen by an operation), and an apply
