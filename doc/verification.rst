@@ -351,6 +351,49 @@ timer_wheel_small       the random test with NUM_CONN 64
 timer_wheel_full_size   the random test with NUM_CONN 8192
 ======================  =====================================================
 
+Planted faults
+--------------
+
+``make mutants`` shows that the tests can fail. Each row of
+``dv/mutants/table.tsv`` plants one fault, the change of one operator on
+one RTL line, and names the tests that should catch it. ``dv/mutants/run.sh``
+applies the row to a copy of the tree and runs its tests in order until one
+fails, which kills the fault. A row whose line no longer reads as drawn is
+reported GONE. The target fails on any row that is not killed, unless
+``dv/mutants/waived.tsv`` lists it as equivalent with its reason.
+``MUTANTS`` selects rows and ``MUTANT_JOBS`` sets how many run at a time.
+
+``dv/mutants/draw.py`` picks the lines with ``shuf`` from a seeded random
+source, half from control lines and half from data lines, and the change of
+each line from a fixed list of operators. A candidate line is an
+assignment, a condition or a net declared with its driver. ``draw.py --add
+SEED COUNT FILE...`` adds rows drawn from the named files, numbered after
+the last row, and a file with too few lines of one kind gives the rest of
+its rows to the other kind. The table is committed before its rows are
+run, and later draws only add rows.
+
+=================  ====================================  ====================
+Rows               Drawn from                            Result
+=================  ====================================  ====================
+M01 to M33         feedback arithmetic, transmit path,   29 killed, M15
+                   CSR, skid buffer, FIFO, RAM,          waived
+                   connection store and pacing calendar
+M34 to M43         engine time, scrub walker, store      10 killed
+                   timeout glue, timeout operation and
+                   timer wheel, two rows from each file
+                   with ``draw.py --add 5 2``
+=================  ====================================  ====================
+
+The results are those of ``make mutants MUTANT_JOBS=2`` on the whole table
+of 40 rows. The first 30 rows keep their numbers from M01 to M33, since
+rows whose line is gone left the table. M34 and M41 survived the tests that
+existed when they were drawn. M34 lowers the step credit while ``time_ns``
+lies behind engine time, which only a forward step soon after a backward
+one shows, and ``top_time_backward_credit`` now makes that step. M41 keeps
+a late fire's next due tick at ``due + P`` even when that tick has passed,
+which only a fire held for more than a period shows, and
+``top_timer_late_fire`` holds one behind a stalled output.
+
 Known failures
 --------------
 
