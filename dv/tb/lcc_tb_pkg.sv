@@ -968,8 +968,9 @@ package lcc_tb_pkg;
           score = slot_value[SLOT_SCORE_LSB+:4];
           bad = slot_value[SLOT_BAD_LSB+:3];
           if (timer.exposed[i]) begin
-            score   = 0;
+            score = 0;
             charged = 1;
+            slot_value[PROBING_MARK_BIT] = 1'b1;
             timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
           end else if (score == 0) begin
             charged = 1;
@@ -1314,10 +1315,10 @@ package lcc_tb_pkg;
         if (!is_ack && trim != 4'd15) trim = trim + 1;
         if (bad >= profile.bad_limit) begin
           epoch = epoch + 1;
-          score = profile.score_init;
+          score = 0;
           bad = 0;
           trim = 0;
-          probing = 0;
+          probing = 1;
         end
       end
       slot_value[PROBING_MARK_BIT] = probing;
