@@ -682,6 +682,301 @@ class test_timer_path_check extends lcc_timeout_test;
   endtask
 endclass
 
+// Acknowledges each record put on `pending_acks` on its own slot,
+// ACK_DELAY_NS after its release, with its release time as echo.
+class lcc_timeout_network_test extends lcc_timeout_test;
+  localparam int ACK_DELAY_NS = 2000;
+  lcc_output_record pending_acks[$];
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    int epoch;
+    super.on_cycle(cycle);
+    while (pending_acks.size() != 0 && release_of(
+        pending_acks[0]
+    ) + ACK_DELAY_NS <= env.engine_time) begin
+      lcc_output_record record = pending_acks.pop_front();
+      longint unsigned  release_ns = release_of(record);
+      env.send_feedback(
+          env.make_feedback(
+          record.conn, slot_of(record, epoch), FB_TYPE_ACK, record.length, 1, 0, release_ns[31:0]));
+    end
+  endfunction
+endclass
+
+// A slot timed out by a fire carries no data grant from that fire on until
+// its probe is acknowledged, and the acknowledgement gives it SCORE_INIT.
+// The live slot is held at score 0 without the probing mark, so that only
+// the mark keeps grants off the timed-out slot. With SCORE_INIT and
+// ECN_PENALTY of 1, the restored slot alone carries grants until one marked
+// event takes it back to 0.
+class test_timer_timed_out_slot extends lcc_timeout_network_test;
+  localparam int CONN = 48;
+  localparam int CLASS_ID = 2;
+  localparam int RTO_TICKS = 8;
+  localparam int LIVE_SLOT = 0;
+  localparam int TIMED_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int PROBE_HOLD_NS = 4000;
+  localparam int WINDOW_NS = 8000;
+  // A grant decided just before the fire may leave this long after it.
+  localparam int GUARD_NS = 200;
+  bit dead = 1;
+  longint unsigned fire_time;
+  lcc_output_record slot_probe;
+  bit probe_acked;
+  int early_grants;
+  int window_grants[2];
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // the network: data on the timed slot is lost while `dead`
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    int slot;
+    super.on_output(record);
+    if (record.conn != CONN || record.kind == KIND_REJECT) return;
+    slot = slot_of(record, epoch);
+    if (record.kind == KIND_PROBE) begin
+      if (fire_time == 0) fire_time = release_of(record) - DECISION_LATENCY_NS;
+      if (slot == TIMED_SLOT) begin
+        if (slot_probe == null) slot_probe = record;
+        return;
+      end
+    end else begin
+      if (slot < 2) window_grants[slot]++;
+      if (slot == TIMED_SLOT && fire_time != 0 && !probe_acked &&
+          record.engine_time >= fire_time + GUARD_NS)
+        early_grants++;
+      if (slot == TIMED_SLOT && dead) return;
+    end
+    pending_acks.push_back(record);
+  endfunction
+
+  task count_window(output int live, output int timed);
+    window_grants = '{0, 0};
+    wait_until(env.engine_time + WINDOW_NS);
+    live  = window_grants[LIVE_SLOT];
+    timed = window_grants[TIMED_SLOT];
+    $display("timed-out slot: %0d grants on the live slot and %0d on the timed slot", live, timed);
+  endtask
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    int start;
+    int live;
+    int timed;
+    int epoch;
+    profile.path_count = 2;
+    profile.score_init = 1;
+    profile.ack_step = 0;
+    profile.ecn_penalty = 1;
+    profile.bad_limit = 7;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+
+    // one marked event takes the live slot to score 0
+    send_ack(CONN, LIVE_SLOT, 0, 0, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    feed(CONN, CLASS_ID, LENGTH, 8);
+
+    // The second active fire times the slot and the connection out, and its
+    // probe goes to the live slot. This fire is the first to count either.
+    start = env.cycle;
+    while (fire_time == 0 && env.cycle - start < 40000) env.wait_cycles(1);
+    check(fire_time != 0, "no fire timed the connection out");
+    if (fire_time == 0) begin
+      close_all(CONN);
+      return;
+    end
+    expect_counter(COUNTER_TIMEOUT, 1);
+    expect_counter(COUNTER_PATH_TIMEOUT, 1);
+
+    // the timed-out slot's probe leaves at the next active fire
+    while (slot_probe == null && env.cycle - start < 80000) env.wait_cycles(1);
+    check(slot_probe != null, "no probe on the timed-out slot");
+    if (slot_probe == null) begin
+      check(early_grants == 0, $sformatf(
+            "%0d grants on the timed-out slot after the fire at %0d, and no probe",
+            early_grants,
+            fire_time
+            ));
+      close_all(CONN);
+      return;
+    end
+    void'(slot_of(slot_probe, epoch));
+    check(epoch == 0, $sformatf("probe of the timed-out slot on epoch %0d, expected 0", epoch));
+    wait_until(release_of(slot_probe) + PROBE_HOLD_NS);
+    check(early_grants == 0, $sformatf(
+          "%0d grants on the timed-out slot between the fire at %0d and its probe's acknowledgement",
+          early_grants,
+          fire_time
+          ));
+
+    // acknowledged, the slot is at SCORE_INIT and alone has weight
+    dead = 0;
+    ack_record(slot_probe);
+    probe_acked = 1;
+    env.wait_cycles(40);
+    count_window(live, timed);
+    check(timed > 0 && live == 0, $sformatf(
+          "after the probe's acknowledgement %0d grants on the live slot and %0d on the timed slot, expected only the timed slot",
+          live,
+          timed
+          ));
+
+    // one ECN_PENALTY takes it to 0, and both slots weigh 1 again
+    send_ack(CONN, TIMED_SLOT, 0, 0, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    count_window(live, timed);
+    check(live > 0, $sformatf(
+          "no grant on the live slot after one penalty on a slot restored to SCORE_INIT %0d",
+          profile.score_init
+          ));
+    env.check_connection(CONN);
+    close_all(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// Three NACKs recycle a slot to its next epoch. The slot then carries no
+// data, its probe leaves on the new entropy at the next active fire, and
+// grants return to it once the probe is acknowledged.
+class test_timer_nack_recycle extends lcc_timeout_network_test;
+  localparam int CONN = 49;
+  localparam int CLASS_ID = 3;
+  localparam int RTO_TICKS = 32;
+  localparam int TRIMMED_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int ATTEMPTS = 40;
+  localparam int PROBE_HOLD_NS = 4000;
+  localparam int WINDOW_NS = 20000;
+  lcc_output_record trimmed[$];
+  lcc_output_record slot_probe;
+  bit recycled;
+  bit probe_acked;
+  longint unsigned first_grant_time;
+  int other_probes;
+  int early_grants;
+  int later_grants;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // the network after the recycle: everything arrives
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    int slot;
+    super.on_output(record);
+    if (!recycled || record.conn != CONN || record.kind == KIND_REJECT) return;
+    slot = slot_of(record, epoch);
+    if (record.kind == KIND_PROBE) begin
+      if (slot == TRIMMED_SLOT && slot_probe == null) begin
+        slot_probe = record;
+        return;
+      end
+      if (slot_probe == null) other_probes++;
+    end else begin
+      if (first_grant_time == 0) first_grant_time = record.engine_time;
+      if (slot == TRIMMED_SLOT && !probe_acked) early_grants++;
+      if (slot == TRIMMED_SLOT && probe_acked && epoch == 1) later_grants++;
+    end
+    pending_acks.push_back(record);
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    int start;
+    int epoch;
+    longint unsigned fire_time;
+    longint unsigned latest;
+    profile.path_count = 2;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+
+    // grants one at a time until three use the trimmed slot; the others
+    // are acknowledged
+    for (int k = 1; k <= ATTEMPTS && trimmed.size() < 3; k++) begin
+      lcc_output_record grant;
+      void'(env.send_request(CONN, LENGTH, CLASS_ID));
+      wait_outputs(CONN, KIND_GRANT, k);
+      grant = last_grant[CONN];
+      wait_until(release_of(grant) + 500);
+      if (slot_of(grant, epoch) == TRIMMED_SLOT) trimmed.push_back(grant);
+      else ack_record(grant);
+    end
+    check(trimmed.size() == 3, $sformatf(
+          "%0d of %0d grants used slot %0d", trimmed.size(), ATTEMPTS, TRIMMED_SLOT));
+    if (trimmed.size() != 3) begin
+      close_all(CONN);
+      return;
+    end
+
+    // the three trims, back to back, reach BAD_LIMIT on the third
+    foreach (trimmed[i]) begin
+      longint unsigned release_ns = release_of(trimmed[i]);
+      env.send_feedback(env.make_feedback(
+                        CONN, TRIMMED_SLOT, FB_TYPE_NACK, LENGTH, 1, 0, release_ns[31:0]));
+    end
+    env.wait_inputs_sent();
+    env.wait_cycles(40);
+    recycled = 1;
+    feed(CONN, CLASS_ID, LENGTH, 8);
+
+    start = env.cycle;
+    while (slot_probe == null && env.cycle - start < 60000) env.wait_cycles(1);
+    check(slot_probe != null, "no probe on the recycled slot");
+    if (slot_probe == null) begin
+      check(early_grants == 0, $sformatf(
+            "%0d grants on the recycled slot, which sent no probe", early_grants));
+      close_all(CONN);
+      return;
+    end
+    check(slot_probe.entropy == lcc_ref_model::entropy(CONN, TRIMMED_SLOT, 1), $sformatf(
+          "probe entropy %h, expected %h of slot %0d epoch 1",
+          slot_probe.entropy,
+          lcc_ref_model::entropy(
+              CONN, TRIMMED_SLOT, 1
+          ),
+          TRIMMED_SLOT
+          ));
+    check(other_probes == 0, $sformatf("%0d probes before the recycled slot's", other_probes));
+
+    // the first fire with bytes in flight sends it
+    fire_time = release_of(slot_probe) - DECISION_LATENCY_NS;
+    latest = first_grant_time + RTO_TICKS * TICK_NS + TIMER_LATE_CYCLES * env.time_step_max;
+    $display("recycled slot: first grant at %0d, probe's fire at %0d", first_grant_time, fire_time);
+    check(fire_time <= latest, $sformatf(
+          "probe's fire at %0d, more than one period after the first grant at %0d",
+          fire_time,
+          first_grant_time
+          ));
+
+    wait_until(release_of(slot_probe) + PROBE_HOLD_NS);
+    check(early_grants == 0, $sformatf(
+          "%0d grants on the recycled slot before its probe was acknowledged", early_grants));
+    ack_record(slot_probe);
+    probe_acked = 1;
+    wait_until(env.engine_time + WINDOW_NS);
+    check(later_grants > 0, "no grant on the new epoch after the probe was acknowledged");
+    env.check_connection(CONN);
+    close_all(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -714,6 +1009,14 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_parked_timeout": begin
       test_timer_parked_timeout item = new(env);
+      return item;
+    end
+    "timer_timed_out_slot": begin
+      test_timer_timed_out_slot item = new(env);
+      return item;
+    end
+    "timer_nack_recycle": begin
+      test_timer_nack_recycle item = new(env);
       return item;
     end
     default: return null;

@@ -8,6 +8,7 @@ $(call lcc_test,$(1),tb_top,$(TIMEOUT_FILES),+TEST=$(2) $(3),LCC_TIMEOUT_TESTS)
 endef
 
 LCC_TIMEOUT_DIRECTED = timer_backoff timer_probe_format timer_lost_bytes timer_late_ack \
-  timer_recycled_probe timer_close_reopen timer_parked_timeout timer_path_check
+  timer_recycled_probe timer_close_reopen timer_parked_timeout timer_path_check \
+  timer_timed_out_slot timer_nack_recycle
 
 $(foreach name,$(LCC_TIMEOUT_DIRECTED),$(eval $(call lcc_timeout_test,top_$(name),$(name),)))
