@@ -553,9 +553,9 @@ A valid feedback event updates the slot named by its path field:
   count plus 1 (saturating).
 
 The bad count saturates at 7. When the incremented bad count is at or
-above BAD_LIMIT the slot is recycled: its epoch
-advances by 1 modulo 16, its score returns to SCORE_INIT and its bad and
-trim counts return to 0.
+above BAD_LIMIT the slot is recycled. Its epoch advances by 1 modulo 16, its
+score, bad count and trim count become 0 and its ``probing`` mark is set, so
+that it waits for a probe as given under Timeout tracker.
 
 Timeout tracker
 ---------------
@@ -605,8 +605,8 @@ how many of the two boundaries are valid.
 Each used path slot has three marks. ``carried`` is set for a slot that
 carried a grant since the last fire. ``exposed`` is set for a slot that
 carried a grant before the last fire. Feedback on the slot clears both. The
-path slot's bit 15, ``probing``, marks a slot that was recycled by a timer
-and waits for its probe to be acknowledged.
+path slot's bit 15, ``probing``, marks a slot that was timed out or
+recycled and waits for its probe to be acknowledged.
 
 A slot is used when its index is below the class's PATH_COUNT. With
 MP_EN = 0 only slot 0 is used.
@@ -630,12 +630,13 @@ steps below in this order, each step on the results of the steps before.
    ``fire_count = min(2, fire_count + 1)``.
    The old bucket is dropped and the new bucket becomes the old one.
 3. Path check, on every used slot at once. A slot with ``exposed`` set is
-   timed out: score 0, bad count plus 1, and PATH_TIMEOUT counts it. Any
-   other slot whose score is 0 is charged: bad count plus 1. A slot whose
+   timed out. Its score becomes 0, its bad count rises by 1, PATH_TIMEOUT
+   counts it and ``probing = 1``, and it keeps its epoch. Any other slot
+   whose score is 0 is charged, and its bad count rises by 1. A slot whose
    bad count was incremented in this step and is now at or above BAD_LIMIT
-   is recycled: epoch plus 1 modulo 16, score 0, bad and trim counts 0 and
-   ``probing = 1``. Then ``exposed = carried`` for every used slot,
-   ``exposed = 0`` for the others, and ``carried = 0``.
+   is recycled. Its epoch advances by 1 modulo 16, its score, bad count and
+   trim count become 0 and ``probing = 1``. Then ``exposed = carried`` for
+   every used slot, ``exposed = 0`` for the others, and ``carried = 0``.
 4. Connection check. If ``progress`` is 0 the connection has timed out:
    ``cwnd = CWND_MIN``, ``ai_count = 0``,
    ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
@@ -661,9 +662,11 @@ steps below in this order, each step on the results of the steps before.
 
 Scores, epochs and counters change only in steps 3 to 5. Score and bad
 counts are those of the Score update section, saturating at 15 and 7. Step 3
-makes a blackholed slot score 0 at the first fire after its grants are
-exposed, and the two charges of the next fires recycle it by the third fire
-with the reset BAD_LIMIT of 3.
+takes a blackholed slot out of selection at the first fire after its grants
+are exposed, so it carries no data from that fire on while some other used
+slot is not probing. The two charges of the next active fires recycle it by
+the third fire with the reset BAD_LIMIT of 3. A probe on the slot (step 5b)
+uses its current epoch until the recycle and the new epoch after it.
 
 A probe carries no data and leaves inflight unchanged. Its acknowledgement
 is an ACK on the probed slot with the probe's release time as echo.
@@ -717,8 +720,10 @@ Path marks. Every event that passes check 8 clears ``carried`` and
 Probe acknowledgement. An ACK or ECN-echo event with ``e`` equal to 0 (see
 ECN estimator) on a slot with ``probing = 1`` sets the score to SCORE_INIT,
 the bad count to 0 and ``probing`` to 0, in place of the ACK_STEP increase.
-A marked event or NACK on a probing slot takes its penalty as usual, and a
-recycle by feedback returns the slot to SCORE_INIT with ``probing = 0``.
+A marked event or NACK on a probing slot takes its penalty as usual and the
+slot stays probing. A recycle by feedback also sets ``probing``, so the new
+epoch carries only its probe, sent at the connection's next active fire
+(step 5b), until that probe is acknowledged.
 
 Timer rate and RTO_MIN floor
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

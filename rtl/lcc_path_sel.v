@@ -95,7 +95,7 @@ module lcc_path_sel #(
   always @* begin
     update_slot_out = update_slot_in;
     if (update_recycled) begin
-      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH] = score_init;
+      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
       update_slot_out[SLOT_EPOCH_LSB+:EPOCH_WIDTH] = epoch + 1'b1;
       update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = {TRIM_COUNT_WIDTH{1'b0}};
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
@@ -110,7 +110,8 @@ module lcc_path_sel #(
       update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = probing ? score_init : raised_score;
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end
-    update_slot_out[SLOT_PROBING_BIT] = probing && !update_recycled && !good_event;
+    // a recycled slot waits for its probe like a timed-out one
+    update_slot_out[SLOT_PROBING_BIT] = update_recycled || (probing && !good_event);
   end
 
   // selection pipeline

@@ -173,6 +173,7 @@ module lcc_timeout_op #(
       end
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
+        row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
       if (charged) begin
         row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad;

@@ -8,7 +8,10 @@ module lcc_path_sel_checker #(
     input wire [NUM_PATHS*16-1:0] in_row,
     input wire [             4:0] in_path_count,
     input wire                    out_valid,
-    input wire [             3:0] out_slot
+    input wire [             3:0] out_slot,
+    input wire [            15:0] update_slot_in,
+    input wire [            15:0] update_slot_out,
+    input wire                    update_recycled
 );
 
   localparam int LATENCY = 3;
@@ -56,17 +59,30 @@ module lcc_path_sel_checker #(
       row_q[LATENCY-1][16*out_slot+:4] != 4'd0 && !row_q[LATENCY-1][16*out_slot+15])
   else $error("path selection chose slot %0d with score 0 or probing", out_slot);
 
+  recycled_waits_for_probe :
+  assert property (@(posedge clk) disable iff (rst)
+      update_recycled |-> update_slot_out == {1'b1, 3'd0, 4'd0, 4'(update_slot_in[7:4] + 4'd1), 4'd0})
+  else
+    $error(
+        "recycled slot %h became %h, expected the next epoch probing at score 0",
+        update_slot_in,
+        update_slot_out
+    );
+
 endmodule
 
 bind lcc_path_sel lcc_path_sel_checker #(
     .NUM_PATHS(NUM_PATHS),
     .MP_EN    (MP_EN)
 ) u_lcc_path_sel_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .in_valid     (in_valid),
-    .in_row       (in_row),
-    .in_path_count(in_path_count),
-    .out_valid    (out_valid),
-    .out_slot     (out_slot)
+    .clk            (clk),
+    .rst            (rst),
+    .in_valid       (in_valid),
+    .in_row         (in_row),
+    .in_path_count  (in_path_count),
+    .out_valid      (out_valid),
+    .out_slot       (out_slot),
+    .update_slot_in (update_slot_in),
+    .update_slot_out(update_slot_out),
+    .update_recycled(update_recycled)
 );

@@ -47,7 +47,7 @@ class path_model;
   static function void row_flags(bit [255:0] row, int used, output bit any_scored,
                                  output bit any_live);
     any_scored = 0;
-    any_live = 0;
+    any_live   = 0;
     for (int slot = 0; slot < used; slot++) begin
       if (!row[16*slot+15]) any_live = 1;
       if (!row[16*slot+15] && row[16*slot+:4] != 0) any_scored = 1;
@@ -110,12 +110,12 @@ class path_model;
       if (bad >= bad_limit) begin
         recycled = 1;
         epoch = (epoch + 1) % 16;
-        score = score_init;
+        score = 0;
         bad = 0;
         trim = 0;
       end
     end
-    return {slot_in[15] && !recycled && !good, 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
+    return {recycled || (slot_in[15] && !good), 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
   endfunction
 endclass
 
@@ -323,8 +323,7 @@ class path_test;
   endtask
 
   // bad events at the default limit recycle on the third
-  task check_recycle_sequence();
-    bit [15:0] slot = 16'h8008;
+  task check_recycle_sequence(bit [15:0] slot);
     for (int event_index = 1; event_index <= 3; event_index++) begin
       vif.update_valid = 1;
       vif.update_slot_in = slot;
@@ -340,8 +339,15 @@ class path_test;
         fail($sformatf("trim %0d recycled %0b", event_index, vif.update_recycled));
       slot = vif.update_slot_out;
     end
-    // a recycle by feedback also ends probing
-    if (slot != 16'h0018) fail($sformatf("slot after recycle %h, expected 0018", slot));
+    // the new epoch waits for its probe at score 0
+    if (slot != 16'h8010) fail($sformatf("slot after recycle %h, expected 8010", slot));
+    vif.update_slot_in = slot;
+    vif.update_type = 3'd0;
+    #1;
+    if (vif.update_slot_out != 16'h0018)
+      fail($sformatf("slot after its probe acknowledgement %h, expected 0018", vif.update_slot_out
+           ));
+    vif.update_valid = 0;
   endtask
 endclass
 
@@ -422,7 +428,8 @@ module tb_path_sel;
 
     foreach (tests[index]) begin
       tests[index].check_updates(100000);
-      tests[index].check_recycle_sequence();
+      tests[index].check_recycle_sequence(16'h0008);
+      tests[index].check_recycle_sequence(16'h8008);
     end
     for (int sample = 0; sample < 48; sample ++) begin
       tests[0].check_entropy(
