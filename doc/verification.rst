@@ -308,6 +308,15 @@ timer_parked_timeout    a parked connection without feedback granted after
 timer_path_check        six grants each released about 300 ns before a fire
                         and acknowledged 3 us later: no path timeout, no
                         connection timeout and no probe
+timer_timed_out_slot    a lost slot at a SCORE_INIT of 1 beside a live slot
+                        held at score 0 by an ECN mark: no grant on the lost
+                        slot from the fire that times it out until its probe
+                        on the same epoch is acknowledged, then grants on it
+                        alone, and on both slots after one ECN_PENALTY of 1
+timer_nack_recycle      three NACKs recycle a slot: no grant on it, its
+                        probe on epoch 1 at the first active fire after the
+                        recycle, and grants on the new epoch once the probe
+                        is acknowledged
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
@@ -386,7 +395,8 @@ R14  top_timer_lost_bytes
 R15  top_reject_window
 R16  top_rtt_floor
 R17  top_ecn_decrease
-R18  top_timer_recycled_probe
+R18  top_timer_recycled_probe, top_timer_timed_out_slot,
+     top_timer_nack_recycle
 R19  top_latency_probe (runs of one connection back to back)
 ===  ==============================================================
 
