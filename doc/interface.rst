@@ -555,7 +555,10 @@ A valid feedback event updates the slot named by its path field:
 The bad count saturates at 7. When the incremented bad count is at or
 above BAD_LIMIT the slot is recycled. Its epoch advances by 1 modulo 16, its
 score, bad count and trim count become 0 and its ``probing`` mark is set, so
-that it waits for a probe as given under Timeout tracker.
+that it waits for a probe as given under Timeout tracker. A slot is not
+recycled while it is the last used slot with ``probing = 0`` and at least
+two slots are used. It then keeps its epoch, penalty and bad count, so that
+data keeps a path that is known to deliver.
 
 Timeout tracker
 ---------------
@@ -635,8 +638,11 @@ steps below in this order, each step on the results of the steps before.
    whose score is 0 is charged, and its bad count rises by 1. A slot whose
    bad count was incremented in this step and is now at or above BAD_LIMIT
    is recycled. Its epoch advances by 1 modulo 16, its score, bad count and
-   trim count become 0 and ``probing = 1``. Then ``exposed = carried`` for
-   every used slot, ``exposed = 0`` for the others, and ``carried = 0``.
+   trim count become 0 and ``probing = 1``. When at least two slots are
+   used and every used slot that still has ``probing = 0`` after the time-outs
+   would be recycled, those slots are not recycled and keep their epoch and
+   bad count. Then ``exposed = carried`` for every used slot, ``exposed = 0``
+   for the others, and ``carried = 0``.
 4. Connection check. If ``progress`` is 0 the connection has timed out:
    ``cwnd = CWND_MIN``, ``ai_count = 0``,
    ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
@@ -718,12 +724,18 @@ Path marks. Every event that passes check 8 clears ``carried`` and
 ``exposed`` of its path slot, NACK included.
 
 Probe acknowledgement. An ACK or ECN-echo event with ``e`` equal to 0 (see
-ECN estimator) on a slot with ``probing = 1`` sets the score to SCORE_INIT,
-the bad count to 0 and ``probing`` to 0, in place of the ACK_STEP increase.
-A marked event or NACK on a probing slot takes its penalty as usual and the
-slot stays probing. A recycle by feedback also sets ``probing``, so the new
-epoch carries only its probe, sent at the connection's next active fire
-(step 5b), until that probe is acknowledged.
+ECN estimator) and an echo equal to ``boundary`` on a slot with
+``probing = 1`` acknowledges the probe of the last active fire. It sets the
+score to SCORE_INIT, the bad count to 0 and ``probing`` to 0, in place of
+the ACK_STEP increase. Any other unmarked event leaves a probing slot
+unchanged, because feedback names the slot and not its epoch, and a late
+ACK of data sent on an older epoch must not end the probing of the new one.
+A probe acknowledged after the next active fire is therefore ignored, and
+the slot waits for a later probe. A marked event or NACK on a probing slot
+takes its penalty as usual and the slot stays probing. A recycle by
+feedback also sets ``probing``, so the new epoch carries only its probe,
+sent at the connection's next active fire (step 5b), until that probe is
+acknowledged.
 
 Timer rate and RTO_MIN floor
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

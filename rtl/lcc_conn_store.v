@@ -496,35 +496,55 @@ module lcc_conn_store #(
     fb_row_out[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH] = fb_slot_out;
   end
 
+  // the echo of the last active fire's probe, and whether the event's slot
+  // is the last of several used slots not probing
+  reg fb_probe_echo_reg;
+  wire [PATH_COUNT_WIDTH-1:0] fb_path_count = fb_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH];
+  reg [NUM_PATHS-1:0] fb_live_slots;
+  reg [NUM_PATHS-1:0] fb_event_slot;
+
+  always @* begin : l_fb_live
+    integer slot;
+    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
+      fb_live_slots[slot] = {{(32 - PATH_COUNT_WIDTH) {1'b0}}, fb_path_count} > slot
+          && !fb_row_in[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
+      fb_event_slot[slot] = {28'd0, fb_path_index} == slot;
+    end
+  end
+
+  wire fb_last_live = MP_EN != 0 && NUM_PATHS > 1 && fb_path_count > 1 && fb_live_slots == fb_event_slot;
+
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_path_sel #(
       .NUM_PATHS(NUM_PATHS),
       .MP_EN    (MP_EN)
   ) u_fb_path (
-      .clk            (clk),
-      .rst            (rst),
-      .in_valid       (1'b0),
-      .in_row         ({ROW_WIDTH{1'b0}}),
-      .in_path_count  (5'd0),
-      .in_conn        (13'd0),
-      .out_valid      (),
-      .out_slot       (),
-      .out_entropy    (),
-      .update_valid   (fb_event_reg[4]),
-      .update_slot_in (fb_slot_in),
-      .update_type    (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .update_marked  (fb_marked_reg[4]),
-      .ack_step       (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
-      .ecn_penalty    (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
-      .trim_penalty   (fb_profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
-      .bad_limit      (fb_profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
-      .score_init     (fb_profile_4[PROFILE_SCORE_INIT_LSB+:4]),
-      .update_slot_out(fb_slot_out),
-      .update_recycled(),
-      .entropy_conn   (13'd0),
-      .entropy_slot   (4'd0),
-      .entropy_epoch  (4'd0),
-      .entropy_value  ()
+      .clk              (clk),
+      .rst              (rst),
+      .in_valid         (1'b0),
+      .in_row           ({ROW_WIDTH{1'b0}}),
+      .in_path_count    (5'd0),
+      .in_conn          (13'd0),
+      .out_valid        (),
+      .out_slot         (),
+      .out_entropy      (),
+      .update_valid     (fb_event_reg[4]),
+      .update_slot_in   (fb_slot_in),
+      .update_type      (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .update_marked    (fb_marked_reg[4]),
+      .update_probe_echo(fb_probe_echo_reg),
+      .update_last_live (fb_last_live),
+      .ack_step         (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
+      .ecn_penalty      (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
+      .trim_penalty     (fb_profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
+      .bad_limit        (fb_profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
+      .score_init       (fb_profile_4[PROFILE_SCORE_INIT_LSB+:4]),
+      .update_slot_out  (fb_slot_out),
+      .update_recycled  (),
+      .entropy_conn     (13'd0),
+      .entropy_slot     (4'd0),
+      .entropy_epoch    (4'd0),
+      .entropy_value    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -568,9 +588,9 @@ module lcc_conn_store #(
   localparam FIXED_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_LIVE_WIDTH;
   localparam FIXED_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_LIVE_WIDTH;
   wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
-  // only the sign of each distance is used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
+  // only the sign of the distance is used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] fb_after_boundary_old = fb_echo_3 - fb_boundary_old_3_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
@@ -608,6 +628,7 @@ module lcc_conn_store #(
     fb_fire_count_3_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
     fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
     fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
+    fb_probe_echo_reg <= fb_after_boundary == 32'd0;
     for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
       fb_bucket_old_reg[s]  <= fb_bucket_old_reg[s-1];
       fb_written_off_reg[s] <= fb_written_off_reg[s-1];
@@ -782,6 +803,8 @@ module lcc_conn_store #(
       .update_slot_in(16'd0),
       .update_type(3'd0),
       .update_marked(1'b0),
+      .update_probe_echo(1'b0),
+      .update_last_live(1'b0),
       .ack_step(4'd0),
       .ecn_penalty(4'd0),
       .trim_penalty(4'd0),

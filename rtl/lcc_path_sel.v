@@ -17,6 +17,8 @@ module lcc_path_sel #(
     input  wire [            15:0] update_slot_in,
     input  wire [             2:0] update_type,
     input  wire                    update_marked,
+    input  wire                    update_probe_echo,
+    input  wire                    update_last_live,
     input  wire [             3:0] ack_step,
     input  wire [             3:0] ecn_penalty,
     input  wire [             3:0] trim_penalty,
@@ -90,7 +92,8 @@ module lcc_path_sel #(
   wire [BAD_COUNT_WIDTH-1:0] bad_raised = &bad_count ? bad_count : bad_count + 1'b1;
   wire [TRIM_COUNT_WIDTH-1:0] trim_raised = &trim_count ? trim_count : trim_count + 1'b1;
 
-  assign update_recycled = bad_event && bad_raised >= bad_limit;
+  // the last live slot of several keeps its epoch
+  assign update_recycled = bad_event && bad_raised >= bad_limit && !update_last_live;
 
   always @* begin
     update_slot_out = update_slot_in;
@@ -105,13 +108,20 @@ module lcc_path_sel #(
       if (is_trim) begin
         update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = trim_raised;
       end
+    end else if (good_event && probing) begin
+      // Only the probe's own acknowledgement ends probing, since a late ACK
+      // of an older epoch names the same slot.
+      if (update_probe_echo) begin
+        update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = score_init;
+        update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
+      end
     end else if (good_event) begin
-      // an acknowledged probe gives a recycled slot its starting score
-      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = probing ? score_init : raised_score;
+      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = raised_score;
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end
     // a recycled slot waits for its probe like a timed-out one
-    update_slot_out[SLOT_PROBING_BIT] = update_recycled || (probing && !good_event);
+    update_slot_out[SLOT_PROBING_BIT] = update_recycled
+        || (probing && !(good_event && update_probe_echo));
   end
 
   // selection pipeline

@@ -154,31 +154,52 @@ module lcc_timeout_op #(
   reg [NUM_PATHS*SLOT_WIDTH-1:0] row_checked;
   reg [SLOT_MASK_WIDTH-1:0] slot_timed_out;
   reg [SLOT_MASK_WIDTH-1:0] slot_probing;
-  integer slot;
+  reg [SLOT_MASK_WIDTH-1:0] slot_charged;
+  reg [SLOT_MASK_WIDTH-1:0] slot_at_limit;
+  reg [SLOT_MASK_WIDTH-1:0] slot_live;
+  reg [SLOT_MASK_WIDTH-1:0] slot_recycled;
+  reg [BAD_COUNT_WIDTH-1:0] bad_charged[0:NUM_PATHS-1];
+  reg keep_live;
 
   always @* begin : path_check
+    integer slot;
     reg [SCORE_WIDTH-1:0] score;
     reg [BAD_COUNT_WIDTH-1:0] bad;
-    reg charged;
-    row_checked = s_row;
     slot_timed_out = {SLOT_MASK_WIDTH{1'b0}};
-    slot_probing = {SLOT_MASK_WIDTH{1'b0}};
+    slot_charged   = {SLOT_MASK_WIDTH{1'b0}};
+    slot_at_limit  = {SLOT_MASK_WIDTH{1'b0}};
+    slot_live      = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       score = s_row[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH];
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
       slot_timed_out[slot] = used[slot] && exposed[slot];
-      charged = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
-      if (charged && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
+      slot_charged[slot] = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
+      if (slot_charged[slot] && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
         bad = bad + 1'b1;
       end
+      bad_charged[slot] = bad;
+      slot_at_limit[slot] = slot_charged[slot] && bad >= bad_limit;
+      slot_live[slot] = used[slot] && !exposed[slot] && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
+    end
+  end
+
+  // With several used slots, the live slots are not all recycled at once.
+  always @* begin : path_recycle
+    integer slot;
+    keep_live = MP_EN != 0 && NUM_PATHS > 1 && path_count > 1
+        && (slot_live & ~slot_at_limit) == {SLOT_MASK_WIDTH{1'b0}};
+    slot_recycled = keep_live ? slot_at_limit & ~slot_live : slot_at_limit;
+    row_checked = s_row;
+    slot_probing = {SLOT_MASK_WIDTH{1'b0}};
+    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
-      if (charged) begin
-        row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad;
+      if (slot_charged[slot]) begin
+        row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_charged[slot];
       end
-      if (charged && bad >= bad_limit) begin
+      if (slot_recycled[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_EPOCH_LSB+:EPOCH_WIDTH] =
             s_row[slot*SLOT_WIDTH+SLOT_EPOCH_LSB+:EPOCH_WIDTH] + 1'b1;
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};

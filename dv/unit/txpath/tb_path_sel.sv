@@ -13,6 +13,8 @@ interface path_bus (
   logic [ 15:0] update_slot_in;
   logic [  2:0] update_type;
   logic         update_marked;
+  logic         update_probe_echo;
+  logic         update_last_live;
   logic [  3:0] ack_step;
   logic [  3:0] ecn_penalty;
   logic [  3:0] trim_penalty;
@@ -80,9 +82,11 @@ class path_model;
     return 0;
   endfunction
 
-  static function bit [15:0] update(bit [15:0] slot_in, int kind, bit marked, int ack_step,
-                                    int ecn_penalty, int trim_penalty, int bad_limit,
-                                    int score_init, output bit recycled);
+  // Only the probe's echo ends probing, and the last live slot of several
+  // is not recycled.
+  static function bit [15:0] update(bit [15:0] slot_in, int kind, bit marked, bit probe_echo,
+                                    bit last_live, int ack_step, int ecn_penalty, int trim_penalty,
+                                    int bad_limit, int score_init, output bit recycled);
     int score = slot_in[3:0];
     int epoch = slot_in[7:4];
     int trim = slot_in[11:8];
@@ -92,10 +96,15 @@ class path_model;
     recycled = 0;
     if (kind == 1) marked = 1;
     if (kind == 0 || kind == 1) begin
-      if (!marked) begin
-        score = slot_in[15] ? score_init : (score + ack_step > 15) ? 15 : score + ack_step;
+      if (!marked && slot_in[15]) begin
+        if (probe_echo) begin
+          score = score_init;
+          bad   = 0;
+          good  = 1;
+        end
+      end else if (!marked) begin
+        score = (score + ack_step > 15) ? 15 : score + ack_step;
         bad   = 0;
-        good  = 1;
       end else begin
         score = (score < ecn_penalty) ? 0 : score - ecn_penalty;
         bad_event = 1;
@@ -107,7 +116,7 @@ class path_model;
     end
     if (bad_event) begin
       bad = (bad == 7) ? 7 : bad + 1;
-      if (bad >= bad_limit) begin
+      if (bad >= bad_limit && !last_live) begin
         recycled = 1;
         epoch = (epoch + 1) % 16;
         score = 0;
@@ -286,6 +295,8 @@ class path_test;
       vif.update_slot_in = $urandom;
       vif.update_type = 3'(kind);
       vif.update_marked = $urandom_range(1);
+      vif.update_probe_echo = $urandom_range(1);
+      vif.update_last_live = $urandom_range(3) == 0;
       vif.ack_step = $urandom;
       vif.ecn_penalty = $urandom;
       vif.trim_penalty = $urandom;
@@ -297,6 +308,8 @@ class path_test;
             vif.update_slot_in,
             kind,
             vif.update_marked,
+            vif.update_probe_echo,
+            vif.update_last_live,
             vif.ack_step,
             vif.ecn_penalty,
             vif.trim_penalty,
@@ -323,26 +336,40 @@ class path_test;
   endtask
 
   // bad events at the default limit recycle on the third
-  task check_recycle_sequence(bit [15:0] slot);
+  task check_recycle_sequence(bit [15:0] slot, bit last_live);
     for (int event_index = 1; event_index <= 3; event_index++) begin
       vif.update_valid = 1;
       vif.update_slot_in = slot;
       vif.update_type = 3'd2;
       vif.update_marked = 0;
+      vif.update_probe_echo = 0;
+      vif.update_last_live = last_live;
       vif.ack_step = 1;
       vif.ecn_penalty = 2;
       vif.trim_penalty = 4;
       vif.bad_limit = 3;
       vif.score_init = 8;
       #1;
-      if (vif.update_recycled != (event_index == 3))
+      if (vif.update_recycled != (event_index == 3 && !last_live))
         fail($sformatf("trim %0d recycled %0b", event_index, vif.update_recycled));
       slot = vif.update_slot_out;
+    end
+    // the last live slot keeps its epoch with its penalties
+    if (last_live) begin
+      if (slot != 16'h3300)
+        fail($sformatf("last live slot after three trims %h, expected 3300", slot));
+      vif.update_valid = 0;
+      return;
     end
     // the new epoch waits for its probe at score 0
     if (slot != 16'h8010) fail($sformatf("slot after recycle %h, expected 8010", slot));
     vif.update_slot_in = slot;
     vif.update_type = 3'd0;
+    #1;
+    if (vif.update_slot_out != 16'h8010)
+      fail($sformatf(
+           "slot after an ACK without the probe's echo %h, expected 8010", vif.update_slot_out));
+    vif.update_probe_echo = 1;
     #1;
     if (vif.update_slot_out != 16'h0018)
       fail($sformatf("slot after its probe acknowledgement %h, expected 0018", vif.update_slot_out
@@ -367,30 +394,32 @@ module tb_path_sel;
         .NUM_PATHS(NUM_PATHS),
         .MP_EN    (MP[index])
     ) u_dut (
-        .clk            (clk),
-        .rst            (bus[index].rst),
-        .in_valid       (bus[index].in_valid),
-        .in_row         (bus[index].in_row[NUM_PATHS*16-1:0]),
-        .in_path_count  (bus[index].in_path_count),
-        .in_conn        (bus[index].in_conn),
-        .out_valid      (bus[index].out_valid),
-        .out_slot       (bus[index].out_slot),
-        .out_entropy    (bus[index].out_entropy),
-        .update_valid   (bus[index].update_valid),
-        .update_slot_in (bus[index].update_slot_in),
-        .update_type    (bus[index].update_type),
-        .update_marked  (bus[index].update_marked),
-        .ack_step       (bus[index].ack_step),
-        .ecn_penalty    (bus[index].ecn_penalty),
-        .trim_penalty   (bus[index].trim_penalty),
-        .bad_limit      (bus[index].bad_limit),
-        .score_init     (bus[index].score_init),
-        .update_slot_out(bus[index].update_slot_out),
-        .update_recycled(bus[index].update_recycled),
-        .entropy_conn   (bus[index].entropy_conn),
-        .entropy_slot   (bus[index].entropy_slot),
-        .entropy_epoch  (bus[index].entropy_epoch),
-        .entropy_value  (bus[index].entropy_value)
+        .clk              (clk),
+        .rst              (bus[index].rst),
+        .in_valid         (bus[index].in_valid),
+        .in_row           (bus[index].in_row[NUM_PATHS*16-1:0]),
+        .in_path_count    (bus[index].in_path_count),
+        .in_conn          (bus[index].in_conn),
+        .out_valid        (bus[index].out_valid),
+        .out_slot         (bus[index].out_slot),
+        .out_entropy      (bus[index].out_entropy),
+        .update_valid     (bus[index].update_valid),
+        .update_slot_in   (bus[index].update_slot_in),
+        .update_type      (bus[index].update_type),
+        .update_marked    (bus[index].update_marked),
+        .update_probe_echo(bus[index].update_probe_echo),
+        .update_last_live (bus[index].update_last_live),
+        .ack_step         (bus[index].ack_step),
+        .ecn_penalty      (bus[index].ecn_penalty),
+        .trim_penalty     (bus[index].trim_penalty),
+        .bad_limit        (bus[index].bad_limit),
+        .score_init       (bus[index].score_init),
+        .update_slot_out  (bus[index].update_slot_out),
+        .update_recycled  (bus[index].update_recycled),
+        .entropy_conn     (bus[index].entropy_conn),
+        .entropy_slot     (bus[index].entropy_slot),
+        .entropy_epoch    (bus[index].entropy_epoch),
+        .entropy_value    (bus[index].entropy_value)
     );
   end
 
@@ -428,8 +457,9 @@ module tb_path_sel;
 
     foreach (tests[index]) begin
       tests[index].check_updates(100000);
-      tests[index].check_recycle_sequence(16'h0008);
-      tests[index].check_recycle_sequence(16'h8008);
+      tests[index].check_recycle_sequence(16'h0008, 0);
+      tests[index].check_recycle_sequence(16'h8008, 0);
+      tests[index].check_recycle_sequence(16'h0008, 1);
     end
     for (int sample = 0; sample < 48; sample ++) begin
       tests[0].check_entropy(
