@@ -547,13 +547,15 @@ A valid feedback event updates the slot named by its path field:
 
 - ACK or ECN with ``e`` equal to 0: ``score = min(15, score + ACK_STEP)``
   and bad count 0.
-- ACK or ECN with ``e`` above 0: ``score = max(0, score - ECN_PENALTY)`` and
-  bad count plus 1.
+- ACK or ECN with ``e`` above 0: ``score = max(0, score - ECN_PENALTY)``,
+  and the bad count is unchanged.
 - NACK: ``score = max(0, score - TRIM_PENALTY)``, bad count plus 1 and trim
   count plus 1 (saturating).
 
-The bad count saturates at 7. When the incremented bad count is at or
-above BAD_LIMIT the slot is recycled. Its epoch advances by 1 modulo 16, its
+An ECN mark lowers the score but is not a bad event. Marks from a shared
+bottleneck reach every path, and a recycle on them would leave most slots
+waiting for probes. The bad count saturates at 7. When a NACK raises the
+bad count to BAD_LIMIT or above, the slot is recycled. Its epoch advances by 1 modulo 16, its
 score, bad count and trim count become 0 and its ``probing`` mark is set, so
 that it waits for a probe as given under Timeout tracker. A slot is not
 recycled while it is the last used slot with ``probing = 0`` and at least
@@ -732,8 +734,8 @@ unchanged, because feedback names the slot and not its epoch, and a late
 ACK of data sent on an older epoch must not end the probing of the new one.
 A probe acknowledged after the next active fire is therefore ignored, and
 the slot waits for a later probe. A marked event or NACK on a probing slot
-takes its penalty as usual and the slot stays probing. A recycle by
-feedback also sets ``probing``, so the new epoch carries only its probe,
+takes its penalty as usual and the slot stays probing. A recycle by a
+NACK also sets ``probing``, so the new epoch carries only its probe,
 sent at the connection's next active fire (step 5b), until that probe is
 acknowledged.
 

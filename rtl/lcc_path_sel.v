@@ -92,8 +92,10 @@ module lcc_path_sel #(
   wire [BAD_COUNT_WIDTH-1:0] bad_raised = &bad_count ? bad_count : bad_count + 1'b1;
   wire [TRIM_COUNT_WIDTH-1:0] trim_raised = &trim_count ? trim_count : trim_count + 1'b1;
 
-  // the last live slot of several keeps its epoch
-  assign update_recycled = bad_event && bad_raised >= bad_limit && !update_last_live;
+  // Only trims count towards a recycle, since marks from a shared bottleneck
+  // reach every path and would keep most slots waiting for probes. The last
+  // live slot of several keeps its epoch.
+  assign update_recycled = bad_event && is_trim && bad_raised >= bad_limit && !update_last_live;
 
   always @* begin
     update_slot_out = update_slot_in;
@@ -103,9 +105,9 @@ module lcc_path_sel #(
       update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = {TRIM_COUNT_WIDTH{1'b0}};
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end else if (bad_event) begin
-      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = lowered_score;
-      update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_raised;
+      update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH] = lowered_score;
       if (is_trim) begin
+        update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH]   = bad_raised;
         update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = trim_raised;
       end
     end else if (good_event && probing) begin

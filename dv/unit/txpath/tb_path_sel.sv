@@ -82,8 +82,8 @@ class path_model;
     return 0;
   endfunction
 
-  // Only the probe's echo ends probing, and the last live slot of several
-  // is not recycled.
+  // Only the probe's echo ends probing, an ECN mark costs score only, and
+  // the last live slot of several is not recycled.
   static function bit [15:0] update(bit [15:0] slot_in, int kind, bit marked, bit probe_echo,
                                     bit last_live, int ack_step, int ecn_penalty, int trim_penalty,
                                     int bad_limit, int score_init, output bit recycled);
@@ -107,7 +107,6 @@ class path_model;
         bad   = 0;
       end else begin
         score = (score < ecn_penalty) ? 0 : score - ecn_penalty;
-        bad_event = 1;
       end
     end else if (kind == 2) begin
       score = (score < trim_penalty) ? 0 : score - trim_penalty;
