@@ -252,8 +252,10 @@ random_classes_*        closed-loop traffic on 24 connections of all eight
                         cycles, malformed feedback, bad requests, output
                         backpressure, a close and reopen; seeds 21 and 22
 release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
-                        67.1 ms, taken after a time step to 50 us before it,
-                        with other connections granted meanwhile
+                        67.1 ms, with ``time_ns`` advancing 8 ns a cycle, the
+                        step credit's rate, to 50 us before it, and other
+                        connections granted and acknowledged meanwhile;
+                        about 9 million cycles
 apply_latency           feedback window latency of every event at full load
                         on both streams while class 2 flips between two
                         profiles every 100 to 500 cycles
@@ -352,16 +354,13 @@ Known failures
 --------------
 
 In the last run of the top-level tests every test passed except
-top_apply_latency, top_random_classes_seed1, top_random_classes_seed2,
-top_random_trim_off and top_release_beyond_horizon.
+top_apply_latency, top_random_classes_seed1, top_random_classes_seed2 and
+top_random_trim_off.
 
-The first four stop on the store's checker at the first feedback event that
+All four stop on the store's checker at the first feedback event that
 reaches its window update more than 12 cycles after its handshake, shortly
 after a profile apply (19 cycles in top_apply_latency, 18 and 23 in the two
 seeds of top_random_classes, 16 in top_random_trim_off).
-top_release_beyond_horizon steps ``time_ns`` 72 ms at once, and engine time
-follows such a step at 8 ns a cycle, so the environment's watchdog fires
-during the catch-up and the grant leaves while engine time still runs fast.
 
 The system tests that fail are listed with their figures in the system
 results and in the README's known issues.

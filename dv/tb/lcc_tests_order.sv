@@ -241,23 +241,30 @@ endclass
 
 // A release more than the coarse wheel's 67.1 ms ahead. A fixed pace of
 // 8000 ns a byte puts the second request of connection 50 about 72 ms after
-// the first, so its pacing node waits in the overflow list. Other
-// connections are granted meanwhile, time jumps to just before the release,
-// and the grant must leave at its next_release.
+// the first, so its pacing node waits in the overflow list. Engine time
+// follows time_ns exactly while it advances at most 8 ns a cycle, the rate
+// of the step credit, so time_ns runs at that rate to 50 us before the
+// release and at the usual rate from there. Other connections are granted
+// throughout and every grant is acknowledged, and the slow grant must leave
+// at its next_release.
 class test_release_beyond_horizon extends lcc_directed_test;
   localparam int SLOW_CONN = 50;
   localparam int SLOW_CLASS = 3;
   localparam int SLOW_LENGTH = 9000;
   localparam longint unsigned SLOW_PACE_NS = 8000;
-  localparam int OTHER_FIRST = 60;
+  localparam int OTHER_FIRST = 56;
   localparam int OTHER_CONNS = 6;
   localparam longint unsigned APPROACH_NS = 50000;
   localparam int OTHER_LATENCY_CYCLES = 1000;
-  localparam int CATCH_UP_CYCLES = 18 * 16 + 3 * 16 + 4000;
+  localparam int FAST_STEP_NS = int'(STEP_CREDIT_RATE);
+  localparam int ROUND_CYCLES = 10000;
+  localparam int ACK_DELAY_NS = 1000;
 
   int request_cycle[int][$];
   int worst_other;
+  int other_answers;
   lcc_output_record slow_grants[$];
+  lcc_output_record pending_acks[$];
 
   function new(lcc_env env);
     super.new(env);
@@ -269,11 +276,32 @@ class test_release_beyond_horizon extends lcc_directed_test;
 
   virtual function void on_output(lcc_output_record record);
     super.on_output(record);
+    if (record.kind == KIND_GRANT) pending_acks.push_back(record);
     if (record.conn == SLOW_CONN) begin
       if (record.kind == KIND_GRANT) slow_grants.push_back(record);
-    end else if (request_cycle.exists(record.conn) && request_cycle[record.conn].size() != 0) begin
+    end else if (record.kind != KIND_PROBE && request_cycle.exists(
+            record.conn
+        ) && request_cycle[record.conn].size() != 0) begin
       int latency = record.cycle - request_cycle[record.conn].pop_front();
       if (latency > worst_other) worst_other = latency;
+      other_answers++;
+    end
+  endfunction
+
+  // every grant acknowledged on its slot ACK_DELAY_NS after it leaves
+  virtual function void on_cycle(int cycle);
+    super.on_cycle(cycle);
+    while (pending_acks.size() != 0 &&
+           longint'(pending_acks[0].engine_time) + ACK_DELAY_NS <= env.engine_time) begin
+      lcc_output_record record = pending_acks.pop_front();
+      bit [15:0] folded = record.entropy ^ 16'((32'(record.conn) * 40503) & 32'hFFFF);
+      bit [18:0] difference = record.release_time - record.engine_time[18:0];
+      longint signed offset = longint'(difference);
+      bit [31:0] echo;
+      if (difference[18]) offset -= longint'(1) << 19;
+      echo = 32'(longint'(record.engine_time) + offset);
+      env.send_feedback(env.make_feedback(
+                        record.conn, int'(folded[3:0]), FB_TYPE_ACK, record.length, 1, 0, echo));
     end
   endfunction
 
@@ -292,6 +320,9 @@ class test_release_beyond_horizon extends lcc_directed_test;
     lcc_conn_entry slow_entry;
     bit [31:0] due;
     longint unsigned ahead;
+    longint unsigned release_at;
+    int last_round;
+    int last_report;
     slow.pace_min = 32'(SLOW_PACE_NS << 16);
     slow.pace_max = 32'(SLOW_PACE_NS << 16);
     apply_checked(SLOW_CLASS, slow);
@@ -306,14 +337,38 @@ class test_release_beyond_horizon extends lcc_directed_test;
     slow_entry = env.scoreboard.entry(SLOW_CONN);
     due = slow_entry.candidates[0].next_release;
     ahead = 64'(due - env.engine_time[31:0]);
+    release_at = env.engine_time + ahead;
     $display("beyond horizon: next_release %0d, %0d ns ahead", due, ahead);
     check(ahead > 4096 * 16384, $sformatf("next_release only %0d ns ahead", ahead));
     other_traffic(8);
     check(slow_grants.size() == 1, "the slow connection granted before its time");
-    env.jump_time(ahead - APPROACH_NS);
-    env.wait_cycles(CATCH_UP_CYCLES);
+
+    // time at the credit's rate, with a round of other traffic now and then
+    env.time_step_min = FAST_STEP_NS;
+    env.time_step_max = FAST_STEP_NS;
+    last_round = env.cycle;
+    last_report = env.cycle;
+    while (env.engine_time + APPROACH_NS < release_at && slow_grants.size() == 1) begin
+      if (env.cycle - last_report >= 1000000) begin
+        $display("beyond horizon: E %0d ns at cycle %0d", env.engine_time, env.cycle);
+        $fflush();
+        last_report = env.cycle;
+      end
+      if (env.cycle - last_round >= ROUND_CYCLES) begin
+        other_traffic(1);
+        last_round = env.cycle;
+      end else begin
+        env.wait_cycles(16);
+      end
+    end
+    env.time_step_min = 2;
+    env.time_step_max = 2;
+    $display("beyond horizon: %0d ns before the release at cycle %0d, %0d other answers",
+             release_at - env.engine_time, env.cycle, other_answers);
+    check(slow_grants.size() == 1, $sformatf(
+          "the slow connection granted %0d ns before its time", release_at - env.engine_time));
     other_traffic(4);
-    while (slow_grants.size() < 2 && env.engine_time < longint'(due) + 2 * APPROACH_NS)
+    while (slow_grants.size() < 2 && env.engine_time < release_at + 2 * APPROACH_NS)
       env.wait_cycles(16);
     check(slow_grants.size() == 2, "the release beyond the horizon never came");
     if (slow_grants.size() == 2) begin

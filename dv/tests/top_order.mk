@@ -15,6 +15,10 @@ $(eval $(call lcc_order_test,top_close_flush_reopen,close_flush_reopen,,))
 $(eval $(call lcc_order_test,top_random_classes_seed1,random_classes,+SEED=21,))
 $(eval $(call lcc_order_test,top_random_classes_seed2,random_classes,+SEED=22,))
 $(eval $(call lcc_order_test,top_release_beyond_horizon,release_beyond_horizon,,))
+# Engine time follows time_ns at most 8 ns a cycle, so this test runs about
+# 9 million cycles to reach its release 72 ms ahead, longer than the default
+# time-out allows on a loaded machine.
+$(TEST_DIR)/top_release_beyond_horizon/result: TEST_TIMEOUT = 1800
 $(eval $(call lcc_order_test,top_apply_latency,apply_latency,+SEED=31,))
 $(eval $(call lcc_order_test,top_idle_stored_times,idle_stored_times,,))
 $(eval $(call lcc_order_test,top_forward_step_traffic,forward_step_traffic,+SEED=41,))
