@@ -883,6 +883,55 @@ package lcc_tb_pkg;
       return 2;
     endfunction
 
+    // `echo` equals the boundary; split_for_probe must have decided it
+    static function bit is_boundary(lcc_timer_state timer, bit [31:0] echo);
+      return timer.boundary_low == echo && timer.boundary_high == echo;
+    endfunction
+
+    // Splits a state whose boundary range holds `echo` into the part where
+    // the boundary is `echo` and the parts where it is not, when the event
+    // is an unmarked ACK on a probing slot, which ends probing only on an
+    // echo equal to the boundary.
+    static function void split_for_probe(ref lcc_conn_state work[$], input lcc_feedback feedback);
+      lcc_conn_state next[$];
+      if (feedback.fb_type != FB_TYPE_ACK || (feedback.ecn_count != 0 && feedback.acked_packets != 0))
+        return;
+      foreach (work[i]) begin
+        lcc_timer_state timer = work[i].timer;
+        bit [31:0] offset = feedback.echo - timer.boundary_low;
+        if (!work[i].slot[feedback.path][PROBING_MARK_BIT] ||
+            timer.boundary_low == timer.boundary_high ||
+            offset > timer.boundary_high - timer.boundary_low) begin
+          next.push_back(work[i]);
+        end else begin
+          lcc_conn_state equal = work[i].copy();
+          equal.timer.boundary_low  = feedback.echo;
+          equal.timer.boundary_high = feedback.echo;
+          next.push_back(equal);
+          if (offset != 0) begin
+            lcc_conn_state lower = work[i].copy();
+            lower.timer.boundary_high = feedback.echo - 1;
+            next.push_back(lower);
+          end
+          if (feedback.echo != timer.boundary_high) begin
+            lcc_conn_state upper = work[i].copy();
+            upper.timer.boundary_low = feedback.echo + 1;
+            next.push_back(upper);
+          end
+        end
+      end
+      work = next;
+    endfunction
+
+    // With two used slots or more, `slot_index` is the only one not probing
+    static function bit last_live(lcc_conn_state state, lcc_profile profile, int slot_index);
+      int used = profile.used_paths();
+      if (used < 2 || state.slot[slot_index][PROBING_MARK_BIT]) return 0;
+      for (int i = 0; i < used; i++)
+      if (i != slot_index && !state.slot[i][PROBING_MARK_BIT]) return 0;
+      return 1;
+    endfunction
+
     static function void open_connection(lcc_conn_state state, lcc_profile profile,
                                          longint unsigned time_low, longint unsigned time_high);
       lcc_timer_state timer = state.timer;
@@ -960,32 +1009,44 @@ package lcc_tb_pkg;
         if (timer.fire_count != 2) timer.fire_count++;
 
         // path check
-        for (int i = 0; i < used; i++) begin
-          bit [3:0] score;
-          bit [2:0] bad;
-          bit charged = 0;
-          slot_value = state.slot[i];
-          score = slot_value[SLOT_SCORE_LSB+:4];
-          bad = slot_value[SLOT_BAD_LSB+:3];
-          if (timer.exposed[i]) begin
-            score = 0;
-            charged = 1;
-            slot_value[PROBING_MARK_BIT] = 1'b1;
-            timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
-          end else if (score == 0) begin
-            charged = 1;
-          end
-          if (charged) begin
-            if (bad != 3'd7) bad = bad + 1;
-            slot_value[SLOT_SCORE_LSB+:4] = score;
-            slot_value[SLOT_BAD_LSB+:3]   = bad;
-            if (bad >= profile.bad_limit) begin
-              slot_value[SLOT_EPOCH_LSB+:4] = slot_value[SLOT_EPOCH_LSB+:4] + 4'd1;
-              slot_value[SLOT_SCORE_LSB+:4] = 0;
-              slot_value[SLOT_BAD_LSB+:3]   = 0;
-              slot_value[SLOT_TRIM_LSB+:4]  = 0;
-              slot_value[PROBING_MARK_BIT]  = 1'b1;
+        begin
+          bit [15:0] at_limit = 0;
+          bit [15:0] live = 0;
+          bit keep_live;
+          for (int i = 0; i < used; i++) begin
+            bit [3:0] score;
+            bit [2:0] bad;
+            bit charged = 0;
+            slot_value = state.slot[i];
+            score = slot_value[SLOT_SCORE_LSB+:4];
+            bad = slot_value[SLOT_BAD_LSB+:3];
+            if (timer.exposed[i]) begin
+              score = 0;
+              charged = 1;
+              slot_value[PROBING_MARK_BIT] = 1'b1;
+              timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
+            end else if (score == 0) begin
+              charged = 1;
             end
+            if (!slot_value[PROBING_MARK_BIT]) live[i] = 1'b1;
+            if (charged) begin
+              if (bad != 3'd7) bad = bad + 1;
+              slot_value[SLOT_SCORE_LSB+:4] = score;
+              slot_value[SLOT_BAD_LSB+:3] = bad;
+              at_limit[i] = bad >= profile.bad_limit;
+              state.slot[i] = slot_value;
+            end
+          end
+          // the live slots are kept when every one of them would go
+          keep_live = used >= 2 && (live & ~at_limit) == 0;
+          for (int i = 0; i < used; i++) begin
+            if (!at_limit[i] || (keep_live && live[i])) continue;
+            slot_value = state.slot[i];
+            slot_value[SLOT_EPOCH_LSB+:4] = slot_value[SLOT_EPOCH_LSB+:4] + 4'd1;
+            slot_value[SLOT_SCORE_LSB+:4] = 0;
+            slot_value[SLOT_BAD_LSB+:3] = 0;
+            slot_value[SLOT_TRIM_LSB+:4] = 0;
+            slot_value[PROBING_MARK_BIT] = 1'b1;
             state.slot[i] = slot_value;
           end
         end
@@ -1302,18 +1363,24 @@ package lcc_tb_pkg;
       bad = slot_value[SLOT_BAD_LSB+:3];
       probing = slot_value[PROBING_MARK_BIT];
       if (is_ack && e == 0 && probing) begin
-        score = profile.score_init;
-        bad = 0;
-        probing = 0;
+        // only the echo of the last active fire's probe ends probing
+        if (lcc_timer_model::is_boundary(state.timer, feedback.echo)) begin
+          score = profile.score_init;
+          bad = 0;
+          probing = 0;
+        end
       end else if (is_ack && e == 0) begin
         score = 4'(min_u64(15, longint'(score) + profile.ack_step));
         bad   = 0;
+      end else if (is_ack) begin
+        score = (score > profile.ecn_penalty) ? score - profile.ecn_penalty : 4'd0;
       end else begin
-        bit [3:0] penalty = is_ack ? profile.ecn_penalty : profile.trim_penalty;
-        score = (score > penalty) ? score - penalty : 4'd0;
+        score = (score > profile.trim_penalty) ? score - profile.trim_penalty : 4'd0;
         if (bad != 3'd7) bad = bad + 1;
-        if (!is_ack && trim != 4'd15) trim = trim + 1;
-        if (bad >= profile.bad_limit) begin
+        if (trim != 4'd15) trim = trim + 1;
+        if (bad >= profile.bad_limit && !lcc_timer_model::last_live(
+                state, profile, slot_index
+            )) begin
           epoch = epoch + 1;
           score = 0;
           bad = 0;
@@ -1646,6 +1713,7 @@ package lcc_tb_pkg;
     function void apply_split(lcc_conn_state state, lcc_fb_event event_item,
                               output lcc_conn_state parts[$]);
       lcc_timer_model::split_for_echo(state, event_item.feedback.echo, parts);
+      lcc_timer_model::split_for_probe(parts, event_item.feedback);
       foreach (parts[k]) void'(lcc_ref_model::apply_feedback(parts[k], event_item));
     endfunction
 
@@ -1926,6 +1994,7 @@ package lcc_tb_pkg;
           if (state.deferred.size() == 0) begin
             lcc_conn_state parts[$];
             lcc_timer_model::split_for_echo(state.copy(), use_item.feedback.echo, parts);
+            lcc_timer_model::split_for_probe(parts, use_item.feedback);
             foreach (parts[k]) begin
               // a dropped event leaves cwnd and pace as stored, which the bounds
               // of a newer profile need not contain
