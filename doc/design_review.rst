@@ -73,8 +73,8 @@ exist yet says so.
    * - R11
      - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
      - medium
-     - Every score-0 slot is charged a bad event at each timer fire.
-     - top_timer_path_check, and system_dead_path for the whole loop.
+     - Every score-0 slot is charged a bad event at each timer fire. A timed-out slot is marked probing at once, so it carries no data from that fire until the probe of a later fire is acknowledged.
+     - top_timer_path_check, top_timer_timed_out_slot, and system_dead_path and system_noisy for the whole loop.
    * - R12
      - A grant sent just before a timer fire times out a healthy slot.
      - medium
@@ -108,8 +108,8 @@ exist yet says so.
    * - R18
      - Recycled slots put traffic back on a dead path, since a new entropy can lead there again.
      - medium
-     - A recycled slot restarts at score 0 and gets its initial score only when a probe on it is ACKed.
-     - top_timer_recycled_probe
+     - A slot recycled by the timer or by NACKs restarts at score 0 with its probing mark and gets its initial score only from an unmarked ACK whose echo is the release time of the last active fire's probe, so a late ACK of an older epoch does not count. ECN marks lower the score but do not recycle, and the last live slot of several is not recycled, so data is not spread over unverified epochs.
+     - top_timer_recycled_probe, top_timer_nack_recycle, system_dead_path
    * - R19
      - A run of same-connection feedback records exceeds 12 cycles through two-cycle holds and bank waits.
      - high

@@ -41,15 +41,16 @@ paced releases within   99%          100% (47,967 of 47,967), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 47,967             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9439 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9848 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
-Jain's index in every   0.9          0.6587 lowest, 5 of 20          no    ``system_noisy``
-later window                         windows below 0.9
-dead path left within   0 packets    93 packets                      no    ``system_noisy``
+Jain's index in every   0.9          0.9030 lowest, at RTTs 55 to    yes   ``system_noisy``
+later window                         60, none of 20 windows below
+                                     0.9
+dead path left within   0 packets    0 packets, 17 probes            yes   ``system_noisy``
 three timeouts
-bottleneck utilization  reported     63% to 99% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     77% to 99% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
-dead path left within   0 packets    22 packets                      no    ``system_dead_path``
+dead path left within   0 packets    0 packets, 6 probes             yes   ``system_dead_path``
 three timeouts
 random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
 the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
@@ -207,39 +208,42 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9439      727.4 Gb/s   90.9%
-10 to 15    0.9576      715.4 Gb/s   89.4%
-15 to 20    0.9584      678.3 Gb/s   84.8%
-20 to 25    0.9750      717.6 Gb/s   89.7%
-25 to 30    0.9620      724.2 Gb/s   90.5%
-30 to 35    0.9688      702.3 Gb/s   87.8%
-35 to 40    0.9765      769.0 Gb/s   96.1%
-40 to 45    0.9703      646.6 Gb/s   80.8%
-45 to 50    0.9752      777.7 Gb/s   97.2%
-50 to 55    0.8489      505.7 Gb/s   63.2%
-55 to 60    0.6587      519.9 Gb/s   65.0%
-60 to 65    0.8706      790.8 Gb/s   98.9%
-65 to 70    0.9334      576.7 Gb/s   72.1%
-70 to 75    0.9530      756.9 Gb/s   94.6%
-75 to 80    0.9106      634.6 Gb/s   79.3%
-80 to 85    0.8806      775.5 Gb/s   96.9%
-85 to 90    0.9198      595.3 Gb/s   74.4%
-90 to 95    0.8414      699.1 Gb/s   87.4%
-95 to 100   0.9078      661.9 Gb/s   82.7%
-100 to 105  0.9086      571.3 Gb/s   71.4%
-105 to 110  0.9533      775.5 Gb/s   96.9%
+5 to 10     0.9848      741.6 Gb/s   92.7%
+10 to 15    0.9697      769.0 Gb/s   96.1%
+15 to 20    0.9787      710.0 Gb/s   88.7%
+20 to 25    0.9708      616.0 Gb/s   77.0%
+25 to 30    0.9825      760.2 Gb/s   95.0%
+30 to 35    0.9676      619.3 Gb/s   77.4%
+35 to 40    0.9811      750.4 Gb/s   93.8%
+40 to 45    0.9591      715.4 Gb/s   89.4%
+45 to 50    0.9726      715.4 Gb/s   89.4%
+50 to 55    0.9398      708.9 Gb/s   88.6%
+55 to 60    0.9030      783.2 Gb/s   97.9%
+60 to 65    0.9513      641.2 Gb/s   80.1%
+65 to 70    0.9614      770.0 Gb/s   96.3%
+70 to 75    0.9283      625.9 Gb/s   78.2%
+75 to 80    0.9668      789.7 Gb/s   98.7%
+80 to 85    0.9434      666.3 Gb/s   83.3%
+85 to 90    0.9596      717.6 Gb/s   89.7%
+90 to 95    0.9483      681.6 Gb/s   85.2%
+95 to 100   0.9632      728.5 Gb/s   91.1%
+100 to 105  0.9765      778.8 Gb/s   97.3%
+105 to 110  0.9587      625.9 Gb/s   78.2%
 ==========  ==========  ===========  ===========
 
-Until the black hole the index stays between 0.94 and 0.98, with the
-bottleneck 81% to 97% busy. After it the timeout tracker writes off the lost
-bytes and recycles the dead slots, and the index recovers to 0.93 by RTTs 65
-to 70, but five later windows stay below 0.9, the lowest 0.6587 at RTTs 55
-to 60. 93 data packets still went to the dead path more than three timer
-periods after it died, because a recycle by ECN or NACK feedback gives a new
-entropy its initial score without a probe and a timed-out slot gets weight 1
-again when every used slot is at score 0. The test fails on both counts. The
-run takes about nine minutes, most of it in the reference model's timer
-candidates.
+Until the black hole the index stays between 0.96 and 0.99. After it the
+connections that had data on slots of the dead path lose those bytes, and
+their window stays full of them until the slots time out and the write-off
+two fires later, up to two timer periods each. The lowest window, 0.9030 at
+RTTs 55 to 60, comes from this lag. From then on the index stays above 0.92.
+No data packet went to the dead path from three timer periods after it
+died, and 17 probes did, which the test counts apart.
+
+The margin is small. The same test with its plusarg changed to ``+SEED=5``
+or ``+SEED=6``, which was run once each and is not a make target, misses
+one window at RTTs 55 to 60, with 0.8847 and 0.8663, for the same lag.
+
+The measured run took six and a half minutes on a shared, busy machine.
 
 Dead path
 ---------
@@ -248,8 +252,8 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In the measured run 22 data packets went to the dead path in that
-window, for the reasons given under the noisy network test.
+half busy. In the measured run no data packet and 6 probes went to the dead
+path in that window, and the bottleneck was 91.6% busy.
 
 Random traffic
 --------------

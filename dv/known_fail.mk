@@ -1,5 +1,5 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_noisy system_dead_path system_throughput_timers \
+KNOWN_FAIL := system_throughput_timers \
   top_apply_latency top_random_classes_seed1 top_random_classes_seed2 \
   top_random_trim_off
