@@ -268,28 +268,42 @@ class store_model;
           16'(s >> field(125, 3));
     end
     // path slot
+    // The model keeps no timer state, so it takes the store tests to have no
+    // active fire, and every boundary stays 0 from the open.
     slot = slots[c][path];
     begin
       int score = slot[3:0];
       int bad = slot[14:12];
       int trim = slot[11:8];
-      bit bad_event = (kind == 2) || e > 0;
-      if (!bad_event) begin
+      bit probing = slot[15];
+      bit penalty_event = (kind == 2) || e > 0;
+      int used = mp_en ? ((field(268, 5) < num_paths) ? field(268, 5) : num_paths) : 1;
+      int others_live = 0;
+      for (int i = 0; i < used; i++) if (i != path && !slots[c][i][15]) others_live++;
+      if (!penalty_event && probing) begin
+        if (r[95:64] == 32'd0) begin
+          score   = field(285, 4);
+          bad     = 0;
+          probing = 0;
+        end
+      end else if (!penalty_event) begin
         score = score + field(289, 4);
         if (score > 15) score = 15;
         bad = 0;
       end else begin
         score = score - (kind == 2 ? field(297, 4) : field(293, 4));
         if (score < 0) score = 0;
-        if (bad < 7) bad++;
+        if (kind == 2 && bad < 7) bad++;
         if (kind == 2 && trim < 15) trim++;
       end
-      if (bad_event && bad >= field(301, 3)) begin
+      if (kind == 2 && bad >= field(301, 3) && !(used > 1 && !probing && others_live == 0)) begin
         slot[7:4] = slot[7:4] + 1;
-        score = field(285, 4);
+        score = 0;
         bad = 0;
         trim = 0;
+        probing = 1;
       end
+      slot[15] = probing;
       slot[3:0] = score;
       slot[14:12] = bad;
       slot[11:8] = trim;
@@ -620,8 +634,13 @@ module tb_store;
             $sformatf(
             "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
             ));
-      ok = model.cmd(dut.u_maint.cmd_op_reg, dut.u_maint.cmd_conn_reg, dut.u_maint.cmd_class_reg,
-                    dut.u_maint.cmd_time_reg, data);
+      ok = model.cmd(
+          dut.u_maint.cmd_op_reg,
+          dut.u_maint.cmd_conn_reg,
+          dut.u_maint.cmd_class_reg,
+          dut.u_maint.cmd_time_reg,
+          data
+      );
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.u_maint.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
