@@ -686,11 +686,48 @@ endclass
 // ACK_DELAY_NS after its release, with its release time as echo.
 class lcc_timeout_network_test extends lcc_timeout_test;
   localparam int ACK_DELAY_NS = 2000;
+  localparam int HOLD_ATTEMPTS = 40;
   lcc_output_record pending_acks[$];
+  // grants held without feedback, by slot
+  lcc_output_record held[int][$];
 
   function new(lcc_env env);
     super.new(env);
   endfunction
+
+  // Sends requests one at a time until `count` grants have used `slot`.
+  // Those are held and every other grant is acknowledged once released.
+  task hold_grants(int conn, int class_id, int length, int slot, int count);
+    int epoch;
+    int first = count_outputs(conn, KIND_GRANT);
+    for (int k = 1; k <= HOLD_ATTEMPTS && held[slot].size() < count; k++) begin
+      lcc_output_record grant;
+      void'(env.send_request(conn, length, class_id));
+      wait_outputs(conn, KIND_GRANT, first + k);
+      grant = last_grant[conn];
+      wait_until(release_of(grant) + 500);
+      if (slot_of(grant, epoch) == slot) held[slot].push_back(grant);
+      else ack_record(grant);
+    end
+    check(held[slot].size() == count, $sformatf(
+          "%0d of %0d grants used slot %0d, expected %0d",
+          held[slot].size(),
+          HOLD_ATTEMPTS,
+          slot,
+          count
+          ));
+  endtask
+
+  // NACKs for the first `count` grants held on `slot`, back to back
+  task trim_held(int conn, int slot, int count);
+    for (int i = 0; i < count && i < held[slot].size(); i++) begin
+      longint unsigned release_ns = release_of(held[slot][i]);
+      env.send_feedback(env.make_feedback(
+                        conn, slot, FB_TYPE_NACK, held[slot][i].length, 1, 0, release_ns[31:0]));
+    end
+    env.wait_inputs_sent();
+    env.wait_cycles(40);
+  endtask
 
   virtual function void on_cycle(int cycle);
     int epoch;
@@ -857,11 +894,10 @@ class test_timer_nack_recycle extends lcc_timeout_network_test;
   localparam int TRIMMED_SLOT = 1;
   localparam int LENGTH = 1000;
   localparam int SPACING_NS = 1000;
-  localparam int ATTEMPTS = 40;
   localparam int PROBE_HOLD_NS = 4000;
   localparam int WINDOW_NS = 20000;
-  lcc_output_record trimmed[$];
   lcc_output_record slot_probe;
+  bit stale_ack;
   bit recycled;
   bit probe_acked;
   longint unsigned first_grant_time;
@@ -906,32 +942,19 @@ class test_timer_nack_recycle extends lcc_timeout_network_test;
     apply_checked(CLASS_ID, profile);
     open_checked(CONN, CLASS_ID);
 
-    // grants one at a time until three use the trimmed slot; the others
-    // are acknowledged
-    for (int k = 1; k <= ATTEMPTS && trimmed.size() < 3; k++) begin
-      lcc_output_record grant;
-      void'(env.send_request(CONN, LENGTH, CLASS_ID));
-      wait_outputs(CONN, KIND_GRANT, k);
-      grant = last_grant[CONN];
-      wait_until(release_of(grant) + 500);
-      if (slot_of(grant, epoch) == TRIMMED_SLOT) trimmed.push_back(grant);
-      else ack_record(grant);
-    end
-    check(trimmed.size() == 3, $sformatf(
-          "%0d of %0d grants used slot %0d", trimmed.size(), ATTEMPTS, TRIMMED_SLOT));
-    if (trimmed.size() != 3) begin
+    // three grants held on the trimmed slot, and a fourth for a late ACK
+    hold_grants(CONN, CLASS_ID, LENGTH, TRIMMED_SLOT, stale_ack ? 4 : 3);
+    if (held[TRIMMED_SLOT].size() < (stale_ack ? 4 : 3)) begin
       close_all(CONN);
       return;
     end
 
     // the three trims, back to back, reach BAD_LIMIT on the third
-    foreach (trimmed[i]) begin
-      longint unsigned release_ns = release_of(trimmed[i]);
-      env.send_feedback(env.make_feedback(
-                        CONN, TRIMMED_SLOT, FB_TYPE_NACK, LENGTH, 1, 0, release_ns[31:0]));
+    trim_held(CONN, TRIMMED_SLOT, 3);
+    if (stale_ack) begin
+      ack_record(held[TRIMMED_SLOT][3]);
+      env.wait_cycles(40);
     end
-    env.wait_inputs_sent();
-    env.wait_cycles(40);
     recycled = 1;
     feed(CONN, CLASS_ID, LENGTH, 8);
 
@@ -971,6 +994,84 @@ class test_timer_nack_recycle extends lcc_timeout_network_test;
     probe_acked = 1;
     wait_until(env.engine_time + WINDOW_NS);
     check(later_grants > 0, "no grant on the new epoch after the probe was acknowledged");
+    env.check_connection(CONN);
+    close_all(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// As above, with a late ACK of data sent on the old epoch arriving on the
+// slot right after the recycle. Its echo is not the boundary of the last
+// active fire, so the slot stays probing until its own probe is
+// acknowledged.
+class test_timer_stale_ack extends test_timer_nack_recycle;
+  function new(lcc_env env);
+    super.new(env);
+    stale_ack = 1;
+  endfunction
+endclass
+
+// Three NACKs recycle slot 0, and three more reach BAD_LIMIT on slot 1,
+// which is then the last slot not probing. It keeps its epoch and carries
+// every grant, while slot 0 waits for a probe that is never acknowledged.
+class test_timer_last_live_slot extends lcc_timeout_network_test;
+  localparam int CONN = 50;
+  localparam int CLASS_ID = 4;
+  localparam int RTO_TICKS = 32;
+  localparam int RECYCLED_SLOT = 0;
+  localparam int LIVE_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int WINDOW_NS = 60000;
+  bit watching;
+  int live_grants;
+  int other_grants;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // the network while watching: data arrives, probes are lost
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    int slot;
+    super.on_output(record);
+    if (!watching || record.conn != CONN || record.kind != KIND_GRANT) return;
+    slot = slot_of(record, epoch);
+    if (slot == LIVE_SLOT && epoch == 0) live_grants++;
+    else other_grants++;
+    pending_acks.push_back(record);
+  endfunction
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    profile.path_count = 2;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, LENGTH, SPACING_NS);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+
+    hold_grants(CONN, CLASS_ID, LENGTH, RECYCLED_SLOT, 3);
+    trim_held(CONN, RECYCLED_SLOT, 3);
+    // with slot 0 probing, every grant uses slot 1
+    hold_grants(CONN, CLASS_ID, LENGTH, LIVE_SLOT, 3);
+    if (held[RECYCLED_SLOT].size() < 3 || held[LIVE_SLOT].size() < 3) begin
+      close_all(CONN);
+      return;
+    end
+    trim_held(CONN, LIVE_SLOT, 3);
+
+    watching = 1;
+    feed(CONN, CLASS_ID, LENGTH, 8);
+    wait_until(env.engine_time + WINDOW_NS);
+    watching = 0;
+    $display("last live slot: %0d grants on slot %0d epoch 0, %0d elsewhere", live_grants,
+             LIVE_SLOT, other_grants);
+    check(live_grants > 0 && other_grants == 0, $sformatf(
+          "%0d grants on the last live slot's epoch 0 and %0d on another entropy",
+          live_grants,
+          other_grants
+          ));
     env.check_connection(CONN);
     close_all(CONN);
     check_exact(CONN);
@@ -1017,6 +1118,14 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_nack_recycle": begin
       test_timer_nack_recycle item = new(env);
+      return item;
+    end
+    "timer_stale_ack": begin
+      test_timer_stale_ack item = new(env);
+      return item;
+    end
+    "timer_last_live_slot": begin
+      test_timer_last_live_slot item = new(env);
       return item;
     end
     default: return null;
