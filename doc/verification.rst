@@ -319,6 +319,12 @@ timer_nack_recycle      three NACKs recycle a slot: no grant on it, its
                         probe on epoch 1 at the first active fire after the
                         recycle, and grants on the new epoch once the probe
                         is acknowledged
+timer_stale_ack         timer_nack_recycle with a late ACK of data sent on
+                        the old epoch right after the recycle, which leaves
+                        the slot probing
+timer_last_live_slot    three NACKs recycle slot 0, and three more on slot 1,
+                        then the last slot not probing, leave it on epoch 0
+                        carrying every grant for 60 us
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
@@ -395,7 +401,7 @@ R15  top_reject_window
 R16  top_rtt_floor
 R17  top_ecn_decrease
 R18  top_timer_recycled_probe, top_timer_timed_out_slot,
-     top_timer_nack_recycle
+     top_timer_nack_recycle, top_timer_stale_ack
 R19  top_latency_probe (runs of one connection back to back)
 ===  ==============================================================
 
