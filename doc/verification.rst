@@ -91,8 +91,10 @@ produce and removes those that an output record or a READ contradicts.
 - The issue time ``T`` of a fire is known only within its window, so each
   candidate keeps ``boundary``, ``boundary_old`` and ``due`` as ranges. A
   feedback event whose echo falls inside a boundary range splits the
-  candidate at the echo. A probe record pins ``T + 64`` of its fire, and a
-  READ pins the stored values.
+  candidate at the echo. An unmarked ACK on a probing slot, which ends
+  probing only when its echo equals ``boundary``, also splits off the
+  candidate whose boundary is exactly the echo. A probe record pins
+  ``T + 64`` of its fire, and a READ pins the stored values.
 - A fire that sends a probe leaves the candidate owing that probe. A
   candidate whose probe has not appeared 300 cycles after the fire, not
   counting stalls, is dropped.
