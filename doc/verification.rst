@@ -91,8 +91,10 @@ produce and removes those that an output record or a READ contradicts.
 - The issue time ``T`` of a fire is known only within its window, so each
   candidate keeps ``boundary``, ``boundary_old`` and ``due`` as ranges. A
   feedback event whose echo falls inside a boundary range splits the
-  candidate at the echo. A probe record pins ``T + 64`` of its fire, and a
-  READ pins the stored values.
+  candidate at the echo. An unmarked ACK on a probing slot, which ends
+  probing only when its echo equals ``boundary``, also splits off the
+  candidate whose boundary is exactly the echo. A probe record pins
+  ``T + 64`` of its fire, and a READ pins the stored values.
 - A fire that sends a probe leaves the candidate owing that probe. A
   candidate whose probe has not appeared 300 cycles after the fire, not
   counting stalls, is dropped.
@@ -319,6 +321,12 @@ timer_nack_recycle      three NACKs recycle a slot: no grant on it, its
                         probe on epoch 1 at the first active fire after the
                         recycle, and grants on the new epoch once the probe
                         is acknowledged
+timer_stale_ack         timer_nack_recycle with a late ACK of data sent on
+                        the old epoch right after the recycle, which leaves
+                        the slot probing
+timer_last_live_slot    three NACKs recycle slot 0, and three more on slot 1,
+                        then the last slot not probing, leave it on epoch 0
+                        carrying every grant for 60 us
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
@@ -395,7 +403,7 @@ R15  top_reject_window
 R16  top_rtt_floor
 R17  top_ecn_decrease
 R18  top_timer_recycled_probe, top_timer_timed_out_slot,
-     top_timer_nack_recycle
+     top_timer_nack_recycle, top_timer_stale_ack
 R19  top_latency_probe (runs of one connection back to back)
 ===  ==============================================================
 
