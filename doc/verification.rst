@@ -91,8 +91,10 @@ produce and removes those that an output record or a READ contradicts.
 - The issue time ``T`` of a fire is known only within its window, so each
   candidate keeps ``boundary``, ``boundary_old`` and ``due`` as ranges. A
   feedback event whose echo falls inside a boundary range splits the
-  candidate at the echo. A probe record pins ``T + 64`` of its fire, and a
-  READ pins the stored values.
+  candidate at the echo. An unmarked ACK on a probing slot, which ends
+  probing only when its echo equals ``boundary``, also splits off the
+  candidate whose boundary is exactly the echo. A probe record pins
+  ``T + 64`` of its fire, and a READ pins the stored values.
 - A fire that sends a probe leaves the candidate owing that probe. A
   candidate whose probe has not appeared 300 cycles after the fire, not
   counting stalls, is dropped.
@@ -252,8 +254,10 @@ random_classes_*        closed-loop traffic on 24 connections of all eight
                         cycles, malformed feedback, bad requests, output
                         backpressure, a close and reopen; seeds 21 and 22
 release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
-                        67.1 ms, taken after a time step to 50 us before it,
-                        with other connections granted meanwhile
+                        67.1 ms, with ``time_ns`` advancing 8 ns a cycle, the
+                        step credit's rate, to 50 us before it, and other
+                        connections granted and acknowledged meanwhile;
+                        about 9 million cycles
 apply_latency           feedback window latency of every event at full load
                         on both streams while class 2 flips between two
                         profiles every 100 to 500 cycles
@@ -308,6 +312,21 @@ timer_parked_timeout    a parked connection without feedback granted after
 timer_path_check        six grants each released about 300 ns before a fire
                         and acknowledged 3 us later: no path timeout, no
                         connection timeout and no probe
+timer_timed_out_slot    a lost slot at a SCORE_INIT of 1 beside a live slot
+                        held at score 0 by an ECN mark: no grant on the lost
+                        slot from the fire that times it out until its probe
+                        on the same epoch is acknowledged, then grants on it
+                        alone, and on both slots after one ECN_PENALTY of 1
+timer_nack_recycle      three NACKs recycle a slot: no grant on it, its
+                        probe on epoch 1 at the first active fire after the
+                        recycle, and grants on the new epoch once the probe
+                        is acknowledged
+timer_stale_ack         timer_nack_recycle with a late ACK of data sent on
+                        the old epoch right after the recycle, which leaves
+                        the slot probing
+timer_last_live_slot    three NACKs recycle slot 0, and three more on slot 1,
+                        then the last slot not probing, leave it on epoch 0
+                        carrying every grant for 60 us
 ======================  =====================================================
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
@@ -342,27 +361,14 @@ timer_wheel_full_size   the random test with NUM_CONN 8192
 Known failures
 --------------
 
-The top-level tests known to fail are top_random_classes_seed1 and
-top_release_beyond_horizon. top_apply_latency, top_random_classes_seed2 and
-top_random_trim_off, which stopped on feedback held behind a profile change,
-pass since the store no longer holds an operation for a profile change.
-
-top_random_classes_seed1 checks a request of connection 129 against the new
-profile of its class, although its handshake came 24 cycles before the
-APPLY write's response and the specification allows the new profile only
-within 16 cycles. With the output ready in 70% of the cycles, the requests
-of that connection before the failure reached stage 2 of the store's ENQ
-pipeline 20 to 29 cycles after their handshake, and the arrival checks use
-the profile selection of the cycle in which the ENQ issues. The store queues
-the request that the old PENDING_LIMIT rejects, the scoreboard reports each
-later reject of that connection as leaving before the expected one, and the
-drain ends with that request unanswered. The same test on the tree before
-the profile hold was removed, with the window latency assertion turned off
-in a copy, fails in the same way at cycle 5,221.
-
-top_release_beyond_horizon steps ``time_ns`` 72 ms at once, and engine time
-follows such a step at 8 ns a cycle, so the environment's watchdog fires
-during the catch-up and the grant leaves while engine time still runs fast.
+The top-level test known to fail is top_random_classes_seed1. It checks
+a request of connection 129 against the old profile of its class, because
+its handshake came 24 cycles before the APPLY write's response, but with the
+output ready in 70% of the cycles the request reached the store's arrival
+operation 20 to 29 cycles after its handshake, and the arrival checks use
+the profile of the cycle in which that operation issues. The specification
+now lets any request whose handshake precedes the response use either
+profile, and the scoreboard has to follow it.
 
 The system tests that fail are listed with their figures in the system
 results and in the README's known issues.
@@ -396,7 +402,8 @@ R14  top_timer_lost_bytes
 R15  top_reject_window
 R16  top_rtt_floor
 R17  top_ecn_decrease
-R18  top_timer_recycled_probe
+R18  top_timer_recycled_probe, top_timer_timed_out_slot,
+     top_timer_nack_recycle, top_timer_stale_ack
 R19  top_latency_probe (runs of one connection back to back)
 ===  ==============================================================
 

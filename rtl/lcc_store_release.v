@@ -291,6 +291,8 @@ module lcc_store_release #(
       .update_slot_in(16'd0),
       .update_type(3'd0),
       .update_marked(1'b0),
+      .update_probe_echo(1'b0),
+      .update_last_live(1'b0),
       .ack_step(4'd0),
       .ecn_penalty(4'd0),
       .trim_penalty(4'd0),
