@@ -96,7 +96,7 @@ packages none of these.
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9439 at RTTs 5 to 10; 5 of the 20 later windows below 0.9, lowest 0.6587 at RTTs 55 to 60 after the black hole; bottleneck 63% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 22 in `system_dead_path`, 93 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults caught | 30 | 29 killed, 1 waived as equivalent | `make mutants` |
+| planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
 
@@ -128,6 +128,5 @@ the specification and then passed alone.
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` (651 lines) and `rtl/lcc_store_release.v` (564 lines). `rtl/lcc_conn_store.v` keeps the fourteen field groups (439 lines), the stored values seen by each reader, the array write data and the wiring of seven sub-modules, 1,296 lines in all, still above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
-| Planted faults of the new units | not built | No row of the planted-fault table lies in the timer wheel, the timeout operation, the scrub walker or the engine time follower yet. |
 | Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made yet. The place-and-route size run did not finish, and `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
