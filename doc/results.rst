@@ -288,7 +288,10 @@ cell area, flop count, macro count and macro RAM bits of each top-level
 instance, and the ten paths in full. The target fails when WNS, TNS, one of
 the ten path lines or the unit table is missing. ``make synth
 SYNTH_VARIANT=pnr`` does the same at 1,024 connections with 8 paths and
-writes its report under ``pnr`` in place of ``full``.
+writes its report under ``pnr`` in place of ``full``. ``make synth
+SYNTH_TOP=lcc_cal_engine`` synthesizes and times that one module alone at
+its default parameters, which are the full size, and writes its report
+under the module's name.
 
 The flow stops on any inferred memory of more than 4,096 bits. Before
 ``--no-implicit-memories`` was set, ``make synth`` stopped there, because

@@ -16,7 +16,9 @@ LCC_OVERRIDES := $(patsubst -G%,%,$(filter -G%,$(shell cat $(LCC_ROOT)/$(LCC_FIL
 
 export VERILOG_FILES ?= $(addprefix $(LCC_ROOT)/,$(LCC_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(LCC_ROOT)/rtl
+ifeq ($(DESIGN_NAME),lcc_top)
 export VERILOG_TOP_PARAMS ?= $(subst =, ,$(LCC_OVERRIDES))
+endif
 export SDC_FILE = $(LCC_ROOT)/syn/constraint.sdc
 
 # synthesis

@@ -2,7 +2,7 @@ foreach library $::env(LCC_LIBS) {
   read_liberty $library
 }
 read_verilog $::env(LCC_NETLIST)
-link_design lcc_top
+link_design $::env(LCC_TOP)
 read_sdc $::env(LCC_SDC)
 
 # The reset net has no buffer tree before placement, so its paths are not
@@ -43,7 +43,7 @@ foreach cell [get_cells -hierarchical *] {
     continue
   }
   if {![regexp {^(u_[A-Za-z0-9_]+)[./]} [get_full_name $cell] -> unit]} {
-    set unit lcc_top
+    set unit $::env(LCC_TOP)
   }
   if {![info exists area($unit)]} {
     lappend units $unit
