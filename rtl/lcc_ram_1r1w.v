@@ -1,6 +1,7 @@
 module lcc_ram_1r1w #(
-    parameter DEPTH = 128,
-    parameter WIDTH = 64
+    parameter DEPTH       = 128,
+    parameter WIDTH       = 64,
+    parameter INPUT_STAGE = 0
 ) (
     input  wire                     clk,
     input  wire                     rd_en,
@@ -24,6 +25,9 @@ module lcc_ram_1r1w #(
 
   localparam USE_MACRO = MACRO_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
+  // With INPUT_STAGE set, both ports pass through a register stage before
+  // the array, so read data follows rd_en by three cycles instead of two and
+  // a write lands one cycle later. Reads and writes keep their order.
   reg [WIDTH-1:0] rd_data_reg;
 
   assign rd_data = rd_data_reg;
@@ -50,14 +54,24 @@ module lcc_ram_1r1w #(
       localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam LAST_WIDTH = WIDTH - (COLUMNS - 1) * TILE_WIDTH;
 
-      wire    [TILE_ADDR_WIDTH-1:0] tile_rd_addr;
-      wire    [TILE_ADDR_WIDTH-1:0] tile_wr_addr;
-      wire    [           ROWS-1:0] rd_select;
-      wire    [           ROWS-1:0] wr_select;
-      wire    [     ROWS*WIDTH-1:0] row_rdata;
-      reg     [           ROWS-1:0] rd_select_reg;
-      reg     [          WIDTH-1:0] rd_mux;
-      integer                       mux_row;
+      // Each copy of the input stage drives the pins of about eight macros.
+      localparam COPY_MACROS = 8;
+      localparam COPY_ROWS = (COLUMNS >= COPY_MACROS) ? 1 : COPY_MACROS / COLUMNS;
+      localparam COPIES = (ROWS + COPY_ROWS - 1) / COPY_ROWS;
+
+      wire    [     TILE_ADDR_WIDTH-1:0] tile_rd_addr;
+      wire    [     TILE_ADDR_WIDTH-1:0] tile_wr_addr;
+      wire    [                ROWS-1:0] rd_select;
+      wire    [                ROWS-1:0] wr_select;
+      wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_rd_addr;
+      wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_wr_addr;
+      wire    [          ROWS*WIDTH-1:0] row_wr_data;
+      wire    [                ROWS-1:0] row_rd_select;
+      wire    [                ROWS-1:0] row_wr_select;
+      wire    [          ROWS*WIDTH-1:0] row_rdata;
+      reg     [                ROWS-1:0] rd_select_reg;
+      reg     [               WIDTH-1:0] rd_mux;
+      integer                            mux_row;
 
       // row decode
       if (ROWS == 1 && ADDR_WIDTH == TILE_ADDR_WIDTH) begin : g_one_row
@@ -82,6 +96,59 @@ module lcc_ram_1r1w #(
         end
       end
 
+      // input stage
+      genvar copy;
+      if (INPUT_STAGE != 0) begin : g_input_stage
+        reg [ROWS-1:0] stage_rd_select_reg;
+        reg [ROWS-1:0] stage_wr_select_reg;
+
+        always @(posedge clk) begin
+          stage_rd_select_reg <= rd_select;
+          stage_wr_select_reg <= wr_select;
+        end
+
+        assign row_rd_select = stage_rd_select_reg;
+        assign row_wr_select = stage_wr_select_reg;
+
+        // A copy loads only when one of its rows is selected. That keeps the
+        // copies distinct, so synthesis does not merge them back into one
+        // register with the full fanout.
+        for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+          localparam FIRST_ROW = copy * COPY_ROWS;
+          localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
+          reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          reg [          WIDTH-1:0] copy_wr_data_reg;
+          genvar copy_row;
+
+          always @(posedge clk) begin
+            if (|rd_select[FIRST_ROW+:COPY_SIZE]) begin
+              copy_rd_addr_reg <= tile_rd_addr;
+            end
+            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
+              copy_wr_addr_reg <= tile_wr_addr;
+              copy_wr_data_reg <= wr_data;
+            end
+          end
+
+          for (
+              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+          ) begin : g_copy_row
+            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
+            assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+            assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
+          end
+        end
+      end else begin : g_direct
+        assign row_rd_select = rd_select;
+        assign row_wr_select = wr_select;
+        for (copy = 0; copy < ROWS; copy = copy + 1) begin : g_direct_row
+          assign row_rd_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
+          assign row_wr_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
+          assign row_wr_data[copy*WIDTH+:WIDTH] = wr_data;
+        end
+      end
+
       // tile array
       genvar tile_row;
       genvar tile_column;
@@ -95,12 +162,12 @@ module lcc_ram_1r1w #(
               .USED_WIDTH(USED_WIDTH)
           ) u_tile (
               .clk    (clk),
-              .rd_en  (rd_select[tile_row]),
-              .rd_addr(tile_rd_addr),
+              .rd_en  (row_rd_select[tile_row]),
+              .rd_addr(row_rd_addr[tile_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
               .rd_data(row_rdata[BASE+:USED_WIDTH]),
-              .wr_en  (wr_select[tile_row]),
-              .wr_addr(tile_wr_addr),
-              .wr_data(wr_data[tile_column*TILE_WIDTH+:USED_WIDTH])
+              .wr_en  (row_wr_select[tile_row]),
+              .wr_addr(row_wr_addr[tile_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
+              .wr_data(row_wr_data[BASE+:USED_WIDTH])
           );
         end
       end
@@ -114,24 +181,58 @@ module lcc_ram_1r1w #(
       end
 
       always @(posedge clk) begin
-        rd_select_reg <= rd_select;
+        rd_select_reg <= row_rd_select;
         if (|rd_select_reg) begin
           rd_data_reg <= rd_mux;
         end
       end
     end else begin : g_flops
-      reg [WIDTH-1:0] entry_reg            [0:DEPTH-1];
-      reg [WIDTH-1:0] read_stage_reg;
-      reg             read_stage_valid_reg;
+      reg  [     WIDTH-1:0] entry_reg            [0:DEPTH-1];
+      reg  [     WIDTH-1:0] read_stage_reg;
+      reg                   read_stage_valid_reg;
+      wire                  array_rd_en;
+      wire [ADDR_WIDTH-1:0] array_rd_addr;
+      wire                  array_wr_en;
+      wire [ADDR_WIDTH-1:0] array_wr_addr;
+      wire [     WIDTH-1:0] array_wr_data;
+
+      // input stage
+      if (INPUT_STAGE != 0) begin : g_input_stage
+        reg                  stage_rd_en_reg;
+        reg [ADDR_WIDTH-1:0] stage_rd_addr_reg;
+        reg                  stage_wr_en_reg;
+        reg [ADDR_WIDTH-1:0] stage_wr_addr_reg;
+        reg [     WIDTH-1:0] stage_wr_data_reg;
+
+        always @(posedge clk) begin
+          stage_rd_en_reg   <= rd_en;
+          stage_rd_addr_reg <= rd_addr;
+          stage_wr_en_reg   <= wr_en;
+          stage_wr_addr_reg <= wr_addr;
+          stage_wr_data_reg <= wr_data;
+        end
+
+        assign array_rd_en   = stage_rd_en_reg;
+        assign array_rd_addr = stage_rd_addr_reg;
+        assign array_wr_en   = stage_wr_en_reg;
+        assign array_wr_addr = stage_wr_addr_reg;
+        assign array_wr_data = stage_wr_data_reg;
+      end else begin : g_direct
+        assign array_rd_en   = rd_en;
+        assign array_rd_addr = rd_addr;
+        assign array_wr_en   = wr_en;
+        assign array_wr_addr = wr_addr;
+        assign array_wr_data = wr_data;
+      end
 
       always @(posedge clk) begin
-        if (wr_en) begin
-          entry_reg[wr_addr] <= wr_data;
+        if (array_wr_en) begin
+          entry_reg[array_wr_addr] <= array_wr_data;
         end
-        if (rd_en) begin
-          read_stage_reg <= entry_reg[rd_addr];
+        if (array_rd_en) begin
+          read_stage_reg <= entry_reg[array_rd_addr];
         end
-        read_stage_valid_reg <= rd_en;
+        read_stage_valid_reg <= array_rd_en;
         if (read_stage_valid_reg) begin
           rd_data_reg <= read_stage_reg;
         end

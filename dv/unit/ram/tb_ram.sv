@@ -14,11 +14,12 @@ endinterface
 
 class ram_test #(
     int DEPTH = 128,
-    int WIDTH = 64
+    int WIDTH = 64,
+    int INPUT_STAGE = 0
 );
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int WORDS = (WIDTH + 31) / 32;
-  localparam int LATENCY = 2;
+  localparam int LATENCY = INPUT_STAGE ? 3 : 2;
   localparam int HOT_ADDRESSES = 4;
 
   virtual ram_bus #(DEPTH, WIDTH) vif;
@@ -125,6 +126,7 @@ endclass
 module ram_harness #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
+    parameter int INPUT_STAGE = 0,
     parameter int RANDOM_CYCLES = 20000
 ) (
     input  logic clk,
@@ -135,8 +137,9 @@ module ram_harness #(
   ram_bus #(DEPTH, WIDTH) bus (.clk(clk));
 
   lcc_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .INPUT_STAGE(INPUT_STAGE)
   ) u_dut (
       .clk    (clk),
       .rd_en  (bus.rd_en),
@@ -148,7 +151,9 @@ module ram_harness #(
   );
 
   initial begin
-    ram_test #(DEPTH, WIDTH) test = new(bus, $sformatf("%0dx%0d", DEPTH, WIDTH));
+    ram_test #(DEPTH, WIDTH, INPUT_STAGE) test = new(
+        bus, $sformatf("%0dx%0d%s", DEPTH, WIDTH, INPUT_STAGE ? " staged" : "")
+    );
     done = 1'b0;
     test.run(RANDOM_CYCLES);
     errors = test.errors;
@@ -158,9 +163,26 @@ module ram_harness #(
 endmodule
 
 module tb_ram;
-  localparam int SIZES = 10;
-  localparam int DEPTHS[SIZES] = '{8192, 8192, 8192, 8192, 4096, 16384, 300, 64, 16, 128};
-  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32};
+  localparam int SIZES = 15;
+  localparam int DEPTHS[SIZES] = '{
+      8192,
+      8192,
+      8192,
+      8192,
+      4096,
+      16384,
+      300,
+      64,
+      16,
+      128,
+      16384,
+      4096,
+      2048,
+      300,
+      128
+  };
+  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32, 50, 62, 333, 20, 32};
+  localparam int STAGES[SIZES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -171,8 +193,9 @@ module tb_ram;
 
   for (genvar index = 0; index < SIZES; index++) begin : g_size
     ram_harness #(
-        .DEPTH(DEPTHS[index]),
-        .WIDTH(WIDTHS[index])
+        .DEPTH      (DEPTHS[index]),
+        .WIDTH      (WIDTHS[index]),
+        .INPUT_STAGE(STAGES[index])
     ) u_harness (
         .clk          (clk),
         .errors       (errors[index]),
