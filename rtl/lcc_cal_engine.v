@@ -131,14 +131,20 @@ module lcc_cal_engine #(
   reg read2_scan_reg;
   reg [1:0] read2_lane_reg;
   reg [NODE_WIDTH-1:0] read2_node_reg;
+  reg read3_valid_reg;
+  reg read3_scan_reg;
+  reg [1:0] read3_lane_reg;
+  reg [NODE_WIDTH-1:0] read3_node_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       read1_valid_reg <= 1'b0;
       read2_valid_reg <= 1'b0;
+      read3_valid_reg <= 1'b0;
     end else begin
       read1_valid_reg <= issue_lane || issue_scan;
       read2_valid_reg <= read1_valid_reg;
+      read3_valid_reg <= read2_valid_reg;
     end
     read1_scan_reg <= issue_scan;
     read1_lane_reg <= issue_lane ? pick_lane : pick_scan;
@@ -146,17 +152,22 @@ module lcc_cal_engine #(
     read2_scan_reg <= read1_scan_reg;
     read2_lane_reg <= read1_lane_reg;
     read2_node_reg <= read1_node_reg;
+    read3_scan_reg <= read2_scan_reg;
+    read3_lane_reg <= read2_lane_reg;
+    read3_node_reg <= read2_node_reg;
   end
 
-  // links
+  // The link array has a register stage in front, since its address and
+  // write data would otherwise drive every macro row straight from logic.
   wire [LINK_WIDTH-1:0] link;
   reg                   link_write_valid;
   reg  [NODE_WIDTH-1:0] link_write_node;
   reg  [LINK_WIDTH-1:0] link_write_data;
 
   lcc_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(LINK_WIDTH)
+      .DEPTH      (NUM_NODES),
+      .WIDTH      (LINK_WIDTH),
+      .INPUT_STAGE(1)
   ) u_links (
       .clk    (clk),
       .rd_en  (issue_lane || issue_scan),
@@ -174,7 +185,7 @@ module lcc_cal_engine #(
   // Every node of a scanned list is at or after its earliest coarse slot,
   // and less than 2^32 fine slots after it.
   wire [SLOT_HIGH_WIDTH-1:0] scan_high = (read_low < scan_low_reg) ? scan_high_next_reg : scan_high_reg;
-  wire [SLOT_WIDTH60-1:0] read_slot = read2_scan_reg ? {scan_high, read_low} :
+  wire [SLOT_WIDTH60-1:0] read_slot = read3_scan_reg ? {scan_high, read_low} :
       {cascade_slot, read_low[OFFSET_WIDTH-1:0]};
 
   // Cascaded and rescanned nodes wait in separate placement queues. A
@@ -332,15 +343,15 @@ module lcc_cal_engine #(
   wire scan_start = !scan_active_reg && fill_any && !push_any
       && (fill_min_reg < rescan_bound || fill_min_reg < first_future[SLOT_WIDTH60-1:OFFSET_WIDTH]);
   wire scan_end = scan_active_reg && !(|scan_valid_reg) && !(|scan_busy_reg) && rescan_count_reg == 0;
-  wire read2_done = read2_valid_reg;
+  wire read3_done = read3_valid_reg;
 
   // counts
   wire [FIFO_INDEX_WIDTH:0] cascade_issued = issue_lane ? ONE_ENTRY : NO_ENTRY;
   wire [FIFO_INDEX_WIDTH:0] cascade_placed = commit_cascade ? ONE_ENTRY : NO_ENTRY;
-  wire [FIFO_INDEX_WIDTH:0] cascade_returned = (read2_done && !read2_scan_reg) ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] cascade_returned = (read3_done && !read3_scan_reg) ? ONE_ENTRY : NO_ENTRY;
   wire [FIFO_INDEX_WIDTH:0] rescan_issued = issue_scan ? ONE_ENTRY : NO_ENTRY;
   wire [FIFO_INDEX_WIDTH:0] rescan_placed = commit_rescan ? ONE_ENTRY : NO_ENTRY;
-  wire [FIFO_INDEX_WIDTH:0] rescan_returned = (read2_done && read2_scan_reg) ? ONE_ENTRY : NO_ENTRY;
+  wire [FIFO_INDEX_WIDTH:0] rescan_returned = (read3_done && read3_scan_reg) ? ONE_ENTRY : NO_ENTRY;
   wire [TALLY_WIDTH-1:0] cascade_up = issue_lane ? ONE : {TALLY_WIDTH{1'b0}};
   wire [TALLY_WIDTH-1:0] cascade_down = (near2_valid_reg && !near2_rescan_reg) ? ONE : {TALLY_WIDTH{1'b0}};
   wire [TALLY_WIDTH-1:0] rescan_up = issue_scan ? ONE : {TALLY_WIDTH{1'b0}};
@@ -391,21 +402,21 @@ module lcc_cal_engine #(
       end
 
       // link returns
-      if (read2_done) begin
-        if (read2_scan_reg) begin
-          scan_busy_reg[read2_lane_reg[1:0]]  <= 1'b0;
-          scan_valid_reg[read2_lane_reg[1:0]] <= read_next_valid;
-          scan_head_reg[read2_lane_reg[1:0]]  <= read_next;
+      if (read3_done) begin
+        if (read3_scan_reg) begin
+          scan_busy_reg[read3_lane_reg[1:0]]  <= 1'b0;
+          scan_valid_reg[read3_lane_reg[1:0]] <= read_next_valid;
+          scan_head_reg[read3_lane_reg[1:0]]  <= read_next;
         end else begin
-          lane_busy_reg[read2_lane_reg]  <= 1'b0;
-          lane_valid_reg[read2_lane_reg] <= read_next_valid;
-          lane_head_reg[read2_lane_reg]  <= read_next;
+          lane_busy_reg[read3_lane_reg]  <= 1'b0;
+          lane_valid_reg[read3_lane_reg] <= read_next_valid;
+          lane_head_reg[read3_lane_reg]  <= read_next;
         end
-        if (read2_scan_reg) begin
-          rescan_entry_reg[rescan_write_reg] <= {read2_node_reg, read_class, read_slot};
+        if (read3_scan_reg) begin
+          rescan_entry_reg[rescan_write_reg] <= {read3_node_reg, read_class, read_slot};
           rescan_write_reg <= rescan_write_reg + 3'd1;
         end else begin
-          cascade_entry_reg[cascade_write_reg] <= {read2_node_reg, read_class, read_slot};
+          cascade_entry_reg[cascade_write_reg] <= {read3_node_reg, read_class, read_slot};
           cascade_write_reg <= cascade_write_reg + 3'd1;
         end
       end
