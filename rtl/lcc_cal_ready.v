@@ -52,7 +52,6 @@ module lcc_cal_ready #(
   // link fetch after a pop
   reg                   fetch1_valid_reg;
   reg  [LIST_WIDTH-1:0] fetch1_list_reg;
-  reg  [NODE_WIDTH-1:0] fetch1_node_reg;
   reg                   fetch2_valid_reg;
   reg  [LIST_WIDTH-1:0] fetch2_list_reg;
   reg                   fetch3_valid_reg;
@@ -70,18 +69,23 @@ module lcc_cal_ready #(
       fetch3_valid_reg <= fetch2_valid_reg;
     end
     fetch1_list_reg <= pop_list;
-    fetch1_node_reg <= head_reg[pop_list];
     fetch2_list_reg <= fetch1_list_reg;
     fetch3_list_reg <= fetch2_list_reg;
   end
 
+  // The input stage of the link array takes the place of the first fetch
+  // register, so the next head still arrives three cycles after the pop.
+  // An append now writes one cycle later. No fetch reads that link in the
+  // meantime, because a pop fetches only when its head is not the tail that
+  // the append links.
   lcc_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(NODE_WIDTH)
+      .DEPTH      (NUM_NODES),
+      .WIDTH      (NODE_WIDTH),
+      .INPUT_STAGE(1)
   ) u_links (
       .clk    (clk),
-      .rd_en  (fetch1_valid_reg),
-      .rd_addr(fetch1_node_reg),
+      .rd_en  (fetch_next),
+      .rd_addr(head_reg[pop_list]),
       .rd_data(fetched_node),
       .wr_en  (append_valid && !append_to_empty),
       .wr_addr(tail_reg[append_list]),
