@@ -252,9 +252,12 @@ module lcc_timer_wheel #(
   wire [NODE_WIDTH-1:0] walk_read_node;
   wire [OVERFLOW_WIDTH-1:0] walk_link;
 
+  // The link array has an input stage, so the walk issues each read in the
+  // cycle before WALK_READ, with the node it moves to.
   lcc_ram_1r1w #(
-      .DEPTH(1 << NODE_WIDTH),
-      .WIDTH(OVERFLOW_WIDTH)
+      .DEPTH      (1 << NODE_WIDTH),
+      .WIDTH      (OVERFLOW_WIDTH),
+      .INPUT_STAGE(1)
   ) u_overflow_links (
       .clk    (clk),
       .rd_en  (walk_read),
@@ -301,8 +304,6 @@ module lcc_timer_wheel #(
   reg [TICK_SLOT_WIDTH-1:0] walk_slot_reg;
 
   assign rescan_start = rescan_wanted_reg && walk_state_reg == WALK_IDLE;
-  assign walk_read = walk_state_reg == WALK_READ;
-  assign walk_read_node = walk_node_reg;
 
   // An overflow node that fell due during a forward step of time goes to a
   // due list, so that it leaves without waiting for the next tick.
@@ -315,6 +316,10 @@ module lcc_timer_wheel #(
   wire place_due = walk_placing && place_due_wanted;
   assign repush = walk_placing && !place_wheel_wanted && !place_due_wanted && !insert3_overflow;
   wire placed = place_wheel || place_due || repush;
+  wire walk_first = rescan_start && overflow_valid_reg;
+  wire walk_onward = walk_placing && placed && walk_next_valid_reg;
+  assign walk_read = walk_first || walk_onward;
+  assign walk_read_node = walk_first ? overflow_head_reg : walk_next_reg;
   assign place_position = walk_slot_reg[POSITION_WIDTH-1:0];
   assign place_node = walk_node_reg;
   assign repush_node = walk_node_reg;
