@@ -148,3 +148,10 @@ The calendar needs more RAM than the plan's single node array, because each
 writer and reader pair of its lists has an array of its own so that inserts,
 cascade, rescan and drain never share a port. The Pacing calendar manual
 lists the arrays.
+
+A wrapper read returns its data two cycles after ``rd_en``. A wrapper built
+with INPUT_STAGE set registers both ports in front of the macros, in copies
+that each drive about eight macros, and returns its data in three cycles.
+A write then lands one cycle later too, so reads and writes keep their
+order. The link arrays of the calendar and of the timer wheel use it, since
+each has 128 macro rows at full size.
