@@ -158,14 +158,13 @@ module lcc_cal_drain #(
     end
   end
 
-  // link reads, through a register stage in front of each array
+  // link reads
   wire [LINK_WIDTH-1:0] direct_link;
   wire [LINK_WIDTH-1:0] cascade_link;
 
   lcc_ram_1r1w #(
-      .DEPTH      (NUM_NODES),
-      .WIDTH      (LINK_WIDTH),
-      .INPUT_STAGE(1)
+      .DEPTH(NUM_NODES),
+      .WIDTH(LINK_WIDTH)
   ) u_direct_links (
       .clk    (clk),
       .rd_en  (issue && !pick_cascade),
@@ -177,9 +176,8 @@ module lcc_cal_drain #(
   );
 
   lcc_ram_1r1w #(
-      .DEPTH      (NUM_NODES),
-      .WIDTH      (LINK_WIDTH),
-      .INPUT_STAGE(1)
+      .DEPTH(NUM_NODES),
+      .WIDTH(LINK_WIDTH)
   ) u_cascade_links (
       .clk    (clk),
       .rd_en  (issue && pick_cascade),
@@ -196,29 +194,22 @@ module lcc_cal_drain #(
   reg                  read2_valid_reg;
   reg [LANE_WIDTH-1:0] read2_lane_reg;
   reg [NODE_WIDTH-1:0] read2_node_reg;
-  reg                  read3_valid_reg;
-  reg [LANE_WIDTH-1:0] read3_lane_reg;
-  reg [NODE_WIDTH-1:0] read3_node_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       read1_valid_reg <= 1'b0;
       read2_valid_reg <= 1'b0;
-      read3_valid_reg <= 1'b0;
     end else begin
       read1_valid_reg <= issue;
       read2_valid_reg <= read1_valid_reg;
-      read3_valid_reg <= read2_valid_reg;
     end
     read1_lane_reg <= pick_index;
     read1_node_reg <= pick_node;
     read2_lane_reg <= read1_lane_reg;
     read2_node_reg <= read1_node_reg;
-    read3_lane_reg <= read2_lane_reg;
-    read3_node_reg <= read2_node_reg;
   end
 
-  wire [           LINK_WIDTH-1:0] read_link = read3_lane_reg[2] ? cascade_link : direct_link;
+  wire [           LINK_WIDTH-1:0] read_link = read2_lane_reg[2] ? cascade_link : direct_link;
 
   // slot loads
   reg                              load1_valid_reg;
@@ -283,10 +274,10 @@ module lcc_cal_drain #(
         lane_busy_reg[pick_index] <= 1'b1;
         bank_turn_reg[pick_bank]  <= pick_lane + 3'd1;
       end
-      if (read3_valid_reg) begin
-        lane_busy_reg[read3_lane_reg]  <= 1'b0;
-        lane_valid_reg[read3_lane_reg] <= read_link[LINK_VALID_BIT];
-        lane_head_reg[read3_lane_reg]  <= read_link[LINK_NEXT_LSB+:NODE_WIDTH];
+      if (read2_valid_reg) begin
+        lane_busy_reg[read2_lane_reg]  <= 1'b0;
+        lane_valid_reg[read2_lane_reg] <= read_link[LINK_VALID_BIT];
+        lane_head_reg[read2_lane_reg]  <= read_link[LINK_NEXT_LSB+:NODE_WIDTH];
       end
       if (load_valid) begin
         bank_reserved_reg[load_bank_reg] <= 1'b1;
@@ -318,9 +309,9 @@ module lcc_cal_drain #(
     if (rst) begin
       release_valid_reg <= 1'b0;
     end else begin
-      release_valid_reg <= read3_valid_reg;
+      release_valid_reg <= read2_valid_reg;
     end
-    release_node_reg  <= read3_node_reg;
+    release_node_reg  <= read2_node_reg;
     release_class_reg <= read_link[CLASS_WIDTH-1:0];
   end
 
