@@ -358,3 +358,69 @@ each, and their set, clear and search logic, do not shrink at the place and
 route size. Before elaboration drops unused bits, the full-size block holds
 about 112,800 flop bits, among them those four bitmaps, the intake's free
 map of 4,096 bits and the store's pipeline registers and forwarding slots.
+
+A full-size ``make synth`` of commit d3512a8, the tree before the fixes
+below, ran out of memory in ABC after 74 minutes on a machine shared with
+other jobs, and gave no report.
+
+Timing by unit
+--------------
+
+``make synth SYNTH_TOP=<module>`` maps one module alone at its default
+parameters, which are the full size, through the same flow and timing
+script as the whole block. A calendar submodule takes one to four minutes
+and the intake about fourteen. The module's ports carry the same input and
+output delays of 30 percent of the cycle as the block's ports, so a path
+from port to port is only a guide to the module's place in the block. The
+table gives the WNS of each run. Before is the module's source at commit
+d3512a8, and after is the commit that changed it.
+
+===============  ==========  ==========  =======  ==============================================
+Module           Before      After       Commit   Worst path before
+===============  ==========  ==========  =======  ==============================================
+lcc_cal_engine   -3,190.1    286.6       fdd4866  link read issue to ``read1_node_reg`` and the
+                                                  link array address, 128 macro rows
+lcc_cal_ready    -3,347.0    327.9       b00dccb  ``append_class`` to the link array write
+                                                  address, 128 macro rows
+lcc_cal_drain    -8,879.8    -8,879.8    a9735a1  lane pick to ``read1_node_reg`` and the two
+                                                  link array addresses, 128 macro rows each
+lcc_cal_heads    -225.7      -225.7      none     entry update to ``last_entry_reg`` and the
+                                                  write data of 32 macro rows
+lcc_cal_find     764.5       764.5       none     none failing
+lcc_admit        909.4       909.4       none     none failing
+lcc_out          1,073.2     1,073.2     none     none failing
+lcc_wrr          399.9       399.9       none     none failing
+lcc_path_sel     136.8       136.8       none     none failing
+lcc_sched        -3.0        -3.0        none     ``rel_inflight_in`` to ``rel_pending_out``
+===============  ==========  ==========  =======  ==============================================
+
+Figures are in ps. The engine and the ready list meet 2.2 ns through the
+input stage of ``lcc_ram_1r1w``. Giving the drain's two link arrays the
+same stage raised its WNS to 762.0 ps, but the extra cycle per node held
+``system_throughput`` to 0.853 grants a cycle, so commit a9735a1 took it
+out again. Writing each head table entry from its register one cycle after
+the update raised the head table's WNS to 383.3 ps, but the
+``calendar_jump`` proof then ran past its 600 s limit, so that change was
+dropped. ``lcc_sched`` is combinational, and its one failing path runs
+from port to port through both port delays. ``lcc_timer_wheel`` was not
+timed, since its run was stopped after 42 minutes in ABC, and neither was
+``lcc_calendar`` as a whole nor any store module.
+
+=================  ==========  ======  ======  ==========
+Module, after      Area (um2)  Flops   Macros  RAM bits
+=================  ==========  ======  ======  ==========
+lcc_cal_engine     38,212.7    3,426   128     1,048,576
+lcc_cal_ready      36,753.1    1,856   128     1,048,576
+lcc_cal_drain      71,727.8    1,258   256     2,097,152
+lcc_cal_heads      9,172.2     300     32      262,144
+lcc_cal_find       1,894.6     481     0       0
+lcc_admit          5,063.0     4,360   0       0
+lcc_out            3,119.0     4,239   0       0
+lcc_path_sel       486.8       446     0       0
+lcc_wrr            43.5        11      0       0
+lcc_sched          169.2       0       0       0
+=================  ==========  ======  ======  ==========
+
+The areas include the macros. The input stage adds 1,280 flops and
+467 um2 to the engine's link array and 704 flops and 257 um2 to the ready
+list's.

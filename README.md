@@ -73,7 +73,7 @@ make lint elab test formal mutants
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests |
-| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths and each unit's area, flops and macros, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths; not run in CI |
+| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths and each unit's area, flops and macros, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -99,6 +99,7 @@ packages none of these.
 | planted faults caught | 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
+| WNS at 2.2 ns of calendar modules mapped alone, full size | 0 | engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain -8,879.8 ps, head table -225.7 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -129,5 +130,5 @@ the specification and then passed alone.
 | Connection store size | weakness | `rtl/lcc_conn_store.v` still holds the FB and ENQ/REL pipelines and the field groups, about 1,800 lines, above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Planted faults of the new units | not built | No row of the planted-fault table lies in the timer wheel, the timeout operation, the scrub walker or the engine time follower yet. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC). At 2.2 ns it gives WNS -13,252 ps and TNS -122,170,008 ps, worst from the calendar engine's lane_turn_reg to read1_node_reg and the coarse link read address, unbuffered before placement. No fix was made yet. The place-and-route size run did not finish, and `make pnr` was not run. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. A later full-size run ran out of memory in ABC. The engine's and the ready list's link arrays now meet 2.2 ns through a register stage in front of the macros, timed module by module (results manual, Timing by unit). The drain's link reads still fail by 8,880 ps, since the same stage held `system_throughput` to 0.853 grants a cycle, and the head tables' write by 226 ps, since the fix made the `calendar_jump` proof time out. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes, and the store's bank arrays have the same unstaged address fanout. `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
