@@ -200,7 +200,8 @@ and the other waits without stalling the insert port. A cascade placement
 always goes to the fine wheel, so it never waits for an insert.
 
 The link arrays have 128 macro rows at full size, and a net from logic to
-all of them is far too slow. The coarse and overflow links and the ready
+all of them misses the 2.2 ns cycle by several nanoseconds (results
+manual, Timing by unit). The coarse and overflow links and the ready
 links therefore have the input stage of ``lcc_ram_1r1w``, a register stage
 in front of the macros whose address and data registers are copied so that
 each copy drives about eight macros. A cascade or rescan link read returns
