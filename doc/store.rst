@@ -169,7 +169,7 @@ pending                                2     8     2
 pace                             18          3     2    2
 next_release                     9           9     2    2
 timer, live                      8     8     8     2    2
-timer, fixed                     2     2     2     2    2
+timer, fixed                     6     2     2     2    2
 path slots                       4                 2
 ===============================  ====  ====  ====  ===  =====
 
@@ -193,8 +193,11 @@ group at stage 6, the ones it does not change with the values it read, so
 the record write at stage 10 is whole. The probe, the pacing insert of a
 woken connection and the next timer insert leave at stage 6, and an open's
 first timer insert is delayed to the same stage so that the wheel takes one
-insert a cycle. Operations of the connection issued after a TMO wait until
-it has passed stage 4, so that they read its values. The live timer group
+insert a cycle. Arrivals and releases of the connection issued after a TMO
+wait until it has passed stage 4, so that they read its values. Feedback
+reads the fixed timer group at stage 6 and the other groups a TMO changes at
+stage 4 or later, so it reads the TMO's values even when it issues in the
+next cycle, and it does not wait. The live timer group
 (old bucket, backoff, progress, slot marks) is written by feedback and
 releases at stage 8 beside the window. The fixed group (boundaries, fire
 count, due tick, probe cursor, timer linked flags) is written only by TMO
@@ -222,7 +225,7 @@ CMD, TMO           any                  1 to 19 (all fields read from the RAM)
 SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
 FB                 TMO not yet issued   from the TMO's 64th waiting cycle
-any                TMO                  1 to 4 (groups it writes at stage 6)
+ENQ, REL           TMO                  1 to 4 (groups it writes at stage 6)
 any                any, other profile   1 to 28 (profile selection changed)
 =================  ===================  ==========================================
 
@@ -251,8 +254,8 @@ connection, which it visits again one pass later.
 
 FB is never held by FB, ENQ or REL. It is held when the profile selection
 changed while an older operation of its connection is in flight, and behind
-a command of its connection that has waited 64 cycles. Records of other
-connections issue past a held record, but two held records fill the
+a command or a TMO of its connection that has waited 64 cycles. Records of
+other connections issue past a held record, but two held records fill the
 feedback queue and lower ``s_fb_ready`` until one of them issues. A REL
 waits while a record of its connection is in the feedback queue, since that
 record may already be past the point from which the release must see it
@@ -326,11 +329,11 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only for a bank given to grant work, to a command or to a
-SCRUB, for a profile change, or behind a command of its connection that has
-waited 64 cycles. In the last case the latency grows by the cycles the record
-spends held, and this is the only case in which the store checker allows more
-than 11 cycles from ``s_fb`` to the window update.
+waits at issue only for a bank given to grant work, to a command, to a TMO
+or to a SCRUB, for a profile change, or behind a command or a TMO of its
+connection that has waited 64 cycles. In the last case the latency grows by
+the cycles the record spends held, and this is the only case in which the
+store checker allows more than 11 cycles from ``s_fb`` to the window update.
 
 A record issues at most 3 cycles after the cycle in which it would issue
 with no waiting. The record ahead of it can keep FB for two cycles by giving

@@ -366,6 +366,10 @@ module lcc_conn_store #(
   localparam [31:0] STAGES_7772 = {8'd2, 8'd7, 8'd7, 8'd7};
   localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
   localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
+  // Feedback reads the fixed timer group where a timeout operation issued a
+  // cycle before it has already pushed it, so feedback need not wait behind
+  // the timeout operation of its connection.
+  localparam FB_FIXED_STAGE = TIMEOUT_STAGE;
 
   wire [3*IDENT_WIDTH-1:0] ident_value;
   wire [3*MIN_WIDTH-1:0] min_value;
@@ -553,11 +557,11 @@ module lcc_conn_store #(
   // timer buckets, marks and progress
   wire [3*TIMER_LIVE_WIDTH-1:0] timer_live_value;
   wire [3*TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
-  reg [31:0] fb_boundary_3_reg;
-  reg [31:0] fb_boundary_old_3_reg;
-  reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_3_reg;
-  reg fb_bucket_old_reg[4:APPLY_STAGE];
-  reg fb_written_off_reg[4:APPLY_STAGE];
+  reg [31:0] fb_boundary_reg;
+  reg [31:0] fb_boundary_old_reg;
+  reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_reg;
+  reg fb_bucket_old_reg;
+  reg fb_written_off_reg;
   reg [CWND_WIDTH-1:0] fb_old_9_reg;
   reg [CWND_WIDTH-1:0] enq_old_9_reg;
   reg [PATH_FIELD_WIDTH-1:0] rel_slot_8_reg;
@@ -567,20 +571,20 @@ module lcc_conn_store #(
   localparam FIXED_BOUNDARY_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
   localparam FIXED_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_LIVE_WIDTH;
   localparam FIXED_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_LIVE_WIDTH;
-  wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
+  wire [31:0] fb_echo_7 = fb_record_reg[FB_FIXED_STAGE+1][FB_ECHO_LSB+:ECHO_WIDTH];
   // only the sign of each distance is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
-  wire [31:0] fb_after_boundary_old = fb_echo_3 - fb_boundary_old_3_reg;
+  wire [31:0] fb_after_boundary = fb_echo_7 - fb_boundary_reg;
+  wire [31:0] fb_after_boundary_old = fb_echo_7 - fb_boundary_old_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
-  wire fb_echo_old = fb_fire_count_3_reg == 2'd1 || !fb_after_boundary_old[31];
+  wire fb_echo_new = fb_fire_count_reg == 2'd0 || !fb_after_boundary[31];
+  wire fb_echo_old = fb_fire_count_reg == 2'd1 || !fb_after_boundary_old[31];
 
   wire [TIMER_LIVE_WIDTH-1:0] rel_live_in = timer_live_value[2*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH];
   wire [TIMER_LIVE_WIDTH-1:0] fb_live_in = timer_live_value[0+:TIMER_LIVE_WIDTH];
   wire [CWND_WIDTH-1:0] fb_old_in = fb_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
-  wire fb_old_bucket = fb_bucket_old_reg[APPLY_STAGE];
-  wire fb_written_off = fb_written_off_reg[APPLY_STAGE];
+  wire fb_old_bucket = fb_bucket_old_reg;
+  wire fb_written_off = fb_written_off_reg;
   wire [CWND_WIDTH-1:0] fb_remainder = fb_written_off ? {CWND_WIDTH{1'b0}} :
       fb_old_bucket ? fb_old_in : window_value[22+:22];
   wire [CWND_WIDTH-1:0] fb_bucket_new_out = (fb_old_bucket || fb_written_off) ?
@@ -601,19 +605,14 @@ module lcc_conn_store #(
     fb_live_out[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
   end
 
-  always @(posedge clk) begin : l_timer_pipeline
-    integer s;
-    fb_boundary_3_reg <= timer_fixed_value[FIXED_BOUNDARY_LSB+:32];
-    fb_boundary_old_3_reg <= timer_fixed_value[FIXED_BOUNDARY_OLD_LSB+:32];
-    fb_fire_count_3_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
-    fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
-    fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
-    for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
-      fb_bucket_old_reg[s]  <= fb_bucket_old_reg[s-1];
-      fb_written_off_reg[s] <= fb_written_off_reg[s-1];
-    end
-    fb_old_9_reg   <= fb_bucket_old_out;
-    enq_old_9_reg  <= timer_live_value[TIMER_LIVE_WIDTH+TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
+  always @(posedge clk) begin
+    fb_boundary_reg <= timer_fixed_value[FIXED_BOUNDARY_LSB+:32];
+    fb_boundary_old_reg <= timer_fixed_value[FIXED_BOUNDARY_OLD_LSB+:32];
+    fb_fire_count_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
+    fb_bucket_old_reg <= !fb_echo_new && fb_echo_old;
+    fb_written_off_reg <= !fb_echo_new && !fb_echo_old;
+    fb_old_9_reg <= fb_bucket_old_out;
+    enq_old_9_reg <= timer_live_value[TIMER_LIVE_WIDTH+TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
     rel_slot_8_reg <= rel_select_slot;
   end
 
@@ -1347,28 +1346,38 @@ module lcc_conn_store #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .WIDTH(TIMER_FIXED_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(DATA_STAGE + RECORD_WRITE_STAGE),
+      .LAST_STAGE(FB_FIXED_STAGE + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222}),
-      .SEARCH_STAGES(STAGES_2222[23:0])
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222[31:8], FB_FIXED_STAGE[7:0]}),
+      .SEARCH_STAGES({STAGES_2222[23:8], FB_FIXED_STAGE[7:0]})
   ) u_timer_fixed (
       .clk(clk),
       .rst(rst),
-      .push_valid({tmo_record_push, cmd_write_record, rel_valid_reg[2], enq_push_2, fb_event_2}),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .push_valid({
+        tmo_record_push,
+        cmd_write_record,
+        rel_valid_reg[2],
+        enq_push_2,
+        fb_event_reg[FB_FIXED_STAGE]
+      }),
+      .push_bank({
+        tmo_bank, cmd_stage_bank, rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[FB_FIXED_STAGE]
+      }),
+      .push_addr({
+        tmo_addr, cmd_stage_addr, rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[FB_FIXED_STAGE]
+      }),
       .push_data({
         tmo_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         cmd_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         timer_fixed_value
       }),
-      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[2]}),
-      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[2]}),
+      .search_bank({rel_bank_reg[2], enq_bank_reg[2], fb_bank_reg[FB_FIXED_STAGE]}),
+      .search_addr({rel_addr_reg[2], enq_addr_reg[2], fb_addr_reg[FB_FIXED_STAGE]}),
       .search_stored({
         rel_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
         enq_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
-        fb_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
+        fb_raw_record_reg[FB_FIXED_STAGE][TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
       }),
       .search_data(timer_fixed_value),
       .write_valid(timer_aux_write_valid[NUM_BANKS+:NUM_BANKS]),
