@@ -60,6 +60,8 @@ lcc_release_time     release time and next release time
 lcc_path_sel         path selection pipeline, score update, entropy
 lcc_calendar         pacing wheel with fine and coarse levels, overflow list,
                      ready lists (sub-modules lcc_cal_*)
+lcc_slot_occupancy   occupancy bits of a wheel's two head tables and the count
+                     of nodes held, in the calendar and the timer wheel
 lcc_wrr              weighted round robin over the class ready lists
 lcc_out              output merge of four sources with credits
 lcc_csr              AXI4-Lite registers, profiles, commands, counters

@@ -53,7 +53,9 @@ four direct and four from the engine. A coarse slot has one head table entry
 of four sub-lists, shared by inserts and by rescan placements. An insert
 always has the coarse head table, and a rescan placement waits for a cycle
 in which no insert uses it. An occupancy bit per head table entry marks the
-entries that are in use. No RAM content needs clearing after reset, because
+entries that are in use. The bits of the two fine head tables and the count
+of nodes held are kept in ``lcc_slot_occupancy``, which the timer wheel uses
+for its own two head tables. No RAM content needs clearing after reset, because
 every entry that is read is qualified by an occupancy bit, a list head or a
 lane register, all of which are reset.
 

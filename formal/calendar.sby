@@ -15,9 +15,9 @@ cover: depth 60
 smtbmc yices
 
 [script]
-steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=1
-jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
-cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
+steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=1
+jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
+cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
 prep -top lcc_calendar_proof
 memory_map
 opt -fast
@@ -29,6 +29,7 @@ opt -fast
 ../rtl/lcc_cal_ready.v
 ../rtl/lcc_cal_drain.v
 ../rtl/lcc_cal_engine.v
+../rtl/lcc_slot_occupancy.v
 ../rtl/lcc_ram_1r1w.v
 ../rtl/lcc_defs.vh
 lcc_calendar_proof.sv

@@ -34,5 +34,6 @@ rtl/lcc_cal_drain.v
 rtl/lcc_cal_engine.v
 rtl/lcc_out.v
 rtl/lcc_timer_wheel.v
+rtl/lcc_slot_occupancy.v
 rtl/lcc_timeout_op.v
 rtl/lcc_store_timeout.v

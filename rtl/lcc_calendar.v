@@ -122,8 +122,8 @@ module lcc_calendar #(
   reg [COARSE_WIDTH-1:0] rescan_bound_reg;
 
   // occupancy, one bit a slot for each head table
-  reg [FINE_SLOTS-1:0] fine_direct_reg;
-  reg [FINE_SLOTS-1:0] fine_cascade_reg;
+  wire [FINE_SLOTS-1:0] fine_direct;
+  wire [FINE_SLOTS-1:0] fine_cascade;
   reg [COARSE_SLOTS-1:0] coarse_reg;
 
   // insert accept
@@ -179,7 +179,7 @@ module lcc_calendar #(
   wire [FINE_POSITION_WIDTH-1:0] insert_fine_position = insert_target[FINE_POSITION_WIDTH-1:0];
   wire [COARSE_POSITION_WIDTH-1:0] insert_coarse_position =
       insert_target[OFFSET_WIDTH+:COARSE_POSITION_WIDTH];
-  wire insert_occupied = insert_fine ? fine_direct_reg[insert_fine_position] :
+  wire insert_occupied = insert_fine ? fine_direct[insert_fine_position] :
       coarse_reg[insert_coarse_position];
   wire insert_fine_set = insert2_valid_reg && insert_fine;
   wire insert_coarse_set = insert2_valid_reg && insert_coarse;
@@ -293,7 +293,7 @@ module lcc_calendar #(
       .rmw_valid       (engine_place_fine),
       .rmw_slot        (engine_fine_position),
       .rmw_node        (engine_fine_node),
-      .rmw_occupied    (fine_cascade_reg[engine_fine_position]),
+      .rmw_occupied    (fine_cascade[engine_fine_position]),
       .link_valid      (cascade_fine_link_valid),
       .link_node       (cascade_fine_link_node),
       .load_valid      (drain_load_reg && !drain_load_due_reg && drain_load_cascade_reg),
@@ -448,7 +448,7 @@ module lcc_calendar #(
   ) u_fine_find (
       .clk     (clk),
       .rst     (rst),
-      .occupied(fine_direct_reg | fine_cascade_reg),
+      .occupied(fine_direct | fine_cascade),
       .base    (drain_slot_reg),
       .found   (fine_found),
       .first   (fine_first)
@@ -469,8 +469,8 @@ module lcc_calendar #(
   // drain pointer
   reg [FINE_WIDTH-1:0] drain_cap_reg;
   wire [FINE_POSITION_WIDTH-1:0] drain_position = drain_slot_reg[FINE_POSITION_WIDTH-1:0];
-  wire drain_has_direct = fine_direct_reg[drain_position];
-  wire drain_has_cascade = fine_cascade_reg[drain_position];
+  wire drain_has_direct = fine_direct[drain_position];
+  wire drain_has_cascade = fine_cascade[drain_position];
   wire drain_due = drain_slot_reg < drain_cap_reg;
   // Due lists and due slots take turns for the banks.
   reg due_turn_reg;
@@ -590,23 +590,32 @@ module lcc_calendar #(
     end
   end
 
-  // occupancy updates
+  // fine occupancy and nodes held
+  lcc_slot_occupancy #(
+      .SLOTS         (FINE_SLOTS),
+      .POSITION_WIDTH(FINE_POSITION_WIDTH),
+      .COUNT_WIDTH   (NODE_WIDTH + 1)
+  ) u_occupancy (
+      .clk            (clk),
+      .rst            (rst),
+      .clear_valid    (drain_load_next),
+      .clear_position (drain_position),
+      .insert_valid   (insert_fine_set),
+      .insert_position(insert_fine_position),
+      .place_valid    (engine_place_fine),
+      .place_position (engine_fine_position),
+      .node_in        (accept),
+      .node_out       (pop_valid),
+      .insert_occupied(fine_direct),
+      .place_occupied (fine_cascade),
+      .node_count     (node_count)
+  );
+
+  // coarse occupancy
   always @(posedge clk) begin
     if (rst) begin
-      fine_direct_reg  <= {FINE_SLOTS{1'b0}};
-      fine_cascade_reg <= {FINE_SLOTS{1'b0}};
-      coarse_reg       <= {COARSE_SLOTS{1'b0}};
+      coarse_reg <= {COARSE_SLOTS{1'b0}};
     end else begin
-      if (drain_load_next) begin
-        fine_direct_reg[drain_position]  <= 1'b0;
-        fine_cascade_reg[drain_position] <= 1'b0;
-      end
-      if (insert_fine_set) begin
-        fine_direct_reg[insert_fine_position] <= 1'b1;
-      end
-      if (engine_place_fine) begin
-        fine_cascade_reg[engine_fine_position] <= 1'b1;
-      end
       if (cascade_load) begin
         coarse_reg[cascade_position] <= 1'b0;
       end
@@ -618,20 +627,5 @@ module lcc_calendar #(
       end
     end
   end
-
-  // nodes held
-  reg [NODE_WIDTH:0] node_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      node_count_reg <= {(NODE_WIDTH + 1) {1'b0}};
-    end else if (accept && !pop_valid) begin
-      node_count_reg <= node_count_reg + 1'b1;
-    end else if (pop_valid && !accept) begin
-      node_count_reg <= node_count_reg - 1'b1;
-    end
-  end
-
-  assign node_count = node_count_reg;
 
 endmodule

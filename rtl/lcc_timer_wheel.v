@@ -89,8 +89,8 @@ module lcc_timer_wheel #(
 
   reg [TICK_SLOT_WIDTH-1:0] drain_slot_reg;
   reg [TICK_SLOT_WIDTH-1:0] wheel_bound_reg;
-  reg [SLOTS-1:0] insert_occupied_reg;
-  reg [SLOTS-1:0] rescan_occupied_reg;
+  wire [SLOTS-1:0] insert_occupied;
+  wire [SLOTS-1:0] rescan_occupied;
 
   assign caught_up = wheel_bound_reg > drain_limit;
 
@@ -168,7 +168,7 @@ module lcc_timer_wheel #(
       insert5_valid_reg <= insert4_valid_reg;
     end
     insert3_target_reg   <= {insert_due, insert_wheel || insert_due};
-    insert3_occupied_reg <= insert_occupied_reg[insert_position];
+    insert3_occupied_reg <= insert_occupied[insert_position];
     insert3_node_reg     <= insert2_node_reg;
     insert3_position_reg <= insert_position;
     insert3_stored_reg   <= insert2_slot_reg[STORED_WIDTH-1:0];
@@ -229,7 +229,7 @@ module lcc_timer_wheel #(
       .rmw_valid       (place_wheel),
       .rmw_slot        (place_position),
       .rmw_node        (place_node),
-      .rmw_occupied    (rescan_occupied_reg[place_position]),
+      .rmw_occupied    (rescan_occupied[place_position]),
       .link_valid      (rescan_link_valid),
       .link_node       (rescan_link_node),
       .load_valid      (rescan_heads_loaded),
@@ -457,7 +457,7 @@ module lcc_timer_wheel #(
   ) u_find (
       .clk     (clk),
       .rst     (rst),
-      .occupied(insert_occupied_reg | rescan_occupied_reg),
+      .occupied(insert_occupied | rescan_occupied),
       .base    (drain_slot_reg),
       .found   (slot_found),
       .first   (slot_first)
@@ -467,8 +467,8 @@ module lcc_timer_wheel #(
   reg [TICK_SLOT_WIDTH-1:0] drain_cap_reg;
   reg due_turn_reg;
   wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[POSITION_WIDTH-1:0];
-  wire drain_has_insert = insert_occupied_reg[drain_position];
-  wire drain_has_rescan = rescan_occupied_reg[drain_position];
+  wire drain_has_insert = insert_occupied[drain_position];
+  wire drain_has_rescan = rescan_occupied[drain_position];
   wire drain_due = drain_slot_reg < drain_cap_reg;
   // Due lists and due slots take turns for the drain banks.
   wire drain_wheel_ready = drain_due && (drain_has_insert || drain_has_rescan);
@@ -515,38 +515,25 @@ module lcc_timer_wheel #(
     end
   end
 
-  // occupancy updates
-  always @(posedge clk) begin
-    if (rst) begin
-      insert_occupied_reg <= {SLOTS{1'b0}};
-      rescan_occupied_reg <= {SLOTS{1'b0}};
-    end else begin
-      if (drain_load_next) begin
-        insert_occupied_reg[drain_position] <= 1'b0;
-        rescan_occupied_reg[drain_position] <= 1'b0;
-      end
-      if (insert_wheel_set) begin
-        insert_occupied_reg[insert_position] <= 1'b1;
-      end
-      if (place_wheel) begin
-        rescan_occupied_reg[place_position] <= 1'b1;
-      end
-    end
-  end
-
-  // nodes held
-  reg [NODE_WIDTH:0] node_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      node_count_reg <= {(NODE_WIDTH + 1) {1'b0}};
-    end else if (accept && !fire_pop) begin
-      node_count_reg <= node_count_reg + 1'b1;
-    end else if (fire_pop && !accept) begin
-      node_count_reg <= node_count_reg - 1'b1;
-    end
-  end
-
-  assign node_count = node_count_reg;
+  // occupancy and nodes held
+  lcc_slot_occupancy #(
+      .SLOTS         (SLOTS),
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .COUNT_WIDTH   (NODE_WIDTH + 1)
+  ) u_occupancy (
+      .clk            (clk),
+      .rst            (rst),
+      .clear_valid    (drain_load_next),
+      .clear_position (drain_position),
+      .insert_valid   (insert_wheel_set),
+      .insert_position(insert_position),
+      .place_valid    (place_wheel),
+      .place_position (place_position),
+      .node_in        (accept),
+      .node_out       (fire_pop),
+      .insert_occupied(insert_occupied),
+      .place_occupied (rescan_occupied),
+      .node_count     (node_count)
+  );
 
 endmodule

@@ -161,7 +161,7 @@ bind lcc_calendar lcc_calendar_checker #(
     .insert_coarse_read    (insert_coarse_read),
     .engine_place_fine     (engine_place_fine),
     .engine_fine_position  (engine_fine_position),
-    .engine_fine_occupied  (fine_cascade_reg[engine_fine_position]),
+    .engine_fine_occupied  (fine_cascade[engine_fine_position]),
     .engine_place_coarse   (engine_place_coarse),
     .engine_coarse_position(engine_coarse_position),
     .engine_coarse_occupied(coarse_reg[engine_coarse_position]),

@@ -126,6 +126,6 @@ bind lcc_timer_wheel lcc_timer_wheel_checker #(
     .insert_position    (insert_position),
     .place_wheel        (place_wheel),
     .place_position     (place_position),
-    .place_occupied     (rescan_occupied_reg[place_position]),
+    .place_occupied     (rescan_occupied[place_position]),
     .rescan_heads_loaded(rescan_heads_loaded)
 );

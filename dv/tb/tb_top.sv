@@ -159,7 +159,7 @@ module tb_top;
   assign grant_probe.rel_parked = !dut.u_store.rel_stale_reg[10] && !dut.u_store.rel_pop_reg[10];
   assign grant_probe.calendar_ready = |dut.ready_nonempty;
   assign grant_probe.release_ready = dut.release_ready;
-  assign grant_probe.calendar_nodes = 32'(dut.u_calendar.node_count_reg);
+  assign grant_probe.calendar_nodes = 32'(dut.u_calendar.node_count);
   assign grant_probe.pool_free = 32'(dut.u_admit.free_count_reg);
   assign grant_probe.intake_blocked = txreq_bus.tvalid && !txreq_bus.tready;
   assign grant_probe.enq_issue = dut.u_store.enq_issue;

@@ -1,5 +1,5 @@
 CALENDAR_FILES := rtl/lcc_calendar.v rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v \
-  rtl/lcc_cal_drain.v rtl/lcc_cal_engine.v rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v \
+  rtl/lcc_cal_drain.v rtl/lcc_cal_engine.v rtl/lcc_slot_occupancy.v rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v \
   dv/checkers/lcc_calendar_checker.sv dv/checkers/lcc_calendar_formal_checker.sv \
   dv/unit/calendar/tb_calendar.sv
 

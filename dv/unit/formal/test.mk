@@ -3,6 +3,7 @@ FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_issue.v rtl/lcc_store_b
   rtl/lcc_ram_tile.v rtl/lcc_fb_validate.v rtl/lcc_delay_est.v rtl/lcc_ecn_est.v rtl/lcc_ctrl_law.v \
   rtl/lcc_pace.v rtl/lcc_recip.v rtl/lcc_sched.v rtl/lcc_path_sel.v rtl/lcc_release_time.v \
   rtl/lcc_release_product.v rtl/lcc_store_timeout.v rtl/lcc_timeout_op.v rtl/lcc_timer_wheel.v \
+  rtl/lcc_slot_occupancy.v \
   rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v rtl/lcc_cal_drain.v \
   dv/checkers/lcc_conn_store_checker.sv dv/checkers/lcc_store_issue_checker.sv \
   dv/checkers/lcc_store_forward_formal_checker.sv dv/unit/store/lcc_store_tb_profile_pkg.sv \
