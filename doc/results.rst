@@ -37,6 +37,10 @@ feedback events a       0.95         0.986 (197,245 in 200,000)      yes   ``sys
 cycle, full size
 feedback latency, full  12 cycles    12 cycles over 200,546 events   yes   ``system_throughput_full_size``
 size (maximum)
+grants and feedback     0.95, 0.95,  not measured, the run does not  no    ``system_throughput_timers``
+events a cycle, and     12 cycles    end (see below)
+latency, every timer
+at the RTO_MIN floor
 paced releases within   99%          100% (47,967 of 47,967), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 47,967             yes   ``system_pacing``
@@ -147,6 +151,27 @@ went out at most 192 ns after they fell due.
 On a machine shared with other jobs, the default build took 114 s to build
 and 34 s to run the test, and the full-size build took 147 s to build and
 41 s to run. The default build is shared with the other system tests.
+
+Throughput with timers armed
+----------------------------
+
+``system_throughput_timers`` runs ``system_throughput`` with RTO_MIN at the
+floor for its 512 open connections, so that timeout operations issue at the
+specified largest rate of one fire in 16 cycles. Feedback of a connection
+issues in the cycle after the connection's timeout operation, without a
+hold, so the window update bound of 12 cycles is not relaxed while timers
+fire.
+
+The run has not reached the end of its measured window. With
+``TEST_TIMEOUT=2400`` it stopped at the time limit. A second run of the same
+build, with its log written line by line, passed cycle 72,000 after 25
+minutes without a checker or scoreboard error. From cycle 29,000 on,
+connections reach the reference model's limit of 2,048 candidate states, at
+least ten of them by cycle 51,000, and the scoreboard then relaxes its
+checks of those connections. The run then advances about 1,000 cycles a
+minute on a shared machine, so the 202,000 cycles of warm-up and window
+would take more than two hours. The throughput and latency with timers
+armed are therefore not measured.
 
 Pacing accuracy
 ---------------
