@@ -25,7 +25,6 @@ module lcc_timeout_op #(
     m_valid,
     m_conn,
     m_cwnd,
-    m_cwnd_bounded,
     m_inflight,
     m_ai_count,
     m_state,
@@ -80,7 +79,6 @@ module lcc_timeout_op #(
   output wire m_valid;
   output wire [$clog2(NUM_CONN)-1:0] m_conn;
   output wire [CWND_WIDTH-1:0] m_cwnd;
-  output wire [CWND_WIDTH-1:0] m_cwnd_bounded;
   output wire [CWND_WIDTH-1:0] m_inflight;
   output wire [CWND_WIDTH-1:0] m_ai_count;
   output wire [STATE_WIDTH-1:0] m_state;
@@ -154,30 +152,52 @@ module lcc_timeout_op #(
   reg [NUM_PATHS*SLOT_WIDTH-1:0] row_checked;
   reg [SLOT_MASK_WIDTH-1:0] slot_timed_out;
   reg [SLOT_MASK_WIDTH-1:0] slot_probing;
-  integer slot;
+  reg [SLOT_MASK_WIDTH-1:0] slot_charged;
+  reg [SLOT_MASK_WIDTH-1:0] slot_at_limit;
+  reg [SLOT_MASK_WIDTH-1:0] slot_live;
+  reg [SLOT_MASK_WIDTH-1:0] slot_recycled;
+  reg [BAD_COUNT_WIDTH-1:0] bad_charged[0:NUM_PATHS-1];
+  reg keep_live;
 
   always @* begin : path_check
+    integer slot;
     reg [SCORE_WIDTH-1:0] score;
     reg [BAD_COUNT_WIDTH-1:0] bad;
-    reg charged;
-    row_checked = s_row;
     slot_timed_out = {SLOT_MASK_WIDTH{1'b0}};
-    slot_probing = {SLOT_MASK_WIDTH{1'b0}};
+    slot_charged   = {SLOT_MASK_WIDTH{1'b0}};
+    slot_at_limit  = {SLOT_MASK_WIDTH{1'b0}};
+    slot_live      = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       score = s_row[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH];
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
       slot_timed_out[slot] = used[slot] && exposed[slot];
-      charged = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
-      if (charged && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
+      slot_charged[slot] = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
+      if (slot_charged[slot] && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
         bad = bad + 1'b1;
       end
+      bad_charged[slot] = bad;
+      slot_at_limit[slot] = slot_charged[slot] && bad >= bad_limit;
+      slot_live[slot] = used[slot] && !exposed[slot] && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
+    end
+  end
+
+  // With several used slots, the live slots are not all recycled at once.
+  always @* begin : path_recycle
+    integer slot;
+    keep_live = MP_EN != 0 && NUM_PATHS > 1 && path_count > 1
+        && (slot_live & ~slot_at_limit) == {SLOT_MASK_WIDTH{1'b0}};
+    slot_recycled = keep_live ? slot_at_limit & ~slot_live : slot_at_limit;
+    row_checked = s_row;
+    slot_probing = {SLOT_MASK_WIDTH{1'b0}};
+    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
+        row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
-      if (charged) begin
-        row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad;
+      if (slot_charged[slot]) begin
+        row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_charged[slot];
       end
-      if (charged && bad >= bad_limit) begin
+      if (slot_recycled[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_EPOCH_LSB+:EPOCH_WIDTH] =
             s_row[slot*SLOT_WIDTH+SLOT_EPOCH_LSB+:EPOCH_WIDTH] + 1'b1;
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
@@ -357,7 +377,6 @@ module lcc_timeout_op #(
   reg b_node_incarnation_reg;
   reg [TIME32_WIDTH-1:0] b_time_reg;
   reg [CWND_WIDTH-1:0] b_cwnd_reg;
-  reg [CWND_WIDTH-1:0] b_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] b_inflight_reg;
   reg [CWND_WIDTH-1:0] b_ai_count_reg;
   reg [STATE_WIDTH-1:0] b_state_reg;
@@ -388,7 +407,6 @@ module lcc_timeout_op #(
     b_node_incarnation_reg <= a_node_incarnation_reg;
     b_time_reg <= a_time_reg;
     b_cwnd_reg <= a_cwnd_reg;
-    b_cwnd_bounded_reg <= a_cwnd_bounded_reg;
     b_inflight_reg <= a_inflight_reg;
     b_ai_count_reg <= a_ai_count_reg;
     b_state_reg <= a_state_reg;
@@ -436,7 +454,6 @@ module lcc_timeout_op #(
   reg c_node_incarnation_reg;
   reg [TIMER_TICK_WIDTH-1:0] c_tick_reg;
   reg [CWND_WIDTH-1:0] c_cwnd_reg;
-  reg [CWND_WIDTH-1:0] c_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] c_inflight_reg;
   reg [CWND_WIDTH-1:0] c_ai_count_reg;
   reg [STATE_WIDTH-1:0] c_state_reg;
@@ -460,7 +477,6 @@ module lcc_timeout_op #(
     c_node_incarnation_reg <= b_node_incarnation_reg;
     c_tick_reg <= b_time_reg[TIMER_TICK_SHIFT+:TIMER_TICK_WIDTH];
     c_cwnd_reg <= b_cwnd_reg;
-    c_cwnd_bounded_reg <= b_cwnd_bounded_reg;
     c_inflight_reg <= b_inflight_reg;
     c_ai_count_reg <= b_ai_count_reg;
     c_state_reg <= b_schedule_reg ? STATE_SCHEDULED : b_state_reg;
@@ -505,7 +521,6 @@ module lcc_timeout_op #(
   reg [CONN_BITS-1:0] d_conn_reg;
   reg d_node_incarnation_reg;
   reg [CWND_WIDTH-1:0] d_cwnd_reg;
-  reg [CWND_WIDTH-1:0] d_cwnd_bounded_reg;
   reg [CWND_WIDTH-1:0] d_inflight_reg;
   reg [CWND_WIDTH-1:0] d_ai_count_reg;
   reg [STATE_WIDTH-1:0] d_state_reg;
@@ -528,7 +543,6 @@ module lcc_timeout_op #(
     d_conn_reg             <= c_conn_reg;
     d_node_incarnation_reg <= c_node_incarnation_reg;
     d_cwnd_reg             <= c_cwnd_reg;
-    d_cwnd_bounded_reg     <= c_cwnd_bounded_reg;
     d_inflight_reg         <= c_inflight_reg;
     d_ai_count_reg         <= c_ai_count_reg;
     d_state_reg            <= c_state_reg;
@@ -544,7 +558,6 @@ module lcc_timeout_op #(
   assign m_valid          = d_valid_reg;
   assign m_conn           = d_conn_reg;
   assign m_cwnd           = d_cwnd_reg;
-  assign m_cwnd_bounded   = d_cwnd_bounded_reg;
   assign m_inflight       = d_inflight_reg;
   assign m_ai_count       = d_ai_count_reg;
   assign m_state          = d_state_reg;

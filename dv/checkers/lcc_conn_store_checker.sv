@@ -23,7 +23,7 @@ module lcc_conn_store_checker #(
     input wire [                        4:0] window_push_valid,
     input wire [                        9:0] window_push_bank,
     input wire [ 5*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
-    input wire [                      439:0] window_push_data,
+    input wire [                      329:0] window_push_data,
     input wire [                        2:0] window_search_valid,
     input wire [                        5:0] window_search_bank,
     input wire [ 3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
@@ -47,9 +47,9 @@ module lcc_conn_store_checker #(
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam FB_WINDOW_BUDGET = 11;
   localparam CMD_FB_HOLD_WAIT = 64;
-  // the issue cycle and the two feedback records of the connection that the
-  // queue can hold ahead of a record
-  localparam TIMEOUT_HOLD = 3;
+  // the issue cycle, the four stages of the hold, and the two feedback
+  // records of the connection that the queue can hold ahead of a record
+  localparam TIMEOUT_HOLD = 7;
   localparam CMD_START_BOUND = 98;
 
   // one op per bank and cycle, so each bank array sees at most one read
@@ -120,7 +120,7 @@ module lcc_conn_store_checker #(
         if (window_push_valid[port]) begin
           window_shadow[{
             window_push_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_push_bank[2*port+:2]
-          }] <= window_push_data[88*port+:66];
+          }] <= window_push_data[66*port+:66];
         end
       end
     end
@@ -141,9 +141,8 @@ module lcc_conn_store_checker #(
   reg [CONN_BITS-1:0] cmd_conn_reg;
   wire fb_held_now = cmd_waiting && cycle - cmd_accept_cycle > CMD_FB_HOLD_WAIT;
   integer window_budget;
-  // Feedback of a connection also waits behind its timeout operation once
-  // that has waited 64 cycles, and the records held then issue one a cycle
-  // after it. Feedback does not wait behind a timeout operation in flight.
+  // Feedback of a connection also waits behind its timeout operation, once
+  // that has waited 64 cycles and while it is in its first stages.
   integer timeout_hold_left;
   reg [CONN_BITS-1:0] timeout_hold_conn;
 
@@ -159,9 +158,9 @@ module lcc_conn_store_checker #(
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
       if (tmo_holds_fb || tmo_issue) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
-      if (timeout_hold_left != 0)
+      else if (timeout_hold_left != 0)
         held_cycles[timeout_hold_conn] <= held_cycles[timeout_hold_conn] + 1;
-      if (tmo_issue && tmo_holds_fb) begin
+      if (tmo_issue) begin
         timeout_hold_left <= TIMEOUT_HOLD - 1;
         timeout_hold_conn <= tmo_conn;
       end else if (timeout_hold_left != 0) begin
@@ -230,7 +229,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_push_bank(u_window.push_bank),
     .window_push_addr(u_window.push_addr),
     .window_push_data(u_window.push_data),
-    .window_search_valid({rel_valid_reg[8], enq_valid_reg[8], fb_valid_reg[8]}),
+    .window_search_valid({rel_valid[8], enq_valid[8], u_feedback_pipeline.fb_valid_reg[8]}),
     .window_search_bank(u_window.search_bank),
     .window_search_addr(u_window.search_addr),
     .window_search_data(window_value),
