@@ -63,6 +63,8 @@ lcc_release_time     release time and next release time
 lcc_path_sel         path selection pipeline, score update, entropy
 lcc_calendar         pacing wheel with fine and coarse levels, overflow list,
                      ready lists (sub-modules lcc_cal_*)
+lcc_slot_occupancy   occupancy bits of a wheel's two head tables and the count
+                     of nodes held, in the calendar and the timer wheel
 lcc_wrr              weighted round robin over the class ready lists
 lcc_out              output merge of four sources with credits
 lcc_csr              AXI4-Lite registers, profiles, commands, counters
@@ -151,3 +153,11 @@ The calendar needs more RAM than the plan's single node array, because each
 writer and reader pair of its lists has an array of its own so that inserts,
 cascade, rescan and drain never share a port. The Pacing calendar manual
 lists the arrays.
+
+A wrapper read returns its data two cycles after ``rd_en``. A wrapper built
+with INPUT_STAGE set registers both ports in front of the macros, in copies
+that each drive about eight macros, and returns its data in three cycles.
+A write then lands one cycle later too, so reads and writes keep their
+order. Three arrays of 128 macro rows at full size use it, the calendar's
+coarse and overflow links, its ready links and the timer wheel's overflow
+links.

@@ -53,7 +53,9 @@ four direct and four from the engine. A coarse slot has one head table entry
 of four sub-lists, shared by inserts and by rescan placements. An insert
 always has the coarse head table, and a rescan placement waits for a cycle
 in which no insert uses it. An occupancy bit per head table entry marks the
-entries that are in use. No RAM content needs clearing after reset, because
+entries that are in use. The bits of the two fine head tables and the count
+of nodes held are kept in ``lcc_slot_occupancy``, which the timer wheel uses
+for its own two head tables. No RAM content needs clearing after reset, because
 every entry that is read is qualified by an occupancy bit, a list head or a
 lane register, all of which are reset.
 
@@ -198,6 +200,18 @@ The fine direct heads are kept twice because both the insert and the drain
 read them every cycle. Where a port is shared, the side named first has it,
 and the other waits without stalling the insert port. A cascade placement
 always goes to the fine wheel, so it never waits for an insert.
+
+The link arrays have 128 macro rows at full size, and a net from logic to
+all of them misses the 2.2 ns cycle by several nanoseconds (results
+manual, Timing by unit). The coarse and overflow links and the ready
+links therefore have the input stage of ``lcc_ram_1r1w``, a register stage
+in front of the macros whose address and data registers are copied so that
+each copy drives about eight macros. A cascade or rescan link read returns
+three cycles after it is issued. The ready list issues its fetch one cycle
+earlier, in the cycle of the pop, so its next head arrives as before. The
+drain's two link arrays have no input stage, because the drain's extra
+cycle per node held ``system_throughput`` to 0.853 grants a cycle, and the
+head tables, of 32 macro rows each, have none either.
 
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,

@@ -89,8 +89,8 @@ module lcc_timer_wheel #(
 
   reg [TICK_SLOT_WIDTH-1:0] drain_slot_reg;
   reg [TICK_SLOT_WIDTH-1:0] wheel_bound_reg;
-  reg [SLOTS-1:0] insert_occupied_reg;
-  reg [SLOTS-1:0] rescan_occupied_reg;
+  wire [SLOTS-1:0] insert_occupied;
+  wire [SLOTS-1:0] rescan_occupied;
 
   assign caught_up = wheel_bound_reg > drain_limit;
 
@@ -168,7 +168,7 @@ module lcc_timer_wheel #(
       insert5_valid_reg <= insert4_valid_reg;
     end
     insert3_target_reg   <= {insert_due, insert_wheel || insert_due};
-    insert3_occupied_reg <= insert_occupied_reg[insert_position];
+    insert3_occupied_reg <= insert_occupied[insert_position];
     insert3_node_reg     <= insert2_node_reg;
     insert3_position_reg <= insert_position;
     insert3_stored_reg   <= insert2_slot_reg[STORED_WIDTH-1:0];
@@ -229,7 +229,7 @@ module lcc_timer_wheel #(
       .rmw_valid       (place_wheel),
       .rmw_slot        (place_position),
       .rmw_node        (place_node),
-      .rmw_occupied    (rescan_occupied_reg[place_position]),
+      .rmw_occupied    (rescan_occupied[place_position]),
       .link_valid      (rescan_link_valid),
       .link_node       (rescan_link_node),
       .load_valid      (rescan_heads_loaded),
@@ -252,9 +252,12 @@ module lcc_timer_wheel #(
   wire [NODE_WIDTH-1:0] walk_read_node;
   wire [OVERFLOW_WIDTH-1:0] walk_link;
 
+  // The link array has an input stage, so the walk issues each read in the
+  // cycle before WALK_READ, with the node it moves to.
   lcc_ram_1r1w #(
-      .DEPTH(1 << NODE_WIDTH),
-      .WIDTH(OVERFLOW_WIDTH)
+      .DEPTH      (1 << NODE_WIDTH),
+      .WIDTH      (OVERFLOW_WIDTH),
+      .INPUT_STAGE(1)
   ) u_overflow_links (
       .clk    (clk),
       .rd_en  (walk_read),
@@ -301,8 +304,6 @@ module lcc_timer_wheel #(
   reg [TICK_SLOT_WIDTH-1:0] walk_slot_reg;
 
   assign rescan_start = rescan_wanted_reg && walk_state_reg == WALK_IDLE;
-  assign walk_read = walk_state_reg == WALK_READ;
-  assign walk_read_node = walk_node_reg;
 
   // An overflow node that fell due during a forward step of time goes to a
   // due list, so that it leaves without waiting for the next tick.
@@ -315,6 +316,10 @@ module lcc_timer_wheel #(
   wire place_due = walk_placing && place_due_wanted;
   assign repush = walk_placing && !place_wheel_wanted && !place_due_wanted && !insert3_overflow;
   wire placed = place_wheel || place_due || repush;
+  wire walk_first = rescan_start && overflow_valid_reg;
+  wire walk_onward = walk_placing && placed && walk_next_valid_reg;
+  assign walk_read = walk_first || walk_onward;
+  assign walk_read_node = walk_first ? overflow_head_reg : walk_next_reg;
   assign place_position = walk_slot_reg[POSITION_WIDTH-1:0];
   assign place_node = walk_node_reg;
   assign repush_node = walk_node_reg;
@@ -457,7 +462,7 @@ module lcc_timer_wheel #(
   ) u_find (
       .clk     (clk),
       .rst     (rst),
-      .occupied(insert_occupied_reg | rescan_occupied_reg),
+      .occupied(insert_occupied | rescan_occupied),
       .base    (drain_slot_reg),
       .found   (slot_found),
       .first   (slot_first)
@@ -467,8 +472,8 @@ module lcc_timer_wheel #(
   reg [TICK_SLOT_WIDTH-1:0] drain_cap_reg;
   reg due_turn_reg;
   wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[POSITION_WIDTH-1:0];
-  wire drain_has_insert = insert_occupied_reg[drain_position];
-  wire drain_has_rescan = rescan_occupied_reg[drain_position];
+  wire drain_has_insert = insert_occupied[drain_position];
+  wire drain_has_rescan = rescan_occupied[drain_position];
   wire drain_due = drain_slot_reg < drain_cap_reg;
   // Due lists and due slots take turns for the drain banks.
   wire drain_wheel_ready = drain_due && (drain_has_insert || drain_has_rescan);
@@ -515,38 +520,25 @@ module lcc_timer_wheel #(
     end
   end
 
-  // occupancy updates
-  always @(posedge clk) begin
-    if (rst) begin
-      insert_occupied_reg <= {SLOTS{1'b0}};
-      rescan_occupied_reg <= {SLOTS{1'b0}};
-    end else begin
-      if (drain_load_next) begin
-        insert_occupied_reg[drain_position] <= 1'b0;
-        rescan_occupied_reg[drain_position] <= 1'b0;
-      end
-      if (insert_wheel_set) begin
-        insert_occupied_reg[insert_position] <= 1'b1;
-      end
-      if (place_wheel) begin
-        rescan_occupied_reg[place_position] <= 1'b1;
-      end
-    end
-  end
-
-  // nodes held
-  reg [NODE_WIDTH:0] node_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      node_count_reg <= {(NODE_WIDTH + 1) {1'b0}};
-    end else if (accept && !fire_pop) begin
-      node_count_reg <= node_count_reg + 1'b1;
-    end else if (fire_pop && !accept) begin
-      node_count_reg <= node_count_reg - 1'b1;
-    end
-  end
-
-  assign node_count = node_count_reg;
+  // occupancy and nodes held
+  lcc_slot_occupancy #(
+      .SLOTS         (SLOTS),
+      .POSITION_WIDTH(POSITION_WIDTH),
+      .COUNT_WIDTH   (NODE_WIDTH + 1)
+  ) u_occupancy (
+      .clk            (clk),
+      .rst            (rst),
+      .clear_valid    (drain_load_next),
+      .clear_position (drain_position),
+      .insert_valid   (insert_wheel_set),
+      .insert_position(insert_position),
+      .place_valid    (place_wheel),
+      .place_position (place_position),
+      .node_in        (accept),
+      .node_out       (fire_pop),
+      .insert_occupied(insert_occupied),
+      .place_occupied (rescan_occupied),
+      .node_count     (node_count)
+  );
 
 endmodule
