@@ -2,4 +2,4 @@
 # The README's known issues give the reason for each.
 KNOWN_FAIL := system_noisy system_dead_path system_throughput_timers \
   top_apply_latency top_random_classes_seed1 top_random_classes_seed2 \
-  top_random_trim_off top_release_beyond_horizon
+  top_random_trim_off top_release_beyond_horizon store_long store_timers

@@ -27,7 +27,29 @@ class store_model;
   bit [15:0] slots[][];
   int queue_node[][$];
   int queue_length[][$];
-  int counts[23];
+  bit [21:0] inflight_old[];
+  bit [31:0] boundary[];
+  bit [31:0] boundary_old[];
+  bit [1:0] fire_count[];
+  bit [19:0] due[];
+  bit [2:0] backoff[];
+  bit progress[];
+  bit [3:0] probe_next[];
+  bit [15:0] carried[];
+  bit [15:0] exposed[];
+  bit [1:0] timer_linked[];
+  int counts[30];
+
+  // Grants set their slot's carried mark once the grant record shows the slot.
+  // A feedback event applied after the grant and before the record clears the
+  // mark first, so each slot keeps the order of its last clearing event.
+  longint order;
+  longint cleared[][];
+  int mark_conn[$];
+  longint mark_order[$];
+  // position of an expected wheel insert: cycle of its push and source
+  longint insert_key;
+  longint insert_keys[$];
 
   // expected outputs
   bit [63:0] expect_record[3][$];
@@ -60,7 +82,20 @@ class store_model;
     slots = new[conns];
     queue_node = new[conns];
     queue_length = new[conns];
+    inflight_old = new[conns];
+    boundary = new[conns];
+    boundary_old = new[conns];
+    fire_count = new[conns];
+    due = new[conns];
+    backoff = new[conns];
+    progress = new[conns];
+    probe_next = new[conns];
+    carried = new[conns];
+    exposed = new[conns];
+    timer_linked = new[conns];
+    cleared = new[conns];
     foreach (slots[c]) slots[c] = new[paths];
+    foreach (cleared[c]) cleared[c] = new[paths];
   endfunction
 
   function bit [31:0] field(int lsb, int width);
@@ -101,9 +136,135 @@ class store_model;
     return {rel, 14'(length), entropy, 13'(c), kind};
   endfunction
 
+  // Inserts leave in the order of their push into the insert queue, so an
+  // insert is placed by the key the testbench gives the operation.
   function void add_insert(int c, bit inc, bit [31:0] t);
-    expect_insert.push_back({class_index[c], t, inc, 13'(c)});
+    int position = expect_insert.size();
+    while (position > 0 && insert_keys[position-1] > insert_key) position--;
+    expect_insert.insert(position, {class_index[c], t, inc, 13'(c)});
+    insert_keys.insert(position, insert_key);
     linked[c][inc] = 1'b1;
+  endfunction
+
+  function int used_paths();
+    return mp_en ? field(268, 5) : 1;
+  endfunction
+
+  function bit [15:0] entropy(int c, int slot, bit [3:0] epoch);
+    return 16'(c * 40503) ^ {epoch, 4'(slot), epoch, 4'(slot)};
+  endfunction
+
+  function bit [19:0] tick(bit [31:0] t);
+    return t[29:10];
+  endfunction
+
+  function void mark_grant(int slot);
+    int c = mark_conn.pop_front();
+    longint granted = mark_order.pop_front();
+    if (cleared[c][slot] < granted) carried[c][slot] = 1'b1;
+  endfunction
+
+  function bit marks_pending(int c);
+    foreach (mark_conn[i]) if (mark_conn[i] == c) return 1;
+    return 0;
+  endfunction
+
+  function bit [19:0] period(int c);
+    bit [23:0] product = 24'((srtt_eff(c) >> 4) * field(320, 4));
+    longint unsigned base = product >> 10;
+    longint unsigned value;
+    if (base < field(304, 16)) base = field(304, 16);
+    value = base << backoff[c];
+    if (value > field(327, 16)) value = field(327, 16);
+    return 20'(value);
+  endfunction
+
+  // timeout operation of node (c, inc) at time now
+  function void timeout(int c, bit inc, bit [31:0] now);
+    int used = used_paths();
+    bit timed_out = 0;
+    int target = -1;
+    bit [19:0] next;
+    order++;
+    if (!active[c] || inc != incarnation[c]) begin
+      timer_linked[c][inc] = 1'b0;
+      return;
+    end
+    if (inflight[c] == 0) begin
+      fire_count[c] = 0;
+      carried[c] = 0;
+      exposed[c] = 0;
+    end else begin
+      inflight[c] -= inflight_old[c];
+      inflight_old[c] = inflight[c];
+      boundary_old[c] = boundary[c];
+      boundary[c] = now + 32'd64;
+      if (fire_count[c] != 2) fire_count[c]++;
+      // path check
+      for (int i = 0; i < used; i++) begin
+        bit [15:0] slot = slots[c][i];
+        bit charged = 0;
+        if (exposed[c][i]) begin
+          slot[3:0] = 0;
+          charged   = 1;
+          counts[24]++;
+        end else if (slot[3:0] == 0) charged = 1;
+        if (charged) begin
+          if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
+          if (slot[14:12] >= field(301, 3)) begin
+            slot[7:4] = slot[7:4] + 1;
+            slot[3:0] = 0;
+            slot[14:12] = 0;
+            slot[11:8] = 0;
+            slot[15] = 1'b1;
+          end
+        end
+        slots[c][i] = slot;
+      end
+      exposed[c] = 0;
+      for (int i = 0; i < used; i++) exposed[c][i] = carried[c][i];
+      carried[c] = 0;
+      // connection check
+      if (!progress[c]) begin
+        timed_out = 1;
+        cwnd[c] = field(0, 22);
+        ai_count[c] = 0;
+        if (backoff[c] < field(324, 3)) backoff[c]++;
+        counts[23]++;
+      end
+      progress[c] = 0;
+      // probe
+      if (timed_out) begin
+        for (int i = 0; i < used; i++)
+        if (!slots[c][i][15] && (target < 0 || slots[c][i][3:0] > slots[c][target][3:0]))
+          target = i;
+      end
+      if (target < 0) begin
+        for (int k = 0; k < 16; k++) begin
+          int i = (probe_next[c] + k) % 16;
+          if (i < used && slots[c][i][15]) begin
+            target = i;
+            probe_next[c] = 4'(i + 1);
+            break;
+          end
+        end
+      end
+      if (target >= 0) begin
+        bit [31:0] sent = now + 32'd64;
+        expect_record[2].push_back(record(
+                                   1, c, entropy(c, target, slots[c][target][7:4]), 0, sent[18:0]));
+        counts[25]++;
+      end
+      // wake
+      if (state[c] == 2 && (timed_out || wake(c))) begin
+        state[c] = 1;
+        add_insert(c, incarnation[c], later(next_release[c], now));
+      end
+    end
+    // next fire
+    next = due[c] + period(c);
+    if (next == tick(now) || 20'(next - tick(now)) >= 20'h80000) next = tick(now) + period(c);
+    due[c] = next;
   endfunction
 
   function void enq(int c, int length, bit [2:0] cls, int node, bit [31:0] now);
@@ -133,6 +294,7 @@ class store_model;
 
   function void rel(int c, bit inc, bit [31:0] now);
     int length;
+    order++;
     if (!active[c] || inc != incarnation[c]) begin
       counts[19]++;
       linked[c][inc] = 1'b0;
@@ -143,6 +305,9 @@ class store_model;
     if (inflight[c] + length <= cwnd_eff(c)) begin
       bit [31:0] release_time = later(next_release[c], now + 64);
       bit [31:0] product = 32'((64'(length) * pace_eff(c)) >> 16);
+      if (inflight[c] == 0) progress[c] = 1'b1;
+      mark_conn.push_back(c);
+      mark_order.push_back(order);
       inflight[c] += length;
       next_release[c] = release_time + product;
       expect_record[1].push_back(record(0, c, 16'hxxxx, length, release_time[18:0]));
@@ -190,6 +355,9 @@ class store_model;
 
   function void fb(bit [127:0] r, bit [31:0] now, bit [19:0] horizon);
     int c = r[12:0];
+    bit [31:0] echo = r[95:64];
+    int bucket;
+    bit [21:0] remainder;
     bit [2:0] kind = r[27:25];
     int path = r[24:21];
     bit [19:0] acked = r[47:28];
@@ -238,8 +406,17 @@ class store_model;
       counts[15]++;
       return;
     end
+    order++;
+    // bucket by echo: 0 new, 1 old, 2 written off
+    if (fire_count[c] == 0 || !(32'(echo - boundary[c]) >> 31)) bucket = 0;
+    else if (fire_count[c] == 1 || !(32'(echo - boundary_old[c]) >> 31)) bucket = 1;
+    else bucket = 2;
+    remainder = bucket == 0 ? inflight[c] - inflight_old[c] : bucket == 1 ? inflight_old[c] : 0;
+    carried[c][path] = 1'b0;
+    exposed[c][path] = 1'b0;
+    cleared[c][path] = order;
     srtt_pre = srtt_eff(c);
-    ecn_pre  = ecn_fraction[c];
+    ecn_pre = ecn_fraction[c];
     // delay
     if (sample_ok) begin
       bit [19:0] f = field(82, 20);
@@ -274,7 +451,11 @@ class store_model;
       int bad = slot[14:12];
       int trim = slot[11:8];
       bit bad_event = (kind == 2) || e > 0;
-      if (!bad_event) begin
+      if (!bad_event && slot[15]) begin
+        score = field(285, 4);
+        bad = 0;
+        slot[15] = 1'b0;
+      end else if (!bad_event) begin
         score = score + field(289, 4);
         if (score > 15) score = 15;
         bad = 0;
@@ -289,6 +470,7 @@ class store_model;
         score = field(285, 4);
         bad = 0;
         trim = 0;
+        slot[15] = 1'b0;
       end
       slot[3:0] = score;
       slot[14:12] = bad;
@@ -321,9 +503,15 @@ class store_model;
       end
       eligible = srtt_pre == 0 || 24'(now[23:0] - last_decrease[c]) >= (srtt_pre >> 4);
       ce = cwnd_eff(c);
-      credit = acked < inflight[c] ? acked : inflight[c];
-      if (acked > inflight[c]) counts[16]++;
+      credit = acked < remainder ? acked : remainder;
+      if (bucket == 2) counts[26]++;
+      else if (acked > remainder) counts[16]++;
       inflight[c] -= credit;
+      if (bucket == 1) inflight_old[c] -= credit;
+      if (kind != 2 && credit > 0) begin
+        progress[c] = 1'b1;
+        backoff[c]  = 0;
+      end
       decrease = eligible && x > 0;
       if (decrease) begin
         longint unsigned v = (longint'(ce) * (256 - x)) >> 8;
@@ -353,9 +541,24 @@ class store_model;
     end
   endfunction
 
-  function bit cmd(bit [1:0] op, int c, bit [2:0] cls, bit [31:0] now, output bit [255:0] data);
+  function bit cmd(bit [1:0] op, int c, bit [2:0] cls, bit [31:0] now, output bit [447:0] data);
+    order++;
     if (op == 3) begin
       data = {
+        12'd0,
+        due[c],
+        boundary_old[c],
+        boundary[c],
+        exposed[c],
+        carried[c],
+        20'd0,
+        timer_linked[c],
+        probe_next[c],
+        fire_count[c],
+        progress[c],
+        backoff[c],
+        10'd0,
+        inflight_old[c],
         next_release[c],
         pace_eff(c),
         ai_count[c][15:0],
@@ -399,6 +602,17 @@ class store_model;
       pace[c] = field(196, 32);
       foreach (slots[c][i]) slots[c][i] = {12'd0, 4'(field(285, 4))};
       pending[c] = 0;
+      inflight_old[c] = 0;
+      boundary[c] = 0;
+      boundary_old[c] = 0;
+      fire_count[c] = 0;
+      backoff[c] = 0;
+      progress[c] = 0;
+      probe_next[c] = 0;
+      carried[c] = 0;
+      exposed[c] = 0;
+      due[c] = tick(now) + 20'(field(304, 16));
+      timer_linked[c][incarnation[c]] = 1'b1;
       return 1;
     end
     if (op == 2) begin
@@ -474,7 +688,7 @@ module tb_store;
   logic [2:0] out_credit_ok;
   wire [2:0] free_valid;
   wire [3*POOL_WIDTH-1:0] free_node;
-  wire [26:0] count_increment;
+  wire [29:0] count_increment;
   wire [4:0] path_timeout_count;
   wire fb_window_valid;
   wire [15:0] fb_window_sequence;
@@ -540,13 +754,13 @@ module tb_store;
   int errors;
   int cycle;
   int checked[string];
-  int dut_counts[23];
+  int dut_counts[30];
   int node_pool[$];
   int calendar_node[$];
   int calendar_due[$];
   bit expect_cmd_refused[$];
   bit expect_cmd_read[$];
-  bit [255:0] expect_cmd_data[$];
+  bit [447:0] expect_cmd_data[$];
   bit [255:0] expect_row[$];
   int fb_accept_cycle[int];
   int fb_accept_held[int];
@@ -569,6 +783,8 @@ module tb_store;
   int cmd_done_cycle;
   bit cmd_done_refused;
   bit check_command_wait;
+  int rto_min;
+  int rto_multiple;
 
   function automatic void error(string text);
     errors++;
@@ -586,13 +802,20 @@ module tb_store;
 
   // stimulus and checks, sampled at the clock edge before it updates the design
   task automatic step_checks();
-    bit [255:0] data;
+    bit [447:0] data;
     // cycles in which feedback of a waiting command's connection may wait at issue
     if (cmd_waiting && cycle - cmd_accept > CMD_FB_HOLD_WAIT) cmd_held_cycles[cmd_held_conn]++;
-    // model application in issue order
-    if (dut.fb_issue) model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
+    // the same for a timeout operation that has waited 64 cycles with its credits
+    if (dut.u_issue.tmo_holds_fb) cmd_held_cycles[int'(dut.tmo_conn)]++;
+    // model application in issue order; inserts of FB, ENQ and REL are pushed
+    // at stage 10 and those of a timeout operation at stage 6
+    if (dut.fb_issue) begin
+      model.insert_key = 4 * longint'(cycle + 10);
+      model.fb(dut.fb_issue_data[127:0], dut.fb_issue_data[159:128], HORIZON);
+    end
     if (dut.enq_issue) begin
       bit [CONN_BITS-2+14+3+POOL_WIDTH-1:0] e = dut.enq_issue_entry;
+      model.insert_key = 4 * longint'(cycle + 10) + 1;
       if ({e[CONN_BITS-3:0], dut.enq_issue_bank} == focus) begin
         int arrival = focus_arrival.pop_front();
         if (close_accept >= 0 && open_accept < 0 && arrival > close_accept + 16 && model.active[focus])
@@ -607,12 +830,24 @@ module tb_store;
       int c = dut.rel_issue_node[CONN_BITS-1:0];
       int count_before = model.expect_record[1].size();
       bit [255:0] row = '0;
+      model.insert_key = 4 * longint'(cycle + 10) + 2;
       for (int i = 0; i < NUM_PATHS; i++) row[16*i+:16] = model.slots[c][i];
       model.rel(c, dut.rel_issue_node[CONN_BITS], now_ns[31:0]);
       if (model.expect_record[1].size() > count_before) expect_row.push_back(row);
     end
+    if (dut.tmo_issue) begin
+      int c = dut.tmo_conn;
+      if (model.marks_pending(c))
+        error($sformatf("timeout operation of connection %0d before its grant records", c));
+      model.insert_key = 4 * longint'(cycle + 6) + 3;
+      model.timeout(c, dut.u_timeout.pending_node_reg[CONN_BITS], now_ns[31:0]);
+      checked["timeout"]++;
+    end
     if (dut.cmd_issue) begin
       bit ok;
+      if (model.marks_pending(dut.u_maint.cmd_conn_reg))
+        error($sformatf(
+              "command on connection %0d before its grant records", dut.u_maint.cmd_conn_reg));
       if (cycle - cmd_accept > cmd_wait_max) cmd_wait_max = cycle - cmd_accept;
       cmd_waiting = 0;
       if (check_command_wait && cycle - cmd_accept > CMD_START_BOUND)
@@ -620,8 +855,13 @@ module tb_store;
             $sformatf(
             "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
             ));
-      ok = model.cmd(dut.u_maint.cmd_op_reg, dut.u_maint.cmd_conn_reg, dut.u_maint.cmd_class_reg,
-                    dut.u_maint.cmd_time_reg, data);
+      ok = model.cmd(
+          dut.u_maint.cmd_op_reg,
+          dut.u_maint.cmd_conn_reg,
+          dut.u_maint.cmd_class_reg,
+          dut.u_maint.cmd_time_reg,
+          data
+      );
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.u_maint.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
@@ -638,11 +878,22 @@ module tb_store;
             bit [255:0] row = expect_row.pop_front();
             bit [15:0] entropy = got[30:15] ^ 16'(got[14:2] * 40503);
             int slot = entropy[3:0];
-            bit all_zero = 1;
-            for (int k = 0; k < NUM_PATHS; k++) if (row[16*k+:4] != 0) all_zero = 0;
-            if (entropy[7:0] != entropy[15:8] || slot >= NUM_PATHS || entropy[7:4] != row[16*slot+4+:4] ||
-                (!all_zero && row[16*slot+:4] == 0))
+            int used = model.used_paths();
+            int weight[16];
+            int total = 0;
+            int live = 0;
+            // selection weights: score, 0 while probing, then 1 for the
+            // live slots, then 1 for every used slot
+            for (int k = 0; k < used; k++) begin
+              weight[k] = row[16*k+15] ? 0 : row[16*k+:4];
+              total += weight[k];
+              live += !row[16*k+15];
+            end
+            for (int k = 0; k < used; k++) if (total == 0) weight[k] = live == 0 || !row[16*k+15];
+            if (entropy[7:0] != entropy[15:8] || slot >= used || entropy[7:4] != row[16*slot+4+:4] ||
+                weight[slot] == 0)
               error($sformatf("grant entropy %h names no usable slot (row %h)", got[30:15], row));
+            else model.mark_grant(slot);
             want[30:15] = got[30:15];
             checked["grant"]++;
           end
@@ -690,16 +941,16 @@ module tb_store;
       end else begin
         bit want_refused = expect_cmd_refused.pop_front();
         bit want_read = expect_cmd_read.pop_front();
-        bit [255:0] want_data = expect_cmd_data.pop_front();
+        bit [447:0] want_data = expect_cmd_data.pop_front();
         if (cmd_refused != want_refused)
           error($sformatf("command refused %0d, expected %0d", cmd_refused, want_refused));
-        // the model keeps no timer state, so the timer words are not compared
-        if (want_read && cmd_done && cmd_read_data[255:0] != want_data)
-          error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data[255:0], want_data));
+        if (want_read && cmd_done && cmd_read_data != want_data)
+          error($sformatf("READ data\n  got  %h\n  want %h", cmd_read_data, want_data));
         checked["command"]++;
       end
     end
-    for (int i = 0; i < 23; i++) dut_counts[i] += count_increment[i];
+    for (int i = 0; i < 30; i++) dut_counts[i] += count_increment[i];
+    dut_counts[24] += path_timeout_count;
     // feedback latency from the handshake on s_fb
     if (s_fb_valid && s_fb_ready) begin
       fb_accept_cycle[dut.u_issue.fb_accept_count_reg] = cycle;
@@ -885,6 +1136,9 @@ module tb_store;
 
   initial begin
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
+    // a short timer period, so that fires come every few thousand cycles
+    if ($value$plusargs("rto_min=%d", rto_min)) profile[304+:16] = 16'(rto_min);
+    if ($value$plusargs("rto_multiple=%d", rto_multiple)) profile[320+:4] = 4'(rto_multiple);
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -956,8 +1210,8 @@ module tb_store;
     @(posedge clk);
     s_cmd_valid <= 0;
     repeat (60) @(posedge clk);
-    for (int i = 0; i < 23; i++) begin
-      if (i != 0 && i != 1 && i < 20 && dut_counts[i] != model.counts[i])
+    for (int i = 0; i < 27; i++) begin
+      if (i != 0 && i != 1 && (i < 20 || i >= 23) && dut_counts[i] != model.counts[i])
         error($sformatf("counter %0d is %0d, expected %0d", i, dut_counts[i], model.counts[i]));
     end
     for (int i = 0; i < 3; i++)
@@ -965,11 +1219,11 @@ module tb_store;
       error($sformatf("%0d records missing on source %0d", model.expect_record[i].size(), i + 1));
     if (expect_cmd_refused.size() != 0) error("commands not completed");
     $display(
-        "checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands; fb latency max %0d; command wait max %0d",
+        "checked: %0d records, %0d grants, %0d frees, %0d inserts, %0d commands, %0d timeout operations; fb latency max %0d; command wait max %0d",
         checked["record"], checked["grant"], checked["free"], checked["insert"],
-        checked["command"], fb_latency_max, cmd_wait_max);
+        checked["command"], checked["timeout"], fb_latency_max, cmd_wait_max);
     $write("counters:");
-    for (int i = 2; i < 20; i++) $write(" %0d", dut_counts[i]);
+    for (int i = 2; i < 27; i++) if (i < 20 || i >= 23) $write(" %0d", dut_counts[i]);
     $display("");
     foreach (fb_latency_hist[l]) $display("fb latency %0d: %0d", l, fb_latency_hist[l]);
     if (errors == 0) $display("TEST PASSED");
