@@ -173,7 +173,6 @@ module lcc_conn_store #(
       .clk              (clk),
       .rst              (rst),
       .init_done        (init_done),
-      .profile_select   (profile_select),
       .s_enq_valid      (s_enq_valid),
       .s_enq_ready      (s_enq_ready),
       .s_enq_conn       (s_enq_conn),
@@ -322,7 +321,6 @@ module lcc_conn_store #(
   wire [19:0] fb_min_out;
   wire [15:0] fb_min_start_out;
   wire [23:0] fb_srtt_raw_new;
-  wire [23:0] fb_srtt_eff_new;
   wire [15:0] fb_fraction_out;
   wire [23:0] fb_last_decrease_out;
   wire [21:0] fb_cwnd_out;
@@ -376,7 +374,6 @@ module lcc_conn_store #(
       .min_rtt_new      (fb_min_out),
       .min_start_new    (fb_min_start_out),
       .srtt_raw_new     (fb_srtt_raw_new),
-      .srtt_new         (fb_srtt_eff_new),
       .fraction_new     (fb_fraction_out),
       .last_decrease_new(fb_last_decrease_out),
       .cwnd_new         (fb_cwnd_out),
@@ -407,7 +404,7 @@ module lcc_conn_store #(
   wire [COUNT_WIDTH-1:0] enq_pending_new;
   wire [1:0] enq_linked_new;
   wire [1:0] enq_state_out;
-  wire [87:0] rel_window_new;
+  wire [WINDOW_WIDTH-1:0] rel_window_new;
   wire [1:0] rel_linked_new;
   wire [1:0] rel_state_new;
   wire [TIMER_LIVE_WIDTH-1:0] rel_live_out;
@@ -515,13 +512,13 @@ module lcc_conn_store #(
   wire [ADDR_WIDTH-1:0] cmd_stage_addr;
   wire [IDENT_WIDTH-1:0] cmd_ident_new;
   wire [MIN_WIDTH-1:0] cmd_min_new;
-  wire [63:0] cmd_delay_new;
+  wire [DELAY_WIDTH-1:0] cmd_delay_new;
   wire [DECREASE_WIDTH-1:0] cmd_decrease_new;
-  wire [87:0] cmd_window_new;
+  wire [WINDOW_WIDTH-1:0] cmd_window_new;
   wire [SCHED_WIDTH-1:0] cmd_sched_new;
   wire [HEAD_WIDTH-1:0] cmd_head_new;
   wire [POOL_WIDTH-1:0] cmd_tail_new;
-  wire [63:0] cmd_pace_new;
+  wire [PACE_WIDTH-1:0] cmd_pace_new;
   wire [31:0] cmd_release_new;
   wire [ROW_WIDTH-1:0] cmd_row;
   wire [TIMER_WIDTH-1:0] cmd_timer_new;
@@ -601,9 +598,9 @@ module lcc_conn_store #(
   wire [ADDR_WIDTH-1:0] tmo_addr;
   wire [IDENT_WIDTH-1:0] tmo_ident_new;
   wire [MIN_WIDTH-1:0] tmo_min_new;
-  wire [63:0] tmo_delay_new;
+  wire [DELAY_WIDTH-1:0] tmo_delay_new;
   wire [DECREASE_WIDTH-1:0] tmo_decrease_new;
-  wire [87:0] tmo_window_new;
+  wire [WINDOW_WIDTH-1:0] tmo_window_new;
   wire [SCHED_WIDTH-1:0] tmo_sched_new;
   wire [TIMER_WIDTH-1:0] tmo_timer_new;
   wire tmo_probe_push;
@@ -665,20 +662,32 @@ module lcc_conn_store #(
       .in_flight        (tmo_in_flight)
   );
 
-  // stored values seen by each reader, bounded through the reader's profile
-  function automatic [63:0] delay_view;
-    input [DELAY_WIDTH-1:0] delay;
+  // bounds of the values each reader sees, from its own profile
+  function automatic [2*SRTT_WIDTH-1:0] srtt_bounds;
     input [PW-1:0] profile;
+    reg [RTT_WIDTH-1:0] floor_value;
     begin
-      delay_view = {clamp_srtt(delay[0+:24], profile), delay};
+      floor_value = profile[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH];
+      if (floor_value == {RTT_WIDTH{1'b0}}) floor_value = {{(RTT_WIDTH - 1) {1'b0}}, 1'b1};
+      srtt_bounds = {{SRTT_WIDTH{1'b1}}, floor_value, {SRTT_FRACTION_BITS{1'b0}}};
     end
   endfunction
 
-  function automatic [87:0] window_view;
-    input [WINDOW_WIDTH-1:0] window;
+  function automatic [2*CWND_WIDTH-1:0] cwnd_bounds;
     input [PW-1:0] profile;
     begin
-      window_view = {clamp_cwnd(window[0+:22], profile), window};
+      cwnd_bounds = {
+        profile[PROFILE_CWND_MAX_LSB+:CWND_WIDTH], profile[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]
+      };
+    end
+  endfunction
+
+  function automatic [2*PACE_WIDTH-1:0] pace_bounds;
+    input [PW-1:0] profile;
+    begin
+      pace_bounds = {
+        profile[PROFILE_PACE_MAX_LSB+:PACE_WIDTH], profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH]
+      };
     end
   endfunction
 
@@ -735,14 +744,14 @@ module lcc_conn_store #(
 
   wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
   wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
-  wire [NUM_BANKS*64-1:0] delay_write;
+  wire [NUM_BANKS*DELAY_WIDTH-1:0] delay_write;
   wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
-  wire [NUM_BANKS*88-1:0] window_write;
+  wire [NUM_BANKS*WINDOW_WIDTH-1:0] window_write;
   wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
   wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
   wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
   wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
-  wire [NUM_BANKS*64-1:0] pace_write;
+  wire [NUM_BANKS*PACE_WIDTH-1:0] pace_write;
   wire [NUM_BANKS*32-1:0] release_write;
   wire [4*7-1:0] aux_write_valid;
   wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
@@ -814,13 +823,15 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(64),
+      .WIDTH(DELAY_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(5 + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
-      .SEARCH_STAGES(STAGES_5552[23:0])
+      .SEARCH_STAGES(STAGES_5552[23:0]),
+      .VIEW_WIDTH(SRTT_WIDTH),
+      .VIEW_KEEP_ZERO(1)
   ) u_delay (
       .clk(clk),
       .rst(rst),
@@ -832,18 +843,20 @@ module lcc_conn_store #(
       .push_data({
         tmo_delay_new,
         cmd_delay_new,
-        delay_value[2*64+:64],
-        delay_value[64+:64],
-        fb_srtt_eff_new,
+        delay_value[2*64+:DELAY_WIDTH],
+        delay_value[64+:DELAY_WIDTH],
         fb_fraction_out,
         fb_srtt_raw_new
       }),
       .search_bank({rel_bank[5], enq_bank[5], fb_bank[5]}),
       .search_addr({rel_addr[5], enq_addr[5], fb_addr[5]}),
       .search_stored({
-        delay_view(rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], rel_profile_5),
-        delay_view(enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], enq_profile_5),
-        delay_view(fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH], fb_profile_5)
+        srtt_bounds(rel_profile_5),
+        rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
+        srtt_bounds(enq_profile_5),
+        enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
+        srtt_bounds(fb_profile_5),
+        fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH]
       }),
       .search_data(delay_value),
       .write_valid(aux_write_valid[4+:4]),
@@ -890,13 +903,14 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(88),
+      .WIDTH(WINDOW_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
       .LAST_STAGE(8 + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0])
+      .SEARCH_STAGES(STAGES_8882[23:0]),
+      .VIEW_WIDTH(CWND_WIDTH)
   ) u_window (
       .clk(clk),
       .rst(rst),
@@ -909,8 +923,7 @@ module lcc_conn_store #(
         tmo_window_new,
         cmd_window_new,
         rel_window_new,
-        window_value[88+:88],
-        fb_cwnd_out,
+        window_value[88+:WINDOW_WIDTH],
         fb_ai_out,
         fb_bucket_new_out,
         fb_cwnd_out
@@ -918,9 +931,12 @@ module lcc_conn_store #(
       .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
       .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
       .search_stored({
-        window_view(rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], rel_profile_8),
-        window_view(enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], enq_profile_8),
-        window_view(fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH], fb_profile_8)
+        cwnd_bounds(rel_profile_8),
+        rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
+        cwnd_bounds(enq_profile_8),
+        enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
+        cwnd_bounds(fb_profile_8),
+        fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH]
       }),
       .search_data(window_value),
       .write_valid(aux_write_valid[12+:4]),
@@ -1133,25 +1149,24 @@ module lcc_conn_store #(
 
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(64),
+      .WIDTH(PACE_WIDTH),
       .WRITE_STAGE(PACING_WRITE_STAGE),
       .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE),
       .NUM_PUSH(3),
       .NUM_SEARCH(1),
       .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}),
-      .SEARCH_STAGES(8'd3)
+      .SEARCH_STAGES(8'd3),
+      .VIEW_WIDTH(PACE_WIDTH)
   ) u_pace_value (
       .clk(clk),
       .rst(rst),
       .push_valid({cmd_write_pacing, rel_valid[3] && !rel_stale[3], fb_pace_valid}),
       .push_bank({cmd_stage_bank, rel_bank[3], fb_bank[FB_PACE_STAGE]}),
       .push_addr({cmd_stage_addr, rel_addr[3], fb_addr[FB_PACE_STAGE]}),
-      .push_data({cmd_pace_new, pace_value, fb_pace, fb_pace}),
+      .push_data({cmd_pace_new, pace_value[0+:PACE_WIDTH], fb_pace}),
       .search_bank(rel_bank[3]),
       .search_addr(rel_addr[3]),
-      .search_stored({
-        clamp_pace(rel_raw_pacing_reg[3][0+:32], rel_profile_3), rel_raw_pacing_reg[3][0+:32]
-      }),
+      .search_stored({pace_bounds(rel_profile_3), rel_raw_pacing_reg[3][0+:PACE_WIDTH]}),
       .search_data(pace_value),
       .write_valid(pacing_wr_valid),
       .write_addr(pacing_wr_addr),
@@ -1218,9 +1233,9 @@ module lcc_conn_store #(
         timer_fixed_write[g*TIMER_FIXED_WIDTH+:TIMER_FIXED_WIDTH],
         timer_live_write[g*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         sched_write[g*SCHED_WIDTH+:SCHED_WIDTH],
-        window_write[g*88+:WINDOW_WIDTH],
+        window_write[g*WINDOW_WIDTH+:WINDOW_WIDTH],
         decrease_write[g*DECREASE_WIDTH+:DECREASE_WIDTH],
-        delay_write[g*64+:DELAY_WIDTH],
+        delay_write[g*DELAY_WIDTH+:DELAY_WIDTH],
         min_write[g*MIN_WIDTH+:MIN_WIDTH],
         ident_write[g*IDENT_WIDTH+:IDENT_WIDTH]
       };
@@ -1230,7 +1245,7 @@ module lcc_conn_store #(
         head_write[g*HEAD_WIDTH+:HEAD_WIDTH]
       };
       assign pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH] = {
-        release_write[g*32+:32], pace_write[g*64+:32]
+        release_write[g*32+:32], pace_write[g*PACE_WIDTH+:PACE_WIDTH]
       };
     end
   endgenerate

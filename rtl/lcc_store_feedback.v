@@ -35,7 +35,6 @@ module lcc_store_feedback #(
     min_rtt_new,
     min_start_new,
     srtt_raw_new,
-    srtt_new,
     fraction_new,
     last_decrease_new,
     cwnd_new,
@@ -88,7 +87,6 @@ module lcc_store_feedback #(
   output wire [19:0] min_rtt_new;
   output wire [15:0] min_start_new;
   output wire [23:0] srtt_raw_new;
-  output wire [23:0] srtt_new;
   output wire [15:0] fraction_new;
   output wire [23:0] last_decrease_new;
   output wire [21:0] cwnd_new;
@@ -297,7 +295,7 @@ module lcc_store_feedback #(
 
   wire [23:0] fb_srtt_pre = delay_value[40+:24];
   assign srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : delay_value[0+:24];
-  assign srtt_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
+  wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
   // FB stages 5 to 8: control law
   wire [PW-1:0] fb_profile_6 = profile_of(fb_class_reg[6], fb_select_reg[6]);
@@ -580,7 +578,7 @@ module lcc_store_feedback #(
     fb_below_reg[6]         <= fb_below_target;
     fb_srtt_pre_reg[6]      <= fb_srtt_pre;
     fb_ecn_pre_reg[6]       <= delay_value[24+:16];
-    fb_srtt_new_reg[6]      <= srtt_new;
+    fb_srtt_new_reg[6]      <= fb_srtt_eff_new;
     fb_term_delay_reg[7]    <= fb_term_delay;
     fb_term_ecn_reg[7]      <= fb_term_ecn;
     fb_decrease_reg[8]      <= fb_decrease;

@@ -122,7 +122,7 @@ module lcc_store_release #(
   output wire [COUNT_WIDTH-1:0] enq_pending_new;
   output wire [1:0] enq_linked_new;
   output wire [1:0] enq_state_new;
-  output wire [87:0] rel_window_new;
+  output wire [WINDOW_WIDTH-1:0] rel_window_new;
   output wire [1:0] rel_linked_new;
   output wire [1:0] rel_state_new;
   output reg [TIMER_LIVE_WIDTH-1:0] rel_live_new;
@@ -344,7 +344,7 @@ module lcc_store_release #(
   assign enq_tail_new = enq_node_reg[2];
   assign enq_pending_new = enq_pending_now + 1'b1;
   assign rel_window_new = {
-    rel_window_in[44+:44],
+    rel_window_in[44+:22],
     rel_stale_reg[8] ? rel_window_in[22+:22] : rel_inflight_out,
     rel_window_in[0+:22]
   };
