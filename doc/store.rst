@@ -296,12 +296,13 @@ command back. Feedback of the connection keeps issuing, to keep its latency,
 until the command has waited 64 cycles since its handshake on ``s_cmd``.
 From then on FB of the connection waits at issue as well, and the command
 takes its bank from every other client as soon as the operations issued
-before it have passed stage 19. Without earlier ENQs of its connection the
-command therefore issues at most 84 cycles after its handshake. Earlier ENQs
-can add to this, up to the drain of the eight-entry queue, which has no
-bound of its own. The CSR block adds 2 cycles from the CMD_CTRL write to
-``s_cmd``, and the store checker holds every command to the remaining 98
-cycles of the 100 in the specification.
+before it have passed stage 19. The earlier ENQs of its connection that have
+not issued by then wait behind it like the later ones, since each of them
+would hold the command for another 19 cycles. The command therefore issues
+at most 84 cycles after its handshake, even with the output stalled. The
+CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
+checker holds every command to the remaining 98 cycles of the 100 in the
+specification.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on

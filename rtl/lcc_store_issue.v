@@ -222,8 +222,9 @@ module lcc_store_issue #(
   // A command waits for the arrivals of its connection that were queued in
   // its bank when it came, since they may be older than the CMD_CTRL write by
   // more than the reordering window. Later arrivals wait for the command. The
-  // wait ends with the feedback hold, because a stalled output would
-  // otherwise keep the command past its start bound.
+  // wait ends with the feedback hold, and the older arrivals not yet issued
+  // then wait for the command too, because each one that issued would hold
+  // the command for another 19 cycles and keep it past its start bound.
   reg [CLIENT_INDEX_WIDTH:0] cmd_enq_older_reg;
   wire cmd_fresh = cmd_pending && cmd_wait_reg == 7'd0;
   wire [CLIENT_INDEX_WIDTH:0] cmd_enq_older = cmd_fresh ? enq_count_reg[cmd_bank] : cmd_enq_older_reg;
@@ -325,7 +326,7 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && cmd_enq_older == 0 &&
+          !(cmd_waits_in[b] && (cmd_enq_older == 0 || cmd_holds_fb) &&
             enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) &&
           !(tmo_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
