@@ -318,6 +318,11 @@ one of them issues. A REL waits while a record of its connection is in the
 feedback queue, since that record may already be past the point from which
 the release must see it applied.
 
+A record whose connection is at or above NUM_CONN is dropped at stage 1 and
+belongs to no connection. Below full size its low connection bits name an
+entry of the store, but it waits behind no command or TMO of that entry, and
+it does not enter the issue history, so no operation waits for it.
+
 Issue and credits
 -----------------
 

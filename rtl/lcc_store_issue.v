@@ -189,6 +189,7 @@ module lcc_store_issue #(
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
   reg [FB_CANDIDATES-1:0] fb_yielded;
   reg [FB_CANDIDATES-1:0] fb_ok;
+  reg [FB_CANDIDATES-1:0] fb_in_range;
   reg [FB_PICK_WIDTH-1:0] fb_first;
   reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_pick_found;
@@ -373,10 +374,14 @@ module lcc_store_issue #(
     fb_pick = {FB_PICK_WIDTH{1'b0}};
     fb_pick_found = 1'b0;
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
+      // A record beyond NUM_CONN shares its low connection bits with an open
+      // connection but is dropped at stage 1, so no command or timeout
+      // operation holds it, and no operation waits for it.
+      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
       fb_ok[c] = fb_valid[c] && insert_ok_fb &&
           !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
-          !(tmo_holds_fb && fb_data[c][CONN_BITS-1:0] == tmo_conn);
+          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
+          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
       if (fb_ok[c]) begin
         fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
         fb_first = c[FB_PICK_WIDTH-1:0];
@@ -600,7 +605,7 @@ module lcc_store_issue #(
       history_valid_reg[b][1]   <= 1'b0;
       history_timeout_reg[b][1] <= tmo_issue && tmo_bank == b[BANK_WIDTH-1:0];
       if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
+        history_valid_reg[b][1] <= fb_in_range[fb_pick];
         history_type_reg[b][1]  <= TYPE_FB;
         history_addr_reg[b][1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
       end

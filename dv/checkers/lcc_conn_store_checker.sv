@@ -31,8 +31,10 @@ module lcc_conn_store_checker #(
     input wire                               fb_accept,
     input wire [                       15:0] fb_accept_sequence,
     input wire [       $clog2(NUM_CONN)-1:0] fb_accept_conn,
+    input wire                               fb_accept_in_range,
     input wire                               fb_issue,
     input wire [       $clog2(NUM_CONN)-1:0] fb_issue_conn,
+    input wire                               fb_issue_in_range,
     input wire                               cmd_accept,
     input wire [       $clog2(NUM_CONN)-1:0] cmd_conn,
     input wire                               cmd_issue,
@@ -96,13 +98,18 @@ module lcc_conn_store_checker #(
   reg [65:0] window_shadow[0:NUM_CONN-1];
   integer port;
   integer index;
+  reg accept_in_range[0:65535];
 
+  // A feedback record beyond NUM_CONN reads the entry of its low connection
+  // bits, but it is dropped and no operation waits for it, so the value it
+  // merges is not used and not checked.
   always @(posedge clk) begin
     if (rst) begin
       for (index = 0; index < NUM_CONN; index = index + 1) window_shadow[index] <= 66'd0;
     end else begin
       for (port = 0; port < 3; port = port + 1) begin
-        if (window_search_valid[port]) begin
+        if (window_search_valid[port] &&
+            !(port == 0 && fb_window_valid && !accept_in_range[fb_window_sequence])) begin
           index = {window_search_addr[port*ADDR_WIDTH+:ADDR_WIDTH], window_search_bank[2*port+:2]};
           assert (window_search_data[88*port+:66] == window_shadow[index])
           else
@@ -178,17 +185,21 @@ module lcc_conn_store_checker #(
         else $error("command started %0d cycles after its handshake", cycle - cmd_accept_cycle);
       end
       if (fb_issue) begin
-        assert (!(fb_held_now && fb_issue_conn == cmd_conn_reg))
+        assert (!(fb_held_now && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
         else $error("feedback of connection %0d issued past a long-waiting command", fb_issue_conn);
       end
       if (fb_accept) begin
         accept_cycle[fb_accept_sequence] <= cycle;
-        accept_held[fb_accept_sequence]  <= held_cycles[fb_accept_conn];
-        accept_conn[fb_accept_sequence]  <= fb_accept_conn;
+        accept_held[fb_accept_sequence] <= held_cycles[fb_accept_conn];
+        accept_conn[fb_accept_sequence] <= fb_accept_conn;
+        accept_in_range[fb_accept_sequence] <= fb_accept_in_range;
       end
       if (fb_window_valid) begin
-        window_budget = FB_WINDOW_BUDGET + held_cycles[accept_conn[fb_window_sequence]] -
-            accept_held[fb_window_sequence];
+        // a record beyond NUM_CONN belongs to no connection and is never held
+        window_budget = FB_WINDOW_BUDGET;
+        if (accept_in_range[fb_window_sequence])
+          window_budget = window_budget + held_cycles[accept_conn[fb_window_sequence]] -
+              accept_held[fb_window_sequence];
         assert (cycle - accept_cycle[fb_window_sequence] <= window_budget)
         else
           $error(
@@ -236,8 +247,10 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .fb_accept(u_issue.fb_accept_in),
     .fb_accept_sequence(u_issue.fb_accept_count_reg),
     .fb_accept_conn(s_fb_data[CONN_BITS-1:0]),
+    .fb_accept_in_range({1'b0, s_fb_data[CONN_FIELD_WIDTH-1:0]} < NUM_CONN),
     .fb_issue(fb_issue),
     .fb_issue_conn(fb_issue_data[CONN_BITS-1:0]),
+    .fb_issue_in_range({1'b0, fb_issue_data[CONN_FIELD_WIDTH-1:0]} < NUM_CONN),
     .cmd_accept(u_maint.cmd_accept_in && u_maint.cmd_in_range),
     .cmd_conn(s_cmd_conn[CONN_BITS-1:0]),
     .cmd_issue(cmd_issue),
