@@ -344,7 +344,8 @@ next_release        ``(T[31:0] - next_release)``     ``2^30 <= a``       ``next_
 last_decrease       ``(T[23:0] - last_decrease)``    ``a >= 2^22``       ``last_decrease =``
                     ``mod 2^24``                                         ``(T[23:0] - 2^22) mod 2^24``
 min_rtt             ``(T[25:10] - min_start)``       min_rtt above 0     ``min_rtt = 0``
-                    ``mod 2^16``                     and ``a >= 2^15``
+                    ``mod 2^16``                     and ``2^15 <= a``
+                                                     ``< 2^16 - 2^8``
 ==================  ===============================  ==================  =============================
 
 Every other field, and every field not stale, keeps its value. A SCRUB that
@@ -367,7 +368,11 @@ A READ at time ``T`` applies the same rules to the values it returns,
 without storing them. With untruncated times, next_release therefore reads
 as ``(T[31:0] - 2^30) mod 2^32`` when it lies 2^30 ns or more before ``T``,
 and min_rtt reads as 0 when its window started 2^15 units or more before
-``T``, whether or not the scrub has visited the connection since.
+``T``, whether or not the scrub has visited the connection since. A window
+that started after ``T`` reads as current. This happens when feedback whose
+handshake follows the CMD_CTRL write of a READ is applied before the READ,
+and its window then starts at most 2^8 units after ``T`` within the limits
+below.
 
 The scrub issues one SCRUB every 16 cycles, which is one cycle in 64 of each
 bank (1.6%). Two visits of one connection lie at most

@@ -169,6 +169,7 @@ module lcc_store_maint #(
 
   localparam [31:0] RELEASE_SCRUB_AGE = 32'h4000_0000;
   localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 24'h40_0000;
+  localparam WINDOW_AHEAD_BITS = 8;
 
   // stages
   reg cmd_valid_reg[1:3];
@@ -267,8 +268,11 @@ module lcc_store_maint #(
   wire release_stale = cmd_active && release_age >= RELEASE_SCRUB_AGE &&
       release_age < 2 * RELEASE_SCRUB_AGE;
   wire decrease_stale = cmd_active && decrease_age >= DECREASE_SCRUB_AGE;
+  // A READ's time can precede that of feedback applied before it, so a window
+  // that starts up to 256 units after the READ's time reads as current.
+  wire window_ahead = &window_age[MIN_START_WIDTH-1-:WINDOW_AHEAD_BITS];
   wire window_stale = cmd_active && stored_min_rtt != {RTT_WIDTH{1'b0}} &&
-      window_age[MIN_START_WIDTH-1];
+      window_age[MIN_START_WIDTH-1] && !window_ahead;
   wire scrub_write = scrub_at_data && (release_stale || decrease_stale || window_stale);
 
   wire [31:0] scrub_release = release_stale ? scrub_time - RELEASE_SCRUB_AGE : stored_release;
