@@ -147,7 +147,7 @@ class store_model;
   endfunction
 
   function int used_paths();
-    return mp_en ? field(268, 5) : 1;
+    return mp_en ? ((field(268, 5) < num_paths) ? field(268, 5) : num_paths) : 1;
   endfunction
 
   function bit [15:0] entropy(int c, int slot, bit [3:0] epoch);
@@ -200,26 +200,38 @@ class store_model;
       boundary_old[c] = boundary[c];
       boundary[c] = now + 32'd64;
       if (fire_count[c] != 2) fire_count[c]++;
-      // path check
-      for (int i = 0; i < used; i++) begin
-        bit [15:0] slot = slots[c][i];
-        bit charged = 0;
-        if (exposed[c][i]) begin
-          slot[3:0] = 0;
-          charged   = 1;
-          counts[24]++;
-        end else if (slot[3:0] == 0) charged = 1;
-        if (charged) begin
-          if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
-          if (slot[14:12] >= field(301, 3)) begin
-            slot[7:4] = slot[7:4] + 1;
+      // path check: time-outs and charges first, then the recycles, which
+      // spare the live slots when every one of them would go
+      begin
+        bit [15:0] at_limit = 0;
+        bit [15:0] live = 0;
+        bit keep_live;
+        for (int i = 0; i < used; i++) begin
+          bit [15:0] slot = slots[c][i];
+          bit charged = 0;
+          if (exposed[c][i]) begin
             slot[3:0] = 0;
-            slot[14:12] = 0;
-            slot[11:8] = 0;
-            slot[15] = 1'b1;
+            slot[15]  = 1'b1;
+            charged   = 1;
+            counts[24]++;
+          end else if (slot[3:0] == 0) charged = 1;
+          live[i] = !slot[15];
+          if (charged) begin
+            if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
+            at_limit[i] = slot[14:12] >= field(301, 3);
+          end
+          slots[c][i] = slot;
+        end
+        keep_live = used >= 2 && (live & ~at_limit) == 0;
+        for (int i = 0; i < used; i++) begin
+          if (at_limit[i] && !(keep_live && live[i])) begin
+            slots[c][i][7:4] = slots[c][i][7:4] + 1;
+            slots[c][i][3:0] = 0;
+            slots[c][i][14:12] = 0;
+            slots[c][i][11:8] = 0;
+            slots[c][i][15] = 1'b1;
           end
         end
-        slots[c][i] = slot;
       end
       exposed[c] = 0;
       for (int i = 0; i < used; i++) exposed[c][i] = carried[c][i];
@@ -450,28 +462,36 @@ class store_model;
       int score = slot[3:0];
       int bad = slot[14:12];
       int trim = slot[11:8];
-      bit bad_event = (kind == 2) || e > 0;
-      if (!bad_event && slot[15]) begin
-        score = field(285, 4);
-        bad = 0;
-        slot[15] = 1'b0;
-      end else if (!bad_event) begin
+      bit probing = slot[15];
+      bit penalty_event = (kind == 2) || e > 0;
+      int used = used_paths();
+      int others_live = 0;
+      for (int i = 0; i < used; i++) if (i != path && !slots[c][i][15]) others_live++;
+      if (!penalty_event && probing) begin
+        // only the probe of the last active fire is acknowledged
+        if (echo == boundary[c]) begin
+          score   = field(285, 4);
+          bad     = 0;
+          probing = 0;
+        end
+      end else if (!penalty_event) begin
         score = score + field(289, 4);
         if (score > 15) score = 15;
         bad = 0;
       end else begin
         score = score - (kind == 2 ? field(297, 4) : field(293, 4));
         if (score < 0) score = 0;
-        if (bad < 7) bad++;
+        if (kind == 2 && bad < 7) bad++;
         if (kind == 2 && trim < 15) trim++;
       end
-      if (bad_event && bad >= field(301, 3)) begin
+      if (kind == 2 && bad >= field(301, 3) && !(used > 1 && !probing && others_live == 0)) begin
         slot[7:4] = slot[7:4] + 1;
-        score = field(285, 4);
+        score = 0;
         bad = 0;
         trim = 0;
-        slot[15] = 1'b0;
+        probing = 1;
       end
+      slot[15] = probing;
       slot[3:0] = score;
       slot[14:12] = bad;
       slot[11:8] = trim;
