@@ -805,6 +805,7 @@ module tb_store;
   bit check_command_wait;
   int rto_min;
   int rto_multiple;
+  int quiet_conns;
 
   function automatic void error(string text);
     errors++;
@@ -939,6 +940,7 @@ module tb_store;
       if (model.expect_insert.size() == 0) error("unexpected insert");
       else begin
         bit [48:0] want = model.expect_insert.pop_front();
+        void'(model.insert_keys.pop_front());
         if (got != want) error($sformatf("insert %h, expected %h", got, want));
       end
       calendar_node.push_back(m_insert_node);
@@ -1022,7 +1024,10 @@ module tb_store;
       if (traffic && rnd(10) < 6) begin
         int c = pick_conn();
         bit [127:0] r;
-        int kind = rnd(100);
+        int kind;
+        // the last quiet_conns connections get no feedback, so their fires time out
+        while (c >= NUM_CONN - quiet_conns) c = rnd(NUM_CONN - quiet_conns);
+        kind = rnd(100);
         r = '0;
         r[12:0] = 13'(rnd(50) == 0 ? NUM_CONN + rnd(100) : c);
         r[20:13] = rnd(10) == 0 ? 8'(rnd(256)) : model.generation[c];
@@ -1159,6 +1164,7 @@ module tb_store;
     // a short timer period, so that fires come every few thousand cycles
     if ($value$plusargs("rto_min=%d", rto_min)) profile[304+:16] = 16'(rto_min);
     if ($value$plusargs("rto_multiple=%d", rto_multiple)) profile[320+:4] = 4'(rto_multiple);
+    if (!$value$plusargs("quiet_conns=%d", quiet_conns)) quiet_conns = 0;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));

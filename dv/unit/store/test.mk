@@ -13,7 +13,7 @@ $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2
 $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +seed=3,STORE_FULL_SIZE))
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
 $(eval $(call lcc_test,store_long,tb_store,$(STORE_FILES),+cycles=1000000 +seed=1,))
-$(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1,))
+$(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,))
 
 STORE_SCRUB_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_scrub_walk.v \
   dv/checkers/lcc_scrub_walk_checker.sv dv/unit/store/tb_store_scrub.sv
