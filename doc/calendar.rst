@@ -199,6 +199,18 @@ read them every cycle. Where a port is shared, the side named first has it,
 and the other waits without stalling the insert port. A cascade placement
 always goes to the fine wheel, so it never waits for an insert.
 
+The link arrays have 128 macro rows at full size, and a net from logic to
+all of them misses the 2.2 ns cycle by several nanoseconds (results
+manual, Timing by unit). The coarse and overflow links and the ready
+links therefore have the input stage of ``lcc_ram_1r1w``, a register stage
+in front of the macros whose address and data registers are copied so that
+each copy drives about eight macros. A cascade or rescan link read returns
+three cycles after it is issued. The ready list issues its fetch one cycle
+earlier, in the cycle of the pop, so its next head arrives as before. The
+drain's two link arrays have no input stage, because the drain's extra
+cycle per node held ``system_throughput`` to 0.853 grants a cycle, and the
+head tables, of 32 macro rows each, have none either.
+
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,
 W = 14, N = 16,384) and at the place-and-route size (1,024 connections,
