@@ -296,12 +296,13 @@ command back. Feedback of the connection keeps issuing, to keep its latency,
 until the command has waited 64 cycles since its handshake on ``s_cmd``.
 From then on FB of the connection waits at issue as well, and the command
 takes its bank from every other client as soon as the operations issued
-before it have passed stage 19. Without earlier ENQs of its connection the
-command therefore issues at most 84 cycles after its handshake. Earlier ENQs
-can add to this, up to the drain of the eight-entry queue, which has no
-bound of its own. The CSR block adds 2 cycles from the CMD_CTRL write to
-``s_cmd``, and the store checker holds every command to the remaining 98
-cycles of the 100 in the specification.
+before it have passed stage 19. The earlier ENQs of its connection that have
+not issued by then wait behind it like the later ones, since each of them
+would hold the command for another 19 cycles. The command therefore issues
+at most 84 cycles after its handshake, even with the output stalled. The
+CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
+checker holds every command to the remaining 98 cycles of the 100 in the
+specification.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
@@ -316,6 +317,11 @@ but two held records fill the feedback queue and lower ``s_fb_ready`` until
 one of them issues. A REL waits while a record of its connection is in the
 feedback queue, since that record may already be past the point from which
 the release must see it applied.
+
+A record whose connection is at or above NUM_CONN is dropped at stage 1 and
+belongs to no connection. Below full size its low connection bits name an
+entry of the store, but it waits behind no command or TMO of that entry, and
+it does not enter the issue history, so no operation waits for it.
 
 Issue and credits
 -----------------

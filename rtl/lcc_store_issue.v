@@ -189,6 +189,7 @@ module lcc_store_issue #(
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
   reg [FB_CANDIDATES-1:0] fb_yielded;
   reg [FB_CANDIDATES-1:0] fb_ok;
+  reg [FB_CANDIDATES-1:0] fb_in_range;
   reg [FB_PICK_WIDTH-1:0] fb_first;
   reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_pick_found;
@@ -222,8 +223,9 @@ module lcc_store_issue #(
   // A command waits for the arrivals of its connection that were queued in
   // its bank when it came, since they may be older than the CMD_CTRL write by
   // more than the reordering window. Later arrivals wait for the command. The
-  // wait ends with the feedback hold, because a stalled output would
-  // otherwise keep the command past its start bound.
+  // wait ends with the feedback hold, and the older arrivals not yet issued
+  // then wait for the command too, because each one that issued would hold
+  // the command for another 19 cycles and keep it past its start bound.
   reg [CLIENT_INDEX_WIDTH:0] cmd_enq_older_reg;
   wire cmd_fresh = cmd_pending && cmd_wait_reg == 7'd0;
   wire [CLIENT_INDEX_WIDTH:0] cmd_enq_older = cmd_fresh ? enq_count_reg[cmd_bank] : cmd_enq_older_reg;
@@ -325,7 +327,7 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && cmd_enq_older == 0 &&
+          !(cmd_waits_in[b] && (cmd_enq_older == 0 || cmd_holds_fb) &&
             enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) &&
           !(tmo_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
@@ -372,10 +374,14 @@ module lcc_store_issue #(
     fb_pick = {FB_PICK_WIDTH{1'b0}};
     fb_pick_found = 1'b0;
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
+      // A record beyond NUM_CONN shares its low connection bits with an open
+      // connection but is dropped at stage 1, so no command or timeout
+      // operation holds it, and no operation waits for it.
+      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
       fb_ok[c] = fb_valid[c] && insert_ok_fb &&
           !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
-          !(tmo_holds_fb && fb_data[c][CONN_BITS-1:0] == tmo_conn);
+          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
+          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
       if (fb_ok[c]) begin
         fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
         fb_first = c[FB_PICK_WIDTH-1:0];
@@ -599,7 +605,7 @@ module lcc_store_issue #(
       history_valid_reg[b][1]   <= 1'b0;
       history_timeout_reg[b][1] <= tmo_issue && tmo_bank == b[BANK_WIDTH-1:0];
       if (fb_issue && fb_issue_bank == b[BANK_WIDTH-1:0]) begin
-        history_valid_reg[b][1] <= 1'b1;
+        history_valid_reg[b][1] <= fb_in_range[fb_pick];
         history_type_reg[b][1]  <= TYPE_FB;
         history_addr_reg[b][1]  <= fb_issue_data[BANK_WIDTH+:ADDR_WIDTH];
       end
