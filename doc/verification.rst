@@ -75,9 +75,13 @@ produce and removes those that an output record or a READ contradicts.
   either profile. Feedback in the 20 cycles before the APPLY write is
   replayed with each event free to take either profile. After the response
   every new operation uses the new profile. A release may use the old
-  profile when its request arrived before the response. A request within
-  16 cycles before the APPLY write may meet the new CWND_MIN and
-  PENDING_LIMIT on arrival.
+  profile when its request arrived before the response. Any request still
+  unanswered at the APPLY write may meet the new CWND_MIN and PENDING_LIMIT
+  on arrival.
+- A request's arrival checks run when its arrival operation issues, which
+  can wait for an output credit. A PENDING reject still unanswered when a
+  release of its connection pops the queue may therefore have been queued
+  instead.
 - A request whose handshake follows feedback of its connection by 12 cycles
   or fewer may be enqueued and released ahead of that feedback. Each
   trailing run of such feedback is also tried held behind the release.
@@ -361,14 +365,7 @@ timer_wheel_full_size   the random test with NUM_CONN 8192
 Known failures
 --------------
 
-The top-level test known to fail is top_random_classes_seed1. It checks
-a request of connection 129 against the old profile of its class, because
-its handshake came 24 cycles before the APPLY write's response, but with the
-output ready in 70% of the cycles the request reached the store's arrival
-operation 20 to 29 cycles after its handshake, and the arrival checks use
-the profile of the cycle in which that operation issues. The specification
-now lets any request whose handshake precedes the response use either
-profile, and the scoreboard has to follow it.
+No top-level test is listed as a known failure.
 
 The system tests that fail are listed with their figures in the system
 results and in the README's known issues.

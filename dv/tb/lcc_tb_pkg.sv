@@ -2237,6 +2237,7 @@ package lcc_tb_pkg;
       end
       if (!head.may_queue) error($sformatf("%s for a request rejected at once", record.sprint()));
       pop_queue(item);
+      requeue_pending(item);
       place_rejects(item);
       if (item.loose) return;
       trim_history(item);
@@ -2751,15 +2752,47 @@ package lcc_tb_pkg;
       end
     endfunction
 
-    // Requests whose handshake shortly precedes the write response may be
-    // checked on arrival with the new profile instead of the old one.
+    // A request's arrival checks run when its arrival operation issues,
+    // which can wait for an output credit. A release that pops the queue
+    // before then leaves room, so an unanswered PENDING reject may instead
+    // have been queued.
+    function void requeue_pending(lcc_conn_entry item);
+      lcc_expected kept[$];
+      if (item.candidates.size() == 0) return;
+      foreach (item.immediate[i]) begin
+        lcc_expected expected = item.immediate[i];
+        lcc_profile profiles[$];
+        int position = 0;
+        int queued = 0;
+        bit fits = 0;
+        foreach (item.queue[j])
+        if (item.queue[j].request.id < expected.request.id) begin
+          position++;
+          if (item.queue[j].reject_mask == 0) queued++;
+        end
+        profiles_for(item.candidates[0].class_id, expected.request.cycle, profiles);
+        foreach (profiles[p])
+        if (queued < profiles[p].pending_limit && expected.request.length <= profiles[p].cwnd_min)
+          fits = 1;
+        if (expected.reject_mask == (16'(1) << REJECT_PENDING) && fits) begin
+          expected.may_queue = 1;
+          item.queue.insert(position, expected);
+        end else begin
+          kept.push_back(expected);
+        end
+      end
+      item.immediate = kept;
+    endfunction
+
+    // Any request still unanswered when the write comes may be checked on
+    // arrival with the new profile instead of the old one, since its arrival
+    // operation can wait behind a stalled output.
     function void reconsider_arrivals(lcc_conn_entry item, lcc_profile old_profile,
                                       lcc_profile new_profile);
       bit [15:0] queue_decided = (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
       lcc_expected kept[$];
       foreach (item.queue[i]) begin
         lcc_expected expected = item.queue[i];
-        if (cycle - expected.request.cycle > APPLY_WINDOW_CYCLES) continue;
         if (expected.request.length > new_profile.cwnd_min)
           expected.reject_mask[REJECT_OVERSIZE] = 1;
         else if (new_profile.pending_limit < old_profile.pending_limit)
@@ -2769,12 +2802,16 @@ package lcc_tb_pkg;
         lcc_expected expected = item.immediate[i];
         int position = 0;
         foreach (item.queue[j]) if (item.queue[j].request.id < expected.request.id) position++;
-        if (cycle - expected.request.cycle <= APPLY_WINDOW_CYCLES && expected.reject_mask != 0 &&
-            (expected.reject_mask & ~queue_decided) == 0 &&
-            expected.request.length <= new_profile.cwnd_min &&
-            position < new_profile.pending_limit) begin
-          expected.may_queue = 1;
-          item.queue.insert(position, expected);
+        if (expected.reject_mask != 0 && (expected.reject_mask & ~queue_decided) == 0 &&
+            expected.request.length <= new_profile.cwnd_min) begin
+          if (position < new_profile.pending_limit) begin
+            expected.may_queue = 1;
+            item.queue.insert(position, expected);
+          end else begin
+            // not OVERSIZE under the new profile, so PENDING
+            expected.reject_mask[REJECT_PENDING] = 1;
+            kept.push_back(expected);
+          end
         end else begin
           kept.push_back(expected);
         end
