@@ -229,13 +229,16 @@ module lcc_cal_engine_checker #(
     input wire [3:0] cascade_pending,
     input wire [3:0] rescan_queued,
     input wire [3:0] rescan_pending,
-    input wire       cascade_return,
-    input wire       rescan_return,
+    input wire       read_return,
+    input wire       read_scan,
     input wire       commit_cascade,
     input wire       commit_rescan,
     input wire       cascade_waiting,
     input wire       cascade_head_near
 );
+
+  wire cascade_return = read_return && !read_scan;
+  wire rescan_return = read_return && read_scan;
 
   // placement queues
   cascade_queue_bounded :
@@ -274,8 +277,8 @@ bind lcc_cal_engine lcc_cal_engine_checker #(
     .cascade_pending  (cascade_pending_reg),
     .rescan_queued    (rescan_queued_reg),
     .rescan_pending   (rescan_pending_reg),
-    .cascade_return   (read2_done && !read2_scan_reg),
-    .rescan_return    (read2_done && read2_scan_reg),
+    .read_return      (read3_valid_reg),
+    .read_scan        (read3_scan_reg),
     .commit_cascade   (commit_cascade),
     .commit_rescan    (commit_rescan),
     .cascade_waiting  (cascade_any),
