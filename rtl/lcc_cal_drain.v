@@ -34,8 +34,8 @@ module lcc_cal_drain #(
   localparam LINK_VALID_BIT = CLASS_WIDTH + NODE_WIDTH;
   localparam SUBLISTS = 4;
   localparam BANK_LANES = 2 * SUBLISTS;
-  localparam BANKS = 4;
-  localparam BANK_WIDTH = 2;
+  localparam BANKS = 8;
+  localparam BANK_WIDTH = 3;
   localparam LANES = BANKS * BANK_LANES;
   localparam PICK_WIDTH = 3;
   localparam LANE_WIDTH = BANK_WIDTH + PICK_WIDTH;
@@ -52,21 +52,22 @@ module lcc_cal_drain #(
     end
   endfunction
 
-  // Four banks of eight lanes, one slot each, loaded in rotation. Lanes 0 to
+  // Eight banks of eight lanes, one slot each, loaded in rotation. Lanes 0 to
   // 3 of a bank follow the direct sub-lists, lanes 4 to 7 the cascade
   // sub-lists. A bank is busy for the load, its nodes and the last link read,
-  // so with fewer banks a run of slots of a few nodes each would leave the
-  // drain idle between slots.
-  reg     [     LANES-1:0] lane_valid_reg;
-  reg     [     LANES-1:0] lane_busy_reg;
-  reg     [NODE_WIDTH-1:0] lane_head_reg                                [0:LANES-1];
-  reg     [     BANKS-1:0] bank_reserved_reg;
-  reg     [BANK_WIDTH-1:0] oldest_bank_reg;
-  reg     [BANK_WIDTH-1:0] load_bank_reg;
-  reg     [PICK_WIDTH-1:0] bank_turn_reg                                [0:BANKS-1];
-  wire    [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
-  reg     [     BANKS-1:0] bank_free;
-  reg     [     BANKS-1:0] bank_any_ready;
+  // which the input stage of the link arrays makes a cycle longer, so with
+  // fewer banks a run of slots of a few nodes each would leave the drain idle
+  // between slots.
+  reg  [     LANES-1:0] lane_valid_reg;
+  reg  [     LANES-1:0] lane_busy_reg;
+  reg  [NODE_WIDTH-1:0] lane_head_reg                                [0:LANES-1];
+  reg  [     BANKS-1:0] bank_reserved_reg;
+  reg  [BANK_WIDTH-1:0] oldest_bank_reg;
+  reg  [BANK_WIDTH-1:0] load_bank_reg;
+  reg  [PICK_WIDTH-1:0] bank_turn_reg                                [0:BANKS-1];
+  wire [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
+  reg  [     BANKS-1:0] bank_free;
+  reg  [     BANKS-1:0] bank_any_ready;
 
   always @* begin : bank_summary
     integer bank_index;
@@ -158,13 +159,14 @@ module lcc_cal_drain #(
     end
   end
 
-  // link reads
+  // link reads through the input stage
   wire [LINK_WIDTH-1:0] direct_link;
   wire [LINK_WIDTH-1:0] cascade_link;
 
   lcc_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(LINK_WIDTH)
+      .DEPTH      (NUM_NODES),
+      .WIDTH      (LINK_WIDTH),
+      .INPUT_STAGE(1)
   ) u_direct_links (
       .clk    (clk),
       .rd_en  (issue && !pick_cascade),
@@ -176,8 +178,9 @@ module lcc_cal_drain #(
   );
 
   lcc_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(LINK_WIDTH)
+      .DEPTH      (NUM_NODES),
+      .WIDTH      (LINK_WIDTH),
+      .INPUT_STAGE(1)
   ) u_cascade_links (
       .clk    (clk),
       .rd_en  (issue && pick_cascade),
@@ -194,22 +197,29 @@ module lcc_cal_drain #(
   reg                  read2_valid_reg;
   reg [LANE_WIDTH-1:0] read2_lane_reg;
   reg [NODE_WIDTH-1:0] read2_node_reg;
+  reg                  read3_valid_reg;
+  reg [LANE_WIDTH-1:0] read3_lane_reg;
+  reg [NODE_WIDTH-1:0] read3_node_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       read1_valid_reg <= 1'b0;
       read2_valid_reg <= 1'b0;
+      read3_valid_reg <= 1'b0;
     end else begin
       read1_valid_reg <= issue;
       read2_valid_reg <= read1_valid_reg;
+      read3_valid_reg <= read2_valid_reg;
     end
     read1_lane_reg <= pick_index;
     read1_node_reg <= pick_node;
     read2_lane_reg <= read1_lane_reg;
     read2_node_reg <= read1_node_reg;
+    read3_lane_reg <= read2_lane_reg;
+    read3_node_reg <= read2_node_reg;
   end
 
-  wire [           LINK_WIDTH-1:0] read_link = read2_lane_reg[2] ? cascade_link : direct_link;
+  wire [           LINK_WIDTH-1:0] read_link = read3_lane_reg[2] ? cascade_link : direct_link;
 
   // slot loads
   reg                              load1_valid_reg;
@@ -274,10 +284,10 @@ module lcc_cal_drain #(
         lane_busy_reg[pick_index] <= 1'b1;
         bank_turn_reg[pick_bank]  <= pick_lane + 3'd1;
       end
-      if (read2_valid_reg) begin
-        lane_busy_reg[read2_lane_reg]  <= 1'b0;
-        lane_valid_reg[read2_lane_reg] <= read_link[LINK_VALID_BIT];
-        lane_head_reg[read2_lane_reg]  <= read_link[LINK_NEXT_LSB+:NODE_WIDTH];
+      if (read3_valid_reg) begin
+        lane_busy_reg[read3_lane_reg]  <= 1'b0;
+        lane_valid_reg[read3_lane_reg] <= read_link[LINK_VALID_BIT];
+        lane_head_reg[read3_lane_reg]  <= read_link[LINK_NEXT_LSB+:NODE_WIDTH];
       end
       if (load_valid) begin
         bank_reserved_reg[load_bank_reg] <= 1'b1;
@@ -309,9 +319,9 @@ module lcc_cal_drain #(
     if (rst) begin
       release_valid_reg <= 1'b0;
     end else begin
-      release_valid_reg <= read2_valid_reg;
+      release_valid_reg <= read3_valid_reg;
     end
-    release_node_reg  <= read2_node_reg;
+    release_node_reg  <= read3_node_reg;
     release_class_reg <= read_link[CLASS_WIDTH-1:0];
   end
 
