@@ -156,6 +156,6 @@ A wrapper read returns its data two cycles after ``rd_en``. A wrapper built
 with INPUT_STAGE set registers both ports in front of the macros, in copies
 that each drive about eight macros, and returns its data in three cycles.
 A write then lands one cycle later too, so reads and writes keep their
-order. Three arrays of 128 macro rows at full size use it, the calendar's
-coarse and overflow links, its ready links and the timer wheel's overflow
-links.
+order. Five arrays of 128 macro rows at full size use it, the calendar's
+coarse and overflow links, its two fine link arrays, its ready links and the
+timer wheel's overflow links.

@@ -42,9 +42,9 @@ A list is split into four sub-lists filled in rotation, and the head of each
 sub-list is kept in a head table entry per slot together with the rotation.
 An insert pushes its node on the head of the next sub-list, so an entry is
 read and written once per insert and the sub-lists of a slot differ in length
-by one at most. Since a link read takes three cycles before the next read of
-the same sub-list can be issued, four sub-lists let the drain release one
-node a cycle from one slot.
+by one at most. Since a drain link read takes four cycles before the next
+read of the same sub-list can be issued, four sub-lists let the drain release
+one node a cycle from one slot.
 
 Fine slots are filled from two sides with separate arrays. The direct side
 takes inserts from the port, and the engine side takes the nodes moved by the
@@ -94,13 +94,13 @@ its own cycle and finishes its writes three cycles later.
 
 When the drain slot is due and occupied, the drain reads its two head table
 entries and gives the up to eight sub-list heads to a bank of eight lanes.
-There are four banks, loaded in rotation. A bank stays busy from its load
-until the link read of its last node returns, which is about eight cycles for
-a slot of one node, so four banks let the next slots load while earlier ones
+There are eight banks, loaded in rotation. A bank stays busy from its load
+until the link read of its last node returns, which is about nine cycles for
+a slot of one node, so eight banks let the next slots load while earlier ones
 finish and keep the drain busy through a run of slots of a few nodes each.
 Each cycle the drain picks a lane in round robin in the oldest bank that has
 a ready lane, reads the node's link and class and appends the node to its
-ready list three cycles later. An empty drain slot is skipped up to the next
+ready list four cycles later. An empty drain slot is skipped up to the next
 occupied slot using a two-level search over the occupancy bits, 64 groups of
 64, which takes four cycles and is never trusted beyond the delayed first
 future slot.
@@ -200,16 +200,17 @@ and the other waits without stalling the insert port. A cascade placement
 always goes to the fine wheel, so it never waits for an insert.
 
 The link arrays have 128 macro rows at full size, and a net from logic to
-all of them misses the 2.2 ns cycle by several nanoseconds (results
-manual, Timing by unit). The coarse and overflow links and the ready
-links therefore have the input stage of ``lcc_ram_1r1w``, a register stage
+all of them misses the 2.2 ns cycle by several nanoseconds (results manual,
+Timing by unit). The coarse, overflow and ready links and both fine link
+arrays therefore have the input stage of ``lcc_ram_1r1w``, a register stage
 in front of the macros whose address and data registers are copied so that
 each copy drives about eight macros. A cascade or rescan link read returns
 three cycles after it is issued. The ready list issues its fetch one cycle
 earlier, in the cycle of the pop, so its next head arrives as before. The
-drain's two link arrays have no input stage, because the drain's extra
-cycle per node held ``system_throughput`` to 0.853 grants a cycle, and the
-head tables, of 32 macro rows each, have none either.
+drain's link read also returns three cycles after it is issued, which keeps
+each bank busy a cycle longer. With four banks that cycle held
+``system_throughput`` to 0.853 grants a cycle, so the drain has eight. The
+head tables, of 32 macro rows each, have no input stage.
 
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,

@@ -26,20 +26,20 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,800 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.982 (196,424 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,826 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.982 (196,395 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,713 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,684 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.993 (198,515 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.994 (198,739 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.986 (197,245 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.988 (197,682 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 200,546 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 200,998 events   yes   ``system_throughput_full_size``
 size (maximum)
-paced releases within   99%          100% (47,967 of 47,967), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 47,967             yes   ``system_pacing``
+paced release time      every one    every one of 48,047             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9848 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
@@ -168,9 +168,9 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run, with LEAD at its reset value of 256 ns, all 48,000
+In the measured run, with LEAD at its reset value of 256 ns, all 48,047
 paced grants carried exactly their scheduled time, and every grant's
-handshake came 74 to 192 ns before it. Before the change of the store's
+handshake came 51 to 192 ns before it. Before the change of the store's
 issue arbitration, three grants carried a release time 2 to 5 ns late,
 because their release operation waited in its bank's release queue, first
 behind feedback of its own connection and then for banks that feedback took
@@ -386,7 +386,7 @@ lcc_cal_engine   -3,190.1    286.6       fdd4866  link read issue to ``read1_nod
                                                   link array address, 128 macro rows
 lcc_cal_ready    -3,347.0    327.9       b00dccb  ``append_class`` to the link array write
                                                   address, 128 macro rows
-lcc_cal_drain    -8,879.8    -8,879.8    a9735a1  lane pick to ``read1_node_reg`` and the two
+lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`` and the two
                                                   link array addresses, 128 macro rows each
 lcc_cal_heads    -225.7      -225.7      none     entry update to ``last_entry_reg`` and the
                                                   write data of 32 macro rows
@@ -398,11 +398,13 @@ lcc_path_sel     136.8       136.8       none     none failing
 lcc_sched        -3.0        -3.0        none     ``rel_inflight_in`` to ``rel_pending_out``
 ===============  ==========  ==========  =======  ==============================================
 
-Figures are in ps. The engine and the ready list meet 2.2 ns through the
-input stage of ``lcc_ram_1r1w``. Giving the drain's two link arrays the
-same stage raised its WNS to 762.0 ps, but the extra cycle per node held
-``system_throughput`` to 0.853 grants a cycle, so commit a9735a1 took it
-out again. Writing each head table entry from its register one cycle after
+Figures are in ps. The engine, the ready list and the drain meet 2.2 ns
+through the input stage of ``lcc_ram_1r1w``. The drain also has eight banks
+of lanes in place of four, since the stage keeps each bank busy a cycle
+longer. With the stage and four banks its WNS was 762.0 ps, but
+``system_throughput`` fell to 0.853 grants a cycle. The drain's worst path
+now runs from a lane's busy flag through the lane pick to an address
+register of the input stage, at a logic depth of 29. Writing each head table entry from its register one cycle after
 the update raised the head table's WNS to 383.3 ps, but the
 ``calendar_jump`` proof then ran past its 600 s limit, so that change was
 dropped. ``lcc_sched`` is combinational, and its one failing path runs
@@ -415,7 +417,7 @@ Module, after      Area (um2)  Flops   Macros  RAM bits
 =================  ==========  ======  ======  ==========
 lcc_cal_engine     38,212.7    3,426   128     1,048,576
 lcc_cal_ready      36,753.1    1,856   128     1,048,576
-lcc_cal_drain      71,727.8    1,258   256     2,097,152
+lcc_cal_drain      72,941.5    3,349   256     2,097,152
 lcc_cal_heads      9,172.2     300     32      262,144
 lcc_cal_find       1,894.6     481     0       0
 lcc_admit          5,063.0     4,360   0       0
@@ -427,4 +429,5 @@ lcc_sched          169.2       0       0       0
 
 The areas include the macros. The input stage adds 1,280 flops and
 467 um2 to the engine's link array and 704 flops and 257 um2 to the ready
-list's.
+list's. The drain's two input stages and its four added banks raise it
+from 1,258 flops and 71,727.8 um2 to 3,349 flops and 72,941.5 um2.

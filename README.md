@@ -89,17 +89,17 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.993, 0.986, 12 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | stopped at 30.9 us by a 12-cycle feedback event that its checker does not allow | `make test T=system_throughput_timers` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | stopped at 78.6 us by a 12-cycle feedback event that its checker does not allow | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 19 cycles, test stopped at the first event above 12 | `make test T=top_apply_latency` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 47,967 exact | `make test T=system_pacing` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9439 at RTTs 5 to 10; 5 of the 20 later windows below 0.9, lowest 0.6587 at RTTs 55 to 60 after the black hole; bottleneck 63% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 22 in `system_dead_path`, 93 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught | 30 | 29 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
-| WNS at 2.2 ns of calendar modules mapped alone, full size | 0 | engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain -8,879.8 ps, head table -225.7 ps | `make synth SYNTH_TOP=<module>` |
+| WNS at 2.2 ns of calendar modules mapped alone, full size | 0 | engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table -225.7 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -116,7 +116,7 @@ the specification and then passed alone.
 |---|---|---|
 | Data on a dead path after three timer periods | failing tests | `system_dead_path` and `system_noisy` see data packets on the blackholed path after three timer periods, with no scoreboard error. The specification lets a recycle by ECN or NACK feedback give the new entropy SCORE_INIT without a probe, and gives a timed-out slot weight 1 again when every used slot is at score 0, so the rules themselves must change. |
 | Jain's index after the black hole | failing test | In `system_noisy` the index drops below 0.9 in windows after the path dies (figures above). |
-| Timers at the RTO_MIN floor | failing test | `system_throughput_timers` stops at 30.9 us on the store checker, when feedback 4297 takes 12 cycles while timeout operations are issuing. Not traced. |
+| Timers at the RTO_MIN floor | failing test | `system_throughput_timers` stops at 78.6 us on the store checker, when feedback 25558 takes 12 cycles while timeout operations are issuing. Not traced. |
 | Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles. `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` stop on it. |
 | Release beyond the coarse horizon | failing test | `top_release_beyond_horizon` steps `time_ns` 72 ms at once. Engine time follows such a step at 8 ns a cycle, so the test's watchdog fires during the catch-up and the grant leaves while engine time still runs fast. The test must be adapted to the step credit. |
 | Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
@@ -130,5 +130,5 @@ the specification and then passed alone.
 | Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` (651 lines) and `rtl/lcc_store_release.v` (564 lines). `rtl/lcc_conn_store.v` keeps the fourteen field groups (439 lines), the stored values seen by each reader, the array write data and the wiring of seven sub-modules, 1,296 lines in all, still above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Planted faults of the new units | not built | No row of the planted-fault table lies in the timer wheel, the timeout operation, the scrub walker or the engine time follower yet. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. A later full-size run ran out of memory in ABC. The engine's and the ready list's link arrays now meet 2.2 ns through a register stage in front of the macros, timed module by module (results manual, Timing by unit). The drain's link reads still fail by 8,880 ps, since the same stage held `system_throughput` to 0.853 grants a cycle, and the head tables' write by 226 ps, since the fix made the `calendar_jump` proof time out. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes, and the store's bank arrays have the same unstaged address fanout. `make pnr` was not run. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. A later full-size run ran out of memory in ABC. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, timed module by module (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes, and the store's bank arrays have the same unstaged address fanout. `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
