@@ -241,7 +241,8 @@ its connection has passed stage 19, with requests and releases of the
 connection held behind it and its feedback held once it has waited 64
 cycles in which it had its credits. Its share of the maintenance pipeline
 and of the banks is set out under Issue and credits. It issues only with an output credit on
-source 3, at least 16 free insert credits and no close flush running, and
+source 3, at least 16 free insert credits, no close flush running and no
+CLOSE at stages 1 and 2, whose flush may be about to start, and
 the flush walker reads no link while a TMO is in flight, so the probe and
 the close rejects never meet on source 3.
 

@@ -391,12 +391,15 @@ module lcc_store_maint #(
   wire                    walk_start = cmd_at_data && cmd_close_ok && cmd_pending != 0;
 
   // The walker reads the link array only in a cycle that REL leaves free.
-  assign walk_read   = walk_active_reg && walk_wait_reg == 2'd0 && !link_busy && flush_credit_ok;
-  assign walk_data   = walk_wait_reg == 2'd2;
-  assign walk_node   = walk_node_reg;
-  assign walk_conn   = walk_conn_reg;
+  assign walk_read = walk_active_reg && walk_wait_reg == 2'd0 && !link_busy && flush_credit_ok;
+  assign walk_data = walk_wait_reg == 2'd2;
+  assign walk_node = walk_node_reg;
+  assign walk_conn = walk_conn_reg;
   assign walk_length = walk_length_reg;
-  assign walk_busy   = walk_active_reg;
+  // A close at stage 1 or 2 counts as busy too, since a timeout operation
+  // issued then would put its probe ahead of the close's rejects.
+  assign walk_busy = walk_active_reg || (cmd_valid_reg[1] && cmd_stage_op_reg[1] == CMD_CLOSE) ||
+      (cmd_valid_reg[2] && cmd_stage_op_reg[2] == CMD_CLOSE);
 
   always @(posedge clk) begin
     walk_done_reg <= 1'b0;
