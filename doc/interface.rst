@@ -1174,12 +1174,14 @@ together, the outcome is stated here.
 - Timer fires. A timeout operation waits, as a command does, until the
   operations of its connection already in flight have finished. Requests
   and releases of the connection wait behind it, and its feedback keeps
-  flowing until it has waited 64 cycles. Operations of the connection that
-  reach the store while it is in flight wait up to 4 cycles for its
-  writes. Feedback held in either way is a further case in which a window
-  update can take longer than 12 cycles. Feedback and releases of the
-  connection near a fire may be applied before or after it, within the fire
-  time bound of the timeout tracker.
+  flowing until it has waited 64 cycles. Requests and releases of the
+  connection that reach the store while it is in flight wait up to 4
+  cycles for its writes. Feedback of the connection does not wait for
+  them. Feedback held behind a timeout operation that has waited 64 cycles
+  is a further case in which a window update can take longer than 12
+  cycles. Feedback and releases of the connection near a fire may be
+  applied before or after it, within the fire time bound of the timeout
+  tracker.
 - Probe records are not ordered with the grants of their connection.
 - Close then open with a timer node held. A node whose incarnation is not
   the connection's is dropped when it fires. A node of the incarnation

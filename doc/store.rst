@@ -227,7 +227,7 @@ pending                                2     8     2
 pace                             18          3     2    2
 next_release                     9           9     2    2
 timer, live                      8     8     8     2    2
-timer, fixed                     2     2     2     2    2
+timer, fixed                     6     2     2     2    2
 path slots                       4                 2
 ===============================  ====  ====  ====  ===  =====
 
@@ -252,8 +252,16 @@ group at stage 6, the ones it does not change with the values it read, so
 the record write at stage 10 is whole. The probe, the pacing insert of a
 woken connection and the next timer insert leave at stage 6, and an open's
 first timer insert is delayed to the same stage so that the wheel takes one
-insert a cycle. Operations of the connection issued after a TMO wait until
-it has passed stage 4, so that they read its values. The live timer group
+insert a cycle. Arrivals and releases of the connection issued after a TMO
+wait until it has passed stage 4, so that they read its values. Feedback
+does not wait. It reads the fixed timer group at stage 6, where a TMO issued
+in the cycle before it has already pushed it, and the other groups that a
+TMO changes at stage 4 or later. The echo tests at stage 3 need
+boundary, boundary_old and fire_count, which are final when the TMO reads
+the arrays, so the TMO also pushes these three at stage 2 into a separate
+forwarding group, ``u_timer_marks``, that feedback searches at stage 2.
+Commands push it too. This group has no array of its own, since the fixed
+timer group writes the same fields. The live timer group
 (old bucket, backoff, progress, slot marks) is written by feedback and
 releases at stage 8 beside the window. The fixed group (boundaries, fire
 count, due tick, probe cursor, timer linked flags) is written only by TMO
@@ -281,7 +289,7 @@ CMD, TMO           any                  1 to 19 (all fields read from the RAM)
 SCRUB              any                  1 to 19 (as CMD)
 FB                 CMD not yet issued   from the command's 64th waiting cycle
 FB                 TMO not yet issued   from the TMO's 64th waiting cycle
-any                TMO                  1 to 4 (groups it writes at stage 6)
+ENQ, REL           TMO                  1 to 4 (groups it writes at stage 6)
 =================  ===================  ==========================================
 
 A change of the profile selection holds nothing, since every reader bounds
@@ -311,9 +319,8 @@ A waiting SCRUB holds no other operation. The scrub walker
 after 64 cycles if it has not issued, so the walker never stalls on a busy
 connection, which it visits again one pass later.
 
-FB is never held by FB, ENQ or REL. It waits while a TMO of its connection
-is at stages 1 to 4, and behind a command or a TMO of its connection that
-has waited 64 cycles. Records of other connections issue past a held record,
+FB is never held by FB, ENQ or REL, nor by a TMO in flight. It waits behind
+a command or a TMO of its connection that has waited 64 cycles. Records of other connections issue past a held record,
 but two held records fill the feedback queue and lower ``s_fb_ready`` until
 one of them issues. A REL waits while a record of its connection is in the
 feedback queue, since that record may already be past the point from which
@@ -392,11 +399,11 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only for a bank given to grant work, to a command or to a
-SCRUB, or behind a command or TMO of its connection. In the last case the
-latency grows by the cycles the record spends held, and this is the only
-case in which the store checker allows more than 11 cycles from ``s_fb`` to
-the window update.
+waits at issue only for a bank given to grant work, to a command, to a TMO
+or to a SCRUB, or behind a command or TMO of its connection that has waited
+64 cycles. In the last case the latency grows by the cycles the record
+spends held, and this is the only case in which the store checker allows
+more than 11 cycles from ``s_fb`` to the window update.
 
 A record issues at most 3 cycles after the cycle in which it would issue
 with no waiting. The record ahead of it can keep FB for two cycles by giving

@@ -311,6 +311,7 @@ module lcc_conn_store #(
   wire [2*ROW_WIDTH-1:0] path_value;
   wire [3*TIMER_LIVE_WIDTH-1:0] timer_live_value;
   wire [3*TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
+  wire [TIMER_MARKS_WIDTH-1:0] timer_marks_value;
 
   wire [IDENT_WIDTH-1:0] enq_ident = ident_value[IDENT_WIDTH+:IDENT_WIDTH];
   wire [IDENT_WIDTH-1:0] rel_ident = ident_value[2*IDENT_WIDTH+:IDENT_WIDTH];
@@ -370,7 +371,7 @@ module lcc_conn_store #(
       .release_value    (release_value[0+:32]),
       .path_value       (path_value[0+:ROW_WIDTH]),
       .timer_live_value (timer_live_value[0+:TIMER_LIVE_WIDTH]),
-      .timer_fixed_value(timer_fixed_value[0+:TIMER_FIXED_WIDTH]),
+      .timer_marks_value(timer_marks_value),
       .min_rtt_new      (fb_min_out),
       .min_start_new    (fb_min_start_out),
       .srtt_raw_new     (fb_srtt_raw_new),
@@ -593,6 +594,10 @@ module lcc_conn_store #(
   wire [BANK_WIDTH-1:0] tmo_row_bank;
   wire [ADDR_WIDTH-1:0] tmo_row_addr;
   wire [ROW_WIDTH-1:0] tmo_row;
+  wire tmo_marks_push;
+  wire [BANK_WIDTH-1:0] tmo_marks_bank;
+  wire [ADDR_WIDTH-1:0] tmo_marks_addr;
+  wire [TIMER_MARKS_WIDTH-1:0] tmo_marks;
   wire tmo_record_push;
   wire [BANK_WIDTH-1:0] tmo_bank;
   wire [ADDR_WIDTH-1:0] tmo_addr;
@@ -640,6 +645,10 @@ module lcc_conn_store #(
       .row_bank         (tmo_row_bank),
       .row_addr         (tmo_row_addr),
       .row_new          (tmo_row),
+      .marks_push       (tmo_marks_push),
+      .marks_bank       (tmo_marks_bank),
+      .marks_addr       (tmo_marks_addr),
+      .marks_new        (tmo_marks),
       .record_push      (tmo_record_push),
       .record_bank      (tmo_bank),
       .record_addr      (tmo_addr),
@@ -1025,38 +1034,77 @@ module lcc_conn_store #(
       .write_data(timer_live_write)
   );
 
+  // Feedback reads the fixed timer group where a timeout operation issued a
+  // cycle before it has pushed it, so that feedback never writes back a copy
+  // older than that operation's.
+  localparam FB_FIXED_STAGE = TIMEOUT_STAGE;
+  localparam MARKS_FIXED_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
+
   lcc_store_forward #(
       .ADDR_WIDTH(ADDR_WIDTH),
       .WIDTH(TIMER_FIXED_WIDTH),
       .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(DATA_STAGE + RECORD_WRITE_STAGE),
+      .LAST_STAGE(FB_FIXED_STAGE + RECORD_WRITE_STAGE),
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222}),
-      .SEARCH_STAGES(STAGES_2222[23:0])
+      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222[31:8], FB_FIXED_STAGE[7:0]}),
+      .SEARCH_STAGES({STAGES_2222[23:8], FB_FIXED_STAGE[7:0]})
   ) u_timer_fixed (
       .clk(clk),
       .rst(rst),
-      .push_valid({tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[2]}),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[2]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[2]}),
+      .push_valid({
+        tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[FB_FIXED_STAGE]
+      }),
+      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[FB_FIXED_STAGE]}),
+      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[FB_FIXED_STAGE]}),
       .push_data({
         tmo_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         cmd_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
         timer_fixed_value
       }),
-      .search_bank({rel_bank[2], enq_bank[2], fb_bank[2]}),
-      .search_addr({rel_addr[2], enq_addr[2], fb_addr[2]}),
+      .search_bank({rel_bank[2], enq_bank[2], fb_bank[FB_FIXED_STAGE]}),
+      .search_addr({rel_addr[2], enq_addr[2], fb_addr[FB_FIXED_STAGE]}),
       .search_stored({
         rel_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
         enq_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
-        fb_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
+        fb_raw_record_reg[FB_FIXED_STAGE][TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
       }),
       .search_data(timer_fixed_value),
       .write_valid(timer_aux_write_valid[NUM_BANKS+:NUM_BANKS]),
       .write_addr(timer_aux_write_addr[NUM_BANKS*ADDR_WIDTH+:NUM_BANKS*ADDR_WIDTH]),
       .write_data(timer_fixed_write)
   );
+
+  // Feedback reads boundary, boundary_old and fire_count at stage 2 for the
+  // probe echo. A timeout operation pushes them at its stage 2 and a command
+  // at its own, so this group only forwards them. The arrays take the values
+  // from the fixed timer group, so its write port is left open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcc_store_forward #(
+      .ADDR_WIDTH(ADDR_WIDTH),
+      .WIDTH(TIMER_MARKS_WIDTH),
+      .WRITE_STAGE(RECORD_WRITE_STAGE),
+      .LAST_STAGE(DATA_STAGE + RECORD_WRITE_STAGE),
+      .NUM_PUSH(2),
+      .NUM_SEARCH(1),
+      .PUSH_STAGES({16'd0, DATA_STAGE[7:0], STAGES_2222[7:0]}),
+      .SEARCH_STAGES({16'd0, DATA_STAGE[7:0]})
+  ) u_timer_marks (
+      .clk(clk),
+      .rst(rst),
+      .push_valid({tmo_marks_push, cmd_write_record}),
+      .push_bank({tmo_marks_bank, cmd_stage_bank}),
+      .push_addr({tmo_marks_addr, cmd_stage_addr}),
+      .push_data({tmo_marks, cmd_timer_new[TIMER_BOUNDARY_LSB+:TIMER_MARKS_WIDTH]}),
+      .search_bank(fb_bank[2]),
+      .search_addr(fb_addr[2]),
+      .search_stored(fb_rd_record[TIMER_FIXED_LSB+MARKS_FIXED_LSB+:TIMER_MARKS_WIDTH]),
+      .search_data(timer_marks_value),
+      .write_valid(),
+      .write_addr(),
+      .write_data()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 
   // queue groups, ports ENQ, REL, CMD

@@ -160,6 +160,8 @@ localparam TIMER_LINKED_LSB = 148;
 localparam TIMER_WIDTH = 150;
 localparam TIMER_FIXED_WIDTH = TIMER_WIDTH - TIMER_LIVE_WIDTH;
 localparam FIRE_COUNT_WIDTH = 2;
+// boundary, boundary_old and fire_count, which a timeout operation fixes early
+localparam TIMER_MARKS_WIDTH = TIMER_DUE_LSB - TIMER_BOUNDARY_LSB;
 localparam SLOT_MASK_WIDTH = 16;
 
 // connection read data, CONN_DATA0 to CONN_DATA13

@@ -31,7 +31,7 @@ module lcc_store_feedback #(
     release_value,
     path_value,
     timer_live_value,
-    timer_fixed_value,
+    timer_marks_value,
     min_rtt_new,
     min_start_new,
     srtt_raw_new,
@@ -83,7 +83,7 @@ module lcc_store_feedback #(
   input wire [31:0] release_value;
   input wire [ROW_WIDTH-1:0] path_value;
   input wire [TIMER_LIVE_WIDTH-1:0] timer_live_value;
-  input wire [TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
+  input wire [TIMER_MARKS_WIDTH-1:0] timer_marks_value;
   output wire [19:0] min_rtt_new;
   output wire [15:0] min_start_new;
   output wire [23:0] srtt_raw_new;
@@ -341,9 +341,9 @@ module lcc_store_feedback #(
   reg [CWND_WIDTH-1:0] fb_old_9_reg;
 
   // An echo is at or after a boundary when it lies less than 2^31 ns past it.
-  localparam FIXED_BOUNDARY_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
-  localparam FIXED_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_LIVE_WIDTH;
-  localparam FIXED_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_LIVE_WIDTH;
+  localparam MARKS_BOUNDARY_LSB = 0;
+  localparam MARKS_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_BOUNDARY_LSB;
+  localparam MARKS_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_BOUNDARY_LSB;
   wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
   wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
   // only the sign of the distance is used
@@ -378,9 +378,9 @@ module lcc_store_feedback #(
 
   always @(posedge clk) begin : l_timer_pipeline
     integer s;
-    fb_boundary_3_reg <= timer_fixed_value[FIXED_BOUNDARY_LSB+:32];
-    fb_boundary_old_3_reg <= timer_fixed_value[FIXED_BOUNDARY_OLD_LSB+:32];
-    fb_fire_count_3_reg <= timer_fixed_value[FIXED_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
+    fb_boundary_3_reg <= timer_marks_value[MARKS_BOUNDARY_LSB+:32];
+    fb_boundary_old_3_reg <= timer_marks_value[MARKS_BOUNDARY_OLD_LSB+:32];
+    fb_fire_count_3_reg <= timer_marks_value[MARKS_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
     fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
     fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
     fb_probe_echo_reg <= fb_after_boundary == 32'd0;

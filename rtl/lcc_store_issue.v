@@ -101,8 +101,10 @@ module lcc_store_issue #(
   localparam HOLD_REL_BEHIND_REL = APPLY_STAGE - DATA_STAGE;
   localparam HOLD_REL_BEHIND_FB = FB_PACE_STAGE - REL_PACE_STAGE;
   localparam HOLD_CMD = PACING_WRITE_STAGE;
-  // A timeout operation writes the record at stage 6, so younger ops of its
-  // connection wait until it is past stage 4 and read its values.
+  // A timeout operation writes the record at stage 6, so younger arrivals and
+  // releases of its connection wait until it is past stage 4 and read its
+  // values. Feedback reads every group that the operation changes late
+  // enough to issue in the next cycle.
   localparam HOLD_BEHIND_MAINT = TIMEOUT_STAGE - DATA_STAGE;
   // the longest hold
   localparam HISTORY_DEPTH = HOLD_CMD;
@@ -141,7 +143,7 @@ module lcc_store_issue #(
           limit = HOLD_REL_BEHIND_REL;
         else if (op_type == TYPE_REL && history_type_reg[op_bank][age] == TYPE_FB)
           limit = HOLD_REL_BEHIND_FB;
-        else if (history_timeout_reg[op_bank][age]) limit = HOLD_BEHIND_MAINT;
+        else if (history_timeout_reg[op_bank][age] && op_type != TYPE_FB) limit = HOLD_BEHIND_MAINT;
         if (history_valid_reg[op_bank][age] && history_addr_reg[op_bank][age] == op_addr && age <= limit) begin
           hold_needed = 1'b1;
         end

@@ -26,6 +26,10 @@ module lcc_store_timeout #(
     row_bank,
     row_addr,
     row_new,
+    marks_push,
+    marks_bank,
+    marks_addr,
+    marks_new,
     record_push,
     record_bank,
     record_addr,
@@ -75,6 +79,10 @@ module lcc_store_timeout #(
   output wire [BANK_WIDTH-1:0] row_bank;
   output wire [ADDR_WIDTH-1:0] row_addr;
   output wire [ROW_WIDTH-1:0] row_new;
+  output wire marks_push;
+  output wire [BANK_WIDTH-1:0] marks_bank;
+  output wire [ADDR_WIDTH-1:0] marks_addr;
+  output wire [TIMER_MARKS_WIDTH-1:0] marks_new;
   output wire record_push;
   output wire [BANK_WIDTH-1:0] record_bank;
   output wire [ADDR_WIDTH-1:0] record_addr;
@@ -233,6 +241,7 @@ module lcc_store_timeout #(
       .s_next_release    (pacing[32+:TIME32_WIDTH]),
       .s_row             (row),
       .s_timer           (record[TIMER_LSB+:TIMER_WIDTH]),
+      .m_marks           (marks_new),
       .m_row_valid       (row_valid),
       .m_row             (row_checked),
       .m_valid           (op_valid),
@@ -307,7 +316,14 @@ module lcc_store_timeout #(
   assign row_push = row_valid;
   assign row_bank = row_conn[BANK_WIDTH-1:0];
   assign row_addr = row_conn[CONN_BITS-1:BANK_WIDTH];
-  assign row_new  = row_checked;
+  assign row_new = row_checked;
+
+  // Boundary, boundary_old and fire_count are final at the data stage. They
+  // are pushed there so that feedback issued right behind the operation reads
+  // them at its own data stage.
+  assign marks_push = valid_reg[DATA_STAGE];
+  assign marks_bank = data_bank;
+  assign marks_addr = data_conn[CONN_BITS-1:BANK_WIDTH];
 
   // results at stage 6
   wire incarnation = ident_reg[TIMEOUT_LATENCY][12];

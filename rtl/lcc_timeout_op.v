@@ -22,6 +22,7 @@ module lcc_timeout_op #(
     s_next_release,
     s_row,
     s_timer,
+    m_marks,
     m_valid,
     m_conn,
     m_cwnd,
@@ -76,6 +77,8 @@ module lcc_timeout_op #(
   input wire [TIME32_WIDTH-1:0] s_next_release;
   input wire [NUM_PATHS*SLOT_WIDTH-1:0] s_row;
   input wire [TIMER_WIDTH-1:0] s_timer;
+  // the timer marks of the operation, at its input stage
+  output wire [TIMER_MARKS_WIDTH-1:0] m_marks;
   output wire m_valid;
   output wire [$clog2(NUM_CONN)-1:0] m_conn;
   output wire [CWND_WIDTH-1:0] m_cwnd;
@@ -555,6 +558,7 @@ module lcc_timeout_op #(
     d_path_timeouts_reg    <= c_path_timeouts_reg;
   end
 
+  assign m_marks          = timer_checked[TIMER_BOUNDARY_LSB+:TIMER_MARKS_WIDTH];
   assign m_valid          = d_valid_reg;
   assign m_conn           = d_conn_reg;
   assign m_cwnd           = d_cwnd_reg;

@@ -49,9 +49,9 @@ module lcc_conn_store_checker #(
   localparam CONN_BITS = $clog2(NUM_CONN);
   localparam FB_WINDOW_BUDGET = 11;
   localparam CMD_FB_HOLD_WAIT = 64;
-  // the issue cycle, the four stages of the hold, and the two feedback
-  // records of the connection that the queue can hold ahead of a record
-  localparam TIMEOUT_HOLD = 7;
+  // the issue cycle and the two feedback records of the connection that the
+  // queue can hold ahead of a record
+  localparam TIMEOUT_HOLD = 3;
   localparam CMD_START_BOUND = 98;
 
   // one op per bank and cycle, so each bank array sees at most one read
@@ -148,8 +148,9 @@ module lcc_conn_store_checker #(
   reg [CONN_BITS-1:0] cmd_conn_reg;
   wire fb_held_now = cmd_waiting && cycle - cmd_accept_cycle > CMD_FB_HOLD_WAIT;
   integer window_budget;
-  // Feedback of a connection also waits behind its timeout operation, once
-  // that has waited 64 cycles and while it is in its first stages.
+  // Feedback of a connection also waits behind its timeout operation once
+  // that has waited 64 cycles, and the records held then issue one a cycle
+  // after it. Feedback does not wait behind a timeout operation in flight.
   integer timeout_hold_left;
   reg [CONN_BITS-1:0] timeout_hold_conn;
 
@@ -165,9 +166,9 @@ module lcc_conn_store_checker #(
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
       if (tmo_holds_fb || tmo_issue) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
-      else if (timeout_hold_left != 0)
+      if (timeout_hold_left != 0)
         held_cycles[timeout_hold_conn] <= held_cycles[timeout_hold_conn] + 1;
-      if (tmo_issue) begin
+      if (tmo_issue && tmo_holds_fb) begin
         timeout_hold_left <= TIMEOUT_HOLD - 1;
         timeout_hold_conn <= tmo_conn;
       end else if (timeout_hold_left != 0) begin
