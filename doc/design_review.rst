@@ -74,7 +74,7 @@ exist yet says so.
      - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
      - medium
      - Every score-0 slot is charged a bad event at each timer fire. A timed-out slot is marked probing at once, so it carries no data from that fire until the probe of a later fire is acknowledged.
-     - top_timer_path_check, top_timer_timed_out_slot, and system_dead_path and system_noisy for the whole loop.
+     - top_timer_path_check, top_timer_timed_out_slot, and system_dead_path and system_noisy for the whole loop. Both system tests fail, because a dead slot first drawn late is timed out only two fires after that grant (README, known issues).
    * - R12
      - A grant sent just before a timer fire times out a healthy slot.
      - medium

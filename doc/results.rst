@@ -41,16 +41,16 @@ paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 48,047             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9848 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9704 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
-Jain's index in every   0.9          0.9030 lowest, at RTTs 55 to    yes   ``system_noisy``
+Jain's index in every   0.9          0.9241 lowest, at RTTs 55 to    yes   ``system_noisy``
 later window                         60, none of 20 windows below
                                      0.9
-dead path left within   0 packets    0 packets, 17 probes            yes   ``system_noisy``
+dead path left within   0 packets    5 packets, 7 probes             no    ``system_noisy``
 three timeouts
-bottleneck utilization  reported     77% to 99% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     79% to 98% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
-dead path left within   0 packets    0 packets, 6 probes             yes   ``system_dead_path``
+dead path left within   0 packets    1 packet, 5 probes              no    ``system_dead_path``
 three timeouts
 random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
 the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
@@ -208,42 +208,50 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9848      741.6 Gb/s   92.7%
-10 to 15    0.9697      769.0 Gb/s   96.1%
-15 to 20    0.9787      710.0 Gb/s   88.7%
-20 to 25    0.9708      616.0 Gb/s   77.0%
-25 to 30    0.9825      760.2 Gb/s   95.0%
-30 to 35    0.9676      619.3 Gb/s   77.4%
-35 to 40    0.9811      750.4 Gb/s   93.8%
-40 to 45    0.9591      715.4 Gb/s   89.4%
-45 to 50    0.9726      715.4 Gb/s   89.4%
-50 to 55    0.9398      708.9 Gb/s   88.6%
-55 to 60    0.9030      783.2 Gb/s   97.9%
-60 to 65    0.9513      641.2 Gb/s   80.1%
-65 to 70    0.9614      770.0 Gb/s   96.3%
-70 to 75    0.9283      625.9 Gb/s   78.2%
-75 to 80    0.9668      789.7 Gb/s   98.7%
-80 to 85    0.9434      666.3 Gb/s   83.3%
-85 to 90    0.9596      717.6 Gb/s   89.7%
-90 to 95    0.9483      681.6 Gb/s   85.2%
-95 to 100   0.9632      728.5 Gb/s   91.1%
-100 to 105  0.9765      778.8 Gb/s   97.3%
-105 to 110  0.9587      625.9 Gb/s   78.2%
+5 to 10     0.9704      759.1 Gb/s   94.9%
+10 to 15    0.9656      747.1 Gb/s   93.4%
+15 to 20    0.9808      743.8 Gb/s   93.0%
+20 to 25    0.9596      680.5 Gb/s   85.1%
+25 to 30    0.9757      727.4 Gb/s   90.9%
+30 to 35    0.9602      712.2 Gb/s   89.0%
+35 to 40    0.9746      739.5 Gb/s   92.4%
+40 to 45    0.9762      754.8 Gb/s   94.3%
+45 to 50    0.9381      637.9 Gb/s   79.7%
+50 to 55    0.9702      749.3 Gb/s   93.7%
+55 to 60    0.9241      785.3 Gb/s   98.2%
+60 to 65    0.9708      649.9 Gb/s   81.2%
+65 to 70    0.9467      732.9 Gb/s   91.6%
+70 to 75    0.9689      701.2 Gb/s   87.7%
+75 to 80    0.9744      748.2 Gb/s   93.5%
+80 to 85    0.9728      759.1 Gb/s   94.9%
+85 to 90    0.9690      657.5 Gb/s   82.2%
+90 to 95    0.9534      723.1 Gb/s   90.4%
+95 to 100   0.9755      705.6 Gb/s   88.2%
+100 to 105  0.9709      758.0 Gb/s   94.8%
+105 to 110  0.9519      634.6 Gb/s   79.3%
 ==========  ==========  ===========  ===========
 
-Until the black hole the index stays between 0.96 and 0.99. After it the
-connections that had data on slots of the dead path lose those bytes, and
-their window stays full of them until the slots time out and the write-off
-two fires later, up to two timer periods each. The lowest window, 0.9030 at
-RTTs 55 to 60, comes from this lag. From then on the index stays above 0.92.
-No data packet went to the dead path from three timer periods after it
-died, and 17 probes did, which the test counts apart.
+The table is from the last run of ``.ci/run``. Until the black hole the
+index stays between 0.93 and 0.99, and after it the lowest window is 0.9241
+at RTTs 55 to 60. None of the 20 windows after the first one falls below
+0.9. The test still fails, because 5 data packets went to the dead path
+more than three timer periods after it died, with 7 probes. In a run before
+the calendar drain got its eight banks, which changed the release timing,
+no data packet went to the dead path, 17 probes did, and the lowest later
+window was 0.9030 at RTTs 55 to 60. The reference model agreed with the
+RTL on every operation in both runs. A trace of the failing run found that
+the path check learns of a slot only through the grants it carried, so a
+dead slot with a low score that is first drawn late, here 2.9 timer periods
+after the black hole, carries data until the second fire after that grant.
 
-The margin is small. The same test with its plusarg changed to ``+SEED=5``
-or ``+SEED=6``, which was run once each and is not a make target, misses
-one window at RTTs 55 to 60, with 0.8847 and 0.8663, for the same lag.
+The margin is small. The same test on that earlier tree with its plusarg
+changed to ``+SEED=5`` or ``+SEED=6``, which was run once each and is not
+a make target, missed one window at RTTs 55 to 60, with 0.8847 and 0.8663.
+The connections that had data on slots of the dead path lose those bytes,
+and their window stays full of them until the slots time out and the
+write-off two fires later, up to two timer periods each.
 
-The measured run took six and a half minutes on a shared, busy machine.
+The run took 101 seconds in the last run of ``.ci/run``.
 
 Dead path
 ---------
@@ -252,8 +260,10 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In the measured run no data packet and 6 probes went to the dead
-path in that window, and the bottleneck was 91.6% busy.
+half busy. In the last run of ``.ci/run`` 1 data packet and 5 probes went
+to the dead path in that window, so the test fails. On the tree before the
+calendar drain got its eight banks no data packet and 6 probes did, and the
+bottleneck was 91.6% busy.
 
 Random traffic
 --------------
@@ -366,6 +376,33 @@ map of 4,096 bits and the store's pipeline registers and forwarding slots.
 A full-size ``make synth`` of commit d3512a8, the tree before the fixes
 below, ran out of memory in ABC after 74 minutes on a machine shared with
 other jobs, and gave no report.
+
+``make synth SYNTH_VARIANT=pnr`` of commit d3512a8, the tree before the
+link read fixes below, finished after 3 hours 14 minutes on a shared
+machine, most of it in flat ABC. It gives 710,236 cells and 215,454 um2, of
+which 440 ``fakeregfile_128x64`` macros take about 121,000 um2, so every RAM
+maps to the platform's register file macros at that size too. Its OpenSTA
+report gives WNS -2,199.0 ps and TNS -11,786,166 ps at 2.2 ns. The worst
+paths run from the calendar's ``insert5_slot_reg`` to ``last_entry_reg`` of
+the fine head table (logic depth 13), and from the timer wheel's insert
+stage to its own head table, the same head table write that fails by 226 ps
+when the module is timed alone.
+
+=============  ==========  ======  ======  ==========
+Unit, pnr      Area (um2)  Flops   Macros  RAM bits
+=============  ==========  ======  ======  ==========
+store          94,015.3    70,696  248     2,031,616
+calendar       59,856.7    19,261  192     1,572,864
+CSR            2,666.0     7,314   0       0
+output merge   1,090.2     2,991   0       0
+intake         457.4       1,255   0       0
+other units    227.0       623     0       0
+top level      57,141.7    2       0       0
+=============  ==========  ======  ======  ==========
+
+The netlist is flat, so gates that lost their hierarchy count under the top
+level. A full-size run of this session's tree, started after the link read
+fixes, was still in ABC when the session ended and gave no report.
 
 Timing by unit
 --------------

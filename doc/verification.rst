@@ -420,10 +420,12 @@ which only a fire held for more than a period shows, and
 Known failures
 --------------
 
-No top-level test is listed as a known failure.
-
-The system tests that fail are listed with their figures in the system
-results and in the README's known issues.
+The top-level test top_random_classes_seed1 fails since the calendar
+drain got its eight banks. The scoreboard first sees a PENDING reject of
+connection 361 that no request expects, and the cause is not traced. The
+system tests that fail, system_throughput_timers, system_dead_path and system_noisy, are
+listed with their figures in the system results and in the README's known
+issues.
 
 Design review coverage
 ----------------------
@@ -447,7 +449,7 @@ R7   top_latency_probe
 R8   not built (a layout fact, no test)
 R9   not built at the top level (no crowded slot test)
 R10  top_back_to_back
-R11  system_dead_path, system_noisy
+R11  system_dead_path, system_noisy (both fail, see the known failures)
 R12  top_timer_path_check
 R13  top_long_backpressure
 R14  top_timer_lost_bytes

@@ -36,8 +36,9 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
   EWMA RTT with floor and outlier rejection, ECN fraction, a fixed-point
   window law with at most one decrease per srtt, and pace from a table plus
   Newton reciprocal.
-- Weighted random path selection over per-slot scores, with slot recycling
-  on repeated bad events (MP_EN).
+- Weighted random path selection over per-slot scores (MP_EN). A slot
+  that times out, or that trims recycle to a new entropy, carries only a
+  probe until that probe is acknowledged.
 - A two-level pacing calendar (4,096 slots of 16 ns and 4,096 of 16.384 us)
   with an overflow list and per-class ready lists, served by weighted round
   robin.
@@ -90,14 +91,16 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | stopped at 78.6 us by a 12-cycle feedback event that its checker does not allow | `make test T=system_throughput_timers` |
-| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 19 cycles, test stopped at the first event above 12 | `make test T=top_apply_latency` |
+| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | not measured, the run does not finish (known issues) | `make test T=system_throughput_timers` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
-| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9439 at RTTs 5 to 10; 5 of the 20 later windows below 0.9, lowest 0.6587 at RTTs 55 to 60 after the black hole; bottleneck 63% to 99% busy by window | `make test T=system_noisy` |
-| data packets on the blackholed path more than three timer periods after it died | 0 | 22 in `system_dead_path`, 93 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9704 at RTTs 5 to 10; lowest later window 0.9241 at RTTs 55 to 60, none of the 20 below 0.9; bottleneck 79% to 98% busy by window | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 1 in `system_dead_path`, 5 in `system_noisy` (known issues) | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
+| WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree before the link read fixes | 0 | -2,199 ps, -11,786,166 ps | `make synth SYNTH_VARIANT=pnr` |
+| cell area at that size | none | 215,454 um2 in 710,236 cells, of which 440 `fakeregfile_128x64` macros | `make synth SYNTH_VARIANT=pnr` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
 | WNS at 2.2 ns of calendar modules mapped alone, full size | 0 | engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table -225.7 ps | `make synth SYNTH_TOP=<module>` |
 
@@ -105,29 +108,35 @@ The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
 20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
 merge's credits, and the calendar's conservation bounded at 58 cycles.
-In the last run of `make test`, every test passed except the eight in
-`dv/known_fail.mk`, each listed below, and `txpath_path_sel`, which failed
-on the probing rule of path selection until its testbench was brought up to
-the specification and then passed alone.
+In the last run of `.ci/run`, on a clean clone of the tree before these
+notes, 131 tests passed and four failed. `system_throughput_timers` was
+listed already, and `system_dead_path`, `system_noisy` and
+`top_random_classes_seed1` were added to `dv/known_fail.mk` after that run.
+Each is listed below. That run took 36 minutes with its proofs and planted
+faults.
 
 ## Known issues
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Data on a dead path after three timer periods | failing tests | `system_dead_path` and `system_noisy` see data packets on the blackholed path after three timer periods, with no scoreboard error. The specification lets a recycle by ECN or NACK feedback give the new entropy SCORE_INIT without a probe, and gives a timed-out slot weight 1 again when every used slot is at score 0, so the rules themselves must change. |
-| Jain's index after the black hole | failing test | In `system_noisy` the index drops below 0.9 in windows after the path dies (figures above). |
-| Timers at the RTO_MIN floor | failing test | `system_throughput_timers` stops at 78.6 us on the store checker, when feedback 25558 takes 12 cycles while timeout operations are issuing. Not traced. |
-| Feedback behind a profile change | failing tests | The store holds feedback behind an older operation of its connection when the class's profile selection changed in between, so a window update just after an apply can take more than 12 cycles. `top_apply_latency`, `top_random_classes_seed1`, `top_random_classes_seed2` and `top_random_trim_off` stop on it. |
-| Release beyond the coarse horizon | failing test | `top_release_beyond_horizon` steps `time_ns` 72 ms at once. Engine time follows such a step at 8 ns a cycle, so the test's watchdog fires during the catch-up and the grant leaves while engine time still runs fast. The test must be adapted to the step credit. |
-| Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
-| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A MIN_WINDOW above 2^15 units ends a window between 2^15 units and one pass later. |
-| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. |
-| Feedback behind a long-waiting command | weakness, specified | Feedback of a connection whose command has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. |
+| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` does not finish. From about cycle 29,000 connections reach the reference model's limit of 2,048 candidate states, and the scoreboard's pruning of duplicate candidates, which compares every pair, slows the run to about 1,000 cycles a minute. In the last CI run it reached its 900 s time-out. The throughput with every timer armed is therefore not measured. |
+| Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
+| Arrival rejects with profile applies | failing test | `top_random_classes_seed1` passed before the calendar drain got its eight banks and fails after it, with no RTL change in the arrival path. The scoreboard first sees a PENDING reject of connection 361 that no request expects, then rejects of connection 129 leaving before an earlier one. Not traced, so it is not known whether the RTL or the scoreboard's rule for arrival rejects that wait for an output credit is at fault. |
+| Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
+| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
+| Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
+| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command or timeout operation has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
+| Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, then goes first, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
+| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore runs about 9 million cycles (688 s in the last CI run) and has its own time-out of 1,800 s. |
+| Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
-| Timer edge cases | weakness | A probe's acknowledgement names the slot, not its epoch, so a late ACK for a probe sent before a recycle counts for the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
+| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ, so an unmarked ACK on a probing slot with its echo inside the boundary's range splits the candidate states, whose number can grow to the limit. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
+| Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` (651 lines) and `rtl/lcc_store_release.v` (564 lines). `rtl/lcc_conn_store.v` keeps the fourteen field groups (439 lines), the stored values seen by each reader, the array write data and the wiring of seven sub-modules, 1,296 lines in all, still above the house limit of about 600 lines of logic. |
+| Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` and `rtl/lcc_store_release.v`. `rtl/lcc_conn_store.v` keeps the field groups, the stored values seen by each reader, the array write data and the wiring of its sub-modules, 1,359 lines in all, still above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. A later full-size run ran out of memory in ABC. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, timed module by module (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes, and the store's bank arrays have the same unstaged address fanout. `make pnr` was not run. |
+| Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before this round of fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. Later full-size runs ran out of memory or did not finish within the session. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out, and `lcc_sched` by 3 ps port to port. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes. The store's bank arrays have the same unstaged address fanout, and the per-reader bounds in its forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
 | Coverage | not built | `make coverage` does not exist yet. |
