@@ -401,8 +401,8 @@ top level      57,141.7    2       0       0
 =============  ==========  ======  ======  ==========
 
 The netlist is flat, so gates that lost their hierarchy count under the top
-level. A full-size run of this session's tree, started after the link read
-fixes, was still in ABC when the session ended and gave no report.
+level. A full-size run of the tree with the link read fixes was still in ABC
+after 100 minutes, with no report yet.
 
 Timing by unit
 --------------
