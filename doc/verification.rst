@@ -102,8 +102,15 @@ produce and removes those that an output record or a READ contradicts.
 - A fire that sends a probe leaves the candidate owing that probe. A
   candidate whose probe has not appeared 300 cycles after the fire, not
   counting stalls, is dropped.
-- Candidates that differ only in the error counts they charged are merged,
-  and the counts kept as a range.
+- Candidates that differ only in the error counts they charged or in
+  ai_count are merged. The counts are kept as a range and the ai_count
+  values as a list, since only a READ and an increase below CWND_MAX show
+  ai_count. An event whose acked bytes could take one of the values to
+  cwnd_eff below CWND_MAX first splits the candidate into one for each
+  value. A list that would reach 2,048 values is dropped, and the READ then
+  does not check that candidate's ai_count. Duplicates are found through a
+  64-bit digest of the compared fields, so merging takes time in
+  proportion to the number of candidates.
 - A connection whose candidates exceed 2,048 leaves bit-exact checking for
   the rest of the test and is reported in the log. Its window-dependent
   counters (FB_ACKED_CLAMP, RTT_FLOOR, RTT_OUTLIER) are then no longer

@@ -173,6 +173,12 @@ package lcc_tb_pkg;
     return difference[31] ? b : a;
   endfunction
 
+  // one step of a 64-bit FNV-1a style digest
+  function automatic longint unsigned digest_step(longint unsigned digest, longint unsigned value);
+    longint unsigned product = (digest ^ value) * 64'h0000_0100_0000_01B3;
+    return product ^ (product >> 29);
+  endfunction
+
   class lcc_request;
     int unsigned            id;
     bit              [12:0] conn;
@@ -661,6 +667,18 @@ package lcc_tb_pkg;
       return 1;
     endfunction
 
+    // equal for states that `same` finds equal
+    function longint unsigned digest(longint unsigned value);
+      value = digest_step(value, 64'({inflight_old, boundary_low, fire_count, backoff, progress}));
+      value = digest_step(value, 64'({boundary_high, boundary_old_low}));
+      value = digest_step(value, 64'({boundary_old_high, due_low, probe_next}));
+      value = digest_step(value, 64'({due_high, carried, exposed, linked}));
+      foreach (node_low[i]) value = digest_step(value, 64'({node_low[i], node_high[i]}));
+      foreach (open_cycle[i]) value = digest_step(value, longint'(open_cycle[i]));
+      foreach (owed[i]) value = digest_step(value, 64'({owed[i].entropy, owed[i].time_low}));
+      return digest_step(value, 64'(owed.size()));
+    endfunction
+
     function string sprint();
       return $sformatf(
           "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d carried %h exposed %h linked %b nodes %0d,%0d owed %0d",
@@ -720,6 +738,13 @@ package lcc_tb_pkg;
     // counts of merged candidates that reached this state range over
     // fb_counts to fb_counts + fb_spread
     int unsigned            fb_spread          [ 6];
+    // Other values of ai_count that merged candidates reached, ascending.
+    // Only a READ and an increase below CWND_MAX show ai_count, so
+    // candidates that differ in it alone are kept as one. Past
+    // MAX_CANDIDATES values the list is dropped and ai_open set, and
+    // ai_count may then hold any value until a decrease, time-out or open.
+    bit              [21:0] ai_more            [ $];
+    bit                     ai_open;
     lcc_timer_state         timer;
 
     function new();
@@ -750,14 +775,96 @@ package lcc_tb_pkg;
       other.deferred = deferred;
       other.fb_counts = fb_counts;
       other.fb_spread = fb_spread;
+      other.ai_more = ai_more;
+      other.ai_open = ai_open;
       other.timer = timer.copy();
       return other;
     endfunction
 
+    function void set_ai_count(bit [21:0] value);
+      ai_count = value;
+      ai_more.delete();
+      ai_open = 0;
+    endfunction
+
+    // ai_count and every other value the candidate stands for
+    function void ai_values(output bit [21:0] values[$]);
+      values = ai_more;
+      values.push_front(ai_count);
+    endfunction
+
+    // Sorts ai_more and drops repeats and ai_count from it. The list is
+    // usually two ascending runs, after a wrap past cwnd or a merge, which
+    // are merged in one pass.
+    function void tidy_ai_more();
+      bit [21:0] values[$] = ai_more;
+      int second = values.size();
+      int first = 0;
+      int runs = 1;
+      for (int i = 1; i < values.size(); i++)
+      if (values[i] < values[i-1]) begin
+        runs++;
+        second = i;
+      end
+      if (runs > 2) begin
+        values.sort();
+        second = values.size();
+      end
+      ai_more.delete();
+      for (int end_first = second; first < end_first || second < values.size();) begin
+        bit [21:0] value;
+        if (second >= values.size() || (first < end_first && values[first] <= values[second]))
+          value = values[first++];
+        else value = values[second++];
+        if (value != ai_count && (ai_more.size() == 0 || ai_more[$] != value))
+          ai_more.push_back(value);
+      end
+      if (ai_more.size() >= MAX_CANDIDATES) begin
+        ai_more.delete();
+        ai_open = 1;
+      end
+    endfunction
+
+    function void add_ai_values(lcc_conn_state other);
+      bit [21:0] values[$];
+      if (other.ai_open) ai_open = 1;
+      if (ai_open) begin
+        ai_more.delete();
+        return;
+      end
+      if (other.ai_count == ai_count && other.ai_more.size() == 0) return;
+      other.ai_values(values);
+      values.sort();
+      ai_more = {ai_more, values};
+      tidy_ai_more();
+    endfunction
+
+    function bit shows_ai_low(bit [15:0] low);
+      bit [21:0] values[$];
+      if (ai_open) return 1;
+      ai_values(values);
+      foreach (values[i]) if (values[i][15:0] == low) return 1;
+      return 0;
+    endfunction
+
+    // keeps the values whose low 16 bits a READ shows
+    function void keep_ai_low(bit [15:0] low);
+      bit [21:0] values[$];
+      if (ai_open) return;
+      ai_values(values);
+      ai_more.delete();
+      foreach (values[i]) begin
+        if (values[i][15:0] != low) continue;
+        if (ai_count[15:0] != low) ai_count = values[i];
+        else if (values[i] != ai_count) ai_more.push_back(values[i]);
+      end
+    endfunction
+
+    // equal in every field but ai_count
     function bit same(lcc_conn_state other);
       if (active != other.active || generation != other.generation ||
           class_id != other.class_id || incarnation != other.incarnation || cwnd != other.cwnd ||
-          inflight != other.inflight || ai_count != other.ai_count || srtt != other.srtt ||
+          inflight != other.inflight || srtt != other.srtt ||
           min_rtt != other.min_rtt || min_start != other.min_start ||
           ecn_fraction != other.ecn_fraction || last_decrease != other.last_decrease ||
           next_release != other.next_release || pace != other.pace ||
@@ -770,9 +877,23 @@ package lcc_tb_pkg;
       return 1;
     endfunction
 
+    // equal for states that `same` finds equal
+    function longint unsigned digest();
+      longint unsigned value = 64'hCBF2_9CE4_8422_2325;
+      value = digest_step(value, 64'({active, generation, class_id, incarnation, cwnd, inflight}));
+      value = digest_step(value, 64'({srtt, min_rtt, ecn_fraction}));
+      value = digest_step(value, min_start);
+      value = digest_step(value, last_decrease);
+      value = digest_step(value, 64'({next_release, pace}));
+      foreach (slot[i]) value = digest_step(value, 64'(slot[i]));
+      value = digest_step(value, 64'({next_release_loose, deferred.size()}));
+      foreach (deferred[i]) value = digest_step(value, 64'(deferred[i].feedback.cycle));
+      return timer.digest(value);
+    endfunction
+
     function string sprint();
       return $sformatf(
-          "active %0d gen %0d class %0d inc %0d cwnd %0d inflight %0d ai %0d srtt %0d min_rtt %0d min_start %0d ecn %0d last_dec %0d next_release %0d pace %0d deferred %0d",
+          "active %0d gen %0d class %0d inc %0d cwnd %0d inflight %0d ai %0d and %0d more open %0d srtt %0d min_rtt %0d min_start %0d ecn %0d last_dec %0d next_release %0d pace %0d deferred %0d",
           active,
           generation,
           class_id,
@@ -780,6 +901,8 @@ package lcc_tb_pkg;
           cwnd,
           inflight,
           ai_count,
+          ai_more.size(),
+          ai_open,
           srtt,
           min_rtt,
           min_start,
@@ -1056,9 +1179,9 @@ package lcc_tb_pkg;
 
         // connection check
         if (!timer.progress) begin
-          timed_out = 1;
+          timed_out  = 1;
           state.cwnd = profile.cwnd_min;
-          state.ai_count = 0;
+          state.set_ai_count(0);
           if (timer.backoff < profile.backoff_max) timer.backoff++;
           timer.counts[0]++;
         end
@@ -1340,6 +1463,7 @@ package lcc_tb_pkg;
         cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
         ai_new = 0;
         last_decrease_new = longint'(event_item.event_time);
+        state.set_ai_count(0);
       end else if (is_ack && !marked && x == 0 &&
                    (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
         a = longint'(state.ai_count) + credit;
@@ -1349,6 +1473,13 @@ package lcc_tb_pkg;
         end else begin
           cwnd_new = cwnd_pre;
           ai_new   = 22'(a);
+        end
+        // The scoreboard splits off every value whose increase could give
+        // another cwnd before it applies the event, so only ai_count differs.
+        foreach (state.ai_more[i]) begin
+          longint unsigned sum = longint'(state.ai_more[i]) + credit;
+          state.ai_more[i] = (sum >= cwnd_pre) ? 22'(min_u64(sum - cwnd_pre, (1 << 22) - 1)) :
+              22'(sum);
         end
       end else begin
         cwnd_new = cwnd_pre;
@@ -1409,6 +1540,7 @@ package lcc_tb_pkg;
       state.ecn_fraction = ecn_new;
       state.cwnd = cwnd_new;
       state.ai_count = ai_new;
+      if (state.ai_more.size() != 0) state.tidy_ai_more();
       state.last_decrease = last_decrease_new;
       state.pace = pace_for(srtt_new, cwnd_new, profile);
       return 1;
@@ -1434,7 +1566,7 @@ package lcc_tb_pkg;
       state.incarnation = !state.incarnation;
       state.cwnd = init;
       state.inflight = 0;
-      state.ai_count = 0;
+      state.set_ai_count(0);
       state.srtt = 0;
       state.min_rtt = 0;
       state.min_start = 0;
@@ -1480,6 +1612,7 @@ package lcc_tb_pkg;
   endclass
 
   class lcc_conn_entry;
+    int               conn;
     lcc_conn_state    candidates             [$];
     lcc_expected      queue                  [$];
     lcc_expected      immediate              [$];
@@ -1566,6 +1699,8 @@ package lcc_tb_pkg;
     int unsigned            grants;
     int unsigned            rejects;
     int unsigned            max_candidates;
+    // READs matched by a candidate whose ai_count list was dropped
+    int unsigned            ai_open_reads;
 
     function new();
       staging = new();
@@ -1613,6 +1748,7 @@ package lcc_tb_pkg;
       if (!entries.exists(conn)) begin
         lcc_conn_entry item = new();
         lcc_conn_state state = new();
+        item.conn = conn;
         item.candidates.push_back(state);
         item.command_cycle = -1000;
         item.command_done_cycle = -1000;
@@ -1648,37 +1784,48 @@ package lcc_tb_pkg;
         list.push_back(previous_profile[class_id]);
     endfunction
 
+    // Merges candidates that agree in every field but ai_count. Candidates
+    // are looked up by a digest of those fields, since a connection can
+    // hold thousands of them.
     function void prune_duplicates(lcc_conn_entry item);
       lcc_conn_state kept[$];
+      int by_digest[longint unsigned][$];
       foreach (item.candidates[i]) begin
         lcc_conn_state state = item.candidates[i];
+        longint unsigned key = state.digest();
         bit duplicate = 0;
-        foreach (kept[j]) begin
-          if (!duplicate && kept[j].same(state)) begin
-            duplicate = 1;
-            // one state, with the counts of both orders as a range
-            foreach (state.fb_counts[c]) begin
-              longint unsigned low = min_u64(kept[j].fb_counts[c], state.fb_counts[c]);
-              longint unsigned high = max_u64(
-                  kept[j].fb_counts[c] + kept[j].fb_spread[c],
-                  state.fb_counts[c] + state.fb_spread[c]
-              );
-              kept[j].fb_counts[c] = 32'(low);
-              kept[j].fb_spread[c] = 32'(high - low);
-            end
-            foreach (state.timer.counts[c]) begin
-              lcc_timer_state kept_timer = kept[j].timer;
-              longint unsigned low = min_u64(kept_timer.counts[c], state.timer.counts[c]);
-              longint unsigned high = max_u64(
-                  kept_timer.counts[c] + kept_timer.spread[c],
-                  state.timer.counts[c] + state.timer.spread[c]
-              );
-              kept_timer.counts[c] = 32'(low);
-              kept_timer.spread[c] = 32'(high - low);
+        if (by_digest.exists(key))
+          foreach (by_digest[key][k]) begin
+            int j = by_digest[key][k];
+            if (!duplicate && kept[j].same(state)) begin
+              duplicate = 1;
+              kept[j].add_ai_values(state);
+              // one state, with the counts of both orders as a range
+              foreach (state.fb_counts[c]) begin
+                longint unsigned low = min_u64(kept[j].fb_counts[c], state.fb_counts[c]);
+                longint unsigned high = max_u64(
+                    kept[j].fb_counts[c] + kept[j].fb_spread[c],
+                    state.fb_counts[c] + state.fb_spread[c]
+                );
+                kept[j].fb_counts[c] = 32'(low);
+                kept[j].fb_spread[c] = 32'(high - low);
+              end
+              foreach (state.timer.counts[c]) begin
+                lcc_timer_state kept_timer = kept[j].timer;
+                longint unsigned low = min_u64(kept_timer.counts[c], state.timer.counts[c]);
+                longint unsigned high = max_u64(
+                    kept_timer.counts[c] + kept_timer.spread[c],
+                    state.timer.counts[c] + state.timer.spread[c]
+                );
+                kept_timer.counts[c] = 32'(low);
+                kept_timer.spread[c] = 32'(high - low);
+              end
             end
           end
+        if (!duplicate) begin
+          by_digest[key].push_back(kept.size());
+          kept.push_back(state);
         end
-        if (!duplicate) kept.push_back(state);
       end
       if (kept.size() > MAX_CANDIDATES) begin
         loosen(item, $sformatf("more than %0d candidate states", MAX_CANDIDATES));
@@ -1686,6 +1833,8 @@ package lcc_tb_pkg;
       end
       if (kept.size() > max_candidates) max_candidates = kept.size();
       item.candidates = kept;
+      // the next timer scan opens and times its fire windows
+      if (TIMERS_EN) timer_watch[item.conn] = 1;
     endfunction
 
     // A deferred feedback event can only stay deferred while a release
@@ -1714,7 +1863,48 @@ package lcc_tb_pkg;
                               output lcc_conn_state parts[$]);
       lcc_timer_model::split_for_echo(state, event_item.feedback.echo, parts);
       lcc_timer_model::split_for_probe(parts, event_item.feedback);
+      split_for_increase(parts, event_item);
       foreach (parts[k]) void'(lcc_ref_model::apply_feedback(parts[k], event_item));
+    endfunction
+
+    // Gives each ai_count value of a state its own state when the event's
+    // acked bytes could take one of them to cwnd_eff below CWND_MAX, where
+    // the increase would leave another cwnd. A state whose ai_count is open
+    // is tried at 0 and at the largest value, which cover both outcomes.
+    function void split_for_increase(ref lcc_conn_state work[$], input lcc_fb_event event_item);
+      lcc_conn_state next[$];
+      lcc_profile profile = event_item.profile;
+      foreach (work[i]) begin
+        lcc_conn_state state = work[i];
+        bit [21:0] cwnd_pre = lcc_ref_model::cwnd_eff(state, profile);
+        bit [21:0] values[$];
+        bit reaches = 0;
+        if ((state.ai_more.size() == 0 && !state.ai_open) || cwnd_pre >= profile.cwnd_max) begin
+          next.push_back(state);
+          continue;
+        end
+        if (state.ai_open) begin
+          lcc_conn_state top = state.copy();
+          state.ai_count = 0;
+          top.ai_count   = 22'h3F_FFFF;
+          next.push_back(state);
+          next.push_back(top);
+          continue;
+        end
+        state.ai_values(values);
+        foreach (values[k])
+        if (longint'(values[k]) + event_item.feedback.acked_bytes >= cwnd_pre) reaches = 1;
+        if (!reaches) begin
+          next.push_back(state);
+          continue;
+        end
+        foreach (values[k]) begin
+          lcc_conn_state part = state.copy();
+          part.set_ai_count(values[k]);
+          next.push_back(part);
+        end
+      end
+      work = next;
     endfunction
 
     // the state's deferred feedback applied in order
@@ -1995,6 +2185,7 @@ package lcc_tb_pkg;
             lcc_conn_state parts[$];
             lcc_timer_model::split_for_echo(state.copy(), use_item.feedback.echo, parts);
             lcc_timer_model::split_for_probe(parts, use_item.feedback);
+            split_for_increase(parts, use_item);
             foreach (parts[k]) begin
               // a dropped event leaves cwnd and pace as stored, which the bounds
               // of a newer profile need not contain
@@ -2475,10 +2666,7 @@ package lcc_tb_pkg;
         end
       end
       foreach (added[i]) item.candidates.push_back(added[i]);
-      if (added.size() != 0) begin
-        timer_dirty = 1;
-        prune_duplicates(item);
-      end
+      if (added.size() != 0) prune_duplicates(item);
     endfunction
 
     // applies the fire of `node`, issued by `latest` at the latest
@@ -2550,9 +2738,8 @@ package lcc_tb_pkg;
               (stall_cycles - timer.late_stall[node]) > TIMER_LATE_CYCLES) begin
             fire_now(conn, state, node, engine_time);
             changed = 1;
-            timer_dirty = 1;
           end
-          if (timer.open_cycle[node] >= 0) watch = 1;
+          if (timer.open_cycle[node] >= 0 || changed) watch = 1;
         end
         foreach (timer.owed[k]) begin
           watch = 1;
@@ -3038,8 +3225,14 @@ package lcc_tb_pkg;
         return;
       end
       item.candidates = kept;
+      foreach (item.candidates[i])
+      if (item.candidates[i].ai_open) begin
+        ai_open_reads++;
+        break;
+      end
       foreach (item.candidates[i]) begin
         lcc_conn_state state = item.candidates[i];
+        state.keep_ai_low(record.ai_count_low());
         if (state.next_release_loose) begin
           state.next_release_loose = 0;
           state.next_release = record.next_release();
@@ -3099,7 +3292,7 @@ package lcc_tb_pkg;
       if (record.min_rtt() != read_min_rtt(state, item.read_time)) return "min_rtt";
       if (record.data[4][31:20] != 0) return "CONN_DATA4 upper bits";
       if (record.ecn_fraction() != state.ecn_fraction) return "ecn_fraction";
-      if (record.ai_count_low() != state.ai_count[15:0]) return "ai_count";
+      if (!state.shows_ai_low(record.ai_count_low())) return "ai_count";
       if (state.next_release_loose) begin
         bit [31:0] offset = record.next_release() - state.next_release_low;
         if (offset > state.next_release_high - state.next_release_low) return "next_release";
@@ -3208,6 +3401,10 @@ package lcc_tb_pkg;
       $display("scoreboard: %0d grants, %0d rejects, at most %0d candidate states", grants,
                rejects, max_candidates);
       if (paced_late != 0) $display("scoreboard: %0d paced grants not exact", paced_late);
+      if (ai_open_reads != 0)
+        $display(
+            "scoreboard: %0d READs did not check ai_count, whose list was dropped", ai_open_reads
+        );
     endfunction
   endclass
 
