@@ -274,7 +274,7 @@ path slot i     16     score 4, epoch 4, trim count 4, bad count 3,
                        probing 1, for i below NUM_PATHS
 ==============  =====  ===================================================
 
-The timeout tracker adds these fields, 150 bits in all.
+The timeout tracker adds these fields, 166 bits in all.
 
 ==============  =====  ===================================================
 Field           Bits   Meaning
@@ -290,7 +290,9 @@ progress        1      bytes acknowledged since the last fire
 probe_next      4      first slot looked at for the next slot probe
 carried         16     per slot, a grant since the last fire
 exposed         16     per slot, a grant before the last fire and no
-                       feedback since
+                       feedback on it since
+heard           16     per slot, feedback since the last fire on a grant
+                       sent since that fire
 timer linked    2      per incarnation, the timer node is in the wheel or
                        on its way to a timeout operation
 ==============  =====  ===================================================
@@ -612,11 +614,15 @@ inflight bytes are split into two buckets. The new bucket holds
 fires since the open or since the last idle fire, saturating at 2, and says
 how many of the two boundaries are valid.
 
-Each used path slot has three marks. ``carried`` is set for a slot that
+Each used path slot has four marks. ``carried`` is set for a slot that
 carried a grant since the last fire. ``exposed`` is set for a slot that
-carried a grant before the last fire. Feedback on the slot clears both. The
-path slot's bit 15, ``probing``, marks a slot that was timed out or
-recycled and waits for its probe to be acknowledged.
+carried a grant before the last fire. Feedback on the slot clears each of
+them when its echo shows that it answers a grant of the same period (see
+Changes to other operations). ``heard`` is set for a slot that had feedback
+since the last fire on a grant sent since that fire, so a slot with neither
+``carried`` nor ``heard`` carried no grant since the last fire. The path
+slot's bit 15, ``probing``, marks a slot that was timed out or recycled and
+waits for its probe to be acknowledged.
 
 A slot is used when its index is below the class's PATH_COUNT. With
 MP_EN = 0 only slot 0 is used.
@@ -632,24 +638,31 @@ steps below in this order, each step on the results of the steps before.
 0. Stale node. If the connection is closed or its incarnation differs from
    ``i``, the node is dropped. The node's linked flag is cleared, nothing
    else changes, and the node is not put back.
-1. Idle fire. If inflight is 0, ``fire_count = 0`` and ``carried`` and
-   ``exposed`` are cleared for every slot, and the operation goes to step 7.
+1. Idle fire. If inflight is 0, ``fire_count = 0`` and ``carried``,
+   ``exposed`` and ``heard`` are cleared for every slot, and the operation
+   goes to step 7.
 2. Write-off. ``inflight = inflight - inflight_old``, then
    ``inflight_old = inflight``. ``boundary_old = boundary``,
    ``boundary = (T[31:0] + 64) mod 2^32`` and
    ``fire_count = min(2, fire_count + 1)``.
    The old bucket is dropped and the new bucket becomes the old one.
-3. Path check, on every used slot at once. A slot with ``exposed`` set is
-   timed out. Its score becomes 0, its bad count rises by 1, PATH_TIMEOUT
-   counts it and ``probing = 1``, and it keeps its epoch. Any other slot
-   whose score is 0 is charged, and its bad count rises by 1. A slot whose
-   bad count was incremented in this step and is now at or above BAD_LIMIT
-   is recycled. Its epoch advances by 1 modulo 16, its score, bad count and
+3. Path check, on every used slot at once, with the scores and marks read
+   at the start of the step. A slot with ``exposed`` set is timed out. Its
+   score becomes 0, its bad count rises by 1, PATH_TIMEOUT counts it and
+   ``probing = 1``, and it keeps its epoch. Any other slot whose score is 0
+   is charged, and its bad count rises by 1. Any other slot with
+   ``probing = 0``, a score above 0 and neither ``carried`` nor ``heard``
+   set is silent, provided that some used slot has ``carried`` or ``heard``
+   set. A silent slot's score becomes 0, and its bad count, epoch and
+   ``probing`` are unchanged. No counter counts it. A slot whose bad count
+   was incremented in this step and is now at or above BAD_LIMIT is
+   recycled. Its epoch advances by 1 modulo 16, its score, bad count and
    trim count become 0 and ``probing = 1``. When at least two slots are
-   used and every used slot that still has ``probing = 0`` after the time-outs
-   would be recycled, those slots are not recycled and keep their epoch and
-   bad count. Then ``exposed = carried`` for every used slot, ``exposed = 0``
-   for the others, and ``carried = 0``.
+   used and every used slot that still has ``probing = 0`` after the
+   time-outs would be recycled, those slots are not recycled and keep their
+   epoch and bad count. Then ``exposed = carried`` for every used slot,
+   ``exposed = 0`` for the others, and ``carried = 0`` and ``heard = 0`` for
+   every slot.
 4. Connection check. If ``progress`` is 0 the connection has timed out:
    ``cwnd = CWND_MIN``, ``ai_count = 0``,
    ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
@@ -676,10 +689,41 @@ steps below in this order, each step on the results of the steps before.
 Scores, epochs and counters change only in steps 3 to 5. Score and bad
 counts are those of the Score update section, saturating at 15 and 7. Step 3
 takes a blackholed slot out of selection at the first fire after its grants
-are exposed, so it carries no data from that fire on while some other used
-slot is not probing. The two charges of the next active fires recycle it by
-the third fire with the reset BAD_LIMIT of 3. A probe on the slot (step 5b)
-uses its current epoch until the recycle and the new epoch after it.
+are exposed, and a slot that carries no grant for a whole period at the fire
+that ends it. A slot at score 0 has weight 0 while some other used slot has
+``probing = 0`` and a score above 0 (see Selection). A timed-out slot is
+recycled by the charges of the next active fires, by the third fire with the
+reset BAD_LIMIT of 3, and a silent slot by the third active fire after it
+falls silent. A probe on the slot (step 5b) uses its current epoch until the
+recycle and the new epoch after it. A live slot that falls silent comes
+back through an unmarked acknowledgement of one of its earlier grants, which
+raises its score by ACK_STEP, or through its probe after the recycle.
+
+The worst case for a path that dies at time ``B`` is as follows. Let F1,
+F2 and F3 be the first three fires of a connection after ``B``, all of them
+active. Assume that every grant sent before ``B`` is answered before F2,
+which holds when feedback comes within a period of its grant, and that some
+other used slot with ``probing = 0`` and a score above 0 carries a grant in
+every period. No feedback answers a grant sent on the dead slot from ``B``
+on. A late answer to a grant sent before ``B`` can still clear the
+``carried`` mark of a later grant until F1, and its ``exposed`` mark until
+F2, because the boundary that the mark needs is before ``B`` until then.
+From F1 on ``boundary`` is after ``B``, so nothing sets ``heard`` on the
+slot or clears a ``carried`` mark set after F1, and from F2 on
+``boundary_old`` is after ``B``, so nothing clears an ``exposed`` mark set
+at F2. At F2 the slot is timed out if it is exposed, silent if it carried
+no grant since F1, charged if its score is 0 already, and otherwise exposed
+at F2 and timed out at F3. From F3 on its score is therefore 0, and no
+acknowledgement raises it again, so it carries no data after F3. F1 is at
+most one period plus the fire bound (Limits) after ``B``, so the dead path
+carries no data later than three periods plus the fire bound after ``B``.
+
+``heard`` is set only on an echo at or after ``boundary``, not
+``boundary_old``. With ``boundary_old``, a late answer after F1 to a grant
+sent just before ``B`` would set ``heard`` at F2, a slot that carried no
+grant between F1 and F2 would then keep its score, and a grant between F2
+and F3 would keep it in selection until F4. Because the bound above holds,
+an exposed slot keeps its weight until it is timed out.
 
 A probe carries no data and leaves inflight unchanged. Its acknowledgement
 is an ACK on the probed slot with the probe's release time as echo.
@@ -727,8 +771,20 @@ unchanged.
 Progress. An ACK or ECN-echo event with a credit above 0 sets ``progress``
 and clears ``backoff``.
 
-Path marks. Every event that passes check 8 clears ``carried`` and
-``exposed`` of its path slot, NACK included.
+Path marks. An event that passes check 8, NACK included, updates the marks
+of its path slot by its echo, with the test of at or after given under
+Feedback bucket:
+
+- ``carried`` is cleared when ``fire_count`` is 0 or the echo is at or after
+  ``boundary``, so that the event answers a grant sent since the last fire;
+- ``exposed`` is cleared when ``fire_count`` is below 2 or the echo is at or
+  after ``boundary_old``, so that the event answers a grant sent since the
+  fire before the last;
+- ``heard`` is set under the same condition as ``carried`` is cleared.
+
+A late answer to a grant sent before the last fire therefore leaves the
+``carried`` mark of a later grant in place, and a late answer to a grant
+sent before the fire before the last leaves its ``exposed`` mark.
 
 Probe acknowledgement. An ACK or ECN-echo event with ``e`` equal to 0 (see
 ECN estimator) and an echo equal to ``boundary`` on a slot with
@@ -996,7 +1052,7 @@ Offset   Name             Type  Fields
 0x060    CONN_DATA8       RO    [21:0] inflight_old
 0x064    CONN_DATA9       RO    [2:0] backoff, [3] progress, [5:4] fire_count,
                                 [9:6] probe_next, [11:10] timer linked
-                                (bit 10 incarnation 0)
+                                (bit 10 incarnation 0), [31:16] heard
 0x068    CONN_DATA10      RO    [15:0] carried, [31:16] exposed
 0x06C    CONN_DATA11      RO    boundary
 0x070    CONN_DATA12      RO    boundary_old
@@ -1249,7 +1305,7 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
 calendar overflow node time           low 32 bits of its 16 ns slot, within
                                       2^32 slots of its list's earliest
 connection record                     183 bits, plus 50 queue, 64 pacing,
-                                      150 timer and 16 per path slot
+                                      166 timer and 16 per path slot
 RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
                                       608 timer wheel, 640 calendar
 RAM macros, place-and-route size      64 store and pool, 24 timer state,
