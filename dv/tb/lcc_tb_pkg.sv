@@ -479,6 +479,9 @@ package lcc_tb_pkg;
     function bit [1:0] timer_linked();
       return data[9][11:10];
     endfunction
+    function bit [15:0] heard();
+      return data[9][31:16];
+    endfunction
     function bit [15:0] carried();
       return data[10][15:0];
     endfunction
@@ -590,6 +593,7 @@ package lcc_tb_pkg;
     bit            [ 3:0] probe_next;
     bit            [15:0] carried;
     bit            [15:0] exposed;
+    bit            [15:0] heard;
     bit            [ 1:0] linked;
     bit            [19:0] node_low          [             2];
     bit            [19:0] node_high         [             2];
@@ -625,6 +629,7 @@ package lcc_tb_pkg;
       other.probe_next = probe_next;
       other.carried = carried;
       other.exposed = exposed;
+      other.heard = heard;
       other.linked = linked;
       other.node_low = node_low;
       other.node_high = node_high;
@@ -650,7 +655,8 @@ package lcc_tb_pkg;
           boundary_old_high != other.boundary_old_high || fire_count != other.fire_count ||
           due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
           progress != other.progress || probe_next != other.probe_next ||
-          carried != other.carried || exposed != other.exposed || linked != other.linked ||
+          carried != other.carried || exposed != other.exposed || heard != other.heard ||
+          linked != other.linked ||
           node_low != other.node_low || node_high != other.node_high ||
           open_cycle != other.open_cycle || owed.size() != other.owed.size())
         return 0;
@@ -663,7 +669,7 @@ package lcc_tb_pkg;
 
     function string sprint();
       return $sformatf(
-          "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d carried %h exposed %h linked %b nodes %0d,%0d owed %0d",
+          "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d carried %h exposed %h heard %h linked %b nodes %0d,%0d owed %0d",
           inflight_old,
           boundary_low,
           boundary_high - boundary_low,
@@ -677,6 +683,7 @@ package lcc_tb_pkg;
           probe_next,
           carried,
           exposed,
+          heard,
           linked,
           node_low[0],
           node_low[1],
@@ -947,6 +954,7 @@ package lcc_tb_pkg;
       timer.probe_next = 0;
       timer.carried = 0;
       timer.exposed = 0;
+      timer.heard = 0;
       timer.due_low = tick(time_low) + 20'(profile.rto_min);
       timer.due_high = tick(time_high) + 20'(profile.rto_min);
       if (!timer.linked[node]) begin
@@ -997,6 +1005,7 @@ package lcc_tb_pkg;
         timer.fire_count = 0;
         timer.carried = 0;
         timer.exposed = 0;
+        timer.heard = 0;
       end else begin
         bit [15:0] slot_value;
         // write-off
@@ -1012,7 +1021,9 @@ package lcc_tb_pkg;
         begin
           bit [15:0] at_limit = 0;
           bit [15:0] live = 0;
+          bit [15:0] active_marks = 0;
           bit keep_live;
+          for (int i = 0; i < used; i++) active_marks[i] = timer.carried[i] | timer.heard[i];
           for (int i = 0; i < used; i++) begin
             bit [3:0] score;
             bit [2:0] bad;
@@ -1027,6 +1038,10 @@ package lcc_tb_pkg;
               timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
             end else if (score == 0) begin
               charged = 1;
+            end else if (!slot_value[PROBING_MARK_BIT] && !active_marks[i] && active_marks != 0) begin
+              // silent slot
+              slot_value[SLOT_SCORE_LSB+:4] = 0;
+              state.slot[i] = slot_value;
             end
             if (!slot_value[PROBING_MARK_BIT]) live[i] = 1'b1;
             if (charged) begin
@@ -1053,6 +1068,7 @@ package lcc_tb_pkg;
         timer.exposed = 0;
         for (int i = 0; i < used; i++) timer.exposed[i] = timer.carried[i];
         timer.carried = 0;
+        timer.heard   = 0;
 
         // connection check
         if (!timer.progress) begin
@@ -1401,8 +1417,17 @@ package lcc_tb_pkg;
         state.timer.progress = 1'b1;
         state.timer.backoff  = 0;
       end
-      state.timer.carried[slot_index] = 1'b0;
-      state.timer.exposed[slot_index] = 1'b0;
+      // path marks by the period of the grant the echo answers
+      if (state.timer.fire_count == 0 || lcc_timer_model::at_or_after(
+              feedback.echo, state.timer.boundary_low
+          )) begin
+        state.timer.carried[slot_index] = 1'b0;
+        state.timer.heard[slot_index]   = 1'b1;
+      end
+      if (state.timer.fire_count < 2 || lcc_timer_model::at_or_after(
+              feedback.echo, state.timer.boundary_old_low
+          ))
+        state.timer.exposed[slot_index] = 1'b0;
       state.srtt = srtt_new;
       state.min_rtt = min_rtt_new;
       state.min_start = min_start_new;
@@ -2623,7 +2648,7 @@ package lcc_tb_pkg;
 
     function string timer_words(lcc_conn_record record);
       return $sformatf(
-          "inflight_old %0d boundary %0d old %0d fires %0d due %0d backoff %0d progress %0d probe_next %0d carried %h exposed %h linked %b",
+          "inflight_old %0d boundary %0d old %0d fires %0d due %0d backoff %0d progress %0d probe_next %0d carried %h exposed %h heard %h linked %b",
           record.inflight_old(),
           record.boundary(),
           record.boundary_old(),
@@ -2634,6 +2659,7 @@ package lcc_tb_pkg;
           record.probe_next(),
           record.carried(),
           record.exposed(),
+          record.heard(),
           record.timer_linked()
       );
     endfunction
@@ -2648,6 +2674,7 @@ package lcc_tb_pkg;
       if (record.timer_linked() != timer.linked) return "timer linked";
       if (record.carried() != timer.carried) return "carried";
       if (record.exposed() != timer.exposed) return "exposed";
+      if (record.heard() != timer.heard) return "heard";
       offset = record.boundary() - timer.boundary_low;
       if (offset > timer.boundary_high - timer.boundary_low) return "boundary";
       offset = record.boundary_old() - timer.boundary_old_low;
