@@ -1224,6 +1224,543 @@ class test_time_backward_credit extends lcc_directed_test;
   endtask
 endclass
 
+// Scripts the grants and answers of each timer period. Fire k is due k
+// periods after the due tick that a READ shows at the start, and every
+// step of a period must end before the next fire's due tick starts.
+class lcc_timer_period_test extends lcc_timeout_network_test;
+  // A grant decided just before a fire may leave this long after it.
+  localparam int GUARD_NS = 200;
+  localparam int STEP_MARGIN_NS = 500;
+  localparam int RELEASE_WAIT_NS = 500;
+  bit [19:0] first_due;
+  int        period_ticks;
+  // the connection that the network answers while `network` is set
+  int        run_conn      = -1;
+  bit        network;
+  bit        broken;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // the network never answers a record for which this holds
+  virtual function bit lost(lcc_output_record record);
+    return 0;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (network && record.conn == run_conn && record.kind != KIND_REJECT && !lost(record))
+      pending_acks.push_back(record);
+  endfunction
+
+  task sync_fires(int conn, int period);
+    lcc_conn_record record;
+    read_checked(conn, record);
+    first_due = record.due();
+    period_ticks = period;
+  endtask
+
+  task read_checked(int conn, output lcc_conn_record record);
+    env.read_connection(conn, record);
+    env.scoreboard.compare_record(conn, record, env.engine_time);
+  endtask
+
+  function longint unsigned fire_start(int k);
+    longint signed start = lcc_timer_model::tick_start(
+        first_due + 20'(k * period_ticks), env.engine_time
+    );
+    return (start < 0) ? 0 : longint'(start);
+  endfunction
+
+  // latest issue of fire k
+  function longint unsigned fire_latest(int k);
+    return fire_start(k) + TIMER_FIRE_CYCLES * env.time_step_max;
+  endfunction
+
+  // Waits out the model's own bound for fire k, which allows for
+  // maintenance operations ahead of it, so that no candidate state still
+  // holds the fire open.
+  task wait_fire(int k);
+    wait_until(fire_start(k) + TIMER_LATE_CYCLES * env.time_step_max + GUARD_NS);
+  endtask
+
+  function void check_before(int k, string step);
+    if (env.engine_time + STEP_MARGIN_NS < fire_start(k)) return;
+    broken = 1;
+    check(0, $sformatf(
+          "%s ended at %0d ns, too close to fire %0d due at %0d ns",
+          step,
+          env.engine_time,
+          k,
+          fire_start(
+              k
+          )
+          ));
+  endfunction
+
+  // Two slots and a period of RTO_MIN. Answers 500 ns after release fall
+  // below the reset RTT_FLOOR, so the floor is lowered. Otherwise only the
+  // answers held over a fire give samples, and srtt grows until it sets a
+  // period above RTO_MIN.
+  function lcc_profile period_profile(int rto_ticks, int length, int spacing);
+    lcc_profile profile = timer_profile(rto_ticks);
+    profile.path_count = 2;
+    profile.rtt_floor  = 100;
+    fixed_cwnd(profile, 200000);
+    fixed_pace(profile, length, spacing);
+    return profile;
+  endfunction
+
+  // one request and its grant, once its release has passed
+  task grant_one(int conn, int class_id, int length, output lcc_output_record grant);
+    int earlier = count_outputs(conn, KIND_GRANT);
+    grant = null;
+    if (broken) return;
+    void'(env.send_request(conn, length, class_id));
+    wait_outputs(conn, KIND_GRANT, earlier + 1);
+    if (count_outputs(conn, KIND_GRANT) <= earlier) begin
+      broken = 1;
+      return;
+    end
+    grant = last_grant[conn];
+    wait_until(release_of(grant) + RELEASE_WAIT_NS);
+  endtask
+
+  // Grants one request at a time until one uses `slot`. Each grant on
+  // another slot is answered at once unless the network loses it.
+  task grant_on(int conn, int class_id, int length, int slot, output lcc_output_record grant);
+    int epoch;
+    grant = null;
+    for (int k = 0; k < HOLD_ATTEMPTS && grant == null && !broken; k++) begin
+      lcc_output_record record;
+      grant_one(conn, class_id, length, record);
+      if (record == null) break;
+      if (slot_of(record, epoch) == slot) grant = record;
+      else if (!lost(record)) ack_record(record);
+    end
+    if (grant == null && !broken) begin
+      broken = 1;
+      check(0, $sformatf("no grant on slot %0d in %0d requests", slot, HOLD_ATTEMPTS));
+    end
+  endtask
+
+  // the release of a probe less the decision latency, the time of its fire
+  function bit probe_of_fire(lcc_output_record probe, int k);
+    longint unsigned fire_time = release_of(probe) - DECISION_LATENCY_NS;
+    return fire_time >= fire_start(k) && fire_time <= fire_latest(k);
+  endfunction
+endclass
+
+// One path of a connection over two slots dies while its slot's score is
+// low. The last grant on the slot before the black hole is answered after
+// it with an ECN mark that takes the score from 15 to 2, which keeps the
+// slot heard until the first fire. The next period carries only the grants
+// that keep the live slot in use, so the low-score slot is first drawn, if
+// at all, once steady traffic starts at the second fire. The slot either
+// falls silent at the second fire or is exposed then and timed out at the
+// third, so no data grant uses the dead entropy after the third fire, which
+// is due at most three periods after the black hole. Four connections run
+// it in turn.
+class test_timer_silent_slot extends lcc_timer_period_test;
+  localparam int FIRST_CONN = 60;
+  localparam int RUNS = 4;
+  localparam int CLASS_ID = 5;
+  localparam int RTO_TICKS = 8;
+  localparam int LIVE_SLOT = 0;
+  localparam int DEAD_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 250;
+  localparam int LAST_FIRE = 5;
+  longint unsigned dead_at;
+  longint unsigned late_from;
+  int dead_grants;
+  int late_grants;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function bit lost(lcc_output_record record);
+    int epoch;
+    if (dead_at == 0 || record.conn != run_conn || record.engine_time < dead_at) return 0;
+    return slot_of(record, epoch) == DEAD_SLOT && epoch == 0;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.kind != KIND_GRANT || !lost(record)) return;
+    dead_grants++;
+    if (record.engine_time > late_from) late_grants++;
+  endfunction
+
+  task run_one(int conn);
+    lcc_output_record answered;
+    lcc_output_record held;
+    lcc_output_record last_before;
+    longint unsigned  release_ns;
+    run_conn = conn;
+    dead_at = 0;
+    dead_grants = 0;
+    late_grants = 0;
+    open_checked(conn, CLASS_ID);
+    sync_fires(conn, RTO_TICKS);
+    late_from = fire_latest(3) + GUARD_NS;
+
+    // fire 0: both slots answered, a live grant held over it
+    grant_on(conn, CLASS_ID, LENGTH, DEAD_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    check_before(0, "first period");
+    wait_fire(0);
+
+    // fire 1: the last grant on the dead slot before the black hole, and
+    // its marked answer after it
+    if (held != null) ack_record(held);
+    grant_on(conn, CLASS_ID, LENGTH, DEAD_SLOT, last_before);
+    dead_at = env.engine_time;
+    if (last_before != null) begin
+      release_ns = release_of(last_before);
+      env.send_feedback(env.make_feedback(
+                        conn, DEAD_SLOT, FB_TYPE_ECN, LENGTH, 1, 1, release_ns[31:0]));
+      env.wait_inputs_sent();
+    end
+    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    check_before(1, "period of the black hole");
+    wait_fire(1);
+
+    // fire 2: only the grants that keep the live slot in use
+    if (held != null) ack_record(held);
+    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    check_before(2, "quiet period");
+    wait_fire(2);
+
+    // steady traffic, answered by the network
+    if (held != null) ack_record(held);
+    network = 1;
+    if (!broken) begin
+      feed(conn, CLASS_ID, LENGTH, 8);
+      wait_until(fire_latest(LAST_FIRE) + GUARD_NS);
+    end
+    feeding = 0;
+    env.wait_cycles(40);
+    env.wait_inputs_sent();
+    wait_until(env.engine_time + 2 * ACK_DELAY_NS);
+    network = 0;
+    $display(
+        "silent slot: conn %0d, black hole at %0d ns, fire 3 due at %0d ns, %0d dead grants, %0d after fire 3",
+        conn, dead_at, fire_start(3), dead_grants, late_grants);
+    check(late_grants == 0, $sformatf(
+          "conn %0d: %0d data grants on the dead slot after fire 3 at %0d ns, black hole at %0d ns",
+          conn,
+          late_grants,
+          fire_start(
+              3
+          ),
+          dead_at
+          ));
+    env.check_connection(conn);
+    close_checked(conn);
+    check_exact(conn);
+  endtask
+
+  task body();
+    lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    profile.score_init = 15;
+    profile.ack_step = 0;
+    profile.ecn_penalty = 13;
+    apply_checked(CLASS_ID, profile);
+    for (int run = 0; run < RUNS && !broken; run++) run_one(FIRST_CONN + run);
+  endtask
+endclass
+
+// A late answer to a grant sent before the black hole arrives after a later
+// grant on the same slot. Its echo lies between the last two fires, so it
+// clears the slot's exposed mark, leaves the carried mark of the later
+// grant and does not set heard. The slot is therefore not timed out at the
+// next fire, fire 2, but at fire 3, whose probe goes to it, and it carries
+// no grant from then on.
+class test_timer_late_ack_marks extends lcc_timer_period_test;
+  localparam int CONN = 51;
+  localparam int CLASS_ID = 6;
+  localparam int RTO_TICKS = 16;
+  localparam int LIVE_SLOT = 0;
+  localparam int DEAD_SLOT = 1;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int AFTER_GRANTS = 4;
+  longint unsigned dead_at;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function bit lost(lcc_output_record record);
+    int epoch;
+    if (dead_at == 0 || record.conn != CONN || record.engine_time < dead_at) return 0;
+    return slot_of(record, epoch) == DEAD_SLOT && epoch == 0;
+  endfunction
+
+  task body();
+    lcc_profile              profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_conn_record          record;
+    lcc_output_record        answered;
+    lcc_output_record        held;
+    lcc_output_record        early;
+    lcc_output_record        later;
+    bit               [15:0] carried;
+    bit               [15:0] exposed;
+    bit               [15:0] heard;
+    int                      epoch;
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    run_conn = CONN;
+    sync_fires(CONN, RTO_TICKS);
+
+    // fire 0: both slots answered, a live grant held over it
+    grant_on(CONN, CLASS_ID, LENGTH, DEAD_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    grant_on(CONN, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    check_before(0, "first period");
+    wait_fire(0);
+
+    // fire 1: the early grant is the last on the dead slot before it
+    if (held != null) ack_record(held);
+    grant_on(CONN, CLASS_ID, LENGTH, LIVE_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    grant_on(CONN, CLASS_ID, LENGTH, DEAD_SLOT, early);
+    check_before(1, "period of the early grant");
+    wait_fire(1);
+
+    // the path dies, a later grant uses it, and then the early grant's
+    // answer arrives
+    dead_at = env.engine_time;
+    grant_on(CONN, CLASS_ID, LENGTH, DEAD_SLOT, later);
+    grant_on(CONN, CLASS_ID, LENGTH, LIVE_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    if (early != null) ack_record(early);
+    read_checked(CONN, record);
+    carried = record.carried();
+    exposed = record.exposed();
+    heard   = record.heard();
+    check(carried[DEAD_SLOT] && !exposed[DEAD_SLOT] && !heard[DEAD_SLOT] && heard[LIVE_SLOT],
+          $sformatf(
+          "after the late answer carried %h exposed %h heard %h, expected slot %0d carried only and slot %0d heard",
+          record.carried(),
+          record.exposed(),
+          record.heard(),
+          DEAD_SLOT,
+          LIVE_SLOT
+          ));
+    check_before(2, "period of the late answer");
+    wait_fire(2);
+    expect_counter(COUNTER_PATH_TIMEOUT, 0);
+    check(probe_count(CONN) == 0, $sformatf("%0d probes by fire 2", probe_count(CONN)));
+
+    // fire 3 times the slot out
+    grant_on(CONN, CLASS_ID, LENGTH, LIVE_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    check_before(3, "period before the time-out");
+    wait_fire(3);
+    expect_counter(COUNTER_PATH_TIMEOUT, 1);
+    expect_counter(COUNTER_TIMEOUT, 0);
+    check(probe_count(CONN) == 1, $sformatf("%0d probes by fire 3, expected 1", probe_count(CONN)));
+    if (probe_count(CONN) == 1) begin
+      check(slot_of(probes[0], epoch) == DEAD_SLOT && epoch == 0 && probe_of_fire(probes[0], 3),
+            $sformatf(
+            "probe %s, expected slot %0d epoch 0 from fire 3 due at %0d ns",
+            probes[0].sprint(),
+            DEAD_SLOT,
+            fire_start(
+                3
+            )
+            ));
+    end
+
+    // the timed-out slot has weight 0
+    for (int k = 0; k < AFTER_GRANTS && !broken; k++) begin
+      grant_one(CONN, CLASS_ID, LENGTH, answered);
+      if (answered == null) break;
+      check(slot_of(answered, epoch) == LIVE_SLOT, $sformatf(
+            "grant %s on slot %0d after the time-out", answered.sprint(), slot_of(answered, epoch)
+            ));
+      if (!lost(answered)) ack_record(answered);
+    end
+    env.check_connection(CONN);
+    close_checked(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A live slot that carries no grant and hears no answer for a whole period
+// falls silent at the fire that ends it. Its score becomes 0, so that the
+// other slot takes every grant. The period holds a single grant, and the
+// slot it does not use is the silent one. The charges of the next three
+// active fires recycle the silent slot, and the third sends its probe. Once
+// the probe is answered and one ECN mark takes the busy slot to 0, every
+// grant uses the silent slot's new epoch.
+class test_timer_silent_probe extends lcc_timer_period_test;
+  localparam int CONN = 52;
+  localparam int CLASS_ID = 7;
+  localparam int RTO_TICKS = 16;
+  localparam int LENGTH = 1000;
+  localparam int HALF = LENGTH / 2;
+  localparam int SPACING_NS = 1000;
+  localparam int BUSY_GRANTS = 5;
+  localparam int RETURN_GRANTS = 4;
+  bit late_ack;
+  // the last warm-up grant of each slot, answered for half its bytes
+  lcc_output_record warm[2];
+  int busy;
+  int silent;
+  lcc_output_record held;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // grants of one period, each on the busy slot, the last held over the fire
+  task busy_period(string step);
+    lcc_output_record grant;
+    int epoch;
+    for (int k = 0; k < BUSY_GRANTS && !broken; k++) begin
+      grant_one(CONN, CLASS_ID, LENGTH, grant);
+      if (grant == null) break;
+      check(slot_of(grant, epoch) == busy && epoch == 0, $sformatf(
+            "%s: grant %s on slot %0d epoch %0d, expected only the busy slot %0d",
+            step,
+            grant.sprint(),
+            slot_of(
+                grant, epoch
+            ),
+            epoch,
+            busy
+            ));
+      if (k + 1 < BUSY_GRANTS) ack_record(grant);
+      else held = grant;
+    end
+  endtask
+
+  // every grant uses the silent slot on `epoch_expected`
+  task expect_return(int epoch_expected, string how);
+    lcc_output_record grant;
+    int epoch;
+    send_ack(CONN, busy, 0, 1000, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    for (int k = 0; k < RETURN_GRANTS && !broken; k++) begin
+      grant_one(CONN, CLASS_ID, LENGTH, grant);
+      if (grant == null) break;
+      check(slot_of(grant, epoch) == silent && epoch == epoch_expected, $sformatf(
+            "after %s: grant %s on slot %0d epoch %0d, expected slot %0d epoch %0d",
+            how,
+            grant.sprint(),
+            slot_of(
+                grant, epoch
+            ),
+            epoch,
+            silent,
+            epoch_expected
+            ));
+      ack_record(grant);
+    end
+  endtask
+
+  task body();
+    lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_conn_record record;
+    lcc_output_record grant;
+    int epoch;
+    profile.ecn_penalty = 15;
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    run_conn = CONN;
+    sync_fires(CONN, RTO_TICKS);
+
+    // fire 0: each slot carries a grant answered for half its bytes
+    for (int k = 0; k < HOLD_ATTEMPTS && !broken && (warm[0] == null || warm[1] == null); k++) begin
+      grant_one(CONN, CLASS_ID, LENGTH, grant);
+      if (grant == null) break;
+      warm[slot_of(grant, epoch)] = grant;
+      ack_record(grant, HALF);
+    end
+    check(warm[0] != null && warm[1] != null, "no warm-up grant on one of the two slots");
+    if (warm[0] == null || warm[1] == null) broken = 1;
+    check_before(0, "warm-up period");
+    wait_fire(0);
+
+    // fire 1: a single grant, held over the fire
+    grant_one(CONN, CLASS_ID, LENGTH, held);
+    if (held == null) broken = 1;
+    if (!broken) begin
+      busy   = slot_of(held, epoch);
+      silent = 1 - busy;
+      ack_record(warm[busy], LENGTH - HALF);
+    end
+    check_before(1, "period of the single grant");
+    wait_fire(1);
+
+    // the silent slot's score is 0, so the busy slot takes every grant
+    if (held != null) ack_record(held);
+    if (!broken) begin
+      read_checked(CONN, record);
+      check(record.carried() == 0 && record.exposed() == 0 && record.heard() == 0, $sformatf(
+            "after the held grant's answer carried %h exposed %h heard %h, expected none",
+            record.carried(),
+            record.exposed(),
+            record.heard()
+            ));
+    end
+    busy_period("period after the silent fire");
+    if (late_ack) begin
+      // the late answer raises the silent slot by ACK_STEP
+      if (!broken) ack_record(warm[silent], LENGTH - HALF);
+      expect_return(0, "the late answer");
+      check_before(2, "period of the late answer");
+      expect_counter(COUNTER_FB_WRITTEN_OFF, 1);
+    end else begin
+      // charges at fires 2, 3 and 4, then the recycle and its probe
+      for (int k = 2; k <= 4 && !broken; k++) begin
+        check_before(k, $sformatf("period before fire %0d", k));
+        wait_fire(k);
+        check(probe_count(CONN) == ((k == 4) ? 1 : 0), $sformatf(
+              "%0d probes after fire %0d", probe_count(CONN), k));
+        if (held != null) ack_record(held);
+        if (k < 4) busy_period($sformatf("period after fire %0d", k));
+      end
+      if (!broken && probe_count(CONN) == 1) begin
+        check(slot_of(probes[0], epoch) == silent && epoch == 1 && probe_of_fire(probes[0], 4),
+              $sformatf(
+              "probe %s, expected slot %0d epoch 1 from fire 4 due at %0d ns",
+              probes[0].sprint(),
+              silent,
+              fire_start(
+                  4
+              )
+              ));
+        ack_record(probes[0]);
+        expect_return(1, "the probe's answer");
+      end
+      expect_counter(COUNTER_PROBE, 1);
+    end
+    expect_counter(COUNTER_PATH_TIMEOUT, 0);
+    expect_counter(COUNTER_TIMEOUT, 0);
+    env.check_connection(CONN);
+    close_checked(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// As above, but the silent slot comes back before its recycle through a
+// late answer to its warm-up grant, whose echo lies before both boundaries.
+// The answer credits nothing and counts FB_WRITTEN_OFF, and it raises the
+// slot's score by ACK_STEP.
+class test_timer_silent_late_ack extends test_timer_silent_probe;
+  function new(lcc_env env);
+    super.new(env);
+    late_ack = 1;
+  endfunction
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -1276,6 +1813,22 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_late_fire": begin
       test_timer_late_fire item = new(env);
+      return item;
+    end
+    "timer_silent_slot": begin
+      test_timer_silent_slot item = new(env);
+      return item;
+    end
+    "timer_late_ack_marks": begin
+      test_timer_late_ack_marks item = new(env);
+      return item;
+    end
+    "timer_silent_probe": begin
+      test_timer_silent_probe item = new(env);
+      return item;
+    end
+    "timer_silent_late_ack": begin
+      test_timer_silent_late_ack item = new(env);
       return item;
     end
     "time_backward_credit": begin
