@@ -9,7 +9,7 @@ SLANG_FLAGS := -Wextra -Werror --error-limit 0
 # linted on its own at the planned array sizes. A size with a third field
 # of 1 has the input stage.
 RAM_LINT_SIZES := 8192x176 8192x50 8192x256 8192x64 4096x38 16384x64 1024x176 1024x128 300x20 \
-  16x300 64x128 16384x50x1 4096x62x1 2048x333x1 300x20x1
+  16x300 64x128 16384x50x1 4096x62x1 2048x349x1 300x20x1
 RAM_LINT_FILES := rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v dv/models/fakeregfile_32x46.v \
   dv/models/fakeregfile_64x64.v dv/models/fakeregfile_128x64.v
 

@@ -338,6 +338,7 @@ module lcc_store_feedback #(
   reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_3_reg;
   reg fb_bucket_old_reg[4:APPLY_STAGE];
   reg fb_written_off_reg[4:APPLY_STAGE];
+  reg fb_exposed_answered_reg[4:APPLY_STAGE];
   reg [CWND_WIDTH-1:0] fb_old_9_reg;
 
   // An echo is at or after a boundary when it lies less than 2^31 ns past it.
@@ -352,11 +353,13 @@ module lcc_store_feedback #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
   wire fb_echo_old = fb_fire_count_3_reg == 2'd1 || !fb_after_boundary_old[31];
+  wire fb_exposed_answered = fb_fire_count_3_reg < 2'd2 || !fb_after_boundary_old[31];
 
   wire [TIMER_LIVE_WIDTH-1:0] fb_live_in = timer_live_value;
   wire [CWND_WIDTH-1:0] fb_old_in = fb_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
   wire fb_old_bucket = fb_bucket_old_reg[APPLY_STAGE];
   wire fb_written_off = fb_written_off_reg[APPLY_STAGE];
+  wire fb_carried_answered = !fb_old_bucket && !fb_written_off;
   wire [CWND_WIDTH-1:0] fb_remainder = fb_written_off ? {CWND_WIDTH{1'b0}} :
       fb_old_bucket ? fb_old_in : window_value[22+:22];
   wire [CWND_WIDTH-1:0] fb_bucket_old_out = fb_old_bucket ? fb_inflight_out : fb_old_in;
@@ -372,8 +375,15 @@ module lcc_store_feedback #(
       live_new[TIMER_PROGRESS_BIT] = 1'b1;
       live_new[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
     end
-    live_new[TIMER_CARRIED_LSB+{28'd0, fb_path_8}] = 1'b0;
-    live_new[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
+
+    // path marks, by the period of the answered grant
+    if (fb_carried_answered) begin
+      live_new[TIMER_CARRIED_LSB+{28'd0, fb_path_8}] = 1'b0;
+      live_new[TIMER_HEARD_LSB+{28'd0, fb_path_8}]   = 1'b1;
+    end
+    if (fb_exposed_answered_reg[APPLY_STAGE]) begin
+      live_new[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
+    end
   end
 
   always @(posedge clk) begin : l_timer_pipeline
@@ -383,10 +393,12 @@ module lcc_store_feedback #(
     fb_fire_count_3_reg <= timer_marks_value[MARKS_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
     fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
     fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
+    fb_exposed_answered_reg[4] <= fb_exposed_answered;
     fb_probe_echo_reg <= fb_after_boundary == 32'd0;
     for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
-      fb_bucket_old_reg[s]  <= fb_bucket_old_reg[s-1];
+      fb_bucket_old_reg[s] <= fb_bucket_old_reg[s-1];
       fb_written_off_reg[s] <= fb_written_off_reg[s-1];
+      fb_exposed_answered_reg[s] <= fb_exposed_answered_reg[s-1];
     end
     fb_old_9_reg <= fb_bucket_old_out;
   end

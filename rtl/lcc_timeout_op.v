@@ -133,6 +133,7 @@ module lcc_timeout_op #(
   wire progress = s_timer[TIMER_PROGRESS_BIT];
   wire [SLOT_MASK_WIDTH-1:0] carried = s_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH];
   wire [SLOT_MASK_WIDTH-1:0] exposed = s_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH];
+  wire [SLOT_MASK_WIDTH-1:0] heard = s_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH];
 
   // step 0 and 1, stale and idle fires
   wire stale = !s_active || s_incarnation != s_node_incarnation;
@@ -154,6 +155,7 @@ module lcc_timeout_op #(
   // step 3, path check
   reg [NUM_PATHS*SLOT_WIDTH-1:0] row_checked;
   reg [SLOT_MASK_WIDTH-1:0] slot_timed_out;
+  reg [SLOT_MASK_WIDTH-1:0] slot_silent;
   reg [SLOT_MASK_WIDTH-1:0] slot_probing;
   reg [SLOT_MASK_WIDTH-1:0] slot_charged;
   reg [SLOT_MASK_WIDTH-1:0] slot_at_limit;
@@ -162,11 +164,16 @@ module lcc_timeout_op #(
   reg [BAD_COUNT_WIDTH-1:0] bad_charged[0:NUM_PATHS-1];
   reg keep_live;
 
+  // A slot is silent only while another one carried or heard, so that a
+  // connection that sent nothing for a period keeps its scores.
+  wire some_slot_sent = ((carried | heard) & used) != {SLOT_MASK_WIDTH{1'b0}};
+
   always @* begin : path_check
     integer slot;
     reg [SCORE_WIDTH-1:0] score;
     reg [BAD_COUNT_WIDTH-1:0] bad;
     slot_timed_out = {SLOT_MASK_WIDTH{1'b0}};
+    slot_silent    = {SLOT_MASK_WIDTH{1'b0}};
     slot_charged   = {SLOT_MASK_WIDTH{1'b0}};
     slot_at_limit  = {SLOT_MASK_WIDTH{1'b0}};
     slot_live      = {SLOT_MASK_WIDTH{1'b0}};
@@ -174,6 +181,9 @@ module lcc_timeout_op #(
       score = s_row[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH];
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
       slot_timed_out[slot] = used[slot] && exposed[slot];
+      slot_silent[slot] = used[slot] && !exposed[slot] && !carried[slot] && !heard[slot]
+          && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT] && score != {SCORE_WIDTH{1'b0}}
+          && some_slot_sent;
       slot_charged[slot] = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
       if (slot_charged[slot] && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
         bad = bad + 1'b1;
@@ -196,6 +206,9 @@ module lcc_timeout_op #(
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
+      end
+      if (slot_silent[slot]) begin
+        row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
       end
       if (slot_charged[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_charged[slot];
@@ -258,6 +271,7 @@ module lcc_timeout_op #(
       timer_checked[TIMER_LINKED_LSB+s_node_incarnation] = 1'b0;
     end else begin
       timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
+      timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH]   = {SLOT_MASK_WIDTH{1'b0}};
       if (idle) begin
         timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = {FIRE_COUNT_WIDTH{1'b0}};
         timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};

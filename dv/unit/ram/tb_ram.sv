@@ -181,7 +181,7 @@ module tb_ram;
       300,
       128
   };
-  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32, 50, 62, 333, 20, 32};
+  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32, 50, 62, 349, 20, 32};
   localparam int STAGES[SIZES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
 
   logic clk = 1'b0;
