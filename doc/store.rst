@@ -85,7 +85,7 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        333     10
+record        active, generation, class, incarnation, min_rtt,        349     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
               inflight, ai_count, state, two linked flags, and the
               timer fields in two groups
@@ -261,11 +261,15 @@ boundary, boundary_old and fire_count, which are final when the TMO reads
 the arrays, so the TMO also pushes these three at stage 2 into a separate
 forwarding group, ``u_timer_marks``, that feedback searches at stage 2.
 Commands push it too. This group has no array of its own, since the fixed
-timer group writes the same fields. The live timer group
-(old bucket, backoff, progress, slot marks) is written by feedback and
-releases at stage 8 beside the window. The fixed group (boundaries, fire
-count, due tick, probe cursor, timer linked flags) is written only by TMO
-and commands, and the other operations pass it through.
+timer group writes the same fields. The live timer group (old bucket,
+backoff, progress, and the carried, exposed and heard marks) is written by
+feedback and releases at stage 8 beside the window. Feedback clears the
+carried mark of its slot and sets its heard mark when its echo falls in the
+new bucket, and clears the exposed mark when fire_count is below 2 or the
+echo is at or after boundary_old. Both tests are made at stage 3 with the
+bucket's. The fixed group (boundaries, fire count, due tick, probe cursor,
+timer linked flags) is written only by TMO and commands, and the other
+operations pass it through.
 
 The record keeps the new bucket as inflight and the old bucket in the live
 timer group. Every window test adds the two, and feedback credits the

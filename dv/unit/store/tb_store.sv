@@ -37,6 +37,7 @@ class store_model;
   bit [3:0] probe_next[];
   bit [15:0] carried[];
   bit [15:0] exposed[];
+  bit [15:0] heard[];
   bit [1:0] timer_linked[];
   int counts[30];
 
@@ -92,6 +93,7 @@ class store_model;
     probe_next = new[conns];
     carried = new[conns];
     exposed = new[conns];
+    heard = new[conns];
     timer_linked = new[conns];
     cleared = new[conns];
     foreach (slots[c]) slots[c] = new[paths];
@@ -194,6 +196,7 @@ class store_model;
       fire_count[c] = 0;
       carried[c] = 0;
       exposed[c] = 0;
+      heard[c] = 0;
     end else begin
       inflight[c] -= inflight_old[c];
       inflight_old[c] = inflight[c];
@@ -206,6 +209,8 @@ class store_model;
         bit [15:0] at_limit = 0;
         bit [15:0] live = 0;
         bit keep_live;
+        bit sent = 0;
+        for (int i = 0; i < used; i++) sent |= carried[c][i] || heard[c][i];
         for (int i = 0; i < used; i++) begin
           bit [15:0] slot = slots[c][i];
           bit charged = 0;
@@ -215,6 +220,7 @@ class store_model;
             charged   = 1;
             counts[24]++;
           end else if (slot[3:0] == 0) charged = 1;
+          else if (!slot[15] && !carried[c][i] && !heard[c][i] && sent) slot[3:0] = 0;
           live[i] = !slot[15];
           if (charged) begin
             if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
@@ -236,6 +242,7 @@ class store_model;
       exposed[c] = 0;
       for (int i = 0; i < used; i++) exposed[c][i] = carried[c][i];
       carried[c] = 0;
+      heard[c]   = 0;
       // connection check
       if (!progress[c]) begin
         timed_out = 1;
@@ -424,11 +431,15 @@ class store_model;
     else if (fire_count[c] == 1 || !(32'(echo - boundary_old[c]) >> 31)) bucket = 1;
     else bucket = 2;
     remainder = bucket == 0 ? inflight[c] - inflight_old[c] : bucket == 1 ? inflight_old[c] : 0;
-    carried[c][path] = 1'b0;
-    exposed[c][path] = 1'b0;
-    cleared[c][path] = order;
+    // path marks, by the period of the answered grant
+    if (bucket == 0) begin
+      carried[c][path] = 1'b0;
+      heard[c][path]   = 1'b1;
+      cleared[c][path] = order;
+    end
+    if (fire_count[c] < 2 || !(32'(echo - boundary_old[c]) >> 31)) exposed[c][path] = 1'b0;
     srtt_pre = srtt_eff(c);
-    ecn_pre = ecn_fraction[c];
+    ecn_pre  = ecn_fraction[c];
     // delay
     if (sample_ok) begin
       bit [19:0] f = field(82, 20);
@@ -571,7 +582,8 @@ class store_model;
         boundary[c],
         exposed[c],
         carried[c],
-        20'd0,
+        heard[c],
+        4'd0,
         timer_linked[c],
         probe_next[c],
         fire_count[c],
@@ -631,6 +643,7 @@ class store_model;
       probe_next[c] = 0;
       carried[c] = 0;
       exposed[c] = 0;
+      heard[c] = 0;
       due[c] = tick(now) + 20'(field(304, 16));
       timer_linked[c][incarnation[c]] = 1'b1;
       return 1;

@@ -7,6 +7,7 @@ STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_relea
   rtl/lcc_slot_occupancy.v \
   rtl/lcc_cal_find.v rtl/lcc_cal_heads.v rtl/lcc_cal_ready.v rtl/lcc_cal_drain.v \
   dv/checkers/lcc_conn_store_checker.sv dv/checkers/lcc_store_issue_checker.sv \
+  dv/checkers/lcc_timeout_op_checker.sv \
   dv/unit/store/lcc_store_tb_profile_pkg.sv dv/unit/store/tb_store.sv
 
 $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
