@@ -37,6 +37,14 @@ feedback events a       0.95         0.988 (197,682 in 200,000)      yes   ``sys
 cycle, full size
 feedback latency, full  12 cycles    12 cycles over 200,998 events   yes   ``system_throughput_full_size``
 size (maximum)
+grants a cycle, every   0.95         0.946 (189,154 in 200,000)      no    ``system_throughput_timers``
+timer at the floor
+feedback events a       0.95         0.969 (193,813 in 200,000)      yes   ``system_throughput_timers``
+cycle, every timer at
+the floor
+feedback latency,       12 cycles    13 cycles over 198,061 events   no    ``system_throughput_timers``
+every timer at the
+floor (maximum)
 paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 48,047             yes   ``system_pacing``
@@ -148,6 +156,22 @@ went out at most 192 ns after they fell due.
 On a machine shared with other jobs, the default build took 114 s to build
 and 34 s to run the test, and the full-size build took 147 s to build and
 41 s to run. The default build is shared with the other system tests.
+
+Throughput with every timer armed
+---------------------------------
+
+``system_throughput_timers`` runs the same measurement with RTO_MIN at the
+floor for its 512 open connections, 20 ticks at the harness's 2.5 ns of
+engine time a cycle, so that fires come at the specified rate of one in 16
+cycles. In the measured run the test counted 189,154 grants and 193,813
+feedback events in 200,000 cycles, and one feedback event took 13 cycles to
+its final window. A release waited for an output credit in 9,126 cycles,
+while the 10,411 probes of the run shared the output with the grants, and
+the worst acknowledgement went out 1,126 ns after it fell due. The test
+therefore fails on the grants, on the latency and on the acknowledgement
+lag. The scoreboard checked every answer with at most 640 candidate states
+on one connection, and the run took 126 s on a machine shared with other
+jobs.
 
 Pacing accuracy
 ---------------

@@ -91,7 +91,7 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | not measured, the run does not finish (known issues) | `make test T=system_throughput_timers` |
+| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | 0.946, 0.969, 13 (known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9704 at RTTs 5 to 10; lowest later window 0.9241 at RTTs 55 to 60, none of the 20 below 0.9; bottleneck 79% to 98% busy by window | `make test T=system_noisy` |
@@ -119,7 +119,7 @@ faults.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` does not finish. From about cycle 29,000 connections reach the reference model's limit of 2,048 candidate states, and the scoreboard's pruning of duplicate candidates, which compares every pair, slows the run to about 1,000 cycles a minute. In the last CI run it reached its 900 s time-out. The throughput with every timer armed is therefore not measured. |
+| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` now runs to its end in about two minutes, with no scoreboard error and at most 640 candidate states on a connection. It measured 0.946 grants and 0.969 feedback events a cycle and a worst feedback latency of 13 cycles, and an acknowledgement went out 1,126 ns after it fell due, above the test's limit of 1 us. A release waited for an output credit in 4.6% of the measured cycles, while the run's 10,411 probes shared the output with the grants. Before the silent-slot rule of the path check the same test measured 0.963, 0.974 and 12 cycles with 7,049 probes, and failed only on an acknowledgement 1,124 ns late. Not traced further. |
 | Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
 | Arrival rejects with profile applies | failing test | `top_random_classes_seed1` passed before the calendar drain got its eight banks and fails after it, with no RTL change in the arrival path. The scoreboard first sees a PENDING reject of connection 361 that no request expects, then rejects of connection 129 leaving before an earlier one. Not traced, so it is not known whether the RTL or the scoreboard's rule for arrival rejects that wait for an output credit is at fault. |
 | Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
@@ -131,7 +131,7 @@ faults.
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore runs about 9 million cycles (688 s in the last CI run) and has its own time-out of 1,800 s. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
-| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ, so an unmarked ACK on a probing slot with its echo inside the boundary's range splits the candidate states, whose number can grow to the limit. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
+| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would reach 2,048 values is dropped, and a READ then does not check that candidate's ai_count, which the scoreboard reports at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
