@@ -632,7 +632,9 @@ endclass
 
 // Grants released just before a fire and acknowledged within the next
 // period leave their slot untouched: a slot is timed out only for a grant
-// before the last fire with no feedback since.
+// before the last fire with no feedback since. The class has one slot,
+// since with more a single grant a period leaves the others silent, and
+// their charges then recycle and probe them.
 class test_timer_path_check extends lcc_timeout_test;
   localparam int CONN = 47;
   localparam int CLASS_ID = 1;
@@ -645,8 +647,10 @@ class test_timer_path_check extends lcc_timeout_test;
   endfunction
 
   task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
     lcc_conn_record record;
-    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    profile.path_count = 1;
+    apply_checked(CLASS_ID, profile);
     open_checked(CONN, CLASS_ID);
     for (int round = 0; round < ROUNDS; round++) begin
       lcc_output_record grant;
@@ -1372,6 +1376,11 @@ class test_timer_silent_slot extends lcc_timer_period_test;
   localparam int LENGTH = 1000;
   localparam int SPACING_NS = 250;
   localparam int LAST_FIRE = 5;
+  // one slot, and a timer that does not fire within the test
+  localparam int FILLER_CONN = 70;
+  localparam int FILLER_CLASS = 4;
+  localparam int FILLER_RTO_TICKS = 60000;
+  localparam int FILLER_STEPS = 8;
   longint unsigned dead_at;
   longint unsigned late_from;
   int dead_grants;
@@ -1394,7 +1403,17 @@ class test_timer_silent_slot extends lcc_timer_period_test;
     if (record.engine_time > late_from) late_grants++;
   endfunction
 
-  task run_one(int conn);
+  // The selection LFSR steps once per release, and the Galois shift ties
+  // each value closely to the one before. Releases of another connection
+  // therefore stand between the last grant on the dead slot and the next
+  // draw, which would otherwise favour the dead slot again.
+  task step_selection(int count);
+    int granted = count_outputs(FILLER_CONN, KIND_GRANT);
+    for (int k = 0; k < count; k++) void'(env.send_request(FILLER_CONN, LENGTH, FILLER_CLASS));
+    wait_outputs(FILLER_CONN, KIND_GRANT, granted + count);
+  endtask
+
+  task run_one(int conn, int run);
     lcc_output_record answered;
     lcc_output_record held;
     lcc_output_record last_before;
@@ -1414,9 +1433,10 @@ class test_timer_silent_slot extends lcc_timer_period_test;
     check_before(0, "first period");
     wait_fire(0);
 
-    // fire 1: the last grant on the dead slot before the black hole, and
-    // its marked answer after it
+    // fire 1: a live grant held over it, then the last grant on the dead
+    // slot before the black hole and its marked answer after it
     if (held != null) ack_record(held);
+    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
     grant_on(conn, CLASS_ID, LENGTH, DEAD_SLOT, last_before);
     dead_at = env.engine_time;
     if (last_before != null) begin
@@ -1425,7 +1445,7 @@ class test_timer_silent_slot extends lcc_timer_period_test;
                         conn, DEAD_SLOT, FB_TYPE_ECN, LENGTH, 1, 1, release_ns[31:0]));
       env.wait_inputs_sent();
     end
-    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    step_selection(FILLER_STEPS + 3 * run);
     check_before(1, "period of the black hole");
     wait_fire(1);
 
@@ -1466,11 +1486,18 @@ class test_timer_silent_slot extends lcc_timer_period_test;
 
   task body();
     lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_profile filler = timer_profile(FILLER_RTO_TICKS);
     profile.score_init = 15;
     profile.ack_step = 0;
     profile.ecn_penalty = 13;
     apply_checked(CLASS_ID, profile);
-    for (int run = 0; run < RUNS && !broken; run++) run_one(FIRST_CONN + run);
+    filler.path_count = 1;
+    fixed_cwnd(filler, 200000);
+    fixed_pace(filler, LENGTH, 16);
+    apply_checked(FILLER_CLASS, filler);
+    open_checked(FILLER_CONN, FILLER_CLASS);
+    for (int run = 0; run < RUNS && !broken; run++) run_one(FIRST_CONN + run, run);
+    close_checked(FILLER_CONN);
   endtask
 endclass
 
