@@ -1788,6 +1788,73 @@ class test_timer_silent_late_ack extends test_timer_silent_probe;
   endfunction
 endclass
 
+// A period with bytes in flight but no grant and no answer marks no slot
+// as carried or heard, so no slot falls silent at the fire that ends it.
+// The slot holding the unanswered grant is timed out there, the connection
+// times out, and its probe goes to the best live slot, the one of the two
+// others with the higher score. Were the other two silent, both would be
+// at 0 and the probe would go to the lower index.
+class test_timer_quiet_period extends lcc_timer_period_test;
+  localparam int CONN = 53;
+  localparam int CLASS_ID = 2;
+  localparam int RTO_TICKS = 16;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int HELD_SLOT = 0;
+  localparam int MARKED_SLOT = 1;
+  localparam int BEST_SLOT = 2;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_output_record answered;
+    lcc_output_record held;
+    int epoch;
+    profile.path_count = 3;
+    profile.ack_step = 0;
+    profile.ecn_penalty = 4;
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    run_conn = CONN;
+    sync_fires(CONN, RTO_TICKS);
+
+    // fire 0: scores 8, 4 and 8, and one grant held
+    grant_on(CONN, CLASS_ID, LENGTH, MARKED_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    grant_on(CONN, CLASS_ID, LENGTH, BEST_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    send_ack(CONN, MARKED_SLOT, 0, 1000, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    grant_on(CONN, CLASS_ID, LENGTH, HELD_SLOT, held);
+    check_before(0, "first period");
+    wait_fire(0);
+
+    // fire 1 ends a period without grants or answers
+    check(probe_count(CONN) == 0, $sformatf("%0d probes by fire 0", probe_count(CONN)));
+    check_before(1, "quiet period");
+    wait_fire(1);
+    expect_counter(COUNTER_PATH_TIMEOUT, 1);
+    expect_counter(COUNTER_TIMEOUT, 1);
+    check(probe_count(CONN) == 1, $sformatf("%0d probes by fire 1, expected 1", probe_count(CONN)));
+    if (probe_count(CONN) == 1)
+      check(slot_of(probes[0], epoch) == BEST_SLOT && epoch == 0 && probe_of_fire(probes[0], 1),
+            $sformatf(
+            "probe %s, expected slot %0d epoch 0 from fire 1 due at %0d ns",
+            probes[0].sprint(),
+            BEST_SLOT,
+            fire_start(
+                1
+            )
+            ));
+    env.check_connection(CONN);
+    close_checked(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -1856,6 +1923,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_silent_late_ack": begin
       test_timer_silent_late_ack item = new(env);
+      return item;
+    end
+    "timer_quiet_period": begin
+      test_timer_quiet_period item = new(env);
       return item;
     end
     "time_backward_credit": begin
