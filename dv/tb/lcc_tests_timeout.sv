@@ -1358,14 +1358,14 @@ endclass
 
 // One path of a connection over two slots dies while its slot's score is
 // low. The last grant on the slot before the black hole is answered after
-// it with an ECN mark that takes the score from 15 to 2, which keeps the
-// slot heard until the first fire. The next period carries only the grants
-// that keep the live slot in use, so the low-score slot is first drawn, if
-// at all, once steady traffic starts at the second fire. The slot either
-// falls silent at the second fire or is exposed then and timed out at the
-// third, so no data grant uses the dead entropy after the third fire, which
-// is due at most three periods after the black hole. Four connections run
-// it in turn.
+// it with an ECN mark that takes the score from 15 to 2, so that the slot
+// is heard, and not silent, at the first fire. The rest of that period and
+// the next carry only the grants that keep the live slot in use, so the
+// low-score slot is seldom drawn before steady traffic starts at the second
+// fire. The slot either falls silent at the second fire or is exposed then
+// and timed out at the third, so no data grant uses the dead entropy after
+// the third fire, which is due at most three periods after the black hole.
+// Four connections run it in turn.
 class test_timer_silent_slot extends lcc_timer_period_test;
   localparam int FIRST_CONN = 60;
   localparam int RUNS = 4;
