@@ -616,11 +616,12 @@ how many of the two boundaries are valid.
 
 Each used path slot has four marks. ``carried`` is set for a slot that
 carried a grant since the last fire. ``exposed`` is set for a slot that
-carried a grant before the last fire. Feedback on the slot clears each of
-them when its echo shows that it answers a grant of the same period (see
-Changes to other operations). ``heard`` is set for a slot that had feedback
-since the last fire on a grant sent since that fire, so a slot with neither
-``carried`` nor ``heard`` carried no grant since the last fire. The path
+carried a grant before the last fire. Feedback on the slot clears either
+mark only when its echo shows that it answers a grant no older than the
+period that the mark stands for (see Changes to other operations).
+``heard`` is set for a slot that had feedback since the last fire on a grant
+sent since that fire, so a slot with neither ``carried`` nor ``heard``
+carried no grant since the last fire. The path
 slot's bit 15, ``probing``, marks a slot that was timed out or recycled and
 waits for its probe to be acknowledged.
 

@@ -133,7 +133,7 @@ faults.
 | Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ, so an unmarked ACK on a probing slot with its echo inside the boundary's range splits the candidate states, whose number can grow to the limit. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
-| RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
+| RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` and `rtl/lcc_store_release.v`. `rtl/lcc_conn_store.v` keeps the field groups, the stored values seen by each reader, the array write data and the wiring of its sub-modules, 1,359 lines in all, still above the house limit of about 600 lines of logic. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
