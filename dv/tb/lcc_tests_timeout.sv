@@ -632,7 +632,9 @@ endclass
 
 // Grants released just before a fire and acknowledged within the next
 // period leave their slot untouched: a slot is timed out only for a grant
-// before the last fire with no feedback since.
+// before the last fire with no feedback since. The class has one slot,
+// since with more a single grant a period leaves the others silent, and
+// their charges then recycle and probe them.
 class test_timer_path_check extends lcc_timeout_test;
   localparam int CONN = 47;
   localparam int CLASS_ID = 1;
@@ -645,8 +647,10 @@ class test_timer_path_check extends lcc_timeout_test;
   endfunction
 
   task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
     lcc_conn_record record;
-    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    profile.path_count = 1;
+    apply_checked(CLASS_ID, profile);
     open_checked(CONN, CLASS_ID);
     for (int round = 0; round < ROUNDS; round++) begin
       lcc_output_record grant;
@@ -1354,14 +1358,14 @@ endclass
 
 // One path of a connection over two slots dies while its slot's score is
 // low. The last grant on the slot before the black hole is answered after
-// it with an ECN mark that takes the score from 15 to 2, which keeps the
-// slot heard until the first fire. The next period carries only the grants
-// that keep the live slot in use, so the low-score slot is first drawn, if
-// at all, once steady traffic starts at the second fire. The slot either
-// falls silent at the second fire or is exposed then and timed out at the
-// third, so no data grant uses the dead entropy after the third fire, which
-// is due at most three periods after the black hole. Four connections run
-// it in turn.
+// it with an ECN mark that takes the score from 15 to 2, so that the slot
+// is heard, and not silent, at the first fire. The rest of that period and
+// the next carry only the grants that keep the live slot in use, so the
+// low-score slot is seldom drawn before steady traffic starts at the second
+// fire. The slot either falls silent at the second fire or is exposed then
+// and timed out at the third, so no data grant uses the dead entropy after
+// the third fire, which is due at most three periods after the black hole.
+// Four connections run it in turn.
 class test_timer_silent_slot extends lcc_timer_period_test;
   localparam int FIRST_CONN = 60;
   localparam int RUNS = 4;
@@ -1372,6 +1376,11 @@ class test_timer_silent_slot extends lcc_timer_period_test;
   localparam int LENGTH = 1000;
   localparam int SPACING_NS = 250;
   localparam int LAST_FIRE = 5;
+  // one slot, and a timer that does not fire within the test
+  localparam int FILLER_CONN = 70;
+  localparam int FILLER_CLASS = 4;
+  localparam int FILLER_RTO_TICKS = 60000;
+  localparam int FILLER_STEPS = 8;
   longint unsigned dead_at;
   longint unsigned late_from;
   int dead_grants;
@@ -1394,7 +1403,17 @@ class test_timer_silent_slot extends lcc_timer_period_test;
     if (record.engine_time > late_from) late_grants++;
   endfunction
 
-  task run_one(int conn);
+  // The selection LFSR steps once per release, and the Galois shift ties
+  // each value closely to the one before. Releases of another connection
+  // therefore stand between the last grant on the dead slot and the next
+  // draw, which would otherwise favour the dead slot again.
+  task step_selection(int count);
+    int granted = count_outputs(FILLER_CONN, KIND_GRANT);
+    for (int k = 0; k < count; k++) void'(env.send_request(FILLER_CONN, LENGTH, FILLER_CLASS));
+    wait_outputs(FILLER_CONN, KIND_GRANT, granted + count);
+  endtask
+
+  task run_one(int conn, int run);
     lcc_output_record answered;
     lcc_output_record held;
     lcc_output_record last_before;
@@ -1414,9 +1433,10 @@ class test_timer_silent_slot extends lcc_timer_period_test;
     check_before(0, "first period");
     wait_fire(0);
 
-    // fire 1: the last grant on the dead slot before the black hole, and
-    // its marked answer after it
+    // fire 1: a live grant held over it, then the last grant on the dead
+    // slot before the black hole and its marked answer after it
     if (held != null) ack_record(held);
+    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
     grant_on(conn, CLASS_ID, LENGTH, DEAD_SLOT, last_before);
     dead_at = env.engine_time;
     if (last_before != null) begin
@@ -1425,7 +1445,7 @@ class test_timer_silent_slot extends lcc_timer_period_test;
                         conn, DEAD_SLOT, FB_TYPE_ECN, LENGTH, 1, 1, release_ns[31:0]));
       env.wait_inputs_sent();
     end
-    grant_on(conn, CLASS_ID, LENGTH, LIVE_SLOT, held);
+    step_selection(FILLER_STEPS + 3 * run);
     check_before(1, "period of the black hole");
     wait_fire(1);
 
@@ -1466,11 +1486,18 @@ class test_timer_silent_slot extends lcc_timer_period_test;
 
   task body();
     lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_profile filler = timer_profile(FILLER_RTO_TICKS);
     profile.score_init = 15;
     profile.ack_step = 0;
     profile.ecn_penalty = 13;
     apply_checked(CLASS_ID, profile);
-    for (int run = 0; run < RUNS && !broken; run++) run_one(FIRST_CONN + run);
+    filler.path_count = 1;
+    fixed_cwnd(filler, 200000);
+    fixed_pace(filler, LENGTH, 16);
+    apply_checked(FILLER_CLASS, filler);
+    open_checked(FILLER_CONN, FILLER_CLASS);
+    for (int run = 0; run < RUNS && !broken; run++) run_one(FIRST_CONN + run, run);
+    close_checked(FILLER_CONN);
   endtask
 endclass
 
@@ -1761,6 +1788,73 @@ class test_timer_silent_late_ack extends test_timer_silent_probe;
   endfunction
 endclass
 
+// A period with bytes in flight but no grant and no answer marks no slot
+// as carried or heard, so no slot falls silent at the fire that ends it.
+// The slot holding the unanswered grant is timed out there, the connection
+// times out, and its probe goes to the best live slot, the one of the two
+// others with the higher score. Were the other two silent, both would be
+// at 0 and the probe would go to the lower index.
+class test_timer_quiet_period extends lcc_timer_period_test;
+  localparam int CONN = 53;
+  localparam int CLASS_ID = 2;
+  localparam int RTO_TICKS = 16;
+  localparam int LENGTH = 1000;
+  localparam int SPACING_NS = 1000;
+  localparam int HELD_SLOT = 0;
+  localparam int MARKED_SLOT = 1;
+  localparam int BEST_SLOT = 2;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
+    lcc_output_record answered;
+    lcc_output_record held;
+    int epoch;
+    profile.path_count = 3;
+    profile.ack_step = 0;
+    profile.ecn_penalty = 4;
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    run_conn = CONN;
+    sync_fires(CONN, RTO_TICKS);
+
+    // fire 0: scores 8, 4 and 8, and one grant held
+    grant_on(CONN, CLASS_ID, LENGTH, MARKED_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    grant_on(CONN, CLASS_ID, LENGTH, BEST_SLOT, answered);
+    if (answered != null) ack_record(answered);
+    send_ack(CONN, MARKED_SLOT, 0, 1000, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    grant_on(CONN, CLASS_ID, LENGTH, HELD_SLOT, held);
+    check_before(0, "first period");
+    wait_fire(0);
+
+    // fire 1 ends a period without grants or answers
+    check(probe_count(CONN) == 0, $sformatf("%0d probes by fire 0", probe_count(CONN)));
+    check_before(1, "quiet period");
+    wait_fire(1);
+    expect_counter(COUNTER_PATH_TIMEOUT, 1);
+    expect_counter(COUNTER_TIMEOUT, 1);
+    check(probe_count(CONN) == 1, $sformatf("%0d probes by fire 1, expected 1", probe_count(CONN)));
+    if (probe_count(CONN) == 1)
+      check(slot_of(probes[0], epoch) == BEST_SLOT && epoch == 0 && probe_of_fire(probes[0], 1),
+            $sformatf(
+            "probe %s, expected slot %0d epoch 0 from fire 1 due at %0d ns",
+            probes[0].sprint(),
+            BEST_SLOT,
+            fire_start(
+                1
+            )
+            ));
+    env.check_connection(CONN);
+    close_checked(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -1829,6 +1923,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_silent_late_ack": begin
       test_timer_silent_late_ack item = new(env);
+      return item;
+    end
+    "timer_quiet_period": begin
+      test_timer_quiet_period item = new(env);
       return item;
     end
     "time_backward_credit": begin
