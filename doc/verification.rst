@@ -107,10 +107,12 @@ produce and removes those that an output record or a READ contradicts.
   values as a list, since only a READ and an increase below CWND_MAX show
   ai_count. An event whose acked bytes could take one of the values to
   cwnd_eff below CWND_MAX first splits the candidate into one for each
-  value. A list that would reach 2,048 values is dropped, and the READ then
-  does not check that candidate's ai_count. Duplicates are found through a
-  64-bit digest of the compared fields, so merging takes time in
-  proportion to the number of candidates.
+  value. A list that would hold more than 2,048 values is dropped, where
+  the same states kept apart would have left exact checking (below), and a
+  READ then does not check that candidate's ai_count. The scoreboard counts
+  such READs at the end of the test. Duplicates are found through a 64-bit
+  digest of the compared fields, so merging takes time in proportion to the
+  number of candidates.
 - A connection whose candidates exceed 2,048 leaves bit-exact checking for
   the rest of the test and is reported in the log. Its window-dependent
   counters (FB_ACKED_CLAMP, RTT_FLOOR, RTT_OUTLIER) are then no longer

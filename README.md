@@ -131,7 +131,7 @@ faults.
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore runs about 9 million cycles (688 s in the last CI run) and has its own time-out of 1,800 s. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
-| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would reach 2,048 values is dropped, and a READ then does not check that candidate's ai_count, which the scoreboard reports at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
+| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
