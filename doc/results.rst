@@ -165,9 +165,11 @@ floor for its 512 open connections, 20 ticks at the harness's 2.5 ns of
 engine time a cycle, so that fires come at the specified rate of one in 16
 cycles. In the measured run the test counted 189,154 grants and 193,813
 feedback events in 200,000 cycles, and one feedback event took 13 cycles to
-its final window. A release waited for an output credit in 9,126 cycles,
-while the 10,411 probes of the run shared the output with the grants, and
-the worst acknowledgement went out 1,126 ns after it fell due. The test
+its final window. A release waited for an output credit in 9,126 cycles.
+The grants and the run's 10,411 probes together took 199,565 of the
+200,000 cycles of the output, which carries one record a cycle, so with a
+probe at most fires there is no room for 0.95 grants a cycle. The worst
+acknowledgement went out 1,126 ns after it fell due. The test
 therefore fails on the grants, on the latency and on the acknowledgement
 lag. The scoreboard checked every answer with at most 640 candidate states
 on one connection, and the run took 126 s on a machine shared with other
