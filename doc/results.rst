@@ -167,11 +167,11 @@ cycles. In the measured run the test counted 189,154 grants and 193,813
 feedback events in 200,000 cycles, and one feedback event took 13 cycles to
 its final window. A release waited for an output credit in 9,126 cycles.
 The grants and the run's 10,411 probes together took 199,565 of the
-200,000 cycles of the output, which carries one record a cycle, so with a
-probe at most fires there is no room for 0.95 grants a cycle. The worst
-acknowledgement went out 1,126 ns after it fell due. The test
-therefore fails on the grants, on the latency and on the acknowledgement
-lag. The scoreboard checked every answer with at most 640 candidate states
+200,000 cycles of the output, which carries one record a cycle. With a
+fire every 16 cycles, the output has no room for 0.95 grants a cycle once
+more than four fires in five send a probe. The worst acknowledgement went
+out 1,126 ns after it fell due. The test therefore fails on the grants, on
+the latency and on the acknowledgement lag. The scoreboard checked every answer with at most 640 candidate states
 on one connection, and the run took 126 s on a machine shared with other
 jobs.
 
