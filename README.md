@@ -119,7 +119,7 @@ faults.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` now runs to its end in about two minutes, with no scoreboard error and at most 640 candidate states on a connection. It measured 0.946 grants and 0.969 feedback events a cycle and a worst feedback latency of 13 cycles, and an acknowledgement went out 1,126 ns after it fell due, above the test's limit of 1 us. A release waited for an output credit in 4.6% of the measured cycles, and the 189,154 grants and 10,411 probes together took 199,565 of the 200,000 output cycles, and with a fire every 16 cycles the output has no room for 0.95 grants a cycle once more than four fires in five send a probe. Before the silent-slot rule of the path check the same test measured 0.963, 0.974 and 12 cycles with 7,049 probes, and failed only on an acknowledgement 1,124 ns late. Not traced further. |
+| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` now runs to its end in about two minutes, with no scoreboard error and at most 640 candidate states on a connection. It measured 0.946 grants and 0.969 feedback events a cycle and a worst feedback latency of 13 cycles, and an acknowledgement went out 1,126 ns after it fell due, above the test's limit of 1 us. A release waited for an output credit in 4.6% of the measured cycles. The 189,154 grants and 10,411 probes together took 199,565 of the 200,000 output cycles. With a fire every 16 cycles the output has no room for 0.95 grants a cycle once more than four fires in five send a probe. Before the silent-slot rule of the path check the same test measured 0.963, 0.974 and 12 cycles with 7,049 probes, and failed only on an acknowledgement 1,124 ns late. Not traced further. |
 | Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
 | Arrival rejects with profile applies | failing test | `top_random_classes_seed1` passed before the calendar drain got its eight banks and fails after it, with no RTL change in the arrival path. The scoreboard first sees a PENDING reject of connection 361 that no request expects, then rejects of connection 129 leaving before an earlier one. Not traced, so it is not known whether the RTL or the scoreboard's rule for arrival rejects that wait for an output credit is at fault. |
 | Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
