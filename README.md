@@ -37,7 +37,8 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
   window law with at most one decrease per srtt, and pace from a table plus
   Newton reciprocal.
 - Weighted random path selection over per-slot scores (MP_EN). A slot
-  that times out, or that trims recycle to a new entropy, carries only a
+  that times out, that carries no grant for a whole timer period while
+  another slot does, or that trims recycle to a new entropy, carries only a
   probe until that probe is acknowledged.
 - A two-level pacing calendar (4,096 slots of 16 ns and 4,096 of 16.384 us)
   with an overflow list and per-class ready lists, served by weighted round
