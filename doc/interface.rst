@@ -654,16 +654,16 @@ steps below in this order, each step on the results of the steps before.
    is charged, and its bad count rises by 1. Any other slot with
    ``probing = 0``, a score above 0 and neither ``carried`` nor ``heard``
    set is silent, provided that some used slot has ``carried`` or ``heard``
-   set. A silent slot's score becomes 0 and ``probing = 1``, and its bad
-   count and epoch are unchanged. No counter counts it. A slot whose bad
-   count was incremented in this step and is now at or above BAD_LIMIT is
+   set. A silent slot's score becomes 0, and its bad count, epoch and
+   ``probing`` are unchanged. No counter counts it. A slot whose bad count
+   was incremented in this step and is now at or above BAD_LIMIT is
    recycled. Its epoch advances by 1 modulo 16, its score, bad count and
    trim count become 0 and ``probing = 1``. When at least two slots are
    used and every used slot that still has ``probing = 0`` after the
-   time-outs and silences would be recycled, those slots are not recycled
-   and keep their epoch and bad count. Then ``exposed = carried`` for every
-   used slot, ``exposed = 0`` for the others, and ``carried = 0`` and
-   ``heard = 0`` for every slot.
+   time-outs would be recycled, those slots are not recycled and keep their
+   epoch and bad count. Then ``exposed = carried`` for every used slot,
+   ``exposed = 0`` for the others, and ``carried = 0`` and ``heard = 0`` for
+   every slot.
 4. Connection check. If ``progress`` is 0 the connection has timed out:
    ``cwnd = CWND_MIN``, ``ai_count = 0``,
    ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
@@ -691,21 +691,17 @@ Scores, epochs and counters change only in steps 3 to 5. Score and bad
 counts are those of the Score update section, saturating at 15 and 7. Step 3
 takes a blackholed slot out of selection at the first fire after its grants
 are exposed, and a slot that carries no grant for a whole period at the fire
-that ends it. A timed-out or silent slot has ``probing = 1`` and weight 0
-while some other used slot has ``probing = 0``, and any other slot at score
-0 has weight 0 while some other used slot has ``probing = 0`` and a score
-above 0 (see Selection). With the reset BAD_LIMIT of 3, the charges of the
-next active fires recycle a timed-out slot by the third fire counting the
-one that times it out, and a silent slot by the third fire after the one
-that makes it silent. A probe on the slot (step 5b) uses its current epoch
-until the recycle and the new epoch after it. A live slot that falls silent
-comes back when its probe is acknowledged, and that probe can go out at the
-fire that makes it silent. A late acknowledgement of an earlier grant leaves
-it probing. A silent slot is set probing, not only given score 0, because a
-connection whose window is held by bytes lost on a dead path makes few
-grants, so many of its slots fall silent at once, and with every slot that
-is not probing at score 0 the selection would give a dead one weight 1
-again.
+that ends it. A slot at score 0 has weight 0 while some other used slot has
+``probing = 0`` and a score above 0 (see Selection). A timed-out slot is
+recycled by the charges of the next active fires, by the third fire with the
+reset BAD_LIMIT of 3, and a silent slot by the third active fire after it
+falls silent. A probe on the slot (step 5b) uses its current epoch until the
+recycle and the new epoch after it. A live slot that falls silent comes
+back through an unmarked acknowledgement of one of its earlier grants, which
+raises its score by ACK_STEP, or through its probe after the recycle. A
+silent slot keeps ``probing = 0``, so that a connection that makes fewer
+grants in a period than it has used slots does not send a probe from its
+first active fire on, and so that such an acknowledgement can bring it back.
 
 The worst case for a path that dies at time ``B`` is as follows. Let F1,
 F2 and F3 be the first three fires of a connection after ``B``, all of them
@@ -722,8 +718,7 @@ slot or clears a ``carried`` mark set after F1, and from F2 on
 at F2. At F2 the slot is timed out if it is exposed, silent if it carried
 no grant since F1, charged if its score is 0 already, and otherwise exposed
 at F2 and timed out at F3. From F3 on its score is therefore 0, and no
-acknowledgement raises it again, since its probes are lost and the answers
-to its earlier grants have come, so it carries no data after F3. F1 is at
+acknowledgement raises it again, so it carries no data after F3. F1 is at
 most one period plus the fire bound (Limits) after ``B``, so the dead path
 carries no data later than three periods plus the fire bound after ``B``.
 

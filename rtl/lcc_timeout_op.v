@@ -190,8 +190,7 @@ module lcc_timeout_op #(
       end
       bad_charged[slot] = bad;
       slot_at_limit[slot] = slot_charged[slot] && bad >= bad_limit;
-      slot_live[slot] = used[slot] && !exposed[slot] && !slot_silent[slot]
-          && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
+      slot_live[slot] = used[slot] && !exposed[slot] && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
     end
   end
 
@@ -210,7 +209,6 @@ module lcc_timeout_op #(
       end
       if (slot_silent[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
-        row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
       if (slot_charged[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_charged[slot];

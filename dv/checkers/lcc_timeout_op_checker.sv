@@ -38,7 +38,7 @@ module lcc_timeout_op_checker #(
       silent[slot] = used[slot] && !exposed[slot] && !carried[slot] && !heard[slot]
           && !entry[15] && entry[3:0] != 4'd0 && sent != 16'd0;
       silenced[slot] = result[3:0] == 4'd0;
-      state_kept[slot] = result[15] && result[14:4] == entry[14:4];
+      state_kept[slot] = result[15:4] == entry[15:4];
     end
   end
 
@@ -53,10 +53,9 @@ module lcc_timeout_op_checker #(
   assert property (@(posedge clk) disable iff (rst) fire |-> (silent & ~silenced) == 16'd0)
   else $error("silent slots %h kept a score above 0", silent & ~silenced);
 
-  silent_slot_probes :
+  silent_slot_keeps_state :
   assert property (@(posedge clk) disable iff (rst) fire |-> (silent & ~state_kept) == 16'd0)
-  else
-    $error("silent slots %h not probing or changed epoch, trim or bad count", silent & ~state_kept);
+  else $error("silent slots %h changed epoch, trim, bad count or probing", silent & ~state_kept);
 
   quiet_connection_keeps_scores :
   assert property (@(posedge clk) disable iff (rst)

@@ -220,10 +220,7 @@ class store_model;
             charged   = 1;
             counts[24]++;
           end else if (slot[3:0] == 0) charged = 1;
-          else if (!slot[15] && !carried[c][i] && !heard[c][i] && sent) begin
-            slot[3:0] = 0;
-            slot[15]  = 1'b1;
-          end
+          else if (!slot[15] && !carried[c][i] && !heard[c][i] && sent) slot[3:0] = 0;
           live[i] = !slot[15];
           if (charged) begin
             if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
