@@ -1041,7 +1041,6 @@ package lcc_tb_pkg;
             end else if (!slot_value[PROBING_MARK_BIT] && !active_marks[i] && active_marks != 0) begin
               // silent slot
               slot_value[SLOT_SCORE_LSB+:4] = 0;
-              slot_value[PROBING_MARK_BIT] = 1'b1;
               state.slot[i] = slot_value;
             end
             if (!slot_value[PROBING_MARK_BIT]) live[i] = 1'b1;

@@ -1620,23 +1620,21 @@ class test_timer_late_ack_marks extends lcc_timer_period_test;
 endclass
 
 // A live slot that carries no grant and hears no answer for a whole period
-// falls silent at the fire that ends it. Its score becomes 0 and it waits
-// for its probe, which that fire sends, so the other slot takes every
-// grant. The period holds a single grant, and the slot it does not use is
-// the silent one. Here the probes are lost. The silent slot is charged at
-// the next three active fires, each of which probes it again, and the
-// third recycles it and probes its new epoch. Once that probe is answered
-// and one ECN mark takes the busy slot to 0, every grant uses the new
-// epoch.
+// falls silent at the fire that ends it. Its score becomes 0, so that the
+// other slot takes every grant. The period holds a single grant, and the
+// slot it does not use is the silent one. The charges of the next three
+// active fires recycle the silent slot, and the third sends its probe. Once
+// the probe is answered and one ECN mark takes the busy slot to 0, every
+// grant uses the silent slot's new epoch.
 class test_timer_silent_probe extends lcc_timer_period_test;
   localparam int CONN = 52;
   localparam int CLASS_ID = 7;
-  localparam int RTO_TICKS = 24;
+  localparam int RTO_TICKS = 16;
   localparam int LENGTH = 1000;
   localparam int HALF = LENGTH / 2;
   localparam int SPACING_NS = 1000;
-  localparam int BUSY_GRANTS = 3;
-  localparam int CHECKED_GRANTS = 3;
+  localparam int BUSY_GRANTS = 5;
+  localparam int RETURN_GRANTS = 4;
   bit late_ack;
   // the last warm-up grant of each slot, answered for half its bytes
   lcc_output_record warm[2];
@@ -1670,15 +1668,16 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     end
   endtask
 
-  // Every grant uses `slot` on `epoch_expected`. Unless `answer` is set
-  // the grants stay unanswered, since an answer raises their slot's score.
-  task expect_grants(int slot, int epoch_expected, string how, bit answer);
+  // every grant uses the silent slot on `epoch_expected`
+  task expect_return(int epoch_expected, string how);
     lcc_output_record grant;
     int epoch;
-    for (int k = 0; k < CHECKED_GRANTS && !broken; k++) begin
+    send_ack(CONN, busy, 0, 1000, FB_TYPE_ECN, 1, 1);
+    env.wait_cycles(40);
+    for (int k = 0; k < RETURN_GRANTS && !broken; k++) begin
       grant_one(CONN, CLASS_ID, LENGTH, grant);
       if (grant == null) break;
-      check(slot_of(grant, epoch) == slot && epoch == epoch_expected, $sformatf(
+      check(slot_of(grant, epoch) == silent && epoch == epoch_expected, $sformatf(
             "after %s: grant %s on slot %0d epoch %0d, expected slot %0d epoch %0d",
             how,
             grant.sprint(),
@@ -1686,31 +1685,12 @@ class test_timer_silent_probe extends lcc_timer_period_test;
                 grant, epoch
             ),
             epoch,
-            slot,
+            silent,
             epoch_expected
             ));
-      if (answer) ack_record(grant);
+      ack_record(grant);
     end
   endtask
-
-  // probe k of the connection, from fire k, on the silent slot
-  function void check_probe(int k, int epoch_expected);
-    int epoch;
-    check(probe_count(CONN) == k, $sformatf(
-          "%0d probes after fire %0d, expected %0d", probe_count(CONN), k, k));
-    if (probe_count(CONN) != k) return;
-    check(slot_of(probes[k-1], epoch) == silent && epoch == epoch_expected && probe_of_fire(
-          probes[k-1], k), $sformatf(
-          "probe %s, expected slot %0d epoch %0d from fire %0d due at %0d ns",
-          probes[k-1].sprint(),
-          silent,
-          epoch_expected,
-          k,
-          fire_start(
-              k
-          )
-          ));
-  endfunction
 
   task body();
     lcc_profile profile = period_profile(RTO_TICKS, LENGTH, SPACING_NS);
@@ -1745,9 +1725,8 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     end
     check_before(1, "period of the single grant");
     wait_fire(1);
-    if (!broken) check_probe(1, 0);
 
-    // the silent slot waits for its probe, so the busy slot takes every grant
+    // the silent slot's score is 0, so the busy slot takes every grant
     if (held != null) ack_record(held);
     if (!broken) begin
       read_checked(CONN, record);
@@ -1760,33 +1739,35 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     end
     busy_period("period after the silent fire");
     if (late_ack) begin
-      // the late answer leaves the slot probing, the probe's answer ends it
+      // the late answer raises the silent slot by ACK_STEP
       if (!broken) ack_record(warm[silent], LENGTH - HALF);
-      send_ack(CONN, busy, 0, 1000, FB_TYPE_ECN, 1, 1);
-      env.wait_cycles(40);
-      expect_grants(busy, 0, "the late answer and the mark on the busy slot", 0);
-      if (probe_count(CONN) == 1) ack_record(probes[0]);
-      env.wait_cycles(40);
-      expect_grants(silent, 0, "the probe's answer", 1);
+      expect_return(0, "the late answer");
       check_before(2, "period of the late answer");
       expect_counter(COUNTER_FB_WRITTEN_OFF, 1);
-      expect_counter(COUNTER_PROBE, 1);
     end else begin
-      // charges and probes at fires 2 and 3, the recycle at fire 4
+      // charges at fires 2, 3 and 4, then the recycle and its probe
       for (int k = 2; k <= 4 && !broken; k++) begin
         check_before(k, $sformatf("period before fire %0d", k));
         wait_fire(k);
-        check_probe(k, (k == 4) ? 1 : 0);
+        check(probe_count(CONN) == ((k == 4) ? 1 : 0), $sformatf(
+              "%0d probes after fire %0d", probe_count(CONN), k));
         if (held != null) ack_record(held);
         if (k < 4) busy_period($sformatf("period after fire %0d", k));
       end
-      if (!broken && probe_count(CONN) == 4) begin
-        ack_record(probes[3]);
-        send_ack(CONN, busy, 0, 1000, FB_TYPE_ECN, 1, 1);
-        env.wait_cycles(40);
-        expect_grants(silent, 1, "the probe's answer and the mark on the busy slot", 1);
+      if (!broken && probe_count(CONN) == 1) begin
+        check(slot_of(probes[0], epoch) == silent && epoch == 1 && probe_of_fire(probes[0], 4),
+              $sformatf(
+              "probe %s, expected slot %0d epoch 1 from fire 4 due at %0d ns",
+              probes[0].sprint(),
+              silent,
+              fire_start(
+                  4
+              )
+              ));
+        ack_record(probes[0]);
+        expect_return(1, "the probe's answer");
       end
-      expect_counter(COUNTER_PROBE, 4);
+      expect_counter(COUNTER_PROBE, 1);
     end
     expect_counter(COUNTER_PATH_TIMEOUT, 0);
     expect_counter(COUNTER_TIMEOUT, 0);
@@ -1796,12 +1777,10 @@ class test_timer_silent_probe extends lcc_timer_period_test;
   endtask
 endclass
 
-// As above, but the probe of the silent fire is answered in the next
-// period. Before that, a late answer to the silent slot's warm-up grant,
-// whose echo lies before both boundaries, credits nothing, counts
-// FB_WRITTEN_OFF and leaves the slot probing, so that with the busy slot
-// at score 0 every grant still uses the busy slot. The probe's answer
-// then gives the silent slot SCORE_INIT and every grant.
+// As above, but the silent slot comes back before its recycle through a
+// late answer to its warm-up grant, whose echo lies before both boundaries.
+// The answer credits nothing and counts FB_WRITTEN_OFF, and it raises the
+// slot's score by ACK_STEP.
 class test_timer_silent_late_ack extends test_timer_silent_probe;
   function new(lcc_env env);
     super.new(env);
