@@ -77,11 +77,14 @@ produce and removes those that an output record or a READ contradicts.
   every new operation uses the new profile. A release may use the old
   profile when its request arrived before the response. Any request still
   unanswered at the APPLY write may meet the new CWND_MIN and PENDING_LIMIT
-  on arrival.
+  on arrival. Such a request expected to be rejected on arrival may then be
+  rejected OVERSIZE when it is longer than the new CWND_MIN, and may be
+  queued when fewer older requests than the new PENDING_LIMIT are certain
+  to be queued. Older requests that may still be rejected are not counted.
 - A request's arrival checks run when its arrival operation issues, which
   can wait for an output credit. A PENDING reject still unanswered when a
   release of its connection pops the queue may therefore have been queued
-  instead.
+  instead, also when either profile would have rejected it OVERSIZE.
 - A request whose handshake follows feedback of its connection by 12 cycles
   or fewer may be enqueued and released ahead of that feedback. Each
   trailing run of such feedback is also tried held behind the release.
@@ -246,6 +249,10 @@ pending_same_length     PENDING rejects behind a held output, one of them for
                         a request of the same length as an earlier queued one
 pending_equal_lengths   a PENDING reject that fits two queued requests of one
                         length, decided by the grants that follow
+apply_held_arrivals     two arrival operations held behind a stalled output
+                        and a full queue meet an apply that lowers CWND_MIN
+                        and raises PENDING_LIMIT, so the first is rejected
+                        OVERSIZE and the second is queued
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
                         write, answered CLASS or INACTIVE
 close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
@@ -420,12 +427,9 @@ which only a fire held for more than a period shows, and
 Known failures
 --------------
 
-The top-level test top_random_classes_seed1 fails since the calendar
-drain got its eight banks. The scoreboard first sees a PENDING reject of
-connection 361 that no request expects, and the cause is not traced. The
-system tests that fail, system_throughput_timers, system_dead_path and system_noisy, are
-listed with their figures in the system results and in the README's known
-issues.
+The system tests that fail, system_throughput_timers, system_dead_path and
+system_noisy, are listed with their figures in the system results and in the
+README's known issues.
 
 Design review coverage
 ----------------------

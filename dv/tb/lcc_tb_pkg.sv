@@ -2757,6 +2757,7 @@ package lcc_tb_pkg;
     // before then leaves room, so an unanswered PENDING reject may instead
     // have been queued.
     function void requeue_pending(lcc_conn_entry item);
+      bit [15:0] queue_decided = (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
       lcc_expected kept[$];
       if (item.candidates.size() == 0) return;
       foreach (item.immediate[i]) begin
@@ -2774,7 +2775,8 @@ package lcc_tb_pkg;
         foreach (profiles[p])
         if (queued < profiles[p].pending_limit && expected.request.length <= profiles[p].cwnd_min)
           fits = 1;
-        if (expected.reject_mask == (16'(1) << REJECT_PENDING) && fits) begin
+        if (expected.reject_mask[REJECT_PENDING] && (expected.reject_mask & ~queue_decided) == 0 &&
+            fits) begin
           expected.may_queue = 1;
           item.queue.insert(position, expected);
         end else begin
@@ -2801,18 +2803,24 @@ package lcc_tb_pkg;
       foreach (item.immediate[i]) begin
         lcc_expected expected = item.immediate[i];
         int position = 0;
-        foreach (item.queue[j]) if (item.queue[j].request.id < expected.request.id) position++;
-        if (expected.reject_mask != 0 && (expected.reject_mask & ~queue_decided) == 0 &&
-            expected.request.length <= new_profile.cwnd_min) begin
-          if (position < new_profile.pending_limit) begin
-            expected.may_queue = 1;
-            item.queue.insert(position, expected);
-          end else begin
-            // not OVERSIZE under the new profile, so PENDING
-            expected.reject_mask[REJECT_PENDING] = 1;
-            kept.push_back(expected);
-          end
+        int queued = 0;
+        // Older requests that may still be rejected need not hold a place.
+        foreach (item.queue[j])
+        if (item.queue[j].request.id < expected.request.id) begin
+          position++;
+          if (item.queue[j].reject_mask == 0) queued++;
+        end
+        if (expected.reject_mask == 0 || (expected.reject_mask & ~queue_decided) != 0) begin
+          kept.push_back(expected);
+        end else if (expected.request.length > new_profile.cwnd_min) begin
+          expected.reject_mask[REJECT_OVERSIZE] = 1;
+          kept.push_back(expected);
+        end else if (queued < new_profile.pending_limit) begin
+          if (position >= new_profile.pending_limit) expected.reject_mask[REJECT_PENDING] = 1;
+          expected.may_queue = 1;
+          item.queue.insert(position, expected);
         end else begin
+          expected.reject_mask[REJECT_PENDING] = 1;
           kept.push_back(expected);
         end
       end

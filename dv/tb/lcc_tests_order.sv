@@ -85,6 +85,84 @@ class test_pending_equal_lengths extends lcc_directed_test;
   endtask
 endclass
 
+// Arrival checks held behind a stalled output meet a profile apply. Two
+// requests fill the queue at PENDING_LIMIT 2 while nothing can be released,
+// so the scoreboard knows the queue exactly. Eighteen requests to a closed
+// connection in another bank and the first of three more requests fill the
+// 19 places that arrival rejects have behind a stalled output (the merge's
+// 16 for them, its output register and the two of the output skid buffer),
+// so that first one is rejected PENDING and the arrival operations of the
+// other two wait for a credit. The apply then lowers CWND_MIN below the second and raises
+// PENDING_LIMIT to 3. Checked with the new profile, the second is rejected
+// OVERSIZE, and the third is queued, since neither took a place.
+class test_apply_held_arrivals extends lcc_directed_test;
+  localparam int CONN = 44;
+  localparam int CLASS_ID = 2;
+  localparam int FILL_CONN = 46;
+  localparam int FILL_REQUESTS = 18;
+  localparam int LAST_ISSUED = 1500;
+  localparam int HELD_LONG = 5500;
+  localparam int HELD_SHORT = 700;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  function int granted_bytes();
+    int total = 0;
+    foreach (outputs[i])
+    if (outputs[i].conn == CONN && outputs[i].kind == KIND_GRANT) total += outputs[i].length;
+    return total;
+  endfunction
+
+  function bit answered(int length, int kind, int reason = 0);
+    foreach (outputs[i])
+    if (outputs[i].conn == CONN && outputs[i].length == length && outputs[i].kind == kind &&
+        (kind == KIND_GRANT || outputs[i].reason == reason))
+      return 1;
+    return 0;
+  endfunction
+
+  task body();
+    lcc_profile lowered = fixed_window(5000, 3);
+    int acked = 0;
+    apply_checked(CLASS_ID, fixed_window(6000, 2));
+    open_checked(CONN, CLASS_ID);
+    // two grants fill 4000 of the 6000-byte window and leave the output
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 2);
+    env.ready_mode = READY_LOW;
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 1000, CLASS_ID));
+    void'(env.send_request(CONN, LAST_ISSUED, CLASS_ID));
+    void'(env.send_request(CONN, HELD_LONG, CLASS_ID));
+    void'(env.send_request(CONN, HELD_SHORT, CLASS_ID));
+    env.wait_inputs_sent();
+    env.wait_cycles(50);
+    apply_checked(CLASS_ID, lowered);
+    env.ready_mode = READY_ALWAYS;
+    for (int round = 0; round < 8 && env.scoreboard.outstanding() != 0; round++) begin
+      env.wait_cycles(200);
+      if (granted_bytes() > acked) begin
+        send_ack(CONN, 0, granted_bytes() - acked, 5000);
+        acked = granted_bytes();
+      end
+    end
+    env.wait_answered();
+    check(answered(LAST_ISSUED, KIND_REJECT, REJECT_PENDING), $sformatf(
+          "case not reached: request of %0d bytes not rejected PENDING", LAST_ISSUED));
+    check(answered(HELD_LONG, KIND_REJECT, REJECT_OVERSIZE), $sformatf(
+          "case not reached: request of %0d bytes not rejected OVERSIZE", HELD_LONG));
+    check(answered(HELD_SHORT, KIND_GRANT), $sformatf(
+          "case not reached: request of %0d bytes not granted", HELD_SHORT));
+    expect_counter(COUNT_TX_OVERSIZE, 1);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 // A request of the wrong class meets a close of its connection. The
 // request is offered at each offset from the start of the close, so its
 // handshake falls before, with and after the CMD_CTRL write, and each one
@@ -706,6 +784,10 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "pending_equal_lengths": begin
       test_pending_equal_lengths item = new(env);
+      return item;
+    end
+    "apply_held_arrivals": begin
+      test_apply_held_arrivals item = new(env);
       return item;
     end
     "close_arrival_race": begin

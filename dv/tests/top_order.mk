@@ -10,6 +10,7 @@ endef
 
 $(eval $(call lcc_order_test,top_pending_same_length,pending_same_length,,))
 $(eval $(call lcc_order_test,top_pending_equal_lengths,pending_equal_lengths,,))
+$(eval $(call lcc_order_test,top_apply_held_arrivals,apply_held_arrivals,,))
 $(eval $(call lcc_order_test,top_close_arrival_race,close_arrival_race,,))
 $(eval $(call lcc_order_test,top_close_flush_reopen,close_flush_reopen,,))
 $(eval $(call lcc_order_test,top_random_classes_seed1,random_classes,+SEED=21,))

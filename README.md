@@ -112,8 +112,9 @@ In the last run of `.ci/run`, on a clean clone of the tree before these
 notes, 131 tests passed and four failed. `system_throughput_timers` was
 listed already, and `system_dead_path`, `system_noisy` and
 `top_random_classes_seed1` were added to `dv/known_fail.mk` after that run.
-Each is listed below. That run took 36 minutes with its proofs and planted
-faults.
+The first three are listed below. `top_random_classes_seed1` failed on a
+scoreboard fault, since fixed, and has left that list. That run took 36
+minutes with its proofs and planted faults.
 
 ## Known issues
 
@@ -121,7 +122,6 @@ faults.
 |---|---|---|
 | Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` does not finish. From about cycle 29,000 connections reach the reference model's limit of 2,048 candidate states, and the scoreboard's pruning of duplicate candidates, which compares every pair, slows the run to about 1,000 cycles a minute. In the last CI run it reached its 900 s time-out. The throughput with every timer armed is therefore not measured. |
 | Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
-| Arrival rejects with profile applies | failing test | `top_random_classes_seed1` passed before the calendar drain got its eight banks and fails after it, with no RTL change in the arrival path. The scoreboard first sees a PENDING reject of connection 361 that no request expects, then rejects of connection 129 leaving before an earlier one. Not traced, so it is not known whether the RTL or the scoreboard's rule for arrival rejects that wait for an output credit is at fault. |
 | Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
