@@ -253,6 +253,9 @@ apply_held_arrivals     two arrival operations held behind a stalled output
                         and a full queue meet an apply that lowers CWND_MIN
                         and raises PENDING_LIMIT, so the first is rejected
                         OVERSIZE and the second is queued
+close_held_arrival      an arrival operation held behind a stalled output
+                        when a CLOSE of its connection is written 47 cycles
+                        after the request; fails (known failures)
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
                         write, answered CLASS or INACTIVE
 close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
@@ -430,6 +433,12 @@ Known failures
 The system tests that fail, system_throughput_timers, system_dead_path and
 system_noisy, are listed with their figures in the system results and in the
 README's known issues.
+
+The top-level test top_close_held_arrival fails. Its request waits for an
+output credit behind a stalled output, and a CLOSE written 47 cycles after
+its handshake goes first once it has waited 64 cycles. The request is then
+rejected INACTIVE, where the specification requires it to be applied before
+the CLOSE and so to be granted or rejected CLOSED.
 
 Design review coverage
 ----------------------

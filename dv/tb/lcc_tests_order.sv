@@ -163,6 +163,62 @@ class test_apply_held_arrivals extends lcc_directed_test;
   endtask
 endclass
 
+// A CLOSE meets an arrival operation of its connection held behind a
+// stalled output. Requests to a closed connection in another bank fill the
+// 19 places that arrival rejects have behind a stalled output, so the
+// arrival operation of a valid request waits for a credit. The CLOSE is written more than 16 cycles
+// after that request's handshake, so the request must be applied before the
+// close, and it is granted or rejected CLOSED, never INACTIVE.
+class test_close_held_arrival extends lcc_directed_test;
+  localparam int CONN = 45;
+  localparam int FILL_CONN = 46;
+  localparam int FILL_REQUESTS = 20;
+  localparam int HELD_LENGTH = 900;
+  localparam int CLOSE_DELAY = 40;
+
+  int held_cycle;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    if (request.conn == CONN && request.length == HELD_LENGTH) held_cycle = request.cycle;
+  endfunction
+
+  task body();
+    int write_cycle;
+    int gap;
+    int answer_kind = -1;
+    int answer_reason = 0;
+    string answer;
+    open_checked(CONN, 0);
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 1000, 0));
+    void'(env.send_request(CONN, HELD_LENGTH, 0));
+    env.wait_inputs_sent();
+    env.wait_cycles(CLOSE_DELAY);
+    close_checked(CONN);
+    write_cycle = env.scoreboard.entry(CONN).command_cycle;
+    env.wait_cycles(100);
+    env.ready_mode = READY_ALWAYS;
+    env.wait_answered(5000);
+    foreach (outputs[i])
+      if (outputs[i].conn == CONN && outputs[i].length == HELD_LENGTH) begin
+        answer_kind   = outputs[i].kind;
+        answer_reason = outputs[i].reason;
+      end
+    gap = write_cycle - held_cycle;
+    answer = answer_kind == KIND_GRANT ? "granted" : $sformatf("rejected %0d", answer_reason);
+    $display("close held arrival: request %0d cycles before the CLOSE write, %s", gap, answer);
+    check(gap > 16, $sformatf("case not reached: request only %0d cycles before the write", gap));
+    check(
+        answer_kind == KIND_GRANT || (answer_kind == KIND_REJECT && answer_reason == REJECT_CLOSED),
+        $sformatf("request %0d cycles before the CLOSE write %s", gap, answer));
+    env.check_connection(CONN);
+  endtask
+endclass
+
 // A request of the wrong class meets a close of its connection. The
 // request is offered at each offset from the start of the close, so its
 // handshake falls before, with and after the CMD_CTRL write, and each one
@@ -788,6 +844,10 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "apply_held_arrivals": begin
       test_apply_held_arrivals item = new(env);
+      return item;
+    end
+    "close_held_arrival": begin
+      test_close_held_arrival item = new(env);
       return item;
     end
     "close_arrival_race": begin
