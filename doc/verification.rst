@@ -80,7 +80,7 @@ produce and removes those that an output record or a READ contradicts.
   on arrival. Such a request expected to be rejected on arrival may then be
   rejected OVERSIZE when it is longer than the new CWND_MIN, and may be
   queued when fewer older requests than the new PENDING_LIMIT are certain
-  to be queued. Older requests that may still be rejected are not counted.
+  to be queued.
 - A request's arrival checks run when its arrival operation issues, which
   can wait for an output credit. A PENDING reject still unanswered when a
   release of its connection pops the queue may therefore have been queued
