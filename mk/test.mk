@@ -5,10 +5,32 @@
 # With EXPECTED_ERROR set the test passes only when the simulation fails and
 # its log holds that text; this is how checkers are shown to fire.
 # Results and builds go under TEST_DIR, build/test unless set.
+#
+# Tests with the same top, files and defines share one model, which is a
+# target of its own. A parallel make therefore builds the models side by
+# side before their tests, instead of filling its job slots with tests that
+# wait for one build.
+LCC_MODEL_IDS :=
+
 define lcc_test
 LCC_TESTS += $(1)
+LCC_CONFIG.$(1) := $(strip $(2))|$(strip $(3))|$(strip $(5))
+LCC_MODEL.$(1) := $$(call lcc_model_of,$$(LCC_CONFIG.$(1)))
+ifeq ($$(LCC_MODEL.$(1)),)
+LCC_MODEL.$(1) := model$$(words $$(LCC_MODEL_IDS) x)
+LCC_MODEL_IDS += $$(LCC_MODEL.$(1))
+LCC_MODEL_CONFIG.$$(LCC_MODEL.$(1)) := $$(LCC_CONFIG.$(1))
+.PHONY: $(TEST_DIR)/$$(LCC_MODEL.$(1))
+$(TEST_DIR)/$$(LCC_MODEL.$(1)):
+	@LCC_TOP='$(strip $(2))' LCC_FILES='$(strip $(3))' LCC_DEFINES='$(strip $(5))' \
+	  mk/run_test --build
+endif
 .PHONY: $(TEST_DIR)/$(1)/result
-$(TEST_DIR)/$(1)/result:
+$(TEST_DIR)/$(1)/result: $(TEST_DIR)/$$(LCC_MODEL.$(1))
 	@LCC_TOP='$(strip $(2))' LCC_FILES='$(strip $(3))' LCC_PLUSARGS='$(strip $(4))' \
 	  LCC_DEFINES='$(strip $(5))' LCC_EXPECT='$(strip $(6))' mk/run_test '$(strip $(1))'
 endef
+
+# the model already registered with this configuration, if any
+lcc_same = $(if $(subst x$(1),,x$(2))$(subst x$(2),,x$(1)),,same)
+lcc_model_of = $(firstword $(foreach id,$(LCC_MODEL_IDS),$(if $(call lcc_same,$(LCC_MODEL_CONFIG.$(id)),$(1)),$(id))))
