@@ -34,3 +34,15 @@ endef
 # the model already registered with this configuration, if any
 lcc_same = $(if $(subst x$(1),,x$(2))$(subst x$(2),,x$(1)),,same)
 lcc_model_of = $(firstword $(foreach id,$(LCC_MODEL_IDS),$(if $(call lcc_same,$(LCC_MODEL_CONFIG.$(id)),$(1)),$(id))))
+
+# The top-level harness. Every test class is compiled into it, so that the
+# top-level tests of one build configuration share one model.
+LCC_HARNESS_FILES = $(sort $(wildcard rtl/*.v)) $(sort $(wildcard dv/checkers/*.sv)) \
+  dv/tb/lcc_tb_pkg.sv dv/tb/lcc_tests_directed.sv dv/tb/lcc_plant.sv dv/tb/lcc_tests_system.sv \
+  dv/tb/lcc_tests_order.sv dv/tb/lcc_tests_timeout.sv dv/tb/tb_top.sv
+LCC_HARNESS_DEFINES := LCC_SYSTEM_TESTS LCC_ORDER_TESTS LCC_TIMEOUT_TESTS
+
+# $(call lcc_harness_test,NAME,TEST_CLASS,PLUSARGS,DEFINES)
+define lcc_harness_test
+$(call lcc_test,$(1),tb_top,$(LCC_HARNESS_FILES),+TEST=$(2) $(3),$(LCC_HARNESS_DEFINES) $(4))
+endef

@@ -1,13 +1,8 @@
 # System tests on the top-level harness, with the plant and the
-# measurements. This file is read before the top-level test list, so it
-# names its files itself.
-SYSTEM_FILES = $(sort $(wildcard rtl/*.v)) $(sort $(wildcard dv/checkers/*.sv)) \
-  dv/tb/lcc_tb_pkg.sv dv/tb/lcc_tests_directed.sv dv/tb/lcc_plant.sv \
-  dv/tb/lcc_tests_system.sv dv/tb/tb_top.sv
-
+# measurements.
 # $(call lcc_system_test,NAME,TEST_CLASS,PLUSARGS,DEFINES)
 define lcc_system_test
-$(call lcc_test,$(1),tb_top,$(SYSTEM_FILES),+TEST=$(2) $(3),LCC_SYSTEM_TESTS $(4))
+$(call lcc_harness_test,$(1),$(2),$(3),$(4))
 endef
 
 $(eval $(call lcc_system_test,system_throughput,system_throughput,+SEED=1,))

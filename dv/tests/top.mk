@@ -1,15 +1,8 @@
-# Top-level tests: the harness dv/tb/tb_top.sv with one test class chosen by
-# +TEST=<name>. System tests register through lcc_top_test as well, from a
-# file sorted after this one (for example dv/tests/top_system.mk), passing
-# dv/tb/lcc_plant.sv and dv/tb/lcc_tests_system.sv as extra files and the
-# define LCC_SYSTEM_TESTS.
-LCC_TOP_RTL = $(sort $(wildcard rtl/*.v))
-LCC_TOP_CHECKERS = $(sort $(wildcard dv/checkers/*.sv))
-LCC_TOP_FILES = $(LCC_TOP_RTL) $(LCC_TOP_CHECKERS) dv/tb/lcc_tb_pkg.sv
-
-# $(call lcc_top_test,NAME,TEST_CLASS,PLUSARGS,DEFINES,EXTRA_FILES)
+# Top-level tests: the harness dv/tb/tb_top.sv (mk/test.mk) with one test
+# class chosen by +TEST=<name>.
+# $(call lcc_top_test,NAME,TEST_CLASS,PLUSARGS,DEFINES)
 define lcc_top_test
-$(call lcc_test,$(1),tb_top,$(LCC_TOP_FILES) $(5) dv/tb/lcc_tests_directed.sv dv/tb/tb_top.sv,+TEST=$(2) $(3),$(4))
+$(call lcc_harness_test,$(1),$(2),$(3),$(4))
 endef
 
 # default build: NUM_CONN 1024, NUM_PATHS 8, NUM_REQ 1024

@@ -1,10 +1,7 @@
 # Timeout tracker tests on the top-level harness, default build.
-TIMEOUT_FILES = $(LCC_TOP_FILES) dv/tb/lcc_tests_directed.sv dv/tb/lcc_tests_timeout.sv \
-  dv/tb/tb_top.sv
-
 # $(call lcc_timeout_test,NAME,TEST_CLASS,PLUSARGS)
 define lcc_timeout_test
-$(call lcc_test,$(1),tb_top,$(TIMEOUT_FILES),+TEST=$(2) $(3),LCC_TIMEOUT_TESTS)
+$(call lcc_harness_test,$(1),$(2),$(3))
 endef
 
 LCC_TIMEOUT_DIRECTED = timer_backoff timer_probe_format timer_lost_bytes timer_late_ack \
