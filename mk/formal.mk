@@ -11,27 +11,47 @@ FORMAL_PROOFS := \
   calendar:calendar.sby:steady:bounded_58 \
   calendar_jump:calendar.sby:jump:bounded_58
 
-.PHONY: formal
-formal:
+# Each proof is a target of its own, so that a parallel make runs the proofs
+# side by side. A proof writes its line to FORMAL_DIR/NAME.result and leaves
+# the verdict to the formal target, which prints every line in the listed
+# order and fails if any proof did not pass.
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+FORMAL_ORDER := calendar calendar_jump store_forward out store_forward_mixed fifo fifo_depth3 skid
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
+  $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
+
+define formal_proof
+.PHONY: $(FORMAL_DIR)/$(1).result
+$(FORMAL_DIR)/$(1).result:
 	@mkdir -p $(FORMAL_DIR)
+	@IFS=: read -r name file task kind <<<'$(2)'; \
+	[ "$$$$task" = - ] && task=; \
+	dir=$(CURDIR)/$(FORMAL_DIR)/$$$$name; log=$(FORMAL_DIR)/$$$$name.log; start=$$$$SECONDS; \
+	rm -f $$@; \
+	(cd formal && timeout 600 sby -f -d $$$$dir $$$$file $$$$task) >$$$$log 2>&1; \
+	rc=$$$$?; seconds=$$$$((SECONDS - start)); \
+	if [ $$$$rc -eq 0 ] && grep -q 'DONE (PASS' $$$$log; then \
+	  case $$$$kind in \
+	    unbounded) echo "PASS formal $$$$name: proven ($$$$seconds s)";; \
+	    bounded_*) echo "PASS formal $$$$name: no failure to depth $$$${kind#bounded_}, bounded ($$$$seconds s)";; \
+	    *) echo "FAIL formal $$$$name: unknown kind $$$$kind";; \
+	  esac >$$@; \
+	else \
+	  result=$$$$(grep -oE 'DONE \([A-Z]+' $$$$log | tail -n 1 | cut -c7-); \
+	  [ $$$$rc -eq 124 ] && result="TIMEOUT"; \
+	  { echo "FAIL formal $$$$name: $$$${result:-ERROR} ($$$$seconds s), see $$$$log"; \
+	    grep -E 'failed assertion|ERROR' $$$$log | head -n 3; } >$$@; \
+	fi
+endef
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(firstword $(subst :, ,$(proof))),$(proof))))
+
+.PHONY: formal
+formal: $(FORMAL_RESULTS)
 	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  IFS=: read -r name file task kind <<<"$$proof"; \
-	  [ "$$task" = - ] && task=; \
-	  dir=$(CURDIR)/$(FORMAL_DIR)/$$name; start=$$SECONDS; \
-	  (cd formal && timeout 600 sby -f -d $$dir $$file $$task) >$(FORMAL_DIR)/$$name.log 2>&1; \
-	  rc=$$?; seconds=$$((SECONDS - start)); \
-	  if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$$name.log; then \
-	    case $$kind in \
-	      unbounded) echo "formal $$name: proven ($$seconds s)";; \
-	      bounded_*) echo "formal $$name: no failure to depth $${kind#bounded_}, bounded ($$seconds s)";; \
-	    esac; \
-	  else \
-	    result=$$(grep -oE 'DONE \([A-Z]+' $(FORMAL_DIR)/$$name.log | tail -n 1 | cut -c7-); \
-	    [ $$rc -eq 124 ] && result="TIMEOUT"; \
-	    echo "formal $$name: $${result:-ERROR} ($$seconds s), see $(FORMAL_DIR)/$$name.log"; \
-	    grep -E 'failed assertion|ERROR' $(FORMAL_DIR)/$$name.log | head -n 3; \
-	    status=1; \
-	  fi; \
+	for name in $(FORMAL_NAMES); do \
+	  result=$(FORMAL_DIR)/$$name.result; \
+	  if [ ! -f $$result ]; then echo "formal $$name: no result"; status=1; continue; fi; \
+	  sed '1s/^[A-Z]* //' $$result; \
+	  head -n 1 $$result | grep -q '^PASS ' || status=1; \
 	done; \
 	exit $$status

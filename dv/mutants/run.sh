@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the table to a copy of the tree and run its tests.
 # Usage: dv/mutants/run.sh [ID ...]   (no IDs: every row; JOBS rows at a time)
+#        dv/mutants/run.sh --one ID   (one row, verdict on stdout)
+#        dv/mutants/run.sh --summary ID ...   (verdicts written by --one)
+#        dv/mutants/run.sh --ids [long|short]   (rows, long ones first)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
@@ -29,9 +32,11 @@ PY
   detail=""
   for test in $tests; do
     make -C "$copy" --no-print-directory test T="$test" >"$copy/make.log" 2>&1
-    result=$(head -n 1 "$copy/build/test/$test/result" 2>/dev/null || echo "FAIL no result")
+    # A test that left no result did not run, which kills nothing.
+    result=$(head -n 1 "$copy/build/test/$test/result" 2>/dev/null || echo "NO-RESULT")
     case "$result" in
       PASS) ;;
+      NO-RESULT) verdict=NOT-RUN; detail="no result from $test, see $copy/make.log"; break ;;
       "FAIL build error"*) verdict=NOT-BUILT; detail="build error in $test"; break ;;
       "FAIL timed out"*) verdict=TIMEOUT; detail="wall-clock time-out in $test"; break ;;
       FAIL*) verdict=KILLED; detail="by $test"; break ;;
@@ -41,18 +46,54 @@ PY
   rm -rf "$copy/build"
 }
 
-if [ "${1:-}" = "--one" ]; then
-  run_one "$2"
-  exit 0
-fi
+# Rows whose tests include a top-level test build the whole block. They are
+# the long rows and are listed first, so that a parallel run does not end on
+# them.
+row_ids() {
+  local long='$1 !~ /^#/ && $1 != "" && $7 ~ /(^| )(top|system)_/ {print $1}'
+  local short='$1 !~ /^#/ && $1 != "" && $7 !~ /(^| )(top|system)_/ {print $1}'
+  [ "${1:-long}" = long ] && awk -F'\t' "$long" "$table"
+  [ "${1:-short}" = short ] && awk -F'\t' "$short" "$table"
+  return 0
+}
+
+# verdicts of the given rows, from the files written by --one
+summarize() {
+  local id
+  for id in "$@"; do
+    if [ -s "$work/$id.verdict" ]; then
+      cat "$work/$id.verdict"
+    else
+      echo "$id NO-RESULT"
+    fi
+  done | sort | tee "$work/summary.txt"
+}
+
+case "${1:-}" in
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+  --ids)
+    row_ids "${2:-}"
+    exit 0
+    ;;
+esac
 
 mkdir -p "$work"
-if [ "$#" -gt 0 ]; then
+if [ "${1:-}" = --summary ]; then
+  shift
   ids=("$@")
 else
-  mapfile -t ids < <(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' "$table")
+  if [ "$#" -gt 0 ]; then
+    ids=("$@")
+  else
+    mapfile -t ids < <(row_ids)
+  fi
+  for id in "${ids[@]}"; do rm -f "$work/$id.verdict"; done
+  printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -I{} sh -c "\"$0\" --one {} >\"$work/{}.verdict\""
 fi
-printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -n 1 "$0" --one | sort | tee "$work/summary.txt"
+summarize "${ids[@]}"
 waived=$(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv)
 killed=$(grep -c ' KILLED ' "$work/summary.txt")
 excused=0
