@@ -20,6 +20,7 @@ include mk/lint.mk
 include mk/syn.mk
 include mk/formal.mk
 include mk/mutants.mk
+include mk/ci.mk
 
 .PHONY: all clean
 all: lint elab test
