@@ -20,10 +20,11 @@ include mk/lint.mk
 include mk/syn.mk
 include mk/formal.mk
 include mk/mutants.mk
+include mk/coverage.mk
 include mk/ci.mk
 
 .PHONY: all clean
 all: lint elab test
 
 clean:
-	rm -rf $(TEST_DIR) build/lint build/elab build/orfs
+	rm -rf $(TEST_DIR) build/lint build/elab build/orfs build/coverage
