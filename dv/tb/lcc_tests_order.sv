@@ -240,18 +240,19 @@ class test_random_classes extends lcc_network_test;
 endclass
 
 // A release more than the coarse wheel's 67.1 ms ahead. A fixed pace of
-// 8000 ns a byte puts the second request of connection 50 about 72 ms after
-// the first, so its pacing node waits in the overflow list. Engine time
-// follows time_ns exactly while it advances at most 8 ns a cycle, the rate
-// of the step credit, so time_ns runs at that rate to 50 us before the
-// release and at the usual rate from there. Other connections are granted
-// throughout and every grant is acknowledged, and the slow grant must leave
-// at its next_release.
+// 7500 ns a byte puts the second request of connection 50 about 67.5 ms
+// after the first, so its pacing node waits in the overflow list. Engine
+// time follows time_ns exactly while it advances at most 8 ns a cycle, the
+// rate of the step credit, so time_ns runs at that rate to 50 us before the
+// release and at the usual rate from there. The release lies only 0.4 ms
+// beyond the wheel, since each further millisecond costs 125,000 cycles.
+// Other connections are granted throughout and every grant is acknowledged,
+// and the slow grant must leave at its next_release.
 class test_release_beyond_horizon extends lcc_directed_test;
   localparam int SLOW_CONN = 50;
   localparam int SLOW_CLASS = 3;
   localparam int SLOW_LENGTH = 9000;
-  localparam longint unsigned SLOW_PACE_NS = 8000;
+  localparam longint unsigned SLOW_PACE_NS = 7500;
   localparam int OTHER_FIRST = 56;
   localparam int OTHER_CONNS = 6;
   localparam longint unsigned APPROACH_NS = 50000;
