@@ -5,8 +5,8 @@
 MUTANTS ?=
 MUTANT_JOBS ?= 4
 MUTANT_DIR := build/mutants
-MUTANT_IDS = $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
-MUTANT_VERDICTS = $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
+MUTANT_IDS := $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
+MUTANT_VERDICTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
 
 .PHONY: mutants mutant-rows
 mutants:
@@ -15,8 +15,11 @@ mutants:
 mutant-rows: $(MUTANT_VERDICTS)
 	@dv/mutants/run.sh --summary $(MUTANT_IDS)
 
-.PHONY: $(MUTANT_DIR)/%.verdict
-$(MUTANT_DIR)/%.verdict:
+define mutant_row
+.PHONY: $(MUTANT_DIR)/$(1).verdict
+$(MUTANT_DIR)/$(1).verdict:
 	@mkdir -p $(MUTANT_DIR)
-	@rm -f $@
-	@dv/mutants/run.sh --one $* >$@.part && mv $@.part $@
+	@rm -f $$@
+	@dv/mutants/run.sh --one $(1) >$$@.part && mv $$@.part $$@
+endef
+$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row,$(id))))
