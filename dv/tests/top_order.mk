@@ -12,10 +12,13 @@ $(eval $(call lcc_order_test,top_random_classes_seed1,random_classes,+SEED=21,))
 $(eval $(call lcc_order_test,top_random_classes_seed2,random_classes,+SEED=22,))
 $(eval $(call lcc_order_test,top_release_beyond_horizon,release_beyond_horizon,,))
 # Engine time follows time_ns at most 8 ns a cycle, so this test runs about
-# 9 million cycles to reach its release 72 ms ahead, longer than the default
-# time-out allows on a loaded machine.
+# 8.4 million cycles to reach its release 67.5 ms ahead, longer than the
+# default time-out allows on a loaded machine.
 $(TEST_DIR)/top_release_beyond_horizon/result: TEST_TIMEOUT = 1800
 $(eval $(call lcc_order_test,top_apply_latency,apply_latency,+SEED=31,))
 $(eval $(call lcc_order_test,top_idle_stored_times,idle_stored_times,,))
+# Idling engine time past the 2^26 ns range of min_start takes about 8.4
+# million cycles as well, so this test has the same time-out.
+$(TEST_DIR)/top_idle_stored_times/result: TEST_TIMEOUT = 1800
 $(eval $(call lcc_order_test,top_forward_step_traffic,forward_step_traffic,+SEED=41,))
 $(eval $(call lcc_order_test,top_backward_step_traffic,backward_step_traffic,+SEED=42,))
