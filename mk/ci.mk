@@ -1,18 +1,34 @@
 # The CI run in one make, so that the tests, the proofs and the planted
 # faults share one set of job slots (.ci/run gives -k and -j). ci-jobs lists
 # every job, longest first, so that make starts them in that order. The
-# summaries of test, formal and mutant-rows then print once every job is
-# done.
+# summaries of the tests, the proofs and the planted faults print once every
+# job is done.
 CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers store_long \
   fbmath_recip_exhaustive,$(filter $(test),$(LCC_TESTS)))
 CI_LONG_MUTANTS = $(if $(MUTANTS),,$(shell dv/mutants/run.sh --ids long))
 ci_results = $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(1)))
 ci_verdicts = $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(1)))
 
-.PHONY: ci ci-jobs
-ci-jobs: lint elab $(call ci_results,$(CI_LONG_TESTS)) $(call ci_verdicts,$(CI_LONG_MUTANTS)) \
-  $(FORMAL_RESULTS) $(call ci_results,$(filter system_%,$(filter-out $(CI_LONG_TESTS),$(LCC_TESTS)))) \
+# Every model is built before the jobs start. A parallel make passes over a
+# test whose model is still building and comes back to it only at the end of
+# the list, so a long test would otherwise start last.
+.PHONY: ci ci-models ci-jobs
+ci:
+	+@$(MAKE) --no-print-directory ci-models
+	+@status=0; \
+	$(MAKE) --no-print-directory LCC_PREBUILT=1 ci-jobs || status=1; \
+	$(MAKE) --no-print-directory test-summary || status=1; \
+	$(MAKE) --no-print-directory formal-summary || status=1; \
+	$(MAKE) --no-print-directory mutant-summary || status=1; \
+	exit $$status
+
+# the harness models first, since they take longest to build
+CI_HARNESS_MODELS = $(foreach id,$(LCC_MODEL_IDS),$(if $(filter tb_top|%,$(firstword $(LCC_MODEL_CONFIG.$(id)))),$(id)))
+ci-models: $(addprefix $(TEST_DIR)/,$(CI_HARNESS_MODELS) $(filter-out $(CI_HARNESS_MODELS),$(LCC_MODEL_IDS)))
+	@:
+
+ci-jobs: $(call ci_results,$(CI_LONG_TESTS)) $(call ci_verdicts,$(CI_LONG_MUTANTS)) \
+  $(FORMAL_RESULTS) lint elab \
+  $(call ci_results,$(filter system_%,$(filter-out $(CI_LONG_TESTS),$(LCC_TESTS)))) \
   $(call ci_verdicts,$(filter-out $(CI_LONG_MUTANTS),$(MUTANT_IDS))) \
   $(call ci_results,$(filter-out $(CI_LONG_TESTS) system_%,$(LCC_TESTS)))
-
-ci: ci-jobs test formal mutant-rows

@@ -13,8 +13,8 @@ FORMAL_PROOFS := \
 
 # Each proof is a target of its own, so that a parallel make runs the proofs
 # side by side. A proof writes its line to FORMAL_DIR/NAME.result and leaves
-# the verdict to the formal target, which prints every line in the listed
-# order and fails if any proof did not pass.
+# the verdict to formal-summary, which prints every line in the listed order
+# and fails if any proof did not pass.
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 FORMAL_ORDER := calendar calendar_jump store_forward out store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
@@ -45,8 +45,11 @@ $(FORMAL_DIR)/$(1).result:
 endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(firstword $(subst :, ,$(proof))),$(proof))))
 
-.PHONY: formal
+.PHONY: formal formal-summary
 formal: $(FORMAL_RESULTS)
+	+@$(MAKE) --no-print-directory formal-summary
+
+formal-summary:
 	@status=0; \
 	for name in $(FORMAL_NAMES); do \
 	  result=$(FORMAL_DIR)/$$name.result; \

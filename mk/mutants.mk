@@ -8,11 +8,14 @@ MUTANT_DIR := build/mutants
 MUTANT_IDS := $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
 MUTANT_VERDICTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
 
-.PHONY: mutants mutant-rows
+.PHONY: mutants mutant-rows mutant-summary
 mutants:
 	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) mutant-rows
 
 mutant-rows: $(MUTANT_VERDICTS)
+	@dv/mutants/run.sh --summary $(MUTANT_IDS)
+
+mutant-summary:
 	@dv/mutants/run.sh --summary $(MUTANT_IDS)
 
 define mutant_row

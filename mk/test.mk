@@ -9,7 +9,8 @@
 # Tests with the same top, files and defines share one model, which is a
 # target of its own. A parallel make therefore builds the models side by
 # side before their tests, instead of filling its job slots with tests that
-# wait for one build.
+# wait for one build. With LCC_PREBUILT set the tests do not wait for their
+# model targets, and each test reuses or builds its model itself.
 LCC_MODEL_IDS :=
 
 define lcc_test
@@ -26,7 +27,7 @@ $(TEST_DIR)/$$(LCC_MODEL.$(1)):
 	  mk/run_test --build
 endif
 .PHONY: $(TEST_DIR)/$(1)/result
-$(TEST_DIR)/$(1)/result: $(TEST_DIR)/$$(LCC_MODEL.$(1))
+$(TEST_DIR)/$(1)/result: $(if $(LCC_PREBUILT),,$(TEST_DIR)/$$(LCC_MODEL.$(1)))
 	@LCC_TOP='$(strip $(2))' LCC_FILES='$(strip $(3))' LCC_PLUSARGS='$(strip $(4))' \
 	  LCC_DEFINES='$(strip $(5))' LCC_EXPECT='$(strip $(6))' mk/run_test '$(strip $(1))'
 endef

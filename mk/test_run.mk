@@ -6,9 +6,24 @@ LCC_LONG_TESTS := system_noisy top_release_beyond_horizon top_idle_stored_times
 LCC_ORDERED := $(foreach test,$(LCC_LONG_TESTS),$(filter $(test),$(LCC_SELECTED))) \
   $(filter system_%,$(filter-out $(LCC_LONG_TESTS),$(LCC_SELECTED))) \
   $(filter-out $(LCC_LONG_TESTS) system_%,$(LCC_SELECTED))
+LCC_ORDERED_MODELS := $(foreach test,$(if $(LCC_UNKNOWN),,$(LCC_ORDERED)),$(LCC_MODEL.$(test)))
 
-.PHONY: test test-list
-test: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(if $(LCC_UNKNOWN),,$(LCC_ORDERED))))
+# The models are built before the tests start. A parallel make passes over a
+# test whose model is still building and comes back to it only at the end of
+# its list, so a long test would otherwise start last.
+.PHONY: test test-models test-results test-summary test-list
+test:
+	+@$(MAKE) --no-print-directory test-models
+	+@$(MAKE) --no-print-directory LCC_PREBUILT=1 test-results
+
+lcc_unique = $(if $(1),$(firstword $(1)) $(call lcc_unique,$(filter-out $(firstword $(1)),$(1))))
+test-models: $(addprefix $(TEST_DIR)/,$(call lcc_unique,$(LCC_ORDERED_MODELS)))
+	@:
+
+test-results: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(if $(LCC_UNKNOWN),,$(LCC_ORDERED))))
+	+@$(MAKE) --no-print-directory test-summary
+
+test-summary:
 ifneq ($(LCC_UNKNOWN),)
 	@echo "unknown test: $(LCC_UNKNOWN)"
 	@exit 1
