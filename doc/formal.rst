@@ -6,10 +6,11 @@ requests decides the result and random simulation reaches the collision only
 by chance. Each proof wraps one module in a small harness that drives free
 inputs, keeps its own reference state and asserts the claim with immediate
 assertions. SymbiYosys runs the proofs with ``read_slang`` as the front end.
-``make formal`` runs every proof one after the other, prints one line per
-proof and exits non-zero when any proof is not proven. Logs and traces go to
-``build/formal/<name>``. The whole run takes about four minutes, three of
-them for the two calendar proofs.
+``make formal`` runs every proof, prints one line per proof in a fixed
+order and exits non-zero when any proof is not proven. Each proof is a make
+target of its own, so ``make -j4 formal`` runs four at a time. Logs and
+traces go to ``build/formal/<name>``. Run one at a time, the proofs take
+about four minutes in all, three of them for the two calendar proofs.
 
 Results
 -------

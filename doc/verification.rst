@@ -257,11 +257,11 @@ random_classes_*        closed-loop traffic on 24 connections of all eight
                         class given a new random profile every 300 to 1,500
                         cycles, malformed feedback, bad requests, output
                         backpressure, a close and reopen; seeds 21 and 22
-release_beyond_horizon  a paced release 72 ms ahead, past the coarse wheel's
-                        67.1 ms, with ``time_ns`` advancing 8 ns a cycle, the
-                        step credit's rate, to 50 us before it, and other
-                        connections granted and acknowledged meanwhile;
-                        about 9 million cycles
+release_beyond_horizon  a paced release 67.5 ms ahead, past the coarse
+                        wheel's 67.1 ms, with ``time_ns`` advancing 8 ns a
+                        cycle, the step credit's rate, to 50 us before it,
+                        and other connections granted and acknowledged
+                        meanwhile; about 8.4 million cycles
 apply_latency           feedback window latency of every event at full load
                         on both streams while class 2 flips between two
                         profiles every 100 to 500 cycles
@@ -374,15 +374,53 @@ timer_wheel_small       the random test with NUM_CONN 64
 timer_wheel_full_size   the random test with NUM_CONN 8192
 ======================  =====================================================
 
+Test runs
+---------
+
+Each test is registered in a ``test.mk`` of ``dv/unit`` or in
+``dv/tests``. Tests with the same top module, source files and defines
+share one Verilator model, which make builds once as a target of its own.
+Every top-level test class is compiled into the harness, so the top-level
+tests need one model for each build they use: the default build, TRIM_EN 0,
+MP_EN 0 with one path, and full size. The models, the test results, each
+proof of ``make formal`` and each row of ``make mutants`` are separate
+targets, so that a parallel make runs them side by side. ``make test``
+builds the models of the selected tests first and then runs the tests, the
+longest first, since a parallel make passes over a test whose model is
+still building and comes back to it only at the end of its list. ``make -j4
+formal`` runs four proofs at a time, and ``make mutants`` alone runs
+``MUTANT_JOBS`` rows at a time, four unless set.
+
+``.ci/run`` runs ``make -k -j<cores> --output-sync=target ci``. The ``ci``
+target builds every model, then starts the longest tests, the planted
+faults that build the whole block, the proofs, lint and elaboration, the
+system tests, the other planted faults and the remaining tests, in that
+order, so that the run does not end on a long job. It prints the summaries
+of the tests, the proofs and the planted faults at the end and fails if
+any check fails.
+
+The two longest directed tests are bound by engine time.
+``top_release_beyond_horizon`` must carry engine time past the coarse
+wheel's 67.1 ms and ``top_idle_stored_times`` past the 2^26 ns range of
+min_start. Since engine time advances by at most ``2^17 + 8 * n`` ns in
+``n`` cycles (specification, Limits), each needs at least 8.4 million
+cycles, and both move engine time at that rate. A 40 s profile of the
+first showed three quarters of its time in the evaluation of the RTL model,
+2% in the test classes and the rest in the simulator's runtime and memory
+copies. A model compiled at -O2 ran its first million cycles only 5% faster
+than the -O1 build, which does not repay its longer compile.
+
 Planted faults
 --------------
 
 ``make mutants`` shows that the tests can fail. Each row of
 ``dv/mutants/table.tsv`` plants one fault, the change of one operator on
 one RTL line, and names the tests that should catch it. ``dv/mutants/run.sh``
-applies the row to a copy of the tree and runs its tests in order until one
-fails, which kills the fault. A row whose line no longer reads as drawn is
-reported GONE. The target fails on any row that is not killed, unless
+applies the row to a copy of the files git tracks and runs its tests in
+order until one fails, which kills the fault. A row whose line no longer
+reads as drawn is reported GONE, and a row whose test leaves no result, as
+when the copy lacks a file that is not yet added to git, is reported
+NOT-RUN. The target fails on any row that is not killed, unless
 ``dv/mutants/waived.tsv`` lists it as equivalent with its reason.
 ``MUTANTS`` selects rows and ``MUTANT_JOBS`` sets how many run at a time.
 
@@ -416,6 +454,55 @@ one shows, and ``top_time_backward_credit`` now makes that step. M41 keeps
 a late fire's next due tick at ``due + P`` even when that tick has passed,
 which only a fire held for more than a period shows, and
 ``top_timer_late_fire`` holds one behind a stalled output.
+
+Coverage
+--------
+
+``make coverage`` measures Verilator line and toggle coverage of the
+top-level tests, every test on the ``tb_top`` harness. It builds the
+harness with ``--coverage-line --coverage-toggle`` under ``build/coverage``
+and runs each test there, which writes its own coverage file.
+``verilator_coverage`` merges the files into ``build/coverage/merged.dat``
+and writes the annotated sources to ``build/coverage/annotated``, and
+``mk/coverage_table`` writes the coverage of each RTL file to
+``build/coverage/by_file.txt``. It counts line points (blocks of
+statements), branch points (arms of an if or case) and toggle points (one
+direction of one bit), and a point is hit when its count is above 0.
+The target fails when a test fails outside the known failures or leaves no
+coverage file, as a test that times out does. ``COVERAGE_TESTS`` selects
+the tests.
+
+Coverage does not run in CI. It runs every top-level test a second time on
+a slower build, which the CI budget of 30 minutes does not allow.
+
+The figures below are from one run of ``make coverage`` with
+``COVERAGE_TESTS`` set to 61 of the 65 top-level tests. It left out
+top_release_beyond_horizon, top_idle_stored_times, system_noisy and
+system_throughput_timers, the four longest, which were not run with
+coverage. system_dead_path and top_random_classes_seed1 failed as they do
+without coverage, and their coverage is counted. A point counts once over
+the four builds and over the parameter sets of its module. Over the RTL,
+422 of 435 line points (97%), 844 of 896 branch points (94%) and 115,138 of
+135,938 toggle points (85%) were hit. The target is 90% of the lines and
+branches.
+
+=============================  =====  ============  ============  ============
+Unit                           Files  Lines         Branches      Toggles
+=============================  =====  ============  ============  ============
+pacing calendar                7      67/70 96%     203/230 88%   78%
+timeout tracker                3      47/54 87%     119/134 89%   90%
+connection store               9      119/119 100%  236/242 98%   95%
+feedback arithmetic            6      18/18 100%    76/78 97%     96%
+transmit path                  7      73/73 100%    86/86 100%    62%
+CSR                            1      72/75 96%     76/78 97%     63%
+engine time and scrub          2      15/15 100%    18/18 100%    81%
+skid, FIFO, RAM wrapper, top   4      11/11 100%    30/30 100%    90%
+=============================  =====  ============  ============  ============
+
+The files lowest in lines and branches are ``lcc_timer_wheel.v`` (18 of 25
+lines, 41 of 56 branches) and ``lcc_cal_engine.v`` (9 of 12 lines, 63 of 84
+branches). The points they miss were not examined. No point is excluded,
+and the verification plan defines no cover points yet.
 
 Known failures
 --------------

@@ -61,19 +61,26 @@ formal proofs and the system results are in `doc/`.
 
 ## Build and test
 
-The test command, which CI runs through `.ci/run`, is
+The test command is
 
 ```
 make lint elab test formal mutants
 ```
+
+CI runs the same checks through `.ci/run` as one parallel make,
+`make -k -j<cores> --output-sync=target ci`, which starts the longest jobs
+first and prints the summaries of the tests, the proofs and the planted
+faults at the end.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four shipped builds (`rtl/lcc.f`, `rtl/lcc_mp0.f`, `rtl/lcc_trim0.f`, `rtl/lcc_pnr.f`) and on the tiled RAM; waivers with their reasons in `rtl/lint_waivers.vlt` and `mk/lint.mk` |
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
-| `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual |
-| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests |
+| `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
+| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests, `MUTANT_JOBS` rows at a time (four unless set); the copy holds the files git tracks, so commit or add a new file first |
+| `make ci` | lint, elaboration, tests, proofs and planted faults in one make, longest jobs first; run by `.ci/run` |
+| `make coverage` | Verilator line and toggle coverage of every top-level test, merged into `build/coverage/merged.dat`, with a table by RTL file in `build/coverage/by_file.txt`; not run in CI |
 | `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths and each unit's area, flops and macros, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
@@ -98,6 +105,7 @@ packages none of these.
 | data packets on the blackholed path more than three timer periods after it died | 0 | 1 in `system_dead_path`, 5 in `system_noisy` (known issues) | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
+| RTL line and branch points hit, 61 of the 65 top-level tests | 90% | 97% and 94% | `make coverage` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
 | WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree before the link read fixes | 0 | -2,199 ps, -11,786,166 ps | `make synth SYNTH_VARIANT=pnr` |
 | cell area at that size | none | 215,454 um2 in 710,236 cells, of which 440 `fakeregfile_128x64` macros | `make synth SYNTH_VARIANT=pnr` |
@@ -128,7 +136,7 @@ faults.
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command or timeout operation has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
 | Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, then goes first, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
-| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore runs about 9 million cycles (688 s in the last CI run) and has its own time-out of 1,800 s. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. The release test at 67.5 ms took 638 s of processor time (`make test T=top_release_beyond_horizon`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ, so an unmarked ACK on a probing slot with its echo inside the boundary's range splits the candidate states, whose number can grow to the limit. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
@@ -139,4 +147,4 @@ faults.
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out, and `lcc_sched` by 3 ps port to port. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes. The store's bank arrays have the same unstaged address fanout, and the per-reader bounds in its forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
-| Coverage | not built | `make coverage` does not exist yet. |
+| Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build, which the CI budget of half an hour does not allow, so CI does not run it. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
