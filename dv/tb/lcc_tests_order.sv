@@ -85,6 +85,140 @@ class test_pending_equal_lengths extends lcc_directed_test;
   endtask
 endclass
 
+// Arrival checks held behind a stalled output meet a profile apply. Two
+// requests fill the queue at PENDING_LIMIT 2 while nothing can be released,
+// so the scoreboard knows the queue exactly. Eighteen requests to a closed
+// connection in another bank and the first of three more requests fill the
+// 19 places that arrival rejects have behind a stalled output (the merge's
+// 16 for them, its output register and the two of the output skid buffer),
+// so that first one is rejected PENDING and the arrival operations of the
+// other two wait for a credit. The apply then lowers CWND_MIN below the second and raises
+// PENDING_LIMIT to 3. Checked with the new profile, the second is rejected
+// OVERSIZE, and the third is queued, since neither took a place.
+class test_apply_held_arrivals extends lcc_directed_test;
+  localparam int CONN = 44;
+  localparam int CLASS_ID = 2;
+  localparam int FILL_CONN = 46;
+  localparam int FILL_REQUESTS = 18;
+  localparam int LAST_ISSUED = 1500;
+  localparam int HELD_LONG = 5500;
+  localparam int HELD_SHORT = 700;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  function int granted_bytes();
+    int total = 0;
+    foreach (outputs[i])
+    if (outputs[i].conn == CONN && outputs[i].kind == KIND_GRANT) total += outputs[i].length;
+    return total;
+  endfunction
+
+  function bit answered(int length, int kind, int reason = 0);
+    foreach (outputs[i])
+    if (outputs[i].conn == CONN && outputs[i].length == length && outputs[i].kind == kind &&
+        (kind == KIND_GRANT || outputs[i].reason == reason))
+      return 1;
+    return 0;
+  endfunction
+
+  task body();
+    lcc_profile lowered = fixed_window(5000, 3);
+    int acked = 0;
+    apply_checked(CLASS_ID, fixed_window(6000, 2));
+    open_checked(CONN, CLASS_ID);
+    // two grants fill 4000 of the 6000-byte window and leave the output
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    void'(env.send_request(CONN, 2000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 2);
+    env.ready_mode = READY_LOW;
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    void'(env.send_request(CONN, 3000, CLASS_ID));
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 1000, CLASS_ID));
+    void'(env.send_request(CONN, LAST_ISSUED, CLASS_ID));
+    void'(env.send_request(CONN, HELD_LONG, CLASS_ID));
+    void'(env.send_request(CONN, HELD_SHORT, CLASS_ID));
+    env.wait_inputs_sent();
+    env.wait_cycles(50);
+    apply_checked(CLASS_ID, lowered);
+    env.ready_mode = READY_ALWAYS;
+    for (int round = 0; round < 8 && env.scoreboard.outstanding() != 0; round++) begin
+      env.wait_cycles(200);
+      if (granted_bytes() > acked) begin
+        send_ack(CONN, 0, granted_bytes() - acked, 5000);
+        acked = granted_bytes();
+      end
+    end
+    env.wait_answered();
+    check(answered(LAST_ISSUED, KIND_REJECT, REJECT_PENDING), $sformatf(
+          "case not reached: request of %0d bytes not rejected PENDING", LAST_ISSUED));
+    check(answered(HELD_LONG, KIND_REJECT, REJECT_OVERSIZE), $sformatf(
+          "case not reached: request of %0d bytes not rejected OVERSIZE", HELD_LONG));
+    check(answered(HELD_SHORT, KIND_GRANT), $sformatf(
+          "case not reached: request of %0d bytes not granted", HELD_SHORT));
+    expect_counter(COUNT_TX_OVERSIZE, 1);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A CLOSE meets an arrival operation of its connection held behind a
+// stalled output. Requests to a closed connection in another bank fill the
+// 19 places that arrival rejects have behind a stalled output, so the
+// arrival operation of a valid request waits for a credit. The CLOSE is written more than 16 cycles
+// after that request's handshake, so the request must be applied before the
+// close, and it is granted or rejected CLOSED, never INACTIVE.
+class test_close_held_arrival extends lcc_directed_test;
+  localparam int CONN = 45;
+  localparam int FILL_CONN = 46;
+  localparam int FILL_REQUESTS = 20;
+  localparam int HELD_LENGTH = 900;
+  localparam int CLOSE_DELAY = 40;
+
+  int held_cycle;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    if (request.conn == CONN && request.length == HELD_LENGTH) held_cycle = request.cycle;
+  endfunction
+
+  task body();
+    int write_cycle;
+    int gap;
+    int answer_kind = -1;
+    int answer_reason = 0;
+    string answer;
+    open_checked(CONN, 0);
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 1000, 0));
+    void'(env.send_request(CONN, HELD_LENGTH, 0));
+    env.wait_inputs_sent();
+    env.wait_cycles(CLOSE_DELAY);
+    close_checked(CONN);
+    write_cycle = env.scoreboard.entry(CONN).command_cycle;
+    env.wait_cycles(100);
+    env.ready_mode = READY_ALWAYS;
+    env.wait_answered(5000);
+    foreach (outputs[i])
+      if (outputs[i].conn == CONN && outputs[i].length == HELD_LENGTH) begin
+        answer_kind   = outputs[i].kind;
+        answer_reason = outputs[i].reason;
+      end
+    gap = write_cycle - held_cycle;
+    answer = answer_kind == KIND_GRANT ? "granted" : $sformatf("rejected %0d", answer_reason);
+    $display("close held arrival: request %0d cycles before the CLOSE write, %s", gap, answer);
+    check(gap > 16, $sformatf("case not reached: request only %0d cycles before the write", gap));
+    check(
+        answer_kind == KIND_GRANT || (answer_kind == KIND_REJECT && answer_reason == REJECT_CLOSED),
+        $sformatf("request %0d cycles before the CLOSE write %s", gap, answer));
+    env.check_connection(CONN);
+  endtask
+endclass
+
 // A request of the wrong class meets a close of its connection. The
 // request is offered at each offset from the start of the close, so its
 // handshake falls before, with and after the CMD_CTRL write, and each one
@@ -240,18 +374,19 @@ class test_random_classes extends lcc_network_test;
 endclass
 
 // A release more than the coarse wheel's 67.1 ms ahead. A fixed pace of
-// 8000 ns a byte puts the second request of connection 50 about 72 ms after
-// the first, so its pacing node waits in the overflow list. Engine time
-// follows time_ns exactly while it advances at most 8 ns a cycle, the rate
-// of the step credit, so time_ns runs at that rate to 50 us before the
-// release and at the usual rate from there. Other connections are granted
-// throughout and every grant is acknowledged, and the slow grant must leave
-// at its next_release.
+// 7500 ns a byte puts the second request of connection 50 about 67.5 ms
+// after the first, so its pacing node waits in the overflow list. Engine
+// time follows time_ns exactly while it advances at most 8 ns a cycle, the
+// rate of the step credit, so time_ns runs at that rate to 50 us before the
+// release and at the usual rate from there. The release lies only 0.4 ms
+// beyond the wheel, since each further millisecond costs 125,000 cycles.
+// Other connections are granted throughout and every grant is acknowledged,
+// and the slow grant must leave at its next_release.
 class test_release_beyond_horizon extends lcc_directed_test;
   localparam int SLOW_CONN = 50;
   localparam int SLOW_CLASS = 3;
   localparam int SLOW_LENGTH = 9000;
-  localparam longint unsigned SLOW_PACE_NS = 8000;
+  localparam longint unsigned SLOW_PACE_NS = 7500;
   localparam int OTHER_FIRST = 56;
   localparam int OTHER_CONNS = 6;
   localparam longint unsigned APPROACH_NS = 50000;
@@ -706,6 +841,14 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "pending_equal_lengths": begin
       test_pending_equal_lengths item = new(env);
+      return item;
+    end
+    "apply_held_arrivals": begin
+      test_apply_held_arrivals item = new(env);
+      return item;
+    end
+    "close_held_arrival": begin
+      test_close_held_arrival item = new(env);
       return item;
     end
     "close_arrival_race": begin
