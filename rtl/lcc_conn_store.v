@@ -22,6 +22,7 @@ module lcc_conn_store #(
     s_fb_valid,
     s_fb_ready,
     s_fb_data,
+    s_fb_behind,
     s_rel_valid,
     s_rel_ready,
     s_rel_node,
@@ -74,6 +75,7 @@ module lcc_conn_store #(
   input wire s_fb_valid;
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
+  input wire s_fb_behind;
   input wire s_rel_valid;
   output wire s_rel_ready;
   input wire [$clog2(NUM_CONN):0] s_rel_node;
@@ -182,6 +184,7 @@ module lcc_conn_store #(
       .s_fb_valid       (s_fb_valid),
       .s_fb_ready       (s_fb_ready),
       .s_fb_data        (s_fb_data),
+      .s_fb_behind      (s_fb_behind),
       .s_rel_valid      (s_rel_valid),
       .s_rel_ready      (s_rel_ready),
       .s_rel_node       (s_rel_node),

@@ -16,6 +16,7 @@ module lcc_store_issue #(
     s_fb_valid,
     s_fb_ready,
     s_fb_data,
+    s_fb_behind,
     s_rel_valid,
     s_rel_ready,
     s_rel_node,
@@ -64,6 +65,7 @@ module lcc_store_issue #(
   input wire s_fb_valid;
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
+  input wire s_fb_behind;
   input wire s_rel_valid;
   output wire s_rel_ready;
   input wire [NODE_WIDTH-1:0] s_rel_node;
@@ -176,6 +178,7 @@ module lcc_store_issue #(
   wire enq_accept_in = s_enq_valid && enq_ready_reg;
   wire rel_accept_in = s_rel_valid && rel_ready_reg;
   wire fb_accept_in = s_fb_valid && fb_ready_reg;
+  wire fb_waits_behind = (s_fb_valid && !fb_ready_reg) || s_fb_behind;
 
   // credits
   wire insert_ok_fb = insert_free >= 3;
@@ -398,7 +401,9 @@ module lcc_store_issue #(
     // work lost the last conflict there and only once, and no feedback issues
     // in that cycle, so that the bank stays free for grant work. A record with
     // another one behind it never gives up its bank, so that the wait does
-    // not pass on to the record behind.
+    // not pass on to the record behind. That includes a record held on s_fb
+    // while the port is stopped and a second one in the intake skid, since
+    // both have passed the s_axis_fb handshake.
     fb_cand_ok = |fb_ok;
     fb_cand_yielded = fb_yielded[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
@@ -407,7 +412,7 @@ module lcc_store_issue #(
         rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
     fb_cand_yields = fb_cand_ok && !fb_cand_yielded && !fb_cand_same_grant &&
         (fb_valid & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) == {FB_CANDIDATES{1'b0}} &&
-        grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
+        !fb_waits_behind && grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
     fb_issue = fb_pick_found && !fb_cand_yields;
     fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
     bank_taken = cmd_taken;

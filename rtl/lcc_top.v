@@ -242,6 +242,7 @@ module lcc_top #(
   wire                      feedback_valid;
   wire                      feedback_ready;
   wire [FB_ENTRY_WIDTH-1:0] feedback_data;
+  wire                      feedback_behind;
 
   lcc_skid #(
       .WIDTH(FB_ENTRY_WIDTH)
@@ -256,6 +257,10 @@ module lcc_top #(
       .m_ready(feedback_ready),
       .m_data (feedback_data)
   );
+
+  // The skid's ready falls exactly while its second entry is full, so a
+  // valid output with ready low means two records past the handshake.
+  assign feedback_behind = feedback_valid && !s_axis_fb_tready;
 
   // release selection
   wire [           7:0] ready_nonempty;
@@ -332,6 +337,7 @@ module lcc_top #(
       .s_fb_valid        (feedback_valid),
       .s_fb_ready        (feedback_ready),
       .s_fb_data         (feedback_data),
+      .s_fb_behind       (feedback_behind),
       .s_rel_valid       (pop_valid),
       .s_rel_ready       (release_ready),
       .s_rel_node        (pop_node),

@@ -10,6 +10,7 @@ module lcc_store_issue_checker #(
     input wire                     fb_cand_ok,
     input wire                     fb_cand_yielded,
     input wire                     fb_cand_yields,
+    input wire                     fb_waits_behind,
     input wire [              1:0] fb_cand_bank,
     input wire [              3:0] cmd_taken,
     input wire                     fb_issue,
@@ -50,6 +51,10 @@ module lcc_store_issue_checker #(
   // a record gives up its bank once at most
   assert property (@(posedge clk) disable iff (rst) !(fb_cand_yields && fb_cand_yielded))
   else $error("feedback record gave up bank %0d a second time", fb_cand_bank);
+
+  // nor while a record past the handshake waits behind it
+  assert property (@(posedge clk) disable iff (rst) !(fb_cand_yields && fb_waits_behind))
+  else $error("feedback record gave up bank %0d with a record waiting behind it", fb_cand_bank);
   assert property (@(posedge clk) disable iff (rst)
       fb_cand_ok && fb_cand_yielded && !cmd_taken[fb_cand_bank] |-> fb_issue)
   else $error("feedback record left at issue after it gave up bank %0d", fb_cand_bank);
@@ -90,6 +95,7 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .fb_cand_ok(fb_cand_ok),
     .fb_cand_yielded(fb_cand_yielded),
     .fb_cand_yields(fb_cand_yields),
+    .fb_waits_behind(fb_waits_behind),
     .fb_cand_bank(fb_cand_bank),
     .cmd_taken(cmd_taken),
     .fb_issue(fb_issue),

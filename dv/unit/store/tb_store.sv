@@ -750,6 +750,7 @@ module tb_store;
       .s_fb_valid        (s_fb_valid),
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),
+      .s_fb_behind       (1'b0),
       .s_rel_valid       (s_rel_valid),
       .s_rel_ready       (s_rel_ready),
       .s_rel_node        (s_rel_node),

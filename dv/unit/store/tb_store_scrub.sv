@@ -100,6 +100,7 @@ module tb_store_scrub;
       .s_fb_valid        (s_fb_valid),
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),
+      .s_fb_behind       (1'b0),
       .s_rel_valid       (1'b0),
       .s_rel_ready       (),
       .s_rel_node        ('0),
