@@ -1257,9 +1257,11 @@ together, the outcome is stated here.
   and release operations share the four banks of the connection store by
   ``conn[1:0]``. Where a feedback record and grant work need the same bank
   in a cycle, the side that lost the last such conflict on that bank wins,
-  and a record gives up its bank once at most. A feedback record therefore
+  and a record gives up its bank once at most. A record does not give up
+  its bank while a record whose ``s_axis_fb`` handshake has passed waits
+  behind it. A feedback record therefore
   waits at most one cycle for grant work, and grant work gets a contended
-  bank in at least every other cycle. The 12-cycle window update bound
+  bank in at least one cycle in three. The 12-cycle window update bound
   holds under this rule.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues

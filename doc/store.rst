@@ -360,8 +360,11 @@ side that lost the last conflict on that bank wins it, and no FB issues in a
 cycle in which the record gives its bank up. A record that has given up its
 bank once does not give it up again, and issues in the next cycle unless a
 command takes the bank. A record never gives its bank to grant work of its
-own connection, nor while another record waits behind it, so that its wait
-does not pass on to that record. REL and ENQ alternate the first choice of the banks FB leaves, rotate
+own connection, nor while another record that has passed its
+``s_axis_fb`` handshake waits behind it, so that its wait does not pass on
+to that record. Such a record may be in the FB queue, on ``s_fb`` while the
+port is stopped, or in the second entry of the intake skid, which the store
+sees on ``s_fb_behind``. REL and ENQ alternate the first choice of the banks FB leaves, rotate
 over banks, and the first one leaves the other its only free bank whenever it
 has another. CMD takes a bank no other client takes and, after 15 cycles in
 which it could issue or once it has waited 64 cycles, takes its bank from
@@ -371,12 +374,13 @@ every other client.
 Side                Longest wait for the other side on one bank
 ==================  ===================================================
 FB                  1 cycle for each record
-grant work          1 cycle between two cycles in which it has the bank
+grant work          2 cycles between two cycles in which it has the bank
 ==================  ===================================================
 
 Under feedback that targets one bank in every cycle, grant work therefore
-still gets that bank in every other cycle, and FB then takes at most one
-record every two cycles on it.
+still gets that bank in at least one cycle in three. After a record gives
+up its bank, the port stop lets the next two records pass the handshake,
+and the first of them then has a record behind it and keeps its bank.
 
 The maintenance pipeline starts at most one operation a cycle, and a command
 that can issue goes first. When no command issues and both a TMO and a
@@ -409,12 +413,16 @@ or to a SCRUB, or behind a command or TMO of its connection that has waited
 spends held, and this is the only case in which the store checker allows
 more than 11 cycles from ``s_fb`` to the window update.
 
-A record issues at most 3 cycles after the cycle in which it would issue
-with no waiting. The record ahead of it can keep FB for two cycles by giving
-up its bank once and then issuing from the held register, and the record
-itself gives up its bank once at most. The latency from the handshake is
-therefore at most 12 cycles outside the exceptions above. The system
-throughput test, with a record offered in every cycle, measures at most 12.
+Outside the exceptions above, a record waits at issue for one cycle when
+the record ahead of it gives up its bank in the cycle of its own
+``s_axis_fb`` handshake, since the record ahead then keeps FB for two
+cycles. No record ahead gives up its bank once the record has passed the
+handshake. The record itself gives up its bank once at most. Each cycle in
+which a command, a TMO or a SCRUB takes the bank of the oldest waiting
+record adds one more cycle. With at most one such take while the record
+waits, the latency from the handshake is at most 12 cycles. Two takes in
+those few cycles, such as a TMO followed by a SCRUB, would make it 13,
+and no test has shown that case.
 
 Reset
 -----
