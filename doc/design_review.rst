@@ -23,7 +23,7 @@ exist yet says so.
    * - R1
      - Every connection in flight with a 40 us RTO: timer nodes fired about 0.45 a cycle and each took a pacing-drain slot, so grants and feedback fell to about 0.55 a cycle.
      - high
-     - Timers have their own wheel (lcc_timer_wheel) and run as timeout operations on the store's maintenance client, which takes idle bank cycles and after 14 cycles takes its bank. The specification states the largest timer rate, one fire in 16 cycles, and the RTO_MIN floor at each NUM_CONN.
+     - Timers have their own wheel (lcc_timer_wheel) and run as timeout operations on the store's maintenance client, which takes idle bank cycles and after 14 cycles takes its bank. The specification states the largest timer rate, one fire in 32 cycles, and the RTO_MIN floor at each NUM_CONN.
      - system_throughput_timers, with every timer armed at the floor. It fails, as the README's known issues say.
    * - R2
      - A connection idles 3 s, or engine time steps forward 3 s. Stored 32-bit times then look 1.3 s in the future and the next grant waits that long.

@@ -810,8 +810,15 @@ Timer rate and RTO_MIN floor
 The timer rate is the number of fires a cycle, the sum of ``1 / P`` over
 the open connections with P in cycles. It is at most the number of open
 connections divided by RTO_MIN. The block is specified to carry a timer rate
-of one fire in 16 cycles together with 0.95 grants and 0.95 feedback events
+of one fire in 32 cycles together with 0.95 grants and 0.95 feedback events
 a cycle, with random connections.
+
+The rate is set by the output. The output carries one grant, probe or
+reject a cycle, and a fire sends at most one probe. At one fire in 32
+cycles the probes take at most one output cycle in 32, which leaves 31 in
+32 (0.969) for grants. At one fire in 20 cycles, with every fire sending
+a probe, grants could take exactly 0.95 and the output would have no cycle
+to spare.
 
 Timeout operations, connection commands and the scrub share one
 maintenance client, which issues at most one operation a cycle. A command
@@ -822,23 +829,24 @@ takes a bank that no other client takes in that cycle. After 14 cycles in
 which it could have issued but found its bank taken, it takes its bank from
 every other client, and a scrub operation can delay it by one more cycle.
 Timeout operations therefore issue at least once in 16 cycles while fires
-wait and no command runs, so at this rate fires do not back up, and the
-bank cycles they take from grant work and feedback are at most one in 16.
+wait and no command runs. At one fire in 32 cycles fires do not back up,
+and the bank cycles that timeout operations take from grant work and
+feedback are at most one in 32.
 
 With every connection open, RTO_MIN must therefore be at least
-``ceil(NUM_CONN * 16 * 2.2 / 1024)`` ticks.
+``ceil(NUM_CONN * 32 * 2.2 / 1024)`` ticks.
 
 ==========  ======================  ==============
 NUM_CONN    RTO_MIN floor (ticks)   About
 ==========  ======================  ==============
-64          3                       3.1 us
-128         5                       5.1 us
-256         9                       9.2 us
-512         18                      18.4 us
-1024        36                      36.9 us
-2048        71                      72.7 us
-4096        141                     144.4 us
-8192        282                     288.8 us
+64          5                       5.1 us
+128         9                       9.2 us
+256         18                      18.4 us
+512         36                      36.9 us
+1024        71                      72.7 us
+2048        141                     144.4 us
+4096        282                     288.8 us
+8192        564                     577.5 us
 ==========  ======================  ==============
 
 The reset RTO_MIN of 977 ticks (1.0 ms) is above the floor at every size.
@@ -1259,10 +1267,9 @@ together, the outcome is stated here.
   in a cycle, the side that lost the last such conflict on that bank wins,
   and a record gives up its bank once at most. A record does not give up
   its bank while a record whose ``s_axis_fb`` handshake has passed waits
-  behind it. A feedback record therefore
-  waits at most one cycle for grant work, and grant work gets a contended
-  bank in at least one cycle in three. The 12-cycle window update bound
-  holds under this rule.
+  behind it. A feedback record therefore waits at most one cycle for grant
+  work, and grant work gets a contended bank in at least one cycle in
+  three. The 12-cycle window update bound holds under this rule.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of
@@ -1296,9 +1303,9 @@ scrub share of a bank                 one cycle in 64
 E advance between two visits          at most ``2^17 + 8 * (16 * NUM_CONN
                                       + 63)`` ns, 1,180,152 ns at 8,192
                                       connections
-largest timer rate                    one fire in 16 cycles
-RTO_MIN floor                         ``ceil(NUM_CONN * 35.2 / 1024)`` ticks,
-                                      282 at 8,192 connections
+largest timer rate                    one fire in 32 cycles
+RTO_MIN floor                         ``ceil(NUM_CONN * 70.4 / 1024)`` ticks,
+                                      564 at 8,192 connections
 timer period                          1 to 65,535 ticks of 1,024 ns
 stored boundary, boundary_old         32 bits, compared within 2^31 ns
 stored due, timer wheel insert tick   20 bits of ticks, within 2^19 ticks

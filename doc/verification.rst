@@ -366,7 +366,7 @@ time_backward_credit    ``time_ns`` held 8,000 cycles behind engine time,
 
 ``system_throughput_timers`` repeats ``system_throughput`` with RTO_MIN at
 the floor for its 512 open connections, taken with the harness's 2.5 ns of
-engine time a cycle, which makes one fire in 16 cycles. It also reads 16
+engine time a cycle, which makes one fire in 32 cycles. It also reads 16
 connections back and requires their stored due tick to have advanced by
 the run's length within two periods.
 

@@ -674,9 +674,10 @@ endclass
 // The throughput measurement with the timer of every open connection at
 // the RTO_MIN floor for their number. The floor is taken with the 2.5 ns
 // of engine time a cycle that this harness runs, so the fires come at the
-// specified largest rate of one in 16 cycles.
+// specified largest rate of one in 32 cycles.
 class test_system_throughput_timers extends test_system_throughput;
   localparam int SAMPLES = 16;
+  localparam int FIRE_SPACING_CYCLES = 32;
   int floor_ticks;
   bit [19:0] open_due[int];
   longint unsigned opened_at;
@@ -686,7 +687,7 @@ class test_system_throughput_timers extends test_system_throughput;
   endfunction
 
   virtual function void shape_profile(lcc_profile profile);
-    floor_ticks = (CONNECTIONS * 16 * 25 + 10 * TICK_NS - 1) / (10 * TICK_NS);
+    floor_ticks = (CONNECTIONS * FIRE_SPACING_CYCLES * 25 + 10 * TICK_NS - 1) / (10 * TICK_NS);
     profile.rto_min = 16'(floor_ticks);
   endfunction
 
