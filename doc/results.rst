@@ -26,10 +26,10 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,826 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.982 (196,395 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,879 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.984 (196,711 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,684 events   yes   ``system_throughput``
+feedback latency        12 cycles    11 cycles over 199,995 events   yes   ``system_throughput``
 (maximum)
 grants a cycle, full    0.95         0.994 (198,739 in 200,000)      yes   ``system_throughput_full_size``
 size
@@ -37,14 +37,17 @@ feedback events a       0.95         0.988 (197,682 in 200,000)      yes   ``sys
 cycle, full size
 feedback latency, full  12 cycles    12 cycles over 200,998 events   yes   ``system_throughput_full_size``
 size (maximum)
-grants a cycle, every   0.95         0.946 (189,154 in 200,000)      no    ``system_throughput_timers``
+grants a cycle, every   0.95         0.980 (195,914 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
-feedback events a       0.95         0.969 (193,813 in 200,000)      yes   ``system_throughput_timers``
+feedback events a       0.95         0.984 (196,789 in 200,000)      yes   ``system_throughput_timers``
 cycle, every timer at
 the floor
-feedback latency,       12 cycles    13 cycles over 198,061 events   no    ``system_throughput_timers``
+feedback latency,       12 cycles    11 cycles over 200,975 events   yes   ``system_throughput_timers``
 every timer at the
 floor (maximum)
+acknowledgement lag,    1 us, the    1,097 ns                        no    ``system_throughput_timers``
+every timer at the      test's
+floor (maximum)         limit
 paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 48,047             yes   ``system_pacing``
@@ -153,6 +156,19 @@ In the default run 197,857 requests were accepted and 197,851 granted in
 the connection of the record before it (19,391 of 196,428). Acknowledgements
 went out at most 192 ns after they fell due.
 
+A record that gives up its bank stops ``s_fb`` for a cycle, but the intake
+skid has by then taken one more record past the ``s_axis_fb`` handshake.
+The store saw only its own queue when it checked for a record behind, so
+two records in a row could each give up their bank and the record behind
+them waited for both. In ``system_throughput_timers`` a record waited for
+two such records and then for a TMO that took its bank, and took 13
+cycles. A record now keeps its bank while a record past the handshake
+waits in the skid or on a stopped ``s_fb``. After that change the default
+run measured 197,879 grants and 196,711 feedback events, and the latency
+histogram was 190,170 events at 9 cycles, 9,594 at 10 and 231 at 11, with
+none at 12. Acknowledgements went out at most 200 ns after they fell due.
+The full-size figures above were measured before that change.
+
 On a machine shared with other jobs, the default build took 114 s to build
 and 34 s to run the test, and the full-size build took 147 s to build and
 41 s to run. The default build is shared with the other system tests.
@@ -161,19 +177,41 @@ Throughput with every timer armed
 ---------------------------------
 
 ``system_throughput_timers`` runs the same measurement with RTO_MIN at the
-floor for its 512 open connections, 20 ticks at the harness's 2.5 ns of
-engine time a cycle, so that fires come at the specified rate of one in 16
-cycles. In the measured run the test counted 189,154 grants and 193,813
-feedback events in 200,000 cycles, and one feedback event took 13 cycles to
-its final window. A release waited for an output credit in 9,126 cycles.
-The grants and the run's 10,411 probes together took 199,565 of the
-200,000 cycles of the output, which carries one record a cycle. With a
-fire every 16 cycles, the output has no room for 0.95 grants a cycle once
-more than four fires in five send a probe. The worst acknowledgement went
-out 1,126 ns after it fell due. The test therefore fails on the grants, on
-the latency and on the acknowledgement lag. The scoreboard checked every answer with at most 640 candidate states
-on one connection, and the run took 126 s on a machine shared with other
-jobs.
+floor for its 512 open connections, 40 ticks at the harness's 2.5 ns of
+engine time a cycle, so that fires come at the specified rate of one in 32
+cycles. In the measured run the test counted 195,914 grants, 196,789
+feedback events and 2,873 probes in 200,000 cycles, and no feedback event
+took more than 11 cycles to its final window. A release waited for an
+output credit in 2,243 cycles. The worst acknowledgement went out 1,097 ns
+after it fell due, above the test's limit of 1 us, so the test fails on
+that check alone. The scoreboard checked every answer with at most 522
+candidate states on one connection, and the run took 97 s on a machine
+shared with other jobs.
+
+At the earlier rate of one fire in 16 cycles, with RTO_MIN at 20 ticks, the
+test counted 189,154 grants and 10,411 probes, which together took 199,565
+of the 200,000 cycles of the output. That output arithmetic sets the rate
+in the interface specification (Timer rate and RTO_MIN floor).
+
+The acknowledgement lag is the engine time from a grant's due time, 3 us
+after its release, to the cycle in which the test builds the record that
+acknowledges it. It is a backlog of the test's feedback source, not the
+late answer of one grant. In both throughput tests the feedback port
+limits that source, since the test sent no 0-byte ACK in the measured
+window. The port took about 0.984 records a cycle in both runs. Each
+acknowledgement covered about 1.11 due grants of its connection and one in
+nine went out as two records, so a record carried about one grant, and the
+backlog stays small only while the port takes about as many records as
+there are grants. A debug count of the same run at 4,000-cycle intervals
+found 1.075 grants an acknowledgement in the intervals with about 100
+probes, and the backlog grew in those intervals. It then stays near 1 us,
+where grants of one connection sent more than 1 us apart begin to share a
+record. At one fire in 16 cycles the lag passed 600 ns at cycle 45,716 and
+stayed near 1.1 us from cycle 72,000 to the end. Its worst case, 1,126 ns,
+was a grant of connection 502 on slot 1 sent at cycle 171,257 and
+acknowledged at cycle 172,912, with about 400 due grants of other
+connections ahead of it. The feedback rate is above its target in both
+runs, and the test's limit on the lag was left as it is.
 
 Pacing accuracy
 ---------------

@@ -96,10 +96,10 @@ packages none of these.
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
-| feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | 0.946, 0.969, 13 (known issues) | `make test T=system_throughput_timers` |
+| feedback events a cycle, same run | 0.95 | 0.984 | `make test T=system_throughput` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
+| the same three at full size, before the feedback bank change | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.984, 11 (the test fails on its acknowledgement lag, known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9704 at RTTs 5 to 10; lowest later window 0.9241 at RTTs 55 to 60, none of the 20 below 0.9; bottleneck 79% to 98% busy by window | `make test T=system_noisy` |
@@ -129,7 +129,7 @@ minutes with its proofs and planted faults.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` now runs to its end in about two minutes, with no scoreboard error and at most 640 candidate states on a connection. It measured 0.946 grants and 0.969 feedback events a cycle and a worst feedback latency of 13 cycles, and an acknowledgement went out 1,126 ns after it fell due, above the test's limit of 1 us. A release waited for an output credit in 4.6% of the measured cycles. The 189,154 grants and 10,411 probes together took 199,565 of the 200,000 output cycles. With a fire every 16 cycles the output has no room for 0.95 grants a cycle once more than four fires in five send a probe. Before the silent-slot rule of the path check the same test measured 0.963, 0.974 and 12 cycles with 7,049 probes, and failed only on an acknowledgement 1,124 ns late. Not traced further. |
+| Acknowledgement lag with timers at the RTO_MIN floor | failing test | `system_throughput_timers`, with fires at the specified largest rate of one in 32 cycles, measured 0.980 grants and 0.984 feedback events a cycle and a worst feedback latency of 11 cycles, all within target. It fails only because an acknowledgement went out 1,097 ns after it fell due, above the test's own limit of 1 us. The lag is a backlog of the test's feedback source, which the feedback port limits in both throughput tests. A record carries about one grant, so the backlog stays small only while the port takes as many records as there are grants. In intervals with bursts of probes a record carried fewer grants, the backlog grew, and it stayed near 1 us to the end of the run. The limit on the lag was left as it is (system results manual, Throughput with every timer armed). |
 | Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
 | Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
@@ -139,7 +139,7 @@ minutes with its proofs and planted faults.
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
-| Feedback latency margin | weakness | The worst window update in `system_throughput` takes exactly the 12 cycles allowed. |
+| Feedback latency margin | weakness | The worst window update in `system_throughput` and `system_throughput_timers` takes 11 of the 12 cycles allowed. A command, TMO or SCRUB that takes the bank of a waiting record adds a cycle, and two such takes within the few cycles that one record waits would make 13, which no test has shown. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
