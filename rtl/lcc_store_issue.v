@@ -208,7 +208,6 @@ module lcc_store_issue #(
   reg [1:0] enq_pointer_reg;
   reg [1:0] rel_pointer_reg;
   reg [3:0] cmd_share_reg;
-  reg [6:0] cmd_wait_reg;
   reg [3:0] tmo_share_reg;
   reg [6:0] tmo_wait_reg;
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn[BANK_WIDTH-1:0];
@@ -217,19 +216,13 @@ module lcc_store_issue #(
       TYPE_CMD, tmo_bank, tmo_conn[CONN_BITS-1:BANK_WIDTH]
   );
 
-  // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
-  // cycles stays at issue, and the command then takes its bank as soon as its
-  // older ops are done, so that the command start is bounded.
-  wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0];
-
   // A command waits for the arrivals of its connection that were queued in
   // its bank when it came, since they may be older than the CMD_CTRL write by
-  // more than the reordering window. Later arrivals wait for the command. The
-  // wait ends with the feedback hold, and the older arrivals not yet issued
-  // then wait for the command too, because each one that issued would hold
-  // the command for another 19 cycles and keep it past its start bound.
+  // more than the reordering window. Later arrivals wait for the command.
   reg [CLIENT_INDEX_WIDTH:0] cmd_enq_older_reg;
-  wire cmd_fresh = cmd_pending && cmd_wait_reg == 7'd0;
+  reg cmd_started_reg;
+  reg [6:0] cmd_wait_reg;
+  wire cmd_fresh = cmd_pending && !cmd_started_reg;
   wire [CLIENT_INDEX_WIDTH:0] cmd_enq_older = cmd_fresh ? enq_count_reg[cmd_bank] : cmd_enq_older_reg;
   reg cmd_enq_before;
   always @* begin : l_cmd_enq_before
@@ -245,7 +238,23 @@ module lcc_store_issue #(
     end
   end
 
-  wire cmd_can = cmd_pending && !(cmd_enq_before && !cmd_holds_fb) && !hold_needed(
+  // An older arrival can be held back by the output, or behind a timeout
+  // operation of the connection at the head of its bank queue.
+  wire cmd_head_behind_tmo = tmo_pending && tmo_bank == cmd_bank &&
+      enq_queue_reg[cmd_bank][enq_read_reg[cmd_bank]][0+:ADDR_WIDTH] ==
+      tmo_conn[CONN_BITS-1:BANK_WIDTH];
+  wire cmd_arrival_held = cmd_enq_before && (!out_credit_ok[0] || cmd_head_behind_tmo);
+
+  // Feedback of the connection of a command that has waited CMD_FB_HOLD_WAIT
+  // counted cycles stays at issue, and the command then takes its bank once
+  // its older ops are done, so that the command start is bounded. Cycles in which
+  // an older arrival is held back neither count nor hold feedback, since the
+  // feedback cannot free an output place or speed a timeout operation, and a
+  // hold through a stalled output would back up s_axis_fb for every
+  // connection.
+  wire cmd_holds_fb = cmd_pending && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0] && !cmd_arrival_held;
+
+  wire cmd_can = cmd_pending && !cmd_enq_before && !hold_needed(
       TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]
   );
 
@@ -329,7 +338,7 @@ module lcc_store_issue #(
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
       enq_can[b] = init_done && enq_count_reg[b] != 0 && out_credit_ok[0] && insert_ok_grant &&
           !hold_needed(TYPE_ENQ, b[BANK_WIDTH-1:0], enq_head[b][0+:ADDR_WIDTH]) &&
-          !(cmd_waits_in[b] && (cmd_enq_older == 0 || cmd_holds_fb) &&
+          !(cmd_waits_in[b] && cmd_enq_older == 0 &&
             enq_head[b][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) &&
           !(tmo_waits_in[b] && enq_head[b][0+:ADDR_WIDTH] == tmo_conn[CONN_BITS-1:BANK_WIDTH]);
       rel_held[b] = hold_needed(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
@@ -497,6 +506,7 @@ module lcc_store_issue #(
       rel_pointer_reg     <= 2'd0;
       cmd_share_reg       <= 4'd0;
       cmd_wait_reg        <= 7'd0;
+      cmd_started_reg     <= 1'b0;
       cmd_enq_older_reg   <= 0;
       tmo_share_reg       <= 4'd0;
       tmo_wait_reg        <= 7'd0;
@@ -580,8 +590,10 @@ module lcc_store_issue #(
       else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
       cmd_enq_older_reg <= cmd_enq_older -
           {{CLIENT_INDEX_WIDTH{1'b0}}, enq_issue && enq_issue_bank == cmd_bank && cmd_enq_older != 0};
+      cmd_started_reg <= cmd_pending && !cmd_issue;
       if (cmd_issue || !cmd_pending) cmd_wait_reg <= 7'd0;
-      else if (!cmd_holds_fb) cmd_wait_reg <= cmd_wait_reg + 1'b1;
+      else if (cmd_wait_reg != CMD_FB_HOLD_WAIT[6:0] && !cmd_arrival_held)
+        cmd_wait_reg <= cmd_wait_reg + 1'b1;
       if (tmo_issue || !tmo_pending) tmo_share_reg <= 4'd0;
       else if (tmo_can && tmo_share_reg != TMO_SHARE_LAST[3:0])
         tmo_share_reg <= tmo_share_reg + 1'b1;

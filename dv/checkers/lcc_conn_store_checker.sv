@@ -41,6 +41,11 @@ module lcc_conn_store_checker #(
     input wire                               tmo_issue,
     input wire [       $clog2(NUM_CONN)-1:0] tmo_conn,
     input wire                               tmo_holds_fb,
+    input wire                               tmo_pending,
+    input wire                               enq_accept,
+    input wire [       $clog2(NUM_CONN)-1:0] enq_accept_conn,
+    input wire [       $clog2(NUM_CONN)-1:0] enq_issue_conn,
+    input wire                               arrival_credit_ok,
     input wire                               fb_window_valid,
     input wire [                       15:0] fb_window_sequence
 );
@@ -134,9 +139,12 @@ module lcc_conn_store_checker #(
   end
 
   // Feedback of a command's connection may wait at issue from the command's
-  // 65th cycle after its s_cmd handshake until it starts, and only then. The
-  // CSR block adds 2 cycles from the CMD_CTRL write handshake to s_cmd, which
-  // leaves 98 of the 100 cycles for the start.
+  // 65th counted cycle after its s_cmd handshake until it starts, and only in
+  // counted cycles. The CSR block adds 2 cycles from the CMD_CTRL write
+  // handshake to s_cmd, which leaves 98 of the 100 cycles for the start. A
+  // cycle does not count while the command waits for an arrival of its
+  // connection queued before it and either arrival operations have no output
+  // place or the head arrival of its bank waits behind a timeout operation.
   integer accept_cycle[0:65535];
   integer accept_held[0:65535];
   reg [CONN_BITS-1:0] accept_conn[0:65535];
@@ -146,7 +154,25 @@ module lcc_conn_store_checker #(
   integer conn_index;
   reg cmd_waiting;
   reg [CONN_BITS-1:0] cmd_conn_reg;
-  wire fb_held_now = cmd_waiting && cycle - cmd_accept_cycle > CMD_FB_HOLD_WAIT;
+  integer arrival_queue[0:3][$];
+  integer cmd_older;
+  integer cmd_held_back_cycles;
+  integer issued_conn;
+  integer older_count;
+  reg cmd_held_back;
+  reg fb_held_sampled;
+  always @* begin
+    cmd_held_back = 1'b0;
+    if (cmd_waiting && cmd_older != 0) begin
+      cmd_held_back = !arrival_credit_ok;
+      if (tmo_pending && tmo_conn[1:0] == cmd_conn_reg[1:0] &&
+          arrival_queue[cmd_conn_reg[1:0]].size() != 0 &&
+          arrival_queue[cmd_conn_reg[1:0]][0] == tmo_conn)
+        cmd_held_back = 1'b1;
+    end
+  end
+  wire fb_held_now = cmd_waiting && !cmd_held_back &&
+      cycle - cmd_accept_cycle - 1 - cmd_held_back_cycles >= CMD_FB_HOLD_WAIT;
   integer window_budget;
   // Feedback of a connection also waits behind its timeout operation once
   // that has waited 64 cycles, and the records held then issue one a cycle
@@ -162,7 +188,12 @@ module lcc_conn_store_checker #(
       end
       cmd_waiting <= 1'b0;
       timeout_hold_left <= 0;
+      for (conn_index = 0; conn_index < 4; conn_index = conn_index + 1) begin
+        arrival_queue[conn_index].delete();
+      end
     end else begin
+      // sampled before the arrival queues below change
+      fb_held_sampled = fb_held_now;
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
       if (tmo_holds_fb || tmo_issue) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
@@ -174,19 +205,51 @@ module lcc_conn_store_checker #(
       end else if (timeout_hold_left != 0) begin
         timeout_hold_left <= timeout_hold_left - 1;
       end
+      // arrivals queued at issue, in order within a bank
+      if (cmd_held_back) cmd_held_back_cycles <= cmd_held_back_cycles + 1;
+      if (issue_enq != 4'd0) begin
+        if (arrival_queue[enq_issue_conn[1:0]].size() == 0) begin
+          $error("arrival of connection %0d issued with none queued", enq_issue_conn);
+        end else begin
+          issued_conn = arrival_queue[enq_issue_conn[1:0]].pop_front();
+          assert (issued_conn == enq_issue_conn)
+          else
+            $error(
+                "arrival of connection %0d issued ahead of one of connection %0d",
+                enq_issue_conn,
+                issued_conn
+            );
+        end
+        if (cmd_waiting && enq_issue_conn == cmd_conn_reg && cmd_older != 0)
+          cmd_older <= cmd_older - 1;
+      end
+      if (enq_accept) arrival_queue[enq_accept_conn[1:0]].push_back(enq_accept_conn);
       if (cmd_accept) begin
         cmd_waiting <= 1'b1;
         cmd_accept_cycle <= cycle;
         cmd_conn_reg <= cmd_conn;
+        cmd_held_back_cycles <= 0;
+        older_count = 0;
+        foreach (arrival_queue[cmd_conn[1:0]][position]) begin
+          if (arrival_queue[cmd_conn[1:0]][position] == cmd_conn) older_count = older_count + 1;
+        end
+        cmd_older <= older_count;
       end else if (cmd_issue) begin
         cmd_waiting <= 1'b0;
       end
       if (cmd_issue) begin
-        assert (cmd_waiting && cycle - cmd_accept_cycle <= CMD_START_BOUND)
-        else $error("command started %0d cycles after its handshake", cycle - cmd_accept_cycle);
+        assert (cmd_waiting && cycle - cmd_accept_cycle - cmd_held_back_cycles <= CMD_START_BOUND)
+        else
+          $error(
+              "command started %0d cycles after its handshake, %0d of them with an earlier arrival held back",
+              cycle - cmd_accept_cycle,
+              cmd_held_back_cycles
+          );
+        assert (cmd_older == 0)
+        else $error("command of connection %0d issued ahead of an earlier arrival", cmd_conn_reg);
       end
       if (fb_issue) begin
-        assert (!(fb_held_now && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
+        assert (!(fb_held_sampled && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
         else $error("feedback of connection %0d issued past a long-waiting command", fb_issue_conn);
       end
       if (fb_accept) begin
@@ -258,6 +321,11 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .tmo_issue(tmo_issue),
     .tmo_conn(tmo_conn),
     .tmo_holds_fb(u_issue.tmo_holds_fb),
+    .tmo_pending(tmo_pending),
+    .enq_accept(s_enq_valid && s_enq_ready),
+    .enq_accept_conn(s_enq_conn[CONN_BITS-1:0]),
+    .enq_issue_conn({enq_issue_entry[CONN_BITS-3:0], enq_issue_bank}),
+    .arrival_credit_ok(out_credit_ok[0]),
     .fb_window_valid(fb_window_valid),
     .fb_window_sequence(fb_window_sequence)
 );

@@ -666,7 +666,6 @@ module tb_store;
   localparam POOL_WIDTH = $clog2(NUM_REQ);
   localparam NODE_WIDTH = CONN_BITS + 1;
   localparam HORIZON = 20'd500000;
-  localparam CMD_FB_HOLD_WAIT = 64;
   // A command starts within 100 cycles of its CMD_CTRL write, and the CSR
   // block hands it to s_cmd 2 cycles after the write handshake.
   localparam CMD_START_BOUND = 98;
@@ -798,7 +797,6 @@ module tb_store;
   int cmd_accept;
   int cmd_held_conn;
   int cmd_held_cycles[int];
-  bit cmd_waiting;
   int cmd_wait_max;
   int cmd_done_cycle;
   bit cmd_done_refused;
@@ -824,8 +822,10 @@ module tb_store;
   // stimulus and checks, sampled at the clock edge before it updates the design
   task automatic step_checks();
     bit [447:0] data;
-    // cycles in which feedback of a waiting command's connection may wait at issue
-    if (cmd_waiting && cycle - cmd_accept > CMD_FB_HOLD_WAIT) cmd_held_cycles[cmd_held_conn]++;
+    // Cycles in which feedback of a waiting command's connection may wait at
+    // issue, and those in which an earlier arrival holds the command back,
+    // come from the store checker, which tracks the arrivals ahead of it.
+    if (dut.u_conn_store_checker.fb_held_now) cmd_held_cycles[cmd_held_conn]++;
     // the same for a timeout operation that has waited 64 cycles with its credits
     if (dut.u_issue.tmo_holds_fb) cmd_held_cycles[int'(dut.tmo_conn)]++;
     // model application in issue order; inserts of FB, ENQ and REL are pushed
@@ -870,12 +870,14 @@ module tb_store;
         error($sformatf(
               "command on connection %0d before its grant records", dut.u_maint.cmd_conn_reg));
       if (cycle - cmd_accept > cmd_wait_max) cmd_wait_max = cycle - cmd_accept;
-      cmd_waiting = 0;
-      if (check_command_wait && cycle - cmd_accept > CMD_START_BOUND)
-        error(
-            $sformatf(
-            "command accepted in cycle %0d issued after %0d cycles", cmd_accept, cycle - cmd_accept
-            ));
+      if (check_command_wait &&
+          cycle - cmd_accept - dut.u_conn_store_checker.cmd_held_back_cycles > CMD_START_BOUND)
+        error($sformatf(
+              "command accepted in cycle %0d issued after %0d cycles, %0d of them with an earlier arrival held back",
+              cmd_accept,
+              cycle - cmd_accept,
+              dut.u_conn_store_checker.cmd_held_back_cycles
+              ));
       ok = model.cmd(
           dut.u_maint.cmd_op_reg,
           dut.u_maint.cmd_conn_reg,
@@ -951,7 +953,6 @@ module tb_store;
     if (cmd_refused && !cmd_done) error("command refused without done");
     if (s_cmd_valid && s_cmd_ready) begin
       cmd_accept = cycle;
-      cmd_waiting = s_cmd_conn < NUM_CONN;
       cmd_held_conn = s_cmd_conn;
     end
     if (s_enq_valid && s_enq_ready && s_enq_conn == focus) focus_arrival.push_back(cycle);
@@ -1172,7 +1173,6 @@ module tb_store;
     check_command_wait = $test$plusargs("check_command_wait");
     focus = -1;
     cmd_accept = 0;
-    cmd_waiting = 0;
     cmd_held_conn = -1;
     cmd_wait_max = 0;
     close_accept = -1;
