@@ -1,4 +1,3 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_throughput_timers system_dead_path system_noisy \
-  top_close_held_arrival
+KNOWN_FAIL := system_throughput_timers system_dead_path system_noisy

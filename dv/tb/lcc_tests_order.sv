@@ -175,6 +175,7 @@ class test_close_held_arrival extends lcc_directed_test;
   localparam int FILL_REQUESTS = 20;
   localparam int HELD_LENGTH = 900;
   localparam int CLOSE_DELAY = 40;
+  localparam int STALL_AFTER_CLOSE = 150;
 
   int held_cycle;
 
@@ -198,10 +199,16 @@ class test_close_held_arrival extends lcc_directed_test;
     void'(env.send_request(CONN, HELD_LENGTH, 0));
     env.wait_inputs_sent();
     env.wait_cycles(CLOSE_DELAY);
-    close_checked(CONN);
+    // The close waits for the held request, so the output comes back while
+    // the close is busy, after the 100 cycles of its start bound.
+    fork
+      close_checked(CONN);
+      begin
+        env.wait_cycles(STALL_AFTER_CLOSE);
+        env.ready_mode = READY_ALWAYS;
+      end
+    join
     write_cycle = env.scoreboard.entry(CONN).command_cycle;
-    env.wait_cycles(100);
-    env.ready_mode = READY_ALWAYS;
     env.wait_answered(5000);
     foreach (outputs[i])
       if (outputs[i].conn == CONN && outputs[i].length == HELD_LENGTH) begin
