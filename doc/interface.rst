@@ -893,13 +893,30 @@ completes. A write to CMD_CTRL while busy, or before the reset sweep ends, is
 refused.
 
 A command waits until the operations of its connection that are already in
-flight have finished. Requests and releases of the connection that arrive
-meanwhile wait behind it. Feedback of the connection keeps flowing until the
-command has waited 64 cycles, after which it waits too, so a command starts
-within 100 cycles of the CMD_CTRL write. Feedback held this way is the one
-case in which a window update can take longer than 12 cycles. While it is
-held, feedback records of other connections can wait at ``s_axis_fb`` for
-up to 20 cycles behind it.
+flight have finished, and until the earlier requests of its connection have
+been applied (see Ordering). Requests and releases of the connection that
+arrive meanwhile wait behind it. The arrival operation of a request needs an
+output place, since it may produce a reject, so while ``m_axis_txgnt`` is
+stalled a command can wait for an earlier request for as long as the stall
+lasts.
+
+A command starts within 100 cycles of the CMD_CTRL write, not counting the
+cycles in which an earlier request that it waits for is held back. Requests
+of connections with the same ``conn[1:0]`` share one queue and are applied
+in their order. A cycle does not count when the command waits for a request
+of its connection that came before it, and either arrival operations have no
+output place, or the request at the head of that queue, of whichever
+connection, waits behind a timeout operation of its own connection (see
+Timer fires in Ordering).
+
+Feedback of the connection keeps flowing until the command has waited 64
+counted cycles. From then on it waits too, except in the cycles that do not
+count. Such feedback could neither free an output place nor speed a timeout
+operation, and a hold through a stalled output would stop ``s_axis_fb`` for
+every connection. Feedback held this way is the one case in which a window
+update can take longer than 12 cycles. While it is held, feedback records of
+other connections can wait at ``s_axis_fb`` behind it for the rest of the
+command's start bound, up to 34 counted cycles.
 
 ======  ===================================================================
 Op      Effect
@@ -1190,9 +1207,11 @@ together, the outcome is stated here.
   check 6 or 7.
 - A request of a connection whose handshake is within 16 cycles of the
   CMD_CTRL write that starts a command on that connection may be applied
-  before or after the command. Feedback of the connection whose handshake
-  falls between that write and the command's completion may be applied
-  before or after the command.
+  before or after the command. A request whose handshake precedes the write
+  by more than 16 cycles is applied before the command, however long the
+  output holds its arrival operation back, and the command waits for it.
+  Feedback of the connection whose handshake falls between that write and
+  the command's completion may be applied before or after the command.
 - Feedback and grant work on one bank. Feedback records and the arrival
   and release operations share the four banks of the connection store by
   ``conn[1:0]``. Where a feedback record and grant work need the same bank

@@ -287,7 +287,7 @@ REL                REL                  1 to 6 (head)
 REL                FB                   1 to 15 (pace)
 CMD, TMO           any                  1 to 19 (all fields read from the RAM)
 SCRUB              any                  1 to 19 (as CMD)
-FB                 CMD not yet issued   from the command's 64th waiting cycle
+FB                 CMD not yet issued   from the command's 64th counted cycle
 FB                 TMO not yet issued   from the TMO's 64th waiting cycle
 ENQ, REL           TMO                  1 to 4 (groups it writes at stage 6)
 =================  ===================  ==========================================
@@ -299,19 +299,31 @@ history of each bank therefore reaches back 19 stages, the longest hold.
 A command first waits for the ENQs of its connection that were already in
 its bank's queue when it came, because such a request can precede the
 CMD_CTRL write by more than the 16 cycles in which the two may pass each
-other. While a command waits at issue, later ENQs and every REL of its
+other. It waits for every one of them, however long they wait for an output
+credit. While a command waits at issue, later ENQs and every REL of its
 connection wait too, so that a steady stream of requests cannot hold the
 command back. Feedback of the connection keeps issuing, to keep its latency,
-until the command has waited 64 cycles since its handshake on ``s_cmd``.
-From then on FB of the connection waits at issue as well, and the command
-takes its bank from every other client as soon as the operations issued
-before it have passed stage 19. The earlier ENQs of its connection that have
-not issued by then wait behind it like the later ones, since each of them
-would hold the command for another 19 cycles. The command therefore issues
-at most 84 cycles after its handshake, even with the output stalled. The
-CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``, and the store
-checker holds every command to the remaining 98 cycles of the 100 in the
-specification.
+until the command has waited 64 counted cycles since its handshake on
+``s_cmd``. A cycle does not count while an earlier ENQ holds the command and
+either ENQs have no output credit or the ENQ at the head of the bank's queue
+waits behind a TMO of its connection. From the 64th counted cycle FB of the
+connection waits at issue as well, except in cycles that do not count, and
+the command takes its bank from every other client as soon as its earlier
+ENQs have issued and the operations issued before it have passed stage 19.
+A held record could not free an output credit or speed the TMO, and two of
+them would stop ``s_fb`` for every connection for as long as the output
+stalls, so no hold lasts through such a cycle.
+
+Nothing that a command waits for waits for the command. An earlier ENQ
+waits for credits, a bank, the holds of the table and a TMO of its
+connection, and a TMO waits for its credits and the holds. A command takes
+a bank only once it can issue, which is after its earlier ENQs, and a TMO
+never waits for a command that has not issued. The CSR block adds 2 cycles from the CMD_CTRL write to
+``s_cmd``, and the store checker holds every command to the remaining 98
+counted cycles of the 100 in the specification. It also keeps its own copy
+of each bank's ENQ queue, and checks that ENQs issue in queue order and that
+no command issues while an ENQ of its connection that reached ``s_enq``
+before it is still queued.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
@@ -320,9 +332,10 @@ after 64 cycles if it has not issued, so the walker never stalls on a busy
 connection, which it visits again one pass later.
 
 FB is never held by FB, ENQ or REL, nor by a TMO in flight. It waits behind
-a command or a TMO of its connection that has waited 64 cycles. Records of other connections issue past a held record,
-but two held records fill the feedback queue and lower ``s_fb_ready`` until
-one of them issues. A REL waits while a record of its connection is in the
+a command of its connection that has waited 64 counted cycles, or a TMO of
+its connection that has waited 64 cycles. Records of other connections issue
+past a held record, but two held records fill the feedback queue and lower
+``s_fb_ready`` until one of them issues. A REL waits while a record of its connection is in the
 feedback queue, since that record may already be past the point from which
 the release must see it applied.
 

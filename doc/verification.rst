@@ -169,6 +169,10 @@ no record moved for the watchdog period     environment, every cycle
 while requests are unanswered
 command completion sets CMD_STATUS done     ``lcc_env::command``
 and refused as the model predicts
+command start within 98 counted cycles of   connection store checker, each
+``s_cmd``, after every arrival of its       command and arrival issue
+connection that reached the store before
+it, with arrivals issued in queue order
 ==========================================  ==================================
 
 Directed tests
@@ -255,7 +259,8 @@ apply_held_arrivals     two arrival operations held behind a stalled output
                         OVERSIZE and the second is queued
 close_held_arrival      an arrival operation held behind a stalled output
                         when a CLOSE of its connection is written 47 cycles
-                        after the request; fails (known failures)
+                        after the request, with the output back 150 cycles
+                        later, answered CLOSED or granted
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
                         write, answered CLASS or INACTIVE
 close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
@@ -433,12 +438,6 @@ Known failures
 The system tests that fail, system_throughput_timers, system_dead_path and
 system_noisy, are listed with their figures in the system results and in the
 README's known issues.
-
-The top-level test top_close_held_arrival fails. Its request waits for an
-output credit behind a stalled output, and a CLOSE written 47 cycles after
-its handshake goes first once it has waited 64 cycles. The request is then
-rejected INACTIVE, where the specification requires it to be applied before
-the CLOSE and so to be granted or rejected CLOSED.
 
 Design review coverage
 ----------------------

@@ -125,8 +125,8 @@ minutes with its proofs and planted faults.
 | Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
-| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command or timeout operation has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
-| Command passing earlier requests | failing test | A command waits for the queued requests of its connection for up to 64 cycles, then goes first, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command, which the specification and the reference model do not allow. `top_close_held_arrival` holds a request's arrival operation behind a stalled output and writes a CLOSE 47 cycles after it, and the request is rejected INACTIVE instead of CLOSED. |
+| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port up to 20 cycles behind a timeout operation and up to 34 counted cycles behind a command. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
+| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, so it waits as long as the output holds back such a request's arrival operation, or as long as a timeout operation holds the request at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore runs about 9 million cycles (688 s in the last CI run) and has its own time-out of 1,800 s. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
