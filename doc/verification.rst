@@ -169,8 +169,8 @@ no record moved for the watchdog period     environment, every cycle
 while requests are unanswered
 command completion sets CMD_STATUS done     ``lcc_env::command``
 and refused as the model predicts
-command start within 98 counted cycles of   connection store checker, each
-``s_cmd``, after every arrival of its       command and arrival issue
+command start within 98 counted cycles of   connection store checker
+``s_cmd``, after every arrival of its
 connection that reached the store before
 it, with arrivals issued in queue order
 ==========================================  ==================================
