@@ -34,7 +34,6 @@ module lcc_cal_heads #(
   reg                      stage2_valid_reg;
   reg [POSITION_WIDTH-1:0] stage2_slot_reg;
   reg [    NODE_WIDTH-1:0] stage2_node_reg;
-  reg                      stage2_occupied_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -49,60 +48,79 @@ module lcc_cal_heads #(
     stage1_occupied_reg <= rmw_occupied;
     stage2_slot_reg     <= stage1_slot_reg;
     stage2_node_reg     <= stage1_node_reg;
-    stage2_occupied_reg <= stage1_occupied_reg;
   end
 
   // The entry read two cycles ago misses the writes of the two inserts ahead,
   // so those are forwarded. They are forwarded even when the slot looked
   // empty, because the occupancy bit of a coarse slot is set by a rescan
   // placement in the same cycle in which an insert to that slot is sorted.
-  wire [   ENTRY_WIDTH-1:0] read_entry;
-  reg                       last_valid_reg;
-  reg  [POSITION_WIDTH-1:0] last_slot_reg;
-  reg  [   ENTRY_WIDTH-1:0] last_entry_reg;
-  reg                       older_valid_reg;
-  reg  [POSITION_WIDTH-1:0] older_slot_reg;
-  reg  [   ENTRY_WIDTH-1:0] older_entry_reg;
-  reg  [   ENTRY_WIDTH-1:0] current_entry;
+  wire [ENTRY_WIDTH-1:0] read_entry;
+  reg last_valid_reg;
+  reg [POSITION_WIDTH-1:0] last_slot_reg;
+  reg [ENTRY_WIDTH-1:0] last_entry_reg;
+  reg [ENTRY_WIDTH-1:0] older_entry_reg;
 
-  always @* begin
-    if (last_valid_reg && last_slot_reg == stage2_slot_reg) begin
-      current_entry = last_entry_reg;
-    end else if (older_valid_reg && older_slot_reg == stage2_slot_reg) begin
-      current_entry = older_entry_reg;
-    end else if (!stage2_occupied_reg) begin
-      current_entry = {ENTRY_WIDTH{1'b0}};
-    end else begin
-      current_entry = read_entry;
-    end
+  // The source of the entry is chosen a cycle ahead, so that the write data
+  // to the 32 macro rows is only a push and a one-hot select deep.
+  wire stage1_from_last = stage2_valid_reg && stage2_slot_reg == stage1_slot_reg;
+  wire stage1_from_older = last_valid_reg && last_slot_reg == stage1_slot_reg;
+  reg from_last_reg;
+  reg from_older_reg;
+  reg from_empty_reg;
+  reg from_read_reg;
+
+  always @(posedge clk) begin
+    from_last_reg  <= stage1_from_last;
+    from_older_reg <= !stage1_from_last && stage1_from_older;
+    from_empty_reg <= !stage1_from_last && !stage1_from_older && !stage1_occupied_reg;
+    from_read_reg  <= !stage1_from_last && !stage1_from_older && stage1_occupied_reg;
   end
 
   // push on the sub-list whose turn it is
+  function automatic [ENTRY_WIDTH-1:0] push(input [ENTRY_WIDTH-1:0] entry,
+                                            input [NODE_WIDTH-1:0] node);
+    reg [TURN_WIDTH-1:0] entry_turn;
+    integer sublist;
+    begin
+      entry_turn = entry[TURN_LSB+:TURN_WIDTH];
+      push = entry;
+      for (sublist = 0; sublist < SUBLISTS; sublist = sublist + 1) begin
+        if (entry_turn == sublist[TURN_WIDTH-1:0]) begin
+          push[sublist*NODE_WIDTH+:NODE_WIDTH] = node;
+          push[VALID_LSB+sublist] = 1'b1;
+        end
+      end
+      push[TURN_LSB+:TURN_WIDTH] = entry_turn + 1'b1;
+    end
+  endfunction
+
+  wire [ENTRY_WIDTH-1:0] current_entry =
+      ({ENTRY_WIDTH{from_last_reg}} & last_entry_reg) |
+      ({ENTRY_WIDTH{from_older_reg}} & older_entry_reg) |
+      ({ENTRY_WIDTH{from_read_reg}} & read_entry);
+  wire [ENTRY_WIDTH-1:0] last_pushed = push(last_entry_reg, stage2_node_reg);
+  wire [ENTRY_WIDTH-1:0] older_pushed = push(older_entry_reg, stage2_node_reg);
+  wire [ENTRY_WIDTH-1:0] empty_pushed = push({ENTRY_WIDTH{1'b0}}, stage2_node_reg);
+  wire [ENTRY_WIDTH-1:0] read_pushed = push(read_entry, stage2_node_reg);
+  wire [ENTRY_WIDTH-1:0] updated_entry =
+      ({ENTRY_WIDTH{from_last_reg}} & last_pushed) |
+      ({ENTRY_WIDTH{from_older_reg}} & older_pushed) |
+      ({ENTRY_WIDTH{from_empty_reg}} & empty_pushed) |
+      ({ENTRY_WIDTH{from_read_reg}} & read_pushed);
   wire [TURN_WIDTH-1:0] turn = current_entry[TURN_LSB+:TURN_WIDTH];
   wire [31:0] turn_index = {{(32 - TURN_WIDTH) {1'b0}}, turn};
-  reg [ENTRY_WIDTH-1:0] updated_entry;
-
-  always @* begin
-    updated_entry = current_entry;
-    updated_entry[turn_index*NODE_WIDTH+:NODE_WIDTH] = stage2_node_reg;
-    updated_entry[VALID_LSB+turn_index] = 1'b1;
-    updated_entry[TURN_LSB+:TURN_WIDTH] = turn + 2'd1;
-  end
 
   assign link_valid = current_entry[VALID_LSB+turn_index];
   assign link_node  = current_entry[turn_index*NODE_WIDTH+:NODE_WIDTH];
 
   always @(posedge clk) begin
     if (rst) begin
-      last_valid_reg  <= 1'b0;
-      older_valid_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
     end else begin
-      last_valid_reg  <= stage2_valid_reg;
-      older_valid_reg <= last_valid_reg;
+      last_valid_reg <= stage2_valid_reg;
     end
     last_slot_reg   <= stage2_slot_reg;
     last_entry_reg  <= updated_entry;
-    older_slot_reg  <= last_slot_reg;
     older_entry_reg <= last_entry_reg;
   end
 
