@@ -121,24 +121,43 @@ module lcc_sched (
   assign rel_reject_window = !rel_head_fits && rel_nothing_inflight;
   assign rel_park = !rel_head_fits && !rel_nothing_inflight;
   assign rel_pop = !rel_park;
-  assign rel_inflight_out = rel_grant ? rel_inflight_in + {{(CWND_WIDTH - LENGTH_WIDTH) {1'b0}}, rel_head_length}
-      : rel_inflight_in;
-  assign rel_pending_out = rel_pop ? rel_pending_in - ONE_PENDING : rel_pending_in;
+  // The window test arrives last, so it makes the final choice of the new
+  // inflight and count. Both are AND-OR selects on purpose, since synthesis
+  // folds a plain select of a sum into the adder's input and would then put
+  // the window test in front of the carry chain.
+  wire [CWND_WIDTH-1:0] rel_inflight_granted =
+      rel_inflight_in + {{(CWND_WIDTH - LENGTH_WIDTH) {1'b0}}, rel_head_length};
+  wire [COUNT_WIDTH-1:0] rel_pending_popped = rel_pending_in - ONE_PENDING;
+  wire [COUNT_WIDTH-1:0] rel_pending_unfit = rel_nothing_inflight ? rel_pending_popped : rel_pending_in;
 
-  // A reject leaves nothing in flight, so the new head always wakes.
-  assign rel_next_wake = rel_reject_window || rel_both_fit
-      || (rel_nothing_inflight && rel_head_length == NO_LENGTH);
-  assign rel_insert = rel_pop && !rel_last && rel_next_wake;
+  assign rel_inflight_out = ({CWND_WIDTH{rel_grant}} & rel_inflight_granted)
+      | ({CWND_WIDTH{!rel_grant}} & rel_inflight_in);
+  assign rel_pending_out = ({COUNT_WIDTH{rel_head_fits}} & rel_pending_popped)
+      | ({COUNT_WIDTH{!rel_head_fits}} & rel_pending_unfit);
+
+  // A reject leaves nothing in flight, so the new head always wakes. Every
+  // wake pops the head, and two requests that fit imply that the head fits,
+  // so the two-request test, the last to settle, is applied last.
+  wire rel_other_wake = rel_reject_window || (rel_nothing_inflight && rel_head_length == NO_LENGTH);
+  reg [1:0] rel_state_other;
+
+  assign rel_next_wake = rel_both_fit || rel_other_wake;
+  assign rel_insert = !rel_last && rel_next_wake;
 
   always @* begin
     if (rel_park) begin
-      rel_state_out = STATE_PARKED;
+      rel_state_other = STATE_PARKED;
     end else if (rel_last) begin
-      rel_state_out = STATE_IDLE;
-    end else if (rel_next_wake) begin
-      rel_state_out = STATE_SCHEDULED;
+      rel_state_other = STATE_IDLE;
+    end else if (rel_other_wake) begin
+      rel_state_other = STATE_SCHEDULED;
     end else begin
-      rel_state_out = STATE_PARKED;
+      rel_state_other = STATE_PARKED;
+    end
+    if (rel_both_fit) begin
+      rel_state_out = rel_last ? STATE_IDLE : STATE_SCHEDULED;
+    end else begin
+      rel_state_out = rel_state_other;
     end
   end
 
