@@ -161,3 +161,11 @@ A write then lands one cycle later too, so reads and writes keep their
 order. Five arrays of 128 macro rows at full size use it, the calendar's
 coarse and overflow links, its two fine link arrays, its ready links and the
 timer wheel's overflow links.
+
+A wrapper built with WRITE_STAGE set, and without INPUT_STAGE, registers only
+the write port. Its address copies each drive about eight macros and its
+data copies about eight macro rows, and a write lands one cycle later. A
+read of the entry whose write waits in the stage takes the staged data, so
+reads still return their data in two cycles and see every write of an
+earlier cycle. The record, queue, pacing and path arrays of the store's
+four banks use it.

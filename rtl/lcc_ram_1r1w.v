@@ -1,7 +1,8 @@
 module lcc_ram_1r1w #(
     parameter DEPTH       = 128,
     parameter WIDTH       = 64,
-    parameter INPUT_STAGE = 0
+    parameter INPUT_STAGE = 0,
+    parameter WRITE_STAGE = 0
 ) (
     input  wire                     clk,
     input  wire                     rd_en,
@@ -31,6 +32,53 @@ module lcc_ram_1r1w #(
   reg [WIDTH-1:0] rd_data_reg;
 
   assign rd_data = rd_data_reg;
+
+  // With WRITE_STAGE set and no input stage, only the write port passes
+  // through a register stage, so a write lands one cycle later. A read issued
+  // while the write waits in the stage takes the staged data, so reads and
+  // writes behave exactly as without the stage.
+  localparam STAGED_WRITE = WRITE_STAGE != 0 && INPUT_STAGE == 0;
+
+  // The stage's address is kept here for the bypass, and its data where the
+  // array writes from, in the flop array's register or the tiled array's
+  // copies. A build without the stage reads none of these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  staged_valid;
+  wire [ADDR_WIDTH-1:0] staged_addr;
+  wire [     WIDTH-1:0] staged_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  bypass_hit;
+  wire [     WIDTH-1:0] bypass_data;
+
+  generate
+    if (STAGED_WRITE) begin : g_bypass
+      reg                  staged_valid_reg;
+      reg [ADDR_WIDTH-1:0] staged_addr_reg;
+      reg                  hit_reg;
+      reg [     WIDTH-1:0] hit_data_reg;
+
+      always @(posedge clk) begin
+        staged_valid_reg <= wr_en;
+        if (wr_en) begin
+          staged_addr_reg <= wr_addr;
+        end
+        if (rd_en) begin
+          hit_reg      <= staged_valid_reg && staged_addr_reg == rd_addr;
+          hit_data_reg <= staged_data;
+        end
+      end
+
+      assign staged_valid = staged_valid_reg;
+      assign staged_addr  = staged_addr_reg;
+      assign bypass_hit   = hit_reg;
+      assign bypass_data  = hit_data_reg;
+    end else begin : g_no_bypass
+      assign staged_valid = 1'b0;
+      assign staged_addr  = {ADDR_WIDTH{1'b0}};
+      assign bypass_hit   = 1'b0;
+      assign bypass_data  = {WIDTH{1'b0}};
+    end
+  endgenerate
 
   generate
     if (USE_MACRO) begin : g_tiled
@@ -109,6 +157,7 @@ module lcc_ram_1r1w #(
 
         assign row_rd_select = stage_rd_select_reg;
         assign row_wr_select = stage_wr_select_reg;
+        assign staged_data   = {WIDTH{1'b0}};
 
         // A copy loads only when one of its rows is selected. That keeps the
         // copies distinct, so synthesis does not merge them back into one
@@ -139,9 +188,75 @@ module lcc_ram_1r1w #(
             assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
           end
         end
+      end else if (STAGED_WRITE) begin : g_write_stage
+        // The address copies drive about eight macros each, as in the input
+        // stage. A data bit reaches one macro a row, so a data copy serves
+        // sixteen rows, and the copy of the staged write's rows gives the
+        // bypass its data.
+        localparam DATA_COPY_ROWS = 16;
+        localparam DATA_COPIES = (ROWS + DATA_COPY_ROWS - 1) / DATA_COPY_ROWS;
+        reg  [             ROWS-1:0] stage_wr_select_reg;
+        wire [DATA_COPIES*WIDTH-1:0] copy_data;
+
+        always @(posedge clk) begin
+          stage_wr_select_reg <= wr_select;
+        end
+
+        assign row_rd_select = rd_select;
+        assign row_wr_select = stage_wr_select_reg;
+
+        for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+          localparam FIRST_ROW = copy * COPY_ROWS;
+          localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
+          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          genvar copy_row;
+
+          always @(posedge clk) begin
+            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
+              copy_wr_addr_reg <= tile_wr_addr;
+            end
+          end
+
+          for (
+              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+          ) begin : g_copy_row
+            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
+            assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+          end
+        end
+
+        for (copy = 0; copy < DATA_COPIES; copy = copy + 1) begin : g_data_copy
+          localparam FIRST_ROW = copy * DATA_COPY_ROWS;
+          localparam COPY_SIZE =
+              (FIRST_ROW + DATA_COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : DATA_COPY_ROWS;
+          reg [WIDTH-1:0] copy_wr_data_reg;
+          genvar copy_row;
+
+          always @(posedge clk) begin
+            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
+              copy_wr_data_reg <= wr_data;
+            end
+          end
+
+          assign copy_data[copy*WIDTH+:WIDTH] = copy_wr_data_reg;
+          for (
+              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+          ) begin : g_copy_row
+            assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
+          end
+        end
+
+        if (DATA_COPIES == 1) begin : g_one_data_copy
+          assign staged_data = copy_data;
+        end else begin : g_data_copies
+          localparam GROUP_LSB = TILE_ADDR_WIDTH + $clog2(DATA_COPY_ROWS);
+          wire [ADDR_WIDTH-GROUP_LSB-1:0] staged_group = staged_addr[ADDR_WIDTH-1:GROUP_LSB];
+          assign staged_data = copy_data[staged_group*WIDTH+:WIDTH];
+        end
       end else begin : g_direct
         assign row_rd_select = rd_select;
         assign row_wr_select = wr_select;
+        assign staged_data   = {WIDTH{1'b0}};
         for (copy = 0; copy < ROWS; copy = copy + 1) begin : g_direct_row
           assign row_rd_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
           assign row_wr_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
@@ -183,7 +298,7 @@ module lcc_ram_1r1w #(
       always @(posedge clk) begin
         rd_select_reg <= row_rd_select;
         if (|rd_select_reg) begin
-          rd_data_reg <= rd_mux;
+          rd_data_reg <= bypass_hit ? bypass_data : rd_mux;
         end
       end
     end else begin : g_flops
@@ -217,12 +332,29 @@ module lcc_ram_1r1w #(
         assign array_wr_en   = stage_wr_en_reg;
         assign array_wr_addr = stage_wr_addr_reg;
         assign array_wr_data = stage_wr_data_reg;
+        assign staged_data   = {WIDTH{1'b0}};
+      end else if (STAGED_WRITE) begin : g_write_stage
+        reg [WIDTH-1:0] stage_wr_data_reg;
+
+        always @(posedge clk) begin
+          if (wr_en) begin
+            stage_wr_data_reg <= wr_data;
+          end
+        end
+
+        assign array_rd_en   = rd_en;
+        assign array_rd_addr = rd_addr;
+        assign array_wr_en   = staged_valid;
+        assign array_wr_addr = staged_addr;
+        assign array_wr_data = stage_wr_data_reg;
+        assign staged_data   = stage_wr_data_reg;
       end else begin : g_direct
         assign array_rd_en   = rd_en;
         assign array_rd_addr = rd_addr;
         assign array_wr_en   = wr_en;
         assign array_wr_addr = wr_addr;
         assign array_wr_data = wr_data;
+        assign staged_data   = {WIDTH{1'b0}};
       end
 
       always @(posedge clk) begin
@@ -234,7 +366,7 @@ module lcc_ram_1r1w #(
         end
         read_stage_valid_reg <= array_rd_en;
         if (read_stage_valid_reg) begin
-          rd_data_reg <= read_stage_reg;
+          rd_data_reg <= bypass_hit ? bypass_data : read_stage_reg;
         end
       end
     end

@@ -73,13 +73,17 @@ module lcc_store_banks #(
   assign init_done = init_done_reg;
 
   // bank arrays
+  // Each write goes through the write stage of lcc_ram_1r1w, whose copies
+  // keep the write address and data nets to a few macros. A read still sees
+  // every write of an earlier cycle.
   genvar g;
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
       wire [ADDR_WIDTH-1:0] sweep_addr = sweep_reg[ADDR_WIDTH-1:0];
       lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(RECORD_WIDTH)
+          .DEPTH      (BANK_DEPTH),
+          .WIDTH      (RECORD_WIDTH),
+          .WRITE_STAGE(1)
       ) u_record (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -90,8 +94,9 @@ module lcc_store_banks #(
           .wr_data(sweeping ? {RECORD_WIDTH{1'b0}} : record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH])
       );
       lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(QUEUE_WIDTH)
+          .DEPTH      (BANK_DEPTH),
+          .WIDTH      (QUEUE_WIDTH),
+          .WRITE_STAGE(1)
       ) u_queue (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -102,8 +107,9 @@ module lcc_store_banks #(
           .wr_data(sweeping ? {QUEUE_WIDTH{1'b0}} : queue_wr_data[g*QUEUE_WIDTH+:QUEUE_WIDTH])
       );
       lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(PACING_WIDTH)
+          .DEPTH      (BANK_DEPTH),
+          .WIDTH      (PACING_WIDTH),
+          .WRITE_STAGE(1)
       ) u_pacing (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -114,8 +120,9 @@ module lcc_store_banks #(
           .wr_data(sweeping ? {PACING_WIDTH{1'b0}} : pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH])
       );
       lcc_ram_1r1w #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(ROW_WIDTH)
+          .DEPTH      (BANK_DEPTH),
+          .WIDTH      (ROW_WIDTH),
+          .WRITE_STAGE(1)
       ) u_path (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),

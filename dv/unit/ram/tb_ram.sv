@@ -15,7 +15,8 @@ endinterface
 class ram_test #(
     int DEPTH = 128,
     int WIDTH = 64,
-    int INPUT_STAGE = 0
+    int INPUT_STAGE = 0,
+    int WRITE_STAGE = 0
 );
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int WORDS = (WIDTH + 31) / 32;
@@ -127,6 +128,7 @@ module ram_harness #(
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
     parameter int INPUT_STAGE = 0,
+    parameter int WRITE_STAGE = 0,
     parameter int RANDOM_CYCLES = 20000
 ) (
     input  logic clk,
@@ -139,7 +141,8 @@ module ram_harness #(
   lcc_ram_1r1w #(
       .DEPTH      (DEPTH),
       .WIDTH      (WIDTH),
-      .INPUT_STAGE(INPUT_STAGE)
+      .INPUT_STAGE(INPUT_STAGE),
+      .WRITE_STAGE(WRITE_STAGE)
   ) u_dut (
       .clk    (clk),
       .rd_en  (bus.rd_en),
@@ -151,8 +154,15 @@ module ram_harness #(
   );
 
   initial begin
-    ram_test #(DEPTH, WIDTH, INPUT_STAGE) test = new(
-        bus, $sformatf("%0dx%0d%s", DEPTH, WIDTH, INPUT_STAGE ? " staged" : "")
+    ram_test #(DEPTH, WIDTH, INPUT_STAGE, WRITE_STAGE) test = new(
+        bus,
+        $sformatf(
+            "%0dx%0d%s%s",
+            DEPTH,
+            WIDTH,
+            INPUT_STAGE ? " staged" : "",
+            WRITE_STAGE ? " write staged" : ""
+        )
     );
     done = 1'b0;
     test.run(RANDOM_CYCLES);
@@ -163,7 +173,7 @@ module ram_harness #(
 endmodule
 
 module tb_ram;
-  localparam int SIZES = 15;
+  localparam int SIZES = 20;
   localparam int DEPTHS[SIZES] = '{
       8192,
       8192,
@@ -179,10 +189,58 @@ module tb_ram;
       4096,
       2048,
       300,
-      128
+      128,
+      2048,
+      2048,
+      4096,
+      300,
+      16
   };
-  localparam int WIDTHS[SIZES] = '{176, 50, 256, 64, 38, 64, 20, 128, 300, 32, 50, 62, 333, 20, 32};
-  localparam int STAGES[SIZES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1};
+  localparam int WIDTHS[SIZES] = '{
+      176,
+      50,
+      256,
+      64,
+      38,
+      64,
+      20,
+      128,
+      300,
+      32,
+      50,
+      62,
+      333,
+      20,
+      32,
+      333,
+      64,
+      62,
+      20,
+      32
+  };
+  localparam int STAGES[SIZES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
+  localparam int WRITE_STAGES[SIZES] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1
+  };
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -195,7 +253,8 @@ module tb_ram;
     ram_harness #(
         .DEPTH      (DEPTHS[index]),
         .WIDTH      (WIDTHS[index]),
-        .INPUT_STAGE(STAGES[index])
+        .INPUT_STAGE(STAGES[index]),
+        .WRITE_STAGE(WRITE_STAGES[index])
     ) u_harness (
         .clk          (clk),
         .errors       (errors[index]),
