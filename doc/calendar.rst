@@ -212,7 +212,11 @@ earlier, in the cycle of the pop, so its next head arrives as before. The
 drain's link read also returns three cycles after it is issued, which keeps
 each bank busy a cycle longer. With four banks that cycle held
 ``system_throughput`` to 0.853 grants a cycle, so the drain has eight. The
-head tables, of 32 macro rows each, have no input stage.
+head tables, of 32 macro rows each, have no input stage. An insert's entry
+comes from the table or from one of the two writes still in flight to its
+slot. The source is chosen a cycle ahead and the push is made on every
+source at once, so the write data to the 32 rows is only a push and a
+select away from registers.
 
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,
