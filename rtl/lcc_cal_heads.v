@@ -61,7 +61,9 @@ module lcc_cal_heads #(
   reg [ENTRY_WIDTH-1:0] older_entry_reg;
 
   // The source of the entry is chosen a cycle ahead, so that the write data
-  // to the 32 macro rows is only a push and a one-hot select deep.
+  // is only a push and a one-hot select deep. It reaches the macro rows
+  // through the write stage of lcc_ram_1r1w, since with two copies it would
+  // drive 64 of them.
   wire stage1_from_last = stage2_valid_reg && stage2_slot_reg == stage1_slot_reg;
   wire stage1_from_older = last_valid_reg && last_slot_reg == stage1_slot_reg;
   reg from_last_reg;
@@ -131,8 +133,9 @@ module lcc_cal_heads #(
       wire [LOAD_WIDTH-1:0] load_entry;
 
       lcc_ram_1r1w #(
-          .DEPTH(SLOTS),
-          .WIDTH(ENTRY_WIDTH)
+          .DEPTH      (SLOTS),
+          .WIDTH      (ENTRY_WIDTH),
+          .WRITE_STAGE(1)
       ) u_insert_copy (
           .clk    (clk),
           .rd_en  (rmw_valid && rmw_occupied),
@@ -144,8 +147,9 @@ module lcc_cal_heads #(
       );
 
       lcc_ram_1r1w #(
-          .DEPTH(SLOTS),
-          .WIDTH(LOAD_WIDTH)
+          .DEPTH      (SLOTS),
+          .WIDTH      (LOAD_WIDTH),
+          .WRITE_STAGE(1)
       ) u_load_copy (
           .clk    (clk),
           .rd_en  (load_valid),
@@ -161,8 +165,9 @@ module lcc_cal_heads #(
     end else begin : g_one_copy
       // The owner keeps the insert read and the slot load apart in time.
       lcc_ram_1r1w #(
-          .DEPTH(SLOTS),
-          .WIDTH(ENTRY_WIDTH)
+          .DEPTH      (SLOTS),
+          .WIDTH      (ENTRY_WIDTH),
+          .WRITE_STAGE(1)
       ) u_table (
           .clk    (clk),
           .rd_en  (load_valid || (rmw_valid && rmw_occupied)),
