@@ -168,4 +168,5 @@ data copies about eight macro rows, and a write lands one cycle later. A
 read of the entry whose write waits in the stage takes the staged data, so
 reads still return their data in two cycles and see every write of an
 earlier cycle. The record, queue, pacing and path arrays of the store's
-four banks use it.
+four banks use it, and so do the head tables of the calendar and the timer
+wheel.

@@ -215,8 +215,10 @@ each bank busy a cycle longer. With four banks that cycle held
 head tables, of 32 macro rows each, have no input stage. An insert's entry
 comes from the table or from one of the two writes still in flight to its
 slot. The source is chosen a cycle ahead and the push is made on every
-source at once, so the write data to the 32 rows is only a push and a
-select away from registers.
+source at once, so the write data is only a push and a select away from
+registers. It reaches the macros through the write stage of
+``lcc_ram_1r1w``, whose copies each drive a few macros and whose bypass
+keeps the cycles in which a table's writes land and its reads return.
 
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,

@@ -414,7 +414,8 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, and after is the commit that changed it.
+d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
+changed it.
 
 ===============  ==========  ==========  =======  ==============================================
 Module           Before      After       Commit   Worst path before
@@ -425,14 +426,16 @@ lcc_cal_ready    -3,347.0    327.9       b00dccb  ``append_class`` to the link a
                                                   address, 128 macro rows
 lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`` and the two
                                                   link array addresses, 128 macro rows each
-lcc_cal_heads    -225.7      -225.7      none     entry update to ``last_entry_reg`` and the
+lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
                                                   write data of 32 macro rows
+lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
+lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
+                                                  select to the write address of 96 macros
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
 lcc_wrr          399.9       399.9       none     none failing
 lcc_path_sel     136.8       136.8       none     none failing
-lcc_sched        -3.0        -3.0        none     ``rel_inflight_in`` to ``rel_pending_out``
 ===============  ==========  ==========  =======  ==============================================
 
 Figures are in ps. The engine, the ready list and the drain meet 2.2 ns
@@ -441,13 +444,57 @@ of lanes in place of four, since the stage keeps each bank busy a cycle
 longer. With the stage and four banks its WNS was 762.0 ps, but
 ``system_throughput`` fell to 0.853 grants a cycle. The drain's worst path
 now runs from a lane's busy flag through the lane pick to an address
-register of the input stage, at a logic depth of 29. Writing each head table entry from its register one cycle after
-the update raised the head table's WNS to 383.3 ps, but the
-``calendar_jump`` proof then ran past its 600 s limit, so that change was
-dropped. ``lcc_sched`` is combinational, and its one failing path runs
-from port to port through both port delays. ``lcc_timer_wheel`` was not
-timed, since its run was stopped after 42 minutes in ABC, and neither was
-``lcc_calendar`` as a whole nor any store module.
+register of the input stage, at a logic depth of 29.
+
+The head table chooses the source of an insert's entry a cycle ahead and
+pushes the node on each source at once, so its write data is a push and a
+select away from registers, in the same cycle as before. With that change
+alone, at commit 0d6fac3, the WNS was 383.3 ps, the write data had 786.8 ps
+of slack and the worst path ran from the ``load_valid`` port to the read
+address. In the whole calendar, however, the fine direct heads keep two
+copies, and the same select then drives the write data of 64 macro rows,
+which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
+tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
+manual, RAM budget), and the table gives the WNS with it. The worst path
+now runs from the ``load_valid`` port through the stage's address compare.
+The stage keeps the cycles in which the tables' writes land and their reads
+return, so no bound or proof changes. An earlier change that wrote each
+entry a cycle after its update also reached 383.3 ps, but the
+``calendar_jump`` proof then ran past its 600 s limit. That change was not
+kept, and its proof run was not examined.
+
+``lcc_sched`` is combinational, and its paths run from port to port through
+both port delays. The window tests now make the last select of the new
+inflight, pending count, state and insert flag. The selects of inflight and
+count are written as AND-OR terms, because Yosys otherwise folds the select
+of a sum into the adder's input and the window test then passes through the
+carry chain. A Yosys SAT check of the old and new module found them
+equivalent. The worst path now runs from ``rel_inflight_old`` to
+``rel_inflight_out``.
+
+In ``lcc_store_banks`` the reset sweep's select drove the write address of
+all 96 macros of a record array from one gate. Every bank array now has the
+write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
+6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
+is an ideal driver, so the read address, which reaches every macro of a
+bank's four arrays, shows no failing path. In the block the read address comes from the issue
+logic of ``lcc_store_issue`` without a register in between, and it is not
+staged.
+
+The whole calendar was timed once, on the tree of commit 7b209e1, before
+the head tables had the write stage. The run took about 90 minutes, 75 of
+them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
+the fine direct heads. The calendar was not timed again after the write
+stage, and the timer wheel, which has a two-copy head table of the same
+kind, was not timed at all.
+
+===============  ==========  =======  ==============================================
+Module           WNS         Commit   Worst path
+===============  ==========  =======  ==============================================
+lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
+                                      ``last_entry_reg`` and the write data of the
+                                      two copies, 64 macro rows
+===============  ==========  =======  ==============================================
 
 =================  ==========  ======  ======  ==========
 Module, after      Area (um2)  Flops   Macros  RAM bits
@@ -455,13 +502,14 @@ Module, after      Area (um2)  Flops   Macros  RAM bits
 lcc_cal_engine     38,212.7    3,426   128     1,048,576
 lcc_cal_ready      36,753.1    1,856   128     1,048,576
 lcc_cal_drain      72,941.5    3,349   256     2,097,152
-lcc_cal_heads      9,172.2     300     32      262,144
+lcc_cal_heads      9,354.8     550     32      262,144
 lcc_cal_find       1,894.6     481     0       0
 lcc_admit          5,063.0     4,360   0       0
 lcc_out            3,119.0     4,239   0       0
 lcc_path_sel       486.8       446     0       0
 lcc_wrr            43.5        11      0       0
-lcc_sched          169.2       0       0       0
+lcc_sched          167.3       0       0       0
+lcc_store_banks    221,330.2   9,761   768     6,291,456
 =================  ==========  ======  ======  ==========
 
 The areas include the macros. The input stage adds 1,280 flops and
