@@ -41,16 +41,15 @@ paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 48,047             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9704 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9543 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
-Jain's index in every   0.9          0.9241 lowest, at RTTs 55 to    yes   ``system_noisy``
-later window                         60, none of 20 windows below
-                                     0.9
-dead path left within   0 packets    5 packets, 7 probes             no    ``system_noisy``
+Jain's index in every   0.9          0.8004 lowest, at RTTs 55 to    no    ``system_noisy``
+later window                         60, 2 of 20 windows below 0.9
+dead path left within   0 packets    0 packets, 16 probes            yes   ``system_noisy``
 three timeouts
-bottleneck utilization  reported     79% to 98% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     74% to 99% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
-dead path left within   0 packets    1 packet, 5 probes              no    ``system_dead_path``
+dead path left within   0 packets    0 packets, 5 probes             yes   ``system_dead_path``
 three timeouts
 random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
 the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
@@ -208,50 +207,53 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9704      759.1 Gb/s   94.9%
-10 to 15    0.9656      747.1 Gb/s   93.4%
-15 to 20    0.9808      743.8 Gb/s   93.0%
-20 to 25    0.9596      680.5 Gb/s   85.1%
-25 to 30    0.9757      727.4 Gb/s   90.9%
-30 to 35    0.9602      712.2 Gb/s   89.0%
-35 to 40    0.9746      739.5 Gb/s   92.4%
-40 to 45    0.9762      754.8 Gb/s   94.3%
-45 to 50    0.9381      637.9 Gb/s   79.7%
-50 to 55    0.9702      749.3 Gb/s   93.7%
-55 to 60    0.9241      785.3 Gb/s   98.2%
-60 to 65    0.9708      649.9 Gb/s   81.2%
-65 to 70    0.9467      732.9 Gb/s   91.6%
-70 to 75    0.9689      701.2 Gb/s   87.7%
-75 to 80    0.9744      748.2 Gb/s   93.5%
-80 to 85    0.9728      759.1 Gb/s   94.9%
-85 to 90    0.9690      657.5 Gb/s   82.2%
-90 to 95    0.9534      723.1 Gb/s   90.4%
-95 to 100   0.9755      705.6 Gb/s   88.2%
-100 to 105  0.9709      758.0 Gb/s   94.8%
-105 to 110  0.9519      634.6 Gb/s   79.3%
+5 to 10     0.9543      762.4 Gb/s   95.3%
+10 to 15    0.9358      758.0 Gb/s   94.8%
+15 to 20    0.9408      690.3 Gb/s   86.3%
+20 to 25    0.9685      684.9 Gb/s   85.6%
+25 to 30    0.9529      653.2 Gb/s   81.6%
+30 to 35    0.9585      751.5 Gb/s   93.9%
+35 to 40    0.9567      749.3 Gb/s   93.7%
+40 to 45    0.9769      690.3 Gb/s   86.3%
+45 to 50    0.9894      690.3 Gb/s   86.3%
+50 to 55    0.8762      588.7 Gb/s   73.6%
+55 to 60    0.8004      722.0 Gb/s   90.2%
+60 to 65    0.9516      680.5 Gb/s   85.1%
+65 to 70    0.9648      775.5 Gb/s   96.9%
+70 to 75    0.9665      611.7 Gb/s   76.5%
+75 to 80    0.9818      795.2 Gb/s   99.4%
+80 to 85    0.9715      607.3 Gb/s   75.9%
+85 to 90    0.9648      775.5 Gb/s   96.9%
+90 to 95    0.9579      602.9 Gb/s   75.4%
+95 to 100   0.9567      755.8 Gb/s   94.5%
+100 to 105  0.9689      628.1 Gb/s   78.5%
+105 to 110  0.9569      732.9 Gb/s   91.6%
 ==========  ==========  ===========  ===========
 
-The table is from the last run of ``.ci/run``. Until the black hole the
-index stays between 0.93 and 0.99, and after it the lowest window is 0.9241
-at RTTs 55 to 60. None of the 20 windows after the first one falls below
-0.9. The test still fails, because 5 data packets went to the dead path
-more than three timer periods after it died, with 7 probes. In a run before
-the calendar drain got its eight banks, which changed the release timing,
-no data packet went to the dead path, 17 probes did, and the lowest later
-window was 0.9030 at RTTs 55 to 60. The reference model agreed with the
-RTL on every operation in both runs. A trace of the failing run found that
-the path check learns of a slot only through the grants it carried, so a
-dead slot with a low score that is first drawn late, here 2.9 timer periods
-after the black hole, carries data until the second fire after that grant.
+The table is from a run of ``make test T=system_noisy`` on the tree with
+the silent-slot rule of the specification (Timeout operation, step 3). No
+data packet went to the dead path more than three timer periods after it
+died, and 16 probes did. Until the black hole the index stays between 0.93
+and 0.99, but the two windows after it fall to 0.8762 and 0.8004, so the
+test fails. The reference model agreed with the RTL on every operation.
+The same test with its plusarg changed to ``+SEED=5`` or ``+SEED=6``, which
+was run once each and is not a make target, sent no data packet to the dead
+path either, and its lowest later window was 0.7790 and 0.8764, both at
+RTTs 55 to 60.
 
-The margin is small. The same test on that earlier tree with its plusarg
-changed to ``+SEED=5`` or ``+SEED=6``, which was run once each and is not
-a make target, missed one window at RTTs 55 to 60, with 0.8847 and 0.8663.
-The connections that had data on slots of the dead path lose those bytes,
-and their window stays full of them until the slots time out and the
-write-off two fires later, up to two timer periods each.
+The windows after the black hole are set by the connections that had much
+of their window on slots of the dead path. Those bytes stay in inflight
+until the write-off two fires after they were sent, and meanwhile the
+connection makes few grants. With the same RTL and the silent-slot rule
+taken out, which is not a make target, the lowest later window was 0.9241
+at ``+SEED=3`` and 0.7993 at ``+SEED=5``, with 5 and 0 data packets on the
+dead path. Before the silent-slot rule the tree passed the index at
+``+SEED=3`` and failed the dead path. The trace of that run found that the
+path check learned of a slot only through the grants it carried, so a dead
+slot with a low score that was first drawn 2.9 timer periods after the
+black hole carried data until the second fire after that grant.
 
-The run took 101 seconds in the last run of ``.ci/run``.
+The run took 75 seconds.
 
 Dead path
 ---------
@@ -260,10 +262,11 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In the last run of ``.ci/run`` 1 data packet and 5 probes went
-to the dead path in that window, so the test fails. On the tree before the
-calendar drain got its eight banks no data packet and 6 probes did, and the
-bottleneck was 91.6% busy.
+half busy. In a run of ``make test T=system_dead_path`` on the tree with
+the silent-slot rule no data packet and 5 probes went to the dead path in
+that window, the bottleneck was 85.3% busy, and the test passed. Before
+that rule 1 data packet went to the dead path in the last run of
+``.ci/run``.
 
 Random traffic
 --------------

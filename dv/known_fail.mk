@@ -1,4 +1,4 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_throughput_timers system_dead_path system_noisy \
+KNOWN_FAIL := system_throughput_timers system_noisy \
   top_random_classes_seed1

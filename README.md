@@ -95,8 +95,8 @@ packages none of these.
 | the same three with every timer armed at the RTO_MIN floor | 0.95, 0.95, 12 cycles | not measured, the run does not finish (known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
-| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9704 at RTTs 5 to 10; lowest later window 0.9241 at RTTs 55 to 60, none of the 20 below 0.9; bottleneck 79% to 98% busy by window | `make test T=system_noisy` |
-| data packets on the blackholed path more than three timer periods after it died | 0 | 1 in `system_dead_path`, 5 in `system_noisy` (known issues) | `make test T=system_dead_path`, `make test T=system_noisy` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
 | WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
@@ -113,7 +113,8 @@ In the last run of `.ci/run`, on a clean clone of the tree before these
 notes, 131 tests passed and four failed. `system_throughput_timers` was
 listed already, and `system_dead_path`, `system_noisy` and
 `top_random_classes_seed1` were added to `dv/known_fail.mk` after that run.
-Each is listed below. That run took 36 minutes with its proofs and planted
+`system_dead_path` has since passed with the silent-slot rule and left the
+list, and each of the others is listed below. That run took 36 minutes with its proofs and planted
 faults.
 
 ## Known issues
@@ -121,10 +122,9 @@ faults.
 | Issue | Kind | Reason |
 |---|---|---|
 | Throughput with timers at the RTO_MIN floor | failing test | `system_throughput_timers` does not finish. From about cycle 29,000 connections reach the reference model's limit of 2,048 candidate states, and the scoreboard's pruning of duplicate candidates, which compares every pair, slows the run to about 1,000 cycles a minute. In the last CI run it reached its 900 s time-out. The throughput with every timer armed is therefore not measured. |
-| Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
 | Arrival rejects with profile applies | failing test | `top_random_classes_seed1` passed before the calendar drain got its eight banks and fails after it, with no RTL change in the arrival path. The scoreboard first sees a PENDING reject of connection 361 that no request expects, then rejects of connection 129 leaving before an earlier one. Not traced, so it is not known whether the RTL or the scoreboard's rule for arrival rejects that wait for an output credit is at fault. |
-| Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
-| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
+| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
+| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command or timeout operation has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
 | Command passing earlier requests | weakness | A command waits for the queued requests of its connection for up to 64 cycles, then goes first, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command. The reference model does not allow this, and no test reaches it. |
