@@ -61,6 +61,17 @@ localparam LINK_WIDTH = POOL_WIDTH + LENGTH_WIDTH;
 localparam ENQ_ENTRY_WIDTH = ADDR_WIDTH + LENGTH_WIDTH + CLASS_WIDTH + POOL_WIDTH;
 localparam INSERT_ENTRY_WIDTH = NODE_WIDTH + 32 + 3;
 
+// class profile from the active buffer of its class
+function automatic [PW-1:0] profile_of;
+  input [CLASS_WIDTH-1:0] class_index;
+  input [NUM_CLASSES-1:0] select;
+  input [NUM_CLASSES*PW-1:0] buffer0;
+  input [NUM_CLASSES*PW-1:0] buffer1;
+  begin
+    profile_of = select[class_index] ? buffer1[class_index*PW+:PW] : buffer0[class_index*PW+:PW];
+  end
+endfunction
+
 // stored values bounded through a profile
 function automatic [21:0] clamp_cwnd;
   input [21:0] value;

@@ -105,15 +105,6 @@ module lcc_store_feedback #(
   output wire window_valid;
   output wire [15:0] window_sequence;
 
-  function automatic [PW-1:0] profile_of;
-    input [2:0] class_index;
-    input [7:0] select;
-    begin
-      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
-          profile_buffer0[class_index*PW+:PW];
-    end
-  endfunction
-
   // pipeline stage registers
   reg fb_valid_reg[1:LAST_STAGE];
   reg [BANK_WIDTH-1:0] fb_bank_reg[1:LAST_STAGE];
@@ -166,7 +157,9 @@ module lcc_store_feedback #(
   wire [15:0] fb_ecn_sample;
   wire fb_marked;
 
-  wire [PW-1:0] fb_profile_2 = profile_of(ident_value[IDENT_LSB+9+:3], fb_select_reg[2]);
+  wire [PW-1:0] fb_profile_2 = profile_of(
+      ident_value[IDENT_LSB+9+:3], fb_select_reg[2], profile_buffer0, profile_buffer1
+  );
   wire fb_rec_active = ident_value[0];
   wire [7:0] fb_rec_generation = ident_value[8:1];
 
@@ -199,7 +192,9 @@ module lcc_store_feedback #(
       .state_drop     (fb_state_drop)
   );
 
-  wire [PW-1:0] fb_profile_5 = profile_of(fb_class_reg[5], fb_select_reg[5]);
+  wire [PW-1:0] fb_profile_5 = profile_of(
+      fb_class_reg[5], fb_select_reg[5], profile_buffer0, profile_buffer1
+  );
 
   lcc_ecn_est u_ecn_est (
       .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
@@ -218,8 +213,12 @@ module lcc_store_feedback #(
   wire fb_event_2 = fb_valid_reg[2] && fb_ok_reg[2] && !fb_state_drop;
 
   // FB stages 3 to 5: delay estimator and path slot
-  wire [PW-1:0] fb_profile_3 = profile_of(fb_class_reg[3], fb_select_reg[3]);
-  wire [PW-1:0] fb_profile_4 = profile_of(fb_class_reg[4], fb_select_reg[4]);
+  wire [PW-1:0] fb_profile_3 = profile_of(
+      fb_class_reg[3], fb_select_reg[3], profile_buffer0, profile_buffer1
+  );
+  wire [PW-1:0] fb_profile_4 = profile_of(
+      fb_class_reg[4], fb_select_reg[4], profile_buffer0, profile_buffer1
+  );
   wire fb_floor_reject;
   wire fb_sample_pass;
   wire fb_outlier;
@@ -318,10 +317,18 @@ module lcc_store_feedback #(
   wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
   // FB stages 5 to 8: control law
-  wire [PW-1:0] fb_profile_6 = profile_of(fb_class_reg[6], fb_select_reg[6]);
-  wire [PW-1:0] fb_profile_7 = profile_of(fb_class_reg[7], fb_select_reg[7]);
-  wire [PW-1:0] fb_profile_8 = profile_of(fb_class_reg[8], fb_select_reg[8]);
-  wire [PW-1:0] fb_profile_9 = profile_of(fb_class_reg[9], fb_select_reg[9]);
+  wire [PW-1:0] fb_profile_6 = profile_of(
+      fb_class_reg[6], fb_select_reg[6], profile_buffer0, profile_buffer1
+  );
+  wire [PW-1:0] fb_profile_7 = profile_of(
+      fb_class_reg[7], fb_select_reg[7], profile_buffer0, profile_buffer1
+  );
+  wire [PW-1:0] fb_profile_8 = profile_of(
+      fb_class_reg[8], fb_select_reg[8], profile_buffer0, profile_buffer1
+  );
+  wire [PW-1:0] fb_profile_9 = profile_of(
+      fb_class_reg[9], fb_select_reg[9], profile_buffer0, profile_buffer1
+  );
   wire [15:0] fb_excess;
   wire fb_below_target;
   wire [15:0] fb_term_delay;

@@ -119,15 +119,6 @@ module lcc_store_maint #(
   output wire [LENGTH_WIDTH-1:0] walk_length;
   output wire walk_busy;
 
-  function automatic [PW-1:0] profile_of;
-    input [2:0] class_index;
-    input [7:0] select;
-    begin
-      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
-          profile_buffer0[class_index*PW+:PW];
-    end
-  endfunction
-
   // command intake
   reg cmd_busy_reg;
   reg cmd_pending_reg;
@@ -208,7 +199,9 @@ module lcc_store_maint #(
   wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
   wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
   wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
-  wire [PW-1:0] cmd_profile = profile_of(cmd_class_reg, profile_select);
+  wire [PW-1:0] cmd_profile = profile_of(
+      cmd_class_reg, profile_select, profile_buffer0, profile_buffer1
+  );
 
   // stage 2 decision
   wire [RECORD_WIDTH-1:0] cmd_rec = cmd_rd_record;
@@ -330,7 +323,9 @@ module lcc_store_maint #(
 
   // read result
   wire [31:0] cmd_word0 = {4'd0, cmd_pending, 1'b0, cmd_rec[SCHED_LSB+:2], cmd_rec[12:0]};
-  wire [PW-1:0] cmd_conn_profile = profile_of(cmd_rec[9+:3], profile_select);
+  wire [PW-1:0] cmd_conn_profile = profile_of(
+      cmd_rec[9+:3], profile_select, profile_buffer0, profile_buffer1
+  );
   wire [TIMER_WIDTH-1:0] cmd_read_timer = cmd_rec[TIMER_LSB+:TIMER_WIDTH];
   wire [CONN_DATA_WORDS*32-1:0] cmd_read_value = {
     12'd0,

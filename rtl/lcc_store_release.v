@@ -142,15 +142,6 @@ module lcc_store_release #(
   output wire [2*INSERT_ENTRY_WIDTH-1:0] insert_data;
   output reg [NUM_COUNTERS-1:0] count_increment;
 
-  function automatic [PW-1:0] profile_of;
-    input [2:0] class_index;
-    input [7:0] select;
-    begin
-      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
-          profile_buffer0[class_index*PW+:PW];
-    end
-  endfunction
-
   // pipeline stage registers
   reg enq_valid_reg[1:LAST_STAGE];
   reg [BANK_WIDTH-1:0] enq_bank_reg[1:LAST_STAGE];
@@ -193,8 +184,12 @@ module lcc_store_release #(
   wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
 
   // scheduling steps for ENQ and REL
-  wire [PW-1:0] enq_profile_2 = profile_of(enq_class_reg[2], enq_select_reg[2]);
-  wire [PW-1:0] rel_profile_4 = profile_of(rel_class_reg[4], rel_select_reg[4]);
+  wire [PW-1:0] enq_profile_2 = profile_of(
+      enq_class_reg[2], enq_select_reg[2], profile_buffer0, profile_buffer1
+  );
+  wire [PW-1:0] rel_profile_4 = profile_of(
+      rel_class_reg[4], rel_select_reg[4], profile_buffer0, profile_buffer1
+  );
   wire enq_accept;
   wire [7:0] enq_reason;
   wire enq_insert;
@@ -205,11 +200,21 @@ module lcc_store_release #(
   wire [1:0] rel_state_out;
   wire rel_insert;
 
-  assign enq_profile_5 = profile_of(enq_class_reg[5], enq_select_reg[5]);
-  assign enq_profile_8 = profile_of(enq_class_reg[8], enq_select_reg[8]);
-  assign rel_profile_3 = profile_of(rel_class_reg[3], rel_select_reg[3]);
-  assign rel_profile_5 = profile_of(rel_class_reg[5], rel_select_reg[5]);
-  assign rel_profile_8 = profile_of(rel_class_reg[8], rel_select_reg[8]);
+  assign enq_profile_5 = profile_of(
+      enq_class_reg[5], enq_select_reg[5], profile_buffer0, profile_buffer1
+  );
+  assign enq_profile_8 = profile_of(
+      enq_class_reg[8], enq_select_reg[8], profile_buffer0, profile_buffer1
+  );
+  assign rel_profile_3 = profile_of(
+      rel_class_reg[3], rel_select_reg[3], profile_buffer0, profile_buffer1
+  );
+  assign rel_profile_5 = profile_of(
+      rel_class_reg[5], rel_select_reg[5], profile_buffer0, profile_buffer1
+  );
+  assign rel_profile_8 = profile_of(
+      rel_class_reg[8], rel_select_reg[8], profile_buffer0, profile_buffer1
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (

@@ -106,15 +106,6 @@ module lcc_store_timeout #(
 
   localparam TIMEOUT_LATENCY = TIMEOUT_STAGE - DATA_STAGE;
 
-  function automatic [PW-1:0] profile_of;
-    input [2:0] class_index;
-    input [7:0] select;
-    begin
-      profile_of = select[class_index] ? profile_buffer1[class_index*PW+:PW] :
-          profile_buffer0[class_index*PW+:PW];
-    end
-  endfunction
-
   // timer wheel
   wire fire_valid;
   wire fire_ready;
@@ -198,7 +189,7 @@ module lcc_store_timeout #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_WIDTH-1:0] row = path_rd_data[data_bank*ROW_WIDTH+:ROW_WIDTH];
   wire [PW-1:0] class_profile = profile_of(
-      record[IDENT_LSB+9+:CLASS_WIDTH], select_reg[DATA_STAGE]
+      record[IDENT_LSB+9+:CLASS_WIDTH], select_reg[DATA_STAGE], profile_buffer0, profile_buffer1
   );
 
   wire op_valid;
