@@ -267,10 +267,10 @@ lcc_calendar_formal_checker         every calendar claim above but the node coun
 ==================================  ===============================================
 
 The store forwarding checker is bound to every ``lcc_store_forward``
-instance, which are the twelve field groups in ``lcc_conn_store``. It learns
-the issue cycle of each push and read from the port's stage in the module
-parameters. It does not check the bank
-array value when no writer is in flight. With a search window one stage
+instance, which are the fifteen field groups in ``lcc_store_record_fields``
+and ``lcc_store_queue_fields``. It learns the issue cycle of each push and
+read from the port's stage in the module parameters. It does not check the
+bank array value when no writer is in flight. With a search window one stage
 short in a copy of the module it stopped the store test at cycle 68.
 
 The calendar checker follows each node by its drain time in a map ordered by

@@ -21,41 +21,51 @@ Structure
 ---------
 
 ``lcc_conn_store`` is the top of the store and has the ports of the whole
-block. It holds the field groups of ``lcc_store_forward``, the bounds that
-each reader's profile sets on the values it sees, and the array write data.
-It connects seven sub-modules, which hold the rest.
+block. It connects nine sub-modules and merges their output records, freed
+nodes, error counts and wheel insert requests. Two of the sub-modules hold
+the field groups, each an ``lcc_store_forward``, with the stored values that
+each reader searches, the bounds that each reader's profile sets on the
+values it sees, and the write data of their arrays.
 
-==================  ===================  ==========================================
-Module              Instance             Contents
-==================  ===================  ==========================================
-lcc_store_issue     u_issue              client queues of ENQ, REL and FB, issue
-                                         history and holds, insert credit checks,
-                                         bank arbitration, bank read port
-lcc_store_banks     u_banks              reset sweep and the record, queue, pacing
-                                         and path arrays of the four banks
-lcc_store_feedback  u_feedback_pipeline  FB stage registers, validation, ECN and
-                                         delay estimators, path slot update,
-                                         control law, timer buckets and marks,
-                                         wake step, pace, FB drop counters and
-                                         wheel insert request
-lcc_store_release   u_release_pipeline   ENQ and REL stage registers, queue check,
-                                         release product, path selection, release
-                                         time, pool link array, grant and reject
-                                         records, freed nodes, their counters and
-                                         wheel insert requests
-lcc_store_maint     u_maint              command intake, CMD stages 1 to 3, SCRUB
-                                         stages 1 and 2, refusals, read result and
-                                         the close flush walker
-lcc_store_insert    u_insert             wheel insert queue, merge of the four
-                                         sources and the insert credit count
-lcc_store_timeout   u_timeout            timer wheel, fired node waiting for issue,
-                                         timeout operation stages 1 to 6
-==================  ===================  ==========================================
+=======================  ===================  ==========================================
+Module                   Instance             Contents
+=======================  ===================  ==========================================
+lcc_store_issue          u_issue              client queues of ENQ, REL and FB, issue
+                                              history and holds, insert credit checks,
+                                              bank arbitration, bank read port
+lcc_store_banks          u_banks              reset sweep and the record, queue, pacing
+                                              and path arrays of the four banks
+lcc_store_feedback       u_feedback_pipeline  FB stage registers, validation, ECN and
+                                              delay estimators, path slot update,
+                                              control law, timer buckets and marks,
+                                              wake step, pace, FB drop counters and
+                                              wheel insert request
+lcc_store_release        u_release_pipeline   ENQ and REL stage registers, queue check,
+                                              release product, path selection, release
+                                              time, pool link array, grant and reject
+                                              records, freed nodes, their counters and
+                                              wheel insert requests
+lcc_store_maint          u_maint              command intake, CMD stages 1 to 3, SCRUB
+                                              stages 1 and 2, refusals, read result and
+                                              the close flush walker
+lcc_store_insert         u_insert             wheel insert queue, merge of the four
+                                              sources and the insert credit count
+lcc_store_timeout        u_timeout            timer wheel, fired node waiting for issue,
+                                              timeout operation stages 1 to 6
+lcc_store_record_fields  u_record_fields      record groups and the timer marks group,
+                                              stored record values by reader stage,
+                                              bounded cwnd and srtt, record write data
+lcc_store_queue_fields   u_queue_fields       queue, pacing and path groups, their
+                                              stored values by reader stage, bounded
+                                              pace, write data of the three arrays
+=======================  ===================  ==========================================
 
-The two pipeline modules and the field groups meet at these ports. Stage
-buses are flat, with stage s at index s - 1, or s - 2 for the push
-conditions, whose stage 2 entry is the decision of that stage and not a
-register.
+The two pipeline modules and the two field modules meet at these ports,
+whose directions are given from the pipeline side. Stage buses are flat,
+with stage s at index s - 1, or s - 2 for the push conditions, whose stage 2
+entry is the decision of that stage and not a register. The field modules
+take the writes of the maintenance pipeline and of timeout operations on
+ports of the same names, with a ``cmd_`` or ``tmo_`` prefix.
 
 =========================  =========  =============================================
 Port                       Direction  Meaning
@@ -77,7 +87,9 @@ profile_N, \*_profile_N    out        class profile of the reader at stage N, wh
 The localparams of the stage plan and the record layout, the clamps of
 stored values through a profile, and the functions shared by the pipelines
 are in ``lcc_store_defs.vh``, which each store module includes after
-``lcc_defs.vh``.
+``lcc_defs.vh``. Among them, ``profile_of`` gives the class profile that a
+profile selection picks from the two profile buffers, which the caller
+passes.
 
 Arrays
 ------

@@ -12,6 +12,8 @@ rtl/lcc_conn_store.v
 rtl/lcc_store_feedback.v
 rtl/lcc_store_release.v
 rtl/lcc_store_forward.v
+rtl/lcc_store_record_fields.v
+rtl/lcc_store_queue_fields.v
 rtl/lcc_store_insert.v
 rtl/lcc_store_maint.v
 rtl/lcc_store_issue.v

@@ -255,62 +255,21 @@ module lcc_conn_store #(
   wire [LAST_STAGE-2:0] rel_stage_stale;
   wire [LAST_STAGE*BANK_WIDTH-1:0] rel_stage_bank;
   wire [LAST_STAGE*ADDR_WIDTH-1:0] rel_stage_addr;
-  wire fb_event[2:LAST_STAGE];
-  wire [BANK_WIDTH-1:0] fb_bank[1:LAST_STAGE];
-  wire [ADDR_WIDTH-1:0] fb_addr[1:LAST_STAGE];
-  wire enq_valid[1:LAST_STAGE];
-  wire enq_accept[2:LAST_STAGE];
-  wire [BANK_WIDTH-1:0] enq_bank[1:LAST_STAGE];
-  wire [ADDR_WIDTH-1:0] enq_addr[1:LAST_STAGE];
-  wire rel_valid[1:LAST_STAGE];
-  wire rel_stale[2:LAST_STAGE];
-  wire [BANK_WIDTH-1:0] rel_bank[1:LAST_STAGE];
-  wire [ADDR_WIDTH-1:0] rel_addr[1:LAST_STAGE];
 
-  genvar stage;
-  generate
-    for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin : g_stage
-      assign fb_bank[stage]   = fb_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
-      assign fb_addr[stage]   = fb_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
-      assign enq_valid[stage] = enq_stage_valid[stage-1];
-      assign enq_bank[stage]  = enq_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
-      assign enq_addr[stage]  = enq_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
-      assign rel_valid[stage] = rel_stage_valid[stage-1];
-      assign rel_bank[stage]  = rel_stage_bank[(stage-1)*BANK_WIDTH+:BANK_WIDTH];
-      assign rel_addr[stage]  = rel_stage_addr[(stage-1)*ADDR_WIDTH+:ADDR_WIDTH];
-    end
-    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin : g_decision
-      assign fb_event[stage]   = fb_stage_event[stage-2];
-      assign enq_accept[stage] = enq_stage_accept[stage-2];
-      assign rel_stale[stage]  = rel_stage_stale[stage-2];
-    end
-  endgenerate
-
-  wire enq_push_2 = enq_valid[2] && enq_accept[2];
-  wire rel_live_8 = rel_valid[8] && !rel_stale[8];
-
-  // forwarding groups
-  localparam [31:0] STAGES_2222 = {8'd2, 8'd2, 8'd2, 8'd2};
-  localparam [31:0] STAGES_3332 = {8'd2, 8'd3, 8'd3, 8'd3};
-  localparam [31:0] STAGES_5552 = {8'd2, 8'd5, 8'd5, 8'd5};
-  localparam [31:0] STAGES_7772 = {8'd2, 8'd7, 8'd7, 8'd7};
-  localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
-  localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
-
+  // values of the field groups seen by each reader
   wire [3*IDENT_WIDTH-1:0] ident_value;
-  wire [3*MIN_WIDTH-1:0] min_value;
-  wire [3*64-1:0] delay_value;
-  wire [3*DECREASE_WIDTH-1:0] decrease_value;
+  wire [MIN_WIDTH-1:0] fb_min_value;
+  wire [63:0] fb_delay_value;
+  wire [DECREASE_WIDTH-1:0] fb_decrease_value;
   wire [3*88-1:0] window_value;
   wire [3*SCHED_WIDTH-1:0] sched_value;
   wire [3*HEAD_WIDTH-1:0] head_value;
-  wire [2*POOL_WIDTH-1:0] tail_value;
+  wire [POOL_WIDTH-1:0] enq_tail_value;
   wire [3*COUNT_WIDTH-1:0] pending_value;
   wire [63:0] pace_value;
   wire [3*32-1:0] release_value;
   wire [2*ROW_WIDTH-1:0] path_value;
   wire [3*TIMER_LIVE_WIDTH-1:0] timer_live_value;
-  wire [3*TIMER_FIXED_WIDTH-1:0] timer_fixed_value;
   wire [TIMER_MARKS_WIDTH-1:0] timer_marks_value;
 
   wire [IDENT_WIDTH-1:0] enq_ident = ident_value[IDENT_WIDTH+:IDENT_WIDTH];
@@ -361,9 +320,9 @@ module lcc_conn_store #(
       .profile_5        (fb_profile_5),
       .profile_8        (fb_profile_8),
       .ident_value      (ident_value[0+:IDENT_WIDTH]),
-      .min_value        (min_value[0+:MIN_WIDTH]),
-      .delay_value      (delay_value[0+:64]),
-      .decrease_value   (decrease_value[0+:DECREASE_WIDTH]),
+      .min_value        (fb_min_value),
+      .delay_value      (fb_delay_value),
+      .decrease_value   (fb_decrease_value),
       .window_value     (window_value[0+:88]),
       .sched_value      (sched_value[0+:SCHED_WIDTH]),
       .head_length      (head_value[2*HEAD_WIDTH+POOL_WIDTH+:LENGTH_WIDTH]),
@@ -461,7 +420,7 @@ module lcc_conn_store #(
       .rel_profile_8   (rel_profile_8),
       .enq_ident       (enq_ident),
       .enq_head_now    (head_value[0+:HEAD_WIDTH]),
-      .enq_tail_now    (tail_value[0+:POOL_WIDTH]),
+      .enq_tail_now    (enq_tail_value),
       .enq_pending_now (pending_value[0+:COUNT_WIDTH]),
       .enq_window_in   (window_value[88+:88]),
       .enq_sched_in    (sched_value[SCHED_WIDTH+:SCHED_WIDTH]),
@@ -578,7 +537,7 @@ module lcc_conn_store #(
       .open_insert_valid(open_insert_valid),
       .open_insert_node (open_insert_node),
       .open_insert_tick (open_insert_tick),
-      .link_busy        (rel_valid[2]),
+      .link_busy        (rel_stage_valid[DATA_STAGE-1]),
       .link_rd_data     (link_rd_data),
       .flush_credit_ok  (out_credit_ok[2] && !tmo_in_flight),
       .walk_read        (walk_read),
@@ -671,632 +630,146 @@ module lcc_conn_store #(
       .in_flight        (tmo_in_flight)
   );
 
-  // bounds of the values each reader sees, from its own profile
-  function automatic [2*SRTT_WIDTH-1:0] srtt_bounds;
-    input [PW-1:0] profile;
-    reg [RTT_WIDTH-1:0] floor_value;
-    begin
-      floor_value = profile[PROFILE_RTT_FLOOR_LSB+:RTT_WIDTH];
-      if (floor_value == {RTT_WIDTH{1'b0}}) floor_value = {{(RTT_WIDTH - 1) {1'b0}}, 1'b1};
-      srtt_bounds = {{SRTT_WIDTH{1'b1}}, floor_value, {SRTT_FRACTION_BITS{1'b0}}};
-    end
-  endfunction
-
-  function automatic [2*CWND_WIDTH-1:0] cwnd_bounds;
-    input [PW-1:0] profile;
-    begin
-      cwnd_bounds = {
-        profile[PROFILE_CWND_MAX_LSB+:CWND_WIDTH], profile[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]
-      };
-    end
-  endfunction
-
-  function automatic [2*PACE_WIDTH-1:0] pace_bounds;
-    input [PW-1:0] profile;
-    begin
-      pace_bounds = {
-        profile[PROFILE_PACE_MAX_LSB+:PACE_WIDTH], profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH]
-      };
-    end
-  endfunction
-
-
-  // stored values by reader stage
-  wire [RECORD_WIDTH-1:0] fb_rd_record = record_rd_data[fb_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] fb_rd_queue = queue_rd_data[fb_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] fb_rd_pacing = pacing_rd_data[fb_bank[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [ROW_WIDTH-1:0] fb_rd_path = path_rd_data[fb_bank[2]*ROW_WIDTH+:ROW_WIDTH];
-  wire [RECORD_WIDTH-1:0] enq_rd_record = record_rd_data[enq_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] enq_rd_queue = queue_rd_data[enq_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] enq_rd_pacing = pacing_rd_data[enq_bank[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [RECORD_WIDTH-1:0] rel_rd_record = record_rd_data[rel_bank[2]*RECORD_WIDTH+:RECORD_WIDTH];
-  wire [QUEUE_WIDTH-1:0] rel_rd_queue = queue_rd_data[rel_bank[2]*QUEUE_WIDTH+:QUEUE_WIDTH];
-  wire [PACING_WIDTH-1:0] rel_rd_pacing = pacing_rd_data[rel_bank[2]*PACING_WIDTH+:PACING_WIDTH];
-  wire [ROW_WIDTH-1:0] rel_rd_path = path_rd_data[rel_bank[2]*ROW_WIDTH+:ROW_WIDTH];
-  reg [RECORD_WIDTH-1:0] fb_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0] fb_raw_queue_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] fb_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0] fb_raw_path_reg[3:LAST_STAGE];
-  reg [RECORD_WIDTH-1:0] enq_raw_record_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] enq_raw_pacing_reg[3:LAST_STAGE];
-  reg [RECORD_WIDTH-1:0] rel_raw_record_reg[3:LAST_STAGE];
-  reg [QUEUE_WIDTH-1:0] rel_raw_queue_reg[3:LAST_STAGE];
-  reg [PACING_WIDTH-1:0] rel_raw_pacing_reg[3:LAST_STAGE];
-  reg [ROW_WIDTH-1:0] rel_raw_path_reg[3:LAST_STAGE];
-
-  always @(posedge clk) begin : l_stored
-    integer s;
-    for (s = LAST_STAGE; s >= 4; s = s - 1) begin
-      fb_raw_record_reg[s]  <= fb_raw_record_reg[s-1];
-      fb_raw_queue_reg[s]   <= fb_raw_queue_reg[s-1];
-      fb_raw_pacing_reg[s]  <= fb_raw_pacing_reg[s-1];
-      fb_raw_path_reg[s]    <= fb_raw_path_reg[s-1];
-      enq_raw_record_reg[s] <= enq_raw_record_reg[s-1];
-      enq_raw_pacing_reg[s] <= enq_raw_pacing_reg[s-1];
-      rel_raw_record_reg[s] <= rel_raw_record_reg[s-1];
-      rel_raw_queue_reg[s]  <= rel_raw_queue_reg[s-1];
-      rel_raw_pacing_reg[s] <= rel_raw_pacing_reg[s-1];
-      rel_raw_path_reg[s]   <= rel_raw_path_reg[s-1];
-    end
-    fb_raw_record_reg[3]  <= fb_rd_record;
-    fb_raw_queue_reg[3]   <= fb_rd_queue;
-    fb_raw_pacing_reg[3]  <= fb_rd_pacing;
-    fb_raw_path_reg[3]    <= fb_rd_path;
-    enq_raw_record_reg[3] <= enq_rd_record;
-    enq_raw_pacing_reg[3] <= enq_rd_pacing;
-    rel_raw_record_reg[3] <= rel_rd_record;
-    rel_raw_queue_reg[3]  <= rel_rd_queue;
-    rel_raw_pacing_reg[3] <= rel_rd_pacing;
-    rel_raw_path_reg[3]   <= rel_rd_path;
-  end
-
-
-  wire [NUM_BANKS*IDENT_WIDTH-1:0] ident_write;
-  wire [NUM_BANKS*MIN_WIDTH-1:0] min_write;
-  wire [NUM_BANKS*DELAY_WIDTH-1:0] delay_write;
-  wire [NUM_BANKS*DECREASE_WIDTH-1:0] decrease_write;
-  wire [NUM_BANKS*WINDOW_WIDTH-1:0] window_write;
-  wire [NUM_BANKS*SCHED_WIDTH-1:0] sched_write;
-  wire [NUM_BANKS*HEAD_WIDTH-1:0] head_write;
-  wire [NUM_BANKS*POOL_WIDTH-1:0] tail_write;
-  wire [NUM_BANKS*COUNT_WIDTH-1:0] pending_write;
-  wire [NUM_BANKS*PACE_WIDTH-1:0] pace_write;
-  wire [NUM_BANKS*32-1:0] release_write;
-  wire [4*7-1:0] aux_write_valid;
-  wire [4*7*ADDR_WIDTH-1:0] aux_write_addr;
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(IDENT_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(2 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222}),
-      .SEARCH_STAGES(STAGES_2222[23:0])
-  ) u_ident (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[2]}),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[2]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[2]}),
-      .push_data({tmo_ident_new, cmd_ident_new, rel_ident, enq_ident, ident_value[0+:IDENT_WIDTH]}),
-      .search_bank({rel_bank[2], enq_bank[2], fb_bank[2]}),
-      .search_addr({rel_addr[2], enq_addr[2], fb_addr[2]}),
-      .search_stored({
-        rel_rd_record[0+:IDENT_WIDTH], enq_rd_record[0+:IDENT_WIDTH], fb_rd_record[0+:IDENT_WIDTH]
-      }),
-      .search_data(ident_value),
-      .write_valid(record_wr_valid),
-      .write_addr(record_wr_addr),
-      .write_data(ident_write)
+  // field groups
+  lcc_store_record_fields #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_record_fields (
+      .clk                 (clk),
+      .rst                 (rst),
+      .fb_stage_event      (fb_stage_event),
+      .fb_stage_bank       (fb_stage_bank),
+      .fb_stage_addr       (fb_stage_addr),
+      .enq_stage_valid     (enq_stage_valid),
+      .enq_stage_accept    (enq_stage_accept),
+      .enq_stage_bank      (enq_stage_bank),
+      .enq_stage_addr      (enq_stage_addr),
+      .rel_stage_valid     (rel_stage_valid),
+      .rel_stage_bank      (rel_stage_bank),
+      .rel_stage_addr      (rel_stage_addr),
+      .fb_profile_5        (fb_profile_5),
+      .fb_profile_8        (fb_profile_8),
+      .enq_profile_5       (enq_profile_5),
+      .enq_profile_8       (enq_profile_8),
+      .rel_profile_5       (rel_profile_5),
+      .rel_profile_8       (rel_profile_8),
+      .record_rd_data      (record_rd_data),
+      .fb_min_rtt_new      (fb_min_out),
+      .fb_min_start_new    (fb_min_start_out),
+      .fb_srtt_raw_new     (fb_srtt_raw_new),
+      .fb_fraction_new     (fb_fraction_out),
+      .fb_last_decrease_new(fb_last_decrease_out),
+      .fb_cwnd_new         (fb_cwnd_out),
+      .fb_ai_new           (fb_ai_out),
+      .fb_inflight_new     (fb_bucket_new_out),
+      .fb_live_new         (fb_live_out),
+      .fb_linked_new       (fb_linked_new),
+      .fb_state_new        (fb_state_out),
+      .enq_linked_new      (enq_linked_new),
+      .enq_state_new       (enq_state_out),
+      .rel_window_new      (rel_window_new),
+      .rel_linked_new      (rel_linked_new),
+      .rel_state_new       (rel_state_new),
+      .rel_live_new        (rel_live_out),
+      .cmd_write           (cmd_write_record),
+      .cmd_bank            (cmd_stage_bank),
+      .cmd_addr            (cmd_stage_addr),
+      .cmd_ident_new       (cmd_ident_new),
+      .cmd_min_new         (cmd_min_new),
+      .cmd_delay_new       (cmd_delay_new),
+      .cmd_decrease_new    (cmd_decrease_new),
+      .cmd_window_new      (cmd_window_new),
+      .cmd_sched_new       (cmd_sched_new),
+      .cmd_timer_new       (cmd_timer_new),
+      .tmo_write           (tmo_record_push),
+      .tmo_bank            (tmo_bank),
+      .tmo_addr            (tmo_addr),
+      .tmo_ident_new       (tmo_ident_new),
+      .tmo_min_new         (tmo_min_new),
+      .tmo_delay_new       (tmo_delay_new),
+      .tmo_decrease_new    (tmo_decrease_new),
+      .tmo_window_new      (tmo_window_new),
+      .tmo_sched_new       (tmo_sched_new),
+      .tmo_timer_new       (tmo_timer_new),
+      .tmo_marks_push      (tmo_marks_push),
+      .tmo_marks_bank      (tmo_marks_bank),
+      .tmo_marks_addr      (tmo_marks_addr),
+      .tmo_marks_new       (tmo_marks),
+      .ident_value         (ident_value),
+      .fb_min_value        (fb_min_value),
+      .fb_delay_value      (fb_delay_value),
+      .fb_decrease_value   (fb_decrease_value),
+      .window_value        (window_value),
+      .sched_value         (sched_value),
+      .timer_live_value    (timer_live_value),
+      .timer_marks_value   (timer_marks_value),
+      .record_wr_valid     (record_wr_valid),
+      .record_wr_addr      (record_wr_addr),
+      .record_wr_data      (record_wr_data)
   );
 
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(MIN_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(3 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_3332}),
-      .SEARCH_STAGES(STAGES_3332[23:0])
-  ) u_min (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[3], enq_valid[3] && enq_accept[3], fb_event[3]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[3], enq_bank[3], fb_bank[3]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[3], enq_addr[3], fb_addr[3]}),
-      .push_data({
-        tmo_min_new,
-        cmd_min_new,
-        min_value[2*MIN_WIDTH+:MIN_WIDTH],
-        min_value[MIN_WIDTH+:MIN_WIDTH],
-        fb_min_start_out,
-        fb_min_out
-      }),
-      .search_bank({rel_bank[3], enq_bank[3], fb_bank[3]}),
-      .search_addr({rel_addr[3], enq_addr[3], fb_addr[3]}),
-      .search_stored({
-        rel_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
-        enq_raw_record_reg[3][MIN_LSB+:MIN_WIDTH],
-        fb_raw_record_reg[3][MIN_LSB+:MIN_WIDTH]
-      }),
-      .search_data(min_value),
-      .write_valid(aux_write_valid[0+:4]),
-      .write_addr(aux_write_addr[0+:4*ADDR_WIDTH]),
-      .write_data(min_write)
+  lcc_store_queue_fields #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_queue_fields (
+      .clk             (clk),
+      .rst             (rst),
+      .fb_stage_event  (fb_stage_event),
+      .fb_stage_bank   (fb_stage_bank),
+      .fb_stage_addr   (fb_stage_addr),
+      .enq_stage_valid (enq_stage_valid),
+      .enq_stage_accept(enq_stage_accept),
+      .enq_stage_bank  (enq_stage_bank),
+      .enq_stage_addr  (enq_stage_addr),
+      .rel_stage_valid (rel_stage_valid),
+      .rel_stage_stale (rel_stage_stale),
+      .rel_stage_bank  (rel_stage_bank),
+      .rel_stage_addr  (rel_stage_addr),
+      .rel_profile_3   (rel_profile_3),
+      .queue_rd_data   (queue_rd_data),
+      .pacing_rd_data  (pacing_rd_data),
+      .path_rd_data    (path_rd_data),
+      .fb_pace_valid   (fb_pace_valid),
+      .fb_pace_new     (fb_pace),
+      .fb_row_new      (fb_row_out),
+      .enq_head_new    (enq_head_new),
+      .enq_tail_new    (enq_tail_new),
+      .enq_pending_new (enq_pending_new),
+      .rel_head_new    (rel_head_new),
+      .rel_pending_new (rel_pending_out),
+      .rel_release_new (rel_release_new),
+      .cmd_write_queue (cmd_write_queue),
+      .cmd_write_pacing(cmd_write_pacing),
+      .cmd_write_row   (cmd_write_row),
+      .cmd_bank        (cmd_stage_bank),
+      .cmd_addr        (cmd_stage_addr),
+      .cmd_head_new    (cmd_head_new),
+      .cmd_tail_new    (cmd_tail_new),
+      .cmd_pace_new    (cmd_pace_new),
+      .cmd_release_new (cmd_release_new),
+      .cmd_row_new     (cmd_row),
+      .tmo_row_push    (tmo_row_push),
+      .tmo_row_bank    (tmo_row_bank),
+      .tmo_row_addr    (tmo_row_addr),
+      .tmo_row_new     (tmo_row),
+      .head_value      (head_value),
+      .enq_tail_value  (enq_tail_value),
+      .pending_value   (pending_value),
+      .pace_value      (pace_value),
+      .release_value   (release_value),
+      .path_value      (path_value),
+      .queue_wr_valid  (queue_wr_valid),
+      .queue_wr_addr   (queue_wr_addr),
+      .queue_wr_data   (queue_wr_data),
+      .pacing_wr_valid (pacing_wr_valid),
+      .pacing_wr_addr  (pacing_wr_addr),
+      .pacing_wr_data  (pacing_wr_data),
+      .path_wr_valid   (path_wr_valid),
+      .path_wr_addr    (path_wr_addr),
+      .path_wr_data    (path_wr_data)
   );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(DELAY_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(5 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
-      .SEARCH_STAGES(STAGES_5552[23:0]),
-      .VIEW_WIDTH(SRTT_WIDTH),
-      .VIEW_KEEP_ZERO(1)
-  ) u_delay (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[5], enq_valid[5] && enq_accept[5], fb_event[5]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[5], enq_bank[5], fb_bank[5]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[5], enq_addr[5], fb_addr[5]}),
-      .push_data({
-        tmo_delay_new,
-        cmd_delay_new,
-        delay_value[2*64+:DELAY_WIDTH],
-        delay_value[64+:DELAY_WIDTH],
-        fb_fraction_out,
-        fb_srtt_raw_new
-      }),
-      .search_bank({rel_bank[5], enq_bank[5], fb_bank[5]}),
-      .search_addr({rel_addr[5], enq_addr[5], fb_addr[5]}),
-      .search_stored({
-        srtt_bounds(rel_profile_5),
-        rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
-        srtt_bounds(enq_profile_5),
-        enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
-        srtt_bounds(fb_profile_5),
-        fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH]
-      }),
-      .search_data(delay_value),
-      .write_valid(aux_write_valid[4+:4]),
-      .write_addr(aux_write_addr[4*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(delay_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(DECREASE_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(7 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_7772}),
-      .SEARCH_STAGES(STAGES_7772[23:0])
-  ) u_decrease (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[7], enq_valid[7] && enq_accept[7], fb_event[7]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[7], enq_bank[7], fb_bank[7]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[7], enq_addr[7], fb_addr[7]}),
-      .push_data({
-        tmo_decrease_new,
-        cmd_decrease_new,
-        decrease_value[2*DECREASE_WIDTH+:DECREASE_WIDTH],
-        decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
-        fb_last_decrease_out
-      }),
-      .search_bank({rel_bank[7], enq_bank[7], fb_bank[7]}),
-      .search_addr({rel_addr[7], enq_addr[7], fb_addr[7]}),
-      .search_stored({
-        rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-        enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-        fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]
-      }),
-      .search_data(decrease_value),
-      .write_valid(aux_write_valid[8+:4]),
-      .write_addr(aux_write_addr[8*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(decrease_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(WINDOW_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(8 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0]),
-      .VIEW_WIDTH(CWND_WIDTH)
-  ) u_window (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[8], enq_valid[8] && enq_accept[8], fb_event[8]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[8], enq_addr[8], fb_addr[8]}),
-      .push_data({
-        tmo_window_new,
-        cmd_window_new,
-        rel_window_new,
-        window_value[88+:WINDOW_WIDTH],
-        fb_ai_out,
-        fb_bucket_new_out,
-        fb_cwnd_out
-      }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
-      .search_stored({
-        cwnd_bounds(rel_profile_8),
-        rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
-        cwnd_bounds(enq_profile_8),
-        enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
-        cwnd_bounds(fb_profile_8),
-        fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH]
-      }),
-      .search_data(window_value),
-      .write_valid(aux_write_valid[12+:4]),
-      .write_addr(aux_write_addr[12*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(window_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(SCHED_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(9 + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_9992}),
-      .SEARCH_STAGES(STAGES_9992[23:0])
-  ) u_sched_state (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[9], enq_valid[9] && enq_accept[9], fb_event[9]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[9], enq_bank[9], fb_bank[9]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[9], enq_addr[9], fb_addr[9]}),
-      .push_data({
-        tmo_sched_new,
-        cmd_sched_new,
-        rel_linked_new,
-        rel_state_new,
-        enq_linked_new,
-        enq_state_out,
-        fb_linked_new,
-        fb_state_out
-      }),
-      .search_bank({rel_bank[9], enq_bank[9], fb_bank[9]}),
-      .search_addr({rel_addr[9], enq_addr[9], fb_addr[9]}),
-      .search_stored({
-        rel_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
-        enq_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH],
-        fb_raw_record_reg[9][SCHED_LSB+:SCHED_WIDTH]
-      }),
-      .search_data(sched_value),
-      .write_valid(aux_write_valid[16+:4]),
-      .write_addr(aux_write_addr[16*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(sched_write)
-  );
-  wire [NUM_BANKS*TIMER_LIVE_WIDTH-1:0] timer_live_write;
-  wire [NUM_BANKS*TIMER_FIXED_WIDTH-1:0] timer_fixed_write;
-  wire [2*NUM_BANKS-1:0] timer_aux_write_valid;
-  wire [2*NUM_BANKS*ADDR_WIDTH-1:0] timer_aux_write_addr;
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(TIMER_LIVE_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(APPLY_STAGE + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0])
-  ) u_timer_live (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[8], enq_valid[8] && enq_accept[8], fb_event[8]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[8], enq_addr[8], fb_addr[8]}),
-      .push_data({
-        tmo_timer_new[0+:TIMER_LIVE_WIDTH],
-        cmd_timer_new[0+:TIMER_LIVE_WIDTH],
-        rel_live_out,
-        timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
-        fb_live_out
-      }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
-      .search_stored({
-        rel_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
-        enq_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
-        fb_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
-      }),
-      .search_data(timer_live_value),
-      .write_valid(timer_aux_write_valid[0+:NUM_BANKS]),
-      .write_addr(timer_aux_write_addr[0+:NUM_BANKS*ADDR_WIDTH]),
-      .write_data(timer_live_write)
-  );
-
-  // Feedback reads the fixed timer group where a timeout operation issued a
-  // cycle before it has pushed it, so that feedback never writes back a copy
-  // older than that operation's.
-  localparam FB_FIXED_STAGE = TIMEOUT_STAGE;
-  localparam MARKS_FIXED_LSB = TIMER_BOUNDARY_LSB - TIMER_LIVE_WIDTH;
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(TIMER_FIXED_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(FB_FIXED_STAGE + RECORD_WRITE_STAGE),
-      .NUM_PUSH(5),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_2222[31:8], FB_FIXED_STAGE[7:0]}),
-      .SEARCH_STAGES({STAGES_2222[23:8], FB_FIXED_STAGE[7:0]})
-  ) u_timer_fixed (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({
-        tmo_record_push, cmd_write_record, rel_valid[2], enq_push_2, fb_event[FB_FIXED_STAGE]
-      }),
-      .push_bank({tmo_bank, cmd_stage_bank, rel_bank[2], enq_bank[2], fb_bank[FB_FIXED_STAGE]}),
-      .push_addr({tmo_addr, cmd_stage_addr, rel_addr[2], enq_addr[2], fb_addr[FB_FIXED_STAGE]}),
-      .push_data({
-        tmo_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
-        cmd_timer_new[TIMER_LIVE_WIDTH+:TIMER_FIXED_WIDTH],
-        timer_fixed_value
-      }),
-      .search_bank({rel_bank[2], enq_bank[2], fb_bank[FB_FIXED_STAGE]}),
-      .search_addr({rel_addr[2], enq_addr[2], fb_addr[FB_FIXED_STAGE]}),
-      .search_stored({
-        rel_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
-        enq_rd_record[TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH],
-        fb_raw_record_reg[FB_FIXED_STAGE][TIMER_FIXED_LSB+:TIMER_FIXED_WIDTH]
-      }),
-      .search_data(timer_fixed_value),
-      .write_valid(timer_aux_write_valid[NUM_BANKS+:NUM_BANKS]),
-      .write_addr(timer_aux_write_addr[NUM_BANKS*ADDR_WIDTH+:NUM_BANKS*ADDR_WIDTH]),
-      .write_data(timer_fixed_write)
-  );
-
-  // Feedback reads boundary, boundary_old and fire_count at stage 2 for the
-  // probe echo. A timeout operation pushes them at its stage 2 and a command
-  // at its own, so this group only forwards them. The arrays take the values
-  // from the fixed timer group, so its write port is left open.
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(TIMER_MARKS_WIDTH),
-      .WRITE_STAGE(RECORD_WRITE_STAGE),
-      .LAST_STAGE(DATA_STAGE + RECORD_WRITE_STAGE),
-      .NUM_PUSH(2),
-      .NUM_SEARCH(1),
-      .PUSH_STAGES({16'd0, DATA_STAGE[7:0], STAGES_2222[7:0]}),
-      .SEARCH_STAGES({16'd0, DATA_STAGE[7:0]})
-  ) u_timer_marks (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({tmo_marks_push, cmd_write_record}),
-      .push_bank({tmo_marks_bank, cmd_stage_bank}),
-      .push_addr({tmo_marks_addr, cmd_stage_addr}),
-      .push_data({tmo_marks, cmd_timer_new[TIMER_BOUNDARY_LSB+:TIMER_MARKS_WIDTH]}),
-      .search_bank(fb_bank[2]),
-      .search_addr(fb_addr[2]),
-      .search_stored(fb_rd_record[TIMER_FIXED_LSB+MARKS_FIXED_LSB+:TIMER_MARKS_WIDTH]),
-      .search_data(timer_marks_value),
-      .write_valid(),
-      .write_addr(),
-      .write_data()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-
-  // queue groups, ports ENQ, REL, CMD
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(HEAD_WIDTH),
-      .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(9 + QUEUE_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
-      .SEARCH_STAGES({8'd9, 8'd2, 8'd2})
-  ) u_head (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
-      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
-      .push_data({cmd_head_new, rel_head_new, enq_head_new}),
-      .search_bank({fb_bank[9], rel_bank[2], enq_bank[2]}),
-      .search_addr({fb_addr[9], rel_addr[2], enq_addr[2]}),
-      .search_stored({
-        fb_raw_queue_reg[9][0+:HEAD_WIDTH], rel_rd_queue[0+:HEAD_WIDTH], enq_rd_queue[0+:HEAD_WIDTH]
-      }),
-      .search_data(head_value),
-      .write_valid(queue_wr_valid),
-      .write_addr(queue_wr_addr),
-      .write_data(head_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(POOL_WIDTH),
-      .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(8 + QUEUE_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(2),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
-      .SEARCH_STAGES({8'd8, 8'd2})
-  ) u_tail (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
-      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
-      .push_data({cmd_tail_new, tail_value[POOL_WIDTH+:POOL_WIDTH], enq_tail_new}),
-      .search_bank({rel_bank[8], enq_bank[2]}),
-      .search_addr({rel_addr[8], enq_addr[2]}),
-      .search_stored({
-        rel_raw_queue_reg[8][HEAD_WIDTH+:POOL_WIDTH], enq_rd_queue[HEAD_WIDTH+:POOL_WIDTH]
-      }),
-      .search_data(tail_value),
-      .write_valid(aux_write_valid[20+:4]),
-      .write_addr(aux_write_addr[20*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(tail_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(COUNT_WIDTH),
-      .WRITE_STAGE(QUEUE_WRITE_STAGE),
-      .LAST_STAGE(9 + QUEUE_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd8, 8'd2}),
-      .SEARCH_STAGES({8'd9, 8'd8, 8'd2})
-  ) u_pending (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({cmd_write_queue, rel_live_8, enq_push_2}),
-      .push_bank({cmd_stage_bank, rel_bank[8], enq_bank[2]}),
-      .push_addr({cmd_stage_addr, rel_addr[8], enq_addr[2]}),
-      .push_data({{COUNT_WIDTH{1'b0}}, rel_pending_out, enq_pending_new}),
-      .search_bank({fb_bank[9], rel_bank[8], enq_bank[2]}),
-      .search_addr({fb_addr[9], rel_addr[8], enq_addr[2]}),
-      .search_stored({
-        fb_raw_queue_reg[9][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
-        rel_raw_queue_reg[8][HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH],
-        enq_rd_queue[HEAD_WIDTH+POOL_WIDTH+:COUNT_WIDTH]
-      }),
-      .search_data(pending_value),
-      .write_valid(aux_write_valid[24+:4]),
-      .write_addr(aux_write_addr[24*ADDR_WIDTH+:4*ADDR_WIDTH]),
-      .write_data(pending_write)
-  );
-
-  // pacing groups, ports FB, REL, CMD
-  wire [3:0] pacing_aux_valid;
-  wire [4*ADDR_WIDTH-1:0] pacing_aux_addr;
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(PACE_WIDTH),
-      .WRITE_STAGE(PACING_WRITE_STAGE),
-      .LAST_STAGE(REL_PACE_STAGE + PACING_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(1),
-      .PUSH_STAGES({8'd2, 8'd3, FB_PACE_STAGE[7:0]}),
-      .SEARCH_STAGES(8'd3),
-      .VIEW_WIDTH(PACE_WIDTH)
-  ) u_pace_value (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({cmd_write_pacing, rel_valid[3] && !rel_stale[3], fb_pace_valid}),
-      .push_bank({cmd_stage_bank, rel_bank[3], fb_bank[FB_PACE_STAGE]}),
-      .push_addr({cmd_stage_addr, rel_addr[3], fb_addr[FB_PACE_STAGE]}),
-      .push_data({cmd_pace_new, pace_value[0+:PACE_WIDTH], fb_pace}),
-      .search_bank(rel_bank[3]),
-      .search_addr(rel_addr[3]),
-      .search_stored({pace_bounds(rel_profile_3), rel_raw_pacing_reg[3][0+:PACE_WIDTH]}),
-      .search_data(pace_value),
-      .write_valid(pacing_wr_valid),
-      .write_addr(pacing_wr_addr),
-      .write_data(pace_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(32),
-      .WRITE_STAGE(PACING_WRITE_STAGE),
-      .LAST_STAGE(SCHED_STAGE + PACING_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(3),
-      .PUSH_STAGES({8'd2, 8'd9, 8'd9}),
-      .SEARCH_STAGES({8'd9, 8'd9, 8'd9})
-  ) u_release (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({cmd_write_pacing, rel_valid[9] && !rel_stale[9], fb_event[9]}),
-      .push_bank({cmd_stage_bank, rel_bank[9], fb_bank[9]}),
-      .push_addr({cmd_stage_addr, rel_addr[9], fb_addr[9]}),
-      .push_data({cmd_release_new, rel_release_new, release_value[0+:32]}),
-      .search_bank({enq_bank[9], rel_bank[9], fb_bank[9]}),
-      .search_addr({enq_addr[9], rel_addr[9], fb_addr[9]}),
-      .search_stored({
-        enq_raw_pacing_reg[9][32+:32], rel_raw_pacing_reg[9][32+:32], fb_raw_pacing_reg[9][32+:32]
-      }),
-      .search_data(release_value),
-      .write_valid(pacing_aux_valid),
-      .write_addr(pacing_aux_addr),
-      .write_data(release_write)
-  );
-
-  lcc_store_forward #(
-      .ADDR_WIDTH(ADDR_WIDTH),
-      .WIDTH(ROW_WIDTH),
-      .WRITE_STAGE(PATH_WRITE_STAGE),
-      .LAST_STAGE(4 + PATH_WRITE_STAGE),
-      .NUM_PUSH(3),
-      .NUM_SEARCH(2),
-      .PUSH_STAGES({TIMEOUT_ROW_STAGE[7:0], 8'd2, 8'd4}),
-      .SEARCH_STAGES({8'd4, 8'd4})
-  ) u_path_row (
-      .clk(clk),
-      .rst(rst),
-      .push_valid({tmo_row_push, cmd_write_row, fb_event[4]}),
-      .push_bank({tmo_row_bank, cmd_stage_bank, fb_bank[4]}),
-      .push_addr({tmo_row_addr, cmd_stage_addr, fb_addr[4]}),
-      .push_data({tmo_row, cmd_row, fb_row_out}),
-      .search_bank({rel_bank[4], fb_bank[4]}),
-      .search_addr({rel_addr[4], fb_addr[4]}),
-      .search_stored({rel_raw_path_reg[4], fb_raw_path_reg[4]}),
-      .search_data(path_value),
-      .write_valid(path_wr_valid),
-      .write_addr(path_wr_addr),
-      .write_data(path_wr_data)
-  );
-
-  // array write data
-  genvar g;
-  generate
-    for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_gather
-      assign record_wr_data[g*RECORD_WIDTH+:RECORD_WIDTH] = {
-        timer_fixed_write[g*TIMER_FIXED_WIDTH+:TIMER_FIXED_WIDTH],
-        timer_live_write[g*TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
-        sched_write[g*SCHED_WIDTH+:SCHED_WIDTH],
-        window_write[g*WINDOW_WIDTH+:WINDOW_WIDTH],
-        decrease_write[g*DECREASE_WIDTH+:DECREASE_WIDTH],
-        delay_write[g*DELAY_WIDTH+:DELAY_WIDTH],
-        min_write[g*MIN_WIDTH+:MIN_WIDTH],
-        ident_write[g*IDENT_WIDTH+:IDENT_WIDTH]
-      };
-      assign queue_wr_data[g*QUEUE_WIDTH+:QUEUE_WIDTH] = {
-        pending_write[g*COUNT_WIDTH+:COUNT_WIDTH],
-        tail_write[g*POOL_WIDTH+:POOL_WIDTH],
-        head_write[g*HEAD_WIDTH+:HEAD_WIDTH]
-      };
-      assign pacing_wr_data[g*PACING_WIDTH+:PACING_WIDTH] = {
-        release_write[g*32+:32], pace_write[g*PACE_WIDTH+:PACE_WIDTH]
-      };
-    end
-  endgenerate
 
   // Close rejects and probes share source 3. A timeout operation issues only
   // while no flush runs, and the flush reads no link while a timeout

@@ -19,24 +19,25 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'now_ns'[63:3
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_issue.v" -match "*'s_enq_conn'[12:*"
 
 // A class profile is passed whole, and each stage or clamp reads only its own fields.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*profile*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_record_fields.v" -match "*'profile'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_queue_fields.v" -match "*'profile'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*profile*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*profile*'*"
 
 // Some readers need only part of a group.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'window_value'[21:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'head_value'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*_value'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_in'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_ident'[*"
 
 // ENQ and REL pass the delay fields on unchanged and do not use their bounded srtt.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'delay_value'[191:168,127:104]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_record_fields.v" -match "*'delay_value'[191:168,127:104]*"
 
 // Every field group has its own write port; the array takes the first group's port and
 // the bound checker compares the others with it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'*aux_write_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'pacing_aux_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_record_fields.v" -match "*'*aux_write_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_queue_fields.v" -match "*'*aux_write_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_queue_fields.v" -match "*'pacing_aux_*'*"
 
 // The maintenance pipeline reads a class profile whole, like the store.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_maint.v" -match "*'*profile*'*"

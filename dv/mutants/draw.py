@@ -39,6 +39,8 @@ UNITS = {
     "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait",
     "rtl/lcc_store_insert.v": "store store_seed2",
     "rtl/lcc_store_forward.v": "store store_seed2",
+    "rtl/lcc_store_record_fields.v": "store store_seed2",
+    "rtl/lcc_store_queue_fields.v": "store store_seed2",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
     "rtl/lcc_cal_find.v": "calendar_find calendar_random",
     "rtl/lcc_cal_heads.v": "calendar_random calendar_crowded calendar_crowded_coarse",

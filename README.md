@@ -135,7 +135,7 @@ faults.
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 333 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` and `rtl/lcc_store_release.v`. `rtl/lcc_conn_store.v` keeps the field groups, the stored values seen by each reader, the array write data and the wiring of its sub-modules, 1,359 lines in all, still above the house limit of about 600 lines of logic. |
+| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 832 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The other store files hold 87 to 680 lines each. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out, and `lcc_sched` by 3 ps port to port. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes. The store's bank arrays have the same unstaged address fanout, and the per-reader bounds in its forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
