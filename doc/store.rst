@@ -21,11 +21,11 @@ Structure
 ---------
 
 ``lcc_conn_store`` is the top of the store and has the ports of the whole
-block. It connects nine sub-modules and merges their output records, freed
-nodes, error counts and wheel insert requests. Two of the sub-modules hold
-the field groups, each an ``lcc_store_forward``, with the stored values that
-each reader searches, the bounds that each reader's profile sets on the
-values it sees, and the write data of their arrays.
+block. It connects nine sub-modules and gathers their output records, freed
+nodes and error counts onto its ports. Two of the sub-modules hold the field
+groups, each an ``lcc_store_forward``, with the stored values that each
+reader searches, the bounds that each reader's profile sets on the values it
+sees, and the write data of their arrays.
 
 =======================  ===================  ==========================================
 Module                   Instance             Contents
