@@ -52,16 +52,15 @@ paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 48,047             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9704 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9543 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs
-Jain's index in every   0.9          0.9241 lowest, at RTTs 55 to    yes   ``system_noisy``
-later window                         60, none of 20 windows below
-                                     0.9
-dead path left within   0 packets    5 packets, 7 probes             no    ``system_noisy``
+Jain's index in every   0.9          0.8004 lowest, at RTTs 55 to    no    ``system_noisy``
+later window                         60, 2 of 20 windows below 0.9
+dead path left within   0 packets    0 packets, 16 probes            yes   ``system_noisy``
 three timeouts
-bottleneck utilization  reported     79% to 98% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     74% to 99% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
-dead path left within   0 packets    1 packet, 5 probes              no    ``system_dead_path``
+dead path left within   0 packets    0 packets, 5 probes             yes   ``system_dead_path``
 three timeouts
 random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
 the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
@@ -272,50 +271,53 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9704      759.1 Gb/s   94.9%
-10 to 15    0.9656      747.1 Gb/s   93.4%
-15 to 20    0.9808      743.8 Gb/s   93.0%
-20 to 25    0.9596      680.5 Gb/s   85.1%
-25 to 30    0.9757      727.4 Gb/s   90.9%
-30 to 35    0.9602      712.2 Gb/s   89.0%
-35 to 40    0.9746      739.5 Gb/s   92.4%
-40 to 45    0.9762      754.8 Gb/s   94.3%
-45 to 50    0.9381      637.9 Gb/s   79.7%
-50 to 55    0.9702      749.3 Gb/s   93.7%
-55 to 60    0.9241      785.3 Gb/s   98.2%
-60 to 65    0.9708      649.9 Gb/s   81.2%
-65 to 70    0.9467      732.9 Gb/s   91.6%
-70 to 75    0.9689      701.2 Gb/s   87.7%
-75 to 80    0.9744      748.2 Gb/s   93.5%
-80 to 85    0.9728      759.1 Gb/s   94.9%
-85 to 90    0.9690      657.5 Gb/s   82.2%
-90 to 95    0.9534      723.1 Gb/s   90.4%
-95 to 100   0.9755      705.6 Gb/s   88.2%
-100 to 105  0.9709      758.0 Gb/s   94.8%
-105 to 110  0.9519      634.6 Gb/s   79.3%
+5 to 10     0.9543      762.4 Gb/s   95.3%
+10 to 15    0.9358      758.0 Gb/s   94.8%
+15 to 20    0.9408      690.3 Gb/s   86.3%
+20 to 25    0.9685      684.9 Gb/s   85.6%
+25 to 30    0.9529      653.2 Gb/s   81.6%
+30 to 35    0.9585      751.5 Gb/s   93.9%
+35 to 40    0.9567      749.3 Gb/s   93.7%
+40 to 45    0.9769      690.3 Gb/s   86.3%
+45 to 50    0.9894      690.3 Gb/s   86.3%
+50 to 55    0.8762      588.7 Gb/s   73.6%
+55 to 60    0.8004      722.0 Gb/s   90.2%
+60 to 65    0.9516      680.5 Gb/s   85.1%
+65 to 70    0.9648      775.5 Gb/s   96.9%
+70 to 75    0.9665      611.7 Gb/s   76.5%
+75 to 80    0.9818      795.2 Gb/s   99.4%
+80 to 85    0.9715      607.3 Gb/s   75.9%
+85 to 90    0.9648      775.5 Gb/s   96.9%
+90 to 95    0.9579      602.9 Gb/s   75.4%
+95 to 100   0.9567      755.8 Gb/s   94.5%
+100 to 105  0.9689      628.1 Gb/s   78.5%
+105 to 110  0.9569      732.9 Gb/s   91.6%
 ==========  ==========  ===========  ===========
 
-The table is from the last run of ``.ci/run``. Until the black hole the
-index stays between 0.93 and 0.99, and after it the lowest window is 0.9241
-at RTTs 55 to 60. None of the 20 windows after the first one falls below
-0.9. The test still fails, because 5 data packets went to the dead path
-more than three timer periods after it died, with 7 probes. In a run before
-the calendar drain got its eight banks, which changed the release timing,
-no data packet went to the dead path, 17 probes did, and the lowest later
-window was 0.9030 at RTTs 55 to 60. The reference model agreed with the
-RTL on every operation in both runs. A trace of the failing run found that
-the path check learns of a slot only through the grants it carried, so a
-dead slot with a low score that is first drawn late, here 2.9 timer periods
-after the black hole, carries data until the second fire after that grant.
+The table is from a run of ``make test T=system_noisy`` on the tree with
+the silent-slot rule of the specification (Timeout operation, step 3). No
+data packet went to the dead path more than three timer periods after it
+died, and 16 probes did. Until the black hole the index stays between 0.93
+and 0.99, but the two windows after it fall to 0.8762 and 0.8004, so the
+test fails. The reference model agreed with the RTL on every operation.
+The same test with its plusarg changed to ``+SEED=5`` or ``+SEED=6``, which
+was run once each and is not a make target, sent no data packet to the dead
+path either, and its lowest later window was 0.7790 and 0.8764, both at
+RTTs 55 to 60.
 
-The margin is small. The same test on that earlier tree with its plusarg
-changed to ``+SEED=5`` or ``+SEED=6``, which was run once each and is not
-a make target, missed one window at RTTs 55 to 60, with 0.8847 and 0.8663.
-The connections that had data on slots of the dead path lose those bytes,
-and their window stays full of them until the slots time out and the
-write-off two fires later, up to two timer periods each.
+The windows after the black hole are set by the connections that had much
+of their window on slots of the dead path. Those bytes stay in inflight
+until the write-off two fires after they were sent, and meanwhile the
+connection makes few grants. With the same RTL and the silent-slot rule
+taken out, which is not a make target, the lowest later window was 0.9241
+at ``+SEED=3`` and 0.7993 at ``+SEED=5``, with 5 and 0 data packets on the
+dead path. Before the silent-slot rule the tree passed the index at
+``+SEED=3`` and failed the dead path. The trace of that run found that the
+path check learned of a slot only through the grants it carried, so a dead
+slot with a low score that was first drawn 2.9 timer periods after the
+black hole carried data until the second fire after that grant.
 
-The run took 101 seconds in the last run of ``.ci/run``.
+The run took 75 seconds.
 
 Dead path
 ---------
@@ -324,10 +326,11 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In the last run of ``.ci/run`` 1 data packet and 5 probes went
-to the dead path in that window, so the test fails. On the tree before the
-calendar drain got its eight banks no data packet and 6 probes did, and the
-bottleneck was 91.6% busy.
+half busy. In a run of ``make test T=system_dead_path`` on the tree with
+the silent-slot rule no data packet and 5 probes went to the dead path in
+that window, the bottleneck was 85.3% busy, and the test passed. Before
+that rule 1 data packet went to the dead path in the last run of
+``.ci/run``.
 
 Random traffic
 --------------
@@ -478,7 +481,8 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, and after is the commit that changed it.
+d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
+changed it.
 
 ===============  ==========  ==========  =======  ==============================================
 Module           Before      After       Commit   Worst path before
@@ -489,14 +493,16 @@ lcc_cal_ready    -3,347.0    327.9       b00dccb  ``append_class`` to the link a
                                                   address, 128 macro rows
 lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`` and the two
                                                   link array addresses, 128 macro rows each
-lcc_cal_heads    -225.7      -225.7      none     entry update to ``last_entry_reg`` and the
+lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
                                                   write data of 32 macro rows
+lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
+lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
+                                                  select to the write address of 96 macros
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
 lcc_wrr          399.9       399.9       none     none failing
 lcc_path_sel     136.8       136.8       none     none failing
-lcc_sched        -3.0        -3.0        none     ``rel_inflight_in`` to ``rel_pending_out``
 ===============  ==========  ==========  =======  ==============================================
 
 Figures are in ps. The engine, the ready list and the drain meet 2.2 ns
@@ -505,13 +511,57 @@ of lanes in place of four, since the stage keeps each bank busy a cycle
 longer. With the stage and four banks its WNS was 762.0 ps, but
 ``system_throughput`` fell to 0.853 grants a cycle. The drain's worst path
 now runs from a lane's busy flag through the lane pick to an address
-register of the input stage, at a logic depth of 29. Writing each head table entry from its register one cycle after
-the update raised the head table's WNS to 383.3 ps, but the
-``calendar_jump`` proof then ran past its 600 s limit, so that change was
-dropped. ``lcc_sched`` is combinational, and its one failing path runs
-from port to port through both port delays. ``lcc_timer_wheel`` was not
-timed, since its run was stopped after 42 minutes in ABC, and neither was
-``lcc_calendar`` as a whole nor any store module.
+register of the input stage, at a logic depth of 29.
+
+The head table chooses the source of an insert's entry a cycle ahead and
+pushes the node on each source at once, so its write data is a push and a
+select away from registers, in the same cycle as before. With that change
+alone, at commit 0d6fac3, the WNS was 383.3 ps, the write data had 786.8 ps
+of slack and the worst path ran from the ``load_valid`` port to the read
+address. In the whole calendar, however, the fine direct heads keep two
+copies, and the same select then drives the write data of 64 macro rows,
+which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
+tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
+manual, RAM budget), and the table gives the WNS with it. The worst path
+now runs from the ``load_valid`` port through the stage's address compare.
+The stage keeps the cycles in which the tables' writes land and their reads
+return, so no bound or proof changes. An earlier change that wrote each
+entry a cycle after its update also reached 383.3 ps, but the
+``calendar_jump`` proof then ran past its 600 s limit. That change was not
+kept, and its proof run was not examined.
+
+``lcc_sched`` is combinational, and its paths run from port to port through
+both port delays. The window tests now make the last select of the new
+inflight, pending count, state and insert flag. The selects of inflight and
+count are written as AND-OR terms, because Yosys otherwise folds the select
+of a sum into the adder's input and the window test then passes through the
+carry chain. A Yosys SAT check of the old and new module found them
+equivalent. The worst path now runs from ``rel_inflight_old`` to
+``rel_inflight_out``.
+
+In ``lcc_store_banks`` the reset sweep's select drove the write address of
+all 96 macros of a record array from one gate. Every bank array now has the
+write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
+6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
+is an ideal driver, so the read address, which reaches every macro of a
+bank's four arrays, shows no failing path. In the block the read address comes from the issue
+logic of ``lcc_store_issue`` without a register in between, and it is not
+staged.
+
+The whole calendar was timed once, on the tree of commit 7b209e1, before
+the head tables had the write stage. The run took about 90 minutes, 75 of
+them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
+the fine direct heads. The calendar was not timed again after the write
+stage, and the timer wheel, which has a two-copy head table of the same
+kind, was not timed at all.
+
+===============  ==========  =======  ==============================================
+Module           WNS         Commit   Worst path
+===============  ==========  =======  ==============================================
+lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
+                                      ``last_entry_reg`` and the write data of the
+                                      two copies, 64 macro rows
+===============  ==========  =======  ==============================================
 
 =================  ==========  ======  ======  ==========
 Module, after      Area (um2)  Flops   Macros  RAM bits
@@ -519,13 +569,14 @@ Module, after      Area (um2)  Flops   Macros  RAM bits
 lcc_cal_engine     38,212.7    3,426   128     1,048,576
 lcc_cal_ready      36,753.1    1,856   128     1,048,576
 lcc_cal_drain      72,941.5    3,349   256     2,097,152
-lcc_cal_heads      9,172.2     300     32      262,144
+lcc_cal_heads      9,354.8     550     32      262,144
 lcc_cal_find       1,894.6     481     0       0
 lcc_admit          5,063.0     4,360   0       0
 lcc_out            3,119.0     4,239   0       0
 lcc_path_sel       486.8       446     0       0
 lcc_wrr            43.5        11      0       0
-lcc_sched          169.2       0       0       0
+lcc_sched          167.3       0       0       0
+lcc_store_banks    221,330.2   9,761   768     6,291,456
 =================  ==========  ======  ======  ==========
 
 The areas include the macros. The input stage adds 1,280 flops and

@@ -102,8 +102,8 @@ packages none of these.
 | the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.984, 11 (the test fails on its acknowledgement lag, known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
-| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9704 at RTTs 5 to 10; lowest later window 0.9241 at RTTs 55 to 60, none of the 20 below 0.9; bottleneck 79% to 98% busy by window | `make test T=system_noisy` |
-| data packets on the blackholed path more than three timer periods after it died | 0 | 1 in `system_dead_path`, 5 in `system_noisy` (known issues) | `make test T=system_dead_path`, `make test T=system_noisy` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
 | RTL line and branch points hit, 61 of the 65 top-level tests | 90% | 97% and 94% | `make coverage` |
@@ -111,7 +111,7 @@ packages none of these.
 | WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree before the link read fixes | 0 | -2,199 ps, -11,786,166 ps | `make synth SYNTH_VARIANT=pnr` |
 | cell area at that size | none | 215,454 um2 in 710,236 cells, of which 440 `fakeregfile_128x64` macros | `make synth SYNTH_VARIANT=pnr` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
-| WNS at 2.2 ns of calendar modules mapped alone, full size | 0 | engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table -225.7 ps | `make synth SYNTH_TOP=<module>` |
+| WNS at 2.2 ns of modules mapped alone, full size | 0 | calendar engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table 579.7 ps, `lcc_sched` 10.9 ps, store bank arrays 854.8 ps; whole calendar -628.3 ps before the head tables' write stage | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -121,8 +121,9 @@ In the last run of `.ci/run`, on a clean clone of the tree before these
 notes, 131 tests passed and four failed. `system_throughput_timers` was
 listed already, and `system_dead_path`, `system_noisy` and
 `top_random_classes_seed1` were added to `dv/known_fail.mk` after that run.
-The first three are listed below. `top_random_classes_seed1` failed on a
-scoreboard fault, since fixed, and has left that list. That run took 36
+`top_random_classes_seed1` failed on a scoreboard fault, since fixed, and
+`system_dead_path` has since passed with the silent-slot rule, so both have
+left that list. Each of the others is listed below. That run took 36
 minutes with its proofs and planted faults.
 
 ## Known issues
@@ -130,12 +131,11 @@ minutes with its proofs and planted faults.
 | Issue | Kind | Reason |
 |---|---|---|
 | Acknowledgement lag with timers at the RTO_MIN floor | failing test | `system_throughput_timers`, with fires at the specified largest rate of one in 32 cycles, measured 0.980 grants and 0.984 feedback events a cycle and a worst feedback latency of 11 cycles, all within target. It fails only because an acknowledgement went out 1,097 ns after it fell due, above the test's own limit of 1 us. The lag is a backlog of the test's feedback source, which the feedback port limits in both throughput tests. A record carries about one grant, so the backlog stays small only while the port takes as many records as there are grants. In intervals with bursts of probes a record carried fewer grants, the backlog grew, and it stayed near 1 us to the end of the run. The limit on the lag was left as it is (system results manual, Throughput with every timer armed). |
-| Data on a dead path after three timer periods | failing tests | In the last CI run `system_dead_path` sent 1 data packet and `system_noisy` 5 on the blackholed path more than three timer periods after it died, with no scoreboard error. A trace found the same cause in both. The path check learns of a slot only through the grants it carried, so a dead slot with a low score (3 and 2) that is first drawn 1.6 and 2.9 periods after the black hole carries data until the second fire after that grant. A late ACK of a grant sent before the black hole can also clear a slot's exposed mark and delay its time-out by a period. Both tests passed with 0 packets before the calendar drain got its eight banks, whose release order reshuffles the selection draws. The rules need a check of silent slots. |
-| Jain's index margin | weakness | The lowest later window of `system_noisy` was 0.9241 in the last CI run and 0.9030 on the tree before the drain change, both at RTTs 55 to 60. On that earlier tree, run once each with `+SEED=5` and `+SEED=6` in place of 3, it missed that window with 0.8847 and 0.8663. A slot on the dead path carries data until it is timed out, up to two timer periods after the black hole, and its lost bytes stay in inflight until the write-off two fires later. |
-| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
+| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
+| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
-| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command or timeout operation has waited 64 cycles is held, and other connections' feedback can then wait up to 20 cycles at the port. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
-| Command passing earlier requests | failing test | A command waits for the queued requests of its connection for up to 64 cycles, then goes first, so that it starts within its bound when the output is stalled. A request older than the specification's 16-cycle window can then be applied after the command, which the specification and the reference model do not allow. `top_close_held_arrival` holds a request's arrival operation behind a stalled output and writes a CLOSE 47 cycles after it, and the request is rejected INACTIVE instead of CLOSED. |
+| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port up to 20 cycles behind a timeout operation and up to 34 counted cycles behind a command. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
+| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, so it waits as long as the output holds back such a request's arrival operation, or as long as a timeout operation holds the request at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back, so a copy of the design that held feedback in such cycles passed `store`, `store_command_wait` and `store_timers`. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
@@ -144,8 +144,8 @@ minutes with its proofs and planted faults.
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The FB pipeline and the ENQ and REL pipelines are in `rtl/lcc_store_feedback.v` and `rtl/lcc_store_release.v`. `rtl/lcc_conn_store.v` keeps the field groups, the stored values seen by each reader, the array write data and the wiring of its sub-modules, 1,359 lines in all, still above the house limit of about 600 lines of logic. |
+| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 832 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The other store files hold 87 to 689 lines each. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables' write still fails by 226 ps, since the same kind of fix made the `calendar_jump` proof time out, and `lcc_sched` by 3 ps port to port. `lcc_calendar` as a whole, the timer wheel and the store were not timed after the fixes. The store's bank arrays have the same unstaged address fanout, and the per-reader bounds in its forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel was not timed. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
 | Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build, which the CI budget of half an hour does not allow, so CI does not run it. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
