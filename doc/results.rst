@@ -31,11 +31,11 @@ feedback events a       0.95         0.984 (196,711 in 200,000)      yes   ``sys
 cycle
 feedback latency        12 cycles    11 cycles over 199,995 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.994 (198,739 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.994 (198,724 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.988 (197,682 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.989 (197,752 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 200,998 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    11 cycles over 201,072 events   yes   ``system_throughput_full_size``
 size (maximum)
 grants a cycle, every   0.95         0.980 (195,914 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
@@ -166,7 +166,9 @@ waits in the skid or on a stopped ``s_fb``. After that change the default
 run measured 197,879 grants and 196,711 feedback events, and the latency
 histogram was 190,170 events at 9 cycles, 9,594 at 10 and 231 at 11, with
 none at 12. Acknowledgements went out at most 200 ns after they fell due.
-The full-size figures above were measured before that change.
+The full-size run then measured 198,724 grants and 197,752 feedback
+events, with 194,324 events at 9 cycles, 6,623 at 10 and 125 at 11, and
+acknowledgements at most 327 ns late.
 
 On a machine shared with other jobs, the default build took 114 s to build
 and 34 s to run the test, and the full-size build took 147 s to build and

@@ -98,7 +98,7 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.984 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
-| the same three at full size, before the feedback bank change | 0.95, 0.95, 12 cycles | 0.994, 0.988, 12 | `make test T=system_throughput_full_size` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.989, 11 | `make test T=system_throughput_full_size` |
 | the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.984, 11 (the test fails on its acknowledgement lag, known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
@@ -139,7 +139,7 @@ minutes with its proofs and planted faults.
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
-| Feedback latency margin | weakness | The worst window update in `system_throughput` and `system_throughput_timers` takes 11 of the 12 cycles allowed. A command, TMO or SCRUB that takes the bank of a waiting record adds a cycle, and two such takes within the few cycles that one record waits would make 13, which no test has shown. |
+| Feedback latency margin | weakness | The worst window update in `system_throughput`, `system_throughput_full_size` and `system_throughput_timers` takes 11 of the 12 cycles allowed. A command, TMO or SCRUB that takes the bank of a waiting record adds a cycle, and two such takes within the few cycles that one record waits would make 13, which no test has shown. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
