@@ -439,15 +439,20 @@ lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
 lcc_wrr          399.9       399.9       none     none failing
 lcc_path_sel     136.8       136.8       none     none failing
+lcc_timer_wheel  not run     578.1       none     none failing
 ===============  ==========  ==========  =======  ==============================================
 
-Figures are in ps. The engine, the ready list and the drain meet 2.2 ns
-through the input stage of ``lcc_ram_1r1w``. The drain also has eight banks
-of lanes in place of four, since the stage keeps each bank busy a cycle
-longer. With the stage and four banks its WNS was 762.0 ps, but
-``system_throughput`` fell to 0.853 grants a cycle. The drain's worst path
-now runs from a lane's busy flag through the lane pick to an address
-register of the input stage, at a logic depth of 29.
+Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
+73d0a82, after the head table fix, so it has no before figure. Its worst
+path is the drain's, from a lane's busy flag through the lane pick to a read
+select of the link arrays' input stage, at a logic depth of 34. The run took
+33 minutes. The engine, the ready list and the drain meet 2.2 ns through the
+input stage of ``lcc_ram_1r1w``. The drain also has eight banks of lanes in
+place of four, since the stage keeps each bank busy a cycle longer. With the
+stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
+0.853 grants a cycle. The drain's worst path now runs from a lane's busy
+flag through the lane pick to an address register of the input stage, at a
+logic depth of 29.
 
 The head table chooses the source of an insert's entry a cycle ahead and
 pushes the node on each source at once, so its write data is a push and a
