@@ -111,7 +111,7 @@ packages none of these.
 | WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree before the link read fixes | 0 | -2,199 ps, -11,786,166 ps | `make synth SYNTH_VARIANT=pnr` |
 | cell area at that size | none | 215,454 um2 in 710,236 cells, of which 440 `fakeregfile_128x64` macros | `make synth SYNTH_VARIANT=pnr` |
 | cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
-| WNS at 2.2 ns of modules mapped alone, full size | 0 | calendar engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table 579.7 ps, `lcc_sched` 10.9 ps, store bank arrays 854.8 ps; whole calendar -628.3 ps before the head tables' write stage | `make synth SYNTH_TOP=<module>` |
+| WNS at 2.2 ns of modules mapped alone, full size | 0 | calendar engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table 579.7 ps, `lcc_sched` 10.9 ps, store bank arrays 854.8 ps, timer wheel 578.1 ps; whole calendar -628.3 ps before the head tables' write stage | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -147,5 +147,5 @@ minutes with its proofs and planted faults.
 | Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 832 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The other store files hold 87 to 689 lines each. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel was not timed. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel meets 2.2 ns alone with 578.1 ps, worst in its drain's lane pick. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
 | Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build, which the CI budget of half an hour does not allow, so CI does not run it. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
