@@ -118,13 +118,10 @@ The system results manual defines each measurement. Every proof of
 20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
 merge's credits, and the calendar's conservation bounded at 58 cycles.
 In the last run of `.ci/run`, on a clean clone of the tree before these
-notes, 131 tests passed and four failed. `system_throughput_timers` was
-listed already, and `system_dead_path`, `system_noisy` and
-`top_random_classes_seed1` were added to `dv/known_fail.mk` after that run.
-`top_random_classes_seed1` failed on a scoreboard fault, since fixed, and
-`system_dead_path` has since passed with the silent-slot rule, so both have
-left that list. Each of the others is listed below. That run took 36
-minutes with its proofs and planted faults.
+notes, 140 tests passed, and `system_throughput_timers` and `system_noisy`
+failed as listed below. Every proof held and 39 planted faults were killed,
+with M15 waived. The run took 16 minutes on an 8-core machine, with one
+synthesis run beside it.
 
 ## Known issues
 
@@ -147,5 +144,5 @@ minutes with its proofs and planted faults.
 | Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 832 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The other store files hold 87 to 689 lines each. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. A later full-size run ran out of memory in ABC, and a run of the tree with the link read fixes was still in ABC after 100 minutes, with no report yet. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel meets 2.2 ns alone with 578.1 ps, worst in its drain's lane pick. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
-| Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build, which the CI budget of half an hour does not allow, so CI does not run it. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
+| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. Later full-size runs ran out of memory in ABC once and did not finish in time twice, the last one still in ABC after three hours. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel meets 2.2 ns alone with 578.1 ps, worst in its drain's lane pick. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. A separate STA check of the bank arrays with their ports driven by a flop gave -5,906 ps on that address. A register stage there adds a cycle to every store read, and was not tried. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
+| Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build. CI does not run it yet, because a CI run that includes it has not been timed against the budget of half an hour. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
