@@ -553,14 +553,15 @@ write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
 is an ideal driver, so the read address, which reaches every macro of a
 bank's four arrays, shows no failing path. In the block the read address comes from the issue
 logic of ``lcc_store_issue`` without a register in between, and it is not
-staged.
+staged. An STA check of the bank arrays with each port driven by a flop and
+no input delay gave -5,906 ps on that address.
 
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
 them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
 the fine direct heads. The calendar was not timed again after the write
-stage, and the timer wheel, which has a two-copy head table of the same
-kind, was not timed at all.
+stage. The timer wheel uses the same head table module and was timed after
+it (table above).
 
 ===============  ==========  =======  ==============================================
 Module           WNS         Commit   Worst path
