@@ -2967,6 +2967,19 @@ package lcc_tb_pkg;
       end
     endfunction
 
+    // Queue places before a request, and those of them certain to hold a
+    // place. Older requests that may still be rejected need not hold one.
+    function void count_older(lcc_conn_entry item, int unsigned id, output int position,
+                             output int queued);
+      position = 0;
+      queued = 0;
+      foreach (item.queue[j])
+      if (item.queue[j].request.id < id) begin
+        position++;
+        if (item.queue[j].reject_mask == 0) queued++;
+      end
+    endfunction
+
     // A request's arrival checks run when its arrival operation issues,
     // which can wait for an output credit. A release that pops the queue
     // before then leaves room, so an unanswered PENDING reject may instead
@@ -2978,14 +2991,10 @@ package lcc_tb_pkg;
       foreach (item.immediate[i]) begin
         lcc_expected expected = item.immediate[i];
         lcc_profile profiles[$];
-        int position = 0;
-        int queued = 0;
+        int position;
+        int queued;
         bit fits = 0;
-        foreach (item.queue[j])
-        if (item.queue[j].request.id < expected.request.id) begin
-          position++;
-          if (item.queue[j].reject_mask == 0) queued++;
-        end
+        count_older(item, expected.request.id, position, queued);
         profiles_for(item.candidates[0].class_id, expected.request.cycle, profiles);
         foreach (profiles[p])
         if (queued < profiles[p].pending_limit && expected.request.length <= profiles[p].cwnd_min)
@@ -3017,14 +3026,9 @@ package lcc_tb_pkg;
       end
       foreach (item.immediate[i]) begin
         lcc_expected expected = item.immediate[i];
-        int position = 0;
-        int queued = 0;
-        // Older requests that may still be rejected need not hold a place.
-        foreach (item.queue[j])
-        if (item.queue[j].request.id < expected.request.id) begin
-          position++;
-          if (item.queue[j].reject_mask == 0) queued++;
-        end
+        int position;
+        int queued;
+        count_older(item, expected.request.id, position, queued);
         if (expected.reject_mask == 0 || (expected.reject_mask & ~queue_decided) != 0) begin
           kept.push_back(expected);
         end else if (expected.request.length > new_profile.cwnd_min) begin
