@@ -494,6 +494,10 @@ class test_system_throughput extends lcc_system_test;
   // An acknowledgement sent this long after it fell due means the feedback
   // stream no longer keeps pace with the grants.
   localparam longint unsigned ACK_LAG_LIMIT_NS = 1000;
+  // An acknowledgement more than this late is sent as one record, never
+  // split. A receiver that falls behind coalesces its acknowledgements, and
+  // a split pair would cost the port a record it cannot spare.
+  localparam longint unsigned SPLIT_LAG_LIMIT_NS = 500;
   lcc_latency_meter meter;
   lcc_grant_cause_meter causes;
   int last_request_conn;
@@ -509,6 +513,8 @@ class test_system_throughput extends lcc_system_test;
   longint unsigned window_acked_bytes;
   longint unsigned window_ack_records;
   longint unsigned window_same_conn_acks;
+  longint unsigned window_splits;
+  longint unsigned window_splits_refused;
 
   function new(lcc_env env);
     super.new(env);
@@ -542,11 +548,14 @@ class test_system_throughput extends lcc_system_test;
   endfunction
 
   // One record acknowledges every due grant of the connection, up to
-  // ACK_PACKETS_MAX packets. Some records are split in two back to back.
+  // ACK_PACKETS_MAX packets. Some records are split in two back to back,
+  // unless the acknowledgement is late.
   function void acknowledge(int conn);
     lcc_open_ack newest;
     int bytes = 0;
     int packets = 0;
+    longint unsigned lag_ns = env.engine_time - acks_of[conn][0].due;
+    bit split;
     while (acks_of[conn].size() != 0 && acks_of[conn][0].due <= env.engine_time &&
            packets < ACK_PACKETS_MAX) begin
       newest = acks_of[conn].pop_front();
@@ -556,7 +565,12 @@ class test_system_throughput extends lcc_system_test;
       packets++;
       waiting_acks--;
     end
-    if ($urandom_range(99) < split_percent) begin
+    split = $urandom_range(99) < split_percent;
+    if (split && in_window(env.cycle)) begin
+      if (lag_ns > SPLIT_LAG_LIMIT_NS) window_splits_refused++;
+      else window_splits++;
+    end
+    if (split && lag_ns <= SPLIT_LAG_LIMIT_NS) begin
       int first_bytes = bytes / 2;
       int first_packets = packets / 2;
       offer_feedback(plant.make(
@@ -650,6 +664,9 @@ class test_system_throughput extends lcc_system_test;
         "throughput: %0d of %0d granted bytes acknowledged in the window, %0d acknowledging records, %0d of them back to back on one connection (%.1f%%), acknowledgements at most %0d ns late",
         window_acked_bytes, window_granted_bytes, window_ack_records, window_same_conn_acks,
         100.0 * real'(window_same_conn_acks) / real'(window_ack_records), ack_lag_max_ns);
+    $display(
+        "throughput: %0d acknowledgements split in two, %0d more drawn for a split and sent whole because they were more than %0d ns late",
+        window_splits, window_splits_refused, SPLIT_LAG_LIMIT_NS);
     causes.print();
     meter.latency.print();
     check(real'(window_grants) / MEASURE_CYCLES >= 0.95, $sformatf(
