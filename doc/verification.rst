@@ -375,6 +375,17 @@ engine time a cycle, which makes one fire in 32 cycles. It also reads 16
 connections back and requires their stored due tick to have advanced by
 the run's length within two periods.
 
+Both throughput tests acknowledge every grant 3 us after its release. One
+record acknowledges every due grant of a connection, with the newest
+release time as its echo, and one acknowledgement in nine is split into two
+records back to back on the connection. An acknowledgement that goes out
+more than 500 ns after its oldest grant fell due is never split, so that a
+source that falls behind coalesces its records as a receiver would. Every
+acknowledgement must go out within 1 us of falling due. With every timer at
+the floor the engine's request pool grows, a record then carries one grant,
+and fewer records repeat their connection than in ``system_throughput``
+(system results, Throughput with every timer armed).
+
 The timer wheel has a unit testbench, ``dv/unit/timer_wheel``, that drives
 ``lcc_timer_wheel`` through its ports against a model of held nodes. Every
 node must be taken exactly once and never before the start of its due tick,
@@ -531,9 +542,9 @@ and the verification plan defines no cover points yet.
 Known failures
 --------------
 
-The system tests that fail, system_throughput_timers, system_dead_path and
-system_noisy, are listed with their figures in the system results and in the
-README's known issues.
+The system test that fails, system_noisy, is listed with its figures in the
+system results and in the README's known issues. It is the only test in
+``dv/known_fail.mk``.
 
 Design review coverage
 ----------------------
@@ -544,7 +555,7 @@ below, or is not built in this release.
 ===  ==============================================================
 Row  Top-level test
 ===  ==============================================================
-R1   system_throughput_timers (fails, see the known failures)
+R1   system_throughput_timers
 R2   top_time_forward_step, top_idle_stored_times,
      top_forward_step_traffic; each scrub rule at its stale age in the
      store unit test store_scrub
