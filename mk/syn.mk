@@ -28,6 +28,7 @@ synth:
 	grep -Eq '^TNS -?[0-9.]+ ps$$' $(SYNTH_TIMING)
 	test $$(grep -Ec '^ +-?[0-9.]+ +[0-9]+ +\S+ -> \S+$$' $(SYNTH_TIMING)) -eq 10
 	grep -Eq '^$(SYNTH_TOP) +[0-9.]+ +[0-9]+ +[0-9]+ +[0-9]+$$' $(SYNTH_TIMING)
+	grep -Eq '^RAM wrappers [0-9]+, in macros [0-9]+$$' $(SYNTH_TIMING)
 	sed -n '/^WNS/,/^Startpoint/p' $(SYNTH_TIMING) | sed '$$d'
 
 pnr:

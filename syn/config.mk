@@ -25,6 +25,10 @@ export SDC_FILE = $(LCC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Each module is mapped on its own. The flat run spent over two hours in
+# ABC at full size, and the kept hierarchy also gives the figures by unit.
+export SYNTH_HIERARCHICAL = 1
+
 # Only lcc_ram_1r1w arrays of more than 4,096 bits are RAM, and those are
 # macro instances. Every other register array is a pipeline, forwarding
 # slot or small FIFO that has to stay in flops, so the frontend is told not

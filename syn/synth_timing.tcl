@@ -38,6 +38,7 @@ puts ""
 # unit figures
 array set macro_bits {fakeregfile_32x46 1472 fakeregfile_64x64 4096 fakeregfile_128x64 8192}
 set units {}
+set rams {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
@@ -61,11 +62,39 @@ foreach cell [get_cells -hierarchical *] {
     incr macros($unit)
     incr bits($unit) $macro_bits($reference)
   }
+  # Synthesis keeps only the larger modules, so a RAM wrapper is found by
+  # the name of its tiled or flop generate block, not by its module.
+  if {[regexp {^(.*?)[./]g_(tiled|flops)[./]} [get_full_name $cell] -> ram build]} {
+    if {![info exists ram_macros($ram)]} {
+      lappend rams $ram
+      set ram_macros($ram) 0
+      set ram_flops($ram) 0
+    }
+    if {[info exists macro_bits($reference)]} {
+      incr ram_macros($ram)
+    } elseif {[string match DFF* $reference]} {
+      incr ram_flops($ram)
+    }
+  }
 }
 puts [format "%-16s %14s %8s %7s %10s" unit "area (um2)" flops macros "RAM bits"]
 foreach unit [lsort $units] {
   puts [format "%-16s %14.1f %8d %7d %10d" $unit $area($unit) $flops($unit) $macros($unit) $bits($unit)]
 }
+puts ""
+
+# Arrays of up to 4,096 bits are kept in flops by lcc_ram_1r1w, so a
+# wrapper without macros is listed with its flop count for that check.
+set in_macros 0
+puts [format "%-64s %8s" "RAM wrapper in flops" flops]
+foreach ram [lsort $rams] {
+  if {$ram_macros($ram) > 0} {
+    incr in_macros
+  } else {
+    puts [format "%-64s %8d" $ram $ram_flops($ram)]
+  }
+}
+puts "RAM wrappers [llength $rams], in macros $in_macros"
 puts ""
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format full
