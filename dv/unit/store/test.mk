@@ -21,3 +21,7 @@ $(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed
 STORE_SCRUB_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_scrub_walk.v \
   dv/checkers/lcc_scrub_walk_checker.sv dv/unit/store/tb_store_scrub.sv
 $(eval $(call lcc_test,store_scrub,tb_store_scrub,$(STORE_SCRUB_FILES)))
+
+STORE_TAKES_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_skid.v \
+  dv/unit/store/tb_store_fb_takes.sv
+$(eval $(call lcc_test,store_fb_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=1,))

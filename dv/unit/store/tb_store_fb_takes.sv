@@ -1,0 +1,364 @@
+`timescale 1ns / 1ps
+
+module tb_store_fb_takes;
+
+  // Feedback and grant work crowd bank 1 while a command and an urgent SCRUB
+  // wait to take it. The top's intake skid sits in front of s_fb, so that
+  // latency counts from the s_axis_fb handshake.
+
+  localparam NUM_CONN = 64;
+  localparam NUM_PATHS = 4;
+  localparam NUM_REQ = 64;
+  localparam NUM_BANKS = 4;
+  localparam BANK_ADDR_WIDTH = 4;
+  localparam CONN_BITS = 6;
+  localparam POOL_WIDTH = 6;
+  localparam NODE_WIDTH = 7;
+  localparam FB_ENTRY_WIDTH = 160;
+  localparam LIMIT_CYCLES = 12;
+  localparam TRIAL_CYCLES = 140;
+  localparam SCRUB_URGENT_WAIT = 32;
+  localparam SCRUB_WINDOW = 64;
+  localparam bit [1:0] OP_OPEN = 2'd1;
+  localparam bit [1:0] OP_READ = 2'd3;
+
+  // every connection used is in bank 1
+  localparam CONN_COMMAND = 61;
+  localparam CONN_SCRUB = 57;
+  localparam int HOT_CONNS[6] = '{1, 5, 9, 13, 17, 21};
+
+  bit clk;
+  bit rst;
+  always #1 clk = !clk;
+
+  logic [63:0] now_ns;
+  logic s_enq_valid;
+  wire s_enq_ready;
+  logic [12:0] s_enq_conn;
+  logic [13:0] s_enq_length;
+  logic [POOL_WIDTH-1:0] s_enq_node;
+  logic s_axis_fb_valid;
+  wire s_axis_fb_ready;
+  logic [FB_ENTRY_WIDTH-1:0] s_axis_fb_data;
+  wire fb_valid;
+  wire fb_ready;
+  wire [FB_ENTRY_WIDTH-1:0] fb_data;
+  logic s_rel_valid;
+  wire s_rel_ready;
+  logic [NODE_WIDTH-1:0] s_rel_node;
+  logic s_cmd_valid;
+  wire s_cmd_ready;
+  logic [1:0] s_cmd_op;
+  logic [12:0] s_cmd_conn;
+  wire cmd_done;
+  wire cmd_refused;
+  logic [NUM_BANKS-1:0] scrub_valid;
+  wire [NUM_BANKS-1:0] scrub_ready;
+  logic [NUM_BANKS-1:0] scrub_urgent;
+  wire m_insert_valid;
+  wire [NODE_WIDTH-1:0] m_insert_node;
+  wire [2:0] free_valid;
+  wire [3*POOL_WIDTH-1:0] free_node;
+  wire fb_window_valid;
+  wire [15:0] fb_window_sequence;
+  wire init_done;
+  bit [342:0] profile;
+
+  lcc_skid #(
+      .WIDTH(FB_ENTRY_WIDTH)
+  ) fb_skid (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (init_done),
+      .s_valid(s_axis_fb_valid),
+      .s_ready(s_axis_fb_ready),
+      .s_data (s_axis_fb_data),
+      .m_valid(fb_valid),
+      .m_ready(fb_ready),
+      .m_data (fb_data)
+  );
+
+  lcc_conn_store #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .init_done         (init_done),
+      .now_ns            (now_ns),
+      .rtt_horizon       (20'd500000),
+      .profile_select    (8'd0),
+      .profile_buffer0   ({8{profile}}),
+      .profile_buffer1   ({8{profile}}),
+      .s_enq_valid       (s_enq_valid),
+      .s_enq_ready       (s_enq_ready),
+      .s_enq_conn        (s_enq_conn),
+      .s_enq_length      (s_enq_length),
+      .s_enq_class       (3'd0),
+      .s_enq_node        (s_enq_node),
+      .s_fb_valid        (fb_valid),
+      .s_fb_ready        (fb_ready),
+      .s_fb_data         (fb_data),
+      .s_fb_behind       (fb_valid && !s_axis_fb_ready),
+      .s_rel_valid       (s_rel_valid),
+      .s_rel_ready       (s_rel_ready),
+      .s_rel_node        (s_rel_node),
+      .s_cmd_valid       (s_cmd_valid),
+      .s_cmd_ready       (s_cmd_ready),
+      .s_cmd_op          (s_cmd_op),
+      .s_cmd_conn        (s_cmd_conn),
+      .s_cmd_class       (3'd0),
+      .cmd_done          (cmd_done),
+      .cmd_refused       (cmd_refused),
+      .cmd_read_data     (),
+      .s_scrub_valid     (scrub_valid),
+      .s_scrub_ready     (scrub_ready),
+      .s_scrub_urgent    (scrub_urgent),
+      .s_scrub_addr      ({NUM_BANKS{BANK_ADDR_WIDTH'(CONN_SCRUB / NUM_BANKS)}}),
+      .m_insert_valid    (m_insert_valid),
+      .m_insert_ready    (1'b1),
+      .m_insert_node     (m_insert_node),
+      .m_insert_time     (),
+      .m_insert_class    (),
+      .out_reserve       (),
+      .out_cancel        (),
+      .out_push          (),
+      .out_push_data     (),
+      .out_credit_ok     (3'b111),
+      .free_valid        (free_valid),
+      .free_node         (free_node),
+      .count_increment   (),
+      .path_timeout_count(),
+      .fb_window_valid   (fb_window_valid),
+      .fb_window_sequence(fb_window_sequence)
+  );
+
+  int errors;
+  int cycle;
+  int node_pool[$];
+  int calendar_node[$];
+  int calendar_due[$];
+  int handshake_cycle[int];
+  int takes[int];
+  int handshakes;
+  int worst;
+  int worst_two_takes;
+  int two_takes;
+  int pairs;
+  int hit_age;
+  int hit_bank;
+  int latency_count[int];
+  int commands_done;
+  int scrubs_issued;
+  int trials;
+  int trial_cycle;
+  int command_at;
+  int feedback_percent;
+  bit command_busy;
+
+  function automatic void error(string text);
+    errors++;
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int rnd(int n);
+    return $urandom % n;
+  endfunction
+
+  function automatic bit [FB_ENTRY_WIDTH-1:0] feedback(int conn);
+    bit [FB_ENTRY_WIDTH-1:0] data = '0;
+    data[0+:13]   = 13'(conn);
+    data[13+:8]   = 8'd1;
+    data[21+:4]   = 4'(rnd(NUM_PATHS));
+    data[28+:20]  = 20'(500 + rnd(3000));
+    data[48+:8]   = 8'd1;
+    data[64+:32]  = now_ns[31:0] - 32'(2000 + rnd(4000));
+    data[128+:32] = now_ns[31:0];
+    return data;
+  endfunction
+
+  // Observation of the design, only to say how often the case was reached.
+  // A pair is a forced take of the bank of a waiting record followed by
+  // another forced take of that bank within two cycles.
+  task automatic observe();
+    bit hit = dut.u_issue.fb_cand_ok && dut.u_issue.cmd_taken[dut.u_issue.fb_cand_bank];
+    if ((hit_age == 1 || hit_age == 2) && dut.u_issue.cmd_taken[hit_bank]) begin
+      pairs++;
+      hit_age = 0;
+    end else if (hit_age != 0) begin
+      hit_age = hit_age == 2 ? 0 : hit_age + 1;
+    end
+    if (hit) begin
+      takes[int'(dut.u_issue.fb_sequence[dut.u_issue.fb_first])]++;
+      hit_bank = dut.u_issue.fb_cand_bank;
+      hit_age  = 1;
+    end
+    if (dut.scrub_issue) scrubs_issued++;
+  endtask
+
+  task automatic check_latency();
+    if (s_axis_fb_valid && s_axis_fb_ready) begin
+      handshake_cycle[handshakes%65536] = cycle;
+      handshakes++;
+    end
+    if (fb_window_valid) begin
+      int latency;
+      int sequence_number = fb_window_sequence;
+      if (!handshake_cycle.exists(sequence_number)) begin
+        error($sformatf("window update of sequence %0d, which is not outstanding", sequence_number
+              ));
+      end else begin
+        latency = cycle - handshake_cycle[sequence_number];
+        handshake_cycle.delete(sequence_number);
+        latency_count[latency]++;
+        if (latency > worst) worst = latency;
+        if (takes.exists(sequence_number) && takes[sequence_number] >= 2) begin
+          two_takes++;
+          if (latency > worst_two_takes) worst_two_takes = latency;
+        end
+        takes.delete(sequence_number);
+        if (latency > LIMIT_CYCLES)
+          error($sformatf(
+                "feedback %0d reached its window update %0d cycles after its handshake",
+                sequence_number,
+                latency
+                ));
+      end
+    end
+    foreach (handshake_cycle[sequence_number]) begin
+      if (cycle - handshake_cycle[sequence_number] > 4 * LIMIT_CYCLES) begin
+        error($sformatf("feedback %0d never reached its window update", sequence_number));
+        handshake_cycle.delete(sequence_number);
+      end
+    end
+  endtask
+
+  // grant work, feedback, the command and the SCRUB of one trial cycle
+  task automatic drive();
+    if (!s_enq_valid || s_enq_ready) begin
+      s_enq_valid <= 1'b0;
+      if (node_pool.size() > 0) begin
+        int index = rnd(node_pool.size());
+        s_enq_valid  <= 1'b1;
+        s_enq_conn   <= 13'(HOT_CONNS[rnd(6)]);
+        s_enq_length <= 14'(64 + rnd(1400));
+        s_enq_node   <= POOL_WIDTH'(node_pool[index]);
+        node_pool.delete(index);
+      end
+    end
+    if (!s_rel_valid || s_rel_ready) begin
+      s_rel_valid <= 1'b0;
+      foreach (calendar_due[i]) begin
+        if (calendar_due[i] <= cycle) begin
+          s_rel_valid <= 1'b1;
+          s_rel_node  <= NODE_WIDTH'(calendar_node[i]);
+          calendar_node.delete(i);
+          calendar_due.delete(i);
+          break;
+        end
+      end
+    end
+    if (!s_axis_fb_valid || s_axis_fb_ready) begin
+      s_axis_fb_valid <= 1'b0;
+      if (trial_cycle >= 16 && trial_cycle < 100 && rnd(100) < feedback_percent) begin
+        s_axis_fb_valid <= 1'b1;
+        s_axis_fb_data  <= feedback(HOT_CONNS[rnd(6)]);
+      end
+    end
+    if (s_cmd_valid && s_cmd_ready) s_cmd_valid <= 1'b0;
+    if (trial_cycle == command_at) begin
+      s_cmd_valid <= 1'b1;
+      s_cmd_op <= OP_READ;
+      s_cmd_conn <= 13'(CONN_COMMAND);
+      command_busy = 1'b1;
+    end
+    // The walker's contract: urgent after 32 cycles, taken back after 64.
+    if (scrub_ready[1]) scrub_valid[1] <= 1'b0;
+    if (trial_cycle == 0) scrub_valid[1] <= 1'b1;
+    scrub_urgent[1] <= scrub_valid[1] && !scrub_ready[1] && trial_cycle + 1 >= SCRUB_URGENT_WAIT;
+    if (trial_cycle + 1 == SCRUB_WINDOW) begin
+      scrub_valid[1]  <= 1'b0;
+      scrub_urgent[1] <= 1'b0;
+    end
+  endtask
+
+  task automatic command(bit [1:0] op, int conn);
+    @(posedge clk);
+    s_cmd_valid <= 1'b1;
+    s_cmd_op <= op;
+    s_cmd_conn <= 13'(conn);
+    do @(posedge clk); while (!s_cmd_ready);
+    s_cmd_valid <= 1'b0;
+    do @(posedge clk); while (!cmd_done);
+    if (cmd_refused) error($sformatf("command %0d on connection %0d refused", op, conn));
+  endtask
+
+  initial begin
+    int seed = 1;
+    int run_trials = 400;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("trials=%d", run_trials));
+    void'($urandom(seed));
+    profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
+    for (int i = 0; i < NUM_REQ; i++) node_pool.push_back(i);
+    now_ns = 64'd5000;
+    s_enq_valid = 1'b0;
+    s_axis_fb_valid = 1'b0;
+    s_rel_valid = 1'b0;
+    s_cmd_valid = 1'b0;
+    scrub_valid = '0;
+    scrub_urgent = '0;
+    rst = 1'b1;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+    while (!init_done) @(posedge clk);
+    foreach (HOT_CONNS[i]) command(OP_OPEN, HOT_CONNS[i]);
+    command(OP_OPEN, CONN_COMMAND);
+    repeat (30) @(posedge clk);
+    for (trials = 0; trials < run_trials; trials++) begin
+      // The command starts its 16-cycle share count a few cycles after
+      // s_cmd, so its forced take falls either side of the SCRUB's urgent
+      // point.
+      command_at = 4 + rnd(28);
+      feedback_percent = 30 + rnd(70);
+      for (trial_cycle = 0; trial_cycle < TRIAL_CYCLES; trial_cycle++) begin
+        @(posedge clk);
+        cycle++;
+        now_ns <= now_ns + 64'd2;
+        observe();
+        check_latency();
+        // the testbench stands in for the calendar
+        if (m_insert_valid) begin
+          calendar_node.push_back(m_insert_node);
+          calendar_due.push_back(cycle + 2 + rnd(8));
+        end
+        for (int i = 0; i < 3; i++)
+        if (free_valid[i]) node_pool.push_back(free_node[POOL_WIDTH*i+:POOL_WIDTH]);
+        if (cmd_done) begin
+          command_busy = 1'b0;
+          commands_done++;
+          if (cmd_refused) error("READ refused");
+        end
+        drive();
+      end
+      if (command_busy) error($sformatf("command of trial %0d did not complete", trials));
+      command_busy = 1'b0;
+    end
+    repeat (50) @(posedge clk);
+    if (handshake_cycle.size() != 0)
+      error($sformatf("%0d feedback records without a window update", handshake_cycle.size()));
+    $display("%0d trials, %0d records, %0d commands, %0d SCRUBs issued", trials, handshakes,
+             commands_done, scrubs_issued);
+    $display(
+        "worst latency %0d cycles; %0d pairs of takes; %0d records had their bank taken twice, worst %0d cycles",
+        worst, pairs, two_takes, worst_two_takes);
+    foreach (latency_count[l]) $display("latency %0d: %0d", l, latency_count[l]);
+    if (pairs == 0) error("no waiting record had its bank taken with another take close behind");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
