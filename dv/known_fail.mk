@@ -1,3 +1,3 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_throughput_timers system_noisy store_fb_takes
+KNOWN_FAIL := system_throughput_timers system_noisy

@@ -120,7 +120,10 @@ module lcc_store_issue #(
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam CMD_FB_HOLD_WAIT = 64;
-  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 2;
+  // A SCRUB's turn and a feedback record that keeps its bank can each delay a
+  // timeout operation's take by a cycle, so it takes its bank after 13 cycles
+  // to issue within 16.
+  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 3;
 
   // issue history per bank
   reg                  history_valid_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
@@ -164,7 +167,7 @@ module lcc_store_issue #(
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
   reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
   reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  reg [FB_QUEUE_DEPTH-1:0] fb_queue_yielded_reg;
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_lost_reg;
   reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
   reg [15:0] fb_accept_count_reg;
   reg enq_ready_reg;
@@ -192,17 +195,19 @@ module lcc_store_issue #(
   reg [FB_CANDIDATES-1:0] fb_valid;
   reg [159:0] fb_data[0:FB_CANDIDATES-1];
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
-  reg [FB_CANDIDATES-1:0] fb_yielded;
+  reg [FB_CANDIDATES-1:0] fb_lost;
   reg [FB_CANDIDATES-1:0] fb_ok;
   reg [FB_CANDIDATES-1:0] fb_in_range;
   reg [FB_PICK_WIDTH-1:0] fb_first;
   reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_pick_found;
   reg fb_cand_ok;
-  reg fb_cand_yielded;
+  reg fb_cand_lost;
   reg [BANK_WIDTH-1:0] fb_cand_bank;
   reg fb_cand_same_grant;
   reg fb_cand_yields;
+  reg fb_cand_loses;
+  reg [NUM_BANKS-1:0] fb_keeps;
   reg [NUM_BANKS-1:0] fb_wants;
   reg [NUM_BANKS-1:0] grant_needs;
   reg [NUM_BANKS-1:0] grant_lost_reg;
@@ -261,10 +266,14 @@ module lcc_store_issue #(
       TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]
   );
 
-  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
+  // A queued record that has lost its bank once keeps it, so a forced take of
+  // that bank waits for the cycle after the record issues.
+  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb) &&
+      !fb_keeps[cmd_bank];
   wire tmo_holds_fb = tmo_pending && tmo_wait_reg == CMD_FB_HOLD_WAIT[6:0];
   // A timeout operation takes its bank only when no command takes one.
-  wire tmo_force = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
+  wire tmo_due = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
+  wire tmo_force = tmo_due && !fb_keeps[tmo_bank];
 
   // Grant work of the connection of a waiting command stays at issue, since
   // arrivals every few cycles would otherwise keep the command held forever.
@@ -284,16 +293,45 @@ module lcc_store_issue #(
     for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
       scrub_can[b] = s_scrub_valid[b] &&
           !hold_needed(TYPE_CMD, b[BANK_WIDTH-1:0], s_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH]);
-      if (scrub_can[b] && s_scrub_urgent[b] && !cmd_can) begin
+      if (scrub_can[b] && s_scrub_urgent[b] && !cmd_can && !fb_keeps[b]) begin
         scrub_force = 1'b1;
         scrub_force_bank = b[BANK_WIDTH-1:0];
       end
     end
   end
 
+  // feedback candidates, oldest first
+  always @* begin : l_fb_candidates
+    integer c;
+    for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
+      fb_valid[c] = c < fb_count_reg;
+      fb_data[c] = fb_queue_reg[c];
+      fb_sequence[c] = fb_queue_sequence_reg[c];
+      fb_lost[c] = fb_queue_lost_reg[c];
+    end
+    fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
+    fb_data[FB_QUEUE_DEPTH] = s_fb_data;
+    fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
+    fb_lost[FB_QUEUE_DEPTH] = 1'b0;
+    fb_keeps = {NUM_BANKS{1'b0}};
+    for (c = 0; c < FB_CANDIDATES; c = c + 1) begin
+      // A record beyond NUM_CONN shares its low connection bits with an open
+      // connection but is dropped at stage 1, so no command or timeout
+      // operation holds it, and no operation waits for it.
+      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
+      fb_ok[c] = fb_valid[c] && insert_ok_fb &&
+          !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
+          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
+      if (fb_ok[c] && fb_lost[c]) fb_keeps[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
+    end
+  end
+
   // When a timeout operation and a SCRUB have both waited long enough to
   // take a bank, only the one whose turn it is takes one. One that took its
-  // bank goes ahead of the other, so that no taken bank is left idle.
+  // bank goes ahead of the other, so that no taken bank is left idle. A
+  // timeout operation due to take a bank that a record keeps contends as if
+  // it lost, so that a SCRUB going in its place hands the turn to it.
   reg  scrub_first_reg;
   reg  tmo_wants;
   reg  scrub_wants;
@@ -372,30 +410,11 @@ module lcc_store_issue #(
       grant_needs[b] = grant_issues(enq_can & ~cmd_taken & ~(1 << b),
                                     rel_can & ~cmd_taken & ~(1 << b)) < grant_best;
     end
-    // feedback candidates, oldest first
-    for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
-      fb_valid[c] = c < fb_count_reg;
-      fb_data[c] = fb_queue_reg[c];
-      fb_sequence[c] = fb_queue_sequence_reg[c];
-      fb_yielded[c] = fb_queue_yielded_reg[c];
-    end
-    fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
-    fb_data[FB_QUEUE_DEPTH] = s_fb_data;
-    fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
-    fb_yielded[FB_QUEUE_DEPTH] = 1'b0;
     fb_wants = {NUM_BANKS{1'b0}};
     fb_first = {FB_PICK_WIDTH{1'b0}};
     fb_pick = {FB_PICK_WIDTH{1'b0}};
     fb_pick_found = 1'b0;
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
-      // A record beyond NUM_CONN shares its low connection bits with an open
-      // connection but is dropped at stage 1, so no command or timeout
-      // operation holds it, and no operation waits for it.
-      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
-      fb_ok[c] = fb_valid[c] && insert_ok_fb &&
-          !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
-          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
       if (fb_ok[c]) begin
         fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
         fb_first = c[FB_PICK_WIDTH-1:0];
@@ -407,21 +426,24 @@ module lcc_store_issue #(
     end
     // A held record lets records of other connections pass. Only the oldest
     // record that could issue gives a needed bank to grant work, when grant
-    // work lost the last conflict there and only once, and no feedback issues
-    // in that cycle, so that the bank stays free for grant work. A record with
+    // work lost the last conflict there, and no feedback issues in that
+    // cycle, so that the bank stays free for grant work. A record with
     // another one behind it never gives up its bank, so that the wait does
     // not pass on to the record behind. That includes a record held on s_fb
     // while the port is stopped and a second one in the intake skid, since
-    // both have passed the s_axis_fb handshake.
+    // both have passed the s_axis_fb handshake. A record loses its bank once
+    // at most, to grant work or to a forced maintenance op, and keeps it
+    // against every client after that.
     fb_cand_ok = |fb_ok;
-    fb_cand_yielded = fb_yielded[fb_first];
+    fb_cand_lost = fb_lost[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
     fb_cand_same_grant =
         enq_head[fb_cand_bank][0+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH] ||
         rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
-    fb_cand_yields = fb_cand_ok && !fb_cand_yielded && !fb_cand_same_grant &&
+    fb_cand_yields = fb_cand_ok && !fb_cand_lost && !fb_cand_same_grant &&
         (fb_valid & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) == {FB_CANDIDATES{1'b0}} &&
         !fb_waits_behind && grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
+    fb_cand_loses = fb_cand_yields || (fb_cand_ok && cmd_taken[fb_cand_bank]);
     fb_issue = fb_pick_found && !fb_cand_yields;
     fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
     bank_taken = cmd_taken;
@@ -473,7 +495,7 @@ module lcc_store_issue #(
         scrub_issue_bank = b[BANK_WIDTH-1:0];
       end
     end
-    maint_contest = !cmd_issue && (tmo_wants || tmo_force) && (scrub_wants || scrub_force);
+    maint_contest = !cmd_issue && (tmo_wants || tmo_due) && (scrub_wants || scrub_force);
     tmo_issue = !cmd_issue && tmo_wants &&
         !(scrub_wants && (scrub_takes || (!tmo_takes && scrub_first_reg)));
     scrub_issue = !cmd_issue && scrub_wants && !tmo_issue;
@@ -574,8 +596,8 @@ module lcc_store_issue #(
         if (fb_valid[b] && !(fb_issue && fb_pick == b[FB_PICK_WIDTH-1:0])) begin
           fb_queue_reg[fb_next[0]] <= fb_data[b];
           fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[b];
-          fb_queue_yielded_reg[fb_next[0]] <=
-              fb_yielded[b] || (fb_cand_yields && fb_first == b[FB_PICK_WIDTH-1:0]);
+          fb_queue_lost_reg[fb_next[0]] <=
+              fb_lost[b] || (fb_cand_loses && fb_first == b[FB_PICK_WIDTH-1:0]);
           fb_next = fb_next + 1'b1;
           if (fb_ok[b]) fb_kept_ok = 1'b1;
         end
@@ -592,7 +614,8 @@ module lcc_store_issue #(
       if (enq_issue) enq_pointer_reg <= enq_issue_bank + 1'b1;
       if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_share_reg <= 4'd0;
-      else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      else if (cmd_can && cmd_share_reg != CMD_SHARE_LAST[3:0])
+        cmd_share_reg <= cmd_share_reg + 1'b1;
       cmd_enq_older_reg <= cmd_enq_older -
           {{CLIENT_INDEX_WIDTH{1'b0}}, enq_issue && enq_issue_bank == cmd_bank && cmd_enq_older != 0};
       cmd_started_reg <= cmd_pending && !cmd_issue;
