@@ -28,6 +28,8 @@ module lcc_conn_store_checker #(
     input wire [                        5:0] window_search_bank,
     input wire [ 3*($clog2(NUM_CONN)-2)-1:0] window_search_addr,
     input wire [                      263:0] window_search_data,
+    input wire                               fb_valid,
+    input wire                               fb_behind,
     input wire                               fb_accept,
     input wire [                       15:0] fb_accept_sequence,
     input wire [       $clog2(NUM_CONN)-1:0] fb_accept_conn,
@@ -35,6 +37,7 @@ module lcc_conn_store_checker #(
     input wire                               fb_issue,
     input wire [       $clog2(NUM_CONN)-1:0] fb_issue_conn,
     input wire                               fb_issue_in_range,
+    input wire [                       15:0] fb_issue_sequence,
     input wire                               cmd_accept,
     input wire [       $clog2(NUM_CONN)-1:0] cmd_conn,
     input wire                               cmd_issue,
@@ -52,7 +55,11 @@ module lcc_conn_store_checker #(
 
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
   localparam CONN_BITS = $clog2(NUM_CONN);
-  localparam FB_WINDOW_BUDGET = 11;
+  // The record issues in the cycle it reaches s_fb, or in the next cycle
+  // when it loses its bank once.
+  localparam FB_WINDOW_BUDGET = 9;
+  // from the s_axis_fb handshake, in front of the intake skid
+  localparam FB_HANDSHAKE_BUDGET = 12;
   localparam CMD_FB_HOLD_WAIT = 64;
   // the issue cycle and the two feedback records of the connection that the
   // queue can hold ahead of a record
@@ -174,11 +181,43 @@ module lcc_conn_store_checker #(
   wire fb_held_now = cmd_waiting && !cmd_held_back &&
       cycle - cmd_accept_cycle - 1 - cmd_held_back_cycles >= CMD_FB_HOLD_WAIT;
   integer window_budget;
+
+  // a record accepted this cycle is not yet in accept_conn
+  function automatic [CONN_BITS-1:0] accept_conn_now(integer sequence_number);
+    if (fb_accept && sequence_number == fb_accept_sequence) return fb_accept_conn;
+    return accept_conn[sequence_number];
+  endfunction
+  function automatic bit in_range_now(integer sequence_number);
+    if (fb_accept && sequence_number == fb_accept_sequence) return fb_accept_in_range;
+    return accept_in_range[sequence_number];
+  endfunction
   // Feedback of a connection also waits behind its timeout operation once
   // that has waited 64 cycles, and the records held then issue one a cycle
   // after it. Feedback does not wait behind a timeout operation in flight.
   integer timeout_hold_left;
   reg [CONN_BITS-1:0] timeout_hold_conn;
+  // A record issues within a cycle of s_fb unless an older record goes
+  // first, which only one that was held, or that waited behind a held one,
+  // does. Each cycle in which an older record issues while the record waits
+  // at issue is credited to it.
+  integer ahead[0:65535];
+  integer waiting[$];
+  integer waiting_index;
+  integer issued_sequence;
+  integer waiting_age;
+  // Handshake cycles are told by the records that appear on s_fb and behind
+  // it, since the intake skid shows a record the cycle after its handshake.
+  // Records that passed the handshake while a held record was queued, or
+  // before one issued, wait behind the hold and are not held to the
+  // handshake bound.
+  integer handshake_queue[$];
+  integer handshake_of[0:65535];
+  integer visible_last;
+  integer accepted_last;
+  integer appeared;
+  integer held_issue_last;
+  reg record_held[0:65535];
+  reg hold_conn_now;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -188,6 +227,11 @@ module lcc_conn_store_checker #(
       end
       cmd_waiting <= 1'b0;
       timeout_hold_left <= 0;
+      waiting.delete();
+      handshake_queue.delete();
+      visible_last <= 0;
+      accepted_last <= 0;
+      held_issue_last <= -1;
       for (conn_index = 0; conn_index < 4; conn_index = conn_index + 1) begin
         arrival_queue[conn_index].delete();
       end
@@ -252,15 +296,52 @@ module lcc_conn_store_checker #(
         assert (!(fb_held_sampled && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
         else $error("feedback of connection %0d issued past a long-waiting command", fb_issue_conn);
       end
+      // handshakes of the records that appear this cycle
+      appeared = fb_valid + fb_behind - visible_last + accepted_last;
+      visible_last  <= fb_valid + fb_behind;
+      accepted_last <= fb_accept;
+      assert (appeared >= 0 && appeared <= 1)
+      else $error("%0d feedback records appeared at s_fb in one cycle", appeared);
+      if (appeared == 1) handshake_queue.push_back(cycle - 1);
       if (fb_accept) begin
         accept_cycle[fb_accept_sequence] <= cycle;
         accept_held[fb_accept_sequence] <= held_cycles[fb_accept_conn];
         accept_conn[fb_accept_sequence] <= fb_accept_conn;
         accept_in_range[fb_accept_sequence] <= fb_accept_in_range;
+        ahead[fb_accept_sequence] = 0;
+        record_held[fb_accept_sequence] = 1'b0;
+        if (handshake_queue.size() == 0) begin
+          $error("feedback %0d accepted on s_fb with no handshake before it", fb_accept_sequence);
+          handshake_of[fb_accept_sequence] = cycle - 1;
+        end else begin
+          handshake_of[fb_accept_sequence] = handshake_queue.pop_front();
+        end
+        waiting.push_back(fb_accept_sequence);
+      end
+      // Records of a held connection, including one accepted this cycle,
+      // are marked, and so is the cycle in which one of them issues.
+      foreach (waiting[position]) begin
+        hold_conn_now = (fb_held_sampled && accept_conn_now(waiting[position]) == cmd_conn_reg) ||
+            (tmo_holds_fb && accept_conn_now(waiting[position]) == tmo_conn);
+        if (in_range_now(waiting[position]) && hold_conn_now) record_held[waiting[position]] = 1'b1;
+      end
+      if (fb_issue) begin
+        issued_sequence = fb_issue_sequence;
+        if (record_held[issued_sequence]) held_issue_last <= cycle;
+        for (
+            waiting_index = waiting.size() - 1;
+            waiting_index >= 0;
+            waiting_index = waiting_index - 1
+        ) begin
+          waiting_age = 16'(waiting[waiting_index] - issued_sequence);
+          if (waiting_age == 0) waiting.delete(waiting_index);
+          else if (waiting_age < 32768)
+            ahead[waiting[waiting_index]] = ahead[waiting[waiting_index]] + 1;
+        end
       end
       if (fb_window_valid) begin
         // a record beyond NUM_CONN belongs to no connection and is never held
-        window_budget = FB_WINDOW_BUDGET;
+        window_budget = FB_WINDOW_BUDGET + ahead[fb_window_sequence];
         if (accept_in_range[fb_window_sequence])
           window_budget = window_budget + held_cycles[accept_conn[fb_window_sequence]] -
               accept_held[fb_window_sequence];
@@ -271,6 +352,16 @@ module lcc_conn_store_checker #(
               fb_window_sequence,
               cycle - accept_cycle[fb_window_sequence]
           );
+        if (held_issue_last < handshake_of[fb_window_sequence] && ahead[fb_window_sequence] == 0 &&
+            !record_held[fb_window_sequence]) begin
+          assert (cycle - handshake_of[fb_window_sequence] <= FB_HANDSHAKE_BUDGET)
+          else
+            $error(
+                "feedback %0d reached its window update %0d cycles after its handshake",
+                fb_window_sequence,
+                cycle - handshake_of[fb_window_sequence]
+            );
+        end
       end
     end
   end
@@ -305,11 +396,15 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_push_addr(u_record_fields.u_window.push_addr),
     .window_push_data(u_record_fields.u_window.push_data),
     .window_search_valid({
-      u_record_fields.rel_valid[8], u_record_fields.enq_valid[8], u_feedback_pipeline.fb_valid_reg[8]
+      u_record_fields.rel_valid[8],
+      u_record_fields.enq_valid[8],
+      u_feedback_pipeline.fb_valid_reg[8]
     }),
     .window_search_bank(u_record_fields.u_window.search_bank),
     .window_search_addr(u_record_fields.u_window.search_addr),
     .window_search_data(window_value),
+    .fb_valid(s_fb_valid),
+    .fb_behind(s_fb_behind),
     .fb_accept(u_issue.fb_accept_in),
     .fb_accept_sequence(u_issue.fb_accept_count_reg),
     .fb_accept_conn(s_fb_data[CONN_BITS-1:0]),
@@ -317,6 +412,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .fb_issue(fb_issue),
     .fb_issue_conn(fb_issue_data[CONN_BITS-1:0]),
     .fb_issue_in_range({1'b0, fb_issue_data[CONN_FIELD_WIDTH-1:0]} < NUM_CONN),
+    .fb_issue_sequence(fb_issue_sequence),
     .cmd_accept(u_maint.cmd_accept_in && u_maint.cmd_in_range),
     .cmd_conn(s_cmd_conn[CONN_BITS-1:0]),
     .cmd_issue(cmd_issue),
