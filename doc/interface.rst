@@ -329,9 +329,11 @@ starts at connection 0. A pending SCRUB issues when no operation of its
 connection is in flight, in the same sense as a connection command, and
 when the maintenance client and the connection's bank are free. It holds
 no other operation. Once it has been pending for 32 cycles, it takes its
-bank from grant work and feedback. A SCRUB that has not issued 64 cycles
-after it became pending is dropped, SCRUB_SKIPPED counts it, and the
-connection is next visited one pass later. A SCRUB whose connection has no
+bank from grant work and feedback, except from a feedback record that has
+already lost its bank once (see Ordering), which keeps it for the one cycle
+it needs to issue. A SCRUB that has not issued 64 cycles after it became
+pending is dropped, SCRUB_SKIPPED counts it, and the connection is next
+visited one pass later. A SCRUB whose connection has no
 operation in flight during its 64 cycles is never dropped.
 
 A SCRUB runs at time ``T`` and changes nothing in a closed connection. In
@@ -825,13 +827,14 @@ maintenance client, which issues at most one operation a cycle. A command
 goes first. Timeout and scrub operations alternate, so that when both can
 issue, the kind that lost the last time goes first, unless only the other
 one has waited long enough to take its bank. A timeout operation
-takes a bank that no other client takes in that cycle. After 14 cycles in
+takes a bank that no other client takes in that cycle. After 13 cycles in
 which it could have issued but found its bank taken, it takes its bank from
-every other client, and a scrub operation can delay it by one more cycle.
-Timeout operations therefore issue at least once in 16 cycles while fires
-wait and no command runs. At one fire in 32 cycles fires do not back up,
-and the bank cycles that timeout operations take from grant work and
-feedback are at most one in 32.
+every other client. A scrub operation whose turn it is can delay that take
+by one cycle, and a feedback record that has already lost its bank once
+keeps it for one more cycle. Timeout operations therefore issue at least
+once in 16 cycles while fires wait and no command runs. At one fire in 32
+cycles fires do not back up, and the bank cycles that timeout operations
+take from grant work and feedback are at most one in 32.
 
 With every connection open, RTO_MIN must therefore be at least
 ``ceil(NUM_CONN * 32 * 2.2 / 1024)`` ticks.
@@ -1283,12 +1286,18 @@ together, the outcome is stated here.
 - Feedback and grant work on one bank. Feedback records and the arrival
   and release operations share the four banks of the connection store by
   ``conn[1:0]``. Where a feedback record and grant work need the same bank
-  in a cycle, the side that lost the last such conflict on that bank wins,
-  and a record gives up its bank once at most. A record does not give up
-  its bank while a record whose ``s_axis_fb`` handshake has passed waits
-  behind it. A feedback record therefore waits at most one cycle for grant
-  work, and grant work gets a contended bank in at least one cycle in
-  three. The 12-cycle window update bound holds under this rule.
+  in a cycle, the side that lost the last such conflict on that bank wins.
+  A record does not give up its bank while a record whose ``s_axis_fb``
+  handshake has passed waits behind it. A maintenance operation that has
+  waited long enough takes its bank from feedback as well (see Scrub and
+  Timer rate and RTO_MIN floor). A record loses its bank once at most, to
+  grant work or to such a maintenance operation, and keeps it against
+  every client in the next cycle, so a maintenance operation that would
+  take it waits one cycle more. A feedback record therefore waits at issue at most one cycle
+  for grant work and maintenance operations together, and grant work gets
+  a bank contended by feedback in at least one cycle in three while no
+  maintenance operation takes it. The 12-cycle window update bound holds
+  under this rule.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of

@@ -325,7 +325,9 @@ either ENQs have no output credit or the ENQ at the head of the bank's queue
 waits behind a TMO of its connection. From the 64th counted cycle FB of the
 connection waits at issue as well, except in cycles that do not count, and
 the command takes its bank from every other client as soon as its earlier
-ENQs have issued and the operations issued before it have passed stage 19.
+ENQs have issued and the operations issued before it have passed stage 19,
+or one cycle later when a feedback record keeps that bank (see Issue and
+credits).
 A held record could not free an output credit or speed the TMO, and two of
 them would stop ``s_fb`` for every connection for as long as the output
 stalls, so no hold lasts through such a cycle.
@@ -382,18 +384,20 @@ taking that bank away would issue fewer ENQ and REL operations in the cycle,
 so a bank that grant work could replace by another is never a conflict. When
 the oldest FB record that can issue wants a bank that grant work needs, the
 side that lost the last conflict on that bank wins it, and no FB issues in a
-cycle in which the record gives its bank up. A record that has given up its
-bank once does not give it up again, and issues in the next cycle unless a
-command takes the bank. A record never gives its bank to grant work of its
+cycle in which the record gives its bank up. A record loses its bank once at
+most, either to grant work in this way or to a CMD, TMO or SCRUB that takes
+the bank. From then on it keeps the bank against every client
+(``fb_keeps``), so it issues in the next cycle and a take of that bank
+waits one cycle. A record never gives its bank to grant work of its
 own connection, nor while another record that has passed its
 ``s_axis_fb`` handshake waits behind it, so that its wait does not pass on
 to that record. Such a record may be in the FB queue, on ``s_fb`` while the
 port is stopped, or in the second entry of the intake skid, which the store
-sees on ``s_fb_behind``. REL and ENQ alternate the first choice of the banks FB leaves, rotate
-over banks, and the first one leaves the other its only free bank whenever it
-has another. CMD takes a bank no other client takes and, after 15 cycles in
-which it could issue or once it has waited 64 cycles, takes its bank from
-every other client.
+sees on ``s_fb_behind``. REL and ENQ alternate the first choice of the
+banks FB leaves, rotate over banks, and the first one leaves the other its
+only free bank whenever it has another. CMD takes a bank no other client
+takes and, after 15 cycles in which it could issue or once it has waited 64
+cycles, takes its bank from every client but a record that keeps it.
 
 ==================  ===================================================
 Side                Longest wait for the other side on one bank
@@ -403,21 +407,28 @@ grant work          2 cycles between two cycles in which it has the bank
 ==================  ===================================================
 
 Under feedback that targets one bank in every cycle, grant work therefore
-still gets that bank in at least one cycle in three. After a record gives
-up its bank, the port stop lets the next two records pass the handshake,
-and the first of them then has a record behind it and keeps its bank.
+still gets that bank in at least one cycle in three while no maintenance
+operation takes it. After a record gives up its bank, the port stop lets
+the next two records pass the handshake, and the first of them then has a
+record behind it and keeps its bank.
 
 The maintenance pipeline starts at most one operation a cycle, and a command
 that can issue goes first. When no command issues and both a TMO and a
 SCRUB can, the kind that lost the last such contest goes first, so the two
 alternate while both wait, unless only the other one has taken its bank.
-``scrub_first_reg`` holds the turn and starts with the TMO. A TMO or a SCRUB takes a bank that no other client takes. A
-TMO takes its bank from every other client after 14 cycles in which it
-could issue, or once it has waited 64 cycles, unless a command takes one. A
-SCRUB does so once ``s_scrub_urgent`` shows that it has waited 32 cycles and
-no command can issue. When both have waited that long, only the one whose
-turn it is takes its bank, so a TMO waits at most one cycle more for a
-SCRUB. The walker offers one SCRUB every 16 cycles, so the scrub uses at
+``scrub_first_reg`` holds the turn and starts with the TMO. A TMO or a
+SCRUB takes a bank that no other client takes. A TMO takes its bank from
+every other client after 13 cycles in which it could issue, or once it has
+waited 64 cycles, unless a command takes one. A SCRUB does so once
+``s_scrub_urgent`` shows that it has waited 32 cycles and no command can
+issue. When both have waited that long, only the one whose turn it is takes
+its bank, so a TMO waits at most one cycle more for a SCRUB. None of them
+takes a bank that a feedback record keeps, and since the record issues in
+that cycle, the take waits one cycle. A TMO held off in this way counts as
+the loser of a contest with a SCRUB that issues in its place, so the next
+turn is its own. Outside the holds of the table above only one record can
+keep a bank at a time, so a TMO issues by the 16th cycle in which it could
+issue. The walker offers one SCRUB every 16 cycles, so the scrub uses at
 most one cycle in 64 of each bank.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
@@ -432,22 +443,34 @@ Latency
 
 With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
 accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only for a bank given to grant work, to a command, to a TMO
-or to a SCRUB, or behind a command or TMO of its connection that has waited
-64 cycles. In the last case the latency grows by the cycles the record
-spends held, and this is the only case in which the store checker allows
-more than 11 cycles from ``s_fb`` to the window update.
+waits at issue only for a bank given to grant work or taken by a command, a
+TMO or a SCRUB, behind an older record that issues first, or behind a
+command or TMO of its connection that has waited 64 cycles. An older record
+issues first only when it was held in the last way or came after one that
+was, and these are the held cases of the specification.
 
-Outside the exceptions above, a record waits at issue for one cycle when
-the record ahead of it gives up its bank in the cycle of its own
-``s_axis_fb`` handshake, since the record ahead then keeps FB for two
-cycles. No record ahead gives up its bank once the record has passed the
-handshake. The record itself gives up its bank once at most. Each cycle in
-which a command, a TMO or a SCRUB takes the bank of the oldest waiting
-record adds one more cycle. With at most one such take while the record
-waits, the latency from the handshake is at most 12 cycles. Two takes in
-those few cycles, such as a TMO followed by a SCRUB, would make it 13,
-and no test has shown that case.
+Outside the held cases, a record loses its bank at most once and then
+issues in the next cycle, so its window update comes at most 9 cycles after
+``s_fb``. Before ``s_fb`` it waits only while the port is stopped for a
+record ahead of it that lost its bank. Its handshake falls in a cycle in
+which the second entry of the intake skid is empty. If the record goes
+straight to ``s_fb``, the port is stopped in the next cycle at most, for a
+record that lost its bank in the handshake cycle. If it goes to the second
+entry, the record on ``s_fb`` is stopped by one that lost its bank in the
+cycle before the handshake and issues in the handshake cycle. That record is accepted in the
+next cycle, cannot give its bank to grant work with a record behind it, and
+loses it at most once to a maintenance take. The record is then accepted
+on ``s_fb`` at most 3 cycles after its handshake, and its window update
+comes at most 12 cycles after the handshake.
+
+The store checker holds every record to 9 cycles from ``s_fb`` to the window
+update, plus one cycle for each older record that issues while it waits at
+issue and the cycles it spends held. It tells each record's handshake from
+the records that appear on ``s_fb`` and ``s_fb_behind``, and holds every
+record to 12 cycles from the handshake unless it was held or a held record
+issued after its handshake. ``make test T=store_fb_takes`` crowds one bank
+with feedback and grant work while a command and an urgent SCRUB wait to
+take it, and measured at most 12 cycles from the handshake.
 
 Reset
 -----
