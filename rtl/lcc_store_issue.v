@@ -333,8 +333,6 @@ module lcc_store_issue #(
   // timeout operation due to take a bank that a record keeps contends as if
   // it lost, so that a SCRUB going in its place hands the turn to it.
   reg  scrub_first_reg;
-  reg  tmo_wants;
-  reg  scrub_wants;
   reg  maint_contest;
   wire tmo_takes = tmo_force && !(scrub_force && scrub_first_reg);
   wire scrub_takes = scrub_force && !(tmo_force && !scrub_first_reg);
@@ -363,17 +361,106 @@ module lcc_store_issue #(
     end
   endfunction
 
-  reg [NUM_BANKS-1:0] bank_taken;
   reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
   reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
-  always @* begin : l_issue
+
+  // grant ops and the maintenance op on the banks left by feedback and the
+  // forced maintenance op
+  localparam PICKS_WIDTH = 3 * BANK_WIDTH + 6;
+  reg [PICKS_WIDTH-1:0] picks;
+  reg [PICKS_WIDTH-1:0] picks_without_feedback;
+  reg [PICKS_WIDTH-1:0] picks_with_feedback[0:NUM_BANKS-1];
+
+  function automatic [PICKS_WIDTH-1:0] grant_and_maint_picks;
+    input [NUM_BANKS-1:0] taken;
     integer b;
     integer c;
     integer k;
-    reg [BANK_WIDTH-1:0] pick_bank;
-    reg [1:0] grant_best;
+    reg [NUM_BANKS-1:0] bank_taken;
     reg [NUM_BANKS-1:0] rel_free;
     reg [NUM_BANKS-1:0] enq_free;
+    reg [BANK_WIDTH-1:0] pick_bank;
+    reg enq_pick;
+    reg [BANK_WIDTH-1:0] enq_pick_bank;
+    reg rel_pick;
+    reg [BANK_WIDTH-1:0] rel_pick_bank;
+    reg cmd_pick;
+    reg tmo_want;
+    reg scrub_want;
+    reg [BANK_WIDTH-1:0] scrub_pick_bank;
+    reg contest;
+    reg tmo_pick;
+    reg scrub_pick;
+    begin
+      bank_taken = taken;
+      // The grant client that picks first leaves the other one its only free
+      // bank whenever it has another, so that both issue.
+      rel_free   = rel_can & ~bank_taken;
+      enq_free   = enq_can & ~bank_taken;
+      if (rel_first_reg && one_bank(enq_free) && (rel_free & ~enq_free) != 0) begin
+        rel_free = rel_free & ~enq_free;
+      end
+      if (!rel_first_reg && one_bank(rel_free) && (enq_free & ~rel_free) != 0) begin
+        enq_free = enq_free & ~rel_free;
+      end
+      enq_pick = 1'b0;
+      enq_pick_bank = {BANK_WIDTH{1'b0}};
+      rel_pick = 1'b0;
+      rel_pick_bank = {BANK_WIDTH{1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        if ((k == 0) == rel_first_reg) begin
+          for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+            pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
+            if (rel_free[pick_bank] && !bank_taken[pick_bank]) begin
+              rel_pick = 1'b1;
+              rel_pick_bank = pick_bank;
+            end
+          end
+          if (rel_pick) bank_taken[rel_pick_bank] = 1'b1;
+        end else begin
+          for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+            pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
+            if (enq_free[pick_bank] && !bank_taken[pick_bank]) begin
+              enq_pick = 1'b1;
+              enq_pick_bank = pick_bank;
+            end
+          end
+          if (enq_pick) bank_taken[enq_pick_bank] = 1'b1;
+        end
+      end
+      cmd_pick = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
+      // one maintenance op a cycle, a command first
+      tmo_want = tmo_can && (tmo_takes || !bank_taken[tmo_bank]);
+      scrub_want = scrub_takes;
+      scrub_pick_bank = scrub_force_bank;
+      for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
+        if (!scrub_takes && scrub_can[b] && !bank_taken[b]) begin
+          scrub_want = 1'b1;
+          scrub_pick_bank = b[BANK_WIDTH-1:0];
+        end
+      end
+      contest = !cmd_pick && (tmo_want || tmo_due) && (scrub_want || scrub_force);
+      tmo_pick = !cmd_pick && tmo_want &&
+          !(scrub_want && (scrub_takes || (!tmo_takes && scrub_first_reg)));
+      scrub_pick = !cmd_pick && scrub_want && !tmo_pick;
+      grant_and_maint_picks = {
+        enq_pick,
+        enq_pick_bank,
+        rel_pick,
+        rel_pick_bank,
+        cmd_pick,
+        scrub_pick_bank,
+        contest,
+        tmo_pick,
+        scrub_pick
+      };
+    end
+  endfunction
+
+  always @* begin : l_issue
+    integer b;
+    integer c;
+    reg [1:0] grant_best;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
@@ -446,59 +533,16 @@ module lcc_store_issue #(
     fb_cand_loses = fb_cand_yields || (fb_cand_ok && cmd_taken[fb_cand_bank]);
     fb_issue = fb_pick_found && !fb_cand_yields;
     fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
-    bank_taken = cmd_taken;
-    if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
-    // The grant client that picks first leaves the other one its only free
-    // bank whenever it has another, so that both issue.
-    rel_free = rel_can & ~bank_taken;
-    enq_free = enq_can & ~bank_taken;
-    if (rel_first_reg && one_bank(enq_free) && (rel_free & ~enq_free) != 0) begin
-      rel_free = rel_free & ~enq_free;
+    // The grant and maintenance picks are made for each bank that feedback
+    // may take, beside the feedback decision, and the one that matches it
+    // is kept.
+    picks_without_feedback = grant_and_maint_picks(cmd_taken);
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      picks_with_feedback[b] = grant_and_maint_picks(cmd_taken | (1 << b));
     end
-    if (!rel_first_reg && one_bank(rel_free) && (enq_free & ~rel_free) != 0) begin
-      enq_free = enq_free & ~rel_free;
-    end
-    enq_issue = 1'b0;
-    enq_issue_bank = {BANK_WIDTH{1'b0}};
-    rel_issue = 1'b0;
-    rel_issue_bank = {BANK_WIDTH{1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      if ((k == 0) == rel_first_reg) begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
-          if (rel_free[pick_bank] && !bank_taken[pick_bank]) begin
-            rel_issue = 1'b1;
-            rel_issue_bank = pick_bank;
-          end
-        end
-        if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
-      end else begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
-          if (enq_free[pick_bank] && !bank_taken[pick_bank]) begin
-            enq_issue = 1'b1;
-            enq_issue_bank = pick_bank;
-          end
-        end
-        if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
-      end
-    end
-    cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
-
-    // one maintenance op a cycle, a command first
-    tmo_wants = tmo_can && (tmo_takes || !bank_taken[tmo_bank]);
-    scrub_wants = scrub_takes;
-    scrub_issue_bank = scrub_force_bank;
-    for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
-      if (!scrub_takes && scrub_can[b] && !bank_taken[b]) begin
-        scrub_wants = 1'b1;
-        scrub_issue_bank = b[BANK_WIDTH-1:0];
-      end
-    end
-    maint_contest = !cmd_issue && (tmo_wants || tmo_due) && (scrub_wants || scrub_force);
-    tmo_issue = !cmd_issue && tmo_wants &&
-        !(scrub_wants && (scrub_takes || (!tmo_takes && scrub_first_reg)));
-    scrub_issue = !cmd_issue && scrub_wants && !tmo_issue;
+    picks = fb_issue ? picks_with_feedback[fb_issue_bank] : picks_without_feedback;
+    {enq_issue, enq_issue_bank, rel_issue, rel_issue_bank, cmd_issue,
+     scrub_issue_bank, maint_contest, tmo_issue, scrub_issue} = picks;
   end
 
   assign scrub_issue_addr = s_scrub_addr[scrub_issue_bank*ADDR_WIDTH+:ADDR_WIDTH];
