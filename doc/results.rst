@@ -483,8 +483,8 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
-changed it.
+d3512a8, or at 5519c33 for ``lcc_store_banks`` and 087efde for
+``lcc_store_issue``, and after is the commit that changed it.
 
 ===============  ==========  ==========  =======  ==============================================
 Module           Before      After       Commit   Worst path before
@@ -500,6 +500,8 @@ lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_r
 lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
 lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
                                                   select to the write address of 96 macros
+lcc_store_issue  -1,471.0    -1,166.2    b57cd98  ``cmd_conn`` through the issue decisions to
+                                                  ``bank_rd_addr``, port to port
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
@@ -555,6 +557,23 @@ bank's four arrays, shows no failing path. In the block the read address comes f
 logic of ``lcc_store_issue`` without a register in between, and it is not
 staged. An STA check of the bank arrays with each port driven by a flop and
 no input delay gave -5,906 ps on that address.
+
+``lcc_store_issue`` decides every bank's operation in the cycle in which
+its inputs arrive, and ``bank_rd_addr`` is an output of that decision.
+The rule that a feedback record keeps its bank after losing it once
+(commit 39b30e2) made the WNS -1,515.8 ps. The arrival, release and
+maintenance picks are now made for each bank that feedback may take, in
+parallel with the feedback decision, and a Yosys ``equiv_simple`` and
+``equiv_induct`` check at 64 connections found the module unchanged at its
+ports and registers. OpenSTA run by hand on the netlists of
+``make synth SYNTH_TOP=lcc_store_issue``, one path group at a time, gave a
+worst path between two registers of -285.7 ps before this change and
+18.7 ps after it. Every failing path now starts or ends at a port, from
+input to output at -1,166.2 ps, from input to register at -536.7 ps and
+from register to output at -610.8 ps. A port to port path has 880 ps after
+the two port delays, and the feedback record on ``s_fb`` and the
+maintenance operations' inputs decide the read address in the same cycle,
+so the module cannot meet these delays without a cycle more at issue.
 
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
