@@ -471,6 +471,9 @@ record to 12 cycles from the handshake unless it was held or a held record
 issued after its handshake. ``make test T=store_fb_takes`` crowds one bank
 with feedback and grant work while a command and an urgent SCRUB wait to
 take it, and measured at most 12 cycles from the handshake.
+``make test T=store_fb_takes_timers`` runs the same with a timer period of
+about 1,300 cycles, so that timeout operations take the bank as well, and
+measured at most 12 cycles for every record that was not held.
 
 Reset
 -----

@@ -16,6 +16,8 @@ module tb_store_fb_takes;
   localparam NODE_WIDTH = 7;
   localparam FB_ENTRY_WIDTH = 160;
   localparam LIMIT_CYCLES = 12;
+  // longer than any hold behind a command or a timeout operation
+  localparam LOST_CYCLES = 400;
   localparam TRIAL_CYCLES = 140;
   localparam SCRUB_URGENT_WAIT = 32;
   localparam SCRUB_WINDOW = 64;
@@ -151,6 +153,11 @@ module tb_store_fb_takes;
   int latency_count[int];
   int commands_done;
   int scrubs_issued;
+  int timeouts_issued;
+  int held;
+  int worst_held;
+  int timeout_hits;
+  int time_step;
   int trials;
   int trial_cycle;
   int command_at;
@@ -189,12 +196,14 @@ module tb_store_fb_takes;
     end else if (hit_age != 0) begin
       hit_age = hit_age == 2 ? 0 : hit_age + 1;
     end
+    if (hit && dut.tmo_issue && dut.u_issue.tmo_takes) timeout_hits++;
     if (hit) begin
       takes[int'(dut.u_issue.fb_sequence[dut.u_issue.fb_first])]++;
       hit_bank = dut.u_issue.fb_cand_bank;
       hit_age  = 1;
     end
     if (dut.scrub_issue) scrubs_issued++;
+    if (dut.tmo_issue) timeouts_issued++;
   endtask
 
   task automatic check_latency();
@@ -203,7 +212,7 @@ module tb_store_fb_takes;
       handshakes++;
     end
     if (fb_window_valid) begin
-      int latency;
+      int latency = -1;
       int sequence_number = fb_window_sequence;
       if (!handshake_cycle.exists(sequence_number)) begin
         error($sformatf("window update of sequence %0d, which is not outstanding", sequence_number
@@ -211,6 +220,20 @@ module tb_store_fb_takes;
       end else begin
         latency = cycle - handshake_cycle[sequence_number];
         handshake_cycle.delete(sequence_number);
+        // The specification leaves feedback held behind a command or a timeout
+        // operation that has waited 64 cycles, and feedback behind such
+        // records, without the bound. The store checker marks both.
+        if (dut.u_conn_store_checker.record_held[sequence_number] ||
+            dut.u_conn_store_checker.ahead[sequence_number] != 0 ||
+            dut.u_conn_store_checker.held_issue_last >=
+            dut.u_conn_store_checker.handshake_of[sequence_number]) begin
+          held++;
+          if (latency > worst_held) worst_held = latency;
+          takes.delete(sequence_number);
+          latency = -1;
+        end
+      end
+      if (latency >= 0) begin
         latency_count[latency]++;
         if (latency > worst) worst = latency;
         if (takes.exists(sequence_number) && takes[sequence_number] >= 2) begin
@@ -227,7 +250,7 @@ module tb_store_fb_takes;
       end
     end
     foreach (handshake_cycle[sequence_number]) begin
-      if (cycle - handshake_cycle[sequence_number] > 4 * LIMIT_CYCLES) begin
+      if (cycle - handshake_cycle[sequence_number] > LOST_CYCLES) begin
         error($sformatf("feedback %0d never reached its window update", sequence_number));
         handshake_cycle.delete(sequence_number);
       end
@@ -297,10 +320,18 @@ module tb_store_fb_takes;
   initial begin
     int seed = 1;
     int run_trials = 400;
+    int rto_min = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trials=%d", run_trials));
     void'($urandom(seed));
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
+    // With a short timer period and time running fast the timeout operations
+    // of the crowded bank take it as well.
+    if (!$value$plusargs("time_step=%d", time_step)) time_step = 2;
+    if ($value$plusargs("rto_min=%d", rto_min)) begin
+      profile[304+:16] = 16'(rto_min);
+      profile[320+:4]  = 4'd1;
+    end
     for (int i = 0; i < NUM_REQ; i++) node_pool.push_back(i);
     now_ns = 64'd5000;
     s_enq_valid = 1'b0;
@@ -326,7 +357,7 @@ module tb_store_fb_takes;
       for (trial_cycle = 0; trial_cycle < TRIAL_CYCLES; trial_cycle++) begin
         @(posedge clk);
         cycle++;
-        now_ns <= now_ns + 64'd2;
+        now_ns <= now_ns + 64'(time_step);
         observe();
         check_latency();
         // the testbench stands in for the calendar
@@ -349,13 +380,17 @@ module tb_store_fb_takes;
     repeat (50) @(posedge clk);
     if (handshake_cycle.size() != 0)
       error($sformatf("%0d feedback records without a window update", handshake_cycle.size()));
-    $display("%0d trials, %0d records, %0d commands, %0d SCRUBs issued", trials, handshakes,
-             commands_done, scrubs_issued);
+    $display("%0d trials, %0d records, %0d commands, %0d SCRUBs and %0d timeout operations issued",
+             trials, handshakes, commands_done, scrubs_issued, timeouts_issued);
+    $display("%0d forced timeout operations took the bank of a waiting record", timeout_hits);
+    $display("%0d records held or behind a held one, worst %0d cycles", held, worst_held);
     $display(
         "worst latency %0d cycles; %0d pairs of takes; %0d records had their bank taken twice, worst %0d cycles",
         worst, pairs, two_takes, worst_two_takes);
     foreach (latency_count[l]) $display("latency %0d: %0d", l, latency_count[l]);
     if (pairs == 0) error("no waiting record had its bank taken with another take close behind");
+    if (rto_min != 0 && timeout_hits == 0)
+      error("no forced timeout operation took the bank of a waiting record");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

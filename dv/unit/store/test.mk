@@ -25,3 +25,4 @@ $(eval $(call lcc_test,store_scrub,tb_store_scrub,$(STORE_SCRUB_FILES)))
 STORE_TAKES_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_skid.v \
   dv/unit/store/tb_store_fb_takes.sv
 $(eval $(call lcc_test,store_fb_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=1,))
+$(eval $(call lcc_test,store_fb_takes_timers,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,))
