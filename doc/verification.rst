@@ -182,6 +182,14 @@ command start within 98 counted cycles of   connection store checker
 ``s_cmd``, after every arrival of its
 connection that reached the store before
 it, with arrivals issued in queue order
+window update within 9 cycles of ``s_fb``   connection store checker, each
+plus the cycles spent held or behind an     feedback event
+older record, and within 12 of the
+``s_axis_fb`` handshake unless the record
+or one issued after that handshake was
+held
+a feedback record loses its bank once at    issue checker, every cycle
+most and issues in the next cycle
 ==========================================  ==================================
 
 Directed tests
