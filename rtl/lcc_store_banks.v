@@ -73,9 +73,11 @@ module lcc_store_banks #(
   assign init_done = init_done_reg;
 
   // bank arrays
-  // Each write goes through the write stage of lcc_ram_1r1w, whose copies
-  // keep the write address and data nets to a few macros. A read still sees
-  // every write of an earlier cycle.
+  // Each write and each read goes through a register stage of
+  // lcc_ram_1r1w, whose copies keep the address and data nets to a few
+  // macros. A read still returns two cycles after it issues and sees every
+  // write of an earlier cycle, but its data now comes straight from the
+  // macros through the row multiplexer.
   genvar g;
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
@@ -83,7 +85,8 @@ module lcc_store_banks #(
       lcc_ram_1r1w #(
           .DEPTH      (BANK_DEPTH),
           .WIDTH      (RECORD_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .READ_STAGE (1)
       ) u_record (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -96,7 +99,8 @@ module lcc_store_banks #(
       lcc_ram_1r1w #(
           .DEPTH      (BANK_DEPTH),
           .WIDTH      (QUEUE_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .READ_STAGE (1)
       ) u_queue (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -109,7 +113,8 @@ module lcc_store_banks #(
       lcc_ram_1r1w #(
           .DEPTH      (BANK_DEPTH),
           .WIDTH      (PACING_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .READ_STAGE (1)
       ) u_pacing (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
@@ -122,7 +127,8 @@ module lcc_store_banks #(
       lcc_ram_1r1w #(
           .DEPTH      (BANK_DEPTH),
           .WIDTH      (ROW_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .READ_STAGE (1)
       ) u_path (
           .clk    (clk),
           .rd_en  (bank_rd_en[g]),
