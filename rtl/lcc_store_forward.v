@@ -72,7 +72,12 @@ module lcc_store_forward #(
   end
 
   // youngest older value for each reader
+  // The slots are searched on their own and the stored value joins only at
+  // the last select, because a stage-2 reader's stored value comes straight
+  // from the macros late in the cycle.
   reg hit[0:NUM_SEARCH-1][1:LAST_STAGE];
+  reg found[0:NUM_SEARCH-1];
+  reg [WIDTH-1:0] slot_value[0:NUM_SEARCH-1];
   reg [WIDTH-1:0] value[0:NUM_SEARCH-1];
 
   always @* begin : l_search
@@ -83,14 +88,19 @@ module lcc_store_forward #(
     for (index = 0; index < NUM_SEARCH; index = index + 1) begin
       first = SEARCH_STAGES[index*STAGE_WIDTH+:STAGE_WIDTH];
       bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
-      value[index] = search_stored[index*STORED_WIDTH+:WIDTH];
+      found[index] = 1'b0;
+      slot_value[index] = {WIDTH{1'b0}};
       for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
         hit[index][stage] = stage[STAGE_WIDTH-1:0] > first &&
             stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
             slot_valid_reg[bank][stage] &&
             slot_addr_reg[bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
-        if (hit[index][stage]) value[index] = slot_data_reg[bank][stage];
+        if (hit[index][stage]) begin
+          found[index] = 1'b1;
+          slot_value[index] = slot_data_reg[bank][stage];
+        end
       end
+      value[index] = found[index] ? slot_value[index] : search_stored[index*STORED_WIDTH+:WIDTH];
     end
   end
 
@@ -112,6 +122,7 @@ module lcc_store_forward #(
 
       // Every candidate is bounded before the pick, so that the bound adds
       // no step after the forwarding multiplexer.
+      reg [VIEW_WIDTH-1:0] slot_view[0:NUM_SEARCH-1];
       reg [VIEW_WIDTH-1:0] view[0:NUM_SEARCH-1];
 
       always @* begin : l_view
@@ -124,12 +135,15 @@ module lcc_store_forward #(
           bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
           low = search_stored[index*STORED_WIDTH+WIDTH+:VIEW_WIDTH];
           high = search_stored[index*STORED_WIDTH+WIDTH+VIEW_WIDTH+:VIEW_WIDTH];
-          view[index] = bounded(search_stored[index*STORED_WIDTH+VIEW_LSB+:VIEW_WIDTH], low, high);
+          slot_view[index] = {VIEW_WIDTH{1'b0}};
           for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
             if (hit[index][stage]) begin
-              view[index] = bounded(slot_data_reg[bank][stage][VIEW_LSB+:VIEW_WIDTH], low, high);
+              slot_view[index] =
+                  bounded(slot_data_reg[bank][stage][VIEW_LSB+:VIEW_WIDTH], low, high);
             end
           end
+          view[index] = found[index] ? slot_view[index] :
+              bounded(search_stored[index*STORED_WIDTH+VIEW_LSB+:VIEW_WIDTH], low, high);
         end
       end
 
