@@ -15,6 +15,11 @@ $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
 $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2,))
 $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +seed=3,STORE_FULL_SIZE))
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
+# The same store on the tiled arrays and the platform macro models, whose
+# read data is unknown in any cycle without a read.
+STORE_MACRO_FILES := $(STORE_FILES) dv/models/fakeregfile_32x46.v dv/models/fakeregfile_64x64.v \
+  dv/models/fakeregfile_128x64.v
+$(eval $(call lcc_test,store_macro,tb_store,$(STORE_MACRO_FILES),+cycles=20000 +seed=1,LCC_RAM_MACRO))
 $(eval $(call lcc_test,store_long,tb_store,$(STORE_FILES),+cycles=1000000 +seed=1,))
 $(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,))
 
