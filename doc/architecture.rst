@@ -171,6 +171,18 @@ the write port. Its address copies each drive about eight macros and its
 data copies about eight macro rows, and a write lands one cycle later. A
 read of the entry whose write waits in the stage takes the staged data, so
 reads still return their data in two cycles and see every write of an
-earlier cycle. The record, queue, pacing and path arrays of the store's
-four banks use it, and so do the head tables of the calendar and the timer
-wheel.
+earlier cycle. The head tables of the calendar and the timer wheel use it.
+
+A wrapper built with READ_STAGE set as well registers the read address and
+row selects too, in copies that each drive about eight macros, and sends
+the macros' read data through the row multiplexer to ``rd_data`` without
+the output register. Reads still return their data in two cycles. Since a
+read and a write both reach the array a cycle late, a read sees every write
+of an earlier cycle and none of its own without a bypass. The reader two
+cycles on takes the macro's clock-to-output of 218 ps and the multiplexer
+into its cycle. The record, queue, pacing and path arrays of the store's
+four banks use both stages. Read data is then valid only in the cycle two
+after ``rd_en``, since the macros give no defined output without a read. The
+flop build, used in simulation and for arrays of at most 4,096 bits, keeps
+its data until the next read as before, and ``make test T=store_macro`` runs
+the store on the macro models to check that no reader relies on that.

@@ -483,7 +483,7 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
+d3512a8, or at 087efde for ``lcc_store_banks``, and after is the commit that
 changed it.
 
 ===============  ==========  ==========  =======  ==============================================
@@ -498,8 +498,8 @@ lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`
 lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
                                                   write data of 32 macro rows
 lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
-lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
-                                                  select to the write address of 96 macros
+lcc_store_banks  855.2       1,176.5     cd7db65  ``bank_rd_en`` to the row select registers
+                                                  of a path array, depth 4
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
@@ -547,14 +547,30 @@ equivalent. The worst path now runs from ``rel_inflight_old`` to
 ``rel_inflight_out``.
 
 In ``lcc_store_banks`` the reset sweep's select drove the write address of
-all 96 macros of a record array from one gate. Every bank array now has the
-write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
-6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
-is an ideal driver, so the read address, which reaches every macro of a
-bank's four arrays, shows no failing path. In the block the read address comes from the issue
-logic of ``lcc_store_issue`` without a register in between, and it is not
-staged. An STA check of the bank arrays with each port driven by a flop and
-no input delay gave -5,906 ps on that address.
+all 96 macros of a record array from one gate, which gave -1,594.4 ps at
+commit 5519c33. The write stage of ``lcc_ram_1r1w`` (architecture manual,
+RAM budget) on every bank array brought that to 854.8 ps at 5d98d33, and
+added 6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
+is an ideal driver, so the read address, which reached every macro of a
+bank's four arrays, showed no failing path. In the block it comes from the
+issue logic of ``lcc_store_issue`` without a register in between. An STA
+check of the bank arrays with each data port driven by a
+``DFFHQNx1_ASAP7_75t_R`` flop and no input delay gave -5,905.9 ps on that
+address at commit 087efde, from ``bank_rd_addr`` to the bypass compare of a
+path array. The check is an OpenSTA run on the netlist of
+``make synth SYNTH_TOP=lcc_store_banks`` and is not a make target.
+
+Every bank array now also has the read stage of ``lcc_ram_1r1w``, which
+registers the read address and row selects in copies of about eight macros
+each and drops the output register and the write bypass. The same check
+then gave 1,872.6 ps on the read address, which ends at a read address
+copy. The module's worst path, at 1,176.5 ps, runs from a row select
+register through the row multiplexer to ``path_rd_data``, whose output
+delay stands for the stage-2 logic of the store. The flops of the four banks
+fell from 9,953 to 4,785 and the area from 221,562.7 to 218,334.8 um2, since
+the output registers and the bypass data registers are gone. With a
+``DFFHQx4_ASAP7_75t_R`` flop as driver the check gave 13.6 ps before and
+1,895.9 ps after.
 
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
@@ -584,7 +600,7 @@ lcc_out            3,119.0     4,239   0       0
 lcc_path_sel       486.8       446     0       0
 lcc_wrr            43.5        11      0       0
 lcc_sched          167.3       0       0       0
-lcc_store_banks    221,330.2   9,761   768     6,291,456
+lcc_store_banks    218,334.8   4,785   768     6,291,456
 =================  ==========  ======  ======  ==========
 
 The areas include the macros. The input stage adds 1,280 flops and

@@ -109,6 +109,40 @@ pool link     next node, next length, by node                        26      ENQ
 
 Widths are for NUM_REQ = 4096 and NUM_PATHS = 16.
 
+The record, queue, pacing and path arrays of every bank are built with both
+the write stage and the read stage of ``lcc_ram_1r1w`` (architecture manual,
+RAM budget). Register copies of the read address and row selects, each
+driving about eight macros, stand between the issue logic and the macros, so
+the bank read address no longer reaches every macro pin of a bank. The
+stage plan is unchanged. An operation still reads in stage 0 and receives
+its data in stage 2, and a read sees every write of an earlier cycle. The
+stage-2 readers now take the data straight from the macros through the row
+multiplexer, 218 ps of clock-to-output plus the multiplexer into their
+cycle, and each forwarding group therefore joins the stored value only at
+the last select of its slot search.
+
+=====================================  ==========  ==========  ===========================================
+Figure at 2.2 ns, full size            Before      After       Make target or check
+=====================================  ==========  ==========  ===========================================
+WNS of the bank arrays alone           855.2 ps    1,176.5 ps  ``make synth SYNTH_TOP=lcc_store_banks``
+worst read address path, ports driven  -5,905.9    1,872.6 ps  OpenSTA on that netlist, every data input
+by a DFFHQNx1 flop, no input delay     ps                      driven by ``DFFHQNx1_ASAP7_75t_R``
+flops of the bank arrays               9,953       4,785       ``make synth SYNTH_TOP=lcc_store_banks``
+=====================================  ==========  ==========  ===========================================
+
+Before is the tree at commit 087efde. The flop-driven check is not a make
+target. It loads the netlist of
+``make synth SYNTH_TOP=lcc_store_banks`` and the flow's constraints into
+OpenSTA, sets the input delay of every data port to zero and gives each a
+``DFFHQNx1_ASAP7_75t_R`` driving cell, so the unbuffered read address net
+carries its full macro pin load. Before the read stage the worst path ran
+from ``bank_rd_addr`` to the bypass compare of a path array. After it the
+worst read path ends at a read address copy, and the worst path of the
+module is the row select register through the row multiplexer to
+``path_rd_data``, whose output delay of 30 percent of the cycle stands for
+the stage-2 logic. With the stronger ``DFFHQx4_ASAP7_75t_R`` as driver the
+same check gave 13.6 ps before and 1,895.9 ps after on the read address.
+
 Forwarding
 ----------
 
