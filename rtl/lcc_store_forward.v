@@ -74,8 +74,12 @@ module lcc_store_forward #(
   // youngest older value for each reader
   // The slots are searched on their own and the stored value joins only at
   // the last select, because a stage-2 reader's stored value comes straight
-  // from the macros late in the cycle.
+  // from the macros late in the cycle. The reader's bank selects only the
+  // slots' valid flags and addresses, and the picked slot's data is taken
+  // from all banks by the pick and the bank decode, so that the bank does not
+  // fan out to every data bit of every slot.
   reg hit[0:NUM_SEARCH-1][1:LAST_STAGE];
+  reg pick[0:NUM_SEARCH-1][1:LAST_STAGE];
   reg found[0:NUM_SEARCH-1];
   reg [WIDTH-1:0] slot_value[0:NUM_SEARCH-1];
   reg [WIDTH-1:0] value[0:NUM_SEARCH-1];
@@ -83,21 +87,27 @@ module lcc_store_forward #(
   always @* begin : l_search
     integer index;
     integer stage;
+    integer slot_bank;
     reg [STAGE_WIDTH-1:0] first;
     reg [BANK_WIDTH-1:0] bank;
     for (index = 0; index < NUM_SEARCH; index = index + 1) begin
       first = SEARCH_STAGES[index*STAGE_WIDTH+:STAGE_WIDTH];
       bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
       found[index] = 1'b0;
-      slot_value[index] = {WIDTH{1'b0}};
-      for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
+      for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
         hit[index][stage] = stage[STAGE_WIDTH-1:0] > first &&
             stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
             slot_valid_reg[bank][stage] &&
             slot_addr_reg[bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
-        if (hit[index][stage]) begin
-          found[index] = 1'b1;
-          slot_value[index] = slot_data_reg[bank][stage];
+        pick[index][stage] = hit[index][stage] && !found[index];
+        found[index] = found[index] || hit[index][stage];
+      end
+      slot_value[index] = {WIDTH{1'b0}};
+      for (slot_bank = 0; slot_bank < NUM_BANKS; slot_bank = slot_bank + 1) begin
+        for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
+          if (pick[index][stage] && bank == slot_bank[BANK_WIDTH-1:0]) begin
+            slot_value[index] = slot_value[index] | slot_data_reg[slot_bank][stage];
+          end
         end
       end
       value[index] = found[index] ? slot_value[index] : search_stored[index*STORED_WIDTH+:WIDTH];
