@@ -119,7 +119,10 @@ its data in stage 2, and a read sees every write of an earlier cycle. The
 stage-2 readers now take the data straight from the macros through the row
 multiplexer, 218 ps of clock-to-output plus the multiplexer into their
 cycle, and each forwarding group therefore joins the stored value only at
-the last select of its slot search.
+the last select of its slot search. The reader's bank selects only the
+slots' valid flags and addresses, and the picked slot's data is gathered
+from all banks by the pick and a decode of the bank, so the bank register
+does not drive every data bit of every slot.
 
 =====================================  ==========  ==========  ===========================================
 Figure at 2.2 ns, full size            Before      After       Make target or check
@@ -181,6 +184,15 @@ delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 5
                            0 kept
 pace         pace          PACE_MIN to PACE_MAX                  REL at stage 3
 ===========  ============  ====================================  =============
+
+The feedback and release pipelines look up each stage's class profile from
+stage 3 on in the stage before and register it, so the class multiplexer of
+``profile_of`` is not in the logic of the stage that uses the profile. A
+REL's profile for stage 3 comes from the class in its stored identity in
+stage 2. The profile of an operation in flight cannot change in between,
+because a profile apply writes only the buffer that no operation in flight
+selects. A stage-2 profile, such as the PATH_COUNT of the feedback checks,
+is still looked up in its own stage.
 
 The other fields that a profile governs need no bounded copy. Each reader
 compares min_start with its own MIN_WINDOW, uses the path slots below its
