@@ -7,10 +7,11 @@ SLANG_FLAGS := -Wextra -Werror --error-limit 0
 
 # The tiled RAM is not reached by the shipped builds in simulation, so it is
 # linted on its own at the planned array sizes. A size with a third field
-# of 1 has the input stage, and one with a fourth field of 1 the write stage.
+# of 1 has the input stage, one with a fourth field of 1 the write stage, and
+# one with a fifth field of 1 the read stage as well.
 RAM_LINT_SIZES := 8192x176 8192x50 8192x256 8192x64 4096x38 16384x64 1024x176 1024x128 300x20 \
   16x300 64x128 16384x50x1 4096x62x1 2048x349x1 300x20x1 2048x349x0x1 2048x64x0x1 2048x256x0x1 \
-  300x20x0x1
+  300x20x0x1 2048x349x0x1x1 2048x50x0x1x1 2048x64x0x1x1 2048x256x0x1x1 256x50x0x1x1 16x32x0x1x1
 RAM_LINT_FILES := rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v dv/models/fakeregfile_32x46.v \
   dv/models/fakeregfile_64x64.v dv/models/fakeregfile_128x64.v
 
@@ -37,13 +38,16 @@ lint:
 	  fi; \
 	done; \
 	for size in $(RAM_LINT_SIZES); do \
-	  IFS=x read -r depth width stage write <<<"$$size"; stage=$${stage:-0}; write=$${write:-0}; \
+	  IFS=x read -r depth width stage write read <<<"$$size"; \
+	  stage=$${stage:-0}; write=$${write:-0}; read=$${read:-0}; \
 	  log=build/lint/ram_$$size.log; \
 	  if $(VERILATOR) --lint-only -Wall +define+LCC_RAM_MACRO -GDEPTH=$$depth -GWIDTH=$$width \
-	      -GINPUT_STAGE=$$stage -GWRITE_STAGE=$$write rtl/lint_waivers.vlt $(RAM_LINT_FILES) \
+	      -GINPUT_STAGE=$$stage -GWRITE_STAGE=$$write -GREAD_STAGE=$$read rtl/lint_waivers.vlt \
+	      $(RAM_LINT_FILES) \
 	      --top-module lcc_ram_1r1w >$$log 2>&1 && \
 	    $(SLANG) $(SLANG_FLAGS) -D LCC_RAM_MACRO -G DEPTH=$$depth -G WIDTH=$$width \
-	      -G INPUT_STAGE=$$stage -G WRITE_STAGE=$$write --top lcc_ram_1r1w $(RAM_LINT_FILES) \
+	      -G INPUT_STAGE=$$stage -G WRITE_STAGE=$$write -G READ_STAGE=$$read --top lcc_ram_1r1w \
+	      $(RAM_LINT_FILES) \
 	      >>$$log 2>&1; then \
 	    echo "lint tiled ram $$size: clean"; \
 	  else \

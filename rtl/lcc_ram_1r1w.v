@@ -2,7 +2,8 @@ module lcc_ram_1r1w #(
     parameter DEPTH       = 128,
     parameter WIDTH       = 64,
     parameter INPUT_STAGE = 0,
-    parameter WRITE_STAGE = 0
+    parameter WRITE_STAGE = 0,
+    parameter READ_STAGE  = 0
 ) (
     input  wire                     clk,
     input  wire                     rd_en,
@@ -29,54 +30,70 @@ module lcc_ram_1r1w #(
   // With INPUT_STAGE set, both ports pass through a register stage before
   // the array, so read data follows rd_en by three cycles instead of two and
   // a write lands one cycle later. Reads and writes keep their order.
-  reg [WIDTH-1:0] rd_data_reg;
-
-  assign rd_data = rd_data_reg;
-
+  //
   // With WRITE_STAGE set and no input stage, only the write port passes
   // through a register stage, so a write lands one cycle later. A read issued
   // while the write waits in the stage takes the staged data, so reads and
   // writes behave exactly as without the stage.
   localparam STAGED_WRITE = WRITE_STAGE != 0 && INPUT_STAGE == 0;
 
-  // The stage's address is kept here for the bypass, and its data where the
-  // array writes from, in the flop array's register or the tiled array's
-  // copies. A build without the stage reads none of these.
+  // READ_STAGE with WRITE_STAGE also registers the read address and row
+  // selects in front of the macros and drops the output register, so the
+  // caller's read address drives a few flops in place of every macro pin, at
+  // the cost of a reader two cycles on seeing the macro's 218 ps
+  // clock-to-output and the row multiplexer. Read data still follows rd_en
+  // by two cycles, and since the read reaches the array in the same cycle as
+  // a write of the cycle before, no bypass is needed.
+  localparam STAGED_READ = STAGED_WRITE && READ_STAGE != 0;
+  localparam WRITE_BYPASS = STAGED_WRITE && READ_STAGE == 0;
+
+  // The stage's address is kept here for the array write and the bypass, and
+  // its data where the array writes from, in the flop array's register or
+  // the tiled array's copies. A build without the stage reads none of these,
+  // and one with the read stage has no bypass.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  staged_valid;
   wire [ADDR_WIDTH-1:0] staged_addr;
   wire [     WIDTH-1:0] staged_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  bypass_hit;
   wire [     WIDTH-1:0] bypass_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
-    if (STAGED_WRITE) begin : g_bypass
+    if (STAGED_WRITE) begin : g_staged_write
       reg                  staged_valid_reg;
       reg [ADDR_WIDTH-1:0] staged_addr_reg;
-      reg                  hit_reg;
-      reg [     WIDTH-1:0] hit_data_reg;
 
       always @(posedge clk) begin
         staged_valid_reg <= wr_en;
         if (wr_en) begin
           staged_addr_reg <= wr_addr;
         end
-        if (rd_en) begin
-          hit_reg      <= staged_valid_reg && staged_addr_reg == rd_addr;
-          hit_data_reg <= staged_data;
-        end
       end
 
       assign staged_valid = staged_valid_reg;
       assign staged_addr  = staged_addr_reg;
-      assign bypass_hit   = hit_reg;
-      assign bypass_data  = hit_data_reg;
-    end else begin : g_no_bypass
+    end else begin : g_direct_write
       assign staged_valid = 1'b0;
       assign staged_addr  = {ADDR_WIDTH{1'b0}};
-      assign bypass_hit   = 1'b0;
-      assign bypass_data  = {WIDTH{1'b0}};
+    end
+
+    if (WRITE_BYPASS) begin : g_bypass
+      reg             hit_reg;
+      reg [WIDTH-1:0] hit_data_reg;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          hit_reg      <= staged_valid && staged_addr == rd_addr;
+          hit_data_reg <= staged_data;
+        end
+      end
+
+      assign bypass_hit  = hit_reg;
+      assign bypass_data = hit_data_reg;
+    end else begin : g_no_bypass
+      assign bypass_hit  = 1'b0;
+      assign bypass_data = {WIDTH{1'b0}};
     end
   endgenerate
 
@@ -202,13 +219,25 @@ module lcc_ram_1r1w #(
           stage_wr_select_reg <= wr_select;
         end
 
-        assign row_rd_select = rd_select;
         assign row_wr_select = stage_wr_select_reg;
+
+        if (STAGED_READ) begin : g_read_select
+          reg [ROWS-1:0] stage_rd_select_reg;
+
+          always @(posedge clk) begin
+            stage_rd_select_reg <= rd_select;
+          end
+
+          assign row_rd_select = stage_rd_select_reg;
+        end else begin : g_direct_select
+          assign row_rd_select = rd_select;
+        end
 
         for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
           localparam FIRST_ROW = copy * COPY_ROWS;
           localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          wire [TILE_ADDR_WIDTH-1:0] copy_rd_addr;
           genvar copy_row;
 
           always @(posedge clk) begin
@@ -217,10 +246,25 @@ module lcc_ram_1r1w #(
             end
           end
 
+          // read address copy
+          if (STAGED_READ) begin : g_read_copy
+            reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+
+            always @(posedge clk) begin
+              if (|rd_select[FIRST_ROW+:COPY_SIZE]) begin
+                copy_rd_addr_reg <= tile_rd_addr;
+              end
+            end
+
+            assign copy_rd_addr = copy_rd_addr_reg;
+          end else begin : g_direct_read
+            assign copy_rd_addr = tile_rd_addr;
+          end
+
           for (
               copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
           ) begin : g_copy_row
-            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
+            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr;
             assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
           end
         end
@@ -297,14 +341,24 @@ module lcc_ram_1r1w #(
 
       always @(posedge clk) begin
         rd_select_reg <= row_rd_select;
-        if (|rd_select_reg) begin
-          rd_data_reg <= bypass_hit ? bypass_data : rd_mux;
+      end
+
+      if (STAGED_READ) begin : g_mux_out
+        assign rd_data = rd_mux;
+      end else begin : g_registered_out
+        reg [WIDTH-1:0] rd_data_reg;
+
+        always @(posedge clk) begin
+          if (|rd_select_reg) begin
+            rd_data_reg <= bypass_hit ? bypass_data : rd_mux;
+          end
         end
+
+        assign rd_data = rd_data_reg;
       end
     end else begin : g_flops
-      reg  [     WIDTH-1:0] entry_reg            [0:DEPTH-1];
+      reg  [     WIDTH-1:0] entry_reg      [0:DEPTH-1];
       reg  [     WIDTH-1:0] read_stage_reg;
-      reg                   read_stage_valid_reg;
       wire                  array_rd_en;
       wire [ADDR_WIDTH-1:0] array_rd_addr;
       wire                  array_wr_en;
@@ -342,8 +396,24 @@ module lcc_ram_1r1w #(
           end
         end
 
-        assign array_rd_en   = rd_en;
-        assign array_rd_addr = rd_addr;
+        if (STAGED_READ) begin : g_read_stage
+          reg                  stage_rd_en_reg;
+          reg [ADDR_WIDTH-1:0] stage_rd_addr_reg;
+
+          always @(posedge clk) begin
+            stage_rd_en_reg <= rd_en;
+            if (rd_en) begin
+              stage_rd_addr_reg <= rd_addr;
+            end
+          end
+
+          assign array_rd_en   = stage_rd_en_reg;
+          assign array_rd_addr = stage_rd_addr_reg;
+        end else begin : g_direct_read
+          assign array_rd_en   = rd_en;
+          assign array_rd_addr = rd_addr;
+        end
+
         assign array_wr_en   = staged_valid;
         assign array_wr_addr = staged_addr;
         assign array_wr_data = stage_wr_data_reg;
@@ -364,10 +434,24 @@ module lcc_ram_1r1w #(
         if (array_rd_en) begin
           read_stage_reg <= entry_reg[array_rd_addr];
         end
-        read_stage_valid_reg <= array_rd_en;
-        if (read_stage_valid_reg) begin
-          rd_data_reg <= bypass_hit ? bypass_data : read_stage_reg;
+      end
+
+      // The read stage's copy of the array is the flop build's stand-in for
+      // the macros, so its read result goes out unregistered as theirs does.
+      if (STAGED_READ) begin : g_array_out
+        assign rd_data = read_stage_reg;
+      end else begin : g_registered_out
+        reg             read_stage_valid_reg;
+        reg [WIDTH-1:0] rd_data_reg;
+
+        always @(posedge clk) begin
+          read_stage_valid_reg <= array_rd_en;
+          if (read_stage_valid_reg) begin
+            rd_data_reg <= bypass_hit ? bypass_data : read_stage_reg;
+          end
         end
+
+        assign rd_data = rd_data_reg;
       end
     end
   endgenerate

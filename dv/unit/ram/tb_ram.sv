@@ -16,7 +16,8 @@ class ram_test #(
     int DEPTH = 128,
     int WIDTH = 64,
     int INPUT_STAGE = 0,
-    int WRITE_STAGE = 0
+    int WRITE_STAGE = 0,
+    int READ_STAGE = 0
 );
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int WORDS = (WIDTH + 31) / 32;
@@ -129,6 +130,7 @@ module ram_harness #(
     parameter int WIDTH = 64,
     parameter int INPUT_STAGE = 0,
     parameter int WRITE_STAGE = 0,
+    parameter int READ_STAGE = 0,
     parameter int RANDOM_CYCLES = 20000
 ) (
     input  logic clk,
@@ -142,7 +144,8 @@ module ram_harness #(
       .DEPTH      (DEPTH),
       .WIDTH      (WIDTH),
       .INPUT_STAGE(INPUT_STAGE),
-      .WRITE_STAGE(WRITE_STAGE)
+      .WRITE_STAGE(WRITE_STAGE),
+      .READ_STAGE (READ_STAGE)
   ) u_dut (
       .clk    (clk),
       .rd_en  (bus.rd_en),
@@ -154,14 +157,15 @@ module ram_harness #(
   );
 
   initial begin
-    ram_test #(DEPTH, WIDTH, INPUT_STAGE, WRITE_STAGE) test = new(
+    ram_test #(DEPTH, WIDTH, INPUT_STAGE, WRITE_STAGE, READ_STAGE) test = new(
         bus,
         $sformatf(
-            "%0dx%0d%s%s",
+            "%0dx%0d%s%s%s",
             DEPTH,
             WIDTH,
             INPUT_STAGE ? " staged" : "",
-            WRITE_STAGE ? " write staged" : ""
+            WRITE_STAGE ? " write staged" : "",
+            READ_STAGE ? " read staged" : ""
         )
     );
     done = 1'b0;
@@ -173,7 +177,7 @@ module ram_harness #(
 endmodule
 
 module tb_ram;
-  localparam int SIZES = 20;
+  localparam int SIZES = 25;
   localparam int DEPTHS[SIZES] = '{
       8192,
       8192,
@@ -193,6 +197,11 @@ module tb_ram;
       2048,
       2048,
       4096,
+      300,
+      16,
+      2048,
+      2048,
+      2048,
       300,
       16
   };
@@ -216,10 +225,73 @@ module tb_ram;
       64,
       62,
       20,
+      32,
+      349,
+      50,
+      256,
+      20,
       32
   };
-  localparam int STAGES[SIZES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0};
+  localparam int STAGES[SIZES] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
   localparam int WRITE_STAGES[SIZES] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1
+  };
+  localparam int READ_STAGES[SIZES] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
       0,
       0,
       0,
@@ -254,7 +326,8 @@ module tb_ram;
         .DEPTH      (DEPTHS[index]),
         .WIDTH      (WIDTHS[index]),
         .INPUT_STAGE(STAGES[index]),
-        .WRITE_STAGE(WRITE_STAGES[index])
+        .WRITE_STAGE(WRITE_STAGES[index]),
+        .READ_STAGE (READ_STAGES[index])
     ) u_harness (
         .clk          (clk),
         .errors       (errors[index]),
