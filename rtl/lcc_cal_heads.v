@@ -163,11 +163,16 @@ module lcc_cal_heads #(
       assign load_heads_valid = load_entry[VALID_LSB+:SUBLISTS];
       assign load_heads       = load_entry[HEADS_WIDTH-1:0];
     end else begin : g_one_copy
-      // The owner keeps the insert read and the slot load apart in time.
+      // The owner keeps the insert read and the slot load apart in time. The
+      // read address is chosen late in the cycle between the two, so it goes
+      // through the read stage of lcc_ram_1r1w to a few flops in place of
+      // 32 macro rows, and the read data then comes from the macros through
+      // the row multiplexer.
       lcc_ram_1r1w #(
           .DEPTH      (SLOTS),
           .WIDTH      (ENTRY_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .READ_STAGE (1)
       ) u_table (
           .clk    (clk),
           .rd_en  (load_valid || (rmw_valid && rmw_occupied)),
