@@ -16,3 +16,8 @@ $(eval $(call lcc_test,calendar_pop_empty,tb_calendar,$(CALENDAR_FILES),+calenda
 $(eval $(call lcc_test,calendar_find,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv))
 $(eval $(call lcc_test,calendar_find_64,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv,,TB_FIND_SLOTS=64))
 $(eval $(call lcc_test,calendar_find_32,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv,,TB_FIND_SLOTS=32))
+# The calendar on the tiled arrays and the platform macro models, whose read
+# data is unknown in any cycle without a read.
+CALENDAR_MACRO_FILES := $(CALENDAR_FILES) dv/models/fakeregfile_32x46.v dv/models/fakeregfile_64x64.v \
+  dv/models/fakeregfile_128x64.v
+$(eval $(call lcc_test,calendar_all_pnr_macro,tb_calendar,$(CALENDAR_MACRO_FILES),+calendar_test=all,TB_NUM_CONN=1024 LCC_RAM_MACRO))
