@@ -150,7 +150,7 @@ store queues                 8,192 x 50        64       1,024 x 50       8
 store pacing words           8,192 x 64        64       1,024 x 64       8
 store path rows              8,192 x 256       256      1,024 x 128      16
 pool links                   4,096 x 26        32       1,024 x 26       8
-pacing calendar, ten arrays  3.82 Mbit         928      2,048 nodes      256
+pacing calendar, 8 arrays    2.65 Mbit         640      2,048 nodes      192
 ===========================  ================  =======  ===============  =======
 
 The calendar needs more RAM than the plan's single node array, because each

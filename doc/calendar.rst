@@ -220,6 +220,16 @@ registers. It reaches the macros through the write stage of
 ``lcc_ram_1r1w``, whose copies each drive a few macros and whose bypass
 keeps the cycles in which a table's writes land and its reads return.
 
+The fine engine heads and the coarse heads have one read port each, which a
+slot load shares with placements, and in the coarse heads with inserts too.
+The address of a read is chosen between the two late in the cycle, so these
+two tables also have the read stage of ``lcc_ram_1r1w``. It registers the
+read address and row selects in copies that each drive a few macros, and
+passes the macros' data to the table through the row multiplexer without an
+output register. A read still returns two cycles after it is issued and sees
+every write of an earlier cycle, and the table's readers take its data only
+in that cycle. The timer wheel's rescan heads are built the same way.
+
 In synthesis every array is tiled from 128 x 64 register-file macros. The
 table gives the sizes and macro counts at full size (8,192 connections,
 W = 14, N = 16,384) and at the place-and-route size (1,024 connections,
@@ -241,7 +251,33 @@ Total                           2.65 Mbit            640     0.99 Mbit          
 
 The macro totals are the register-file instances that Yosys elaborates from
 ``lcc_calendar`` with ``SYNTHESIS`` defined, as ``make elab`` reads the
-design.
+design. The netlists of the whole block hold the same counts. The timer
+wheel has the same head tables and drain, a fire list in place of the ready
+list and one overflow link array of N x (W+33), and its counts are in the
+second row.
+
+================  ======  ==========  =============  ===============
+Unit              Macros  RAM bits    Macros, pnr    RAM bits, pnr
+================  ======  ==========  =============  ===============
+Pacing calendar   640     5,242,880   192            1,572,864
+Timer wheel       608     4,980,736   160            1,310,720
+================  ======  ==========  =============  ===============
+
+RAM bits count every bit of each macro, used or not. The full-size figures
+are from ``make synth`` and the place-and-route figures from ``make synth
+SYNTH_VARIANT=pnr``, both of the tree before the read stage, which adds no
+macro (results manual, Synthesis).
+
+The link arrays use at most 50 of the 64 bits of a macro word, and the fine
+and ready links at most 18. The macros have a write mask, so packing two fine links or four ready links into one
+word, with the low bits of the node choosing the part, would keep one read
+and one write a cycle on each array. At full size that needs 64 macros for
+each fine link array and 32 for the ready links, 416 for the calendar in
+place of 640. At the place-and-route size four links fit in a word in all
+three arrays, and the calendar needs 156 macros in place of 192. The coarse
+and overflow links, at 50 bits, and the head tables gain nothing. The
+timer wheel's two drain link arrays and its fire list would save as many
+macros. ``lcc_ram_1r1w`` has no write mask port, so this is not done.
 
 Release bound
 -------------

@@ -579,12 +579,30 @@ logic of ``lcc_store_issue`` without a register in between, and it is not
 staged. An STA check of the bank arrays with each port driven by a flop and
 no input delay gave -5,906 ps on that address.
 
-The whole calendar was timed once, on the tree of commit 7b209e1, before
+The whole calendar was first timed on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
 them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
-the fine direct heads. The calendar was not timed again after the write
-stage. The timer wheel uses the same head table module and was timed after
-it (table above).
+the fine direct heads. The timer wheel uses the same head table module and
+was timed after the write stage (table above).
+
+The whole block's ``make synth`` and ``make synth SYNTH_VARIANT=pnr``, run
+hierarchically on the tree with the write stage, each failed in the
+calendar at only two endpoints. Both were the write stage's bypass compare
+in a head table with one read port, the coarse heads by 380.1 ps at full
+size and 397.3 ps at the place-and-route size, and the fine engine heads by
+224.3 ps and 221.1 ps. These tables choose their read address late in the
+cycle, between a slot load and a placement or insert, and in those netlists
+the address reached the 32 macro rows on one net of 160.9 fF without a
+buffer, which took about 1,060 ps. From commit 5d3ac47 those two tables and the timer
+wheel's rescan heads have the read stage of ``lcc_ram_1r1w`` (Pacing
+calendar manual, Arrays and port use), and the address reaches only the
+stage's copies. ``make synth SYNTH_TOP=lcc_calendar``, which maps the
+calendar's modules hierarchically, then met 2.2 ns. The run took 44 minutes
+on a shared machine. Its worst path runs from port to port through the
+ready list, and its worst inside the calendar from a drain lane's busy flag
+to a read address copy of the drain's link arrays, with 399.6 ps. An
+OpenSTA report of the same netlist gives the read stage's copies 401.0 ps
+of slack in the fine engine heads and 818.4 ps in the coarse heads.
 
 ===============  ==========  =======  ==============================================
 Module           WNS         Commit   Worst path
@@ -592,7 +610,18 @@ Module           WNS         Commit   Worst path
 lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
                                       ``last_entry_reg`` and the write data of the
                                       two copies, 64 macro rows
+lcc_calendar     364.6       5d3ac47  ``pop_class`` to ``pop_node`` through the
+                                      ready list, both port delays
 ===============  ==========  =======  ==============================================
+
+The calendar holds 640 macros with 5,242,880 bits at full size and 192
+with 1,572,864 bits at the place-and-route size, and the timer wheel 608
+with 4,980,736 bits and 160 with 1,310,720 bits. The calendar's figures
+are its unit rows in the reports of ``make synth`` and ``make synth
+SYNTH_VARIANT=pnr``. The timer wheel is part of the store's row there, so
+its figures are the macro instances under ``u_store.u_timeout.u_wheel`` in
+the same two netlists. Both runs were of the tree before the read stage,
+which adds flops but no macro.
 
 =================  ==========  ======  ======  ==========
 Module, after      Area (um2)  Flops   Macros  RAM bits

@@ -407,7 +407,17 @@ timer_wheel_reopen      both nodes of eight connections inserted again as
                         soon as they are taken, with the append bound
 timer_wheel_small       the random test with NUM_CONN 64
 timer_wheel_full_size   the random test with NUM_CONN 8192
+timer_wheel_small_macro the small test on the tiled arrays and the platform
+                        macro models, whose read data is unknown after a
+                        cycle without a read
 ======================  =====================================================
+
+``calendar_all_pnr_macro`` runs the calendar's ``all`` unit test at 1,024
+connections in the same way, on the tiled arrays and the macro models. The
+head tables with the wrapper's read stage return the macros' data through
+the row multiplexer, which gives zero in any cycle that does not follow a
+read by two. A reader that took a head table's data in another cycle would
+see zero there in these two tests.
 
 Test runs
 ---------
