@@ -148,6 +148,11 @@ delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 5
 pace         pace          PACE_MIN to PACE_MAX                  REL at stage 3
 ===========  ============  ====================================  =============
 
+REL registers pace_eff at the end of stage 3 and starts the release
+product from the register in stage 4, because the bound and the forwarding
+pick of pace take most of stage 3. The product is ready in stage 6, three
+stages before the release time uses it.
+
 The other fields that a profile governs need no bounded copy. Each reader
 compares min_start with its own MIN_WINDOW, uses the path slots below its
 own PATH_COUNT, and checks pending against its own PENDING_LIMIT, all on the
@@ -166,12 +171,13 @@ Stage  FB                                     ENQ                          REL
 2      identity, stateful checks              identity, queue check and    identity, stale
                                               append, pool link write      check, head, pool
                                                                            link read
-3      min step                               reject record, free          pace_eff, release
-                                                                           product starts
+3      min step                               reject record, free          pace_eff
 4      outlier step, path slot update                                      path selection
-                                                                           starts, link data
-5      srtt step, ECN average, excess step                                 product done
-6      terms
+                                                                           starts, link data,
+                                                                           release product
+                                                                           starts
+5      srtt step, ECN average, excess step
+6      terms                                                               product done
 7      decide                                                              path selected
 8      apply, ``fb_window_valid``             window read                  window step
 9      wake, pace starts                      schedule step                release time, state

@@ -75,6 +75,8 @@ module lcc_store_release #(
   `include "lcc_defs.vh"
   `include "lcc_store_defs.vh"
 
+  localparam REL_PRODUCT_STAGE = REL_PACE_STAGE + 1;
+
   input wire clk;
   input wire rst;
   input wire [31:0] now_ns;
@@ -169,7 +171,8 @@ module lcc_store_release #(
   reg [2:0] rel_class_reg[3:LAST_STAGE];
   reg [HEAD_WIDTH-1:0] rel_head_reg[3:LAST_STAGE];
   reg [LINK_WIDTH-1:0] rel_link_reg[5:LAST_STAGE];
-  reg [29:0] rel_product_reg[6:LAST_STAGE];
+  reg [31:0] rel_pace_reg;
+  reg [29:0] rel_product_reg[7:LAST_STAGE];
   reg [15:0] rel_entropy_reg[8:LAST_STAGE];
   reg rel_grant_reg[9:LAST_STAGE];
   reg rel_reject_reg[9:LAST_STAGE];
@@ -270,9 +273,9 @@ module lcc_store_release #(
   lcc_release_product u_release_product (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (rel_valid_reg[REL_PACE_STAGE]),
-      .length   (rel_head_reg[REL_PACE_STAGE][POOL_WIDTH+:LENGTH_WIDTH]),
-      .pace     (rel_pace_in[32+:32]),
+      .in_valid (rel_valid_reg[REL_PRODUCT_STAGE]),
+      .length   (rel_head_reg[REL_PRODUCT_STAGE][POOL_WIDTH+:LENGTH_WIDTH]),
+      .pace     (rel_pace_reg),
       .out_valid(),
       .product  (rel_product)
   );
@@ -377,6 +380,12 @@ module lcc_store_release #(
     rel_slot_8_reg <= rel_select_slot;
   end
 
+  // The bounded pace is registered before the product, because its bound
+  // and forwarding pick take most of stage 3.
+  always @(posedge clk) begin
+    rel_pace_reg <= rel_pace_in[32+:32];
+  end
+
   // stage positions seen by the field groups
   genvar g;
   generate
@@ -426,7 +435,7 @@ module lcc_store_release #(
     for (s = LAST_STAGE; s >= 6; s = s - 1) begin
       rel_link_reg[s] <= rel_link_reg[s-1];
     end
-    for (s = LAST_STAGE; s >= 7; s = s - 1) begin
+    for (s = LAST_STAGE; s >= 8; s = s - 1) begin
       rel_product_reg[s] <= rel_product_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 9; s = s - 1) begin
@@ -473,7 +482,7 @@ module lcc_store_release #(
     rel_head_reg[3]             <= rel_head_now;
 
     rel_link_reg[5]             <= link_rd_data;
-    rel_product_reg[6]          <= rel_product;
+    rel_product_reg[7]          <= rel_product;
     rel_entropy_reg[8]          <= rel_select_entropy;
     enq_cwnd_eff_reg[9]         <= enq_window_in[66+:22];
     enq_inflight_reg[9]         <= enq_window_in[22+:22];
