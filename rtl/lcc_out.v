@@ -35,7 +35,10 @@ module lcc_out #(
   reg [ADDR_WIDTH-1:0] read_ptr_reg[0:NUM_SOURCES-1];
   reg [USED_WIDTH-1:0] held_reg[0:NUM_SOURCES-1];
   reg [USED_WIDTH-1:0] used_reg[0:NUM_SOURCES-1];
+  reg [USED_WIDTH-1:0] used_kept[0:NUM_SOURCES-1];
+  reg [USED_WIDTH-1:0] used_reserved[0:NUM_SOURCES-1];
   reg [USED_WIDTH-1:0] used_next[0:NUM_SOURCES-1];
+  reg [NUM_SOURCES-1:0] credit_next;
   reg [NUM_SOURCES-1:0] credit_ok_reg;
   reg [SOURCE_WIDTH-1:0] last_reg;
   reg m_valid_reg;
@@ -82,11 +85,19 @@ module lcc_out #(
   end
 
   // credits, occupancy included
+  // A store reserve comes late in the cycle from the store's issue logic, so
+  // both outcomes are counted and compared first and the reserve only picks
+  // one of them.
   always @* begin : count
     integer source;
     for (source = 0; source < NUM_SOURCES; source = source + 1) begin
-      used_next[source] = used_reg[source] + {{(USED_WIDTH - 1) {1'b0}}, source_reserve[source]}
-          - {{(USED_WIDTH - 1) {1'b0}}, source_cancel[source]} - {{(USED_WIDTH - 1) {1'b0}}, pop[source]};
+      used_kept[source] = used_reg[source] - {{(USED_WIDTH - 1) {1'b0}}, source_cancel[source]}
+          - {{(USED_WIDTH - 1) {1'b0}}, pop[source]};
+      used_reserved[source] = used_kept[source] + USED_ONE;
+      used_next[source] = ({USED_WIDTH{source_reserve[source]}} & used_reserved[source])
+          | ({USED_WIDTH{!source_reserve[source]}} & used_kept[source]);
+      credit_next[source] = (source_reserve[source] && used_kept[source] < USED_FULL - USED_ONE)
+          || (!source_reserve[source] && used_kept[source] < USED_FULL);
     end
   end
 
@@ -117,7 +128,7 @@ module lcc_out #(
           held_reg[source] <= held_reg[source] - USED_ONE;
         end
         used_reg[source]      <= used_next[source];
-        credit_ok_reg[source] <= used_next[source] < USED_FULL;
+        credit_ok_reg[source] <= credit_next[source];
       end
       if (load) begin
         m_valid_reg <= found;
