@@ -60,9 +60,14 @@ module lcc_scrub_walk #(
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         if (start_mask[b]) begin
           pending_reg[b] <= 1'b1;
-          age_reg[b]     <= {AGE_WIDTH{1'b0}};
         end else if (m_scrub_ready[b]) begin
           pending_reg[b] <= 1'b0;
+        end
+        // The age is read only while the SCRUB is pending, so it counts on
+        // in the cycle its SCRUB is taken and does not wait for the late
+        // ready input.
+        if (start_mask[b]) begin
+          age_reg[b] <= {AGE_WIDTH{1'b0}};
         end else if (pending_reg[b]) begin
           age_reg[b] <= age_reg[b] + 1'b1;
         end
