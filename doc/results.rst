@@ -525,7 +525,8 @@ lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the
                                                   select to the write address of 96 macros
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
-lcc_out          1,073.2     1,073.2     none     none failing
+lcc_out          1,073.2     1,063.8     f1f084d  none failing
+lcc_scrub_walk   1,284.2     1,289.4     8f4fe8d  none failing
 lcc_wrr          399.9       399.9       none     none failing
 lcc_path_sel     136.8       136.8       none     none failing
 lcc_timer_wheel  not run     578.1       none     none failing
@@ -578,6 +579,64 @@ bank's four arrays, shows no failing path. In the block the read address comes f
 logic of ``lcc_store_issue`` without a register in between, and it is not
 staged. An STA check of the bank arrays with each port driven by a flop and
 no input delay gave -5,906 ps on that address.
+
+The release pipeline is timed in the store, since its failing paths ran
+into the field modules and a module alone has ideal ports. In the
+whole-block runs of commit 763f1fc its worst path ran from the class
+register of REL stage 3 through the class profile multiplexer, the pace
+bound and the forwarding pick of the pace group into the partial products
+of the release product, with a slack of -777.3 ps at the place and route
+size and -866.0 ps at full size. The paths from the class register of
+stage 8 through the cwnd bound and the schedule step to the head and
+pending writes and the timer marks failed by up to 149.9 ps. Two changes
+split these paths. Each profile is looked up a stage before its use and
+registered (commit c7aff86), and REL registers pace_eff before the product,
+which therefore starts in stage 4 (commit 03eacf1). ``make synth
+SYNTH_TOP=lcc_conn_store`` of commit 03eacf1 with the store's read stage and
+the registered profiles (commits 94ad77e to f8560a0) applied took 33
+minutes and gave the slacks below, each read from that netlist with
+OpenSTA.
+
+=================================================  ==========
+Endpoints in the store, full size                  Worst slack
+=================================================  ==========
+partial products of the release product            820.8 ps
+registered pace_eff                                863.7 ps
+registered profiles                                862.7 ps
+grant, pop, state and insert flags of stage 9      145.5 ps
+path selection                                     255.4 ps
+queue group writes from the release pipeline       15.1 ps
+record and timer mark writes from the pipeline     88.1 ps
+=================================================  ==========
+
+The last two now start at the stage 8 bank register, which selects the
+forwarding slots of every group that REL reads in that stage. The worst
+path into the release pipeline, -92.6 ps, starts at ``op_conn`` of the
+maintenance pipeline and ends at an ENQ stage 1 register. The store's WNS
+is -1,242.8 ps, from the ``s_scrub_addr`` port to a write address register
+of the timer wheel's fire list.
+
+The output merge's credit count and the scrub walker's age counters were
+the ends of paths that start in the store's issue logic, whose reserve and
+ready outputs reached them after about 2.1 ns in the place and route size
+run. The merge now counts and compares both outcomes of a reserve before
+the reserve picks one, and the walker's age counts on in the cycle its
+SCRUB is taken, which no output shows, since the age is read only while the
+SCRUB is pending. The table gives OpenSTA on the netlists of ``make synth
+SYNTH_TOP=<module>`` with those inputs arriving as late as in that run,
+2,157 ps for ``reserve`` and 2,123 ps for ``m_scrub_ready``. Before is
+commit 763f1fc.
+
+==============  =============  ==========  ==========  ============================
+Module          Late input     Before      After       Worst endpoint after
+==============  =============  ==========  ==========  ============================
+lcc_out         reserve        -254.0 ps   -169.1 ps   ``used_reg``
+lcc_scrub_walk  m_scrub_ready  -141.9 ps   -59.5 ps    ``count_skipped_reg``
+==============  =============  ==========  ==========  ============================
+
+ABC folds the reserve back into the sum, so the merge keeps four gates
+after it. Both remaining paths close only with an earlier reserve and ready
+from the issue logic.
 
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
