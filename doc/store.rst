@@ -148,11 +148,6 @@ delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 5
 pace         pace          PACE_MIN to PACE_MAX                  REL at stage 3
 ===========  ============  ====================================  =============
 
-REL registers pace_eff at the end of stage 3 and starts the release
-product from the register in stage 4, because the bound and the forwarding
-pick of pace take most of stage 3. The product is ready in stage 6, three
-stages before the release time uses it.
-
 The other fields that a profile governs need no bounded copy. Each reader
 compares min_start with its own MIN_WINDOW, uses the path slots below its
 own PATH_COUNT, and checks pending against its own PENDING_LIMIT, all on the
@@ -185,6 +180,11 @@ Stage  FB                                     ENQ                          REL
                                                                            free
 18     pace final
 =====  =====================================  ===========================  ===================
+
+REL registers pace_eff at the end of stage 3 and starts the release
+product from the register in stage 4, because the bound and the forwarding
+pick of pace take most of stage 3. The product is ready in stage 6, three
+stages before the release time uses it.
 
 CMD reads the RAM values in stage 2 and writes every group there. A CLOSE
 with pending requests hands the detached list to the flush walker, which
