@@ -525,8 +525,7 @@ lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the
                                                   select to the write address of 96 macros
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
-lcc_out          1,073.2     1,063.8     f1f084d  none failing
-lcc_scrub_walk   1,284.2     1,289.4     8f4fe8d  none failing
+lcc_out          1,073.2     1,073.2     none     none failing
 lcc_wrr          399.9       399.9       none     none failing
 lcc_path_sel     136.8       136.8       none     none failing
 lcc_timer_wheel  not run     578.1       none     none failing
@@ -543,42 +542,6 @@ stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
 0.853 grants a cycle. The drain's worst path now runs from a lane's busy
 flag through the lane pick to an address register of the input stage, at a
 logic depth of 29.
-
-The head table chooses the source of an insert's entry a cycle ahead and
-pushes the node on each source at once, so its write data is a push and a
-select away from registers, in the same cycle as before. With that change
-alone, at commit 0d6fac3, the WNS was 383.3 ps, the write data had 786.8 ps
-of slack and the worst path ran from the ``load_valid`` port to the read
-address. In the whole calendar, however, the fine direct heads keep two
-copies, and the same select then drives the write data of 64 macro rows,
-which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
-tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
-manual, RAM budget), and the table gives the WNS with it. The worst path
-now runs from the ``load_valid`` port through the stage's address compare.
-The stage keeps the cycles in which the tables' writes land and their reads
-return, so no bound or proof changes. An earlier change that wrote each
-entry a cycle after its update also reached 383.3 ps, but the
-``calendar_jump`` proof then ran past its 600 s limit. That change was not
-kept, and its proof run was not examined.
-
-``lcc_sched`` is combinational, and its paths run from port to port through
-both port delays. The window tests now make the last select of the new
-inflight, pending count, state and insert flag. The selects of inflight and
-count are written as AND-OR terms, because Yosys otherwise folds the select
-of a sum into the adder's input and the window test then passes through the
-carry chain. A Yosys SAT check of the old and new module found them
-equivalent. The worst path now runs from ``rel_inflight_old`` to
-``rel_inflight_out``.
-
-In ``lcc_store_banks`` the reset sweep's select drove the write address of
-all 96 macros of a record array from one gate. Every bank array now has the
-write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
-6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
-is an ideal driver, so the read address, which reaches every macro of a
-bank's four arrays, shows no failing path. In the block the read address comes from the issue
-logic of ``lcc_store_issue`` without a register in between, and it is not
-staged. An STA check of the bank arrays with each port driven by a flop and
-no input delay gave -5,906 ps on that address.
 
 The release pipeline is timed in the store, since its failing paths ran
 into the field modules and a module alone has ideal ports. In the
@@ -625,7 +588,9 @@ SCRUB is taken, which no output shows, since the age is read only while the
 SCRUB is pending. The table gives OpenSTA on the netlists of ``make synth
 SYNTH_TOP=<module>`` with those inputs arriving as late as in that run,
 2,157 ps for ``reserve`` and 2,123 ps for ``m_scrub_ready``. Before is
-commit 763f1fc.
+commit 763f1fc. With the flow's own port delays the WNS of the merge went
+from 1,073.2 to 1,063.8 ps and that of the walker from 1,284.2 to
+1,289.4 ps, neither failing.
 
 ==============  =============  ==========  ==========  ============================
 Module          Late input     Before      After       Worst endpoint after
@@ -637,6 +602,42 @@ lcc_scrub_walk  m_scrub_ready  -141.9 ps   -59.5 ps    ``count_skipped_reg``
 ABC folds the reserve back into the sum, so the merge keeps four gates
 after it. Both remaining paths close only with an earlier reserve and ready
 from the issue logic.
+
+The head table chooses the source of an insert's entry a cycle ahead and
+pushes the node on each source at once, so its write data is a push and a
+select away from registers, in the same cycle as before. With that change
+alone, at commit 0d6fac3, the WNS was 383.3 ps, the write data had 786.8 ps
+of slack and the worst path ran from the ``load_valid`` port to the read
+address. In the whole calendar, however, the fine direct heads keep two
+copies, and the same select then drives the write data of 64 macro rows,
+which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
+tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
+manual, RAM budget), and the table gives the WNS with it. The worst path
+now runs from the ``load_valid`` port through the stage's address compare.
+The stage keeps the cycles in which the tables' writes land and their reads
+return, so no bound or proof changes. An earlier change that wrote each
+entry a cycle after its update also reached 383.3 ps, but the
+``calendar_jump`` proof then ran past its 600 s limit. That change was not
+kept, and its proof run was not examined.
+
+``lcc_sched`` is combinational, and its paths run from port to port through
+both port delays. The window tests now make the last select of the new
+inflight, pending count, state and insert flag. The selects of inflight and
+count are written as AND-OR terms, because Yosys otherwise folds the select
+of a sum into the adder's input and the window test then passes through the
+carry chain. A Yosys SAT check of the old and new module found them
+equivalent. The worst path now runs from ``rel_inflight_old`` to
+``rel_inflight_out``.
+
+In ``lcc_store_banks`` the reset sweep's select drove the write address of
+all 96 macros of a record array from one gate. Every bank array now has the
+write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
+6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
+is an ideal driver, so the read address, which reaches every macro of a
+bank's four arrays, shows no failing path. In the block the read address comes from the issue
+logic of ``lcc_store_issue`` without a register in between, and it is not
+staged. An STA check of the bank arrays with each port driven by a flop and
+no input delay gave -5,906 ps on that address.
 
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
