@@ -535,7 +535,10 @@ Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
 path is the drain's, from a lane's busy flag through the lane pick to a read
 select of the link arrays' input stage, at a logic depth of 34. The run took
-33 minutes. The engine, the ready list and the drain meet 2.2 ns through the
+33 minutes. With the read stage in its rescan heads, at commit 5d3ac47 and
+mapped hierarchically as ``syn/config.mk`` now sets, it gave 442.7 ps in 10
+minutes, worst again in the drain's lane pick, at a logic depth of 35, and
+608 macros with 4,980,736 bits. The engine, the ready list and the drain meet 2.2 ns through the
 input stage of ``lcc_ram_1r1w``. The drain also has eight banks of lanes in
 place of four, since the stage keeps each bank busy a cycle longer. With the
 stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
