@@ -392,25 +392,25 @@ node must be taken exactly once and never before the start of its due tick,
 ``node_count`` must equal the held nodes and ``s_insert_ready`` must equal
 ``init_done``.
 
-======================  =====================================================
-Test                    Stimulus and extra check
-======================  =====================================================
-timer_wheel_random      inserts in 20% of the cycles, 4 ticks back to 300
-                        ahead, fire port ready 70% of the cycles
-timer_wheel_bound       inserts 0 to 40 ticks ahead, fire port always ready,
-                        each node taken within 48 cycles plus 6 for each
-                        node taken meanwhile, plus one for the port register
-timer_wheel_overflow    1,024 nodes up to 20,480 ticks ahead, then forward
-                        steps of 1,024 ticks, each node due taken within the
-                        catch-up bound, the next step once all are out
-timer_wheel_reopen      both nodes of eight connections inserted again as
-                        soon as they are taken, with the append bound
-timer_wheel_small       the random test with NUM_CONN 64
-timer_wheel_full_size   the random test with NUM_CONN 8192
-timer_wheel_small_macro the small test on the tiled arrays and the platform
-                        macro models, whose read data is unknown after a
-                        cycle without a read
-======================  =====================================================
+========================  =====================================================
+Test                      Stimulus and extra check
+========================  =====================================================
+timer_wheel_random        inserts in 20% of the cycles, 4 ticks back to 300
+                          ahead, fire port ready 70% of the cycles
+timer_wheel_bound         inserts 0 to 40 ticks ahead, fire port always ready,
+                          each node taken within 48 cycles plus 6 for each
+                          node taken meanwhile, plus one for the port register
+timer_wheel_overflow      1,024 nodes up to 20,480 ticks ahead, then forward
+                          steps of 1,024 ticks, each node due taken within the
+                          catch-up bound, the next step once all are out
+timer_wheel_reopen        both nodes of eight connections inserted again as
+                          soon as they are taken, with the append bound
+timer_wheel_small         the random test with NUM_CONN 64
+timer_wheel_full_size     the random test with NUM_CONN 8192
+timer_wheel_small_macro   the small test on the tiled arrays and the platform
+                          macro models, whose read data is unknown after a
+                          cycle without a read
+========================  =====================================================
 
 ``calendar_all_pnr_macro`` runs the calendar's ``all`` unit test at 1,024
 connections in the same way, on the tiled arrays and the macro models. The
