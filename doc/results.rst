@@ -556,12 +556,18 @@ copies, and the same select then drives the write data of 64 macro rows,
 which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
 tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
 manual, RAM budget), and the table gives the WNS with it. The worst path
-now runs from the ``load_valid`` port through the stage's address compare.
+then ran from the ``load_valid`` port through the stage's address compare.
 The stage keeps the cycles in which the tables' writes land and their reads
 return, so no bound or proof changes. An earlier change that wrote each
 entry a cycle after its update also reached 383.3 ps, but the
 ``calendar_jump`` proof then ran past its 600 s limit. That change was not
 kept, and its proof run was not examined.
+
+The module's default build is the table with one copy, which from commit
+5d3ac47 also has the read stage (Pacing calendar manual, Arrays and port
+use). ``make synth SYNTH_TOP=lcc_cal_heads`` then gave 846.4 ps, worst from
+a macro's read data through the row multiplexer and the sub-list select to
+the ``link_node`` port.
 
 ``lcc_sched`` is combinational, and its paths run from port to port through
 both port delays. The window tests now make the last select of the new
