@@ -120,7 +120,10 @@ module lcc_store_issue #(
   localparam CMD_SHARE_PERIOD = 16;
   localparam CMD_SHARE_LAST = CMD_SHARE_PERIOD - 1;
   localparam CMD_FB_HOLD_WAIT = 64;
-  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 2;
+  // A SCRUB's turn and a feedback record that keeps its bank can each delay a
+  // timeout operation's take by a cycle, so it takes its bank after 13 cycles
+  // to issue within 16.
+  localparam TMO_SHARE_LAST = CMD_SHARE_PERIOD - 3;
 
   // issue history per bank
   reg                  history_valid_reg  [0:NUM_BANKS-1][1:HISTORY_DEPTH];
@@ -164,7 +167,7 @@ module lcc_store_issue #(
   reg [$clog2(CLIENT_DEPTH)-1:0] rel_write_reg[0:NUM_BANKS-1];
   reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
   reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  reg [FB_QUEUE_DEPTH-1:0] fb_queue_yielded_reg;
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_lost_reg;
   reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
   reg [15:0] fb_accept_count_reg;
   reg enq_ready_reg;
@@ -192,17 +195,19 @@ module lcc_store_issue #(
   reg [FB_CANDIDATES-1:0] fb_valid;
   reg [159:0] fb_data[0:FB_CANDIDATES-1];
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
-  reg [FB_CANDIDATES-1:0] fb_yielded;
+  reg [FB_CANDIDATES-1:0] fb_lost;
   reg [FB_CANDIDATES-1:0] fb_ok;
   reg [FB_CANDIDATES-1:0] fb_in_range;
   reg [FB_PICK_WIDTH-1:0] fb_first;
   reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_pick_found;
   reg fb_cand_ok;
-  reg fb_cand_yielded;
+  reg fb_cand_lost;
   reg [BANK_WIDTH-1:0] fb_cand_bank;
   reg fb_cand_same_grant;
   reg fb_cand_yields;
+  reg fb_cand_loses;
+  reg [NUM_BANKS-1:0] fb_keeps;
   reg [NUM_BANKS-1:0] fb_wants;
   reg [NUM_BANKS-1:0] grant_needs;
   reg [NUM_BANKS-1:0] grant_lost_reg;
@@ -261,10 +266,14 @@ module lcc_store_issue #(
       TYPE_CMD, cmd_bank, cmd_conn[CONN_BITS-1:BANK_WIDTH]
   );
 
-  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb);
+  // A queued record that has lost its bank once keeps it, so a forced take of
+  // that bank waits for the cycle after the record issues.
+  wire cmd_force = cmd_can && (cmd_share_reg == CMD_SHARE_LAST[3:0] || cmd_holds_fb) &&
+      !fb_keeps[cmd_bank];
   wire tmo_holds_fb = tmo_pending && tmo_wait_reg == CMD_FB_HOLD_WAIT[6:0];
   // A timeout operation takes its bank only when no command takes one.
-  wire tmo_force = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
+  wire tmo_due = tmo_can && !cmd_force && (tmo_share_reg == TMO_SHARE_LAST[3:0] || tmo_holds_fb);
+  wire tmo_force = tmo_due && !fb_keeps[tmo_bank];
 
   // Grant work of the connection of a waiting command stays at issue, since
   // arrivals every few cycles would otherwise keep the command held forever.
@@ -284,19 +293,46 @@ module lcc_store_issue #(
     for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
       scrub_can[b] = s_scrub_valid[b] &&
           !hold_needed(TYPE_CMD, b[BANK_WIDTH-1:0], s_scrub_addr[b*ADDR_WIDTH+:ADDR_WIDTH]);
-      if (scrub_can[b] && s_scrub_urgent[b] && !cmd_can) begin
+      if (scrub_can[b] && s_scrub_urgent[b] && !cmd_can && !fb_keeps[b]) begin
         scrub_force = 1'b1;
         scrub_force_bank = b[BANK_WIDTH-1:0];
       end
     end
   end
 
+  // feedback candidates, oldest first
+  always @* begin : l_fb_candidates
+    integer c;
+    for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
+      fb_valid[c] = c < fb_count_reg;
+      fb_data[c] = fb_queue_reg[c];
+      fb_sequence[c] = fb_queue_sequence_reg[c];
+      fb_lost[c] = fb_queue_lost_reg[c];
+    end
+    fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
+    fb_data[FB_QUEUE_DEPTH] = s_fb_data;
+    fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
+    fb_lost[FB_QUEUE_DEPTH] = 1'b0;
+    fb_keeps = {NUM_BANKS{1'b0}};
+    for (c = 0; c < FB_CANDIDATES; c = c + 1) begin
+      // A record beyond NUM_CONN shares its low connection bits with an open
+      // connection but is dropped at stage 1, so no command or timeout
+      // operation holds it, and no operation waits for it.
+      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
+      fb_ok[c] = fb_valid[c] && insert_ok_fb &&
+          !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
+          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
+          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
+      if (fb_ok[c] && fb_lost[c]) fb_keeps[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
+    end
+  end
+
   // When a timeout operation and a SCRUB have both waited long enough to
   // take a bank, only the one whose turn it is takes one. One that took its
-  // bank goes ahead of the other, so that no taken bank is left idle.
+  // bank goes ahead of the other, so that no taken bank is left idle. A
+  // timeout operation due to take a bank that a record keeps contends as if
+  // it lost, so that a SCRUB going in its place hands the turn to it.
   reg  scrub_first_reg;
-  reg  tmo_wants;
-  reg  scrub_wants;
   reg  maint_contest;
   wire tmo_takes = tmo_force && !(scrub_force && scrub_first_reg);
   wire scrub_takes = scrub_force && !(tmo_force && !scrub_first_reg);
@@ -325,17 +361,106 @@ module lcc_store_issue #(
     end
   endfunction
 
-  reg [NUM_BANKS-1:0] bank_taken;
   reg [ENQ_ENTRY_WIDTH-1:0] enq_head[0:NUM_BANKS-1];
   reg [NODE_WIDTH-1:0] rel_head[0:NUM_BANKS-1];
-  always @* begin : l_issue
+
+  // grant ops and the maintenance op on the banks left by feedback and the
+  // forced maintenance op
+  localparam PICKS_WIDTH = 3 * BANK_WIDTH + 6;
+  reg [PICKS_WIDTH-1:0] picks;
+  reg [PICKS_WIDTH-1:0] picks_without_feedback;
+  reg [PICKS_WIDTH-1:0] picks_with_feedback[0:NUM_BANKS-1];
+
+  function automatic [PICKS_WIDTH-1:0] grant_and_maint_picks;
+    input [NUM_BANKS-1:0] taken;
     integer b;
     integer c;
     integer k;
-    reg [BANK_WIDTH-1:0] pick_bank;
-    reg [1:0] grant_best;
+    reg [NUM_BANKS-1:0] bank_taken;
     reg [NUM_BANKS-1:0] rel_free;
     reg [NUM_BANKS-1:0] enq_free;
+    reg [BANK_WIDTH-1:0] pick_bank;
+    reg enq_pick;
+    reg [BANK_WIDTH-1:0] enq_pick_bank;
+    reg rel_pick;
+    reg [BANK_WIDTH-1:0] rel_pick_bank;
+    reg cmd_pick;
+    reg tmo_want;
+    reg scrub_want;
+    reg [BANK_WIDTH-1:0] scrub_pick_bank;
+    reg contest;
+    reg tmo_pick;
+    reg scrub_pick;
+    begin
+      bank_taken = taken;
+      // The grant client that picks first leaves the other one its only free
+      // bank whenever it has another, so that both issue.
+      rel_free   = rel_can & ~bank_taken;
+      enq_free   = enq_can & ~bank_taken;
+      if (rel_first_reg && one_bank(enq_free) && (rel_free & ~enq_free) != 0) begin
+        rel_free = rel_free & ~enq_free;
+      end
+      if (!rel_first_reg && one_bank(rel_free) && (enq_free & ~rel_free) != 0) begin
+        enq_free = enq_free & ~rel_free;
+      end
+      enq_pick = 1'b0;
+      enq_pick_bank = {BANK_WIDTH{1'b0}};
+      rel_pick = 1'b0;
+      rel_pick_bank = {BANK_WIDTH{1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        if ((k == 0) == rel_first_reg) begin
+          for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+            pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
+            if (rel_free[pick_bank] && !bank_taken[pick_bank]) begin
+              rel_pick = 1'b1;
+              rel_pick_bank = pick_bank;
+            end
+          end
+          if (rel_pick) bank_taken[rel_pick_bank] = 1'b1;
+        end else begin
+          for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
+            pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
+            if (enq_free[pick_bank] && !bank_taken[pick_bank]) begin
+              enq_pick = 1'b1;
+              enq_pick_bank = pick_bank;
+            end
+          end
+          if (enq_pick) bank_taken[enq_pick_bank] = 1'b1;
+        end
+      end
+      cmd_pick = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
+      // one maintenance op a cycle, a command first
+      tmo_want = tmo_can && (tmo_takes || !bank_taken[tmo_bank]);
+      scrub_want = scrub_takes;
+      scrub_pick_bank = scrub_force_bank;
+      for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
+        if (!scrub_takes && scrub_can[b] && !bank_taken[b]) begin
+          scrub_want = 1'b1;
+          scrub_pick_bank = b[BANK_WIDTH-1:0];
+        end
+      end
+      contest = !cmd_pick && (tmo_want || tmo_due) && (scrub_want || scrub_force);
+      tmo_pick = !cmd_pick && tmo_want &&
+          !(scrub_want && (scrub_takes || (!tmo_takes && scrub_first_reg)));
+      scrub_pick = !cmd_pick && scrub_want && !tmo_pick;
+      grant_and_maint_picks = {
+        enq_pick,
+        enq_pick_bank,
+        rel_pick,
+        rel_pick_bank,
+        cmd_pick,
+        scrub_pick_bank,
+        contest,
+        tmo_pick,
+        scrub_pick
+      };
+    end
+  endfunction
+
+  always @* begin : l_issue
+    integer b;
+    integer c;
+    reg [1:0] grant_best;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       enq_head[b] = enq_queue_reg[b][enq_read_reg[b]];
       rel_head[b] = rel_queue_reg[b][rel_read_reg[b]];
@@ -372,30 +497,11 @@ module lcc_store_issue #(
       grant_needs[b] = grant_issues(enq_can & ~cmd_taken & ~(1 << b),
                                     rel_can & ~cmd_taken & ~(1 << b)) < grant_best;
     end
-    // feedback candidates, oldest first
-    for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
-      fb_valid[c] = c < fb_count_reg;
-      fb_data[c] = fb_queue_reg[c];
-      fb_sequence[c] = fb_queue_sequence_reg[c];
-      fb_yielded[c] = fb_queue_yielded_reg[c];
-    end
-    fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
-    fb_data[FB_QUEUE_DEPTH] = s_fb_data;
-    fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
-    fb_yielded[FB_QUEUE_DEPTH] = 1'b0;
     fb_wants = {NUM_BANKS{1'b0}};
     fb_first = {FB_PICK_WIDTH{1'b0}};
     fb_pick = {FB_PICK_WIDTH{1'b0}};
     fb_pick_found = 1'b0;
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
-      // A record beyond NUM_CONN shares its low connection bits with an open
-      // connection but is dropped at stage 1, so no command or timeout
-      // operation holds it, and no operation waits for it.
-      fb_in_range[c] = {1'b0, fb_data[c][CONN_FIELD_WIDTH-1:0]} < NUM_CONN[CONN_FIELD_WIDTH:0];
-      fb_ok[c] = fb_valid[c] && insert_ok_fb &&
-          !hold_needed(TYPE_FB, fb_data[c][BANK_WIDTH-1:0], fb_data[c][BANK_WIDTH+:ADDR_WIDTH]) &&
-          !(cmd_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn) &&
-          !(tmo_holds_fb && fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn);
       if (fb_ok[c]) begin
         fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
         fb_first = c[FB_PICK_WIDTH-1:0];
@@ -407,76 +513,36 @@ module lcc_store_issue #(
     end
     // A held record lets records of other connections pass. Only the oldest
     // record that could issue gives a needed bank to grant work, when grant
-    // work lost the last conflict there and only once, and no feedback issues
-    // in that cycle, so that the bank stays free for grant work. A record with
+    // work lost the last conflict there, and no feedback issues in that
+    // cycle, so that the bank stays free for grant work. A record with
     // another one behind it never gives up its bank, so that the wait does
     // not pass on to the record behind. That includes a record held on s_fb
     // while the port is stopped and a second one in the intake skid, since
-    // both have passed the s_axis_fb handshake.
+    // both have passed the s_axis_fb handshake. A record loses its bank once
+    // at most, to grant work or to a forced maintenance op, and keeps it
+    // against every client after that.
     fb_cand_ok = |fb_ok;
-    fb_cand_yielded = fb_yielded[fb_first];
+    fb_cand_lost = fb_lost[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
     fb_cand_same_grant =
         enq_head[fb_cand_bank][0+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH] ||
         rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
-    fb_cand_yields = fb_cand_ok && !fb_cand_yielded && !fb_cand_same_grant &&
+    fb_cand_yields = fb_cand_ok && !fb_cand_lost && !fb_cand_same_grant &&
         (fb_valid & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) == {FB_CANDIDATES{1'b0}} &&
         !fb_waits_behind && grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
+    fb_cand_loses = fb_cand_yields || (fb_cand_ok && cmd_taken[fb_cand_bank]);
     fb_issue = fb_pick_found && !fb_cand_yields;
     fb_issue_bank = fb_data[fb_pick][BANK_WIDTH-1:0];
-    bank_taken = cmd_taken;
-    if (fb_issue) bank_taken[fb_issue_bank] = 1'b1;
-    // The grant client that picks first leaves the other one its only free
-    // bank whenever it has another, so that both issue.
-    rel_free = rel_can & ~bank_taken;
-    enq_free = enq_can & ~bank_taken;
-    if (rel_first_reg && one_bank(enq_free) && (rel_free & ~enq_free) != 0) begin
-      rel_free = rel_free & ~enq_free;
+    // The grant and maintenance picks are made for each bank that feedback
+    // may take, beside the feedback decision, and the one that matches it
+    // is kept.
+    picks_without_feedback = grant_and_maint_picks(cmd_taken);
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      picks_with_feedback[b] = grant_and_maint_picks(cmd_taken | (1 << b));
     end
-    if (!rel_first_reg && one_bank(rel_free) && (enq_free & ~rel_free) != 0) begin
-      enq_free = enq_free & ~rel_free;
-    end
-    enq_issue = 1'b0;
-    enq_issue_bank = {BANK_WIDTH{1'b0}};
-    rel_issue = 1'b0;
-    rel_issue_bank = {BANK_WIDTH{1'b0}};
-    for (k = 0; k < 2; k = k + 1) begin
-      if ((k == 0) == rel_first_reg) begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + rel_pointer_reg;
-          if (rel_free[pick_bank] && !bank_taken[pick_bank]) begin
-            rel_issue = 1'b1;
-            rel_issue_bank = pick_bank;
-          end
-        end
-        if (rel_issue) bank_taken[rel_issue_bank] = 1'b1;
-      end else begin
-        for (c = NUM_BANKS - 1; c >= 0; c = c - 1) begin
-          pick_bank = c[BANK_WIDTH-1:0] + enq_pointer_reg;
-          if (enq_free[pick_bank] && !bank_taken[pick_bank]) begin
-            enq_issue = 1'b1;
-            enq_issue_bank = pick_bank;
-          end
-        end
-        if (enq_issue) bank_taken[enq_issue_bank] = 1'b1;
-      end
-    end
-    cmd_issue = cmd_can && (cmd_force || !bank_taken[cmd_bank]);
-
-    // one maintenance op a cycle, a command first
-    tmo_wants = tmo_can && (tmo_takes || !bank_taken[tmo_bank]);
-    scrub_wants = scrub_takes;
-    scrub_issue_bank = scrub_force_bank;
-    for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
-      if (!scrub_takes && scrub_can[b] && !bank_taken[b]) begin
-        scrub_wants = 1'b1;
-        scrub_issue_bank = b[BANK_WIDTH-1:0];
-      end
-    end
-    maint_contest = !cmd_issue && (tmo_wants || tmo_force) && (scrub_wants || scrub_force);
-    tmo_issue = !cmd_issue && tmo_wants &&
-        !(scrub_wants && (scrub_takes || (!tmo_takes && scrub_first_reg)));
-    scrub_issue = !cmd_issue && scrub_wants && !tmo_issue;
+    picks = fb_issue ? picks_with_feedback[fb_issue_bank] : picks_without_feedback;
+    {enq_issue, enq_issue_bank, rel_issue, rel_issue_bank, cmd_issue,
+     scrub_issue_bank, maint_contest, tmo_issue, scrub_issue} = picks;
   end
 
   assign scrub_issue_addr = s_scrub_addr[scrub_issue_bank*ADDR_WIDTH+:ADDR_WIDTH];
@@ -574,8 +640,8 @@ module lcc_store_issue #(
         if (fb_valid[b] && !(fb_issue && fb_pick == b[FB_PICK_WIDTH-1:0])) begin
           fb_queue_reg[fb_next[0]] <= fb_data[b];
           fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[b];
-          fb_queue_yielded_reg[fb_next[0]] <=
-              fb_yielded[b] || (fb_cand_yields && fb_first == b[FB_PICK_WIDTH-1:0]);
+          fb_queue_lost_reg[fb_next[0]] <=
+              fb_lost[b] || (fb_cand_loses && fb_first == b[FB_PICK_WIDTH-1:0]);
           fb_next = fb_next + 1'b1;
           if (fb_ok[b]) fb_kept_ok = 1'b1;
         end
@@ -592,7 +658,8 @@ module lcc_store_issue #(
       if (enq_issue) enq_pointer_reg <= enq_issue_bank + 1'b1;
       if (rel_issue) rel_pointer_reg <= rel_issue_bank + 1'b1;
       if (cmd_issue || !cmd_pending) cmd_share_reg <= 4'd0;
-      else if (cmd_can) cmd_share_reg <= cmd_share_reg + 1'b1;
+      else if (cmd_can && cmd_share_reg != CMD_SHARE_LAST[3:0])
+        cmd_share_reg <= cmd_share_reg + 1'b1;
       cmd_enq_older_reg <= cmd_enq_older -
           {{CLIENT_INDEX_WIDTH{1'b0}}, enq_issue && enq_issue_bank == cmd_bank && cmd_enq_older != 0};
       cmd_started_reg <= cmd_pending && !cmd_issue;
