@@ -537,7 +537,10 @@ Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
 path is the drain's, from a lane's busy flag through the lane pick to a read
 select of the link arrays' input stage, at a logic depth of 34. The run took
-33 minutes. The engine, the ready list and the drain meet 2.2 ns through the
+33 minutes. With the read stage in its rescan heads, at commit 5d3ac47 and
+mapped hierarchically as ``syn/config.mk`` now sets, it gave 442.7 ps in 10
+minutes, worst again in the drain's lane pick, at a logic depth of 35, and
+608 macros with 4,980,736 bits. The engine, the ready list and the drain meet 2.2 ns through the
 input stage of ``lcc_ram_1r1w``. The drain also has eight banks of lanes in
 place of four, since the stage keeps each bank busy a cycle longer. With the
 stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
@@ -615,12 +618,18 @@ copies, and the same select then drives the write data of 64 macro rows,
 which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
 tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
 manual, RAM budget), and the table gives the WNS with it. The worst path
-now runs from the ``load_valid`` port through the stage's address compare.
+then ran from the ``load_valid`` port through the stage's address compare.
 The stage keeps the cycles in which the tables' writes land and their reads
 return, so no bound or proof changes. An earlier change that wrote each
 entry a cycle after its update also reached 383.3 ps, but the
 ``calendar_jump`` proof then ran past its 600 s limit. That change was not
 kept, and its proof run was not examined.
+
+The module's default build is the table with one copy, which from commit
+5d3ac47 also has the read stage (Pacing calendar manual, Arrays and port
+use). ``make synth SYNTH_TOP=lcc_cal_heads`` then gave 846.4 ps, worst from
+a macro's read data through the row multiplexer and the sub-list select to
+the ``link_node`` port.
 
 ``lcc_sched`` is combinational, and its paths run from port to port through
 both port delays. The window tests now make the last select of the new
