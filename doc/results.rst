@@ -585,7 +585,60 @@ Module           WNS         Commit   Worst path
 lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
                                       ``last_entry_reg`` and the write data of the
                                       two copies, 64 macro rows
+lcc_conn_store   -1,276.2    7c8c8f6  ``s_scrub_addr`` port through the issue logic
+                                      to the timer wheel's fire list link input
+                                      stage, depth 59
+lcc_conn_store   -1,242.8    f8560a0  the same, depth 58
 ===============  ==========  =======  ==============================================
+
+The whole store was timed twice with
+``make synth SYNTH_TOP=lcc_conn_store SYNTH_HIERARCHICAL=1``, after the bank
+arrays had the read stage. The first run took 34 minutes and the second 67
+on a shared machine, each with a peak of 2.4 GB. TNS was -2,317,608.7 ps and
+-1,950,390.7 ps. Both ran on the flow's constraints, in which each port has
+an input or output delay of 30 percent of the cycle, so a path from a port
+is only a guide. An OpenSTA run on each netlist with the same constraints
+listed every failing endpoint with its worst path and every path from the
+768 bank macros. No path from a bank macro fails. The worst, at 248.7 ps in
+both runs, runs from a record macro's read data to the product register of
+the timeout operation. The stage-2 readers of every pipeline therefore meet
+2.2 ns with the read data taken straight from the macros.
+
+In the first run 2,840 register-to-register endpoints failed. Of those in
+the store's pipeline modules, the worst ran from the class register of a
+stage through ``profile_of`` to the bounds of a forwarding group and on into
+the release product (-807.3 ps), the feedback window slots (-657.0 ps) and
+the control law's new cwnd (-522.0 ps). Each profile is now looked up a
+stage ahead (Connection store manual, Forwarding), and the forwarding groups
+take a slot's data by pick and bank decode. In the second run 2,347
+register-to-register endpoints failed, and no path from a class register is
+among them. In the store's own pipeline modules the worst left are these.
+The release path spends about 1.3 ns in the pace group's search and bounded view and the
+rest in the release product.
+
+====================================  ======  =================================
+Path, second run                      Slack   Through
+====================================  ======  =================================
+``rel_stage_bank`` to the release     -394.2  the pace group's bounded view,
+product's partial products                    picked by bank and stage
+FB ``stage_bank`` to the              -343.3  the window group search and the
+``count_increment`` output port               control law, with the port's
+                                              output delay
+FB ``stage_bank`` to the window       -303.9  the window group search, the
+group's slots (185 endpoints)                 control law and the slot push
+FB ``stage_bank`` to                  -168.8  the same search and the law
+``fb_cwnd_new_reg``
+====================================  ======  =================================
+
+The other 2,050 failing register-to-register endpoints of the second run
+all have their worst path from ``u_maint/op_conn``, the maintenance
+operation's connection, into ``lcc_store_issue``. They end in the timer
+wheel's fire list (-851.4 ps at its link input stage), the insert credit
+count (-615.2 ps), the read address copies and row select registers of the
+bank arrays (-488.6 ps) and the issue's own history (-248.3 ps). The one
+traced gate by gate, to the fire list in the first run, spent about 2.2 ns
+in the issue logic. The worst port paths, from ``s_scrub_addr``, also enter
+the issue logic. None of these was changed here.
 
 =================  ==========  ======  ======  ==========
 Module, after      Area (um2)  Flops   Macros  RAM bits
