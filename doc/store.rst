@@ -124,19 +124,24 @@ slots' valid flags and addresses, and the picked slot's data is gathered
 from all banks by the pick and a decode of the bank, so the bank register
 does not drive every data bit of every slot.
 
-=====================================  ==========  ==========  ===========================================
-Figure at 2.2 ns, full size            Before      After       Make target or check
-=====================================  ==========  ==========  ===========================================
-WNS of the bank arrays alone           855.2 ps    1,176.5 ps  ``make synth SYNTH_TOP=lcc_store_banks``
-worst read address path, ports driven  -5,905.9    1,872.6 ps  OpenSTA on that netlist, every data input
-by a DFFHQNx1 flop, no input delay     ps                      driven by ``DFFHQNx1_ASAP7_75t_R``
-flops of the bank arrays               9,953       4,785       ``make synth SYNTH_TOP=lcc_store_banks``
-=====================================  ==========  ==========  ===========================================
+===========================================  =========  =========  ==========================
+Figure at 2.2 ns, full size                  Before     After      Measured by
+===========================================  =========  =========  ==========================
+WNS of the bank arrays alone, ps             855.2      1,176.5    bank array synthesis
+worst read address path of the bank arrays,  -5,905.9   1,872.6    flop-driven check of the
+ports driven by a DFFHQNx1 flop, ps                                bank array netlist
+worst path from a bank macro in the whole    not run    248.7      whole store synthesis and
+store, ps                                                          OpenSTA on its netlist
+flops of the bank arrays                     9,953      4,785      bank array synthesis
+===========================================  =========  =========  ==========================
 
-Before is the tree at commit 087efde. The flop-driven check is not a make
-target. It loads the netlist of
-``make synth SYNTH_TOP=lcc_store_banks`` and the flow's constraints into
-OpenSTA, sets the input delay of every data port to zero and gives each a
+The bank array synthesis is ``make synth SYNTH_TOP=lcc_store_banks`` and the
+whole store synthesis is
+``make synth SYNTH_TOP=lcc_conn_store SYNTH_HIERARCHICAL=1`` (System
+results manual, Timing by unit). Before is the tree at commit 087efde. The
+OpenSTA checks are not make targets. The flop-driven one loads the netlist of
+``make synth SYNTH_TOP=lcc_store_banks`` and the flow's constraints, sets
+the input delay of every data port to zero and gives each a
 ``DFFHQNx1_ASAP7_75t_R`` driving cell, so the unbuffered read address net
 carries its full macro pin load. Before the read stage the worst path ran
 from ``bank_rd_addr`` to the bypass compare of a path array. After it the
