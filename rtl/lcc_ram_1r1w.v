@@ -43,7 +43,10 @@ module lcc_ram_1r1w #(
   // the cost of a reader two cycles on seeing the macro's 218 ps
   // clock-to-output and the row multiplexer. Read data still follows rd_en
   // by two cycles, and since the read reaches the array in the same cycle as
-  // a write of the cycle before, no bypass is needed.
+  // a write of the cycle before, no bypass is needed. Read data is valid
+  // only in the cycle two after rd_en and is zero in every other cycle, in
+  // the flop build as behind the macros, so a reader that relies on held
+  // data fails in simulation too.
   localparam STAGED_READ = STAGED_WRITE && READ_STAGE != 0;
   localparam WRITE_BYPASS = STAGED_WRITE && READ_STAGE == 0;
 
@@ -439,7 +442,13 @@ module lcc_ram_1r1w #(
       // The read stage's copy of the array is the flop build's stand-in for
       // the macros, so its read result goes out unregistered as theirs does.
       if (STAGED_READ) begin : g_array_out
-        assign rd_data = read_stage_reg;
+        reg read_valid_reg;
+
+        always @(posedge clk) begin
+          read_valid_reg <= array_rd_en;
+        end
+
+        assign rd_data = read_valid_reg ? read_stage_reg : {WIDTH{1'b0}};
       end else begin : g_registered_out
         reg             read_stage_valid_reg;
         reg [WIDTH-1:0] rd_data_reg;

@@ -32,11 +32,13 @@ class ram_test #(
 
   // expected read data by issue cycle
   bit pending_valid[LATENCY+1];
+  bit pending_read[LATENCY+1];
   bit [WIDTH-1:0] pending_data[LATENCY+1];
 
   int errors;
   int cycle;
   int reads_checked;
+  int idle_checked;
   int same_cycle_collisions;
   int next_cycle_reads;
   bit [ADDR_WIDTH-1:0] last_wr_addr;
@@ -74,8 +76,17 @@ class ram_test #(
       if (vif.rd_data !== pending_data[LATENCY])
         fail($sformatf("rd_data %h expected %h", vif.rd_data, pending_data[LATENCY]));
     end
+    // With the read stage, a cycle not two after a read gives zero. The
+    // wrapper has no reset, so the first cycles, before the harness has
+    // driven rd_en for LATENCY cycles, are not checked.
+    if (READ_STAGE && cycle > LATENCY && !pending_read[LATENCY]) begin
+      idle_checked++;
+      if (vif.rd_data !== '0)
+        fail($sformatf("rd_data %h without a read, expected zero", vif.rd_data));
+    end
     for (int stage = LATENCY; stage > 0; stage--) begin
       pending_valid[stage] = pending_valid[stage-1];
+      pending_read[stage]  = pending_read[stage-1];
       pending_data[stage]  = pending_data[stage-1];
     end
 
@@ -87,6 +98,7 @@ class ram_test #(
 
     // the read sees every earlier write and not the one of this cycle
     pending_valid[1] = rd_en && written[rd_addr];
+    pending_read[1] = rd_en;
     pending_data[1] = model[rd_addr];
     if (rd_en && wr_en && rd_addr == wr_addr && written[rd_addr]) same_cycle_collisions++;
     if (rd_en && last_wr_en && rd_addr == last_wr_addr) next_cycle_reads++;
@@ -119,6 +131,7 @@ class ram_test #(
 
     if (same_cycle_collisions == 0) fail("no read met a write of the same word in one cycle");
     if (next_cycle_reads == 0) fail("no read followed a write of the same word");
+    if (READ_STAGE && idle_checked == 0) fail("no cycle without a read was checked");
     $display(
         "%s: %0d reads checked, %0d same-cycle collisions, %0d reads right after a write, %0d errors",
         name, reads_checked, same_cycle_collisions, next_cycle_reads, errors);
