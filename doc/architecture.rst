@@ -182,7 +182,9 @@ of an earlier cycle and none of its own without a bypass. The reader two
 cycles on takes the macro's clock-to-output of 218 ps and the multiplexer
 into its cycle. The record, queue, pacing and path arrays of the store's
 four banks use both stages. Read data is then valid only in the cycle two
-after ``rd_en``, since the macros give no defined output without a read. The
-flop build, used in simulation and for arrays of at most 4,096 bits, keeps
-its data until the next read as before, and ``make test T=store_macro`` runs
-the store on the macro models to check that no reader relies on that.
+after ``rd_en`` and is zero in every other cycle, since the row multiplexer
+passes no row without a read. The flop build, used in simulation and for
+arrays of at most 4,096 bits, gives zero in those cycles too, so a reader
+that relies on held data fails in simulation as it would on the macros.
+``make test T=ram`` and ``make test T=ram_macro`` check those cycles, and
+``make test T=store_macro`` runs the store on the macro models.
