@@ -192,9 +192,24 @@ module lcc_store_feedback #(
       .state_drop     (fb_state_drop)
   );
 
-  wire [PW-1:0] fb_profile_5 = profile_of(
-      fb_class_reg[5], fb_select_reg[5], profile_buffer0, profile_buffer1
-  );
+  // class profiles a stage ahead
+  // From stage 3 on, each stage's profile is looked up in the stage before
+  // and registered, which keeps the class multiplexer out of the stage that
+  // uses it. The profile of an operation in flight cannot change meanwhile,
+  // because an apply writes only the buffer that no operation in flight
+  // selects.
+  reg [PW-1:0] fb_profile_reg[3:9];
+
+  always @(posedge clk) begin : l_profile
+    integer s;
+    fb_profile_reg[3] <= fb_profile_2;
+    for (s = 4; s <= 9; s = s + 1) begin
+      fb_profile_reg[s] <=
+          profile_of(fb_class_reg[s-1], fb_select_reg[s-1], profile_buffer0, profile_buffer1);
+    end
+  end
+
+  wire [PW-1:0] fb_profile_5 = fb_profile_reg[5];
 
   lcc_ecn_est u_ecn_est (
       .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
@@ -213,12 +228,8 @@ module lcc_store_feedback #(
   wire fb_event_2 = fb_valid_reg[2] && fb_ok_reg[2] && !fb_state_drop;
 
   // FB stages 3 to 5: delay estimator and path slot
-  wire [PW-1:0] fb_profile_3 = profile_of(
-      fb_class_reg[3], fb_select_reg[3], profile_buffer0, profile_buffer1
-  );
-  wire [PW-1:0] fb_profile_4 = profile_of(
-      fb_class_reg[4], fb_select_reg[4], profile_buffer0, profile_buffer1
-  );
+  wire [PW-1:0] fb_profile_3 = fb_profile_reg[3];
+  wire [PW-1:0] fb_profile_4 = fb_profile_reg[4];
   wire fb_floor_reject;
   wire fb_sample_pass;
   wire fb_outlier;
@@ -317,18 +328,10 @@ module lcc_store_feedback #(
   wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
   // FB stages 5 to 8: control law
-  wire [PW-1:0] fb_profile_6 = profile_of(
-      fb_class_reg[6], fb_select_reg[6], profile_buffer0, profile_buffer1
-  );
-  wire [PW-1:0] fb_profile_7 = profile_of(
-      fb_class_reg[7], fb_select_reg[7], profile_buffer0, profile_buffer1
-  );
-  wire [PW-1:0] fb_profile_8 = profile_of(
-      fb_class_reg[8], fb_select_reg[8], profile_buffer0, profile_buffer1
-  );
-  wire [PW-1:0] fb_profile_9 = profile_of(
-      fb_class_reg[9], fb_select_reg[9], profile_buffer0, profile_buffer1
-  );
+  wire [PW-1:0] fb_profile_6 = fb_profile_reg[6];
+  wire [PW-1:0] fb_profile_7 = fb_profile_reg[7];
+  wire [PW-1:0] fb_profile_8 = fb_profile_reg[8];
+  wire [PW-1:0] fb_profile_9 = fb_profile_reg[9];
   wire [15:0] fb_excess;
   wire fb_below_target;
   wire [15:0] fb_term_delay;

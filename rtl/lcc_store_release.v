@@ -183,13 +183,47 @@ module lcc_store_release #(
   reg [PATH_FIELD_WIDTH-1:0] rel_slot_8_reg;
   wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
 
+  // class profiles a stage ahead
+  // Each profile is looked up in the stage before its use and registered,
+  // which keeps the class multiplexer out of the stage that uses it. A REL's
+  // class comes from its stored record in stage 2. The profile of an
+  // operation in flight cannot change meanwhile, because an apply writes
+  // only the buffer that no operation in flight selects.
+  reg [PW-1:0] enq_profile_2_reg;
+  reg [PW-1:0] enq_profile_5_reg;
+  reg [PW-1:0] enq_profile_8_reg;
+  reg [PW-1:0] rel_profile_3_reg;
+  reg [PW-1:0] rel_profile_4_reg;
+  reg [PW-1:0] rel_profile_5_reg;
+  reg [PW-1:0] rel_profile_8_reg;
+
+  always @(posedge clk) begin
+    enq_profile_2_reg <= profile_of(
+        enq_class_reg[1], enq_select_reg[1], profile_buffer0, profile_buffer1
+    );
+    enq_profile_5_reg <= profile_of(
+        enq_class_reg[4], enq_select_reg[4], profile_buffer0, profile_buffer1
+    );
+    enq_profile_8_reg <= profile_of(
+        enq_class_reg[7], enq_select_reg[7], profile_buffer0, profile_buffer1
+    );
+    rel_profile_3_reg <= profile_of(
+        rel_ident[9+:3], rel_select_reg[2], profile_buffer0, profile_buffer1
+    );
+    rel_profile_4_reg <= profile_of(
+        rel_class_reg[3], rel_select_reg[3], profile_buffer0, profile_buffer1
+    );
+    rel_profile_5_reg <= profile_of(
+        rel_class_reg[4], rel_select_reg[4], profile_buffer0, profile_buffer1
+    );
+    rel_profile_8_reg <= profile_of(
+        rel_class_reg[7], rel_select_reg[7], profile_buffer0, profile_buffer1
+    );
+  end
+
   // scheduling steps for ENQ and REL
-  wire [PW-1:0] enq_profile_2 = profile_of(
-      enq_class_reg[2], enq_select_reg[2], profile_buffer0, profile_buffer1
-  );
-  wire [PW-1:0] rel_profile_4 = profile_of(
-      rel_class_reg[4], rel_select_reg[4], profile_buffer0, profile_buffer1
-  );
+  wire [PW-1:0] enq_profile_2 = enq_profile_2_reg;
+  wire [PW-1:0] rel_profile_4 = rel_profile_4_reg;
   wire enq_accept;
   wire [7:0] enq_reason;
   wire enq_insert;
@@ -200,21 +234,11 @@ module lcc_store_release #(
   wire [1:0] rel_state_out;
   wire rel_insert;
 
-  assign enq_profile_5 = profile_of(
-      enq_class_reg[5], enq_select_reg[5], profile_buffer0, profile_buffer1
-  );
-  assign enq_profile_8 = profile_of(
-      enq_class_reg[8], enq_select_reg[8], profile_buffer0, profile_buffer1
-  );
-  assign rel_profile_3 = profile_of(
-      rel_class_reg[3], rel_select_reg[3], profile_buffer0, profile_buffer1
-  );
-  assign rel_profile_5 = profile_of(
-      rel_class_reg[5], rel_select_reg[5], profile_buffer0, profile_buffer1
-  );
-  assign rel_profile_8 = profile_of(
-      rel_class_reg[8], rel_select_reg[8], profile_buffer0, profile_buffer1
-  );
+  assign enq_profile_5 = enq_profile_5_reg;
+  assign enq_profile_8 = enq_profile_8_reg;
+  assign rel_profile_3 = rel_profile_3_reg;
+  assign rel_profile_5 = rel_profile_5_reg;
+  assign rel_profile_8 = rel_profile_8_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (
