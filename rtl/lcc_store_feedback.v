@@ -668,6 +668,23 @@ module lcc_store_feedback #(
     fb_ts_old_reg     <= fb_ts_old;
   end
 
+  // The apply stage's counts are registered, because the clamp is decided on
+  // the forwarded window and the counter's increment follows it.
+  reg fb_acked_clamp_count_reg;
+  reg fb_written_off_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fb_acked_clamp_count_reg <= 1'b0;
+      fb_written_off_count_reg <= 1'b0;
+    end else begin
+      fb_acked_clamp_count_reg <= fb_valid_reg[APPLY_STAGE] && fb_event_reg[APPLY_STAGE] &&
+          fb_acked_clamp && !fb_written_off;
+      fb_written_off_count_reg <= fb_valid_reg[APPLY_STAGE] && fb_event_reg[APPLY_STAGE] &&
+          fb_written_off;
+    end
+  end
+
   // error counters
   always @* begin
     count_increment = {NUM_COUNTERS{1'b0}};
@@ -681,9 +698,8 @@ module lcc_store_feedback #(
     count_increment[COUNT_FB_PATH] = fb_valid_reg[2] && fb_drop_path;
     count_increment[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
     count_increment[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
-    count_increment[COUNT_FB_ACKED_CLAMP] = fb_valid_reg[8] && fb_event_reg[8] &&
-        fb_acked_clamp && !fb_written_off;
-    count_increment[COUNT_FB_WRITTEN_OFF] = fb_valid_reg[8] && fb_event_reg[8] && fb_written_off;
+    count_increment[COUNT_FB_ACKED_CLAMP] = fb_acked_clamp_count_reg;
+    count_increment[COUNT_FB_WRITTEN_OFF] = fb_written_off_count_reg;
   end
 
   assign window_valid = fb_valid_reg[APPLY_STAGE];
