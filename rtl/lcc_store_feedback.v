@@ -378,10 +378,19 @@ module lcc_store_feedback #(
 
   assign inflight_new = (fb_old_bucket || fb_written_off) ? window_value[22+:22] : fb_inflight_out;
 
+  // The law's inflight leaves its input exactly when an applied event
+  // credits bytes to a remainder above zero. Testing that on the operands
+  // keeps the subtract out of the progress mark.
+  wire fb_acked_any = fb_record_reg[8][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH] != 0;
+  wire fb_remainder_any = !fb_written_off && (fb_old_bucket ? fb_old_in != 0 :
+      window_value[22+:22] != 0);
+  wire fb_progress = fb_acknowledge_8 && fb_event_reg[APPLY_STAGE] && fb_acked_any &&
+      fb_remainder_any;
+
   always @* begin
     live_new = fb_live_in;
     live_new[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = fb_bucket_old_out;
-    if (fb_acknowledge_8 && fb_inflight_out != fb_remainder) begin
+    if (fb_progress) begin
       live_new[TIMER_PROGRESS_BIT] = 1'b1;
       live_new[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
     end
