@@ -125,17 +125,24 @@ module lcc_ctrl_law (
   wire [CWND_WIDTH-1:0] ai_inflight = ai_in + inflight_in;
   wire [GROW_WIDTH-1:0] ai_acked_over = {2'b00, ai_in} + {{(GROW_WIDTH - ACKED_BYTES_WIDTH) {1'b0}}, acked_bytes} - {2'b00, cwnd_in};
   wire [GROW_WIDTH-1:0] ai_inflight_over = {2'b00, ai_in} + {2'b00, inflight_in} - {2'b00, cwnd_in};
-  wire [CWND_WIDTH-1:0] ai_sum = clamp ? ai_inflight : ai_acked;
-  wire [GROW_WIDTH-1:0] ai_over = clamp ? ai_inflight_over : ai_acked_over;
-  wire ai_full = !ai_over[GROW_WIDTH-1];
+  // The clamp and ai_full picks are written as gates, not multiplexers, so
+  // that synthesis does not share one adder behind the late select.
+  wire [CWND_WIDTH-1:0] ai_sum = ({CWND_WIDTH{clamp}} & ai_inflight) | ({CWND_WIDTH{!clamp}} & ai_acked);
+  wire [GROW_WIDTH-2:0] ai_over = ({(GROW_WIDTH - 1) {clamp}} & ai_inflight_over[GROW_WIDTH-2:0])
+      | ({(GROW_WIDTH - 1) {!clamp}} & ai_acked_over[GROW_WIDTH-2:0]);
+  wire ai_full = clamp ? !ai_inflight_over[GROW_WIDTH-1] : !ai_acked_over[GROW_WIDTH-1];
   wire ai_over_limit = ai_over[GROW_WIDTH-2:CWND_WIDTH] != 1'b0;
   wire [CWND_WIDTH-1:0] ai_carried = ai_over_limit ? AI_LIMIT : ai_over[CWND_WIDTH-1:0];
 
   wire shrink = apply_valid && decrease_in;
   wire grow = apply_valid && !decrease_in && increase_allowed_in && !apply_nack;
+  wire grow_full = grow && ai_full;
+  wire grow_short = grow && !ai_full;
 
-  assign cwnd_out = shrink ? cwnd_shrunk : grow && ai_full ? cwnd_grown : cwnd_in;
-  assign ai_out = shrink ? {CWND_WIDTH{1'b0}} : !grow ? ai_in : ai_full ? ai_carried : ai_sum;
+  assign cwnd_out = ({CWND_WIDTH{shrink}} & cwnd_shrunk) | ({CWND_WIDTH{grow_full}} & cwnd_grown)
+      | ({CWND_WIDTH{!shrink && !grow_full}} & cwnd_in);
+  assign ai_out = ({CWND_WIDTH{grow_full}} & ai_carried) | ({CWND_WIDTH{grow_short}} & ai_sum)
+      | ({CWND_WIDTH{!shrink && !grow}} & ai_in);
   assign inflight_out = !apply_valid ? inflight_in : clamp ? {CWND_WIDTH{1'b0}} : inflight_left[CWND_WIDTH-1:0];
   assign acked_clamp = apply_valid && clamp;
 
