@@ -506,30 +506,35 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
+d3512a8, or at 5519c33 for ``lcc_store_banks`` and at 15f3ed5 for
+``lcc_store_feedback`` and ``lcc_ctrl_law``, and after is the commit that
 changed it.
 
-===============  ==========  ==========  =======  ==============================================
-Module           Before      After       Commit   Worst path before
-===============  ==========  ==========  =======  ==============================================
-lcc_cal_engine   -3,190.1    286.6       fdd4866  link read issue to ``read1_node_reg`` and the
-                                                  link array address, 128 macro rows
-lcc_cal_ready    -3,347.0    327.9       b00dccb  ``append_class`` to the link array write
-                                                  address, 128 macro rows
-lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`` and the two
-                                                  link array addresses, 128 macro rows each
-lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
-                                                  write data of 32 macro rows
-lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
-lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
-                                                  select to the write address of 96 macros
-lcc_cal_find     764.5       764.5       none     none failing
-lcc_admit        909.4       909.4       none     none failing
-lcc_out          1,073.2     1,073.2     none     none failing
-lcc_wrr          399.9       399.9       none     none failing
-lcc_path_sel     136.8       136.8       none     none failing
-lcc_timer_wheel  not run     578.1       none     none failing
-===============  ==========  ==========  =======  ==============================================
+==================  ==========  ==========  =======  ==============================================
+Module              Before      After       Commit   Worst path before
+==================  ==========  ==========  =======  ==============================================
+lcc_cal_engine      -3,190.1    286.6       fdd4866  link read issue to ``read1_node_reg`` and the
+                                                     link array address, 128 macro rows
+lcc_cal_ready       -3,347.0    327.9       b00dccb  ``append_class`` to the link array write
+                                                     address, 128 macro rows
+lcc_cal_drain       -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`` and the two
+                                                     link array addresses, 128 macro rows each
+lcc_cal_heads       -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
+                                                     write data of 32 macro rows
+lcc_sched           -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
+lcc_store_banks     -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
+                                                     select to the write address of 96 macros
+lcc_cal_find        764.5       764.5       none     none failing
+lcc_admit           909.4       909.4       none     none failing
+lcc_out             1,073.2     1,073.2     none     none failing
+lcc_wrr             399.9       399.9       none     none failing
+lcc_path_sel        136.8       136.8       none     none failing
+lcc_timer_wheel     not run     578.1       none     none failing
+lcc_store_feedback  -607.4      -379.3      6e8dd08  ``timer_live_value`` through the apply step's
+                                                     clamp to ``ai_new``, port to port
+lcc_ctrl_law        -248.0      -178.1      6e8dd08  ``factor_in`` through the shrink product to
+                                                     ``cwnd_out``, port to port
+==================  ==========  ==========  =======  ==============================================
 
 Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
@@ -579,6 +584,51 @@ logic of ``lcc_store_issue`` without a register in between, and it is not
 staged. An STA check of the bank arrays with each port driven by a flop and
 no input delay gave -5,906 ps on that address.
 
+The feedback pipeline was timed because three failing groups of the
+whole-block run at 1,024 connections start in it. They hold 480 endpoints
+in the window, delay and timer groups of ``lcc_store_record_fields`` with a
+worst slack of -760.2 ps, 81 in the pipeline's own stage registers with
+-601.7 ps, and 32 in the error counters with -529.4 ps. The full-size run
+has the same three groups. OpenSTA on the netlist at 1,024 connections gave
+the causes. The worst paths of the first two start at a
+stage's class register and spend about 480 ps in the class profile lookup
+and its fanout, about 1,130 ps in the window group's bounds and search, and
+about 1,030 ps in the control law's apply step before the window group's
+push. The third starts at the bank register of stage 8, which drives the
+window group's search through a chain of 24 buffers (about 1,060 ps), and
+runs through the apply step's clamp compare to the carry chain of the
+FB_ACKED_CLAMP counter. The same bank chain starts the failing paths into
+the timer group, worst -418.9 ps, through the subtract and 22-bit compare of
+the progress mark. The class register of stage 5 starts those into the
+delay group, worst -399.6 ps, through the profile lookup and the srtt bounds.
+
+Commit c7aff86 looks up the profile of stages 3 to 9 a stage early and
+registers it. On top of it, the two counts of the apply stage come from a
+register, so their increments no longer go on through a counter's carry
+chain in the cycle of the apply. With these changes the module mapped alone
+has 856 more flops. The progress mark tests the operands of the apply step, an acknowledgement
+that credits bytes to a remainder above zero, in place of comparing the
+step's result with its input. The apply step picks its results with gates
+after the adders, as ``lcc_sched`` does. A Yosys SAT check found the
+new progress condition equal to the old one for every inflight and acked
+value, and the new ``lcc_ctrl_law`` equivalent to the old one. Mapped
+alone, the worst port-to-port path from the window and timer values to
+their new values went from 1,487.4 ps to 1,259.3 ps, and ``lcc_ctrl_law``
+alone from 1,121.4 ps to 1,033.2 ps from a late input to an output (OpenSTA on
+the netlists of ``make synth SYNTH_TOP=lcc_store_feedback`` and
+``make synth SYNTH_TOP=lcc_ctrl_law``). The worst path of ``lcc_ctrl_law``
+after the change is the terms step's 16 by 16 product, from ``gain_e`` to
+``term_ecn``, which in the pipeline runs from registers to registers.
+
+In the block the apply step follows the window group's search in the same
+cycle, because consecutive events of one connection update cwnd in
+consecutive cycles. The search and the apply step together take more than
+2.2 ns, so the window group's endpoints are not expected to meet the cycle
+from these changes alone, and the block has not been timed with them.
+In the runs of the module alone the 22-bit compare that sets the clamp maps
+as a chain of 16 MAJ cells, about 750 ps. The flow's ABC script sets no
+delay target.
+
 The whole calendar was timed once, on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
 them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
@@ -594,21 +644,23 @@ lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
                                       two copies, 64 macro rows
 ===============  ==========  =======  ==============================================
 
-=================  ==========  ======  ======  ==========
-Module, after      Area (um2)  Flops   Macros  RAM bits
-=================  ==========  ======  ======  ==========
-lcc_cal_engine     38,212.7    3,426   128     1,048,576
-lcc_cal_ready      36,753.1    1,856   128     1,048,576
-lcc_cal_drain      72,941.5    3,349   256     2,097,152
-lcc_cal_heads      9,354.8     550     32      262,144
-lcc_cal_find       1,894.6     481     0       0
-lcc_admit          5,063.0     4,360   0       0
-lcc_out            3,119.0     4,239   0       0
-lcc_path_sel       486.8       446     0       0
-lcc_wrr            43.5        11      0       0
-lcc_sched          167.3       0       0       0
-lcc_store_banks    221,330.2   9,761   768     6,291,456
-=================  ==========  ======  ======  ==========
+===================  ==========  ======  ======  ==========
+Module, after        Area (um2)  Flops   Macros  RAM bits
+===================  ==========  ======  ======  ==========
+lcc_cal_engine       38,212.7    3,426   128     1,048,576
+lcc_cal_ready        36,753.1    1,856   128     1,048,576
+lcc_cal_drain        72,941.5    3,349   256     2,097,152
+lcc_cal_heads        9,354.8     550     32      262,144
+lcc_cal_find         1,894.6     481     0       0
+lcc_admit            5,063.0     4,360   0       0
+lcc_out              3,119.0     4,239   0       0
+lcc_path_sel         486.8       446     0       0
+lcc_wrr              43.5        11      0       0
+lcc_sched            167.3       0       0       0
+lcc_store_banks      221,330.2   9,761   768     6,291,456
+lcc_store_feedback   5,424.6     2,720   0       0
+lcc_ctrl_law         818.9       0       0       0
+===================  ==========  ======  ======  ==========
 
 The areas include the macros. The input stage adds 1,280 flops and
 467 um2 to the engine's link array and 704 flops and 257 um2 to the ready

@@ -91,6 +91,10 @@ are in ``lcc_store_defs.vh``, which each store module includes after
 profile selection picks from the two profile buffers, which the caller
 passes.
 
+The counts that the feedback pipeline's apply stage decides on the forwarded
+window, FB_ACKED_CLAMP and FB_WRITTEN_OFF, reach the counters from a
+register one cycle later.
+
 Arrays
 ------
 
