@@ -782,7 +782,6 @@ its figures are the macro instances under ``u_store.u_timeout.u_wheel`` in
 the same two netlists. Both runs were of the tree before the read stage,
 which adds flops but no macro.
 
-<<<<<<< HEAD
 The whole store was timed twice with
 ``make synth SYNTH_TOP=lcc_conn_store SYNTH_HIERARCHICAL=1``, after the bank
 arrays had the read stage. The first run took 34 minutes and the second 67
@@ -832,22 +831,6 @@ traced gate by gate, to the fire list in the first run, spent about 2.2 ns
 in the issue logic. The worst port paths, from ``s_scrub_addr``, also enter
 the issue logic. None of these was changed here.
 
-=================  ==========  ======  ======  ==========
-Module, after      Area (um2)  Flops   Macros  RAM bits
-=================  ==========  ======  ======  ==========
-lcc_cal_engine     38,212.7    3,426   128     1,048,576
-lcc_cal_ready      36,753.1    1,856   128     1,048,576
-lcc_cal_drain      72,941.5    3,349   256     2,097,152
-lcc_cal_heads      9,354.8     550     32      262,144
-lcc_cal_find       1,894.6     481     0       0
-lcc_admit          5,063.0     4,360   0       0
-lcc_out            3,119.0     4,239   0       0
-lcc_path_sel       486.8       446     0       0
-lcc_wrr            43.5        11      0       0
-lcc_sched          167.3       0       0       0
-lcc_store_banks    218,334.8   4,785   768     6,291,456
-=================  ==========  ======  ======  ==========
-=======
 ===================  ==========  ======  ======  ==========
 Module, after        Area (um2)  Flops   Macros  RAM bits
 ===================  ==========  ======  ======  ==========
@@ -865,7 +848,6 @@ lcc_store_banks      218,334.8   4,785   768     6,291,456
 lcc_store_feedback   5,424.6     2,720   0       0
 lcc_ctrl_law         818.9       0       0       0
 ===================  ==========  ======  ======  ==========
->>>>>>> fbtime
 
 The areas include the macros. The input stage adds 1,280 flops and
 467 um2 to the engine's link array and 704 flops and 257 um2 to the ready
