@@ -1,8 +1,9 @@
 # The CI run in one make, so that the tests, the proofs and the planted
 # faults share one set of job slots (.ci/run gives -k and -j). ci-jobs lists
 # every job, longest first, so that make starts them in that order. The
-# summaries of the tests, the proofs and the planted faults print once every
-# job is done.
+# top-level tests run once, on the coverage build (mk/coverage.mk). The
+# summaries of the tests, the coverage, the proofs and the planted faults
+# print once every job is done.
 CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers store_long \
   fbmath_recip_exhaustive,$(filter $(test),$(LCC_TESTS)))
 CI_LONG_MUTANTS = $(if $(MUTANTS),,$(shell dv/mutants/run.sh --ids long))
@@ -18,6 +19,7 @@ ci:
 	+@status=0; \
 	$(MAKE) --no-print-directory LCC_PREBUILT=1 ci-jobs || status=1; \
 	$(MAKE) --no-print-directory test-summary || status=1; \
+	$(MAKE) --no-print-directory coverage-summary || status=1; \
 	$(MAKE) --no-print-directory formal-summary || status=1; \
 	$(MAKE) --no-print-directory mutant-summary || status=1; \
 	exit $$status

@@ -1,29 +1,54 @@
-# Line and toggle coverage of the top-level tests, every test on the tb_top
-# harness. Each test runs on a coverage build under COVERAGE_DIR and writes
-# its own coverage file. verilator_coverage merges them, annotates the
-# sources and feeds the table of line and toggle coverage by RTL file.
+# Coverage of the top-level tests, every test on the tb_top harness. The
+# coverage build counts the RTL's line and branch points and the cover
+# properties of the bound checkers, and each test writes its own coverage
+# file. coverage-summary merges the files of the selected tests, applies
+# the exclusions and fails below COVERAGE_MIN percent of line or of branch
+# points, on a stale exclusion or on a cover point that no test hit.
 COVERAGE_DIR := build/coverage
-COVERAGE_TESTS = $(foreach test,$(LCC_TESTS),$(if $(filter tb_top|%,$(firstword $(LCC_CONFIG.$(test)))),$(test)))
-export LCC_COVERAGE
+COVERAGE_MIN := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+COVERAGE_REPORT = $(TEST_DIR)/coverage_report
+COVERAGE_TESTS := $(foreach test,$(LCC_TESTS),$(if $(filter tb_top|%,$(firstword $(LCC_CONFIG.$(test)))),$(test)))
+COVERAGE_MODELS := $(foreach id,$(LCC_MODEL_IDS),$(if $(filter tb_top|%,$(firstword $(LCC_MODEL_CONFIG.$(id)))),$(id)))
+COVERAGE_SELECTED = $(filter $(LCC_SELECTED),$(COVERAGE_TESTS))
 
-.PHONY: coverage
+# The harness models and their tests use the coverage build only under the
+# goals below, so that the tests of make test and of the planted faults'
+# copies keep the plain build.
+ifneq ($(filter ci-models ci-jobs coverage-models coverage-results,$(MAKECMDGOALS)),)
+$(addprefix $(TEST_DIR)/,$(COVERAGE_MODELS) $(addsuffix /result,$(COVERAGE_TESTS))): export LCC_COVERAGE := 1
+endif
+
+.PHONY: coverage coverage-models coverage-results coverage-summary
 coverage:
-	+@$(MAKE) --no-print-directory test T="$(strip $(COVERAGE_TESTS))" TEST_DIR=$(COVERAGE_DIR) \
-	  LCC_COVERAGE=1; \
-	status=$$?; \
-	missing=; files=; \
-	for test in $(COVERAGE_TESTS); do \
-	  if [ -s $(COVERAGE_DIR)/$$test/coverage.dat ]; then \
-	    files="$$files $(COVERAGE_DIR)/$$test/coverage.dat"; \
+	+@$(MAKE) --no-print-directory TEST_DIR=$(COVERAGE_DIR) coverage-models
+	+@status=0; \
+	$(MAKE) --no-print-directory TEST_DIR=$(COVERAGE_DIR) LCC_PREBUILT=1 coverage-results || status=1; \
+	$(MAKE) --no-print-directory TEST_DIR=$(COVERAGE_DIR) T="$(COVERAGE_SELECTED)" test-summary || status=1; \
+	$(MAKE) --no-print-directory TEST_DIR=$(COVERAGE_DIR) coverage-summary || status=1; \
+	exit $$status
+
+coverage-models: $(addprefix $(TEST_DIR)/,$(call lcc_unique,$(foreach test,$(filter $(COVERAGE_TESTS),$(LCC_ORDERED)),$(LCC_MODEL.$(test)))))
+	@:
+
+coverage-results: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(filter $(COVERAGE_TESTS),$(LCC_ORDERED))))
+	@:
+
+coverage-summary:
+	@files=; missing=; status=0; \
+	for test in $(COVERAGE_SELECTED); do \
+	  if [ -s $(TEST_DIR)/$$test/coverage.dat ]; then \
+	    files="$$files $(TEST_DIR)/$$test/coverage.dat"; \
 	  else \
 	    missing="$$missing $$test"; \
 	  fi; \
 	done; \
 	if [ -z "$$files" ]; then echo "coverage: no test wrote coverage data"; exit 1; fi; \
-	rm -rf $(COVERAGE_DIR)/annotated; \
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files && \
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat >/dev/null && \
-	mk/coverage_table $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/by_file.txt || exit 1; \
-	echo "coverage: $$(echo $$files | wc -w) tests merged into $(COVERAGE_DIR)/merged.dat, table in $(COVERAGE_DIR)/by_file.txt"; \
-	if [ -n "$$missing" ]; then echo "coverage: no coverage data from$$missing"; exit 1; fi; \
+	rm -rf $(COVERAGE_REPORT); mkdir -p $(COVERAGE_REPORT); \
+	verilator_coverage --write $(COVERAGE_REPORT)/merged.dat $$files || exit 1; \
+	verilator_coverage --annotate $(COVERAGE_REPORT)/annotated $(COVERAGE_REPORT)/merged.dat >/dev/null || exit 1; \
+	mk/coverage_table --minimum $(COVERAGE_MIN) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_REPORT)/merged.dat $(COVERAGE_REPORT)/summary.txt || status=1; \
+	echo "coverage: $$(echo $$files | wc -w) tests merged into $(COVERAGE_REPORT)/merged.dat"; \
+	if [ -n "$$missing" ]; then echo "coverage: no coverage data from$$missing"; status=1; fi; \
 	exit $$status
