@@ -1051,6 +1051,80 @@ class test_trim_recycle extends lcc_directed_test;
   endtask
 endclass
 
+// refused applies, the apply_refused bit and a counter cleared by a write
+class test_apply_refused extends lcc_directed_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_profile profile;
+    bit [31:0] status;
+    bit refused;
+
+    // invalid staging profiles
+    env.wait_apply_idle();
+    profile = new();
+    profile.rto_min = 0;
+    env.apply_profile(1, profile, refused);
+    check(refused, "apply with RTO_MIN 0 not refused");
+    profile = new();
+    profile.outlier = 1;
+    env.apply_profile(2, profile, refused);
+    check(refused, "apply with OUTLIER 1 not refused");
+    expect_counter(COUNT_APPLY_REFUSED, 2);
+
+    // an accepted apply clears the bit, and the next one within its drain is refused
+    profile = new();
+    apply_checked(3, profile);
+    env.write_register(REG_APPLY, 32'd4);
+    env.read_register(REG_STATUS, status);
+    check(status[3], "apply during the drain of the previous apply not refused");
+    expect_counter(COUNT_APPLY_REFUSED, 3);
+
+    // any write clears a counter
+    env.clear_counter(COUNT_APPLY_REFUSED);
+    expect_counter(COUNT_APPLY_REFUSED, 0);
+    env.wait_apply_idle();
+    apply_checked(5, profile);
+    expect_counter(COUNT_APPLY_REFUSED, 0);
+  endtask
+endclass
+
+// Feedback accepted in every cycle for two scrub passes keeps one
+// connection in flight, so its SCRUB never finds it idle and is dropped.
+class test_scrub_busy extends lcc_directed_test;
+  localparam int CONN = 40;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    bit [31:0] skipped;
+    int start;
+    open_checked(CONN, 0);
+    void'(env.send_request(CONN, 3000, 0));
+    env.wait_answered();
+    send_ack(CONN, 0, 3000, 4000);
+
+    // feedback back to back, made a few at a time so that each echo is fresh
+    env.feedback_gap_percent = 0;
+    start = env.cycle;
+    while (env.cycle - start < 2 * 16 * NUM_CONN) begin
+      if (env.feedback_queue.size() < 4)
+        env.send_feedback(env.make_feedback(CONN, 0, FB_TYPE_ACK, 0, 1, 0, env.echo_for_rtt(4000)));
+      else env.wait_cycles(1);
+    end
+    env.wait_inputs_sent();
+
+    env.read_counter(COUNT_SCRUB_SKIPPED, skipped);
+    check(skipped >= 1, "no SCRUB dropped while feedback kept its connection in flight");
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 // the reciprocal recipe against double precision over every window value
 class test_reciprocal_bound extends lcc_directed_test;
   function new(lcc_env env);
@@ -1505,6 +1579,14 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "trim_recycle": begin
       test_trim_recycle item = new(env);
+      return item;
+    end
+    "apply_refused": begin
+      test_apply_refused item = new(env);
+      return item;
+    end
+    "scrub_busy": begin
+      test_scrub_busy item = new(env);
       return item;
     end
     "reciprocal_bound": begin
