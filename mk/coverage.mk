@@ -48,6 +48,7 @@ coverage-summary:
 	verilator_coverage --write $(COVERAGE_REPORT)/merged.dat $$files || exit 1; \
 	verilator_coverage --annotate $(COVERAGE_REPORT)/annotated $(COVERAGE_REPORT)/merged.dat >/dev/null || exit 1; \
 	mk/coverage_table --minimum $(COVERAGE_MIN) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --missed $(COVERAGE_REPORT)/missed.txt \
 	  $(COVERAGE_REPORT)/merged.dat $(COVERAGE_REPORT)/summary.txt || status=1; \
 	echo "coverage: $$(echo $$files | wc -w) tests merged into $(COVERAGE_REPORT)/merged.dat"; \
 	if [ -n "$$missing" ]; then echo "coverage: no coverage data from$$missing"; status=1; fi; \
