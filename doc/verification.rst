@@ -241,6 +241,14 @@ reset_traffic           command refused during the sweep, first request and
 trim_recycle            NACK penalties recycle a slot to the next epoch and
                         the grant entropy follows it
 reciprocal_bound        reciprocal recipe within 2^-12 of 1/c for every c
+apply_refused           applies refused for RTO_MIN 0, for OUTLIER 1 and
+                        during the drain of the previous apply, each setting
+                        STATUS.apply_refused and counting APPLY_REFUSED, the
+                        counter cleared by a write, and the next apply
+                        accepted
+scrub_busy              feedback of one connection in every cycle for two
+                        scrub passes, so that its SCRUB is dropped and
+                        SCRUB_SKIPPED is above 0
 trim_disabled           NACK dropped by check 3 (build TRIM_EN = 0)
 mp_disabled_*           fb_validation and trim_recycle with MP_EN = 0 and one
                         path
@@ -430,9 +438,10 @@ formal`` runs four proofs at a time, and ``make mutants`` alone runs
 target builds every model, then starts the longest tests, the planted
 faults that build the whole block, the proofs, lint and elaboration, the
 system tests, the other planted faults and the remaining tests, in that
-order, so that the run does not end on a long job. It prints the summaries
-of the tests, the proofs and the planted faults at the end and fails if
-any check fails.
+order, so that the run does not end on a long job. The top-level tests run
+on the coverage build (see Coverage). It prints the summaries of the tests,
+the coverage, the proofs and the planted faults at the end and fails if any
+check fails.
 
 The two longest directed tests are bound by engine time.
 ``top_release_beyond_horizon`` must carry engine time past the coarse
@@ -493,51 +502,179 @@ which only a fire held for more than a period shows, and
 Coverage
 --------
 
-``make coverage`` measures Verilator line and toggle coverage of the
-top-level tests, every test on the ``tb_top`` harness. It builds the
-harness with ``--coverage-line --coverage-toggle`` under ``build/coverage``
-and runs each test there, which writes its own coverage file.
-``verilator_coverage`` merges the files into ``build/coverage/merged.dat``
-and writes the annotated sources to ``build/coverage/annotated``, and
-``mk/coverage_table`` writes the coverage of each RTL file to
-``build/coverage/by_file.txt``. It counts line points (blocks of
-statements), branch points (arms of an if or case) and toggle points (one
-direction of one bit), and a point is hit when its count is above 0.
-The target fails when a test fails outside the known failures or leaves no
-coverage file, as a test that times out does. ``COVERAGE_TESTS`` selects
-the tests.
+The top-level tests, every test on the ``tb_top`` harness, measure the
+RTL's line and branch coverage and the test plan's cover points. CI runs
+each of them once, on a coverage build, in place of its plain run. The test
+summary reports their results as it reports every other test, and
+``coverage-summary`` then checks the coverage. ``make coverage`` runs the
+same tests and the same check under ``build/coverage``, and ``make coverage
+T="..."`` runs a selection of them. ``make test`` keeps the plain build.
 
-Coverage does not run in CI. It runs every top-level test a second time on
-a slower build, which the CI budget of 30 minutes does not allow.
+The coverage build adds ``--coverage-line``, ``--coverage-user`` and
+``dv/coverage/coverage.vlt``, which turns line coverage off for the files
+under ``dv/``, so that only the RTL's lines and the cover properties are
+counted. ``LCC_COVERAGE_TOGGLE=1`` adds toggle coverage. Each test writes
+``coverage.dat`` in its own directory. ``coverage-summary`` merges the files
+of the selected tests with ``verilator_coverage`` into
+``coverage_report/merged.dat`` in the test directory and writes the
+annotated sources to ``coverage_report/annotated``. ``mk/coverage_table``
+then writes the table by RTL file, the exclusions, the cover points and the
+verdict to ``coverage_report/summary.txt``, and every line and branch point
+not hit to ``coverage_report/missed.txt``.
 
-The figures below are from one run of ``make coverage`` with
-``COVERAGE_TESTS`` set to 61 of the 65 top-level tests. It left out
-top_release_beyond_horizon, top_idle_stored_times, system_noisy and
-system_throughput_timers, the four longest, which were not run with
-coverage. system_dead_path and top_random_classes_seed1 failed as they do
-without coverage, and their coverage is counted. A point counts once over
-the four builds and over the parameter sets of its module. Over the RTL,
-422 of 435 line points (97%), 844 of 896 branch points (94%) and 115,138 of
-135,938 toggle points (85%) were hit. The target is 90% of the lines and
-branches.
+Verilator's line coverage gives each point a type. The table takes the
+points of type ``line`` as line points and those of type ``branch`` as
+branch points, in the files under ``rtl/``. In this RTL a line point is the
+body of an always block, the item of a case statement, or an arm of an if
+statement that Verilator counts as a block (labelled ``block``, ``case``,
+``if``, ``elsif`` and ``else``). A branch point is one of the two arms,
+taken and not taken, of any other if statement or of a conditional
+operator (``if``, ``else``, ``cond_then`` and ``cond_else``). Each build and
+each parameter set of a module has its own copy of a point, so the table
+counts the copies at one file, line, column and arm as one point, hit when
+any copy's count is above 0. The line figure is the share of line points
+hit among those not excluded, and the branch figure is formed the same way.
 
-=============================  =====  ============  ============  ============
-Unit                           Files  Lines         Branches      Toggles
-=============================  =====  ============  ============  ============
-pacing calendar                7      67/70 96%     203/230 88%   78%
-timeout tracker                3      47/54 87%     119/134 89%   90%
-connection store               9      119/119 100%  236/242 98%   95%
-feedback arithmetic            6      18/18 100%    76/78 97%     96%
-transmit path                  7      73/73 100%    86/86 100%    62%
-CSR                            1      72/75 96%     76/78 97%     63%
-engine time and scrub          2      15/15 100%    18/18 100%    81%
-skid, FIFO, RAM wrapper, top   4      11/11 100%    30/30 100%    90%
-=============================  =====  ============  ============  ============
+The check fails when either figure is below ``COVERAGE_MIN`` (90%), when a
+selected test left no coverage file (as a test that times out does), on a
+stale exclusion, on an excluded point that a test hit, and on a cover point
+that no test hit.
 
-The files lowest in lines and branches are ``lcc_timer_wheel.v`` (18 of 25
-lines, 41 of 56 branches) and ``lcc_cal_engine.v`` (9 of 12 lines, 63 of 84
-branches). The points they miss were not examined. No point is excluded,
-and the verification plan defines no cover points yet.
+Exclusions
+^^^^^^^^^^
+
+``dv/coverage/exclusions.tsv`` lists the points that no input can reach,
+one row each, with a header row. Only such points are excluded. A point
+that the tests miss but that an input could reach stays counted.
+
+=======  ==================================================================
+Column   Meaning
+=======  ==================================================================
+file     RTL file
+kind     ``line`` or ``branch``
+arm      the point's label (``case``, ``else``, ``cond_then`` and so on),
+         or ``*`` for every point of that kind on the line
+text     text that occurs on exactly one line of the file, which names the
+         line
+reason   why no input reaches the point
+=======  ==================================================================
+
+An exclusion is stale, and fails the check, when its text is missing from
+the file or occurs on more than one line, or when the line holds no point
+of that kind and arm. The three exclusions are the default items of the
+two case statements over the 16 profile words in ``lcc_csr.v``, whose 4-bit
+index takes no other value, and the default item of the timer wheel's walk
+state case, whose 3-bit state register holds only its six named states
+after reset.
+
+Cover points
+^^^^^^^^^^^^
+
+``dv/checkers/lcc_top_cover.sv`` holds the test plan's cover points as
+``cover property`` statements and is bound to ``lcc_top``. It sees only
+the block's ports. It pairs each AXI4-Lite write address with its data and
+each read address with its data in order, so that it can name the register
+of an access. The summary lists every cover point with its hits summed over
+the builds.
+
+======================================  ======================================  ==============================
+Cover point                             Seen at the ports                       Reached by
+======================================  ======================================  ==============================
+grant_record, probe_record              a grant or probe record taken           random_*, timer_probe_format
+reject_range to reject_closed           a reject record with each of the        reject_intake, reject_pending,
+                                        eight reasons                           reject_window, reject_closed
+grant_output_stalled                    grant output valid and not ready        random_*, long_backpressure
+time_step_while_stalled                 ``time_ns`` steps forward by more than  long_backpressure
+                                        2^17 ns while the output is stalled
+request_stalled, feedback_stalled       request or feedback valid and not       random_*, system tests
+                                        ready after the first ready cycle
+request_in_first_ready_cycle,           a request or feedback taken in the      reset_traffic
+feedback_in_first_ready_cycle           first ready cycle after reset
+reset_with_requests_unanswered          reset asserted while requests are       reset_traffic
+                                        unanswered
+requests_back_to_back                   two requests of one connection taken    back_to_back, system tests
+                                        in consecutive cycles
+feedback_ack, feedback_ecn,             feedback of each type, of a reserved    random_*, ecn_decrease,
+feedback_nack, feedback_reserved_type,  type, and for a connection at or above  trim_recycle, fb_validation
+feedback_range                          NUM_CONN
+feedback_with_grant_same_connection     feedback and a grant of one connection  fb_grant_same_cycle
+                                        taken in the same cycle
+feedback_echo_before_wrap               an echo above ``time_ns[31:0]`` less    fb_timestamp_wrap
+                                        than 2^31 ns old, so taken before the
+                                        low 32 bits wrapped
+feedback_echo_future                    an echo 2^31 ns or more old, which is   fb_validation
+                                        ahead of the time
+feedback_echo_now                       an echo equal to ``time_ns[31:0]``,     rtt_floor
+                                        a zero RTT sample
+time_forward_step, time_backward        ``time_ns`` steps forward by more than  time_forward_step,
+                                        2^17 ns, or backward, after the first   time_backward_credit
+                                        ready cycle
+command_open, command_close,            CMD_CTRL written with each op           open_close_read
+command_read, command_op_zero
+command_refused                         CMD_STATUS read with refused set        open_close_read
+profile_apply, profile_apply_refused    APPLY written, STATUS read with         profile_swap, apply_refused
+                                        apply_refused set
+write_partial_strobes, write_read_only  a write with some strobes low, a write  reset_values
+                                        to ID, CONFIG or STATUS
+write_error_response,                   SLVERR on a write or a read             reset_values
+read_error_response
+counter_clear                           a write to a counter                    apply_refused
+read_parked_connection                  CONN_DATA0 read of an open PARKED       parked_wake, reject_pending
+                                        connection
+read_timer_backoff                      CONN_DATA9 read with a backoff above 0  timer_backoff
+counter_tx_range to                     each of the 30 error counters read      the end-of-test counter check;
+counter_scrub_skipped                   above 0                                 SCRUB_SKIPPED in scrub_busy
+======================================  ======================================  ==============================
+
+Several conditions of the plan cannot be seen at the ports, and the cover
+points do not claim them. The release time field carries only the low 19
+bits of the release, so a release beyond the coarse wheel
+(release_beyond_horizon) and the calendar's overflow list are not seen. A
+close with a scheduled node is seen only through STALE_NODE. The
+feedback window latency (latency_probe) is an internal strobe, a
+back-to-back ENQ and REL reaches the store from two request handshakes that
+the ports show only as requests_back_to_back, and a late timer fire, the
+timer wheel's overflow walk and the reciprocal's error are inside the block.
+These are checked by the tests named in the tables above and by the unit
+testbenches.
+
+Results
+^^^^^^^
+The figures below merge the coverage files of every top-level test. The 72
+tests registered before top_apply_refused and top_scrub_busy ran in one
+``make -j2 coverage`` on the present RTL, and those two ran in a second
+``make coverage`` with ``T`` set to them. The first run had the system
+tests' testbench from before the last change to system_throughput_timers,
+and system_noisy and system_throughput_timers failed in it as they did
+without coverage in that tree. Their coverage is counted. Over the
+RTL, 423 of 430 line points (98.4%) and 881 of 908 branch points (97.0%)
+were hit, after the three excluded line points, and each of the 73 cover
+points was hit at least once. Before the two new tests, profile_apply_refused,
+counter_apply_refused, counter_clear and counter_scrub_skipped were never hit.
+
+=============================  =====  ============  ============
+Unit                           Files  Lines         Branches
+=============================  =====  ============  ============
+pacing calendar                7      66/67 99%     225/232 97%
+timeout tracker                3      47/52 90%     122/134 91%
+connection store               11     119/119 100%  237/242 98%
+feedback arithmetic            6      18/18 100%    76/78 97%
+transmit path                  7      73/73 100%    88/88 100%
+CSR                            1      72/73 99%     77/78 99%
+engine time and scrub          2      15/15 100%    18/18 100%
+skid, FIFO, RAM wrapper, top   5      13/13 100%    38/38 100%
+=============================  =====  ============  ============
+
+``lcc_timer_wheel.v`` is lowest, with 19 of 24 line points and 44 of 56
+branch points, because the walk of its overflow list never runs in a
+top-level test. The timer wheel's unit testbench places nodes beyond the
+wheel's span (timer_wheel_overflow), but unit tests are not part of this
+measurement. Among the other points missed are a read of CMD_CONN, a
+saturated error counter, a profile with an RTT_FLOOR of 0 or a CWND_MIN
+below 64, and three arms of the calendar engine's search for the lowest
+set bit of four. The first four need inputs that no top-level test
+makes. No missed point is excluded, since none was shown unreachable.
+Every point missed is listed in ``missed.txt``.
 
 Known failures
 --------------
