@@ -676,6 +676,30 @@ set bit of four. The first four need inputs that no top-level test
 makes. No missed point is excluded, since none was shown unreachable.
 Every point missed is listed in ``missed.txt``.
 
+Run time
+^^^^^^^^
+
+On the coverage build the top-level tests take more time than on the plain
+build. top_release_beyond_horizon took 1,057 s and top_idle_stored_times
+993 s of processor time, against 638 s and 473 s for plain runs of the same
+tests on the shared machine, and top_random_seed1 took 27 s against 21 s of
+wall time. A test on the coverage build therefore gets twice its time-out.
+
+One CI run, ``make -k -j6 --output-sync=target ci`` with the top-level tests
+on the coverage build, took 69.9 minutes of wall time and 120 minutes of
+processor time, on a machine shared with other builds and two synthesis
+runs at a load of 15 to 23. In it top_release_beyond_horizon and
+top_idle_stored_times timed out at 1,800 s, before the time-out on the
+coverage build was doubled, so ``coverage-summary`` had no data from them
+and failed. The other 72 top-level tests gave 97.9% of line points and
+94.8% of branch points and hit every cover point. Every other test passed
+apart from system_noisy (known failures), every proof held, and 39 planted
+faults were killed with M15 waived. A CI run on an otherwise idle machine
+was not timed. It cannot take less than the model builds followed by the
+1,057 s of top_release_beyond_horizon, about 22 minutes. With those two
+tests run to the end it needs between 120 and 155 minutes of processor
+time, so on four cores the work alone takes at least 30 minutes.
+
 Known failures
 --------------
 
