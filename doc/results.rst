@@ -506,8 +506,8 @@ and the intake about fourteen. The module's ports carry the same input and
 output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
-d3512a8, or at 5519c33 for ``lcc_store_banks``, and after is the commit that
-changed it.
+d3512a8, or at 087efde for ``lcc_store_banks`` and ``lcc_store_issue``,
+and after is the commit that changed it.
 
 ===============  ==========  ==========  =======  ==============================================
 Module           Before      After       Commit   Worst path before
@@ -521,8 +521,10 @@ lcc_cal_drain    -8,879.8    568.1       f43ed2f  lane pick to ``read1_node_reg`
 lcc_cal_heads    -225.7      579.7       1c7c6cb  entry update to ``last_entry_reg`` and the
                                                   write data of 32 macro rows
 lcc_sched        -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
-lcc_store_banks  -1,594.4    854.8       5d98d33  ``record_wr_addr`` through the reset sweep's
-                                                  select to the write address of 96 macros
+lcc_store_banks  855.2       1,176.5     cd7db65  ``bank_rd_en`` to the row select registers
+                                                  of a path array, depth 4
+lcc_store_issue  -1,471.0    -1,166.2    b57cd98  ``cmd_conn`` through the issue decisions to
+                                                  ``bank_rd_addr``, port to port
 lcc_cal_find     764.5       764.5       none     none failing
 lcc_admit        909.4       909.4       none     none failing
 lcc_out          1,073.2     1,073.2     none     none failing
@@ -570,21 +572,72 @@ equivalent. The worst path now runs from ``rel_inflight_old`` to
 ``rel_inflight_out``.
 
 In ``lcc_store_banks`` the reset sweep's select drove the write address of
-all 96 macros of a record array from one gate. Every bank array now has the
-write stage of ``lcc_ram_1r1w`` (architecture manual, RAM budget), which adds
-6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
-is an ideal driver, so the read address, which reaches every macro of a
-bank's four arrays, shows no failing path. In the block the read address comes from the issue
-logic of ``lcc_store_issue`` without a register in between, and it is not
-staged. An STA check of the bank arrays with each port driven by a flop and
-no input delay gave -5,906 ps on that address.
+all 96 macros of a record array from one gate, which gave -1,594.4 ps at
+commit 5519c33. The write stage of ``lcc_ram_1r1w`` (architecture manual,
+RAM budget) on every bank array brought that to 854.8 ps at 5d98d33, and
+added 6,872 flops and 4,073.2 um2 over the four banks. Timed alone, a port
+is an ideal driver, so the read address, which reached every macro of a
+bank's four arrays, showed no failing path. In the block it comes from the
+issue logic of ``lcc_store_issue`` without a register in between. An STA
+check of the bank arrays with each data port driven by a
+``DFFHQNx1_ASAP7_75t_R`` flop and no input delay gave -5,905.9 ps on that
+address at commit 087efde, from ``bank_rd_addr`` to the bypass compare of a
+path array. The check is an OpenSTA run on the netlist of
+``make synth SYNTH_TOP=lcc_store_banks`` and is not a make target.
 
-The whole calendar was timed once, on the tree of commit 7b209e1, before
+Every bank array now also has the read stage of ``lcc_ram_1r1w``, which
+registers the read address and row selects in copies of about eight macros
+each and drops the output register and the write bypass. The same check
+then gave 1,872.6 ps on the read address, which ends at a read address
+copy. The module's worst path, at 1,176.5 ps, runs from a row select
+register through the row multiplexer to ``path_rd_data``, whose output
+delay stands for the stage-2 logic of the store. The flops of the four banks
+fell from 9,953 to 4,785 and the area from 221,562.7 to 218,334.8 um2, since
+the output registers and the bypass data registers are gone. With a
+``DFFHQx4_ASAP7_75t_R`` flop as driver the check gave 13.6 ps before and
+1,895.9 ps after.
+
+``lcc_store_issue`` decides every bank's operation in the cycle in which
+its inputs arrive, and ``bank_rd_addr`` is an output of that decision.
+The rule that a feedback record keeps its bank after losing it once
+(commit 39b30e2) made the WNS -1,515.8 ps. The arrival, release and
+maintenance picks are now made for each bank that feedback may take, in
+parallel with the feedback decision, and a Yosys ``equiv_simple`` and
+``equiv_induct`` check at 64 connections found the module unchanged at its
+ports and registers. OpenSTA run by hand on the netlists of
+``make synth SYNTH_TOP=lcc_store_issue``, one path group at a time, gave a
+worst path between two registers of -285.7 ps before this change and
+18.7 ps after it. Every failing path now starts or ends at a port, from
+input to output at -1,166.2 ps, from input to register at -536.7 ps and
+from register to output at -610.8 ps. A port to port path has 880 ps after
+the two port delays, and the feedback record on ``s_fb`` and the
+maintenance operations' inputs decide the read address in the same cycle,
+so the module cannot meet these delays without a cycle more at issue.
+
+The whole calendar was first timed on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
 them in ABC, on a shared machine. All of its 1,105 failing endpoints are in
-the fine direct heads. The calendar was not timed again after the write
-stage. The timer wheel uses the same head table module and was timed after
-it (table above).
+the fine direct heads. The timer wheel uses the same head table module and
+was timed after the write stage (table above).
+
+The whole block's ``make synth`` and ``make synth SYNTH_VARIANT=pnr``, run
+hierarchically on the tree with the write stage, each failed in the
+calendar at only two endpoints. Both were the write stage's bypass compare
+in a head table with one read port, the coarse heads by 380.1 ps at full
+size and 397.3 ps at the place-and-route size, and the fine engine heads by
+224.3 ps and 221.1 ps. These tables choose their read address late in the
+cycle, between a slot load and a placement or insert, and in those netlists
+the address reached the 32 macro rows on one net of 160.9 fF without a
+buffer, which took about 1,060 ps. From commit 5d3ac47 those two tables and the timer
+wheel's rescan heads have the read stage of ``lcc_ram_1r1w`` (Pacing
+calendar manual, Arrays and port use), and the address reaches only the
+stage's copies. ``make synth SYNTH_TOP=lcc_calendar``, which maps the
+calendar's modules hierarchically, then met 2.2 ns. The run took 44 minutes
+on a shared machine. Its worst path runs from port to port through the
+ready list, and its worst inside the calendar from a drain lane's busy flag
+to a read address copy of the drain's link arrays, with 399.6 ps. An
+OpenSTA report of the same netlist gives the read stage's copies 401.0 ps
+of slack in the fine engine heads and 818.4 ps in the coarse heads.
 
 ===============  ==========  =======  ==============================================
 Module           WNS         Commit   Worst path
@@ -592,7 +645,18 @@ Module           WNS         Commit   Worst path
 lcc_calendar     -628.3      7b209e1  fine direct heads, ``from_read_reg`` to
                                       ``last_entry_reg`` and the write data of the
                                       two copies, 64 macro rows
+lcc_calendar     364.6       5d3ac47  ``pop_class`` to ``pop_node`` through the
+                                      ready list, both port delays
 ===============  ==========  =======  ==============================================
+
+The calendar holds 640 macros with 5,242,880 bits at full size and 192
+with 1,572,864 bits at the place-and-route size, and the timer wheel 608
+with 4,980,736 bits and 160 with 1,310,720 bits. The calendar's figures
+are its unit rows in the reports of ``make synth`` and ``make synth
+SYNTH_VARIANT=pnr``. The timer wheel is part of the store's row there, so
+its figures are the macro instances under ``u_store.u_timeout.u_wheel`` in
+the same two netlists. Both runs were of the tree before the read stage,
+which adds flops but no macro.
 
 =================  ==========  ======  ======  ==========
 Module, after      Area (um2)  Flops   Macros  RAM bits
@@ -607,7 +671,7 @@ lcc_out            3,119.0     4,239   0       0
 lcc_path_sel       486.8       446     0       0
 lcc_wrr            43.5        11      0       0
 lcc_sched          167.3       0       0       0
-lcc_store_banks    221,330.2   9,761   768     6,291,456
+lcc_store_banks    218,334.8   4,785   768     6,291,456
 =================  ==========  ======  ======  ==========
 
 The areas include the macros. The input stage adds 1,280 flops and

@@ -182,6 +182,14 @@ command start within 98 counted cycles of   connection store checker
 ``s_cmd``, after every arrival of its
 connection that reached the store before
 it, with arrivals issued in queue order
+window update within 9 cycles of ``s_fb``   connection store checker, each
+plus the cycles spent held or behind an     feedback event
+older record, and within 12 of the
+``s_axis_fb`` handshake unless the record
+or one issued after that handshake was
+held
+a feedback record loses its bank once at    issue checker, every cycle
+most and issues in the next cycle
 ==========================================  ==================================
 
 Directed tests
@@ -415,7 +423,17 @@ timer_wheel_reopen      both nodes of eight connections inserted again as
                         soon as they are taken, with the append bound
 timer_wheel_small       the random test with NUM_CONN 64
 timer_wheel_full_size   the random test with NUM_CONN 8192
+timer_wheel_small_macro the small test on the tiled arrays and the platform
+                        macro models, whose read data is unknown after a
+                        cycle without a read
 ======================  =====================================================
+
+``calendar_all_pnr_macro`` runs the calendar's ``all`` unit test at 1,024
+connections in the same way, on the tiled arrays and the macro models. The
+head tables with the wrapper's read stage return the macros' data through
+the row multiplexer, which gives zero in any cycle that does not follow a
+read by two. A reader that took a head table's data in another cycle would
+see zero there in these two tests.
 
 Test runs
 ---------
