@@ -658,41 +658,46 @@ testbenches.
 
 Results
 ^^^^^^^
-The figures below merge the coverage files of every top-level test. The 72
-tests registered before top_apply_refused and top_scrub_busy ran in one
-``make -j2 coverage`` on the present RTL, and those two ran in a second
-``make coverage`` with ``T`` set to them. The first run had the system
-tests' testbench from before the last change to system_throughput_timers,
-and system_noisy and system_throughput_timers failed in it as they did
-without coverage in that tree. Their coverage is counted. Over the
-RTL, 423 of 430 line points (98.4%) and 881 of 908 branch points (97.0%)
-were hit, after the three excluded line points, and each of the 73 cover
-points was hit at least once. Before the two new tests, profile_apply_refused,
-counter_apply_refused, counter_clear and counter_scrub_skipped were never hit.
+
+The last ``make -j2 coverage`` ran the 72 top-level tests other than
+top_release_beyond_horizon and top_idle_stored_times on the present tree.
+system_noisy failed as it does without coverage (known failures), and its
+coverage is counted. After the three excluded line points, 433 of 442 line
+points (98.0%) and 869 of 916 branch points (94.9%) were hit, and each of
+the 73 cover points was hit at least once. Before top_apply_refused and
+top_scrub_busy were added, profile_apply_refused, counter_apply_refused,
+counter_clear and counter_scrub_skipped were never hit.
 
 =============================  =====  ============  ============
 Unit                           Files  Lines         Branches
 =============================  =====  ============  ============
-pacing calendar                7      66/67 99%     225/232 97%
+pacing calendar                7      64/67 96%     205/232 88%
 timeout tracker                3      47/52 90%     122/134 91%
-connection store               11     119/119 100%  237/242 98%
+connection store               11     128/128 100%  243/248 98%
 feedback arithmetic            6      18/18 100%    76/78 97%
 transmit path                  7      73/73 100%    88/88 100%
 CSR                            1      72/73 99%     77/78 99%
 engine time and scrub          2      15/15 100%    18/18 100%
-skid, FIFO, RAM wrapper, top   5      13/13 100%    38/38 100%
+skid, FIFO, RAM wrapper, top   5      16/16 100%    40/40 100%
 =============================  =====  ============  ============
 
-``lcc_timer_wheel.v`` is lowest, with 19 of 24 line points and 44 of 56
-branch points, because the walk of its overflow list never runs in a
-top-level test. The timer wheel's unit testbench places nodes beyond the
-wheel's span (timer_wheel_overflow), but unit tests are not part of this
-measurement. Among the other points missed are a read of CMD_CONN, a
-saturated error counter, a profile with an RTT_FLOOR of 0 or a CWND_MIN
-below 64, and three arms of the calendar engine's search for the lowest
-set bit of four. The first four need inputs that no top-level test
-makes. No missed point is excluded, since none was shown unreachable.
-Every point missed is listed in ``missed.txt``.
+An earlier run covered every top-level test on the tree before the last
+changes to the connection store's issue and release logic. It hit 423 of
+430 line points (98.4%) and 881 of 908 branch points (97.0%), and every
+cover point. In it top_release_beyond_horizon alone reached 22 branch and
+line points of the calendar's overflow list and cascade, which is why the
+calendar is lower above.
+
+``lcc_timer_wheel.v`` and ``lcc_cal_engine.v`` are lowest. The timer
+wheel has 19 of 24 line points and 44 of 56 branch points because the walk
+of its overflow list never runs in a top-level test. The timer wheel's unit
+testbench places nodes beyond the wheel's span (timer_wheel_overflow), but
+unit tests are not part of this measurement. Among the other points missed
+are a read of CMD_CONN, a saturated error counter, a profile with an
+RTT_FLOOR of 0 or a CWND_MIN below 64, and three arms of the calendar
+engine's search for the lowest set bit of four. The first four need inputs
+that no top-level test makes. No missed point is excluded, since none was
+shown unreachable. Every point missed is listed in ``missed.txt``.
 
 Run time
 ^^^^^^^^
