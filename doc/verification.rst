@@ -659,19 +659,22 @@ testbenches.
 Results
 ^^^^^^^
 
-The last ``make -j2 coverage`` ran the 72 top-level tests other than
-top_release_beyond_horizon and top_idle_stored_times on the present tree.
+The last ``make -j2 coverage`` ran every top-level test on the present
+tree, the two longest in a second run with ``T`` set to them.
 system_noisy failed as it does without coverage (known failures), and its
-coverage is counted. After the three excluded line points, 433 of 442 line
-points (98.0%) and 869 of 916 branch points (94.9%) were hit, and each of
-the 73 cover points was hit at least once. Before top_apply_refused and
-top_scrub_busy were added, profile_apply_refused, counter_apply_refused,
-counter_clear and counter_scrub_skipped were never hit.
+coverage is counted. After the three excluded line points, 435 of 442 line
+points (98.4%) and 889 of 916 branch points (97.1%) were hit, and each of
+the 73 cover points was hit at least once. Without
+top_release_beyond_horizon and top_idle_stored_times the figures were 98.0% and 94.9%, since the first
+alone reaches the calendar's overflow list and cascade. Before
+top_apply_refused and top_scrub_busy were added, profile_apply_refused,
+counter_apply_refused, counter_clear and counter_scrub_skipped were never
+hit.
 
 =============================  =====  ============  ============
 Unit                           Files  Lines         Branches
 =============================  =====  ============  ============
-pacing calendar                7      64/67 96%     205/232 88%
+pacing calendar                7      66/67 99%     225/232 97%
 timeout tracker                3      47/52 90%     122/134 91%
 connection store               11     128/128 100%  243/248 98%
 feedback arithmetic            6      18/18 100%    76/78 97%
@@ -681,16 +684,8 @@ engine time and scrub          2      15/15 100%    18/18 100%
 skid, FIFO, RAM wrapper, top   5      16/16 100%    40/40 100%
 =============================  =====  ============  ============
 
-An earlier run covered every top-level test on the tree before the last
-changes to the connection store's issue and release logic. It hit 423 of
-430 line points (98.4%) and 881 of 908 branch points (97.0%), and every
-cover point. In it top_release_beyond_horizon alone reached 22 branch and
-line points of the calendar's overflow list and cascade, which is why the
-calendar is lower above.
-
-``lcc_timer_wheel.v`` and ``lcc_cal_engine.v`` are lowest. The timer
-wheel has 19 of 24 line points and 44 of 56 branch points because the walk
-of its overflow list never runs in a top-level test. The timer wheel's unit
+``lcc_timer_wheel.v`` is lowest. It has 19 of 24 line points and 44 of 56
+branch points, because the walk of its overflow list never runs in a top-level test. The timer wheel's unit
 testbench places nodes beyond the wheel's span (timer_wheel_overflow), but
 unit tests are not part of this measurement. Among the other points missed
 are a read of CMD_CONN, a saturated error counter, a profile with an
@@ -703,9 +698,10 @@ Run time
 ^^^^^^^^
 
 On the coverage build the top-level tests take more time than on the plain
-build. top_release_beyond_horizon took 1,057 s and top_idle_stored_times
-993 s of processor time, against 638 s and 473 s for plain runs of the same
-tests on the shared machine, and top_random_seed1 took 27 s against 21 s of
+build. top_release_beyond_horizon took 1,448 s and top_idle_stored_times
+1,405 s of processor time on the present tree (1,057 s and 993 s before
+the last store changes), against 638 s and 473 s for plain runs of the same
+tests on the shared machine before those changes, and top_random_seed1 took 27 s against 21 s of
 wall time. A test on the coverage build therefore gets twice its time-out.
 
 One CI run, ``make -k -j6 --output-sync=target ci`` with the top-level tests
@@ -719,7 +715,7 @@ and failed. The other 72 top-level tests gave 97.9% of line points and
 apart from system_noisy (known failures), every proof held, and 39 planted
 faults were killed with M15 waived. A CI run on an otherwise idle machine
 was not timed. It cannot take less than the model builds followed by the
-1,057 s of top_release_beyond_horizon, about 22 minutes. With those two
+1,448 s of top_release_beyond_horizon, about 28 minutes. With those two
 tests run to the end it needs between 120 and 155 minutes of processor
 time, so on four cores the work alone takes at least 30 minutes.
 
