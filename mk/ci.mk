@@ -1,7 +1,8 @@
 # The CI run in one make, so that the tests, the proofs and the planted
 # faults share one set of job slots (.ci/run gives -k and -j). ci-jobs lists
 # every job, longest first, so that make starts them in that order. The
-# top-level tests run once, on the coverage build (mk/coverage.mk). The
+# top-level tests run once, on the coverage build (mk/coverage.mk), but for
+# the two of COVERAGE_CI_PLAIN, which run on the plain build. The
 # summaries of the tests, the coverage, the proofs and the planted faults
 # print once every job is done.
 CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers store_long \
@@ -15,11 +16,11 @@ ci_verdicts = $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(1)))
 # the list, so a long test would otherwise start last.
 .PHONY: ci ci-models ci-jobs
 ci:
-	+@$(MAKE) --no-print-directory ci-models
+	+@$(MAKE) --no-print-directory COVERAGE_SKIP='$(COVERAGE_CI_PLAIN)' ci-models
 	+@status=0; \
-	$(MAKE) --no-print-directory LCC_PREBUILT=1 ci-jobs || status=1; \
+	$(MAKE) --no-print-directory COVERAGE_SKIP='$(COVERAGE_CI_PLAIN)' LCC_PREBUILT=1 ci-jobs || status=1; \
 	$(MAKE) --no-print-directory test-summary || status=1; \
-	$(MAKE) --no-print-directory coverage-summary || status=1; \
+	$(MAKE) --no-print-directory COVERAGE_SKIP='$(COVERAGE_CI_PLAIN)' coverage-summary || status=1; \
 	$(MAKE) --no-print-directory formal-summary || status=1; \
 	$(MAKE) --no-print-directory mutant-summary || status=1; \
 	exit $$status
