@@ -537,13 +537,76 @@ Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
 path is the drain's, from a lane's busy flag through the lane pick to a read
 select of the link arrays' input stage, at a logic depth of 34. The run took
-33 minutes. The engine, the ready list and the drain meet 2.2 ns through the
+33 minutes. With the read stage in its rescan heads, at commit 5d3ac47 and
+mapped hierarchically as ``syn/config.mk`` now sets, it gave 442.7 ps in 10
+minutes, worst again in the drain's lane pick, at a logic depth of 35, and
+608 macros with 4,980,736 bits. The engine, the ready list and the drain meet 2.2 ns through the
 input stage of ``lcc_ram_1r1w``. The drain also has eight banks of lanes in
 place of four, since the stage keeps each bank busy a cycle longer. With the
 stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
 0.853 grants a cycle. The drain's worst path now runs from a lane's busy
 flag through the lane pick to an address register of the input stage, at a
 logic depth of 29.
+
+The release pipeline is timed in the store, since its failing paths ran
+into the field modules and a module alone has ideal ports. In the
+whole-block runs of commit 763f1fc its worst path ran from the class
+register of REL stage 3 through the class profile multiplexer, the pace
+bound and the forwarding pick of the pace group into the partial products
+of the release product, with a slack of -777.3 ps at the place and route
+size and -866.0 ps at full size. The paths from the class register of
+stage 8 through the cwnd bound and the schedule step to the head and
+pending writes and the timer marks failed by up to 149.9 ps. Two changes
+split these paths. Each profile is looked up a stage before its use and
+registered (commit c7aff86), and REL registers pace_eff before the product,
+which therefore starts in stage 4 (commit 03eacf1). ``make synth
+SYNTH_TOP=lcc_conn_store`` of commit 03eacf1 with the store's read stage and
+the registered profiles (commits 94ad77e to f8560a0) applied took 33
+minutes and gave the slacks below, each read from that netlist with
+OpenSTA.
+
+=================================================  ==========
+Endpoints in the store, full size                  Worst slack
+=================================================  ==========
+partial products of the release product            820.8 ps
+registered pace_eff                                863.7 ps
+registered profiles                                862.7 ps
+grant, pop, state and insert flags of stage 9      145.5 ps
+path selection                                     255.4 ps
+queue group writes from the release pipeline       15.1 ps
+record and timer mark writes from the pipeline     88.1 ps
+=================================================  ==========
+
+The last two now start at the stage 8 bank register, which selects the
+forwarding slots of every group that REL reads in that stage. The worst
+path into the release pipeline, -92.6 ps, starts at ``op_conn`` of the
+maintenance pipeline and ends at an ENQ stage 1 register. The store's WNS
+is -1,242.8 ps, from the ``s_scrub_addr`` port to a write address register
+of the timer wheel's fire list.
+
+The output merge's credit count and the scrub walker's age counters were
+the ends of paths that start in the store's issue logic, whose reserve and
+ready outputs reached them after about 2.1 ns in the place and route size
+run. The merge now counts and compares both outcomes of a reserve before
+the reserve picks one, and the walker's age counts on in the cycle its
+SCRUB is taken, which no output shows, since the age is read only while the
+SCRUB is pending. The table gives OpenSTA on the netlists of ``make synth
+SYNTH_TOP=<module>`` with those inputs arriving as late as in that run,
+2,157 ps for ``reserve`` and 2,123 ps for ``m_scrub_ready``. Before is
+commit 763f1fc. With the flow's own port delays the WNS of the merge went
+from 1,073.2 to 1,063.8 ps and that of the walker from 1,284.2 to
+1,289.4 ps, neither failing.
+
+==============  =============  ==========  ==========  ============================
+Module          Late input     Before      After       Worst endpoint after
+==============  =============  ==========  ==========  ============================
+lcc_out         reserve        -254.0 ps   -169.1 ps   ``used_reg``
+lcc_scrub_walk  m_scrub_ready  -141.9 ps   -59.5 ps    ``count_skipped_reg``
+==============  =============  ==========  ==========  ============================
+
+ABC folds the reserve back into the sum, so the merge keeps four gates
+after it. Both remaining paths close only with an earlier reserve and ready
+from the issue logic.
 
 The head table chooses the source of an insert's entry a cycle ahead and
 pushes the node on each source at once, so its write data is a push and a
@@ -555,12 +618,18 @@ copies, and the same select then drives the write data of 64 macro rows,
 which failed by 628.3 ps (second table below). From commit 1c7c6cb the head
 tables' arrays also have the write stage of ``lcc_ram_1r1w`` (architecture
 manual, RAM budget), and the table gives the WNS with it. The worst path
-now runs from the ``load_valid`` port through the stage's address compare.
+then ran from the ``load_valid`` port through the stage's address compare.
 The stage keeps the cycles in which the tables' writes land and their reads
 return, so no bound or proof changes. An earlier change that wrote each
 entry a cycle after its update also reached 383.3 ps, but the
 ``calendar_jump`` proof then ran past its 600 s limit. That change was not
 kept, and its proof run was not examined.
+
+The module's default build is the table with one copy, which from commit
+5d3ac47 also has the read stage (Pacing calendar manual, Arrays and port
+use). ``make synth SYNTH_TOP=lcc_cal_heads`` then gave 846.4 ps, worst from
+a macro's read data through the row multiplexer and the sub-list select to
+the ``link_node`` port.
 
 ``lcc_sched`` is combinational, and its paths run from port to port through
 both port delays. The window tests now make the last select of the new
