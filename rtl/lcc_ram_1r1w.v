@@ -25,6 +25,45 @@ module lcc_ram_1r1w #(
   localparam MACRO_BUILD = 0;
 `endif
 
+  // An entry narrow enough shares a macro word with one or three others,
+  // each in its own lane, which the low address bits choose. Two lanes are
+  // kept in place of four, and one in place of two, where that needs no
+  // more macro rows.
+  function integer word_lanes;
+    input integer depth;
+    input integer width;
+    input integer tile_depth;
+    input integer tile_width;
+    integer rows_one;
+    integer rows_two;
+    integer rows_four;
+    begin
+      rows_one  = (depth + tile_depth - 1) / tile_depth;
+      rows_two  = (depth + 2 * tile_depth - 1) / (2 * tile_depth);
+      rows_four = (depth + 4 * tile_depth - 1) / (4 * tile_depth);
+      if (4 * width <= tile_width && rows_four < rows_two) begin
+        word_lanes = 4;
+      end else if (2 * width <= tile_width && rows_two < rows_one) begin
+        word_lanes = 2;
+      end else begin
+        word_lanes = 1;
+      end
+    end
+  endfunction
+
+  function integer tile_cost;
+    input integer depth;
+    input integer width;
+    input integer tile_depth;
+    input integer tile_width;
+    input integer lanes;
+    input integer area;
+    begin
+      tile_cost = ((depth + lanes * tile_depth - 1) / (lanes * tile_depth)) *
+          ((lanes * width + tile_width - 1) / tile_width) * area;
+    end
+  endfunction
+
   localparam USE_MACRO = MACRO_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   // With INPUT_STAGE set, both ports pass through a register stage before
@@ -104,29 +143,43 @@ module lcc_ram_1r1w #(
     if (USE_MACRO) begin : g_tiled
       // Macro areas in square nanometres from the platform Liberty. The
       // single macro kind with the least total area is used for the whole
-      // array.
+      // array, with as many entries packed into each macro word as it needs.
       localparam AREA_32X46 = 82413;
       localparam AREA_64X64 = 229324;
       localparam AREA_128X64 = 275188;
 
-      localparam COST_32X46 = ((DEPTH + 31) / 32) * ((WIDTH + 45) / 46) * AREA_32X46;
-      localparam COST_64X64 = ((DEPTH + 63) / 64) * ((WIDTH + 63) / 64) * AREA_64X64;
-      localparam COST_128X64 = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64) * AREA_128X64;
+      localparam LANES_32X46 = word_lanes(DEPTH, WIDTH, 32, 46);
+      localparam LANES_64X64 = word_lanes(DEPTH, WIDTH, 64, 64);
+      localparam LANES_128X64 = word_lanes(DEPTH, WIDTH, 128, 64);
+
+      localparam COST_32X46 = tile_cost(DEPTH, WIDTH, 32, 46, LANES_32X46, AREA_32X46);
+      localparam COST_64X64 = tile_cost(DEPTH, WIDTH, 64, 64, LANES_64X64, AREA_64X64);
+      localparam COST_128X64 = tile_cost(DEPTH, WIDTH, 128, 64, LANES_128X64, AREA_128X64);
 
       localparam TILE_DEPTH =
           (COST_128X64 <= COST_64X64 && COST_128X64 <= COST_32X46) ? 128 :
           (COST_64X64 <= COST_32X46) ? 64 : 32;
       localparam TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+      localparam LANES =
+          (TILE_DEPTH == 128) ? LANES_128X64 : (TILE_DEPTH == 64) ? LANES_64X64 : LANES_32X46;
+      localparam LANE_BITS = (LANES == 4) ? 2 : (LANES == 2) ? 1 : 0;
+      localparam WORD_ADDR_WIDTH = ADDR_WIDTH - LANE_BITS;
       localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
-      localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-      localparam LAST_WIDTH = WIDTH - (COLUMNS - 1) * TILE_WIDTH;
+      localparam ROW_WIDTH = LANES * WIDTH;
+      localparam ROWS = (DEPTH + TILE_DEPTH * LANES - 1) / (TILE_DEPTH * LANES);
+      localparam SLOTS = ROWS * LANES;
+      localparam COLUMNS = (ROW_WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam LAST_WIDTH = ROW_WIDTH - (COLUMNS - 1) * TILE_WIDTH;
 
       // Each copy of the input stage drives the pins of about eight macros.
       localparam COPY_MACROS = 8;
       localparam COPY_ROWS = (COLUMNS >= COPY_MACROS) ? 1 : COPY_MACROS / COLUMNS;
       localparam COPIES = (ROWS + COPY_ROWS - 1) / COPY_ROWS;
 
+      wire    [     WORD_ADDR_WIDTH-1:0] rd_word;
+      wire    [     WORD_ADDR_WIDTH-1:0] wr_word;
+      wire    [               LANES-1:0] rd_lanes;
+      wire    [               LANES-1:0] wr_lanes;
       wire    [     TILE_ADDR_WIDTH-1:0] tile_rd_addr;
       wire    [     TILE_ADDR_WIDTH-1:0] tile_wr_addr;
       wire    [                ROWS-1:0] rd_select;
@@ -134,34 +187,72 @@ module lcc_ram_1r1w #(
       wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_rd_addr;
       wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_wr_addr;
       wire    [          ROWS*WIDTH-1:0] row_wr_data;
+      wire    [               SLOTS-1:0] row_wr_lanes;
       wire    [                ROWS-1:0] row_rd_select;
+      wire    [               LANES-1:0] row_rd_lanes;
       wire    [                ROWS-1:0] row_wr_select;
-      wire    [          ROWS*WIDTH-1:0] row_rdata;
-      reg     [                ROWS-1:0] rd_select_reg;
+      wire    [      ROWS*ROW_WIDTH-1:0] row_wr_word;
+      wire    [      ROWS*ROW_WIDTH-1:0] row_wr_mask;
+      wire    [      ROWS*ROW_WIDTH-1:0] row_rdata;
+      wire    [               SLOTS-1:0] slot_rd_select;
+      reg     [               SLOTS-1:0] rd_select_reg;
       reg     [               WIDTH-1:0] rd_mux;
       integer                            mux_row;
 
+      // lane decode
+      if (LANES == 1) begin : g_whole_words
+        assign rd_word  = rd_addr;
+        assign wr_word  = wr_addr;
+        assign rd_lanes = 1'b1;
+        assign wr_lanes = 1'b1;
+      end else begin : g_lanes
+        wire [LANE_BITS-1:0] rd_lane = rd_addr[LANE_BITS-1:0];
+        wire [LANE_BITS-1:0] wr_lane = wr_addr[LANE_BITS-1:0];
+        genvar lane;
+        assign rd_word = rd_addr[ADDR_WIDTH-1:LANE_BITS];
+        assign wr_word = wr_addr[ADDR_WIDTH-1:LANE_BITS];
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+          assign rd_lanes[lane] = rd_lane == lane;
+          assign wr_lanes[lane] = wr_lane == lane;
+        end
+      end
+
       // row decode
-      if (ROWS == 1 && ADDR_WIDTH == TILE_ADDR_WIDTH) begin : g_one_row
-        assign tile_rd_addr = rd_addr;
-        assign tile_wr_addr = wr_addr;
+      if (ROWS == 1 && WORD_ADDR_WIDTH == TILE_ADDR_WIDTH) begin : g_one_row
+        assign tile_rd_addr = rd_word;
+        assign tile_wr_addr = wr_word;
         assign rd_select    = rd_en;
         assign wr_select    = wr_en;
       end else if (ROWS == 1) begin : g_one_short_row
-        assign tile_rd_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, rd_addr};
-        assign tile_wr_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, wr_addr};
+        assign tile_rd_addr = {{(TILE_ADDR_WIDTH - WORD_ADDR_WIDTH) {1'b0}}, rd_word};
+        assign tile_wr_addr = {{(TILE_ADDR_WIDTH - WORD_ADDR_WIDTH) {1'b0}}, wr_word};
         assign rd_select    = rd_en;
         assign wr_select    = wr_en;
       end else begin : g_rows
-        wire [ADDR_WIDTH-TILE_ADDR_WIDTH-1:0] rd_row = rd_addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
-        wire [ADDR_WIDTH-TILE_ADDR_WIDTH-1:0] wr_row = wr_addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
+        wire [WORD_ADDR_WIDTH-TILE_ADDR_WIDTH-1:0] rd_row =
+            rd_word[WORD_ADDR_WIDTH-1:TILE_ADDR_WIDTH];
+        wire [WORD_ADDR_WIDTH-TILE_ADDR_WIDTH-1:0] wr_row =
+            wr_word[WORD_ADDR_WIDTH-1:TILE_ADDR_WIDTH];
         genvar row;
-        assign tile_rd_addr = rd_addr[TILE_ADDR_WIDTH-1:0];
-        assign tile_wr_addr = wr_addr[TILE_ADDR_WIDTH-1:0];
+        assign tile_rd_addr = rd_word[TILE_ADDR_WIDTH-1:0];
+        assign tile_wr_addr = wr_word[TILE_ADDR_WIDTH-1:0];
         for (row = 0; row < ROWS; row = row + 1) begin : g_decode
           assign rd_select[row] = rd_en && (rd_row == row);
           assign wr_select[row] = wr_en && (wr_row == row);
         end
+      end
+
+      // read lane
+      if (LANES > 1 && (INPUT_STAGE != 0 || STAGED_READ)) begin : g_staged_read_lane
+        reg [LANES-1:0] stage_rd_lanes_reg;
+
+        always @(posedge clk) begin
+          stage_rd_lanes_reg <= rd_lanes;
+        end
+
+        assign row_rd_lanes = stage_rd_lanes_reg;
+      end else begin : g_direct_read_lane
+        assign row_rd_lanes = rd_lanes;
       end
 
       // input stage
@@ -185,9 +276,10 @@ module lcc_ram_1r1w #(
         for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
           localparam FIRST_ROW = copy * COPY_ROWS;
           localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-          reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
-          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
-          reg [          WIDTH-1:0] copy_wr_data_reg;
+          reg  [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+          reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          reg  [          WIDTH-1:0] copy_wr_data_reg;
+          wire [          LANES-1:0] copy_wr_lanes;
           genvar copy_row;
 
           always @(posedge clk) begin
@@ -200,12 +292,28 @@ module lcc_ram_1r1w #(
             end
           end
 
+          // write lane copy
+          if (LANES == 1) begin : g_one_lane
+            assign copy_wr_lanes = wr_lanes;
+          end else begin : g_lane_copy
+            reg [LANES-1:0] copy_wr_lanes_reg;
+
+            always @(posedge clk) begin
+              if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
+                copy_wr_lanes_reg <= wr_lanes;
+              end
+            end
+
+            assign copy_wr_lanes = copy_wr_lanes_reg;
+          end
+
           for (
               copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
           ) begin : g_copy_row
             assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
             assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
             assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
+            assign row_wr_lanes[copy_row*LANES+:LANES] = copy_wr_lanes;
           end
         end
       end else if (STAGED_WRITE) begin : g_write_stage
@@ -241,6 +349,7 @@ module lcc_ram_1r1w #(
           localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
           reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
           wire [TILE_ADDR_WIDTH-1:0] copy_rd_addr;
+          wire [          LANES-1:0] copy_wr_lanes;
           genvar copy_row;
 
           always @(posedge clk) begin
@@ -264,11 +373,27 @@ module lcc_ram_1r1w #(
             assign copy_rd_addr = tile_rd_addr;
           end
 
+          // write lane copy
+          if (LANES == 1) begin : g_one_lane
+            assign copy_wr_lanes = wr_lanes;
+          end else begin : g_lane_copy
+            reg [LANES-1:0] copy_wr_lanes_reg;
+
+            always @(posedge clk) begin
+              if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
+                copy_wr_lanes_reg <= wr_lanes;
+              end
+            end
+
+            assign copy_wr_lanes = copy_wr_lanes_reg;
+          end
+
           for (
               copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
           ) begin : g_copy_row
             assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr;
             assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+            assign row_wr_lanes[copy_row*LANES+:LANES] = copy_wr_lanes;
           end
         end
 
@@ -296,7 +421,7 @@ module lcc_ram_1r1w #(
         if (DATA_COPIES == 1) begin : g_one_data_copy
           assign staged_data = copy_data;
         end else begin : g_data_copies
-          localparam GROUP_LSB = TILE_ADDR_WIDTH + $clog2(DATA_COPY_ROWS);
+          localparam GROUP_LSB = LANE_BITS + TILE_ADDR_WIDTH + $clog2(DATA_COPY_ROWS);
           wire [ADDR_WIDTH-GROUP_LSB-1:0] staged_group = staged_addr[ADDR_WIDTH-1:GROUP_LSB];
           assign staged_data = copy_data[staged_group*WIDTH+:WIDTH];
         end
@@ -308,7 +433,19 @@ module lcc_ram_1r1w #(
           assign row_rd_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
           assign row_wr_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
           assign row_wr_data[copy*WIDTH+:WIDTH] = wr_data;
+          assign row_wr_lanes[copy*LANES+:LANES] = wr_lanes;
         end
+      end
+
+      // A write puts its entry in every lane of the word and masks all but
+      // its own lane, so the lanes share the data nets and only the mask
+      // depends on the low address bits.
+      genvar slot;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        localparam SLOT_ROW = slot / LANES;
+        assign row_wr_word[slot*WIDTH+:WIDTH] = row_wr_data[SLOT_ROW*WIDTH+:WIDTH];
+        assign row_wr_mask[slot*WIDTH+:WIDTH] = {WIDTH{row_wr_lanes[slot]}};
+        assign slot_rd_select[slot] = row_rd_select[SLOT_ROW] && row_rd_lanes[slot%LANES];
       end
 
       // tile array
@@ -317,7 +454,7 @@ module lcc_ram_1r1w #(
       for (tile_row = 0; tile_row < ROWS; tile_row = tile_row + 1) begin : g_row
         for (tile_column = 0; tile_column < COLUMNS; tile_column = tile_column + 1) begin : g_column
           localparam USED_WIDTH = (tile_column == COLUMNS - 1) ? LAST_WIDTH : TILE_WIDTH;
-          localparam BASE = tile_row * WIDTH + tile_column * TILE_WIDTH;
+          localparam BASE = tile_row * ROW_WIDTH + tile_column * TILE_WIDTH;
           lcc_ram_tile #(
               .TILE_DEPTH(TILE_DEPTH),
               .TILE_WIDTH(TILE_WIDTH),
@@ -329,21 +466,24 @@ module lcc_ram_1r1w #(
               .rd_data(row_rdata[BASE+:USED_WIDTH]),
               .wr_en  (row_wr_select[tile_row]),
               .wr_addr(row_wr_addr[tile_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
-              .wr_data(row_wr_data[BASE+:USED_WIDTH])
+              .wr_data(row_wr_word[BASE+:USED_WIDTH]),
+              .wr_mask(row_wr_mask[BASE+:USED_WIDTH])
           );
         end
       end
 
-      // output mux
+      // The lane of a packed read is folded into the row multiplexer's
+      // one-hot select, which is registered with the lane, so the lane adds
+      // no gate level of its own after the macros.
       always @* begin
         rd_mux = {WIDTH{1'b0}};
-        for (mux_row = 0; mux_row < ROWS; mux_row = mux_row + 1) begin
+        for (mux_row = 0; mux_row < SLOTS; mux_row = mux_row + 1) begin
           rd_mux = rd_mux | (row_rdata[mux_row*WIDTH+:WIDTH] & {WIDTH{rd_select_reg[mux_row]}});
         end
       end
 
       always @(posedge clk) begin
-        rd_select_reg <= row_rd_select;
+        rd_select_reg <= slot_rd_select;
       end
 
       if (STAGED_READ) begin : g_mux_out

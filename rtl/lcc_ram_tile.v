@@ -9,7 +9,8 @@ module lcc_ram_tile #(
     output wire [        USED_WIDTH-1:0] rd_data,
     input  wire                          wr_en,
     input  wire [$clog2(TILE_DEPTH)-1:0] wr_addr,
-    input  wire [        USED_WIDTH-1:0] wr_data
+    input  wire [        USED_WIDTH-1:0] wr_data,
+    input  wire [        USED_WIDTH-1:0] wr_mask
 );
 
   localparam PAD_WIDTH = TILE_WIDTH - USED_WIDTH;
@@ -24,10 +25,10 @@ module lcc_ram_tile #(
   generate
     if (PAD_WIDTH > 0) begin : g_pad
       assign macro_wdata = {{PAD_WIDTH{1'b0}}, wr_data};
-      assign macro_wmask = {{PAD_WIDTH{1'b0}}, {USED_WIDTH{1'b1}}};
+      assign macro_wmask = {{PAD_WIDTH{1'b0}}, wr_mask};
     end else begin : g_full
       assign macro_wdata = wr_data;
-      assign macro_wmask = {TILE_WIDTH{1'b1}};
+      assign macro_wmask = wr_mask;
     end
   endgenerate
 
