@@ -11,7 +11,9 @@ SLANG_FLAGS := -Wextra -Werror --error-limit 0
 # one with a fifth field of 1 the read stage as well.
 RAM_LINT_SIZES := 8192x176 8192x50 8192x256 8192x64 4096x38 16384x64 1024x176 1024x128 300x20 \
   16x300 64x128 16384x50x1 4096x62x1 2048x349x1 300x20x1 2048x349x0x1 2048x64x0x1 2048x256x0x1 \
-  300x20x0x1 2048x349x0x1x1 2048x50x0x1x1 2048x64x0x1x1 2048x256x0x1x1 256x50x0x1x1 16x32x0x1x1
+  300x20x0x1 2048x349x0x1x1 2048x50x0x1x1 2048x64x0x1x1 2048x256x0x1x1 256x50x0x1x1 16x32x0x1x1 \
+  16384x18x1 16384x14x1 2048x15x1 2048x11x1 1500x14 1000x18x0x1 9000x14x0x1 9000x14x0x1x1 \
+  400x11x0x1x1
 RAM_LINT_FILES := rtl/lcc_ram_1r1w.v rtl/lcc_ram_tile.v dv/models/fakeregfile_32x46.v \
   dv/models/fakeregfile_64x64.v dv/models/fakeregfile_128x64.v
 

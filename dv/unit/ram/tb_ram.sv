@@ -23,6 +23,9 @@ class ram_test #(
   localparam int WORDS = (WIDTH + 31) / 32;
   localparam int LATENCY = INPUT_STAGE ? 3 : 2;
   localparam int HOT_ADDRESSES = 4;
+  // A packed tiled array keeps up to four entries in one macro word, those
+  // whose addresses differ only in their two low bits.
+  localparam int GROUP_BITS = 2;
 
   virtual ram_bus #(DEPTH, WIDTH) vif;
   string name;
@@ -41,6 +44,8 @@ class ram_test #(
   int idle_checked;
   int same_cycle_collisions;
   int next_cycle_reads;
+  int neighbour_writes;
+  int reads_between_neighbour_writes;
   bit [ADDR_WIDTH-1:0] last_wr_addr;
   bit last_wr_en;
 
@@ -60,9 +65,19 @@ class ram_test #(
     return wide[WIDTH-1:0];
   endfunction
 
+  // Half the addresses fall in a few groups of neighbouring entries.
   function bit [ADDR_WIDTH-1:0] random_address();
-    if ($urandom_range(1) == 0) return hot[$urandom_range(HOT_ADDRESSES-1)];
+    int address;
+    if ($urandom_range(1) == 0) begin
+      address = int'(hot[$urandom_range(HOT_ADDRESSES-1)]) + $urandom_range((1 << GROUP_BITS) - 1);
+      if (address < DEPTH) return ADDR_WIDTH'(address);
+      return hot[0];
+    end
     return ADDR_WIDTH'($urandom_range(DEPTH - 1));
+  endfunction
+
+  function bit neighbours(bit [ADDR_WIDTH-1:0] first, bit [ADDR_WIDTH-1:0] second);
+    return first != second && (first >> GROUP_BITS) == (second >> GROUP_BITS);
   endfunction
 
   // One cycle: check the read issued LATENCY cycles ago, then drive this
@@ -102,6 +117,10 @@ class ram_test #(
     pending_data[1] = model[rd_addr];
     if (rd_en && wr_en && rd_addr == wr_addr && written[rd_addr]) same_cycle_collisions++;
     if (rd_en && last_wr_en && rd_addr == last_wr_addr) next_cycle_reads++;
+    if (wr_en && last_wr_en && neighbours(wr_addr, last_wr_addr)) begin
+      neighbour_writes++;
+      if (rd_en && rd_addr == last_wr_addr) reads_between_neighbour_writes++;
+    end
     if (wr_en) begin
       model[wr_addr]   = wr_data;
       written[wr_addr] = 1'b1;
@@ -111,7 +130,8 @@ class ram_test #(
   endtask
 
   task run(int random_cycles);
-    foreach (hot[index]) hot[index] = ADDR_WIDTH'($urandom_range(DEPTH - 1));
+    foreach (hot[index])
+      hot[index] = ADDR_WIDTH'($urandom_range(DEPTH - 1) >> GROUP_BITS << GROUP_BITS);
     step(1'b0, '0, 1'b0, '0, '0);
 
     // write every word, reading back the one written the cycle before
@@ -131,10 +151,14 @@ class ram_test #(
 
     if (same_cycle_collisions == 0) fail("no read met a write of the same word in one cycle");
     if (next_cycle_reads == 0) fail("no read followed a write of the same word");
+    if (neighbour_writes == 0) fail("no write followed a write of a neighbouring word");
+    if (reads_between_neighbour_writes == 0)
+      fail("no read of a word met the write of its neighbour in the next cycle");
     if (READ_STAGE && idle_checked == 0) fail("no cycle without a read was checked");
     $display(
-        "%s: %0d reads checked, %0d same-cycle collisions, %0d reads right after a write, %0d errors",
-        name, reads_checked, same_cycle_collisions, next_cycle_reads, errors);
+        "%s: %0d reads checked, %0d same-cycle collisions, %0d reads right after a write, %0d neighbour writes, %0d reads between them, %0d errors",
+        name, reads_checked, same_cycle_collisions, next_cycle_reads, neighbour_writes,
+        reads_between_neighbour_writes, errors);
   endtask
 endclass
 
@@ -190,7 +214,7 @@ module ram_harness #(
 endmodule
 
 module tb_ram;
-  localparam int SIZES = 25;
+  localparam int SIZES = 39;
   localparam int DEPTHS[SIZES] = '{
       8192,
       8192,
@@ -216,7 +240,21 @@ module tb_ram;
       2048,
       2048,
       300,
-      16
+      16,
+      1500,
+      1500,
+      1500,
+      1500,
+      1000,
+      1000,
+      1000,
+      1000,
+      9000,
+      9000,
+      9000,
+      9000,
+      400,
+      400
   };
   localparam int WIDTHS[SIZES] = '{
       176,
@@ -243,7 +281,21 @@ module tb_ram;
       50,
       256,
       20,
-      32
+      32,
+      14,
+      14,
+      14,
+      14,
+      18,
+      18,
+      18,
+      18,
+      14,
+      14,
+      14,
+      14,
+      11,
+      11
   };
   localparam int STAGES[SIZES] = '{
       0,
@@ -267,6 +319,20 @@ module tb_ram;
       0,
       0,
       0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
       0,
       0,
       0,
@@ -297,6 +363,20 @@ module tb_ram;
       1,
       1,
       1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      0,
+      0,
+      1,
+      1,
+      0,
       1
   };
   localparam int READ_STAGES[SIZES] = '{
@@ -324,6 +404,20 @@ module tb_ram;
       1,
       1,
       1,
+      1,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      0,
       1
   };
 
