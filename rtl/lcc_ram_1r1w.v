@@ -148,9 +148,13 @@ module lcc_ram_1r1w #(
       localparam AREA_64X64 = 229324;
       localparam AREA_128X64 = 275188;
 
-      localparam LANES_32X46 = word_lanes(DEPTH, WIDTH, 32, 46);
-      localparam LANES_64X64 = word_lanes(DEPTH, WIDTH, 64, 64);
-      localparam LANES_128X64 = word_lanes(DEPTH, WIDTH, 128, 64);
+      // An array without a stage keeps one entry a word, since its lane
+      // decode would reach the mask pins of every macro from the caller's
+      // address in the cycle of the write.
+      localparam PACKED = INPUT_STAGE != 0 || WRITE_STAGE != 0;
+      localparam LANES_32X46 = PACKED ? word_lanes(DEPTH, WIDTH, 32, 46) : 1;
+      localparam LANES_64X64 = PACKED ? word_lanes(DEPTH, WIDTH, 64, 64) : 1;
+      localparam LANES_128X64 = PACKED ? word_lanes(DEPTH, WIDTH, 128, 64) : 1;
 
       localparam COST_32X46 = tile_cost(DEPTH, WIDTH, 32, 46, LANES_32X46, AREA_32X46);
       localparam COST_64X64 = tile_cost(DEPTH, WIDTH, 64, 64, LANES_64X64, AREA_64X64);
@@ -276,10 +280,9 @@ module lcc_ram_1r1w #(
         for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
           localparam FIRST_ROW = copy * COPY_ROWS;
           localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-          reg  [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
-          reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
-          reg  [          WIDTH-1:0] copy_wr_data_reg;
-          wire [          LANES-1:0] copy_wr_lanes;
+          reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+          reg [          WIDTH-1:0] copy_wr_data_reg;
           genvar copy_row;
 
           always @(posedge clk) begin
@@ -292,28 +295,12 @@ module lcc_ram_1r1w #(
             end
           end
 
-          // write lane copy
-          if (LANES == 1) begin : g_one_lane
-            assign copy_wr_lanes = wr_lanes;
-          end else begin : g_lane_copy
-            reg [LANES-1:0] copy_wr_lanes_reg;
-
-            always @(posedge clk) begin
-              if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
-                copy_wr_lanes_reg <= wr_lanes;
-              end
-            end
-
-            assign copy_wr_lanes = copy_wr_lanes_reg;
-          end
-
           for (
               copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
           ) begin : g_copy_row
             assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
             assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
             assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
-            assign row_wr_lanes[copy_row*LANES+:LANES] = copy_wr_lanes;
           end
         end
       end else if (STAGED_WRITE) begin : g_write_stage
@@ -349,7 +336,6 @@ module lcc_ram_1r1w #(
           localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
           reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
           wire [TILE_ADDR_WIDTH-1:0] copy_rd_addr;
-          wire [          LANES-1:0] copy_wr_lanes;
           genvar copy_row;
 
           always @(posedge clk) begin
@@ -373,27 +359,11 @@ module lcc_ram_1r1w #(
             assign copy_rd_addr = tile_rd_addr;
           end
 
-          // write lane copy
-          if (LANES == 1) begin : g_one_lane
-            assign copy_wr_lanes = wr_lanes;
-          end else begin : g_lane_copy
-            reg [LANES-1:0] copy_wr_lanes_reg;
-
-            always @(posedge clk) begin
-              if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
-                copy_wr_lanes_reg <= wr_lanes;
-              end
-            end
-
-            assign copy_wr_lanes = copy_wr_lanes_reg;
-          end
-
           for (
               copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
           ) begin : g_copy_row
             assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr;
             assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
-            assign row_wr_lanes[copy_row*LANES+:LANES] = copy_wr_lanes;
           end
         end
 
@@ -433,7 +403,25 @@ module lcc_ram_1r1w #(
           assign row_rd_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
           assign row_wr_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
           assign row_wr_data[copy*WIDTH+:WIDTH] = wr_data;
-          assign row_wr_lanes[copy*LANES+:LANES] = wr_lanes;
+        end
+      end
+
+      // Each row keeps its own copy of a staged write's lane, since a lane
+      // bit drives the mask pins of a whole entry in every macro it reaches.
+      if (LANES == 1) begin : g_one_write_lane
+        assign row_wr_lanes = {ROWS{wr_lanes}};
+      end else begin : g_write_lanes
+        genvar lane_row;
+        for (lane_row = 0; lane_row < ROWS; lane_row = lane_row + 1) begin : g_lane_row
+          reg [LANES-1:0] row_wr_lanes_reg;
+
+          always @(posedge clk) begin
+            if (wr_select[lane_row]) begin
+              row_wr_lanes_reg <= wr_lanes;
+            end
+          end
+
+          assign row_wr_lanes[lane_row*LANES+:LANES] = row_wr_lanes_reg;
         end
       end
 
