@@ -150,7 +150,7 @@ store queues                 8,192 x 50        64       1,024 x 50       8
 store pacing words           8,192 x 64        64       1,024 x 64       8
 store path rows              8,192 x 256       256      1,024 x 128      16
 pool links                   4,096 x 26        32       1,024 x 26       8
-pacing calendar, 8 arrays    2.65 Mbit         640      2,048 nodes      192
+pacing calendar, 8 arrays    2.65 Mbit         416      2,048 nodes      156
 ===========================  ================  =======  ===============  =======
 
 The calendar needs more RAM than the plan's single node array, because each
@@ -188,3 +188,24 @@ arrays of at most 4,096 bits, gives zero in those cycles too, so a reader
 that relies on held data fails in simulation as it would on the macros.
 ``make test T=ram`` and ``make test T=ram_macro`` check those cycles, and
 ``make test T=store_macro`` runs the store on the macro models.
+
+A tiled array with either stage whose entries fit two or four to a macro
+word packs that many entries into each word, in lanes chosen by the low
+address bits. The wrapper takes the macro kind and lane count of least
+macro area, and keeps two lanes in place of four, or one in place of two,
+where that needs no more macro rows. A write puts its entry in every lane
+of the word and sets only its own lane's bits of the macro's write mask,
+from a lane register that each macro row keeps and that loads with the
+write's stage. A read's lane is registered with its row select as one bit
+for each lane of each row, so the row multiplexer picks the lane as it
+picks the row, and a packed array of R rows and L lanes has the
+multiplexer of an array of R x L rows with one lane. The ports, the read
+latency and the behaviour of a read beside a write stay as they are,
+including the bypass of the write stage, which compares whole entry
+addresses. An array without a stage keeps one entry a word, because its
+lane decode would reach the mask pins of every macro from the caller's
+address in the cycle of the write. The pacing calendar's fine and ready
+links and the timer wheel's fine links and fire list have lanes (Pacing
+calendar manual, Arrays and port use). ``make test T=ram_macro`` runs
+arrays of two and four lanes with each stage, at depths that do not fill
+their last row.

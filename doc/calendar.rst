@@ -201,12 +201,12 @@ read them every cycle. Where a port is shared, the side named first has it,
 and the other waits without stalling the insert port. A cascade placement
 always goes to the fine wheel, so it never waits for an insert.
 
-The link arrays have 128 macro rows at full size, and a net from logic to
-all of them misses the 2.2 ns cycle by several nanoseconds (results manual,
-Timing by unit). The coarse, overflow and ready links and both fine link
-arrays therefore have the input stage of ``lcc_ram_1r1w``, a register stage
-in front of the macros whose address and data registers are copied so that
-each copy drives about eight macros. A cascade or rescan link read returns
+The link arrays have 32 to 128 macro rows at full size, and a net from
+logic to all of them misses the 2.2 ns cycle by several nanoseconds
+(results manual, Timing by unit). The coarse, overflow and ready links
+and both fine link arrays therefore have the input stage of
+``lcc_ram_1r1w``, a register stage in front of the macros whose address
+and data registers are copied so that each copy drives about eight macros. A cascade or rescan link read returns
 three cycles after it is issued. The ready list issues its fetch one cycle
 earlier, in the cycle of the pop, so its next head arrives as before. The
 drain's link read also returns three cycles after it is issued, which keeps
@@ -230,54 +230,51 @@ output register. A read still returns two cycles after it is issued and sees
 every write of an earlier cycle, and the table's readers take its data only
 in that cycle. The timer wheel's rescan heads are built the same way.
 
-In synthesis every array is tiled from 128 x 64 register-file macros. The
-table gives the sizes and macro counts at full size (8,192 connections,
-W = 14, N = 16,384) and at the place-and-route size (1,024 connections,
-W = 11, N = 2,048).
+In synthesis every array is tiled from 128 x 64 register-file macros. An
+array whose entries fit two or four to a 64-bit macro word keeps that many
+entries in each word, in lanes chosen by the low bits of the node, so the
+fine links of up to 18 bits take half the macros and the ready links of up
+to 16 bits a quarter. A write drives its lane's bits of the macro's write
+mask, and a read picks its lane in the row multiplexer. Both ports keep one
+read and one write a cycle and their timing. The table gives the sizes,
+lanes and macro counts at full size (8,192 connections, W = 14,
+N = 16,384) and at the place-and-route size (1,024 connections, W = 11,
+N = 2,048). The columns headed One lane give the counts with one entry to
+a word.
 
-==============================  ===================  ======  ===================  ======
-Array                           Full size            Macros  Place and route      Macros
-==============================  ===================  ======  ===================  ======
-Fine direct heads, insert copy  4,096 x 62           32      4,096 x 50           32
-Fine direct heads, load copy    4,096 x 60           32      4,096 x 48           32
-Fine engine heads               4,096 x 62           32      4,096 x 50           32
-Coarse heads                    4,096 x 62           32      4,096 x 50           32
-Fine direct links               16,384 x 18          128     2,048 x 15           16
-Fine engine links               16,384 x 18          128     2,048 x 15           16
-Coarse and overflow links       16,384 x 50          128     2,048 x 47           16
-Ready links                     16,384 x 14          128     2,048 x 11           16
-Total                           2.65 Mbit            640     0.99 Mbit            192
-==============================  ===================  ======  ===================  ======
+==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
+Array                           Full size    Lanes  Macros  One lane  Place and route  Lanes  Macros  One lane
+==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
+Fine direct heads, insert copy  4,096 x 62   1      32      32        4,096 x 50       1      32      32
+Fine direct heads, load copy    4,096 x 60   1      32      32        4,096 x 48       1      32      32
+Fine engine heads               4,096 x 62   1      32      32        4,096 x 50       1      32      32
+Coarse heads                    4,096 x 62   1      32      32        4,096 x 50       1      32      32
+Fine direct links               16,384 x 18  2      64      128       2,048 x 15       4      4       16
+Fine engine links               16,384 x 18  2      64      128       2,048 x 15       4      4       16
+Coarse and overflow links       16,384 x 50  1      128     128       2,048 x 47       1      16      16
+Ready links                     16,384 x 14  4      32      128       2,048 x 11       4      4       16
+Total                           2.65 Mbit           416     640       0.99 Mbit               156     192
+==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
 
-The macro totals are the register-file instances that Yosys elaborates from
-``lcc_calendar`` with ``SYNTHESIS`` defined, as ``make elab`` reads the
-design. The netlists of the whole block hold the same counts. The timer
-wheel has the same head tables and drain, a fire list in place of the ready
-list and one overflow link array of N x (W+33), and its counts are in the
-second row.
+The counts are computed from the cost model of ``lcc_ram_1r1w`` at each
+array's depth and width, and a Yosys elaboration of ``rtl/lcc.f`` and
+``rtl/lcc_pnr.f`` with ``SYNTHESIS`` defined, in the way ``make elab``
+reads them, holds the same register-file instances. No synthesis of the
+block was run with the lanes. The timer wheel has the same head tables and
+drain, a fire list in place of the ready list and one overflow link array
+of N x (W+33), which gets one lane. Its counts are in the second row.
 
-================  ======  ==========  =============  ===============
-Unit              Macros  RAM bits    Macros, pnr    RAM bits, pnr
-================  ======  ==========  =============  ===============
-Pacing calendar   640     5,242,880   192            1,572,864
-Timer wheel       608     4,980,736   160            1,310,720
-================  ======  ==========  =============  ===============
+================  ======  ========  =============  ===============
+Unit              Macros  One lane  Macros, pnr    One lane, pnr
+================  ======  ========  =============  ===============
+Pacing calendar   416     640       156            192
+Timer wheel       384     608       124            160
+================  ======  ========  =============  ===============
 
-RAM bits count every bit of each macro, used or not. The full-size figures
-are from ``make synth`` and the place-and-route figures from ``make synth
-SYNTH_VARIANT=pnr``, both of the tree before the read stage, which adds no
-macro (results manual, Synthesis).
-
-The link arrays use at most 50 of the 64 bits of a macro word, and the fine
-and ready links at most 18. The macros have a write mask, so packing two fine links or four ready links into one
-word, with the low bits of the node choosing the part, would keep one read
-and one write a cycle on each array. At full size that needs 64 macros for
-each fine link array and 32 for the ready links, 416 for the calendar in
-place of 640. At the place-and-route size four links fit in a word in all
-three arrays, and the calendar needs 156 macros in place of 192. The coarse
-and overflow links, at 50 bits, and the head tables gain nothing. The
-timer wheel's two drain link arrays and its fire list would save as many
-macros. ``lcc_ram_1r1w`` has no write mask port, so this is not done.
+The counts with one lane match the netlists of ``make synth`` and ``make
+synth SYNTH_VARIANT=pnr``, which were run before arrays had lanes (results
+manual, Synthesis). The coarse and overflow links, at 47 to 50 bits, and the head
+tables gain nothing from lanes.
 
 Release bound
 -------------

@@ -800,3 +800,66 @@ The areas include the macros. The input stage adds 1,280 flops and
 467 um2 to the engine's link array and 704 flops and 257 um2 to the ready
 list's. The drain's two input stages and its four added banks raise it
 from 1,258 flops and 71,727.8 um2 to 3,349 flops and 72,941.5 um2.
+
+Packed link arrays
+------------------
+
+The tiled build of ``lcc_ram_1r1w`` keeps two or four entries in each macro
+word of an array with a stage whose entries are narrow enough (Architecture
+manual, RAM budget). The table gives the arrays that gain, with their macro
+counts with one entry a word and with the lanes the wrapper chooses. The
+counts are computed from the wrapper's cost model at each array's depth
+and width. A Yosys elaboration of ``rtl/lcc.f`` and ``rtl/lcc_pnr.f`` with
+``SYNTHESIS`` defined, run by hand as ``make elab`` reads them, holds the
+same register-file instances, and the same elaboration of the tree before
+the lanes holds the one-lane counts. No synthesis of the calendar or of the
+whole block was run with the lanes.
+
+=============================  =============  =====  ========  ==========  ==================  =====  ========  ==========
+Array                          Depth x width  Lanes  One lane  With lanes  Depth x width, pnr  Lanes  One lane  With lanes
+=============================  =============  =====  ========  ==========  ==================  =====  ========  ==========
+calendar fine direct links     16,384 x 18    2      128       64          2,048 x 15          4      16        4
+calendar fine engine links     16,384 x 18    2      128       64          2,048 x 15          4      16        4
+calendar ready links           16,384 x 14    4      128       32          2,048 x 11          4      16        4
+timer wheel fine direct links  16,384 x 18    2      128       64          2,048 x 15          4      16        4
+timer wheel fine engine links  16,384 x 18    2      128       64          2,048 x 15          4      16        4
+timer wheel fire list          16,384 x 14    4      128       32          2,048 x 11          4      16        4
+=============================  =============  =====  ========  ==========  ==================  =====  ========  ==========
+
+The pacing calendar goes from 640 macros to 416 at full size and from 192
+to 156 at the place-and-route size, and the timer wheel from 608 to 384 and
+from 160 to 124. The whole block goes from 2,048 to 1,600 macros at full
+size and from 440 to 368 at the place-and-route size. The head tables, the
+coarse and overflow links, the timer wheel's overflow links and the store
+banks keep one lane, as their entries are wider than 32 bits. The store's
+pool links, at 26 bits, would fit two to a word but have no stage, so they
+keep one lane too.
+
+The wrapper was mapped alone at two packed sizes with ``make synth
+SYNTH_TOP=lcc_ram_1r1w NUM_CORES=2 VERILOG_TOP_PARAMS="<parameters>"``, at
+commit 1a91ce3 and at 267c953, which has no lanes. Each run
+started without results of an earlier one under ``build/orfs``, since the
+flow does not redo synthesis when only the parameters change. The ports
+take the flow's input and output delays of 30 percent of the cycle.
+
+==============================================  ==================  ========  ==========  =====  ======
+Parameters                                      Commit              WNS (ps)  Area (um2)  Flops  Macros
+==============================================  ==================  ========  ==========  =====  ======
+DEPTH 2048 WIDTH 14 WRITE_STAGE 1 READ_STAGE 1  267c953, one lane   1,180.7   4,469.4     90     16
+                                                1a91ce3, 4 lanes    1,180.7   1,158.3     72     4
+DEPTH 16384 WIDTH 18 INPUT_STAGE 1              267c953, one lane   1,199.9   35,911.1    914    128
+                                                1a91ce3, 2 lanes    1,253.8   18,163.0    660    64
+==============================================  ==================  ========  ==========  =====  ======
+
+The read-stage array of 2,048 x 14 has four rows of four lanes, and its
+row multiplexer has the sixteen inputs of the sixteen rows of one lane
+before. Its read data path runs from a macro's output through one AO22 and
+two OR4 gates to ``rd_data`` in 359.3 ps in both builds, so the lane adds
+no gate after the macros. No read-stage array of the design has lanes
+today. In the input-stage array of 16,384 x 18 each macro row has a lane
+register of its own that drives the 18 mask bits of one entry, where one
+register for each copy of eight rows would drive 144 mask pins. OpenSTA on
+that run's netlist, with a script outside the repository, gives the worst
+path to a mask pin 248.4 ps from such a register, with 1,901.6 ps of slack.
+The worst path of both builds runs from the ``wr_addr`` port to the copies
+of the input stage.
