@@ -44,10 +44,15 @@ module lcc_store_insert #(
   reg [POINTER_WIDTH-1:0] insert_write_reg;
   reg [POINTER_WIDTH:0] insert_count_reg;
   reg [POINTER_WIDTH:0] insert_free_reg;
+  reg [NUM_SOURCES-1:0] issued_reg;
+  wire [POINTER_WIDTH:0] issued_count = {{POINTER_WIDTH{1'b0}}, issued_reg[0]} + issued_reg[1] +
+      issued_reg[2] + issued_reg[3];
   wire insert_pop = insert_count_reg != 0 && m_insert_ready;
   wire [ENTRY_WIDTH-1:0] insert_head = insert_entry_reg[insert_read_reg];
 
-  assign free_count = insert_free_reg;
+  // The issue flags come late in the cycle, so the free count subtracts them
+  // a cycle later, and the credit it gives leaves them out until then.
+  assign free_count = insert_free_reg - issued_count;
   assign m_insert_valid = insert_count_reg != 0;
   assign m_insert_node = insert_head[0+:NODE_WIDTH];
   assign m_insert_time = insert_head[NODE_WIDTH+:32];
@@ -76,11 +81,13 @@ module lcc_store_insert #(
       insert_write_reg <= 0;
       insert_count_reg <= 0;
       insert_free_reg  <= INSERT_DEPTH;
+      issued_reg       <= {NUM_SOURCES{1'b0}};
     end else begin
       insert_write_reg <= write_pointer;
       if (insert_pop) insert_read_reg <= insert_read_reg + 1'b1;
       insert_count_reg <= insert_count_reg + pushes - insert_pop;
-      insert_free_reg  <= insert_free_reg + returns - issue_fb - issue_enq - issue_rel - issue_timeout;
+      insert_free_reg  <= insert_free_reg + returns - issued_count;
+      issued_reg       <= {issue_timeout, issue_rel, issue_enq, issue_fb};
     end
   end
 

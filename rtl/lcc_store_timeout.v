@@ -133,22 +133,37 @@ module lcc_store_timeout #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // fired node waiting for its issue
+  // fired node waiting for its issue, and the next one
+  // The issue comes late in the cycle, so the fire list pops into the next
+  // place whenever it is empty and does not wait for the issue. A node
+  // therefore waits in the next place only while the pending one waits.
   reg pending_reg;
   reg [NODE_WIDTH-1:0] pending_node_reg;
+  reg next_reg;
+  reg [NODE_WIDTH-1:0] next_node_reg;
+  wire fire_take = fire_ready && fire_valid;
 
-  assign fire_ready = init_done && (!pending_reg || op_issue);
+  assign fire_ready = init_done && !next_reg;
   assign op_pending = pending_reg;
   assign op_conn = pending_node_reg[CONN_BITS-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
       pending_reg <= 1'b0;
-    end else if (fire_ready) begin
-      pending_reg <= fire_valid;
+      next_reg    <= 1'b0;
+    end else if (!pending_reg || op_issue) begin
+      pending_reg <= next_reg || fire_take;
+      next_reg    <= 1'b0;
+    end else if (fire_take) begin
+      next_reg <= 1'b1;
     end
-    if (fire_ready && fire_valid) begin
+    if (next_reg && op_issue) begin
+      pending_node_reg <= next_node_reg;
+    end else if (fire_take && (!pending_reg || op_issue)) begin
       pending_node_reg <= fire_node;
+    end
+    if (fire_take && pending_reg && !op_issue) begin
+      next_node_reg <= fire_node;
     end
   end
 

@@ -20,6 +20,11 @@ module lcc_conn_store_checker #(
     input wire [ 4*($clog2(NUM_CONN)-2)-1:0] pacing_aux_write_addr,
     input wire [     $clog2(INSERT_DEPTH):0] insert_count,
     input wire [     $clog2(INSERT_DEPTH):0] insert_free,
+    input wire [     $clog2(INSERT_DEPTH):0] insert_free_held,
+    input wire [     $clog2(INSERT_DEPTH):0] insert_issued,
+    input wire                               timeout_pending,
+    input wire                               timeout_next,
+    input wire                               timeout_issue,
     input wire [                        4:0] window_push_valid,
     input wire [                        9:0] window_push_bank,
     input wire [ 5*($clog2(NUM_CONN)-2)-1:0] window_push_addr,
@@ -104,6 +109,24 @@ module lcc_conn_store_checker #(
   // credits
   assert property (@(posedge clk) disable iff (rst) insert_count + insert_free <= INSERT_DEPTH)
   else $error("insert credits negative: %0d queued, %0d free", insert_count, insert_free);
+  // The held free count still includes the last cycle's issues, which it
+  // subtracts a cycle later.
+  assert property (@(posedge clk) disable iff (rst)
+      insert_issued <= insert_free_held && insert_free == insert_free_held - insert_issued)
+  else
+    $error(
+        "insert credits: %0d held, %0d issued last cycle, %0d free",
+        insert_free_held,
+        insert_issued,
+        insert_free
+    );
+  assert property (@(posedge clk) disable iff (rst) timeout_next |-> timeout_pending)
+  else $error("fired node waits in the next place with none pending");
+  assert property (@(posedge clk) disable iff (rst) timeout_issue |-> timeout_pending)
+  else $error("timeout operation issued with no fired node pending");
+  assert property (@(posedge clk) disable iff (rst)
+      timeout_pending && !timeout_issue |=> timeout_pending)
+  else $error("fired node dropped before its timeout operation issued");
 
   // forwarding invariant on the window fields: a reader's merged value equals the last
   // value pushed for its connection
@@ -390,7 +413,12 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .pacing_write_addr(pacing_wr_addr),
     .pacing_aux_write_addr(u_queue_fields.pacing_aux_addr),
     .insert_count(u_insert.insert_count_reg),
-    .insert_free(u_insert.insert_free_reg),
+    .insert_free(u_insert.free_count),
+    .insert_free_held(u_insert.insert_free_reg),
+    .insert_issued(u_insert.issued_count),
+    .timeout_pending(u_timeout.pending_reg),
+    .timeout_next(u_timeout.next_reg),
+    .timeout_issue(tmo_issue),
     .window_push_valid(u_record_fields.u_window.push_valid),
     .window_push_bank(u_record_fields.u_window.push_bank),
     .window_push_addr(u_record_fields.u_window.push_addr),
