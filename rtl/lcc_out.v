@@ -34,12 +34,12 @@ module lcc_out #(
   reg [ADDR_WIDTH-1:0] write_ptr_reg[0:NUM_SOURCES-1];
   reg [ADDR_WIDTH-1:0] read_ptr_reg[0:NUM_SOURCES-1];
   reg [USED_WIDTH-1:0] held_reg[0:NUM_SOURCES-1];
-  reg [USED_WIDTH-1:0] used_reg[0:NUM_SOURCES-1];
+  reg [USED_WIDTH-1:0] kept_reg[0:NUM_SOURCES-1];
   reg [USED_WIDTH-1:0] used_kept[0:NUM_SOURCES-1];
-  reg [USED_WIDTH-1:0] used_reserved[0:NUM_SOURCES-1];
-  reg [USED_WIDTH-1:0] used_next[0:NUM_SOURCES-1];
-  reg [NUM_SOURCES-1:0] credit_next;
-  reg [NUM_SOURCES-1:0] credit_ok_reg;
+  reg [NUM_SOURCES-1:0] reserved_reg;
+  reg [NUM_SOURCES-1:0] room_one_reg;
+  reg [NUM_SOURCES-1:0] room_two_reg;
+  wire [NUM_SOURCES-1:0] credit_ok_now;
   reg [SOURCE_WIDTH-1:0] last_reg;
   reg m_valid_reg;
   reg [TXGNT_WIDTH-1:0] m_data_reg;
@@ -52,15 +52,15 @@ module lcc_out #(
 
   // Source 0 is a plain valid/ready input: its credit is its ready, and a
   // transfer reserves and pushes in the same cycle.
-  wire s0_push = s0_valid && credit_ok_reg[0];
+  wire s0_push = s0_valid && credit_ok_now[0];
   wire [NUM_SOURCES-1:0] source_reserve = {reserve, s0_push};
   wire [NUM_SOURCES-1:0] source_cancel = {cancel, 1'b0};
   wire [NUM_SOURCES-1:0] source_push = {push, s0_push};
   wire [NUM_SOURCES*TXGNT_WIDTH-1:0] source_data = {push_data, s0_data};
   wire load = !m_valid_reg || m_ready;
 
-  assign s0_ready  = credit_ok_reg[0];
-  assign credit_ok = credit_ok_reg;
+  assign s0_ready  = credit_ok_now[0];
+  assign credit_ok = credit_ok_now;
   assign m_valid   = m_valid_reg;
   assign m_data    = m_data_reg;
 
@@ -86,20 +86,19 @@ module lcc_out #(
 
   // credits, occupancy included
   // A store reserve comes late in the cycle from the store's issue logic, so
-  // both outcomes are counted and compared first and the reserve only picks
-  // one of them.
+  // it is counted a cycle later. The kept count leaves out the last cycle's
+  // reserve, room for one and for two places is compared ahead, and the
+  // registered reserve picks the credit.
   always @* begin : count
     integer source;
     for (source = 0; source < NUM_SOURCES; source = source + 1) begin
-      used_kept[source] = used_reg[source] - {{(USED_WIDTH - 1) {1'b0}}, source_cancel[source]}
+      used_kept[source] = kept_reg[source] + {{(USED_WIDTH - 1) {1'b0}}, reserved_reg[source]}
+          - {{(USED_WIDTH - 1) {1'b0}}, source_cancel[source]}
           - {{(USED_WIDTH - 1) {1'b0}}, pop[source]};
-      used_reserved[source] = used_kept[source] + USED_ONE;
-      used_next[source] = ({USED_WIDTH{source_reserve[source]}} & used_reserved[source])
-          | ({USED_WIDTH{!source_reserve[source]}} & used_kept[source]);
-      credit_next[source] = (source_reserve[source] && used_kept[source] < USED_FULL - USED_ONE)
-          || (!source_reserve[source] && used_kept[source] < USED_FULL);
     end
   end
+
+  assign credit_ok_now = (reserved_reg & room_two_reg) | (~reserved_reg & room_one_reg);
 
   // control state
   always @(posedge clk) begin : control
@@ -109,11 +108,13 @@ module lcc_out #(
         write_ptr_reg[source] <= {ADDR_WIDTH{1'b0}};
         read_ptr_reg[source]  <= {ADDR_WIDTH{1'b0}};
         held_reg[source]      <= {USED_WIDTH{1'b0}};
-        used_reg[source]      <= {USED_WIDTH{1'b0}};
+        kept_reg[source]      <= {USED_WIDTH{1'b0}};
       end
-      credit_ok_reg <= {NUM_SOURCES{1'b0}};
-      last_reg      <= LAST_SOURCE;
-      m_valid_reg   <= 1'b0;
+      reserved_reg <= {NUM_SOURCES{1'b0}};
+      room_one_reg <= {NUM_SOURCES{1'b0}};
+      room_two_reg <= {NUM_SOURCES{1'b0}};
+      last_reg     <= LAST_SOURCE;
+      m_valid_reg  <= 1'b0;
     end else begin
       for (source = 0; source < NUM_SOURCES; source = source + 1) begin
         if (source_push[source]) begin
@@ -127,9 +128,11 @@ module lcc_out #(
         end else if (pop[source] && !source_push[source]) begin
           held_reg[source] <= held_reg[source] - USED_ONE;
         end
-        used_reg[source]      <= used_next[source];
-        credit_ok_reg[source] <= credit_next[source];
+        kept_reg[source]     <= used_kept[source];
+        room_one_reg[source] <= used_kept[source] < USED_FULL;
+        room_two_reg[source] <= used_kept[source] < USED_FULL - USED_ONE;
       end
+      reserved_reg <= source_reserve;
       if (load) begin
         m_valid_reg <= found;
       end

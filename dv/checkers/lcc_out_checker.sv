@@ -23,6 +23,7 @@ module lcc_out_checker #(
   logic [63:0] loaded_q[$];
   int reserved[NUM_SOURCES];
   bit reset_seen = 1'b0;
+  bit credit_settled = 1'b0;
 
   wire [NUM_SOURCES-1:0] source_reserve = {reserve, s0_valid && s0_ready};
   wire [NUM_SOURCES-1:0] source_cancel = {cancel, 1'b0};
@@ -67,10 +68,12 @@ module lcc_out_checker #(
   always @(posedge clk) begin
     if (rst) begin
       reset_seen <= 1'b1;
+      credit_settled <= 1'b0;
       foreach (held_q[source]) held_q[source].delete();
       loaded_q.delete();
       foreach (reserved[source]) reserved[source] = 0;
     end else if (reset_seen) begin
+      credit_settled <= 1'b1;
       if (m_valid && m_ready) begin
         merged_in_order :
         assert (loaded_q.size() != 0 && m_data == loaded_q[0])
@@ -80,6 +83,20 @@ module lcc_out_checker #(
       for (int source = 0; source < NUM_SOURCES; source++) begin
         automatic int available = reserved[source] + int'(source_reserve[source]);
         automatic int consumed = int'(source_push[source]) + int'(source_cancel[source]);
+        // The credit counts reserves a cycle late inside the merge, so it is
+        // checked against the records and reservations held here, from the
+        // second cycle after reset.
+        credit_exact :
+        assert (!credit_settled ||
+                credit_ok[source] == (held_q[source].size() + reserved[source] < DEPTH))
+        else
+          $error(
+              "source %0d credit %0b with %0d records and %0d reservations held",
+              source,
+              credit_ok[source],
+              held_q[source].size(),
+              reserved[source]
+          );
         no_push_without_reservation :
         assert (consumed <= available)
         else $error("source %0d pushed or cancelled without a reservation", source);
