@@ -21,19 +21,29 @@ module lcc_scrub_walk #(
 
   reg [PHASE_WIDTH-1:0] phase_reg;
   reg [CONN_BITS-1:0] conn_reg;
-  reg [NUM_BANKS-1:0] pending_reg;
+  reg [NUM_BANKS-1:0] offered_reg;
+  reg [NUM_BANKS-1:0] taken_reg;
+  reg [NUM_BANKS-1:0] started_reg;
+  reg [NUM_BANKS-1:0] restarted_reg;
   reg [ADDR_WIDTH-1:0] addr_reg[0:NUM_BANKS-1];
   reg [AGE_WIDTH-1:0] age_reg[0:NUM_BANKS-1];
-  reg count_skipped_reg;
 
   wire start = enable && phase_reg == {PHASE_WIDTH{1'b0}};
   wire [BANK_WIDTH-1:0] start_bank = conn_reg[BANK_WIDTH-1:0];
   wire [ADDR_WIDTH-1:0] start_addr = conn_reg[CONN_BITS-1:BANK_WIDTH];
   wire [NUM_BANKS-1:0] start_mask = {{(NUM_BANKS - 1) {1'b0}}, start} << start_bank;
 
+  // The ready input comes late in the cycle from the store's issue logic, so
+  // it is registered, and a SCRUB taken in the last cycle is masked from
+  // the pending ones until its bit clears. A take in the cycle that started
+  // the bank's next SCRUB was of the one before.
+  wire [NUM_BANKS-1:0] cleared = taken_reg & ~started_reg;
+  wire [NUM_BANKS-1:0] pending = offered_reg & ~cleared;
+
   // A SCRUB still pending when its bank's next one starts has had its 64
-  // cycles and is dropped.
-  wire [NUM_BANKS-1:0] dropped = start_mask & pending_reg & ~m_scrub_ready;
+  // cycles and is dropped. It is counted from the start and the registered
+  // ready of that cycle.
+  wire [NUM_BANKS-1:0] dropped = restarted_reg & ~taken_reg;
 
   // walk position
   always @(posedge clk) begin
@@ -50,25 +60,29 @@ module lcc_scrub_walk #(
   always @(posedge clk) begin : l_pending
     integer b;
     if (rst) begin
-      pending_reg       <= {NUM_BANKS{1'b0}};
-      count_skipped_reg <= 1'b0;
+      offered_reg   <= {NUM_BANKS{1'b0}};
+      taken_reg     <= {NUM_BANKS{1'b0}};
+      started_reg   <= {NUM_BANKS{1'b0}};
+      restarted_reg <= {NUM_BANKS{1'b0}};
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         age_reg[b] <= {AGE_WIDTH{1'b0}};
       end
     end else begin
-      count_skipped_reg <= |dropped;
+      taken_reg     <= m_scrub_ready;
+      started_reg   <= start_mask;
+      restarted_reg <= start_mask & pending;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         if (start_mask[b]) begin
-          pending_reg[b] <= 1'b1;
-        end else if (m_scrub_ready[b]) begin
-          pending_reg[b] <= 1'b0;
+          offered_reg[b] <= 1'b1;
+        end else if (cleared[b]) begin
+          offered_reg[b] <= 1'b0;
         end
         // The age is read only while the SCRUB is pending, so it counts on
         // in the cycle its SCRUB is taken and does not wait for the late
         // ready input.
         if (start_mask[b]) begin
           age_reg[b] <= {AGE_WIDTH{1'b0}};
-        end else if (pending_reg[b]) begin
+        end else if (offered_reg[b]) begin
           age_reg[b] <= age_reg[b] + 1'b1;
         end
       end
@@ -86,11 +100,11 @@ module lcc_scrub_walk #(
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
       assign m_scrub_addr[g*ADDR_WIDTH+:ADDR_WIDTH] = addr_reg[g];
-      assign m_scrub_urgent[g] = pending_reg[g] && age_reg[g][AGE_WIDTH-1];
+      assign m_scrub_urgent[g] = pending[g] && age_reg[g][AGE_WIDTH-1];
     end
   endgenerate
 
-  assign m_scrub_valid = pending_reg;
-  assign count_skipped = count_skipped_reg;
+  assign m_scrub_valid = pending;
+  assign count_skipped = |dropped;
 
 endmodule

@@ -137,7 +137,7 @@ module tb_store_scrub;
   always @(posedge clk) begin
     if (!rst) now_ns <= now_ns + 2;
     if (count_increment[COUNT_SCRUB_RAISED]) raised++;
-    if (scrub_skipped) skipped++;
+    if (!rst && scrub_skipped) skipped++;
   end
 
   function void check(bit condition, string text);
