@@ -608,6 +608,26 @@ ABC folds the reserve back into the sum, so the merge keeps four gates
 after it. Both remaining paths close only with an earlier reserve and ready
 from the issue logic.
 
+In the whole-block full-size run of the tree before commit 1a4d58b, the
+paths from ``op_conn`` of the maintenance pipeline through the store's
+issue decisions failed at five kinds of endpoint. They ended at the fire
+list of the timer wheel through its pop (-732.6 ps, 802 endpoints), at the
+insert queue's free count (-565.3 ps), at the output merge's credits
+(-324.8 ps), at the scrub walker's age, pending and skip registers (down to
+-262.6 ps) and at the issue history (-155.1 ps). Commits 1a4d58b, 7c4acfc
+and c539370 take the issue results into the first four a cycle later. The
+insert queue registers the four issue flags and subtracts them from its
+held count in the next cycle. The timeout tracker holds a second fired node,
+so that the fire list pops whenever that place is empty. The output merge
+registers each reserve, and the walker registers ``m_scrub_ready``. Every
+credit, fire and SCRUB keeps the cycle it had (Connection store manual,
+Timeout operations and Issue and credits), so no bound changes. The issue
+history is written in the issue module itself and still ends those paths.
+A ``make synth SYNTH_TOP=lcc_conn_store`` run of commit c539370 was started
+to measure the store's endpoints after these changes. It was still in ABC,
+at the release pipeline, after 40 minutes, and its figures are not yet in
+this manual.
+
 The head table chooses the source of an insert's entry a cycle ahead and
 pushes the node on each source at once, so its write data is a push and a
 select away from registers, in the same cycle as before. With that change

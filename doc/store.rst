@@ -299,8 +299,13 @@ Timeout operations
 ------------------
 
 ``lcc_store_timeout`` holds the timer wheel. A node the wheel hands on waits
-in a register as the pending timeout operation (TMO), which
-``lcc_store_issue`` issues like a command: after every older operation of
+in a register as the pending timeout operation (TMO). A second register
+holds the next node, so that the fire list pops whenever that register is
+empty and the pop does not wait for the late issue decision. When the TMO
+issues, the next node becomes the pending one, or the node popped in that
+cycle does when none was waiting, so a TMO can issue in every cycle and
+each one becomes pending in the same cycle as with one register.
+``lcc_store_issue`` issues the TMO like a command: after every older operation of
 its connection has passed stage 19, with requests and releases of the
 connection held behind it and its feedback held once it has waited 64
 cycles in which it had its credits. Its share of the maintenance pipeline
@@ -399,7 +404,11 @@ A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
 ``s_scrub_valid`` with its entry on ``s_scrub_addr``, and takes it back
 after 64 cycles if it has not issued, so the walker never stalls on a busy
-connection, which it visits again one pass later.
+connection, which it visits again one pass later. The walker registers
+``s_scrub_ready``, since the issue decision comes late in the cycle, and
+masks the taken SCRUB from ``s_scrub_valid`` in the next cycle until its
+pending bit clears. It counts a dropped SCRUB from the registered ready in
+the cycle after the next one starts, as before.
 
 FB is never held by FB, ENQ or REL, nor by a TMO in flight. It waits behind
 a command of its connection that has waited 64 counted cycles, or a TMO of
@@ -485,7 +494,14 @@ most one cycle in 64 of each bank.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
-insert credits. The insert queue holds 64 entries. Each operation holds its
+insert credits. The insert queue holds 64 entries. The issue flags reach
+``lcc_store_insert`` late in the cycle, so it registers them and subtracts
+them from its held count in the next cycle, and ``insert_free`` is the held
+count less the operations issued in the cycle before. Issue therefore sees
+the same free count as if the flags had been subtracted at once. The output
+merge counts the store's reserves a cycle later in the same way, and picks
+each source's credit between the room for one and for two records with the
+registered reserve. Each operation holds its
 credit from issue to stage 10, so with all three pipelines issuing every
 cycle about 30 credits are held in flight. Every unused reservation is
 cancelled in the operation's final stage.
