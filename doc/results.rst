@@ -587,8 +587,8 @@ of the timer wheel's fire list.
 The output merge's credit count and the scrub walker's age counters were
 the ends of paths that start in the store's issue logic, whose reserve and
 ready outputs reached them after about 2.1 ns in the place and route size
-run. The merge now counts and compares both outcomes of a reserve before
-the reserve picks one, and the walker's age counts on in the cycle its
+run. The merge then counted and compared both outcomes of a reserve before
+the reserve picked one, and the walker's age counts on in the cycle its
 SCRUB is taken, which no output shows, since the age is read only while the
 SCRUB is pending. The table gives OpenSTA on the netlists of ``make synth
 SYNTH_TOP=<module>`` with those inputs arriving as late as in that run,
@@ -620,8 +620,9 @@ insert queue registers the four issue flags and subtracts them from its
 held count in the next cycle. The timeout tracker holds a second fired node,
 so that the fire list pops whenever that place is empty. The output merge
 registers each reserve, and the walker registers ``m_scrub_ready``. Every
-credit, fire and SCRUB keeps the cycle it had (Connection store manual,
-Timeout operations and Issue and credits), so no bound changes. The issue
+credit and SCRUB keeps the cycle it had, and every fired node becomes the
+pending timeout operation in the cycle it did before (Connection store
+manual, Timeout operations and Issue and credits), so no bound changes. The issue
 history is written in the issue module itself and still ends those paths.
 A ``make synth SYNTH_TOP=lcc_conn_store`` run of commit c539370 was started
 to measure the store's endpoints after these changes. It was still in ABC,
