@@ -624,10 +624,13 @@ credit and SCRUB keeps the cycle it had, and every fired node becomes the
 pending timeout operation in the cycle it did before (Connection store
 manual, Timeout operations and Issue and credits), so no bound changes. The issue
 history is written in the issue module itself and still ends those paths.
-A ``make synth SYNTH_TOP=lcc_conn_store`` run of commit c539370 was started
-to measure the store's endpoints after these changes. It was still in ABC,
-at the release pipeline, after 40 minutes, and its figures are not yet in
-this manual.
+``make synth SYNTH_TOP=lcc_conn_store`` of commit c539370 took 45 minutes
+and gave a WNS of -836.7 ps, against -1,242.8 ps at commit 03eacf1. Its
+worst paths run from the ``s_scrub_addr`` port through the issue decisions
+to the ``s_scrub_ready`` and ``out_reserve`` ports, port to port, and then
+to the read address registers of the bank arrays' input stage (-577.2 ps).
+No endpoint in the timer wheel is among its ten worst. The output merge and
+the walker are outside the store and were not timed again.
 
 The head table chooses the source of an insert's entry a cycle ahead and
 pushes the node on each source at once, so its write data is a push and a
