@@ -592,8 +592,8 @@ of the timer wheel's fire list.
 The output merge's credit count and the scrub walker's age counters were
 the ends of paths that start in the store's issue logic, whose reserve and
 ready outputs reached them after about 2.1 ns in the place and route size
-run. The merge now counts and compares both outcomes of a reserve before
-the reserve picks one, and the walker's age counts on in the cycle its
+run. The merge then counted and compared both outcomes of a reserve before
+the reserve picked one, and the walker's age counts on in the cycle its
 SCRUB is taken, which no output shows, since the age is read only while the
 SCRUB is pending. The table gives OpenSTA on the netlists of ``make synth
 SYNTH_TOP=<module>`` with those inputs arriving as late as in that run,
@@ -612,6 +612,30 @@ lcc_scrub_walk  m_scrub_ready  -141.9 ps   -59.5 ps    ``count_skipped_reg``
 ABC folds the reserve back into the sum, so the merge keeps four gates
 after it. Both remaining paths close only with an earlier reserve and ready
 from the issue logic.
+
+In the whole-block full-size run of the tree before commit 1a4d58b, the
+paths from ``op_conn`` of the maintenance pipeline through the store's
+issue decisions failed at five kinds of endpoint. They ended at the fire
+list of the timer wheel through its pop (-732.6 ps, 802 endpoints), at the
+insert queue's free count (-565.3 ps), at the output merge's credits
+(-324.8 ps), at the scrub walker's age, pending and skip registers (down to
+-262.6 ps) and at the issue history (-155.1 ps). Commits 1a4d58b, 7c4acfc
+and c539370 take the issue results into the first four a cycle later. The
+insert queue registers the four issue flags and subtracts them from its
+held count in the next cycle. The timeout tracker holds a second fired node,
+so that the fire list pops whenever that place is empty. The output merge
+registers each reserve, and the walker registers ``m_scrub_ready``. Every
+credit and SCRUB keeps the cycle it had, and every fired node becomes the
+pending timeout operation in the cycle it did before (Connection store
+manual, Timeout operations and Issue and credits), so no bound changes. The issue
+history is written in the issue module itself and still ends those paths.
+``make synth SYNTH_TOP=lcc_conn_store`` of commit c539370 took 45 minutes
+and gave a WNS of -836.7 ps, against -1,242.8 ps at commit 03eacf1. Its
+worst paths run from the ``s_scrub_addr`` port through the issue decisions
+to the ``s_scrub_ready`` and ``out_reserve`` ports, port to port, and then
+to the read address registers of the bank arrays' input stage (-577.2 ps).
+No endpoint in the timer wheel is among its ten worst. The output merge and
+the walker are outside the store and were not timed again.
 
 The head table chooses the source of an insert's entry a cycle ahead and
 pushes the node on each source at once, so its write data is a push and a
