@@ -391,8 +391,11 @@ input is not timed, because its net has no buffer tree before placement.
 The report ``build/orfs/reports/asap7/lcc/full/lcc_timing.rpt`` gives WNS,
 TNS, the ten worst endpoints with their start points and logic depth, the
 cell area, flop count, macro count and macro RAM bits of each top-level
-instance, and the ten paths in full. The target fails when WNS, TNS, one of
-the ten path lines or the unit table is missing. ``make synth
+instance, every RAM wrapper left in flops with its flop count, and the ten
+paths in full. The target fails when WNS, TNS, one of the ten path lines,
+the unit table or the RAM wrapper count is missing. Synthesis is
+hierarchical (``SYNTH_HIERARCHICAL``), so ABC maps each module above the
+platform's keep size on its own. ``make synth
 SYNTH_VARIANT=pnr`` does the same at 1,024 connections with 8 paths and
 writes its report under ``pnr`` in place of ``full``. ``make synth
 SYNTH_TOP=lcc_cal_engine`` synthesizes and times that one module alone at
@@ -495,6 +498,71 @@ top level      57,141.7    2       0       0
 The netlist is flat, so gates that lost their hierarchy count under the top
 level. A full-size run of the tree with the link read fixes was still in ABC
 after 100 minutes, with no report yet.
+
+The hierarchical runs below are OpenSTA reports of ``syn/synth_timing.tcl``
+on a clean clone of the commit named, on a machine shared with tests and
+other synthesis runs.
+
+==================  ============  ===========  ==============  =========
+Run                 Commit        Wall time    WNS (ps)        TNS (ps)
+==================  ============  ===========  ==============  =========
+full size           087efde       62 min       -8,205.8        -24,929,981.1
+1,024 connections   087efde       47 min       -1,091.8        -1,262,433.2
+full size           81cee36       88 min       -457.1          -487,837.6
+==================  ============  ===========  ==============  =========
+
+Commit 087efde is the tree before the read stage of the RAM wrapper. In
+both of its runs the worst paths ran from the maintenance operation's
+connection register (``u_store.u_maint/op_conn``) through the issue logic
+of ``lcc_store_issue`` to the bank read address, which reached every macro
+of a bank without a register, and the next groups started at the class
+registers of the feedback and release pipelines and went through the
+profile lookup. Commit 81cee36 has the bank arrays' read stage, the profiles
+looked up a stage ahead, the head tables' read stage and the rule that a
+feedback record loses its bank once at most. Its worst path runs from the
+same register through the issue decisions into the timer wheel's fire list
+(logic depth 54). Later commits took the issue results into the fire list,
+the insert credits, the output merge and the scrub walker from registers,
+which only the whole-store run of Timing by unit measured.
+
+==============================================  ==========  =========
+Failing group of 81cee36, start to end          Endpoints   Worst (ps)
+==============================================  ==========  =========
+maintenance operation to the timer wheel        786         -457.1
+feedback pipeline to the error counters         32          -453.1
+inside the release pipeline                     29          -433.2
+feedback pipeline to the record fields          280         -427.0
+maintenance operation to the insert credits     7           -294.3
+inside the feedback pipeline                    39          -240.1
+maintenance operation to the bank arrays        1,040       -204.5
+maintenance operation to the output merge       4           -51.0
+maintenance operation to the scrub walker       7           -34.9
+release pipeline to the queue fields            80          -25.6
+==============================================  ==========  =========
+
+The groups were listed by an OpenSTA run on the same netlist that reports
+every failing endpoint with its worst path, grouped by the units of its
+start and end points. That script is not a make target.
+
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+Unit            Area full   Flops    Macros  RAM bits    Area pnr    Flops    Macros
+                (um2)       full     full    full        (um2)       pnr      pnr
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+store           482,022.3   96,877   1,408   11,534,336  151,237.6   83,672   248
+calendar        203,828.1   25,427   640     5,242,880   77,273.2    21,140   192
+CSR             6,640.3     7,433    0       0           6,310.1     7,433    0
+intake          5,091.0     4,360    0       0           1,429.8     1,272    0
+output merge    3,102.7     4,239    0       0           3,119.7     4,239    0
+other units     500.3       770      0       0           494.8       755      0
+top level       259.5       2        0       0           264.2       2        0
+whole block     701,444.2   139,108  2,048   16,777,216  240,129.4   118,513  440
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+
+The full-size figures are of 81cee36 and those at 1,024 connections of
+087efde. The areas include the macros, 275.2 um2 each. The store's macros
+are its bank arrays (768 at full size), the timer wheel (608) and the pool
+links (32). At both sizes every one of the 32 RAM wrappers maps to
+``fakeregfile_128x64`` macros, and none is left in flops.
 
 Timing by unit
 --------------

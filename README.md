@@ -65,13 +65,14 @@ formal proofs and the system results are in `doc/`.
 The test command is
 
 ```
-make lint elab test formal mutants
+make -k -j<cores> --output-sync=target ci
 ```
 
-CI runs the same checks through `.ci/run` as one parallel make,
-`make -k -j<cores> --output-sync=target ci`, which starts the longest jobs
-first and prints the summaries of the tests, the proofs and the planted
-faults at the end.
+which `.ci/run` runs with the machine's core count. It runs lint,
+elaboration, the tests, the coverage check, the proofs and the planted
+faults as one parallel make, starts the longest jobs first, and prints the
+summaries of the tests, the coverage, the proofs and the planted faults at
+the end.
 
 | Target | What it does |
 |---|---|
@@ -80,9 +81,9 @@ faults at the end.
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests, `MUTANT_JOBS` rows at a time (four unless set); the copy holds the files git tracks, so commit or add a new file first |
-| `make ci` | lint, elaboration, tests, proofs and planted faults in one make, longest jobs first; run by `.ci/run` |
-| `make coverage` | Verilator line and toggle coverage of every top-level test, merged into `build/coverage/merged.dat`, with a table by RTL file in `build/coverage/by_file.txt`; not run in CI |
-| `make synth` | OpenROAD-flow-scripts synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths and each unit's area, flops and macros, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and planted faults in one make, longest jobs first; the top-level tests run once, on the coverage build, except `top_release_beyond_horizon` and `top_idle_stored_times`, which run on the plain build and are left out of the coverage check; run by `.ci/run` |
+| `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
+| `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -96,22 +97,26 @@ packages none of these.
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.984 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.983 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.989, 11 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.984, 11 (the test fails on its acknowledgement lag, known issues) | `make test T=system_throughput_timers` |
-| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 cycles over 28,839 events and 67 applies | `make test T=top_apply_latency` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,047 exact | `make test T=system_pacing` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.986, 11, with acknowledgements at most 649 ns late and 5.6% back-to-back (known issues) | `make test T=system_throughput_timers` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 11 cycles over 29,042 events and 67 applies | `make test T=top_apply_latency` |
+| feedback handshake to new window with two maintenance takes aimed at one waiting record | at most 12 cycles | 12 (13 before the rule that a record loses its bank once at most) | `make test T=store_fb_takes` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,037 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
-| RTL line and branch points hit, 61 of the 65 top-level tests | 90% | 97% and 94% | `make coverage` |
-| WNS and TNS at 2.2 ns, full size, tree before the store split | 0 | -13,252 ps, -122,170,008 ps | `make synth` |
-| WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree before the link read fixes | 0 | -2,199 ps, -11,786,166 ps | `make synth SYNTH_VARIANT=pnr` |
-| cell area at that size | none | 215,454 um2 in 710,236 cells, of which 440 `fakeregfile_128x64` macros | `make synth SYNTH_VARIANT=pnr` |
-| cell area at full size, tree before the store split | none | 508,627 um2 in 641,211 cells, of which 1,536 `fakeregfile_128x64` macros 422,689 um2 and 90,046 flops 32,822 um2 | `make synth` |
-| WNS at 2.2 ns of modules mapped alone, full size | 0 | calendar engine 286.6 ps, ready list 327.9 ps, search 764.5 ps, drain 568.1 ps, head table 579.7 ps, `lcc_sched` 10.9 ps, store bank arrays 854.8 ps, timer wheel 578.1 ps; whole calendar -628.3 ps before the head tables' write stage | `make synth SYNTH_TOP=<module>` |
+| planted faults caught, 40 rows | 30 | CI_MUTANTS | `make mutants` |
+| RTL line and branch points hit, all 74 top-level tests, 3 points excluded | 90% | 98.4% and 97.1% | `make coverage` |
+| the same, the 72 top-level tests of the CI check | 90% | CI_COVERAGE | `make ci` |
+| test plan cover points hit | every one | 73 of 73 | `make coverage` |
+| WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
+| cell area, flops and macros at full size, same run | none | 701,444 um2 in 1,047,803 cells, 139,108 flops, 2,048 `fakeregfile_128x64` macros (16.8 Mbit, 563,585 um2): calendar 640, store 1,408 of which timer wheel 608 | `make synth` |
+| WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree at the start of these changes (087efde) | 0 | -1,091.8 ps, -1,262,433.2 ps | `make synth SYNTH_VARIANT=pnr` |
+| cell area, flops and macros at that size, same run | none | 240,129 um2, 118,513 flops, 440 macros, every one of the 32 RAM wrappers in macros: calendar 192, store 248 of which timer wheel 160 | `make synth SYNTH_VARIANT=pnr` |
+| macros with narrow arrays packed two or four entries a word, computed from the RAM wrapper's parameters, not synthesized | none | calendar 416 and timer wheel 384 at full size, 156 and 124 at 1,024 connections; whole block 1,600 and 368 | results manual, Packed link arrays |
+| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps, `lcc_store_issue` -1,166.2 ps, `lcc_store_feedback` -379.3 ps, `lcc_ctrl_law` -178.1 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -127,7 +132,7 @@ synthesis run beside it.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Acknowledgement lag with timers at the RTO_MIN floor | failing test | `system_throughput_timers`, with fires at the specified largest rate of one in 32 cycles, measured 0.980 grants and 0.984 feedback events a cycle and a worst feedback latency of 11 cycles, all within target. It fails only because an acknowledgement went out 1,097 ns after it fell due, above the test's own limit of 1 us. The lag is a backlog of the test's feedback source, which the feedback port limits in both throughput tests. A record carries about one grant, so the backlog stays small only while the port takes as many records as there are grants. In intervals with bursts of probes a record carried fewer grants, the backlog grew, and it stayed near 1 us to the end of the run. The limit on the lag was left as it is (system results manual, Throughput with every timer armed). |
+| Fewer back-to-back feedback records with timers at the floor | weakness | In `system_throughput_timers` the engine's request pool grows to about 500 requests, and each acknowledgement then covers one grant. The test's feedback source keeps up with the feedback port only because it sends an acknowledgement that is more than 500 ns late as one record and never splits it into a back-to-back pair. So 5.6% of its acknowledging records repeat the connection of the record before, against 9.8% in `system_throughput` and the 10% of the requirement, and the worst lag is 649 ns against the test's own limit of 1 us (648 and 649 ns at seeds 2 and 3). Before this rule the test failed that limit with 1,097 ns. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
@@ -136,13 +141,14 @@ synthesis run beside it.
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
-| Feedback latency margin | weakness | The worst window update in `system_throughput`, `system_throughput_full_size` and `system_throughput_timers` takes 11 of the 12 cycles allowed. A command, TMO or SCRUB that takes the bank of a waiting record adds a cycle, and two such takes within the few cycles that one record waits would make 13, which no test has shown. |
+| Feedback latency margin | weakness | A feedback record loses its bank at most once, to grant work or to a forced command, TMO or SCRUB, so a record that is not held reaches its window update at most 12 cycles after its handshake, and the store checker asserts 9 cycles from `s_fb` and 12 from the handshake. `store_fb_takes` and `store_fb_takes_timers` reach 12 and the throughput tests 11, so the worst case has no cycle to spare. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
-| RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar needs 2.65 Mbit (640 macros) at full size and the timer wheel 608 macros, well above the plan's estimates. |
+| RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar had 640 macros at full size and 192 at 1,024 connections, and the timer wheel 608 and 160, in the synthesized netlists. The RAM wrapper now packs arrays of up to half a macro word two or four entries a word, which by its parameters gives 416, 156, 384 and 124. These packed counts were not synthesized. The store's pool links have no register stage at the RAM and are not packed, and no test packs an array without a stage. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 832 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The other store files hold 87 to 689 lines each. |
+| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. `rtl/lcc_store_issue.v` grew to 764 lines with the per-outcome picks of the issue logic, and `rtl/lcc_store_feedback.v` to 717. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` at full size finished once, on the tree before the store split, after 137 minutes (130 in flat ABC), with WNS -13,252 ps and TNS -122,170,008 ps at 2.2 ns, worst in the calendar engine's link read. `make synth SYNTH_VARIANT=pnr` of the tree before the link read fixes gave WNS -2,199 ps and TNS -11,786,166 ps, worst in the head table write of the calendar and the timer wheel. Later full-size runs ran out of memory in ABC once and did not finish in time twice, the last one still in ABC after three hours. The link arrays of the calendar engine, the ready list and the drain now meet 2.2 ns through a register stage in front of the macros, and the drain has eight banks so that the extra cycle keeps `system_throughput` at its figure (results manual, Timing by unit). The head tables, `lcc_sched` and the store's bank arrays now meet 2.2 ns alone. `lcc_calendar` as a whole failed by 628.3 ps in the write data of the two-copy fine direct head table, which then got the RAM wrapper's write stage, and it was not timed again after that. The timer wheel meets 2.2 ns alone with 578.1 ps, worst in its drain's lane pick. The store's bank arrays have a write stage, but their read address still comes from the issue logic of `lcc_store_issue` without a register and reaches every macro of a bank, which timing a module alone does not show since its ports are ideal drivers. A separate STA check of the bank arrays with their ports driven by a flop gave -5,906 ps on that address. A register stage there adds a cycle to every store read, and was not tried. The per-reader bounds in the store's forwarding groups and the last-live check of path selection were not synthesized. `make pnr` was not run. |
-| Coverage | weakness, not in CI | `make coverage` runs every top-level test a second time on a coverage build. CI does not run it yet, because a CI run that includes it has not been timed against the budget of half an hour. Its one run covered 61 of the 65 top-level tests, without the four longest, and hit 97% of the RTL's line points and 94% of its branch points against the target of 90%, with `lcc_timer_wheel.v` and `lcc_cal_engine.v` lowest (verification plan, Coverage). No point is excluded with a reason, and the test plan's cover points are not defined. |
+| Timing and area | failing | `make synth` now completes at full size with hierarchical synthesis, in 62 minutes for the tree at the start of these changes and 88 minutes on a loaded machine for 81cee36. The first gave WNS -8,205.8 ps, from the store's bank read address, which came from the issue logic of `lcc_store_issue` without a register and reached every macro of a bank. The RAM wrapper's read stage now registers the address and row selects in front of the macros and returns the macros' data through the row multiplexer two cycles after the read, as before, and the head tables of the calendar and the timer wheel with one read port use it too. The run of 81cee36 gave WNS -457.1 ps and TNS -487,837.6 ps over 2,304 failing endpoints, worst from the maintenance operation's connection through the issue decisions into the timer wheel's fire list. Its other groups end at the feedback error counters (-453.1 ps), in the release product (-433.2 ps), at the window, delay and timer slots of the record fields (-427.0 ps), at the insert credits (-294.3 ps), inside the feedback pipeline (-240.1 ps), at the bank arrays' read address registers (-204.5 ps), and at the output merge and the scrub walker (-51.0 ps and less). After that run the feedback error counts, the bounded pace in front of the release product and the apply step's results got registers, and the insert credit count, the fire list pop, the output merge's credits and the scrub walker's ready took the issue results a cycle later from registers. `make synth SYNTH_TOP=lcc_conn_store` then gave -836.7 ps against its 30% port delays, worst from `s_scrub_addr` through the issue decisions to `s_scrub_ready` and `out_reserve`, and -577.2 ps to the bank arrays' read address registers. The issue history in `lcc_store_issue` still ends paths from the maintenance pipeline (-155.1 ps in the first run). In the feedback pipeline the window update still does the window group's forwarding search and the control law's apply step in one cycle, which mapped alone take more than 2.2 ns (-379.3 ps for `lcc_store_feedback`), and the release product's bounded pace view failed by 394.2 ps in a whole-store run before the pace register. The tree as it stands was not synthesized as a whole, and `make pnr` was not run. The results manual gives the figures by unit (Timing by unit). |
+| Coverage run time | weakness | On the coverage build `top_release_beyond_horizon` and `top_idle_stored_times` take about 1,450 s and 1,400 s of processor time, so CI runs them on the plain build and leaves them out of its coverage check. `make coverage` runs every top-level test, those two included. Without them the calendar's overflow list and cascade are reached only by unit tests. |
+| Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has 19 of 24 line points and 44 of 56 branch points in the coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
