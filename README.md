@@ -100,16 +100,16 @@ packages none of these.
 | feedback events a cycle, same run | 0.95 | 0.983 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.989, 11 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.986, 11, with acknowledgements at most 649 ns late and 5.6% back-to-back (known issues) | `make test T=system_throughput_timers` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.985, 11, with acknowledgements at most 667 ns late and 5.2% back-to-back (known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 11 cycles over 29,042 events and 67 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with two maintenance takes aimed at one waiting record | at most 12 cycles | 12 (13 before the rule that a record loses its bank once at most) | `make test T=store_fb_takes` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,037 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults caught, 40 rows | 30 | CI_MUTANTS | `make mutants` |
-| RTL line and branch points hit, all 74 top-level tests, 3 points excluded | 90% | 98.4% and 97.1% | `make coverage` |
-| the same, the 72 top-level tests of the CI check | 90% | CI_COVERAGE | `make ci` |
+| planted faults caught, 40 rows | 30 | 39 killed, 1 waived as equivalent | `make mutants` |
+| RTL line and branch points hit, all 74 top-level tests, 3 points excluded, tree at 81cee36 | 90% | 98.4% and 97.1% | `make coverage` |
+| the same, the 72 top-level tests of the CI check, last CI run | 90% | 96.9% (438 of 452) and 94.7% (864 of 912) | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make coverage` |
 | WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
 | cell area, flops and macros at full size, same run | none | 701,444 um2 in 1,047,803 cells, 139,108 flops, 2,048 `fakeregfile_128x64` macros (16.8 Mbit, 563,585 um2): calendar 640, store 1,408 of which timer wheel 608 | `make synth` |
@@ -123,16 +123,16 @@ The system results manual defines each measurement. Every proof of
 20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
 merge's credits, and the calendar's conservation bounded at 58 cycles.
 In the last run of `.ci/run`, on a clean clone of the tree before these
-notes, 140 tests passed, and `system_throughput_timers` and `system_noisy`
-failed as listed below. Every proof held and 39 planted faults were killed,
-with M15 waived. The run took 16 minutes on an 8-core machine, with one
-synthesis run beside it.
+notes, lint and elaboration were clean on every build, 148 tests passed and
+`system_noisy` failed as listed below, the coverage check passed, every
+proof held, and 39 planted faults were killed with M15 waived. The run took
+25 minutes on an 8-core machine shared with one synthesis run.
 
 ## Known issues
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Fewer back-to-back feedback records with timers at the floor | weakness | In `system_throughput_timers` the engine's request pool grows to about 500 requests, and each acknowledgement then covers one grant. The test's feedback source keeps up with the feedback port only because it sends an acknowledgement that is more than 500 ns late as one record and never splits it into a back-to-back pair. So 5.6% of its acknowledging records repeat the connection of the record before, against 9.8% in `system_throughput` and the 10% of the requirement, and the worst lag is 649 ns against the test's own limit of 1 us (648 and 649 ns at seeds 2 and 3). Before this rule the test failed that limit with 1,097 ns. |
+| Fewer back-to-back feedback records with timers at the floor | weakness | In `system_throughput_timers` the engine's request pool grows to about 500 requests, and each acknowledgement then covers one grant. The test's feedback source keeps up with the feedback port only because it sends an acknowledgement that is more than 500 ns late as one record and never splits it into a back-to-back pair. So in the last CI run 5.2% of its acknowledging records repeated the connection of the record before, against 9.8% in `system_throughput` and the 10% of the requirement, and the worst lag was 667 ns against the test's own limit of 1 us. Before this rule the test failed that limit with 1,097 ns. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
