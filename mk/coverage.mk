@@ -10,11 +10,6 @@ COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 COVERAGE_REPORT = $(TEST_DIR)/coverage_report
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach test,$(LCC_TESTS),$(if $(filter tb_top|%,$(firstword $(LCC_CONFIG.$(test)))),$(test))))
 
-# CI runs these two on the plain build. On the coverage build each takes
-# about 24 minutes, which would set the length of the whole CI run, and the
-# check passes without them (verification plan, Coverage). make coverage
-# runs them too.
-COVERAGE_CI_PLAIN := top_release_beyond_horizon top_idle_stored_times
 COVERAGE_MODELS := $(foreach id,$(LCC_MODEL_IDS),$(if $(filter tb_top|%,$(firstword $(LCC_MODEL_CONFIG.$(id)))),$(id)))
 COVERAGE_SELECTED = $(filter $(LCC_SELECTED),$(COVERAGE_TESTS))
 

@@ -3,6 +3,11 @@ LCC_UNKNOWN := $(filter-out $(LCC_TESTS),$(LCC_SELECTED))
 
 # The longest tests start first, so that a parallel run does not end on them.
 LCC_LONG_TESTS := system_noisy top_release_beyond_horizon top_idle_stored_times
+
+# CI leaves these out for its processor-time budget, and make test-long runs
+# them. The first two need about 8.4 million cycles each to follow a forward
+# time step, and the full-size throughput run builds a harness of its own.
+LCC_CI_LEFT_OUT := top_release_beyond_horizon top_idle_stored_times system_throughput_full_size
 LCC_ORDERED := $(foreach test,$(LCC_LONG_TESTS),$(filter $(test),$(LCC_SELECTED))) \
   $(filter system_%,$(filter-out $(LCC_LONG_TESTS),$(LCC_SELECTED))) \
   $(filter-out $(LCC_LONG_TESTS) system_%,$(LCC_SELECTED))
@@ -11,7 +16,7 @@ LCC_ORDERED_MODELS := $(foreach test,$(if $(LCC_UNKNOWN),,$(LCC_ORDERED)),$(LCC_
 # The models are built before the tests start. A parallel make passes over a
 # test whose model is still building and comes back to it only at the end of
 # its list, so a long test would otherwise start last.
-.PHONY: test test-models test-results test-summary test-list
+.PHONY: test test-models test-results test-summary test-list test-long
 test:
 	+@$(MAKE) --no-print-directory test-models
 	+@$(MAKE) --no-print-directory LCC_PREBUILT=1 test-results
@@ -32,3 +37,6 @@ endif
 
 test-list:
 	@printf '%s\n' $(LCC_TESTS)
+
+test-long:
+	+@$(MAKE) --no-print-directory T="$(LCC_CI_LEFT_OUT)" test
