@@ -522,15 +522,17 @@ Coverage
 
 The top-level tests, every test on the ``tb_top`` harness, measure the
 RTL's line and branch coverage and the test plan's cover points. CI runs
-each of them once, on a coverage build, in place of its plain run, except
-top_release_beyond_horizon and top_idle_stored_times (``COVERAGE_CI_PLAIN``
-in ``mk/coverage.mk``), which run on the plain build and are left out of
-the check there, because on the coverage build each would take about 24
-minutes (see Run time). The test summary reports their results as it
-reports every other test, and ``coverage-summary`` then checks the
-coverage. ``make coverage`` runs every top-level test, those two included,
-and the same check under ``build/coverage``, and ``make coverage
-T="..."`` runs a selection of them. ``make test`` keeps the plain build.
+each of them once, on a coverage build, in place of its plain run. CI
+leaves out top_release_beyond_horizon, top_idle_stored_times and
+system_throughput_full_size (``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``)
+to stay within its processor-time budget, because the first two need about
+8.4 million cycles each and the third simulates 8,192 connections against
+the model. ``make test-long`` runs those three on the plain build, and the
+system results give their last figures. ``coverage-summary`` checks the
+coverage of the tests that CI ran. ``make coverage`` runs every top-level
+test, those three included, and the same check under ``build/coverage``,
+and ``make coverage T="..."`` runs a selection of them. ``make test``
+keeps the plain build and runs every test.
 
 The coverage build adds ``--coverage-line``, ``--coverage-user`` and
 ``dv/coverage/coverage.vlt``, which turns line coverage off for the files
