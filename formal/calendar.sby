@@ -5,21 +5,29 @@ cover
 
 [options]
 steady: mode bmc
-steady: depth 58
+steady: depth 100
 jump: mode bmc
-jump: depth 58
+jump: depth 100
 cover: mode cover
-cover: depth 60
+cover: depth 100
 
 [engines]
-smtbmc yices
+steady: abc bmc3
+jump: abc bmc3
+cover: smtbmc yices
 
 [script]
-steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=1
-jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
-cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G STEADY=0
+steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=0
+jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=1
+cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=0
 prep -top lcc_calendar_proof
 memory_map
+opt -fast
+steady: flatten
+steady: techmap
+jump: flatten
+jump: techmap
+setundef -anyseq
 opt -fast
 
 [files]

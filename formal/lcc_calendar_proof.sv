@@ -1,30 +1,64 @@
+// Release proof of the pacing calendar with one tracked node.
+//
+// The tracked node is a free constant, so a proof holds for every node. A
+// small monitor follows its insert, its release (the append to its ready
+// list) and its pop, and the claims are made on it alone. Every other node
+// is free: the harness inserts any node it does not hold, with any class
+// and insert time, and pops any class that is ready.
 module lcc_calendar_proof #(
-    parameter NUM_CONN     = 4,
-    parameter FINE_SLOTS   = 16,
-    parameter COARSE_SLOTS = 16,
-    // Time runs at 2.2 ns a cycle from START_NOW. Without STEADY it also steps
-    // forward by JUMP_NS every JUMP_PERIOD cycles, and the release bound is
-    // not claimed. Time is fixed rather than free because the solver does not
-    // get past the first releases with a free start time or lead.
-    parameter STEADY       = 1,
-    parameter JUMP_NS      = 160,
-    parameter JUMP_PERIOD  = 4,
+    parameter NUM_CONN     = 2,
+    parameter FINE_SLOTS   = 8,
+    parameter COARSE_SLOTS = 4,
+    // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and
+    // 2 ns in turn, and with JUMPS set it also steps forward by JUMP_NS in
+    // every JUMP_PERIOD-th cycle once init_done is high, or, with a
+    // JUMP_PERIOD of 0, by any amount below 256 ns in any cycle. After a
+    // step the release bound gives way to the catch-up allowance.
+    parameter JUMPS        = 0,
+    parameter JUMP_NS      = 96,
+    parameter JUMP_PERIOD  = 8,
     parameter START_NOW    = 64'h0000_0012_3400_0000,
-    parameter LEAD_NS      = 200
+    parameter LEAD_NS      = 64,
+    // An insert time is the present plus a signed offset of OFFSET_BITS
+    // bits, so it lies within 2^(OFFSET_BITS-1) ns of the present, which
+    // spans every destination at this size.
+    parameter OFFSET_BITS  = 11,
+    // With SLOT_OFFSETS set the offset counts whole 16 ns slots, so a node
+    // lands exactly that many slots from the present one.
+    parameter SLOT_OFFSETS = 0,
+    // cycles a node may wait after a forward step of time, on top of the
+    // release bound (JUMPS only)
+    parameter CATCH_UP     = 64,
+    // Classes 0 to 2^CLASS_BITS - 1 are used.
+    parameter CLASS_BITS   = 3,
+    // With POPS clear nothing is popped, so every node is inserted once.
+    parameter POPS         = 1,
+    // Inserts are taken only in the first INSERT_WINDOW cycles after
+    // init_done rises, none for a window of 0.
+    parameter INSERT_WINDOW = 255,
+    // claims checked: 1 release once, 2 release bound, 4 pops, 8 ready
+    // flags and node count, 16 release class, 32 release not early
+    parameter CLAIMS       = 63,
+    // With REACH set the claims give way to one claim that the event REACH
+    // never happens, so that a failing trace shows the first cycle in which
+    // it can: 1 a release of a node inserted to a coarse slot, 2 of a node
+    // inserted to the overflow list, 3 of a node inserted to the due list
+    parameter REACH        = 0
 ) (
-    input wire                      clk,
-    input wire                      rst,
-    input wire                      s_insert_valid,
-    input wire [$clog2(NUM_CONN):0] s_insert_node,
-    input wire [              31:0] s_insert_time,
-    input wire [               2:0] s_insert_class,
-    input wire                      pop_valid,
-    input wire [               2:0] pop_class
+    input wire                          clk,
+    input wire                          s_insert_valid_in,
+    input wire [$clog2(NUM_CONN):0]     s_insert_node,
+    input wire [       OFFSET_BITS-1:0] s_insert_offset,
+    input wire [        CLASS_BITS-1:0] insert_class_in,
+    input wire                          pop_valid_in,
+    input wire [        CLASS_BITS-1:0] pop_class_in,
+    input wire [                   7:0] jump_ns,
+    // the tracked node, free in the first cycle and held from then on
+    input wire [$clog2(NUM_CONN):0]     track
 );
 
   localparam NODE_WIDTH = $clog2(NUM_CONN) + 1;
   localparam NUM_NODES = 1 << NODE_WIDTH;
-  localparam CLASS_WIDTH = 3;
   localparam NUM_CLASSES = 8;
   localparam SLOT_WIDTH = 60;
   localparam COUNT_WIDTH = 8;
@@ -33,11 +67,22 @@ module lcc_calendar_proof #(
   localparam [BOUND_WIDTH-1:0] RELEASE_PER_NODE = 6;
   localparam [COUNT_WIDTH-1:0] COUNT_MAX = {COUNT_WIDTH{1'b1}};
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
-  localparam [NODE_WIDTH:0] HELD_ONE = 1;
   localparam [2:0] STEADY_PHASES = 3'd5;
-  localparam OFFSET_WIDTH = $clog2(FINE_SLOTS) - 2;
 
+  // Reset is the first cycle, so it is part of the model rather than an
+  // assumption on an input, and every reset register is a constant from
+  // then on.
   reg                   started_reg = 1'b0;
+  wire                  rst = !started_reg;
+  reg  [NODE_WIDTH-1:0] track_reg;
+
+  always @(posedge clk) track_reg <= track;
+
+  wire [2:0] s_insert_class = {{(3 - CLASS_BITS) {1'b0}}, insert_class_in};
+  wire [2:0] pop_class = {{(3 - CLASS_BITS) {1'b0}}, pop_class_in};
+  wire pop_valid = POPS != 0 && pop_valid_in;
+  reg [7:0] window_reg;
+  wire s_insert_valid = s_insert_valid_in && window_reg < INSERT_WINDOW;
 
   wire                  init_done;
   wire                  s_insert_ready;
@@ -47,27 +92,34 @@ module lcc_calendar_proof #(
 
   // time
   reg  [          63:0] now_reg;
-  reg  [          15:0] lead_reg;
   reg  [           2:0] phase_reg;
-  reg  [           7:0] jump_count_reg;
-  wire [          63:0] now_ns = now_reg;
+  wire [          15:0] lead = LEAD_NS;
   wire [          63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
-  wire                  jump = !STEADY && jump_count_reg == JUMP_PERIOD - 1;
-  wire [          63:0] time_step = jump ? steady_step + JUMP_NS : steady_step;
-  wire [SLOT_WIDTH-1:0] horizon_slot = (now_reg + {48'd0, lead_reg}) >> 4;
+  reg  [           7:0] jump_count_reg;
+  wire                  jump_now = JUMP_PERIOD == 0 ? jump_ns != 8'd0 :
+      jump_count_reg == JUMP_PERIOD - 1;
+  wire                  jump = JUMPS != 0 && jump_now;
+  wire [          63:0] jump_size = JUMP_PERIOD == 0 ? {56'd0, jump_ns} : JUMP_NS;
+  wire [          63:0] time_step = steady_step + (jump ? jump_size : 64'd0);
+  wire [SLOT_WIDTH-1:0] horizon_slot = (now_reg + {48'd0, lead}) >> 4;
 
   always @(posedge clk) begin
     if (rst) begin
-      now_reg        <= START_NOW;
-      lead_reg       <= LEAD_NS;
-      phase_reg      <= 3'd0;
+      now_reg   <= START_NOW;
+      phase_reg <= 3'd0;
+      window_reg <= 8'd0;
       jump_count_reg <= 8'd0;
     end else begin
-      now_reg        <= now_reg + time_step;
-      phase_reg      <= (phase_reg == STEADY_PHASES - 3'd1) ? 3'd0 : phase_reg + 3'd1;
-      jump_count_reg <= (!init_done || jump) ? 8'd0 : jump_count_reg + 8'd1;
+      jump_count_reg <= (!init_done || jump_count_reg == JUMP_PERIOD - 1) ? 8'd0 : jump_count_reg + 8'd1;
+      if (init_done && window_reg != 8'hff) window_reg <= window_reg + 8'd1;
+      now_reg   <= now_reg + time_step;
+      phase_reg <= (phase_reg == STEADY_PHASES - 3'd1) ? 3'd0 : phase_reg + 3'd1;
     end
   end
+
+  wire [31:0] offset_wide = {{(32 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset};
+  wire [31:0] insert_ahead = SLOT_OFFSETS != 0 ? offset_wide << 4 : offset_wide;
+  wire [31:0] s_insert_time = now_reg[31:0] + insert_ahead;
 
   lcc_calendar #(
       .NUM_CONN    (NUM_CONN),
@@ -77,8 +129,8 @@ module lcc_calendar_proof #(
       .clk           (clk),
       .rst           (rst),
       .init_done     (init_done),
-      .now_ns        (now_ns),
-      .lead_ns       (lead_reg),
+      .now_ns        (now_reg),
+      .lead_ns       (lead),
       .s_insert_valid(s_insert_valid),
       .s_insert_ready(s_insert_ready),
       .s_insert_node (s_insert_node),
@@ -91,38 +143,55 @@ module lcc_calendar_proof #(
       .node_count    (node_count)
   );
 
-  // The append to the ready lists is the release. It is taken from inside
-  // the calendar because the block has no port for it.
+  // The append to a ready list is the release. The block has no port for
+  // it, so it is taken from the three wires between the drain and the ready
+  // lists in lcc_calendar.
   wire release_valid = u_calendar.release_valid;
   wire [NODE_WIDTH-1:0] release_node = u_calendar.release_node;
-  wire [CLASS_WIDTH-1:0] release_class = u_calendar.release_class;
-
-  // reference state per node
-  reg held_reg[0:NUM_NODES-1];
-  reg released_reg[0:NUM_NODES-1];
-  reg [CLASS_WIDTH-1:0] class_reg[0:NUM_NODES-1];
-  reg [SLOT_WIDTH-1:0] slot_reg[0:NUM_NODES-1];
-  reg [NODE_WIDTH-1:0] ahead_reg[0:NUM_NODES-1];
-  reg waiting_reg[0:NUM_NODES-1];
-  reg [COUNT_WIDTH-1:0] wait_reg[0:NUM_NODES-1];
-  reg [COUNT_WIDTH-1:0] between_reg[0:NUM_NODES-1];
-  reg beyond_fine_reg[0:NUM_NODES-1];
-  reg [NODE_WIDTH:0] held_count_reg;
-  reg [SLOT_WIDTH-1:0] first_horizon_reg;
-  reg first_horizon_valid_reg;
+  wire [2:0] release_class = u_calendar.release_class;
 
   wire accept = s_insert_valid && s_insert_ready;
-  wire [31:0] insert_ahead = s_insert_time - now_reg[31:0];
   wire [63:0] insert_abs = now_reg + {{32{insert_ahead[31]}}, insert_ahead};
   wire [SLOT_WIDTH-1:0] insert_slot = insert_abs[63:4];
-  wire insert_due = insert_slot <= horizon_slot;
-  // the first slot beyond the fine wheel when the cascade slot is three
-  // coarse slots ahead of the present
-  wire [SLOT_WIDTH-1:0] fine_wheel_end = ((horizon_slot >> OFFSET_WIDTH) + 4) << OFFSET_WIDTH;
 
-  function automatic [BOUND_WIDTH-1:0] release_bound(input [COUNT_WIDTH-1:0] between);
-    release_bound = RELEASE_FIXED + RELEASE_PER_NODE * {{(BOUND_WIDTH - COUNT_WIDTH) {1'b0}}, between};
-  endfunction
+  // every node: held from insert to pop, for the insert rule and node_count
+  reg [NUM_NODES-1:0] held_reg;
+  reg [NODE_WIDTH:0] held_count;
+  // every class: nodes released and not popped
+  reg [NODE_WIDTH:0] class_count_reg[0:NUM_CLASSES-1];
+
+  always @* begin : l_count
+    integer node;
+    held_count = {(NODE_WIDTH + 1) {1'b0}};
+    for (node = 0; node < NUM_NODES; node = node + 1) begin
+      held_count = held_count + {{NODE_WIDTH{1'b0}}, held_reg[node]};
+    end
+  end
+
+  // the tracked node
+  reg t_held_reg;
+  reg t_released_reg;
+  reg [2:0] t_class_reg;
+  reg [SLOT_WIDTH-1:0] t_slot_reg;
+  reg [SLOT_WIDTH-1:0] t_distance_reg;
+  reg [NODE_WIDTH:0] t_ahead_reg;
+  reg t_waiting_reg;
+  reg [COUNT_WIDTH-1:0] t_wait_reg;
+  reg [COUNT_WIDTH-1:0] t_between_reg;
+  reg [COUNT_WIDTH-1:0] t_jumped_reg;
+  reg t_after_jump_reg;
+  // where the tracked node's insert went, taken from the last stage of the
+  // insert pipeline for the reachability claims only
+  reg t_coarse_reg;
+  reg t_overflow_reg;
+  reg t_due_list_reg;
+  wire insert5_valid = u_calendar.insert5_valid_reg && u_calendar.insert5_node_reg == track;
+
+  wire t_insert = accept && s_insert_node == track;
+  wire t_release = release_valid && release_node == track;
+  wire t_pop = pop_valid && pop_node == track;
+  wire other_release = release_valid && release_node != track;
+  wire t_due = t_slot_reg <= horizon_slot;
 
   function automatic [BOUND_WIDTH-1:0] widen(input [COUNT_WIDTH-1:0] count);
     widen = {{(BOUND_WIDTH - COUNT_WIDTH) {1'b0}}, count};
@@ -132,124 +201,124 @@ module lcc_calendar_proof #(
     count_up = (increment && count != COUNT_MAX) ? count + COUNT_ONE : count;
   endfunction
 
+  wire [BOUND_WIDTH-1:0] t_bound = RELEASE_FIXED + RELEASE_PER_NODE * widen(t_between_reg) +
+      (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
+
   // environment
   always @* begin : l_environment
-    assume (rst == !started_reg);
+    if (started_reg) assume (track == track_reg);
     if (accept) assume (!held_reg[s_insert_node]);
     if (pop_valid) assume (ready_nonempty[pop_class]);
   end
 
-  reg [NUM_CLASSES-1:0] class_ready;
-  reg [NODE_WIDTH:0] class_released[0:NUM_CLASSES-1];
-
-  always @* begin : l_summary
-    integer node;
-    integer klass;
-    for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
-      class_ready[klass] = 1'b0;
-      class_released[klass] = {(NODE_WIDTH + 1) {1'b0}};
-    end
-    for (node = 0; node < NUM_NODES; node = node + 1) begin
-      if (released_reg[node]) begin
-        class_ready[class_reg[node]] = 1'b1;
-        class_released[class_reg[node]] = class_released[class_reg[node]] + 1'b1;
-      end
-    end
-  end
-
-  // the claims
+  // the claims, each one expression
   always @* begin : l_claim
-    integer node;
+    integer klass;
     if (started_reg && !rst) begin
-      assert (node_count == held_count_reg);
-      assert (ready_nonempty == class_ready);
-      if (release_valid) begin
-        // released once, only after an insert, in its class, never early
-        assert (held_reg[release_node] && !released_reg[release_node]);
-        assert (release_class == class_reg[release_node]);
-        assert (slot_reg[release_node] <= horizon_slot);
-        if (STEADY && waiting_reg[release_node]) begin
-          assert (widen(wait_reg[release_node]) <= release_bound(between_reg[release_node]));
-        end
+      // released once, only after an insert, in its class, never early
+      if (CLAIMS & 1) begin
+        if (t_release) assert (t_held_reg && !t_released_reg);
       end
-      if (pop_valid) begin
-        // popped once, first in first out within its class
-        assert (released_reg[pop_node] && class_reg[pop_node] == pop_class);
-        assert (ahead_reg[pop_node] == {NODE_WIDTH{1'b0}});
+      if (CLAIMS & 16) begin
+        if (t_release) assert (release_class == t_class_reg);
       end
-      if (STEADY) begin
-        for (node = 0; node < NUM_NODES; node = node + 1) begin
-          if (held_reg[node] && !released_reg[node] && waiting_reg[node]) begin
-            assert (widen(wait_reg[node]) <= release_bound(between_reg[node]));
-          end
+      if (CLAIMS & 32) begin
+        if (t_release) assert (t_due);
+      end
+      // never lost: waiting within the bound in every cycle
+      if (CLAIMS & 2) begin
+        if (t_held_reg && !t_released_reg && t_waiting_reg) assert (widen(t_wait_reg) <= t_bound);
+      end
+      // popped once, first in first out within its class
+      if (CLAIMS & 4) begin
+        if (t_pop) assert (t_released_reg && t_class_reg == pop_class && t_ahead_reg == 0);
+      end
+      if (CLAIMS & 8) begin
+        for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
+          assert (ready_nonempty[klass] == (class_count_reg[klass] != 0));
         end
+        assert (node_count == held_count);
       end
     end
   end
 
-  // reachability of a full fine-wheel turn and of a cascade
+  // reachability: the tracked node released from every destination
   always @* begin
     if (started_reg && !rst) begin
-      cover (release_valid && first_horizon_valid_reg &&
-             slot_reg[release_node] >= first_horizon_reg + FINE_SLOTS);
-      cover (u_calendar.u_engine.commit_cascade);
-      cover (release_valid && beyond_fine_reg[release_node]);
+      cover (t_release && t_distance_reg >= 2 * FINE_SLOTS);
+      cover (t_release && t_distance_reg >= 3 * FINE_SLOTS / 2);
+      cover (t_release && t_distance_reg >= FINE_SLOTS);
+      cover (t_release && t_distance_reg == 0);
+      cover (t_release && t_between_reg != 0);
     end
   end
 
   always @(posedge clk) begin : l_track
     integer node;
+    integer klass;
     started_reg <= 1'b1;
     if (rst) begin
-      held_count_reg <= {(NODE_WIDTH + 1) {1'b0}};
-      first_horizon_valid_reg <= 1'b0;
-      for (node = 0; node < NUM_NODES; node = node + 1) begin
-        held_reg[node]     <= 1'b0;
-        released_reg[node] <= 1'b0;
-        waiting_reg[node]  <= 1'b0;
+      held_reg <= {NUM_NODES{1'b0}};
+      for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
+        class_count_reg[klass] <= {(NODE_WIDTH + 1) {1'b0}};
       end
+      t_held_reg <= 1'b0;
+      t_released_reg <= 1'b0;
+      t_waiting_reg <= 1'b0;
     end else begin
-      held_count_reg <= held_count_reg + (accept ? HELD_ONE : {(NODE_WIDTH + 1) {1'b0}})
-          - (pop_valid ? HELD_ONE : {(NODE_WIDTH + 1) {1'b0}});
-      if (init_done && !first_horizon_valid_reg) begin
-        first_horizon_valid_reg <= 1'b1;
-        first_horizon_reg <= horizon_slot;
-      end
       for (node = 0; node < NUM_NODES; node = node + 1) begin
-        // release bound bookkeeping
-        if (held_reg[node] && !released_reg[node]) begin
-          if (waiting_reg[node]) begin
-            wait_reg[node] <= count_up(wait_reg[node], 1'b1);
-            between_reg[node] <= count_up(between_reg[node], release_valid && release_node != node);
-          end else if (slot_reg[node] <= horizon_slot) begin
-            waiting_reg[node] <= 1'b1;
-            wait_reg[node] <= COUNT_ONE;
-            between_reg[node] <= (release_valid && release_node != node) ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
-          end
+        if (pop_valid && pop_node == node) held_reg[node] <= 1'b0;
+        if (accept && s_insert_node == node) held_reg[node] <= 1'b1;
+      end
+      for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
+        class_count_reg[klass] <= class_count_reg[klass] +
+            ((release_valid && release_class == klass) ? 1'b1 : 1'b0) -
+            ((pop_valid && pop_class == klass) ? 1'b1 : 1'b0);
+      end
+      // release bound bookkeeping
+      if (t_held_reg && !t_released_reg) begin
+        if (t_waiting_reg) begin
+          t_wait_reg <= count_up(t_wait_reg, 1'b1);
+          t_between_reg <= count_up(t_between_reg, other_release);
+          if (jump) t_after_jump_reg <= 1'b1;
+        end else if (t_due) begin
+          t_waiting_reg <= 1'b1;
+          t_wait_reg <= COUNT_ONE;
+          t_between_reg <= other_release ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
+          t_after_jump_reg <= jump || t_jumped_reg != 0;
+        end else begin
+          if (jump) t_jumped_reg <= 8'd1;
         end
-        if (release_valid && release_node == node) begin
-          released_reg[node] <= 1'b1;
-          waiting_reg[node] <= 1'b0;
-          ahead_reg[node] <= class_released[release_class] -
-              ((pop_valid && pop_class == release_class) ? 1'b1 : 1'b0);
-        end
-        if (pop_valid && released_reg[node] && class_reg[node] == pop_class && node != pop_node) begin
-          ahead_reg[node] <= ahead_reg[node] - 1'b1;
-        end
-        if (pop_valid && pop_node == node) begin
-          held_reg[node] <= 1'b0;
-          released_reg[node] <= 1'b0;
-        end
-        if (accept && s_insert_node == node) begin
-          held_reg[node] <= 1'b1;
-          released_reg[node] <= 1'b0;
-          class_reg[node] <= s_insert_class;
-          slot_reg[node] <= insert_slot;
-          waiting_reg[node] <= insert_due;
-          wait_reg[node] <= COUNT_ONE;
-          between_reg[node] <= release_valid ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
-          beyond_fine_reg[node] <= insert_slot >= fine_wheel_end;
-        end
+      end
+      if (t_release) begin
+        t_released_reg <= 1'b1;
+        t_waiting_reg <= 1'b0;
+        t_ahead_reg <= class_count_reg[release_class] -
+            ((pop_valid && pop_class == release_class) ? 1'b1 : 1'b0);
+      end
+      if (pop_valid && pop_class == t_class_reg && t_released_reg && !t_pop) begin
+        t_ahead_reg <= t_ahead_reg - 1'b1;
+      end
+      if (t_pop) begin
+        t_held_reg <= 1'b0;
+        t_released_reg <= 1'b0;
+      end
+      if (insert5_valid) begin
+        t_coarse_reg <= u_calendar.insert5_coarse;
+        t_overflow_reg <= u_calendar.insert5_overflow;
+        t_due_list_reg <= u_calendar.insert5_due;
+      end
+      if (t_insert) begin
+        t_held_reg <= 1'b1;
+        t_released_reg <= 1'b0;
+        t_class_reg <= s_insert_class;
+        t_slot_reg <= insert_slot;
+        t_distance_reg <= (insert_slot > horizon_slot) ? insert_slot - horizon_slot : {SLOT_WIDTH{1'b0}};
+        t_waiting_reg <= insert_slot <= horizon_slot;
+        t_wait_reg <= COUNT_ONE;
+        t_between_reg <= other_release ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
+        t_after_jump_reg <= jump;
+        t_jumped_reg <= jump ? 8'd1 : 8'd0;
       end
     end
   end

@@ -8,21 +8,37 @@ FORMAL_PROOFS := \
   fifo:fifo.sby:-:unbounded \
   fifo_depth3:fifo_depth3.sby:-:unbounded \
   out:out.sby:-:unbounded \
-  calendar:calendar.sby:steady:bounded_58 \
-  calendar_jump:calendar.sby:jump:bounded_58
+  calendar:calendar.sby:steady:bounded_CAL \
+  calendar_jump:calendar.sby:jump:bounded_CALJ \
+  timer_wheel:timer_wheel.sby:steady:bounded_120 \
+  timer_wheel_jump:timer_wheel.sby:jump:bounded_TWJ \
+  store_issue:store_issue.sby:prove:unbounded
+
+# lcc_timer_wheel keeps its slot count in a localparam, so its proofs read a
+# copy with 16 slots, which formal/reduce_timer_wheel.py writes and checks.
+# The sby file names the copy at this fixed place.
+FORMAL_REDUCED_WHEEL := build/formal/src/lcc_timer_wheel.v
+FORMAL_PREREQ.timer_wheel := $(FORMAL_REDUCED_WHEEL)
+FORMAL_PREREQ.timer_wheel_jump := $(FORMAL_REDUCED_WHEEL)
+
+.PHONY: $(FORMAL_REDUCED_WHEEL)
+$(FORMAL_REDUCED_WHEEL):
+	@mkdir -p $(dir $@)
+	@python3 formal/reduce_timer_wheel.py rtl/lcc_timer_wheel.v $@ 16
 
 # Each proof is a target of its own, so that a parallel make runs the proofs
 # side by side. A proof writes its line to FORMAL_DIR/NAME.result and leaves
 # the verdict to formal-summary, which prints every line in the listed order
 # and fails if any proof did not pass.
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
-FORMAL_ORDER := calendar calendar_jump store_forward out store_forward_mixed fifo fifo_depth3 skid
+FORMAL_ORDER := calendar calendar_jump timer_wheel timer_wheel_jump store_forward out store_issue \
+  store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
 
 define formal_proof
 .PHONY: $(FORMAL_DIR)/$(1).result
-$(FORMAL_DIR)/$(1).result:
+$(FORMAL_DIR)/$(1).result: $(FORMAL_PREREQ.$(1))
 	@mkdir -p $(FORMAL_DIR)
 	@IFS=: read -r name file task kind <<<'$(2)'; \
 	[ "$$$$task" = - ] && task=; \
