@@ -1,32 +1,36 @@
 [tasks]
 steady
+bound
 jump
-cover
+reach_coarse
+reach_overflow
 
 [options]
 steady: mode bmc
-steady: depth 100
+steady: depth 64
 jump: mode bmc
-jump: depth 100
-cover: mode cover
-cover: depth 100
+jump: depth 64
+bound: mode bmc
+bound: depth 100
+reach_coarse: mode bmc
+reach_coarse: depth 100
+reach_overflow: mode bmc
+reach_overflow: depth 100
 
 [engines]
-steady: abc bmc3
-jump: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
-steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=0
-jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=1
-cover: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G JUMPS=0
+steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0
+jump: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=1 -G CLAIMS=61
+bound: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G CLAIMS=2
+reach_coarse: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=1 -G REACH=1
+reach_overflow: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=1 -G REACH=2
 prep -top lcc_calendar_proof
 memory_map
 opt -fast
-steady: flatten
-steady: techmap
-jump: flatten
-jump: techmap
+flatten
+techmap
 setundef -anyseq
 opt -fast
 

@@ -1,10 +1,3 @@
-// Release proof of the pacing calendar with one tracked node.
-//
-// The tracked node is a free constant, so a proof holds for every node. A
-// small monitor follows its insert, its release (the append to its ready
-// list) and its pop, and the claims are made on it alone. Every other node
-// is free: the harness inserts any node it does not hold, with any class
-// and insert time, and pops any class that is ready.
 module lcc_calendar_proof #(
     parameter NUM_CONN     = 2,
     parameter FINE_SLOTS   = 8,

@@ -1,20 +1,8 @@
-// Starvation bounds of the connection store's issue logic.
-//
-// The harness drives lcc_store_issue with free clients that keep the
-// protocols of the blocks that drive it in lcc_conn_store and lcc_top: the
-// arrival and release streams, the feedback stream through the intake skid
-// buffer, a command that stays pending until it
-// issues, a timeout operation that stays pending until it issues and keeps
-// its connection, and a SCRUB per bank that keeps its connection, turns
-// urgent after 32 cycles and is dropped after 64 cycles, as lcc_scrub_walk
-// does. Credits are free. Each bound of the specification's Ordering,
-// Scrub and Timer rate sections is a counter of the cycles a client waits,
-// and the claim is one comparison of that counter.
 module lcc_store_issue_proof #(
     parameter NUM_CONN = 8,
     parameter NUM_REQ  = 64,
     // bounds claimed, in cycles
-    parameter FB_LOSSES      = 3,
+    parameter FB_LOSSES      = 1,
     parameter GRANT_LOSSES   = 2,
     parameter TMO_SHARE_WAIT = 15,
     parameter TMO_WAIT       = 92,

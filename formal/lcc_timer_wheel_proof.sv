@@ -1,12 +1,3 @@
-// Fire proof of the timer wheel with one tracked node.
-//
-// The tracked node is a free value held constant, so a proof holds for every
-// node. A small monitor follows its insert, its append to the fire list and
-// its fire, the cycle it is taken from the fire port. Every other node is
-// free: the harness inserts any node it does not hold, with any due tick
-// near the present, and takes fires whenever it likes. Node c and node
-// c + NUM_CONN are the two incarnations of connection c, so the proof also
-// covers an old incarnation held beside the new one.
 module lcc_timer_wheel_proof #(
     parameter NUM_CONN      = 2,
     // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and

@@ -1,19 +1,13 @@
 #!/usr/bin/env python3
-"""Write a copy of lcc_timer_wheel.v with fewer slots for the timer wheel proof.
-
-lcc_timer_wheel keeps its slot count as the localparam SLOTS = 4096 and
-leaves the slot count of its head tables and occupancy search at their
-defaults, so the proof cannot reduce it with a parameter. This script sets
-SLOTS, derives the position and rescan period widths from it, and hands it
-to the head tables and the search. Every edit must match exactly as often
-as expected, so a change to the module stops the proof instead of proving
-something else.
-
-usage: reduce_timer_wheel.py SOURCE DEST SLOTS
-"""
+# usage: reduce_timer_wheel.py SOURCE DEST SLOTS
 import re
 import sys
 
+# lcc_timer_wheel keeps its slot count in the localparam SLOTS and leaves
+# its head tables and occupancy search at their default of 4,096 slots, so
+# the copy sets SLOTS, derives the widths from it and hands it on. Each edit
+# must match as often as expected, so that a change to the module stops the
+# proof rather than letting it prove the full-size wheel or a broken copy.
 source, dest, slots = sys.argv[1], sys.argv[2], int(sys.argv[3])
 assert slots >= 16 and slots & (slots - 1) == 0, "SLOTS must be a power of two of at least 16"
 text = open(source).read()

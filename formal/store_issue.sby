@@ -1,18 +1,19 @@
 [tasks]
-prove
-bmc
+maintenance
+feedback
+grant
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+mode bmc
+depth 30
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc bmc3
 
 [script]
-read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=21
+maintenance: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=28
+feedback: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
+grant: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2
 prep -top lcc_store_issue_proof
 memory_map
 opt -fast

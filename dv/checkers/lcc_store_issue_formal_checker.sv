@@ -1,12 +1,8 @@
-// The starvation bounds of the store issue proof
-// (formal/lcc_store_issue_proof.sv) as concurrent assertions. Each bound is
-// a counter of the cycles a client waits, as in the proof, kept here for
-// every feedback record, bank, timeout operation and SCRUB at once.
 module lcc_store_issue_formal_checker #(
     parameter NUM_BANKS = 4,
     // claims checked, as in the proof: 1 feedback, 2 grant work, 4 timeout
     // share, 8 timeout wait, 16 SCRUB
-    parameter CLAIMS    = 29
+    parameter CLAIMS    = 31
 ) (
     input wire                 clk,
     input wire                 rst,

@@ -1,10 +1,3 @@
-// The claims of the timer wheel proof (formal/lcc_timer_wheel_proof.sv) as
-// concurrent assertions, for every node at once. A node is held from its
-// insert to its fire, the cycle in which it is taken from the fire port, and
-// listed from its append to the fire list to its fire. The append bound is
-// claimed in steady operation only: from reset, and again once the catch-up
-// bound has passed since time last moved back or forward by more than 3 ns
-// in a cycle.
 module lcc_timer_wheel_formal_checker #(
     parameter NODE_WIDTH = 14
 ) (

@@ -24,9 +24,7 @@ $(eval $(call lcc_test,formal_timer_wheel_bound,tb_timer_wheel,$(FORMAL_TIMER_WH
 $(eval $(call lcc_test,formal_timer_wheel_random,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=random))
 $(eval $(call lcc_test,formal_timer_wheel_overflow,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=overflow))
 $(eval $(call lcc_test,formal_timer_wheel_reopen,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=reopen))
-# The store issue bounds on the store test, the SCRUB test and the test of
-# takes by maintenance operations. The grant work bound is left out (CLAIMS
-# of the checker), see doc/formal.rst, Store issue.
+# the store issue bounds on the store, SCRUB and maintenance take tests
 FORMAL_STORE_ISSUE_RTL := $(filter rtl/%,$(FORMAL_STORE_FILES)) dv/checkers/lcc_conn_store_checker.sv \
   dv/checkers/lcc_store_issue_checker.sv dv/checkers/lcc_store_issue_formal_checker.sv \
   dv/unit/store/lcc_store_tb_profile_pkg.sv
