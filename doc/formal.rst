@@ -7,36 +7,46 @@ by chance. Each proof wraps one module in a small harness that drives free
 inputs, keeps its own reference state and asserts the claim with immediate
 assertions. SymbiYosys runs the proofs with ``read_slang`` as the front end.
 ``make formal`` runs every proof, prints one line per proof in a fixed
-order and exits non-zero when any proof is not proven. Each proof is a make
-target of its own, so ``make -j4 formal`` runs four at a time. Logs and
-traces go to ``build/formal/<name>``. Run one at a time, the proofs take
-about four minutes in all, three of them for the two calendar proofs.
+order and exits non-zero when any proof is not proven. A proof of a claim
+that the design is known to break is listed as refuted. It is reported as a
+known failure while the engine finds a counterexample, and fails the run
+once it finds none, so that it is looked at again when the design changes.
+Each proof is a make target of its own, so ``make -j4 formal`` runs four at
+a time. Logs and traces go to ``build/formal/<name>``.
 
 Results
 -------
 
-The table lists the results of the last run of ``make formal``. A proof marked
+The table lists the result of the last run of each proof. A proof marked
 unbounded holds in every reachable state. A bounded proof holds for the stated
 number of cycles after reset and says nothing beyond them.
 
-===================  =====================================  ================  ===============  ==========
-Proof                Size                                   Engine            Kind             Result
-===================  =====================================  ================  ===============  ==========
-store_forward        2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
-                     stage 3, 3 operation types, 1 bit,
-                     1-bit bounds
-store_forward_mixed  2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
-                     stage 4, 4 operation types, 2 data                       cycles
-                     bits, 2-bit bounds, zero kept
-skid                 3 data bits                            abc pdr           unbounded        proven
-fifo                 DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
-fifo_depth3          DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
-out                  DEPTH 2, 4 sources                     abc pdr           unbounded        proven
-calendar             4 connections, 16 fine and 16 coarse   smtbmc yices      bounded, 58      no failure
-                     slots, time at the clock                                 cycles
-calendar_jump        as calendar, time also stepping 160    smtbmc yices      bounded, 58      no failure
-                     ns every fourth cycle                                    cycles
-===================  =====================================  ================  ===============  ==========
+====================  =====================================  ================  ===============  ==========
+Proof                 Size                                   Engine            Kind             Result
+====================  =====================================  ================  ===============  ==========
+store_forward         2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
+                      stage 3, 3 operation types, 1 bit,
+                      1-bit bounds
+store_forward_mixed   2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
+                      stage 4, 4 operation types, 2 data                       cycles
+                      bits, 2-bit bounds, zero kept
+skid                  3 data bits                            abc pdr           unbounded        proven
+fifo                  DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
+fifo_depth3           DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
+out                   DEPTH 2, 4 sources                     abc pdr           unbounded        proven
+calendar              2 connections, 8 fine and 4 coarse     abc bmc3          bounded, 64      no failure
+                      slots, 2 classes, time at the clock                      cycles
+calendar_bound        as calendar, release bound only        abc bmc3          bounded, 88      no failure
+                                                                               cycles
+timer_wheel           2 connections, 16 slots, time at the   abc bmc3          bounded, 120     no failure
+                      clock                                                    cycles
+store_issue           8 connections, maintenance bounds      abc bmc3          bounded, 30      no failure
+                                                                               cycles
+store_issue_feedback  as store_issue, feedback bound         abc bmc3          refuted          counterexample
+                                                                                                at step 17
+store_issue_grant     as store_issue, grant work bound       abc bmc3          refuted          counterexample
+                                                                                                at step 6
+====================  =====================================  ================  ===============  ==========
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
 part of ``make formal`` because of its time. The mixed forwarding
@@ -142,102 +152,261 @@ claims are these.
 A copy of the merge that grants a credit when the count reaches DEPTH failed
 at cycle 8.
 
-Pacing calendar conservation
-----------------------------
+Tracked nodes and bounds
+------------------------
 
-The harness ``lcc_calendar_proof`` drives ``lcc_calendar`` at a reduced size
-of 4 connections, so 8 nodes, with 16 fine slots and 16 coarse slots. A fine
-slot is still 16 ns, so a coarse slot is 64 ns, the fine wheel spans 256 ns,
-the coarse wheel 1,024 ns, and nodes further ahead go to the overflow list.
-Each cycle the harness may insert any node it does not hold, with any class
-and any 32-bit insert time, and may pop any class whose ``ready_nonempty``
-bit is high. At this size every calendar array is small enough for the
-flip-flop form of ``lcc_ram_1r1w``, which serves as the RAM model. The arrays
-start with arbitrary contents, so the proofs also show that none of them
-needs clearing after reset.
+The proofs of the pacing calendar, the timer wheel and the store's issue
+logic claim that something happens within a bound. Each harness follows one
+tracked item, whose identity is a free input in the first cycle and held
+from then on, so that a proof holds for every item. A small monitor follows
+the item's insert, its release and its removal, and counts the cycles it
+waits. Every claim is an immediate assertion of one expression on the
+monitor's registers, so a bound is a comparison of a counter. Reset is the
+first cycle of the harness rather than an assumption on an input, and time
+follows a fixed line, so that every reset register and the time are
+constants in each cycle of the unrolled model, which the bounded engine
+uses to simplify it.
 
-Time is not a free input. It starts at a fixed value and advances by 3, 2, 2,
-2 and 2 ns in turn, as at a 2.2 ns clock, with LEAD at 200 ns. The
-``calendar_jump`` proof adds a forward step of 160 ns in every fourth cycle
-once ``init_done`` is high, so time passes a whole fine wheel in seven
-cycles. With a free start time or a free LEAD the solver did not get past
-the first releases, near cycle 45, in several minutes, so each proof follows
-one time line and the free insert times place the nodes anywhere relative
-to it.
+All three proofs are bounded. ``abc bmc3`` checks them on the bit-level
+model after ``flatten`` and ``techmap``, where ``setundef -anyseq`` turns the
+undefined values of out-of-range selects into free inputs, which can only
+add behaviours. Each proof states its depth, that is the number of cycles
+after reset it covers, and says nothing beyond it.
 
-For each node the harness keeps whether it is held, from its insert to its
-pop, and whether it is released, that is appended to its ready list inside
-the calendar. It also keeps the node's class, its fine slot, the number of
-nodes of its class ahead of it in the ready list, and the cycles it has
-waited and the releases of other nodes since it started waiting. A node
-starts waiting in the later of its insert cycle and the first cycle in which
-``now_ns + LEAD`` reaches the start of its slot.
+Pacing calendar
+---------------
+
+The harness ``lcc_calendar_proof`` drives ``lcc_calendar`` with
+``NUM_CONN`` 2, so 4 nodes, 8 fine slots and 4 coarse slots. A fine slot is
+still 16 ns, so a coarse slot is 2 fine slots, or 32 ns, the fine wheel spans
+128 ns and the coarse wheel 128 ns more, and nodes further ahead go to the
+overflow list. Every array has the flip-flop form of ``lcc_ram_1r1w`` at
+this size and starts with arbitrary contents.
+
+Each cycle the harness may insert any node it does not hold, in class 0 or 1,
+at the present time plus a free signed offset of 11 bits, so within 1,024 ns
+either side of the present, which reaches the due list, both wheels and the
+overflow list. It may pop any class whose ``ready_nonempty`` bit is high.
+LEAD is 64 ns. On the steady time line time advances by 3, 2, 2, 2 and 2 ns
+in turn, as at a 2.2 ns clock. On the jump time line it also steps forward by
+96 ns in every eighth cycle once ``init_done`` is high, so it passes the fine
+wheel in about ten cycles.
+
+The release is the append to a ready list. The block has no port for it, so
+the harness takes ``release_valid``, ``release_node`` and ``release_class``,
+the wires between the drain and the ready lists in ``lcc_calendar``. The
+reachability tasks also read the destination of the tracked node's insert
+from the last stage of the insert pipeline. Nothing else inside the block is
+named, and in particular no array.
 
 =========================  =====================================================
 Claim                      Assertion
 =========================  =====================================================
-released once, only after  a released node is held and not already released
-an insert
+released once, only after  at a release of the tracked node it is held and not
+an insert                  yet released
 in its class               the release carries the class of the insert
-never before drain time    in the release cycle, ``now_ns + LEAD`` has reached
-                           the start of the node's slot
-popped in order            a popped node is released, of the popped class, and
-                           has no node of its class ahead of it
+never before drain time    at the release, ``now_ns + LEAD`` has reached the
+                           start of the node's slot
+never lost                 in every cycle in which the node waits, it has
+                           waited at most 48 cycles plus 6 for each other node
+                           released meanwhile (steady time line only)
+popped in order            a pop of the tracked node finds it released, of the
+                           popped class, with no node of its class ahead of it
 ready flags                ``ready_nonempty[c]`` is high exactly when class c
                            holds a released node that is not yet popped
-node count                 ``node_count`` equals inserts less pops
-release bound              at its release, and in every cycle while it waits,
-(``calendar`` only)        a node has waited at most 48 cycles plus 6 for each
-                           other node released meanwhile
+node count                 ``node_count`` equals the nodes held
 =========================  =====================================================
 
-The bound in every waiting cycle is stronger than the specification, which
-states it at the release, but it is what catches a node that is never
-released. ``init_done`` rises at cycle 34, so the first insert is in cycle
-34, and a lost node breaks the bound no earlier than cycle 83.
+A node waits from the later of its insert and the first cycle in which
+``now_ns + LEAD`` reaches the start of its slot. Checking the bound in every
+waiting cycle, not only at the release, is what makes a lost node fail the
+proof. The first insert is accepted in cycle 34, so a lost node can first
+break the bound in cycle 83.
 
-Both proofs are bounded at 58 cycles. Cover statements in the harness, run
-with the ``cover`` task of ``calendar.sby`` on the ``calendar_jump`` time
-line, show what that depth reaches. The cascade moves a node from a coarse
-slot into the fine wheel at cycle 46, and a node whose slot lies a whole
-fine wheel beyond ``now_ns + LEAD`` of cycle 34 is released at cycle 56. A
-release of a node that was inserted beyond the fine wheel was not reached up
-to cycle 57, and the cover run was stopped while it searched cycle 58.
+``make formal`` runs two tasks of ``calendar.sby``.
 
-What the proofs do not show follows from their depth and their time lines.
+==============  ===========  ==================  =====  ==============================
+Proof           Time line    Claims              Depth  Covers
+==============  ===========  ==================  =====  ==============================
+calendar        steady       all                 64     releases up to cycle 63, 29
+                                                        cycles after the first insert
+calendar_bound  steady       never lost          88     the bound of nodes due by
+                                                        cycle 38
+==============  ===========  ==================  =====  ==============================
 
-* Loss. No node can break the bound within either depth, so the proofs do
-  not show that every node is released. They show that nothing is released
-  twice, early, in the wrong class or without an insert, and that pops
-  follow the ready lists.
-* The release bound holds for every release within the depth, but all of
-  those come at most 23 cycles after the first insert, well inside the
-  fixed 48 cycles.
-* Each proof follows one time line. Backward steps, changes of LEAD and
-  steps larger than 160 ns are not covered.
-* The overflow list and its rescan are not shown to be reached.
-* An unbounded proof was not tried, since the bounded check already takes
-  over a minute a cycle beyond cycle 60.
+Both passed. ``calendar`` took 297 s, of which 74 s of processor time, and
+``calendar_bound`` reached cycle 88 in about 230 s, on a machine with a load
+of about 35 from other work. A turn of the fine wheel takes 58 cycles at
+this size and 2.2 ns a cycle, a node inserted beyond the fine wheel falls
+due about 50 cycles after its insert, and one on the overflow list about
+100 cycles after. So the two depths reach neither a whole wheel turn nor a
+release through the cascade or the overflow list, and the claims are shown
+for nodes placed straight in the fine wheel only. The bounded engine spent over
+seven minutes of processor time on cycle 89 of ``calendar_bound`` without
+closing it, and the release claims ran into the same wall near cycle 66, so
+deeper runs do not fit the time budget of ``make formal``. An unbounded
+proof was not tried.
 
-Altered copies of the calendar in ``build/formal`` show where the harness
-fails and where it does not.
+The tasks ``jump``, ``reach_coarse`` and ``reach_overflow`` of
+``calendar.sby`` step time forward by 96 ns every eighth cycle, which brings
+nodes beyond the fine wheel and on the overflow list due within a few
+dozen cycles. The reachability tasks claim that no node inserted to a coarse
+slot or to the overflow list is ever released, so that a failing trace
+would show the first release through the cascade and the rescan. None of
+them was run to completion, so they are not part of ``make formal`` and
+the cascade and the overflow list remain covered by simulation only.
 
-=================================================  ===============  ===============
-Copy                                               calendar         calendar_jump
-=================================================  ===============  ===============
-drain takes a fine slot as due two slots early     fails, cycle 48  not run
-drain drops the second direct sub-list of each     no failure       not run
-slot it loads
-cascade drops the second sub-list of each coarse   no failure       no failure
-slot
-cascade dates its nodes one coarse slot early      not run          no failure
-cascade puts every node in the first future slot   not run          no failure
-=================================================  ===============  ===============
+Two altered copies of the calendar in a scratch tree show that the proofs
+fail where they should.
 
-The early drain breaks the drain time claim. The dropped sub-lists lose
-nodes and break no other claim, and a lost node can break the bound only
-from cycle 83. The misdated cascaded nodes are not released by cycle 57, so
-the proofs do not check where the cascade puts a node.
+=================================================  =====================================
+Copy                                               Result
+=================================================  =====================================
+drain takes a fine slot as due two slots early     ``calendar`` fails at step 50, a
+(``drain_limit`` plus 2)                           release of a node that is not held
+drain drops the first direct sub-list of each      ``calendar_bound`` fails at step 83,
+slot it loads                                      the first cycle in which a lost node
+                                                   can break the bound
+=================================================  =====================================
+
+Timer wheel
+-----------
+
+The harness ``lcc_timer_wheel_proof`` drives ``lcc_timer_wheel`` with
+``NUM_CONN`` 2, so the 4 nodes are the two incarnations of two connections,
+and 16 slots. The module keeps its slot count in the localparam ``SLOTS`` of
+4,096 and does not pass it to its head tables and occupancy search, so it
+cannot be reduced by a parameter. ``formal/reduce_timer_wheel.py`` therefore
+writes a copy of ``rtl/lcc_timer_wheel.v`` to ``build/formal/src`` with
+``SLOTS`` set to 16, the position and rescan period widths derived from it,
+and ``SLOTS`` handed to the two head tables and the search. Each of its
+edits must match exactly as often as expected, or the script stops. At 16
+slots the rescan starts whenever the drain tick reaches a multiple of 8, and
+nodes 16 or more ticks ahead go to the overflow list. At 4,096 slots the
+proof did not get past cycle 7 in several minutes.
+
+Each cycle the harness may insert any node it does not hold, with a due tick
+of the present tick plus a free signed offset of 7 bits, and may take the
+fire port's node or not. The steady time line runs at 2.2 ns a cycle from
+80 ns before the start of a tick, so that the nodes inserted in the first
+cycles after ``init_done`` fall due together in cycle 36. The jump time line
+also steps forward by 3 ticks in every eighth cycle once ``init_done`` is
+high. The append to the fire list is taken from ``release_valid`` and
+``release_node`` in ``lcc_timer_wheel``, the wires between the drain and
+the fire list.
+
+=========================  =====================================================
+Claim                      Assertion
+=========================  =====================================================
+appended once after each   at an append of the tracked node it is held and not
+insert                     yet appended
+never before its tick      at the append, ``now_ns`` has reached the start of
+                           the node's due tick, resolved as the specification
+                           resolves the insert tick
+never lost                 in every cycle in which the node waits, it has
+                           waited at most 48 cycles plus 6 for each other node
+                           appended meanwhile (steady time line only)
+fired once, in order       a fire of the tracked node finds it appended, with
+                           no node appended before it still on the fire list
+fire port held             a node offered and not taken is offered again
+fire valid                 ``m_fire_valid`` is high exactly when the fire list
+                           holds a node
+node count                 ``node_count`` equals the nodes held
+=========================  =====================================================
+
+A node waits from the later of its insert and the start of its due tick. Two
+incarnations of one connection are two nodes, so the proof covers an old
+incarnation held beside the new one. The wheel does not know incarnations
+and never drops a node. A stale node is dropped by the timeout operation
+(step 0 of the specification's Timeout operation), which this proof does
+not cover.
+
+``timer_wheel`` runs the steady time line to 120 cycles. It passed in 269 s,
+of which 136 s of processor time. The
+nodes inserted in cycles 34 and 35 fall due in cycle 36, so the depth covers
+their whole life, appends and fires included, up to the bound of 48 plus 6
+for each of the other three nodes. A node inserted from cycle 36 on falls
+due at the next tick, 465 cycles later, so for those the proof shows only
+that nothing is appended early, twice or out of order. The overflow list,
+the rescan and a turn of the wheel are reached only with time steps, in the
+tasks ``jump`` and ``reach_overflow`` of ``timer_wheel.sby``, which were not
+run to completion and are not part of ``make formal``. With a start 100 ns
+before the tick, so that nodes inserted up to cycle 45 fall due together,
+the engine had not passed cycle 79 after more than five minutes of
+processor time.
+
+A copy of the wheel that places a node whose tick is at or before the present
+in the present tick, in place of the next one, failed ``timer_wheel`` at
+step 57 on the claim that nothing is appended before its tick.
+
+Store issue
+-----------
+
+The harness ``lcc_store_issue_proof`` drives ``lcc_store_issue`` with
+``NUM_CONN`` 8, so two connections in each of the four banks, and free
+clients that keep the protocols of the blocks that drive it in
+``lcc_conn_store`` and ``lcc_top``. Arrivals and releases are free streams.
+Feedback comes through a copy of the intake skid buffer of ``lcc_top``,
+which gives ``s_fb_behind``. A command and a timeout operation stay pending
+with their connection until they issue, as in ``lcc_store_maint`` and
+``lcc_store_timeout``. A SCRUB of each bank keeps its connection, turns
+urgent after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``.
+The credits, ``insert_free`` and the timeout operation's credit are free.
+
+The bounds are about decisions that the ports do not show, so the harness
+reads ``fb_valid``, ``fb_ok``, ``fb_sequence``, ``fb_pick``, ``grant_needs``,
+``fb_wants``, ``cmd_taken``, ``tmo_can`` and ``scrub_can`` inside the
+module. The tracked feedback record is given by its number in handshake
+order, which the module carries as ``fb_issue_sequence``.
+
+==================  ==========================================================
+Claim               Assertion
+==================  ==========================================================
+feedback            the tracked record has waited at most one cycle in which
+                    it could issue and neither it nor an older record issued
+grant work          in a cycle in which grant work needs a bank that feedback
+                    wants and no maintenance operation takes, grant work gets
+                    it or has lost it fewer than 2 such cycles since it last
+                    got it
+timeout share       a pending timeout operation that could issue, with no
+                    command pending, issues or has waited fewer than 15 such
+                    cycles
+timeout wait        a pending timeout operation with a credit and no command
+                    pending issues or has waited fewer than 92 such cycles
+SCRUB               a SCRUB that could issue in every cycle since it became
+                    pending, with no command pending, issues before its 63rd
+                    cycle
+==================  ==========================================================
+
+``store_issue`` checks the three maintenance bounds and passed to 30 cycles
+in 136 s, of which 38 s of processor time. At that depth only the timeout
+share bound can fail. The SCRUB bound needs 64 cycles of a pending SCRUB
+and the timeout wait bound 93, so those two are checked in simulation only.
+
+The other two bounds of the specification do not hold, and their proofs are
+listed as refuted.
+
+* Feedback. ``store_issue_feedback`` finds a record that waits two cycles,
+  at step 17. A timeout operation takes the bank of two records at issue. Only
+  the older one counts as having lost its bank, so in the next cycle it
+  issues and the younger one waits behind it. In the cycle after, the
+  younger one is alone, has not lost its bank and yields it to a release.
+  A record queued behind a record that lost its bank can thus lose its bank
+  once more.
+* Grant work. ``store_issue_grant`` finds grant work that loses a bank to
+  feedback three cycles in a row, at step 6. A feedback record does not
+  yield its bank when its connection is that of the head of the bank's
+  arrival or release queue, and the test reads the head of the arrival
+  queue whether or not the queue holds an entry. Here the arrival queue of
+  bank 0 is empty and its stale head names the connection of a feedback
+  stream, so a release on bank 0 waits as long as that stream lasts. The
+  bound checker stops the unit tests ``formal_store_issue_refuted`` after
+  1,687 ns and ``formal_store_issue_takes_refuted`` after 283 ns of simulated
+  time with the same claim.
+
+A copy of the issue logic that takes the timeout operation's bank after 15
+cycles in place of 13 failed ``store_issue`` at step 18, on the timeout
+share bound.
 
 Simulation checkers
 -------------------
@@ -265,6 +434,11 @@ lcc_out_formal_checker              reservations plus buffered records within
 lcc_calendar_formal_checker         every calendar claim above but the node count,
                                     which lcc_calendar_checker asserts, with the
                                     release bound only in steady operation
+lcc_timer_wheel_formal_checker      every timer wheel claim above, with the append
+                                    bound only in steady operation
+lcc_store_issue_formal_checker      the maintenance bounds of the store issue
+                                    proof, and with LCC_STORE_ISSUE_REFUTED the
+                                    feedback and grant work bounds too
 ==================================  ===============================================
 
 The store forwarding checker is bound to every ``lcc_store_forward``
@@ -285,7 +459,19 @@ release bound. With a
 drain that drops the second direct sub-list of every slot in a copy of the
 calendar, it stopped ``calendar_random`` after 233 cycles.
 
+The timer wheel checker follows every node as the calendar checker does,
+with a queue of the fire list in append order. The store issue checker keeps
+the proof's counters for every feedback record, by its number, and for every
+bank, and reads the same decisions inside the module as the proof.
+
 The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
 checkers added. The calendar checker is bound in every ``calendar_`` unit
-test, and like every checker in the top-level and system tests.
+test, and like every checker in the top-level and system tests. The timer
+wheel and store issue checkers are bound only where their define is set,
+in ``formal_timer_wheel_bound``, ``_random``, ``_overflow`` and ``_reopen``,
+which run the timer wheel unit tests, and in ``formal_store_issue``,
+``_timers``, ``_scrub`` and ``_takes``, which run the store, SCRUB and
+maintenance take unit tests. ``formal_store_issue_refuted`` and
+``formal_store_issue_takes_refuted`` add the two refuted bounds and are
+listed as known failures.

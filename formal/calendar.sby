@@ -11,7 +11,7 @@ steady: depth 64
 jump: mode bmc
 jump: depth 64
 bound: mode bmc
-bound: depth 100
+bound: depth 88
 reach_coarse: mode bmc
 reach_coarse: depth 100
 reach_overflow: mode bmc

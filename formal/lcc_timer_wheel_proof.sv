@@ -9,7 +9,7 @@ module lcc_timer_wheel_proof #(
     parameter JUMP_BITS     = 11,
     parameter JUMP_TICKS    = 3,
     parameter JUMP_PERIOD   = 8,
-    parameter START_NOW     = 64'h0000_0012_3400_0000 - 64'd100,
+    parameter START_NOW     = 64'h0000_0012_3400_0000 - 64'd80,
     // An insert tick is the present tick plus a signed offset of
     // OFFSET_BITS bits.
     parameter OFFSET_BITS   = 7,
@@ -164,7 +164,7 @@ module lcc_timer_wheel_proof #(
   always @* begin : l_claim
     if (started_reg && !rst && REACH != 0) assert (!(t_append && t_distance_reg >= REACH));
     if (started_reg && !rst && REACH == 0) begin
-      // appended once a insert, never before the start of its due tick
+      // appended once for each insert, never before its due tick
       if (t_append) assert (t_held_reg && !t_listed_reg);
       if (t_append) assert (t_due);
       // never lost: waiting within the bound in every cycle

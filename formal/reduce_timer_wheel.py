@@ -16,8 +16,8 @@ edits = [
     (r"localparam SLOTS = 4096;", f"localparam SLOTS = {slots};", 1),
     (r"localparam POSITION_WIDTH = 12;", "localparam POSITION_WIDTH = $clog2(SLOTS);", 1),
     (r"localparam PERIOD_LSB = 11;", "localparam PERIOD_LSB = $clog2(SLOTS) - 1;", 1),
-    (r"\.COPIES(\s*)\(", r".SLOTS(SLOTS),\n      .COPIES\1(", 2),
-    (r"\.BASE_WIDTH\(TICK_SLOT_WIDTH\)", ".SLOTS(SLOTS),\n      .BASE_WIDTH(TICK_SLOT_WIDTH)", 1),
+    (r"(lcc_cal_heads\s*#\(\s*)", r"\1.SLOTS(SLOTS),\n      ", 2),
+    (r"(lcc_cal_find\s*#\(\s*)", r"\1.SLOTS(SLOTS),\n      ", 1),
 ]
 for pattern, replacement, count in edits:
     text, made = re.subn(pattern, replacement, text)

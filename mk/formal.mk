@@ -13,10 +13,8 @@ FORMAL_PROOFS := \
   fifo_depth3:fifo_depth3.sby:-:unbounded \
   out:out.sby:-:unbounded \
   calendar:calendar.sby:steady:bounded_64 \
-  calendar_bound:calendar.sby:bound:bounded_100 \
-  calendar_jump:calendar.sby:jump:bounded_64 \
+  calendar_bound:calendar.sby:bound:bounded_88 \
   timer_wheel:timer_wheel.sby:steady:bounded_120 \
-  timer_wheel_jump:timer_wheel.sby:jump:bounded_TWJ \
   store_issue:store_issue.sby:maintenance:bounded_30 \
   store_issue_feedback:store_issue.sby:feedback:refuted \
   store_issue_grant:store_issue.sby:grant:refuted
@@ -26,7 +24,6 @@ FORMAL_PROOFS := \
 # The sby file names the copy at this fixed place.
 FORMAL_REDUCED_WHEEL := build/formal/src/lcc_timer_wheel.v
 FORMAL_PREREQ.timer_wheel := $(FORMAL_REDUCED_WHEEL)
-FORMAL_PREREQ.timer_wheel_jump := $(FORMAL_REDUCED_WHEEL)
 
 .PHONY: $(FORMAL_REDUCED_WHEEL)
 $(FORMAL_REDUCED_WHEEL):
@@ -38,7 +35,7 @@ $(FORMAL_REDUCED_WHEEL):
 # the verdict to formal-summary, which prints every line in the listed order
 # and fails if any proof did not pass.
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
-FORMAL_ORDER := calendar calendar_bound calendar_jump timer_wheel timer_wheel_jump store_forward out store_issue \
+FORMAL_ORDER := calendar calendar_bound timer_wheel store_forward out store_issue \
   store_issue_feedback store_issue_grant store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))

@@ -189,6 +189,8 @@ module lcc_timer_wheel_formal_checker #(
 
 endmodule
 
+// Bound in the unit tests that set the define.
+`ifdef LCC_TIMER_WHEEL_FORMAL_CHECKER
 bind lcc_timer_wheel lcc_timer_wheel_formal_checker #(
     .NODE_WIDTH(NODE_WIDTH)
 ) u_lcc_timer_wheel_formal_checker (
@@ -206,3 +208,4 @@ bind lcc_timer_wheel lcc_timer_wheel_formal_checker #(
     .m_fire_node   (m_fire_node),
     .node_count    (node_count)
 );
+`endif

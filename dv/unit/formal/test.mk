@@ -18,19 +18,23 @@ $(eval $(call lcc_test,formal_fifo,tb_fifo,rtl/lcc_fifo.v dv/checkers/lcc_axis_c
   dv/checkers/lcc_fifo_checker.sv dv/checkers/lcc_fifo_formal_checker.sv dv/unit/fifo/tb_fifo.sv))
 $(eval $(call lcc_test,formal_out,tb_out,rtl/lcc_out.v dv/checkers/lcc_axis_checker.sv \
   dv/checkers/lcc_out_checker.sv dv/checkers/lcc_out_formal_checker.sv dv/unit/txpath/tb_out.sv))
+# The timer wheel and store issue proofs' claims as bound checkers, which
+# only these tests bind.
 FORMAL_TIMER_WHEEL_FILES := $(sort $(wildcard rtl/*.v)) dv/checkers/lcc_timer_wheel_formal_checker.sv \
   dv/unit/timer_wheel/tb_timer_wheel.sv
-$(eval $(call lcc_test,formal_timer_wheel_bound,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=bound))
-$(eval $(call lcc_test,formal_timer_wheel_random,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=random))
-$(eval $(call lcc_test,formal_timer_wheel_overflow,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=overflow))
-$(eval $(call lcc_test,formal_timer_wheel_reopen,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=reopen))
-# the store issue bounds on the store, SCRUB and maintenance take tests
+$(eval $(call lcc_test,formal_timer_wheel_bound,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=bound,LCC_TIMER_WHEEL_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_timer_wheel_random,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=random,LCC_TIMER_WHEEL_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_timer_wheel_overflow,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=overflow,LCC_TIMER_WHEEL_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_timer_wheel_reopen,tb_timer_wheel,$(FORMAL_TIMER_WHEEL_FILES),+wheel_test=reopen,LCC_TIMER_WHEEL_FORMAL_CHECKER))
 FORMAL_STORE_ISSUE_RTL := $(filter rtl/%,$(FORMAL_STORE_FILES)) dv/checkers/lcc_conn_store_checker.sv \
   dv/checkers/lcc_store_issue_checker.sv dv/checkers/lcc_store_issue_formal_checker.sv \
   dv/unit/store/lcc_store_tb_profile_pkg.sv
-$(eval $(call lcc_test,formal_store_issue,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=20000 +seed=1,))
-$(eval $(call lcc_test,formal_store_issue_timers,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,))
-$(eval $(call lcc_test,formal_store_issue_scrub,tb_store_scrub,$(FORMAL_STORE_ISSUE_RTL) rtl/lcc_scrub_walk.v \
-  dv/checkers/lcc_scrub_walk_checker.sv dv/unit/store/tb_store_scrub.sv))
-$(eval $(call lcc_test,formal_store_issue_takes,tb_store_fb_takes,$(FORMAL_STORE_ISSUE_RTL) rtl/lcc_skid.v \
-  dv/unit/store/tb_store_fb_takes.sv,+trials=400 +seed=2 +rto_min=20 +time_step=16,))
+FORMAL_STORE_SCRUB_FILES := $(FORMAL_STORE_ISSUE_RTL) rtl/lcc_scrub_walk.v dv/checkers/lcc_scrub_walk_checker.sv \
+  dv/unit/store/tb_store_scrub.sv
+FORMAL_STORE_TAKES_FILES := $(FORMAL_STORE_ISSUE_RTL) rtl/lcc_skid.v dv/unit/store/tb_store_fb_takes.sv
+$(eval $(call lcc_test,formal_store_issue,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=20000 +seed=1,LCC_STORE_ISSUE_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_store_issue_timers,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,LCC_STORE_ISSUE_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_store_issue_scrub,tb_store_scrub,$(FORMAL_STORE_SCRUB_FILES),,LCC_STORE_ISSUE_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_store_issue_takes,tb_store_fb_takes,$(FORMAL_STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,LCC_STORE_ISSUE_FORMAL_CHECKER))
+$(eval $(call lcc_test,formal_store_issue_refuted,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=20000 +seed=1,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_REFUTED))
+$(eval $(call lcc_test,formal_store_issue_takes_refuted,tb_store_fb_takes,$(FORMAL_STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_REFUTED))
