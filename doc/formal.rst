@@ -234,9 +234,9 @@ calendar_bound  steady       never lost          88     the bound of nodes due b
                                                         cycle 38
 ==============  ===========  ==================  =====  ==============================
 
-Both passed. ``calendar`` took 297 s, of which 74 s of processor time, and
-``calendar_bound`` reached cycle 88 in about 230 s, on a machine with a load
-of about 35 from other work. A turn of the fine wheel takes 58 cycles at
+Both passed, ``calendar`` in 297 s, of which 74 s of processor time, on a
+machine with a load of about 35 from other work, and ``calendar_bound`` in
+174 s, of which 98 s of processor time. A turn of the fine wheel takes 58 cycles at
 this size and 2.2 ns a cycle, a node inserted beyond the fine wheel falls
 due about 50 cycles after its insert, and one on the overflow list about
 100 cycles after. So the two depths reach neither a whole wheel turn nor a

@@ -1,53 +1,53 @@
 module lcc_calendar_proof #(
-    parameter NUM_CONN     = 2,
-    parameter FINE_SLOTS   = 8,
-    parameter COARSE_SLOTS = 4,
+    parameter NUM_CONN      = 2,
+    parameter FINE_SLOTS    = 8,
+    parameter COARSE_SLOTS  = 4,
     // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and
     // 2 ns in turn, and with JUMPS set it also steps forward by JUMP_NS in
     // every JUMP_PERIOD-th cycle once init_done is high, or, with a
     // JUMP_PERIOD of 0, by any amount below 256 ns in any cycle. After a
     // step the release bound gives way to the catch-up allowance.
-    parameter JUMPS        = 0,
-    parameter JUMP_NS      = 96,
-    parameter JUMP_PERIOD  = 8,
-    parameter START_NOW    = 64'h0000_0012_3400_0000,
-    parameter LEAD_NS      = 64,
+    parameter JUMPS         = 0,
+    parameter JUMP_NS       = 96,
+    parameter JUMP_PERIOD   = 8,
+    parameter START_NOW     = 64'h0000_0012_3400_0000,
+    parameter LEAD_NS       = 64,
     // An insert time is the present plus a signed offset of OFFSET_BITS
     // bits, so it lies within 2^(OFFSET_BITS-1) ns of the present, which
     // spans every destination at this size.
-    parameter OFFSET_BITS  = 11,
+    parameter OFFSET_BITS   = 11,
     // With SLOT_OFFSETS set the offset counts whole 16 ns slots, so a node
     // lands exactly that many slots from the present one.
-    parameter SLOT_OFFSETS = 0,
+    parameter SLOT_OFFSETS  = 0,
     // cycles a node may wait after a forward step of time, on top of the
     // release bound (JUMPS only)
-    parameter CATCH_UP     = 64,
+    parameter CATCH_UP      = 64,
     // Classes 0 to 2^CLASS_BITS - 1 are used.
-    parameter CLASS_BITS   = 3,
+    parameter CLASS_BITS    = 3,
     // With POPS clear nothing is popped, so every node is inserted once.
-    parameter POPS         = 1,
+    parameter POPS          = 1,
     // Inserts are taken only in the first INSERT_WINDOW cycles after
     // init_done rises, none for a window of 0.
     parameter INSERT_WINDOW = 255,
     // claims checked: 1 release once, 2 release bound, 4 pops, 8 ready
     // flags and node count, 16 release class, 32 release not early
-    parameter CLAIMS       = 63,
+    parameter CLAIMS        = 63,
     // With REACH set the claims give way to one claim that the event REACH
     // never happens, so that a failing trace shows the first cycle in which
     // it can: 1 a release of a node inserted to a coarse slot, 2 of a node
     // inserted to the overflow list, 3 of a node inserted to the due list
-    parameter REACH        = 0
+    parameter REACH         = 0
 ) (
-    input wire                          clk,
-    input wire                          s_insert_valid_in,
-    input wire [$clog2(NUM_CONN):0]     s_insert_node,
-    input wire [       OFFSET_BITS-1:0] s_insert_offset,
-    input wire [        CLASS_BITS-1:0] insert_class_in,
-    input wire                          pop_valid_in,
-    input wire [        CLASS_BITS-1:0] pop_class_in,
-    input wire [                   7:0] jump_ns,
+    input wire                      clk,
+    input wire                      s_insert_valid_in,
+    input wire [$clog2(NUM_CONN):0] s_insert_node,
+    input wire [   OFFSET_BITS-1:0] s_insert_offset,
+    input wire [    CLASS_BITS-1:0] insert_class_in,
+    input wire                      pop_valid_in,
+    input wire [    CLASS_BITS-1:0] pop_class_in,
+    input wire [               7:0] jump_ns,
     // the tracked node, free in the first cycle and held from then on
-    input wire [$clog2(NUM_CONN):0]     track
+    input wire [$clog2(NUM_CONN):0] track
 );
 
   localparam NODE_WIDTH = $clog2(NUM_CONN) + 1;
@@ -77,28 +77,27 @@ module lcc_calendar_proof #(
   reg [7:0] window_reg;
   wire s_insert_valid = s_insert_valid_in && window_reg < INSERT_WINDOW;
 
-  wire                  init_done;
-  wire                  s_insert_ready;
-  wire [           7:0] ready_nonempty;
+  wire init_done;
+  wire s_insert_ready;
+  wire [7:0] ready_nonempty;
   wire [NODE_WIDTH-1:0] pop_node;
-  wire [  NODE_WIDTH:0] node_count;
+  wire [NODE_WIDTH:0] node_count;
 
   // time
-  reg  [          63:0] now_reg;
-  reg  [           2:0] phase_reg;
-  wire [          15:0] lead = LEAD_NS;
-  wire [          63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
-  reg  [           7:0] jump_count_reg;
-  wire                  jump_now = JUMP_PERIOD == 0 ? jump_ns != 8'd0 :
-      jump_count_reg == JUMP_PERIOD - 1;
-  wire                  jump = JUMPS != 0 && jump_now;
-  wire [          63:0] jump_size = JUMP_PERIOD == 0 ? {56'd0, jump_ns} : JUMP_NS;
-  wire [          63:0] time_step = steady_step + (jump ? jump_size : 64'd0);
+  reg [63:0] now_reg;
+  reg [2:0] phase_reg;
+  wire [15:0] lead = LEAD_NS;
+  wire [63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  reg [7:0] jump_count_reg;
+  wire jump_now = JUMP_PERIOD == 0 ? jump_ns != 8'd0 : jump_count_reg == JUMP_PERIOD - 1;
+  wire jump = JUMPS != 0 && jump_now;
+  wire [63:0] jump_size = JUMP_PERIOD == 0 ? {56'd0, jump_ns} : JUMP_NS;
+  wire [63:0] time_step = steady_step + (jump ? jump_size : 64'd0);
   wire [SLOT_WIDTH-1:0] horizon_slot = (now_reg + {48'd0, lead}) >> 4;
 
   always @(posedge clk) begin
     if (rst) begin
-      now_reg   <= START_NOW;
+      now_reg <= START_NOW;
       phase_reg <= 3'd0;
       window_reg <= 8'd0;
       jump_count_reg <= 8'd0;
@@ -110,7 +109,9 @@ module lcc_calendar_proof #(
     end
   end
 
-  wire [31:0] offset_wide = {{(32 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset};
+  wire [31:0] offset_wide = {
+    {(32 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset
+  };
   wire [31:0] insert_ahead = SLOT_OFFSETS != 0 ? offset_wide << 4 : offset_wide;
   wire [31:0] s_insert_time = now_reg[31:0] + insert_ahead;
 
@@ -194,8 +195,9 @@ module lcc_calendar_proof #(
     count_up = (increment && count != COUNT_MAX) ? count + COUNT_ONE : count;
   endfunction
 
-  wire [BOUND_WIDTH-1:0] t_bound = RELEASE_FIXED + RELEASE_PER_NODE * widen(t_between_reg) +
-      (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
+  wire [BOUND_WIDTH-1:0] t_bound = RELEASE_FIXED + RELEASE_PER_NODE * widen(
+      t_between_reg
+  ) + (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
 
   // environment
   always @* begin : l_environment
@@ -297,7 +299,7 @@ module lcc_calendar_proof #(
         t_released_reg <= 1'b0;
       end
       if (insert5_valid) begin
-        t_coarse_reg <= u_calendar.insert5_coarse;
+        t_coarse_reg   <= u_calendar.insert5_coarse;
         t_overflow_reg <= u_calendar.insert5_overflow;
         t_due_list_reg <= u_calendar.insert5_due;
       end

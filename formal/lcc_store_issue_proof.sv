@@ -1,6 +1,6 @@
 module lcc_store_issue_proof #(
-    parameter NUM_CONN = 8,
-    parameter NUM_REQ  = 64,
+    parameter NUM_CONN       = 8,
+    parameter NUM_REQ        = 64,
     // bounds claimed, in cycles
     parameter FB_LOSSES      = 1,
     parameter GRANT_LOSSES   = 2,
@@ -51,7 +51,7 @@ module lcc_store_issue_proof #(
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
-    track_reg <= track;
+    track_reg   <= track;
   end
 
   function automatic [WAIT_WIDTH-1:0] count_up(input [WAIT_WIDTH-1:0] count);
@@ -92,8 +92,11 @@ module lcc_store_issue_proof #(
   wire tmo_issue;
   wire scrub_issue;
   wire [BANK_WIDTH-1:0] scrub_issue_bank;
-  wire [$clog2(INSERT_DEPTH):0] insert_free =
-      (insert_free_in > INSERT_DEPTH) ? INSERT_DEPTH[$clog2(INSERT_DEPTH):0] : insert_free_in;
+  wire [$clog2(
+INSERT_DEPTH
+):0] insert_free = (insert_free_in > INSERT_DEPTH) ? INSERT_DEPTH[$clog2(
+      INSERT_DEPTH
+  ):0] : insert_free_in;
   // Feedback reaches the store through the intake skid buffer of lcc_top,
   // and s_fb_behind says that the skid holds a second record.
   wire s_fb_valid;
@@ -277,7 +280,8 @@ module lcc_store_issue_proof #(
         if (grant_gets[b]) grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
         else if (contended[b]) grant_lost_reg[b] <= count_up(grant_lost_reg[b]);
       end
-      if (!tmo_pending_reg || tmo_issue || cmd_pending_reg) tmo_share_wait_reg <= {WAIT_WIDTH{1'b0}};
+      if (!tmo_pending_reg || tmo_issue || cmd_pending_reg)
+        tmo_share_wait_reg <= {WAIT_WIDTH{1'b0}};
       else if (tmo_can) tmo_share_wait_reg <= count_up(tmo_share_wait_reg);
       if (!tmo_pending_reg || tmo_issue || cmd_pending_reg) tmo_wait_reg <= {WAIT_WIDTH{1'b0}};
       else if (tmo_credit_ok) tmo_wait_reg <= count_up(tmo_wait_reg);
@@ -287,8 +291,8 @@ module lcc_store_issue_proof #(
   // SCRUB: cycles of each pending SCRUB that could issue with no command
   // pending, counted only while it could issue in every cycle since it
   // became pending
-  reg [WAIT_WIDTH-1:0] scrub_wait_reg[0:NUM_BANKS-1];
-  reg [NUM_BANKS-1:0] scrub_free_reg;
+  reg [WAIT_WIDTH-1:0] scrub_wait_reg [0:NUM_BANKS-1];
+  reg [ NUM_BANKS-1:0] scrub_free_reg;
 
   always @(posedge clk) begin : l_scrub_monitor
     integer b;
@@ -313,14 +317,17 @@ module lcc_store_issue_proof #(
       // Grant work gets a bank contended by feedback at least once in
       // GRANT_LOSSES + 1 such cycles.
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        if ((CLAIMS & 2) && contended[b]) assert (grant_gets[b] || grant_lost_reg[b] < GRANT_LOSSES);
+        if ((CLAIMS & 2) && contended[b])
+          assert (grant_gets[b] || grant_lost_reg[b] < GRANT_LOSSES);
       end
       // A timeout operation issues within TMO_SHARE_WAIT + 1 cycles in which
       // it could, while no command is pending.
-      if ((CLAIMS & 4) && tmo_pending_reg && tmo_can && !cmd_pending_reg) assert (tmo_issue || tmo_share_wait_reg < TMO_SHARE_WAIT);
+      if ((CLAIMS & 4) && tmo_pending_reg && tmo_can && !cmd_pending_reg)
+        assert (tmo_issue || tmo_share_wait_reg < TMO_SHARE_WAIT);
       // A timeout operation issues within TMO_WAIT + 1 cycles with a
       // credit while no command is pending.
-      if ((CLAIMS & 8) && tmo_pending_reg && tmo_credit_ok && !cmd_pending_reg) assert (tmo_issue || tmo_wait_reg < TMO_WAIT);
+      if ((CLAIMS & 8) && tmo_pending_reg && tmo_credit_ok && !cmd_pending_reg)
+        assert (tmo_issue || tmo_wait_reg < TMO_WAIT);
       // A SCRUB that could issue in every cycle since it became pending
       // issues before it is dropped.
       for (b = 0; b < NUM_BANKS; b = b + 1) begin

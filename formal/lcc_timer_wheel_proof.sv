@@ -1,32 +1,32 @@
 module lcc_timer_wheel_proof #(
-    parameter NUM_CONN      = 2,
+    parameter NUM_CONN    = 2,
     // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and
     // 2 ns in turn, and with JUMPS set it also steps forward by JUMP_TICKS
     // ticks in every JUMP_PERIOD-th cycle once init_done is high, or, with a
     // JUMP_PERIOD of 0, by up to 2^JUMP_BITS - 1 ticks in any cycle. After a
     // step the append bound gives way to the catch-up allowance.
-    parameter JUMPS         = 0,
-    parameter JUMP_BITS     = 11,
-    parameter JUMP_TICKS    = 3,
-    parameter JUMP_PERIOD   = 8,
-    parameter START_NOW     = 64'h0000_0012_3400_0000 - 64'd80,
+    parameter JUMPS       = 0,
+    parameter JUMP_BITS   = 11,
+    parameter JUMP_TICKS  = 3,
+    parameter JUMP_PERIOD = 8,
+    parameter START_NOW   = 64'h0000_0012_3400_0000 - 64'd80,
     // An insert tick is the present tick plus a signed offset of
     // OFFSET_BITS bits.
-    parameter OFFSET_BITS   = 7,
-    parameter CATCH_UP      = 64,
+    parameter OFFSET_BITS = 7,
+    parameter CATCH_UP    = 64,
     // With REACH set the claims give way to one claim that the tracked node
     // is never appended after an insert REACH or more ticks ahead, so that a
     // failing trace shows the first cycle in which it can be.
-    parameter REACH         = 0
+    parameter REACH       = 0
 ) (
-    input wire                          clk,
-    input wire                          s_insert_valid,
-    input wire [$clog2(NUM_CONN):0]     s_insert_node,
-    input wire [       OFFSET_BITS-1:0] s_insert_offset,
-    input wire                          m_fire_ready,
-    input wire [         JUMP_BITS-1:0] jump_ticks,
+    input wire                      clk,
+    input wire                      s_insert_valid,
+    input wire [$clog2(NUM_CONN):0] s_insert_node,
+    input wire [   OFFSET_BITS-1:0] s_insert_offset,
+    input wire                      m_fire_ready,
+    input wire [     JUMP_BITS-1:0] jump_ticks,
     // the tracked node, a free value held constant from the first cycle
-    input wire [$clog2(NUM_CONN):0]     track
+    input wire [$clog2(NUM_CONN):0] track
 );
 
   localparam NODE_WIDTH = $clog2(NUM_CONN) + 1;
@@ -48,35 +48,37 @@ module lcc_timer_wheel_proof #(
 
   always @(posedge clk) track_reg <= track;
 
-  wire                  init_done;
-  wire                  s_insert_ready;
-  wire                  m_fire_valid;
+  wire init_done;
+  wire s_insert_ready;
+  wire m_fire_valid;
   wire [NODE_WIDTH-1:0] m_fire_node;
-  wire [  NODE_WIDTH:0] node_count;
+  wire [NODE_WIDTH:0] node_count;
 
   // time
-  reg  [          63:0] now_reg;
-  reg  [           2:0] phase_reg;
-  wire [          63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
-  reg  [           7:0] jump_count_reg;
+  reg [63:0] now_reg;
+  reg [2:0] phase_reg;
+  wire [63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  reg [7:0] jump_count_reg;
   wire                  jump_now = JUMP_PERIOD == 0 ? jump_ticks != {JUMP_BITS{1'b0}} :
       jump_count_reg == JUMP_PERIOD - 1;
-  wire                  jump = JUMPS != 0 && jump_now;
+  wire jump = JUMPS != 0 && jump_now;
   wire [          63:0] jump_size = JUMP_PERIOD == 0 ?
       {{(54 - JUMP_BITS) {1'b0}}, jump_ticks, 10'd0} : {JUMP_TICKS, 10'd0};
-  wire [          63:0] time_step = steady_step + (jump ? jump_size : 64'd0);
+  wire [63:0] time_step = steady_step + (jump ? jump_size : 64'd0);
   wire [TICK_WIDTH-1:0] now_tick = now_reg[63:10];
-  wire [          19:0] insert_ahead = {{(20 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset};
-  wire [          19:0] s_insert_tick = now_reg[29:10] + insert_ahead;
+  wire [19:0] insert_ahead = {
+    {(20 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset
+  };
+  wire [19:0] s_insert_tick = now_reg[29:10] + insert_ahead;
 
   always @(posedge clk) begin
     if (rst) begin
-      now_reg   <= START_NOW;
+      now_reg <= START_NOW;
       phase_reg <= 3'd0;
       jump_count_reg <= 8'd0;
     end else begin
       jump_count_reg <= (!init_done || jump_count_reg == JUMP_PERIOD - 1) ? 8'd0 : jump_count_reg + 8'd1;
-      now_reg   <= now_reg + time_step;
+      now_reg <= now_reg + time_step;
       phase_reg <= (phase_reg == STEADY_PHASES - 3'd1) ? 3'd0 : phase_reg + 3'd1;
     end
   end
@@ -151,8 +153,9 @@ module lcc_timer_wheel_proof #(
     count_up = (increment && count != COUNT_MAX) ? count + COUNT_ONE : count;
   endfunction
 
-  wire [BOUND_WIDTH-1:0] t_bound = APPEND_FIXED + APPEND_PER_NODE * widen(t_between_reg) +
-      (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
+  wire [BOUND_WIDTH-1:0] t_bound = APPEND_FIXED + APPEND_PER_NODE * widen(
+      t_between_reg
+  ) + (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
 
   // environment
   always @* begin : l_environment
@@ -191,7 +194,7 @@ module lcc_timer_wheel_proof #(
 
   always @(posedge clk) begin : l_track
     integer node;
-    started_reg <= 1'b1;
+    started_reg   <= 1'b1;
     fire_held_reg <= m_fire_valid && !m_fire_ready && !rst;
     fire_node_reg <= m_fire_node;
     if (rst) begin
@@ -221,13 +224,13 @@ module lcc_timer_wheel_proof #(
         end
       end
       if (t_append) begin
-        t_listed_reg <= 1'b1;
+        t_listed_reg  <= 1'b1;
         t_waiting_reg <= 1'b0;
-        t_ahead_reg <= listed_reg - (fire ? 1'b1 : 1'b0);
+        t_ahead_reg   <= listed_reg - (fire ? 1'b1 : 1'b0);
       end
       if (fire && t_listed_reg && !t_fire) t_ahead_reg <= t_ahead_reg - 1'b1;
       if (t_fire) begin
-        t_held_reg <= 1'b0;
+        t_held_reg   <= 1'b0;
         t_listed_reg <= 1'b0;
       end
       if (t_insert) begin

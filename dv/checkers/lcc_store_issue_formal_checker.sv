@@ -42,6 +42,7 @@ module lcc_store_issue_formal_checker #(
   logic [15:0] sequence_of[3];
   logic [2:0] lost_now;
   logic [1:0] worst_lost;
+  int total;
 
   always_comb begin
     sequence_of[0] = fb_sequence0;
@@ -51,8 +52,7 @@ module lcc_store_issue_formal_checker #(
     for (int c = 0; c < 3; c++) begin
       lost_now[c] = fb_valid[c] && fb_ok[c] && !(fb_issue && fb_pick <= 2'(c));
       if (fb_valid[c]) begin
-        automatic int total = (fb_lost.exists(sequence_of[c]) ? fb_lost[sequence_of[c]] : 0) +
-            int'(lost_now[c]);
+        total = (fb_lost.exists(sequence_of[c]) ? fb_lost[sequence_of[c]] : 0) + int'(lost_now[c]);
         if (total > int'(worst_lost)) worst_lost = (total > 3) ? 2'd3 : 2'(total);
       end
     end
@@ -113,7 +113,8 @@ module lcc_store_issue_formal_checker #(
     grant_gets_bank :
     assert property (@(posedge clk) disable iff (rst)
         (CLAIMS & 2) != 0 && contended[bank] |-> grant_gets[bank] || grant_lost[bank] < GRANT_LOSSES)
-    else $error("grant work lost bank %0d to feedback %0d times in a row", bank, grant_lost[bank] + 1);
+    else
+      $error("grant work lost bank %0d to feedback %0d times in a row", bank, grant_lost[bank] + 1);
 
     scrub_not_dropped :
     assert property (@(posedge clk) disable iff (rst)

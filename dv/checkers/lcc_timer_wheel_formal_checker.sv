@@ -118,11 +118,12 @@ module lcc_timer_wheel_formal_checker #(
       while (due_later.first(
           tick
       ) && tick <= now_tick) begin
-        foreach (due_later[tick][index]) start_wait(due_later[tick][index], bound_now, progress_now);
+        foreach (due_later[tick][index])
+        start_wait(due_later[tick][index], bound_now, progress_now);
         due_later.delete(tick);
       end
       if (fire) begin
-        held[m_fire_node] = 1'b0;
+        held[m_fire_node]   = 1'b0;
         listed[m_fire_node] = 1'b0;
         held_count--;
         if (fire_list.size() != 0) void'(fire_list.pop_front());
@@ -135,7 +136,7 @@ module lcc_timer_wheel_formal_checker #(
         appends++;
       end
       if (accept) begin
-        held[s_insert_node] = 1'b1;
+        held[s_insert_node]   = 1'b1;
         listed[s_insert_node] = 1'b0;
         held_count++;
         due_tick[s_insert_node] = insert_tick;
@@ -176,7 +177,9 @@ module lcc_timer_wheel_formal_checker #(
 
   fire_held_until_taken :
   assert property (@(posedge clk) disable iff (rst)
-      m_fire_valid && !m_fire_ready |=> m_fire_valid && $stable(m_fire_node))
+      m_fire_valid && !m_fire_ready |=> m_fire_valid && $stable(
+      m_fire_node
+  ))
   else $error("timer wheel dropped or changed a fire before it was taken");
 
   fire_valid_exact :
