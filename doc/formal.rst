@@ -270,7 +270,7 @@ slot it loads                                      the first cycle in which a lo
 =================================================  =====================================
 
 A copy that drops the second direct sub-list in place of the first passed
-``calendar_bound`` up to step 85, where the run was stopped. Its lost node
+``calendar_bound`` up to step 84, where the run was stopped. Its lost node
 shares a slot with a node that is released, which raises the lost node's
 bound to 54 cycles, so it can first break the bound in cycle 90, beyond the
 depth.
