@@ -4,10 +4,12 @@
 # top-level tests run once, on the coverage build (mk/coverage.mk), but for
 # the two of COVERAGE_CI_PLAIN, which run on the plain build. The
 # summaries of the tests, the coverage, the proofs and the planted faults
-# print once every job is done.
+# print once every job is done. Of the planted faults CI runs only the rows
+# of MUTANT_CI_ROWS against their unit tests (mk/mutants.mk).
 CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers store_long \
   fbmath_recip_exhaustive,$(filter $(test),$(LCC_TESTS)))
-CI_LONG_MUTANTS = $(if $(MUTANTS),,$(shell dv/mutants/run.sh --ids long))
+CI_MUTANTS = $(if $(MUTANTS),$(MUTANTS),$(MUTANT_CI_ROWS))
+CI_LONG_MUTANTS = $(if $(MUTANTS),,$(filter $(MUTANT_CI_ROWS),$(shell dv/mutants/run.sh --ids long)))
 ci_results = $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(1)))
 ci_verdicts = $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(1)))
 
@@ -22,7 +24,7 @@ ci:
 	$(MAKE) --no-print-directory test-summary || status=1; \
 	$(MAKE) --no-print-directory COVERAGE_SKIP='$(COVERAGE_CI_PLAIN)' coverage-summary || status=1; \
 	$(MAKE) --no-print-directory formal-summary || status=1; \
-	$(MAKE) --no-print-directory mutant-summary || status=1; \
+	$(MAKE) --no-print-directory MUTANTS='$(CI_MUTANTS)' mutant-summary || status=1; \
 	exit $$status
 
 # the harness models first, since they take longest to build
@@ -33,5 +35,5 @@ ci-models: $(addprefix $(TEST_DIR)/,$(CI_HARNESS_MODELS) $(filter-out $(CI_HARNE
 ci-jobs: $(call ci_results,$(CI_LONG_TESTS)) $(call ci_verdicts,$(CI_LONG_MUTANTS)) \
   $(FORMAL_RESULTS) lint elab \
   $(call ci_results,$(filter system_%,$(filter-out $(CI_LONG_TESTS),$(LCC_TESTS)))) \
-  $(call ci_verdicts,$(filter-out $(CI_LONG_MUTANTS),$(MUTANT_IDS))) \
+  $(call ci_verdicts,$(filter-out $(CI_LONG_MUTANTS),$(CI_MUTANTS))) \
   $(call ci_results,$(filter-out $(CI_LONG_TESTS) system_%,$(LCC_TESTS)))

@@ -2,13 +2,22 @@
 # and run against its tests. MUTANTS selects rows (default: every row).
 # Each row is a target of its own. Run alone, the rows take MUTANT_JOBS job
 # slots; under a parallel make they share its slots with the other targets.
+#
+# make mutants runs every row against its unit tests, and make mutants-top
+# runs the same rows against the top-level tests that reach their units
+# (the table's last column). CI runs only the rows of MUTANT_CI_ROWS, the
+# first forty of the table, against their unit tests (mk/ci.mk). The rows
+# drawn after them and the top-level runs are left out of CI for its time.
 MUTANTS ?=
 MUTANT_JOBS ?= 4
 MUTANT_DIR := build/mutants
+MUTANT_CI_ROWS := M01 M02 M03 M04 M05 M06 M07 M08 M09 M10 M11 M13 M15 M16 M17 M18 M19 M20 \
+  M21 M22 M23 M24 M25 M26 M27 M28 M29 M30 M31 M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M43
 MUTANT_IDS := $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
 MUTANT_VERDICTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
+MUTANT_TOP_VERDICTS := $(addprefix $(MUTANT_DIR)/top/,$(addsuffix .verdict,$(MUTANT_IDS)))
 
-.PHONY: mutants mutant-rows mutant-summary
+.PHONY: mutants mutant-rows mutant-summary mutants-top mutant-top-rows mutant-top-summary
 mutants:
 	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) mutant-rows
 
@@ -18,11 +27,24 @@ mutant-rows: $(MUTANT_VERDICTS)
 mutant-summary:
 	@dv/mutants/run.sh --summary $(MUTANT_IDS)
 
+mutants-top:
+	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) mutant-top-rows
+
+mutant-top-rows: $(MUTANT_TOP_VERDICTS)
+	@dv/mutants/run.sh --top --summary $(MUTANT_IDS)
+
+mutant-top-summary:
+	@dv/mutants/run.sh --top --summary $(MUTANT_IDS)
+
 define mutant_row
-.PHONY: $(MUTANT_DIR)/$(1).verdict
+.PHONY: $(MUTANT_DIR)/$(1).verdict $(MUTANT_DIR)/top/$(1).verdict
 $(MUTANT_DIR)/$(1).verdict:
 	@mkdir -p $(MUTANT_DIR)
 	@rm -f $$@
 	@dv/mutants/run.sh --one $(1) >$$@.part && mv $$@.part $$@
+$(MUTANT_DIR)/top/$(1).verdict:
+	@mkdir -p $(MUTANT_DIR)/top
+	@rm -f $$@
+	@dv/mutants/run.sh --top --one $(1) >$$@.part && mv $$@.part $$@
 endef
-$(foreach id,$(MUTANT_IDS),$(eval $(call mutant_row,$(id))))
+$(foreach id,$(sort $(MUTANT_IDS) $(MUTANT_CI_ROWS)),$(eval $(call mutant_row,$(id))))

@@ -3,7 +3,9 @@
 
 draw.py SEED prints a whole table. draw.py --add SEED COUNT FILE... prints COUNT more rows
 drawn from FILE..., numbered after the last row of dv/mutants/table.tsv and skipping lines
-the table already holds, to be appended to it. A later draw takes a new seed and only adds rows.
+the table already holds, to be appended to it. draw.py --fill SEED prints the rows that bring
+every RTL file up to its quota of rows whose line still reads as drawn, in the same way.
+A later draw takes a new seed and only adds rows.
 """
 import hashlib
 import os
@@ -55,7 +57,68 @@ UNITS = {
     " top_timer_late_ack top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check",
     "rtl/lcc_scrub_walk.v": "store_scrub",
     "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit",
+    "rtl/lcc_slot_occupancy.v": "calendar_random timer_wheel_random",
+    "rtl/lcc_ram_tile.v": "ram_macro",
+    "rtl/lcc_top.v": "top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
 }
+
+# top-level tests that reach each unit, broad ones first
+TOP_FEEDBACK = "top_random_seed1 top_random_seed2"
+TOP_STORE = "top_random_seed1 top_random_seed2 top_open_close_read top_close_reopen_stale top_fb_grant_same_cycle"
+TOP_CALENDAR = "top_random_seed1 top_pace_spacing top_parked_wake top_random_classes_seed1 top_forward_step_traffic"
+TOP_TIMER = ("top_timer_backoff top_timer_probe_format top_timer_lost_bytes top_timer_late_ack"
+             " top_timer_late_fire top_timer_close_reopen top_timer_parked_timeout")
+TOP_TESTS = {
+    "rtl/lcc_fb_validate.v": "top_fb_validation top_fb_timestamp_wrap top_mp_disabled_fb_validation " + TOP_FEEDBACK,
+    "rtl/lcc_delay_est.v": "top_rtt_floor top_rtt_outlier top_latency_probe " + TOP_FEEDBACK,
+    "rtl/lcc_ecn_est.v": "top_ecn_decrease " + TOP_FEEDBACK,
+    "rtl/lcc_ctrl_law.v": "top_ecn_decrease top_additive_increase " + TOP_FEEDBACK,
+    "rtl/lcc_recip.v": "top_reciprocal_bound top_pace_spacing " + TOP_FEEDBACK,
+    "rtl/lcc_pace.v": "top_pace_spacing top_reciprocal_bound " + TOP_FEEDBACK,
+    "rtl/lcc_sched.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,
+    "rtl/lcc_release_time.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,
+    "rtl/lcc_release_product.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,
+    "rtl/lcc_wrr.v": "top_random_classes_seed1 top_random_classes_seed2",
+    "rtl/lcc_path_sel.v": "top_trim_recycle top_random_seed1 top_timer_path_check top_timer_nack_recycle"
+    " top_mp_disabled_trim_recycle",
+    "rtl/lcc_admit.v": "top_reject_intake top_reject_pending top_long_backpressure top_random_seed1",
+    "rtl/lcc_out.v": "top_long_backpressure top_fb_grant_same_cycle top_random_seed1",
+    "rtl/lcc_csr.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
+    "rtl/lcc_skid.v": "top_long_backpressure top_back_to_back top_random_seed1",
+    "rtl/lcc_fifo.v": "top_long_backpressure top_back_to_back top_random_seed1",
+    "rtl/lcc_ram_1r1w.v": "top_random_seed1 top_random_seed2 top_open_close_read",
+    "rtl/lcc_ram_tile.v": "",
+    "rtl/lcc_conn_store.v": TOP_STORE,
+    "rtl/lcc_store_feedback.v": TOP_STORE,
+    "rtl/lcc_store_release.v": TOP_STORE,
+    "rtl/lcc_store_issue.v": TOP_STORE,
+    "rtl/lcc_store_banks.v": TOP_STORE,
+    "rtl/lcc_store_maint.v": "top_open_close_read top_profile_swap top_apply_latency top_scrub_busy top_random_seed1",
+    "rtl/lcc_store_insert.v": TOP_STORE,
+    "rtl/lcc_store_forward.v": TOP_STORE,
+    "rtl/lcc_store_record_fields.v": TOP_STORE,
+    "rtl/lcc_store_queue_fields.v": TOP_STORE,
+    "rtl/lcc_calendar.v": TOP_CALENDAR,
+    "rtl/lcc_cal_find.v": TOP_CALENDAR,
+    "rtl/lcc_cal_heads.v": TOP_CALENDAR,
+    "rtl/lcc_cal_drain.v": TOP_CALENDAR,
+    "rtl/lcc_cal_engine.v": TOP_CALENDAR,
+    "rtl/lcc_cal_ready.v": TOP_CALENDAR,
+    "rtl/lcc_slot_occupancy.v": "top_random_seed1 top_pace_spacing top_timer_backoff",
+    "rtl/lcc_timer_wheel.v": TOP_TIMER,
+    "rtl/lcc_timeout_op.v": TOP_TIMER,
+    "rtl/lcc_store_timeout.v": TOP_TIMER,
+    "rtl/lcc_scrub_walk.v": "top_scrub_busy top_random_seed1",
+    "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit"
+    " top_forward_step_traffic",
+    "rtl/lcc_top.v": "top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
+}
+
+# rows a file keeps: one control and one data line where it has both, four in the
+# store, calendar, timer and path units
+UNIT_QUOTA = 2
+LARGE_QUOTA = 4
+LARGE_UNITS = re.compile(r"rtl/lcc_(conn_store|store_\w+|calendar|cal_\w+|timer_wheel|timeout_op|path_sel)\.v$")
 
 # fixed operator list, tried in this order; the first that applies is used
 OPERATORS = [
@@ -140,9 +203,53 @@ def shuf(lines, seed, count):
     return picked.splitlines()
 
 
+def row_text(index, path, number, kind, body, change):
+    old, new = change
+    text = body.strip()
+    top = TOP_TESTS[path] or "-"
+    return f"M{index:02d}\t{path}\t{number}\t{kind}\t{text}\t{text.replace(old, new, 1)}\t{UNITS[path]}\t{top}"
+
+
+def read_table():
+    return [line.rstrip("\n").split("\t") for line in open("dv/mutants/table.tsv")
+            if line.strip() and not line.startswith("#")]
+
+
+def live(row):
+    lines = open(row[1]).read().split("\n")
+    number = int(row[2])
+    return number <= len(lines) and lines[number - 1].split("//")[0].strip() == row[4]
+
+
+def fill(seed):
+    table = read_table()
+    taken = {(row[1], row[4]) for row in table}
+    index = max(int(row[0][1:]) for row in table) + 1
+    for path in sorted(UNITS):
+        rows = [row for row in table if row[1] == path and live(row)]
+        have = {kind: sum(row[3] == kind for row in rows) for kind in ("control", "data")}
+        pool = {"control": [], "data": []}
+        for row in candidates(path):
+            if (row[0], row[3].strip()) not in taken:
+                pool[row[2]].append(row)
+        quota = LARGE_QUOTA if LARGE_UNITS.search(path) else UNIT_QUOTA
+        want = {kind: 1 if have[kind] == 0 and pool[kind] else 0 for kind in pool}
+        while sum(have.values()) + sum(want.values()) < quota:
+            # the kind with fewer rows first, control on a tie
+            order = sorted(pool, key=lambda kind: (have[kind] + want[kind], kind != "control"))
+            kind = next((kind for kind in order if len(pool[kind]) > want[kind]), None)
+            if kind is None:
+                break
+            want[kind] += 1
+        for kind in ("control", "data"):
+            keyed = {f"{row[0]}:{row[1]}": row for row in pool[kind]}
+            for key in shuf(list(keyed), f"{seed}:{os.path.basename(path)}:{kind}", want[kind]):
+                print(row_text(index, *keyed[key]))
+                index += 1
+
+
 def add(seed, count, paths):
-    table = [line.rstrip("\n").split("\t") for line in open("dv/mutants/table.tsv")
-             if line.strip() and not line.startswith("#")]
+    table = read_table()
     taken = {(row[1], row[4]) for row in table}
     last = max(int(row[0][1:]) for row in table)
     pool = []
@@ -157,14 +264,15 @@ def add(seed, count, paths):
     data_count = min(len(data), count - control_count)
     chosen = shuf(control, seed + "c", control_count) + shuf(data, seed + "d", data_count)
     for index, key in enumerate(chosen, last + 1):
-        path, number, kind, body, (old, new) = keyed[key]
-        text = body.strip()
-        print(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text}\t{text.replace(old, new, 1)}\t{UNITS[path]}")
+        print(row_text(index, *keyed[key]))
 
 
 def main():
     if len(sys.argv) > 1 and sys.argv[1] == "--add":
         add(sys.argv[2], int(sys.argv[3]), sys.argv[4:])
+        return
+    if len(sys.argv) > 1 and sys.argv[1] == "--fill":
+        fill(sys.argv[2])
         return
     seed = sys.argv[1] if len(sys.argv) > 1 else "1"
     pool = []
@@ -175,11 +283,9 @@ def main():
     data = [key for key, row in keyed.items() if row[2] == "data"]
     chosen = shuf(control, seed + "c", 15) + shuf(data, seed + "d", 15)
     print("# Deliberate test bugs: each row plants one fault in a copy of the RTL to show that its test fails.")
-    print("# id\tfile\tline\tkind\told\tnew\ttests")
+    print("# id\tfile\tline\tkind\told\tnew\ttests\ttop-level tests")
     for index, key in enumerate(chosen, 1):
-        path, number, kind, body, (old, new) = keyed[key]
-        text = body.strip()
-        print(f"M{index:02d}\t{path}\t{number}\t{kind}\t{text}\t{text.replace(old, new, 1)}\t{UNITS[path]}")
+        print(row_text(index, *keyed[key]))
 
 
 main()

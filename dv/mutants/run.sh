@@ -1,17 +1,32 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the table to a copy of the tree and run its tests.
-# Usage: dv/mutants/run.sh [ID ...]   (no IDs: every row; JOBS rows at a time)
-#        dv/mutants/run.sh --one ID   (one row, verdict on stdout)
-#        dv/mutants/run.sh --summary ID ...   (verdicts written by --one)
+# Usage: dv/mutants/run.sh [--top] [ID ...]   (no IDs: every row; JOBS rows at a time)
+#        dv/mutants/run.sh [--top] --one ID   (one row, verdict on stdout)
+#        dv/mutants/run.sh [--top] --summary ID ...   (verdicts written by --one)
 #        dv/mutants/run.sh --ids [long|short]   (rows, long ones first)
+# --top runs the top-level tests of the last column in place of the unit tests.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
-work=build/mutants
+base=build/mutants
+suite=unit
+work=$base
+if [ "${1:-}" = --top ]; then
+  suite=top
+  work=$base/top
+  shift
+fi
 
 run_one() {
-  local id=$1 file line kind old new tests copy current verdict detail result test
-  IFS=$'\t' read -r _ file line kind old new tests < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 file line kind old new tests top copy current verdict detail result test
+  IFS=$'\t' read -r _ file line kind old new tests top < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ "$suite" = top ]; then
+    tests=$top
+    if [ "$tests" = - ]; then
+      echo "$id NO-TOP no top-level test reaches $file"
+      return
+    fi
+  fi
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -66,7 +81,31 @@ summarize() {
     else
       echo "$id NO-RESULT"
     fi
-  done | sort | tee "$work/summary.txt"
+  done | sort -V | tee "$work/summary.txt"
+}
+
+# Each suite's kill rate over the given rows that it ran. A row that is
+# waived counts as not killed.
+kill_rate() {
+  local name=$1 dir=$2 id rows=0 killed=0 absent=0 unreached=0 verdict
+  shift 2
+  for id in "$@"; do
+    verdict=$(awk 'NR == 1 {print $2}' "$dir/$id.verdict" 2>/dev/null)
+    case "$verdict" in
+      "") absent=$((absent + 1)) ;;
+      NO-TOP) unreached=$((unreached + 1)) ;;
+      *)
+        rows=$((rows + 1))
+        [ "$verdict" = KILLED ] && killed=$((killed + 1))
+        ;;
+    esac
+  done
+  if [ "$rows" -eq 0 ]; then
+    echo "$name: no row run"
+  else
+    echo "$name: $killed of $rows rows killed ($((1000 * killed / rows / 10)).$((1000 * killed / rows % 10))%)," \
+      "$absent not run, $unreached not reached"
+  fi
 }
 
 case "${1:-}" in
@@ -91,7 +130,9 @@ else
     mapfile -t ids < <(row_ids)
   fi
   for id in "${ids[@]}"; do rm -f "$work/$id.verdict"; done
-  printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -I{} sh -c "\"$0\" --one {} >\"$work/{}.verdict\""
+  flag=
+  [ "$suite" = top ] && flag=--top
+  printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -I{} sh -c "\"$0\" $flag --one {} >\"$work/{}.verdict\""
 fi
 summarize "${ids[@]}"
 waived=$(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv)
@@ -107,5 +148,13 @@ while read -r id verdict _; do
     other=$((other + 1))
   fi
 done <"$work/summary.txt"
-echo "mutants: $killed killed, $excused waived, $other not killed"
-[ "$other" -eq 0 ]
+echo "mutants ($suite tests): $killed killed, $excused waived, $other not killed"
+kill_rate "kill rate, unit tests" "$base" "${ids[@]}"
+kill_rate "kill rate, top-level suite" "$base/top" "${ids[@]}"
+# A row that no top-level test reaches or that the top-level suite does not
+# kill is reported, not failed: the suite is measured, not gated.
+if [ "$suite" = top ]; then
+  ! grep -qE ' (GONE|NOT-RUN|NOT-BUILT|NO-RESULT)( |$)' "$work/summary.txt"
+else
+  [ "$other" -eq 0 ]
+fi
