@@ -1727,6 +1727,8 @@ package lcc_tb_pkg;
     int unsigned            max_candidates;
     // READs matched by a candidate whose ai_count list was dropped
     int unsigned            ai_open_reads;
+    // connections known before the last reset and without a request since
+    bit                     before_reset              [int];
 
     function new();
       staging = new();
@@ -1739,6 +1741,7 @@ package lcc_tb_pkg;
     endfunction
 
     function void reset();
+      foreach (entries[conn]) before_reset[conn] = 1'b1;
       entries.delete();
       staging = new();
       staging.to_words_array(staging_words);
@@ -2020,6 +2023,7 @@ package lcc_tb_pkg;
       expected.request = request;
       expected.arrival_time = request.engine_time;
       outstanding_count++;
+      before_reset.delete(request.conn);
       if (request.conn >= NUM_CONN) begin
         expected.reject_mask = 16'(1) << REJECT_RANGE;
         entry(request.conn).immediate.push_back(expected);
@@ -2248,6 +2252,10 @@ package lcc_tb_pkg;
       lcc_conn_entry item;
       if (record.kind == 2'd3 || (record.kind == KIND_PROBE && !TIMERS_EN)) begin
         error($sformatf("unexpected record %s", record.sprint()));
+        return;
+      end
+      if (before_reset.exists(record.conn)) begin
+        error($sformatf("record of a request from before reset: %s", record.sprint()));
         return;
       end
       item = entry(record.conn);
