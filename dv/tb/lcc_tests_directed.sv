@@ -1373,6 +1373,116 @@ class test_random extends lcc_directed_test;
   endtask
 endclass
 
+// Reset in the middle of full traffic on connections that the random test
+// after it never uses, so that any record of theirs seen after the reset
+// comes from before it. Odd connections get no acknowledgement, so that
+// their timers fire, time out and probe.
+class test_reset_mid_traffic extends test_random;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  localparam int OLD_FIRST = 256;
+  localparam int OLD_CONNS = 32;
+  localparam int OLD_CLASS = 5;
+  localparam int APPLY_CLASS = 6;
+  localparam int OLD_REQUESTS = 500;
+
+  bit               after_reset;
+  bit               feeding;
+  bit               inject_stale;
+  int               probes_before;
+  int               grants_before;
+  lcc_output_record stale_grant;
+
+  function bit old_conn(int conn);
+    return conn >= OLD_FIRST && conn < OLD_FIRST + OLD_CONNS;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    if (after_reset) begin
+      if (old_conn(record.conn)) error($sformatf("record after reset: %s", record.sprint()));
+    end else begin
+      if (record.kind == KIND_PROBE) probes_before++;
+      if (record.kind == KIND_GRANT) begin
+        grants_before++;
+        stale_grant = record;
+        // blackholed
+        if (old_conn(record.conn) && record.conn % 2 == 1) return;
+      end
+    end
+    super.on_output(record);
+  endfunction
+
+  task old_requests(int total);
+    for (int sent = 0; sent < total && feeding;) begin
+      if (env.request_queue.size() < 4) begin
+        void'(env.send_request(OLD_FIRST + $urandom_range(OLD_CONNS - 1),
+                               64 + $urandom_range(LENGTH_MAX - 64), OLD_CLASS));
+        sent++;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task body();
+    bit [31:0] status;
+    bit [31:0] words[PROFILE_WORDS];
+    lcc_conn_record record;
+    lcc_profile timed = new();
+    lcc_profile changed = new();
+    inject_stale = $test$plusargs("inject_stale");
+    // traffic with short timers
+    timed.rto_min = 4;
+    timed.rto_multiple = 1;
+    apply_checked(OLD_CLASS, timed);
+    for (int conn = OLD_FIRST; conn < OLD_FIRST + OLD_CONNS; conn++)
+      open_checked(conn, OLD_CLASS);
+    env.ready_mode = READY_RANDOM;
+    env.ready_percent = 60;
+    env.request_gap_percent = 10;
+    env.feedback_gap_percent = 10;
+    feeding = 1'b1;
+    old_requests(OLD_REQUESTS);
+    fork
+      old_requests(1 << 30);
+    join_none
+    // an apply and a close behind a full pending queue, both in flight
+    changed.cwnd_init = 32768;
+    changed.to_words_array(words);
+    for (int i = 0; i < PROFILE_WORDS; i++)
+      env.write_register(REG_STAGING + 12'(4 * i), words[i]);
+    env.write_register(REG_APPLY, APPLY_CLASS);
+    env.write_register(REG_CMD_CONN, OLD_FIRST + 1);
+    env.write_register(REG_CMD_CTRL, CMD_CLOSE);
+    env.read_register(REG_STATUS, status);
+    check(status[1], "no command in flight at the reset");
+    check(status[2], "no apply in flight at the reset");
+    check(env.scoreboard.outstanding() != 0, "no request in flight at the reset");
+    check(waiting.size() != 0 || env.feedback_queue.size() != 0,
+          "no feedback in flight at the reset");
+    check(probes_before != 0, "no timer fired before the reset");
+    $display("reset at cycle %0d: %0d grants and %0d probes before, %0d requests unanswered",
+             env.cycle, grants_before, probes_before, env.scoreboard.outstanding());
+    feeding = 1'b0;
+    env.reset(reset_cycles);
+    waiting.delete();
+    due_cycle.delete();
+    after_reset = 1'b1;
+    env.scoreboard.grants  = 0;
+    env.scoreboard.rejects = 0;
+    env.wait_init_done();
+    env.read_connection(OLD_FIRST + 1, record);
+    check(!record.active() && record.generation() == 0, "connection survived the reset");
+    // a grant from before the reset, given to the scoreboard, must be flagged
+    if (inject_stale) begin
+      env.scoreboard.output_record(stale_grant);
+      return;
+    end
+    super.body();
+  endtask
+endclass
+
 // The store's window probe follows each accepted feedback record within
 // 12 cycles, in order, at a moderate load.
 class test_latency_probe extends lcc_directed_test;
@@ -1595,6 +1705,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "random": begin
       test_random item = new(env);
+      return item;
+    end
+    "reset_mid_traffic": begin
+      test_reset_mid_traffic item = new(env);
       return item;
     end
     "latency_probe": begin

@@ -19,6 +19,12 @@ $(eval $(call lcc_top_test,top_random_seed1,random,+SEED=1,))
 $(eval $(call lcc_top_test,top_random_seed2,random,+SEED=2,))
 $(eval $(call lcc_top_test,top_latency_probe,latency_probe,+SEED=3,))
 
+# reset in full traffic, then the random test; the second run gives the
+# scoreboard a grant from before the reset, which it must flag
+$(eval $(call lcc_top_test,top_reset_mid_traffic,reset_mid_traffic,+SEED=5,))
+$(eval $(call lcc_test,top_reset_mid_traffic_stale,tb_top,$(LCC_HARNESS_FILES),+TEST=reset_mid_traffic \
+  +SEED=5 +inject_stale,$(LCC_HARNESS_DEFINES),record of a request from before reset))
+
 # other builds
 $(eval $(call lcc_top_test,top_trim_disabled,trim_disabled,,LCC_TRIM_EN=0))
 $(eval $(call lcc_top_test,top_random_trim_off,random,+SEED=3,LCC_TRIM_EN=0))
