@@ -16,12 +16,15 @@ MUTANT_CI_ROWS := M01 M02 M03 M04 M05 M06 M07 M08 M09 M10 M11 M13 M15 M16 M17 M1
 MUTANT_IDS := $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
 MUTANT_VERDICTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
 MUTANT_TOP_VERDICTS := $(addprefix $(MUTANT_DIR)/top/,$(addsuffix .verdict,$(MUTANT_IDS)))
+# each waived row's equivalence proof, run with the rows but not in CI
+MUTANT_WAIVED := $(filter $(shell dv/mutants/run.sh --waived),$(MUTANT_IDS))
+MUTANT_PROOFS := $(addprefix $(MUTANT_DIR)/proof/,$(addsuffix .verdict,$(MUTANT_WAIVED)))
 
 .PHONY: mutants mutant-rows mutant-summary mutants-top mutant-top-rows mutant-top-summary
 mutants:
 	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) mutant-rows
 
-mutant-rows: $(MUTANT_VERDICTS)
+mutant-rows: $(MUTANT_VERDICTS) $(MUTANT_PROOFS)
 	@dv/mutants/run.sh --summary $(MUTANT_IDS)
 
 mutant-summary:
@@ -30,14 +33,14 @@ mutant-summary:
 mutants-top:
 	+@$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(MUTANT_JOBS)) mutant-top-rows
 
-mutant-top-rows: $(MUTANT_TOP_VERDICTS)
+mutant-top-rows: $(MUTANT_TOP_VERDICTS) $(MUTANT_PROOFS)
 	@dv/mutants/run.sh --top --summary $(MUTANT_IDS)
 
 mutant-top-summary:
 	@dv/mutants/run.sh --top --summary $(MUTANT_IDS)
 
 define mutant_row
-.PHONY: $(MUTANT_DIR)/$(1).verdict $(MUTANT_DIR)/top/$(1).verdict
+.PHONY: $(MUTANT_DIR)/$(1).verdict $(MUTANT_DIR)/top/$(1).verdict $(MUTANT_DIR)/proof/$(1).verdict
 $(MUTANT_DIR)/$(1).verdict:
 	@mkdir -p $(MUTANT_DIR)
 	@rm -f $$@
@@ -46,5 +49,9 @@ $(MUTANT_DIR)/top/$(1).verdict:
 	@mkdir -p $(MUTANT_DIR)/top
 	@rm -f $$@
 	@dv/mutants/run.sh --top --one $(1) >$$@.part && mv $$@.part $$@
+$(MUTANT_DIR)/proof/$(1).verdict:
+	@mkdir -p $(MUTANT_DIR)/proof
+	@rm -f $$@
+	@dv/mutants/run.sh --prove $(1) >$$@.part && mv $$@.part $$@
 endef
 $(foreach id,$(sort $(MUTANT_IDS) $(MUTANT_CI_ROWS)),$(eval $(call mutant_row,$(id))))

@@ -4,6 +4,7 @@
 #        dv/mutants/run.sh [--top] --one ID   (one row, verdict on stdout)
 #        dv/mutants/run.sh [--top] --summary ID ...   (verdicts written by --one)
 #        dv/mutants/run.sh --ids [long|short]   (rows, long ones first)
+#        dv/mutants/run.sh --prove ID   (equivalence proof of a waived row)
 # --top runs the top-level tests of the last column in place of the unit tests.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -59,6 +60,43 @@ PY
   done
   echo "$id $verdict $detail ($file:$line)"
   rm -rf "$copy/build"
+}
+
+# The proof named in waived.tsv runs in a copy of the tree whose formal
+# directory holds the planted copy of the row's file, its module renamed with
+# the suffix _planted, beside the original.
+run_proof() {
+  local id=$1 file line old new proof copy current module log
+  IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/waived.tsv)
+  if [ -z "$proof" ]; then
+    echo "$id NOT-PROVEN no proof in dv/mutants/waived.tsv"
+    return
+  fi
+  copy=$base/proof/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's://.*$::; s/^[[:space:]]*//; s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE $file:$line no longer reads as drawn"
+    return
+  fi
+  module=$(basename "$file" .v)
+  python3 - "$copy/$file" "$line" "$old" "$new" "$module" "$copy/formal/${module}_planted.v" <<'PY'
+import re, sys
+path, line, old, new, module, target = sys.argv[1:7]
+lines = open(path).read().split("\n")
+lines[int(line) - 1] = lines[int(line) - 1].replace(old, new, 1)
+text = re.sub(rf"^module {module}\b", f"module {module}_planted", "\n".join(lines), count=1, flags=re.M)
+open(target, "w").write(text)
+PY
+  log=$copy/proof.log
+  if (cd "$copy/formal" && timeout 900 sby -f "$(basename "$proof")") >"$log" 2>&1; then
+    echo "$id PROVEN equivalent by $proof"
+  else
+    echo "$id NOT-PROVEN by $proof, see $log"
+  fi
 }
 
 # Rows whose tests include a top-level test build the whole block. They are
@@ -117,6 +155,14 @@ case "${1:-}" in
     row_ids "${2:-}"
     exit 0
     ;;
+  --prove)
+    run_proof "$2"
+    exit 0
+    ;;
+  --waived)
+    awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv
+    exit 0
+    ;;
 esac
 
 mkdir -p "$work"
@@ -141,9 +187,15 @@ excused=0
 other=0
 while read -r id verdict _; do
   [ "$verdict" = KILLED ] && continue
-  if [ "$verdict" = SURVIVED ] && grep -qx "$id" <<<"$waived"; then
+  # A waiver holds while its proof, where one ran, holds.
+  if [ "$verdict" = SURVIVED ] && grep -qx "$id" <<<"$waived" &&
+    ! grep -qv ' PROVEN ' "$base/proof/$id.verdict" 2>/dev/null; then
     excused=$((excused + 1))
-    echo "$id waived as equivalent, see dv/mutants/waived.tsv"
+    if [ -s "$base/proof/$id.verdict" ]; then
+      echo "$id waived, $(cut -d' ' -f2- "$base/proof/$id.verdict")"
+    else
+      echo "$id waived as equivalent, proof not run, see dv/mutants/waived.tsv"
+    fi
   else
     other=$((other + 1))
   fi
