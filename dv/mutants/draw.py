@@ -50,10 +50,10 @@ UNITS = {
     "rtl/lcc_cal_engine.v": "calendar_crowded_coarse calendar_overflow calendar_jump calendar_random",
     "rtl/lcc_cal_ready.v": "calendar_pops calendar_random",
     "rtl/lcc_timer_wheel.v": "timer_wheel_random timer_wheel_bound timer_wheel_overflow timer_wheel_reopen",
-    "rtl/lcc_timeout_op.v": "store top_timer_backoff top_timer_probe_format top_timer_lost_bytes top_timer_late_ack"
+    "rtl/lcc_timeout_op.v": "store store_timers top_timer_backoff top_timer_probe_format top_timer_lost_bytes top_timer_late_ack"
     " top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check"
     " top_timer_late_fire",
-    "rtl/lcc_store_timeout.v": "store store_scrub top_timer_backoff top_timer_probe_format top_timer_lost_bytes"
+    "rtl/lcc_store_timeout.v": "store store_scrub store_timers top_timer_backoff top_timer_probe_format top_timer_lost_bytes"
     " top_timer_late_ack top_timer_recycled_probe top_timer_close_reopen top_timer_parked_timeout top_timer_path_check",
     "rtl/lcc_scrub_walk.v": "store_scrub",
     "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit",
