@@ -834,8 +834,29 @@ module tb_store;
   endfunction
 
   // stimulus and checks, sampled at the clock edge before it updates the design
+  // Every open connection's timer fires within FIRE_SLACK ticks of its due
+  // tick. The slack covers the wheel's append bound, the TMOs ahead of it
+  // and a stretch of 500 cycles without output credits.
+  localparam bit [19:0] FIRE_SLACK = 20'd8;
+
+  function automatic void check_fire_times();
+    bit [19:0] late;
+    for (int c = 0; c < NUM_CONN; c++) begin
+      late = model.tick(now_ns[31:0]) - model.due[c];
+      if (model.active[c] && model.timer_linked[c][model.incarnation[c]] && late > FIRE_SLACK &&
+          late < 20'h80000)
+        error($sformatf(
+              "timer of connection %0d not fired %0d ticks after its due tick %0d",
+              c,
+              late,
+              model.due[c]
+              ));
+    end
+  endfunction
+
   task automatic step_checks();
     bit [447:0] data;
+    if (cycle % 64 == 0) check_fire_times();
     // Cycles in which feedback of a waiting command's connection may wait at
     // issue, and those in which an earlier arrival holds the command back,
     // come from the store checker, which tracks the arrivals ahead of it.
