@@ -29,12 +29,15 @@ module lcc_axis_checker #(
   assert property (@(posedge clk) disable iff (rst) valid |-> !$isunknown(data))
   else $error("stream data is unknown while valid");
 
+  // A reset in the cycle after a stall ends the transfer. The consequent
+  // names the reset too, since the simulation flagged such a reset through
+  // disable iff alone.
   valid_held :
-  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid || rst)
   else $error("stream valid dropped before ready");
 
   data_stable :
-  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(data) || rst)
   else $error("stream data changed while stalled");
 
 endmodule
