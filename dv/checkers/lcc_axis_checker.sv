@@ -30,8 +30,8 @@ module lcc_axis_checker #(
   else $error("stream data is unknown while valid");
 
   // A reset in the cycle after a stall ends the transfer. The consequent
-  // names the reset too, since the simulation flagged such a reset through
-  // disable iff alone.
+  // names the reset as well, so that this holds however a simulator applies
+  // disable iff to a check already started.
   valid_held :
   assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid || rst)
   else $error("stream valid dropped before ready");

@@ -1386,7 +1386,7 @@ class test_reset_mid_traffic extends test_random;
   localparam int OLD_CONNS = 32;
   localparam int OLD_CLASS = 5;
   localparam int APPLY_CLASS = 6;
-  localparam int OLD_REQUESTS = 500;
+  localparam int OLD_PROBES = 8;
 
   bit               after_reset;
   bit               feeding;
@@ -1414,13 +1414,11 @@ class test_reset_mid_traffic extends test_random;
     super.on_output(record);
   endfunction
 
-  task old_requests(int total);
-    for (int sent = 0; sent < total && feeding;) begin
-      if (env.request_queue.size() < 4) begin
+  task old_requests();
+    while (feeding) begin
+      if (env.request_queue.size() < 4)
         void'(env.send_request(OLD_FIRST + $urandom_range(OLD_CONNS - 1),
                                64 + $urandom_range(LENGTH_MAX - 64), OLD_CLASS));
-        sent++;
-      end
       env.wait_cycles(1);
     end
   endtask
@@ -1428,6 +1426,7 @@ class test_reset_mid_traffic extends test_random;
   task body();
     bit [31:0] status;
     bit [31:0] words[PROFILE_WORDS];
+    int start;
     lcc_conn_record record;
     lcc_profile timed = new();
     lcc_profile changed = new();
@@ -1443,10 +1442,11 @@ class test_reset_mid_traffic extends test_random;
     env.request_gap_percent = 10;
     env.feedback_gap_percent = 10;
     feeding = 1'b1;
-    old_requests(OLD_REQUESTS);
     fork
-      old_requests(1 << 30);
+      old_requests();
     join_none
+    start = env.cycle;
+    while (probes_before < OLD_PROBES && env.cycle - start < 40000) env.wait_cycles(16);
     // an apply and a close behind a full pending queue, both in flight
     changed.cwnd_init = 32768;
     changed.to_words_array(words);
@@ -1461,10 +1461,13 @@ class test_reset_mid_traffic extends test_random;
     check(env.scoreboard.outstanding() != 0, "no request in flight at the reset");
     check(waiting.size() != 0 || env.feedback_queue.size() != 0,
           "no feedback in flight at the reset");
-    check(probes_before != 0, "no timer fired before the reset");
+    check(probes_before >= OLD_PROBES, "too few probes before the reset");
     $display("reset at cycle %0d: %0d grants and %0d probes before, %0d requests unanswered",
              env.cycle, grants_before, probes_before, env.scoreboard.outstanding());
     feeding = 1'b0;
+    // The reset starts at a clock edge, so that the inputs drop with rst at
+    // the next falling edge and not a cycle before it.
+    env.wait_cycles(1);
     env.reset(reset_cycles);
     waiting.delete();
     due_cycle.delete();
@@ -1477,6 +1480,8 @@ class test_reset_mid_traffic extends test_random;
     // a grant from before the reset, given to the scoreboard, must be flagged
     if (inject_stale) begin
       env.scoreboard.output_record(stale_grant);
+      // the expected-error run passes only on a failing exit status
+      if (env.scoreboard.errors != 0) $fatal(1, "scoreboard flagged the stale grant");
       return;
     end
     super.body();
