@@ -14,7 +14,8 @@ import re
 import subprocess
 import sys
 
-# unit files and the tests that should catch a fault in them
+# unit files and the tests that should catch a fault in them; the store's
+# timer and full-size tests follow its two short ones
 UNITS = {
     "rtl/lcc_fb_validate.v": "fbmath_validate",
     "rtl/lcc_delay_est.v": "fbmath_delay",
@@ -33,16 +34,16 @@ UNITS = {
     "rtl/lcc_skid.v": "skid",
     "rtl/lcc_fifo.v": "fifo",
     "rtl/lcc_ram_1r1w.v": "ram ram_macro",
-    "rtl/lcc_conn_store.v": "store store_seed2",
-    "rtl/lcc_store_feedback.v": "store store_seed2",
-    "rtl/lcc_store_release.v": "store store_seed2",
-    "rtl/lcc_store_issue.v": "store store_seed2",
-    "rtl/lcc_store_banks.v": "store store_seed2",
-    "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait",
-    "rtl/lcc_store_insert.v": "store store_seed2",
-    "rtl/lcc_store_forward.v": "store store_seed2",
-    "rtl/lcc_store_record_fields.v": "store store_seed2",
-    "rtl/lcc_store_queue_fields.v": "store store_seed2",
+    "rtl/lcc_conn_store.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_feedback.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_release.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_issue.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_banks.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
+    "rtl/lcc_store_insert.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_forward.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_record_fields.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_queue_fields.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
     "rtl/lcc_cal_find.v": "calendar_find calendar_random",
     "rtl/lcc_cal_heads.v": "calendar_random calendar_crowded calendar_crowded_coarse",
