@@ -839,6 +839,9 @@ module tb_store;
   // and a stretch of 500 cycles without output credits.
   localparam bit [19:0] FIRE_SLACK = 20'd8;
 
+  // output reservations not yet taken by a push or a cancel, by source
+  int reserved[3];
+
   function automatic void check_fire_times();
     bit [19:0] late;
     for (int c = 0; c < NUM_CONN; c++) begin
@@ -923,6 +926,15 @@ module tb_store;
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.u_maint.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
+    end
+    // each push or cancel of a source takes one of its reservations
+    for (int i = 0; i < 3; i++) begin
+      reserved[i] += out_reserve[i];
+      if (out_push[i] || out_cancel[i]) begin
+        if (reserved[i] == 0)
+          error($sformatf("record pushed or cancelled on source %0d without a reservation", i + 1));
+        else reserved[i]--;
+      end
     end
     // records
     for (int i = 0; i < 3; i++) begin
