@@ -246,6 +246,17 @@ long_backpressure       output held low across a 300 us time step, records
 reset_traffic           command refused during the sweep, first request and
                         feedback accepted in the first ready cycle, ready
                         within two cycles of init_done, reset mid-traffic
+reset_mid_traffic       reset asserted in full traffic on 32 connections of a
+                        class with RTO_MIN 4, half of them acknowledged and
+                        half timing out with probes, with requests and
+                        acknowledgements in flight and an apply and a CLOSE
+                        of a connection with a pending queue both busy in
+                        STATUS, then the random test on other connections
+                        against the restarted scoreboard, which flags any
+                        record of a connection known before the reset that
+                        has had no request since;
+                        ``top_reset_mid_traffic_stale`` gives the scoreboard
+                        a grant taken before the reset and expects it flagged
 trim_recycle            NACK penalties recycle a slot to the next epoch and
                         the grant entropy follows it
 reciprocal_bound        reciprocal recipe within 2^-12 of 1/c for every c
@@ -472,50 +483,204 @@ first showed three quarters of its time in the evaluation of the RTL model,
 copies. A model compiled at -O2 ran its first million cycles only 5% faster
 than the -O1 build, which does not repay its longer compile.
 
+Random initial values
+^^^^^^^^^^^^^^^^^^^^^
+
+``mk/run_test`` starts every simulation with ``+verilator+rand+reset+2``,
+so that each register without a reset and each RAM entry starts from a
+random value, and ``+verilator+seed+$(SEED)`` picks those values, 1 unless
+``SEED`` is set. The test's own stimulus seed is its ``+SEED`` plusarg and
+does not change with it. The top-level suite ran once more at each of two
+other seeds of the initial values, in directories of their own that share
+the models of ``build/test``::
+
+    make -j2 test T="<top-level tests>" SEED=2 TEST_DIR=build/seed2
+    make -j2 test T="<top-level tests>" SEED=3 TEST_DIR=build/seed3
+
+SEEDS_RESULTS
+
 Planted faults
 --------------
 
-``make mutants`` shows that the tests can fail. Each row of
-``dv/mutants/table.tsv`` plants one fault, the change of one operator on
-one RTL line, and names the tests that should catch it. ``dv/mutants/run.sh``
-applies the row to a copy of the files git tracks and runs its tests in
+A planted fault is a deliberate test bug. Each row of
+``dv/mutants/table.tsv`` changes one operator on one RTL line, and
+``dv/mutants/run.sh`` applies it to a copy of the files git tracks under
+``build/mutants``, never to the tree itself, and runs the row's tests in
 order until one fails, which kills the fault. A row whose line no longer
 reads as drawn is reported GONE, and a row whose test leaves no result, as
 when the copy lacks a file that is not yet added to git, is reported
-NOT-RUN. The target fails on any row that is not killed, unless
-``dv/mutants/waived.tsv`` lists it as equivalent with its reason.
-``MUTANTS`` selects rows and ``MUTANT_JOBS`` sets how many run at a time.
+NOT-RUN. ``MUTANTS`` selects rows and ``MUTANT_JOBS`` sets how many run at
+a time.
 
-``dv/mutants/draw.py`` picks the lines with ``shuf`` from a seeded random
-source, half from control lines and half from data lines, and the change of
-each line from a fixed list of operators. A candidate line is an
-assignment, a condition or a net declared with its driver. ``draw.py --add
-SEED COUNT FILE...`` adds rows drawn from the named files, numbered after
-the last row, and a file with too few lines of one kind gives the rest of
-its rows to the other kind. The table is committed before its rows are
-run, and later draws only add rows.
+The table has eight columns.
+
+==============  ===========================================================
+Column          Content
+==============  ===========================================================
+id              M and a number, never reused
+file, line      the RTL file and the line the row changes
+kind            control or data
+old, new        the line as drawn, without its comment, and the line with
+                the fault
+tests           the unit tests that reach the file, or the top-level tests
+                for a file without a unit testbench
+top-level       the top-level tests that reach the file's unit, broad ones
+tests           first, or ``-`` when no top-level build contains the file
+==============  ===========================================================
+
+Drawing the rows
+^^^^^^^^^^^^^^^^
+
+``dv/mutants/draw.py`` draws every row. It takes candidate lines (an
+assignment, a condition or a net declared with its driver) from each RTL
+file, sorts them into control and data lines, picks among them with
+``shuf`` from a source seeded by a fixed seed, and changes the first
+operator of a fixed list that the line holds. Rows are never chosen by
+hand, and a later draw only adds rows, numbered after the last one.
+
+``draw.py --fill SEED`` brings every RTL file with candidate lines up to its
+quota of rows whose line still reads as drawn. The quota is two rows, one
+control and one data line where the file has both, and four rows for each
+file of the store (``lcc_conn_store`` and ``lcc_store_*``), the calendar
+(``lcc_calendar`` and ``lcc_cal_*``), the timer (``lcc_timer_wheel`` and
+``lcc_timeout_op``) and path selection (``lcc_path_sel``). A file with too
+few lines of one kind takes the rest of its rows from the other kind, and a
+file with fewer candidates than its quota gives all of them. The draw skips
+lines whose text the table already holds in that file. It is idempotent on
+an unchanged tree, so after RTL changes move or remove drawn lines, a fill
+with a new seed tops up only the files that fell below their quota::
+
+    python3 dv/mutants/draw.py --fill 7 >>dv/mutants/table.tsv
+
+A row whose line moved is re-pointed to its new line number by hand, since
+its text and fault stay those drawn, and a row whose line is gone or that
+does not build leaves the table. Commit the table before running the new
+rows.
 
 =================  ====================================  ====================
-Rows               Drawn from                            Result
+Rows               Drawn with                            Files
 =================  ====================================  ====================
-M01 to M33         feedback arithmetic, transmit path,   29 killed, M15
-                   CSR, skid buffer, FIFO, RAM,          waived
-                   connection store and pacing calendar
-M34 to M43         engine time, scrub walker, store      10 killed
-                   timeout glue, timeout operation and
-                   timer wheel, two rows from each file
-                   with ``draw.py --add 5 2``
+M01 to M33         ``draw.py 1``, 15 control and 15      feedback arithmetic,
+                   data lines over the units then in     transmit path, CSR,
+                   the table                             skid buffer, FIFO,
+                                                         RAM, store, calendar
+M34 to M43         ``draw.py --add 5 2``, two rows a     engine time, scrub
+                   file                                  walker, store timeout
+                                                         glue, timeout
+                                                         operation, timer
+                                                         wheel
+M44 to M121        ``draw.py --fill 6``                  every RTL file below
+                                                         its quota
 =================  ====================================  ====================
 
-The results are those of ``make mutants MUTANT_JOBS=2`` on the whole table
-of 40 rows. The first 30 rows keep their numbers from M01 to M33, since
-rows whose line is gone left the table. M34 and M41 survived the tests that
-existed when they were drawn. M34 lowers the step credit while ``time_ns``
-lies behind engine time, which only a forward step soon after a backward
-one shows, and ``top_time_backward_credit`` now makes that step. M41 keeps
-a late fire's next due tick at ``due + P`` even when that tick has passed,
-which only a fire held for more than a period shows, and
-``top_timer_late_fire`` holds one behind a stalled output.
+The table holds 118 rows over all 41 RTL files. ``lcc_conn_store``,
+``lcc_store_record_fields``, ``lcc_store_queue_fields`` and
+``lcc_release_product`` have fewer candidate lines than their quota and
+give all of them.
+
+Runs and kill rates
+^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` runs every row against the tests of its tests column.
+``make mutants-top`` runs every row against its top-level tests, in a copy
+of its own under ``build/mutants/top``, and is not run in CI. The runner's
+summary gives two kill rates over the rows selected: that of the unit tests
+and that of the top-level suite alone, each over the rows that ran against
+it, since the top-level suite guards the units' integration. ``make
+mutants`` fails on any row that is not killed by its tests unless the row is
+waived, and ``make mutants-top`` fails only on a row that did not run, since
+a fault that the unit tests kill need not reach the ports.
+
+CI runs only the forty rows of ``MUTANT_CI_ROWS`` in ``mk/mutants.mk`` (M01
+to M43) against their tests, as before the table grew, and no top-level
+run, since CI must stay within its time budget. ``make mutants`` and
+``make mutants-top`` run every row unless ``MUTANTS`` selects some.
+
+Waivers
+^^^^^^^
+
+A surviving row is waived only when a proof shows that the planted copy
+cannot be told from the original. ``dv/mutants/waived.tsv`` names each
+waived row, its proof and its reason. ``run.sh --prove ID`` writes the
+planted copy of the file with its module renamed ``<module>_planted`` into
+the copy's ``formal`` directory and runs the named SymbiYosys file there,
+and ``make mutants`` runs the proof of every waived row it selects. A
+waiver holds while its proof, where it ran, passes. CI does not run the
+proofs.
+
+=====  ======================================================================
+Row    Proof
+=====  ======================================================================
+M15    ``formal/cal_ready_planted.sby``. Task miter runs the planted ready
+       list against the original (NODE_WIDTH 3) from one arbitrary common
+       state through a reset, with pops only of classes that are not empty,
+       as the calendar's port contract and the timer wheel's fire list make
+       them, and shows by induction that ready_nonempty and every pop_node
+       that a pop may read agree, with the list state, the link array and
+       its stages. Task quiet shows by PDR that the drain's release, the
+       only append, is low in the two cycles after a reset, which the
+       miter assumes.
+M59    The same file. M59 sets fetch1_valid_reg at reset in place of
+       fetch2_valid_reg, so its stray fetch lands a cycle later, in the
+       window that the same assumptions cover.
+=====  ======================================================================
+
+The miter fails on a planted copy that differs at the ports. Run with M60,
+which turns the append rotation of a class backwards, it fails an
+assertion at step 4.
+
+Results
+^^^^^^^
+
+The forty rows of CI, M01 to M43, were not run again here. In their last
+run 39 were killed and M15 survived, now waived on its proof.
+
+The 78 rows drawn with ``draw.py --fill 6`` ran against their unit tests
+with ``make mutants MUTANT_JOBS=2 MUTANTS="<rows>"``, the rows of cheap
+unit models first, on the shared machine. RUN_COUNTS
+
+Three survivors led to new checks in the store testbench, and the tests
+columns of the rows of the store and timeout files gained the store's
+timer test ``store_timers`` and, for the store files, ``store_full_size``,
+which the first lists had left out.
+
+=====  ==========================  ==============================================
+Row    Change                      Outcome
+=====  ==========================  ==============================================
+M113   fire list ready ignores     survived ``store`` and ``store_scrub`` and the
+       the held next node          top-level timer tests. Killed by
+                                   ``store_timers`` once the testbench checked
+                                   that every open connection's timer fires
+                                   within eight ticks of its due tick
+M114   next node overwritten by    killed the same way. A fire taken while a
+       the fire list's head        TMO waits is replaced by the next node in the
+       while a TMO waits           list, so one fire is lost
+M63    output reservation of the   survived ``store`` and ``store_seed2``. The
+       TMO and scrub source needs  testbench now checks that every push or
+       both                        cancel of a source takes one of its
+                                   reservations. M63_OUTCOME
+M62    init_done from one sweep    survived ``store`` and ``store_seed2``, where
+                                   the bank sweep ends before the wheel's.
+                                   M62_OUTCOME
+M46    drain's oldest bank moves   survived. A due bank of a later slot can go
+       backwards                   before an earlier one when the pointer meets
+                                   the load pointer. The release bound counts
+                                   every node appended meanwhile, and the
+                                   specification leaves the order of due nodes
+                                   free, so no test from the specification can
+                                   tell. By reading, the copy releases in
+                                   another order, so no proof can waive it
+M58    slot head table turns       survived for the same reason. The nodes of
+       backwards                   one slot fill their sub-lists in the other
+                                   rotation and leave in another order
+M59    ready list fetch flag set   survived and is waived on its proof, as M15
+       at reset
+=====  ==========================  ==============================================
+
+``make mutants-top`` ran on M44 and M65 only, both killed by their first
+top-level test (``top_random_seed1`` and ``top_ecn_decrease``). The summary
+of ``run.sh --top --summary`` therefore reports the top-level suite's kill
+rate over two rows, which says little yet.
 
 Coverage
 --------

@@ -80,8 +80,9 @@ the end.
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
-| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its tests, `MUTANT_JOBS` rows at a time (four unless set); the copy holds the files git tracks, so commit or add a new file first |
-| `make ci` | lint, elaboration, tests, coverage check, proofs and planted faults in one make, longest jobs first; the top-level tests run once, on the coverage build, except `top_release_beyond_horizon` and `top_idle_stored_times`, which run on the plain build and are left out of the coverage check; run by `.ci/run` |
+| `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
+| `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and the forty planted faults of `MUTANT_CI_ROWS` in one make, longest jobs first; the top-level tests run once, on the coverage build, except `top_release_beyond_horizon` and `top_idle_stored_times`, which run on the plain build and are left out of the coverage check; run by `.ci/run` |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
@@ -143,7 +144,9 @@ proof held, and 39 planted faults were killed with M15 waived. The run took
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Feedback latency margin | weakness | A feedback record loses its bank at most once, to grant work or to a forced command, TMO or SCRUB, so a record that is not held reaches its window update at most 12 cycles after its handshake, and the store checker asserts 9 cycles from `s_fb` and 12 from the handshake. `store_fb_takes` and `store_fb_takes_timers` reach 12 and the throughput tests 11, so the worst case has no cycle to spare. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
-| Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
+| Planted faults of free order | weakness | M46 and M58 change the order in which due calendar nodes leave, across banks of the drain and within a slot. The specification bounds each release but leaves that order free, so no test from it can kill them, and by reading neither copy is equivalent. They count as not killed. |
+| Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
+| Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar takes that from its port contract, which the calendar checker asserts in simulation but no proof shows at the top level. CI does not run the waivers' proofs. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar had 640 macros at full size and 192 at 1,024 connections, and the timer wheel 608 and 160, in the synthesized netlists. The RAM wrapper now packs arrays of up to half a macro word two or four entries a word, which by its parameters gives 416, 156, 384 and 124. These packed counts were not synthesized. The store's pool links have no register stage at the RAM and are not packed, and no test packs an array without a stage. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. `rtl/lcc_store_issue.v` grew to 764 lines with the per-outcome picks of the issue logic, and `rtl/lcc_store_feedback.v` to 717. |
