@@ -1242,9 +1242,9 @@ module tb_store;
     while (!init_done) begin
       @(posedge clk);
       cycle++;
+      if (cycle > 2 * NUM_CONN + 64) $fatal(1, "reset sweep too long");
     end
     $display("sweep finished after %0d cycles", cycle);
-    if (cycle > 2 * NUM_CONN + 64) error("reset sweep too long");
     fork
       begin
         forever begin
