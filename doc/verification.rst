@@ -490,14 +490,28 @@ Random initial values
 so that each register without a reset and each RAM entry starts from a
 random value, and ``+verilator+seed+$(SEED)`` picks those values, 1 unless
 ``SEED`` is set. The test's own stimulus seed is its ``+SEED`` plusarg and
-does not change with it. The top-level suite ran once more at each of two
-other seeds of the initial values, in directories of their own that share
-the models of ``build/test``::
+does not change with it. The 60 top-level tests of the default build, the
+``top_`` tests but for the two long ones and those of the TRIM_EN 0, MP_EN 0
+and full-size builds, ran once more at each of two other seeds of the
+initial values, on the shared machine, in directories of their own whose
+``.obj`` links to that of ``build/test``, so that they share its model::
 
-    make -j2 test T="<top-level tests>" SEED=2 TEST_DIR=build/seed2
-    make -j2 test T="<top-level tests>" SEED=3 TEST_DIR=build/seed3
+    make test T="<the 60 tests>" SEED=2 TEST_DIR=build/seed2
+    make test T="<the 60 tests>" SEED=3 TEST_DIR=build/seed3
 
-SEEDS_RESULTS
+=====  ======  ======  =============================================
+Seed   Passed  Failed  Not run
+=====  ======  ======  =============================================
+2      60      0       the other seven
+3      60      0       the other seven
+=====  ======  ======  =============================================
+
+The other seven are ``top_release_beyond_horizon``,
+``top_idle_stored_times``, ``top_trim_disabled``, ``top_random_trim_off``,
+``top_mp_disabled_fb_validation``, ``top_mp_disabled_trim_recycle`` and
+``top_full_size_open_close_read``. Their run at seed 2 was still building
+its three models when the time ran out. The runs were one job each, beside
+the planted-fault runs.
 
 Planted faults
 --------------
@@ -637,9 +651,19 @@ run 39 were killed and M15 survived, now waived on its proof.
 
 The 78 rows drawn with ``draw.py --fill 6`` ran against their unit tests
 with ``make mutants MUTANT_JOBS=2 MUTANTS="<rows>"``, the rows of cheap
-unit models first, on the shared machine. RUN_COUNTS
+unit models first, on the shared machine. In the time given 56 of them
+ran. 52 were killed, M59 survived and is waived on its proof, and M46,
+M58 and M92 survived as changes that the specification allows. The 22
+rows M94, M96 to M112, M115, M116, M119 and M120 did not run. Over the 96
+rows run, with the forty of CI from their last run, 91 are killed, which
+is 94.8% and short of the 95% wanted. The runner's summary over the new
+rows, ``dv/mutants/run.sh --summary M44 ... M121``, gave::
 
-Three survivors led to new checks in the store testbench, and the tests
+    mutants (unit tests): 52 killed, 1 waived, 25 not killed
+    kill rate, unit tests: 52 of 56 rows killed (92.8%), 22 not run, 0 not reached
+    kill rate, top-level suite: 2 of 2 rows killed (100.0%), 76 not run, 0 not reached
+
+Four survivors led to new checks in the store testbench, and the tests
 columns of the rows of the store and timeout files gained the store's
 timer test ``store_timers`` and, for the store files, ``store_full_size``,
 which the first lists had left out.
@@ -658,10 +682,18 @@ M114   next node overwritten by    killed the same way. A fire taken while a
 M63    output reservation of the   survived ``store`` and ``store_seed2``. The
        TMO and scrub source needs  testbench now checks that every push or
        both                        cancel of a source takes one of its
-                                   reservations. M63_OUTCOME
+                                   reservations. Killed by ``store`` with it
 M62    init_done from one sweep    survived ``store`` and ``store_seed2``, where
                                    the bank sweep ends before the wheel's.
-                                   M62_OUTCOME
+                                   Killed by ``store_timers``
+M91    bank sweep flag inverted    timed out in ``store``, whose wait for
+                                   init_done had no bound. The testbench now
+                                   stops when the sweep passes 2 * NUM_CONN + 64
+                                   cycles. Killed by ``store`` with it
+M92    bank sweep counts down      survived the four store tests. By reading,
+                                   the sweep clears every entry in the other
+                                   order and sets init_done one cycle later,
+                                   within the sweep bound of the specification
 M46    drain's oldest bank moves   survived. A due bank of a later slot can go
        backwards                   before an earlier one when the pointer meets
                                    the load pointer. The release bound counts
