@@ -651,16 +651,17 @@ run 39 were killed and M15 survived, now waived on its proof.
 
 The 78 rows drawn with ``draw.py --fill 6`` ran against their unit tests
 with ``make mutants MUTANT_JOBS=2 MUTANTS="<rows>"``, the rows of cheap
-unit models first, on the shared machine. In the time given 56 of them
-ran. 52 were killed, M59 survived and is waived on its proof, and M46,
-M58 and M92 survived as changes that the specification allows. The 22
-rows M94, M96 to M112, M115, M116, M119 and M120 did not run. Over the 96
-rows run, with the forty of CI from their last run, 91 are killed, which
-is 94.8% and short of the 95% wanted. The runner's summary over the new
-rows, ``dv/mutants/run.sh --summary M44 ... M121``, gave::
+unit models first, on the shared machine. In the time given 60 of them
+ran. 55 were killed, M59 survived and is waived on its proof, M46, M58 and
+M92 survived as changes that the specification allows, and M94 survived
+every store test and still needs a test of its own. The 18 rows M99 to
+M112, M115, M116, M119 and M120 did not run. Over the 100 rows run, with
+the forty of CI from their last run, 94 are killed, which is 94.0% and
+short of the 95% wanted. The runner's summary over the new rows,
+``dv/mutants/run.sh --summary M44 ... M121``, gave::
 
-    mutants (unit tests): 52 killed, 1 waived, 25 not killed
-    kill rate, unit tests: 52 of 56 rows killed (92.8%), 22 not run, 0 not reached
+    mutants (unit tests): 55 killed, 1 waived, 22 not killed
+    kill rate, unit tests: 55 of 60 rows killed (91.6%), 18 not run, 0 not reached
     kill rate, top-level suite: 2 of 2 rows killed (100.0%), 76 not run, 0 not reached
 
 Four survivors led to new checks in the store testbench, and the tests
@@ -694,6 +695,10 @@ M92    bank sweep counts down      survived the four store tests. By reading,
                                    the sweep clears every entry in the other
                                    order and sets init_done one cycle later,
                                    within the sweep bound of the specification
+M94    feedback's linked flags     survived ``store``, ``store_seed2``,
+       ANDed with the insert       ``store_timers`` and ``store_full_size``. An
+                                   insert by feedback does not set its node's
+                                   linked flag. No test aimed at it was written
 M46    drain's oldest bank moves   survived. A due bank of a later slot can go
        backwards                   before an earlier one when the pointer meets
                                    the load pointer. The release bound counts

@@ -108,7 +108,7 @@ packages none of these.
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults killed, 118 rows over all 41 RTL files | 95% | 91 of the 96 rows run (94.8%): M01 to M43 from the last CI run (39 killed, M15 waived), and 52 of the 56 new rows run (M59 waived on its proof, M46, M58 and M92 changes the specification allows); 22 new rows not run | `make mutants MUTANT_JOBS=2` |
+| planted faults killed, 118 rows over all 41 RTL files | 95% | 94 of the 100 rows run (94.0%): M01 to M43 from the last CI run (39 killed, M15 waived), and 55 of the 60 new rows run (M59 waived on its proof, M46, M58 and M92 changes the specification allows, M94 without a test yet); 18 new rows not run | `make mutants MUTANT_JOBS=2` |
 | planted faults killed by the top-level suite alone | none | 2 of the 2 rows run (M44, M65) | `make mutants-top` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, all 74 top-level tests, 3 points excluded, tree at 81cee36 | 90% | 98.4% and 97.1% | `make coverage` |
