@@ -1,17 +1,33 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the table to a copy of the tree and run its tests.
-# Usage: dv/mutants/run.sh [ID ...]   (no IDs: every row; JOBS rows at a time)
-#        dv/mutants/run.sh --one ID   (one row, verdict on stdout)
-#        dv/mutants/run.sh --summary ID ...   (verdicts written by --one)
+# Usage: dv/mutants/run.sh [--top] [ID ...]   (no IDs: every row; JOBS rows at a time)
+#        dv/mutants/run.sh [--top] --one ID   (one row, verdict on stdout)
+#        dv/mutants/run.sh [--top] --summary ID ...   (verdicts written by --one)
 #        dv/mutants/run.sh --ids [long|short]   (rows, long ones first)
+#        dv/mutants/run.sh --prove ID   (equivalence proof of a waived row)
+# --top runs the top-level tests of the last column in place of the unit tests.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/table.tsv
-work=build/mutants
+base=build/mutants
+suite=unit
+work=$base
+if [ "${1:-}" = --top ]; then
+  suite=top
+  work=$base/top
+  shift
+fi
 
 run_one() {
-  local id=$1 file line kind old new tests copy current verdict detail result test
-  IFS=$'\t' read -r _ file line kind old new tests < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 file line kind old new tests top copy current verdict detail result test
+  IFS=$'\t' read -r _ file line kind old new tests top < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ "$suite" = top ]; then
+    tests=$top
+    if [ "$tests" = - ]; then
+      echo "$id NO-TOP no top-level test reaches $file"
+      return
+    fi
+  fi
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -46,6 +62,43 @@ PY
   rm -rf "$copy/build"
 }
 
+# The proof named in waived.tsv runs in a copy of the tree whose formal
+# directory holds the planted copy of the row's file, its module renamed with
+# the suffix _planted, beside the original.
+run_proof() {
+  local id=$1 file line old new proof copy current module log
+  IFS=$'\t' read -r _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  proof=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' dv/mutants/waived.tsv)
+  if [ -z "$proof" ]; then
+    echo "$id NOT-PROVEN no proof in dv/mutants/waived.tsv"
+    return
+  fi
+  copy=$base/proof/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's://.*$::; s/^[[:space:]]*//; s/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE $file:$line no longer reads as drawn"
+    return
+  fi
+  module=$(basename "$file" .v)
+  python3 - "$copy/$file" "$line" "$old" "$new" "$module" "$copy/formal/${module}_planted.v" <<'PY'
+import re, sys
+path, line, old, new, module, target = sys.argv[1:7]
+lines = open(path).read().split("\n")
+lines[int(line) - 1] = lines[int(line) - 1].replace(old, new, 1)
+text = re.sub(rf"^module {module}\b", f"module {module}_planted", "\n".join(lines), count=1, flags=re.M)
+open(target, "w").write(text)
+PY
+  log=$copy/proof.log
+  if (cd "$copy/formal" && timeout 900 sby -f "$(basename "$proof")") >"$log" 2>&1; then
+    echo "$id PROVEN equivalent by $proof"
+  else
+    echo "$id NOT-PROVEN by $proof, see $log"
+  fi
+}
+
 # Rows whose tests include a top-level test build the whole block. They are
 # the long rows and are listed first, so that a parallel run does not end on
 # them.
@@ -66,7 +119,31 @@ summarize() {
     else
       echo "$id NO-RESULT"
     fi
-  done | sort | tee "$work/summary.txt"
+  done | sort -V | tee "$work/summary.txt"
+}
+
+# Each suite's kill rate over the given rows that it ran. A row that is
+# waived counts as not killed.
+kill_rate() {
+  local name=$1 dir=$2 id rows=0 killed=0 absent=0 unreached=0 verdict
+  shift 2
+  for id in "$@"; do
+    verdict=$(awk 'NR == 1 {print $2}' "$dir/$id.verdict" 2>/dev/null)
+    case "$verdict" in
+      "") absent=$((absent + 1)) ;;
+      NO-TOP) unreached=$((unreached + 1)) ;;
+      *)
+        rows=$((rows + 1))
+        [ "$verdict" = KILLED ] && killed=$((killed + 1))
+        ;;
+    esac
+  done
+  if [ "$rows" -eq 0 ]; then
+    echo "$name: no row run"
+  else
+    echo "$name: $killed of $rows rows killed ($((1000 * killed / rows / 10)).$((1000 * killed / rows % 10))%)," \
+      "$absent not run, $unreached not reached"
+  fi
 }
 
 case "${1:-}" in
@@ -76,6 +153,14 @@ case "${1:-}" in
     ;;
   --ids)
     row_ids "${2:-}"
+    exit 0
+    ;;
+  --prove)
+    run_proof "$2"
+    exit 0
+    ;;
+  --waived)
+    awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv
     exit 0
     ;;
 esac
@@ -91,7 +176,9 @@ else
     mapfile -t ids < <(row_ids)
   fi
   for id in "${ids[@]}"; do rm -f "$work/$id.verdict"; done
-  printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -I{} sh -c "\"$0\" --one {} >\"$work/{}.verdict\""
+  flag=
+  [ "$suite" = top ] && flag=--top
+  printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-4}" -I{} sh -c "\"$0\" $flag --one {} >\"$work/{}.verdict\""
 fi
 summarize "${ids[@]}"
 waived=$(awk -F'\t' '$1 !~ /^#/ && $1 != "" {print $1}' dv/mutants/waived.tsv)
@@ -100,12 +187,26 @@ excused=0
 other=0
 while read -r id verdict _; do
   [ "$verdict" = KILLED ] && continue
-  if [ "$verdict" = SURVIVED ] && grep -qx "$id" <<<"$waived"; then
+  # A waiver holds while its proof, where one ran, holds.
+  if [ "$verdict" = SURVIVED ] && grep -qx "$id" <<<"$waived" &&
+    ! grep -qv ' PROVEN ' "$base/proof/$id.verdict" 2>/dev/null; then
     excused=$((excused + 1))
-    echo "$id waived as equivalent, see dv/mutants/waived.tsv"
+    if [ -s "$base/proof/$id.verdict" ]; then
+      echo "$id waived, $(cut -d' ' -f2- "$base/proof/$id.verdict")"
+    else
+      echo "$id waived as equivalent, proof not run, see dv/mutants/waived.tsv"
+    fi
   else
     other=$((other + 1))
   fi
 done <"$work/summary.txt"
-echo "mutants: $killed killed, $excused waived, $other not killed"
-[ "$other" -eq 0 ]
+echo "mutants ($suite tests): $killed killed, $excused waived, $other not killed"
+kill_rate "kill rate, unit tests" "$base" "${ids[@]}"
+kill_rate "kill rate, top-level suite" "$base/top" "${ids[@]}"
+# A row that no top-level test reaches or that the top-level suite does not
+# kill is reported, not failed: the suite is measured, not gated.
+if [ "$suite" = top ]; then
+  ! grep -qE ' (GONE|NOT-RUN|NOT-BUILT|NO-RESULT)( |$)' "$work/summary.txt"
+else
+  [ "$other" -eq 0 ]
+fi

@@ -834,8 +834,32 @@ module tb_store;
   endfunction
 
   // stimulus and checks, sampled at the clock edge before it updates the design
+  // Every open connection's timer fires within FIRE_SLACK ticks of its due
+  // tick. The slack covers the wheel's append bound, the TMOs ahead of it
+  // and a stretch of 500 cycles without output credits.
+  localparam bit [19:0] FIRE_SLACK = 20'd8;
+
+  // output reservations not yet taken by a push or a cancel, by source
+  int reserved[3];
+
+  function automatic void check_fire_times();
+    bit [19:0] late;
+    for (int c = 0; c < NUM_CONN; c++) begin
+      late = model.tick(now_ns[31:0]) - model.due[c];
+      if (model.active[c] && model.timer_linked[c][model.incarnation[c]] && late > FIRE_SLACK &&
+          late < 20'h80000)
+        error($sformatf(
+              "timer of connection %0d not fired %0d ticks after its due tick %0d",
+              c,
+              late,
+              model.due[c]
+              ));
+    end
+  endfunction
+
   task automatic step_checks();
     bit [447:0] data;
+    if (cycle % 64 == 0) check_fire_times();
     // Cycles in which feedback of a waiting command's connection may wait at
     // issue, and those in which an earlier arrival holds the command back,
     // come from the store checker, which tracks the arrivals ahead of it.
@@ -902,6 +926,15 @@ module tb_store;
       expect_cmd_refused.push_back(!ok);
       expect_cmd_read.push_back(dut.u_maint.cmd_op_reg == 3);
       expect_cmd_data.push_back(data);
+    end
+    // each push or cancel of a source takes one of its reservations
+    for (int i = 0; i < 3; i++) begin
+      reserved[i] += out_reserve[i];
+      if (out_push[i] || out_cancel[i]) begin
+        if (reserved[i] == 0)
+          error($sformatf("record pushed or cancelled on source %0d without a reservation", i + 1));
+        else reserved[i]--;
+      end
     end
     // records
     for (int i = 0; i < 3; i++) begin
@@ -1209,9 +1242,9 @@ module tb_store;
     while (!init_done) begin
       @(posedge clk);
       cycle++;
+      if (cycle > 2 * NUM_CONN + 64) $fatal(1, "reset sweep too long");
     end
     $display("sweep finished after %0d cycles", cycle);
-    if (cycle > 2 * NUM_CONN + 64) error("reset sweep too long");
     fork
       begin
         forever begin
