@@ -3,7 +3,8 @@ module lcc_ram_1r1w #(
     parameter WIDTH       = 64,
     parameter INPUT_STAGE = 0,
     parameter WRITE_STAGE = 0,
-    parameter READ_STAGE  = 0
+    parameter READ_STAGE  = 0,
+    parameter WIDE_LANES  = 0
 ) (
     input  wire                     clk,
     input  wire                     rd_en,
@@ -24,6 +25,15 @@ module lcc_ram_1r1w #(
 `else
   localparam MACRO_BUILD = 0;
 `endif
+
+  // The read stage works only behind the write stage of a wrapper without
+  // the input stage, so any other combination is refused rather than built
+  // without it.
+  generate
+    if (READ_STAGE != 0 && (WRITE_STAGE == 0 || INPUT_STAGE != 0)) begin : g_read_stage_refused
+      $error("lcc_ram_1r1w: READ_STAGE needs WRITE_STAGE and no INPUT_STAGE");
+    end
+  endgenerate
 
   // An entry narrow enough shares a macro word with one or three others,
   // each in its own lane, which the low address bits choose. Two lanes are
@@ -64,6 +74,46 @@ module lcc_ram_1r1w #(
     end
   endfunction
 
+  // With WIDE_LANES set, a row of macros holds any power of two of entries
+  // side by side, an entry may cross from one macro column into the next,
+  // and the lane count of fewest macros is taken, the smaller one on a tie.
+  // The array then comes to its bits over the macro size, rounded up to
+  // whole rows and columns.
+  function integer wide_lanes;
+    input integer depth;
+    input integer width;
+    input integer tile_depth;
+    input integer tile_width;
+    integer lanes;
+    integer best_lanes;
+    integer best_cost;
+    integer cost;
+    begin
+      best_lanes = 1;
+      best_cost  = tile_cost(depth, width, tile_depth, tile_width, 1, 1);
+      for (lanes = 2; lanes <= 128 && 2 * lanes <= depth; lanes = lanes * 2) begin
+        cost = tile_cost(depth, width, tile_depth, tile_width, lanes, 1);
+        if (cost < best_cost) begin
+          best_cost  = cost;
+          best_lanes = lanes;
+        end
+      end
+      wide_lanes = best_lanes;
+    end
+  endfunction
+
+  // whether the bits of a lane reach into a chunk of macro columns
+  function integer lane_in_chunk;
+    input integer lane;
+    input integer width;
+    input integer chunk;
+    input integer chunk_width;
+    begin
+      lane_in_chunk = (lane * width < (chunk + 1) * chunk_width &&
+                       (lane + 1) * width > chunk * chunk_width) ? 1 : 0;
+    end
+  endfunction
+
   localparam USE_MACRO = MACRO_BUILD && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
 
   // With INPUT_STAGE set, both ports pass through a register stage before
@@ -89,20 +139,15 @@ module lcc_ram_1r1w #(
   localparam STAGED_READ = STAGED_WRITE && READ_STAGE != 0;
   localparam WRITE_BYPASS = STAGED_WRITE && READ_STAGE == 0;
 
-  // The stage's address is kept here for the array write and the bypass, and
-  // its data where the array writes from, in the flop array's register or
-  // the tiled array's copies. A build without the stage reads none of these,
-  // and one with the read stage has no bypass.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                  staged_valid;
-  wire [ADDR_WIDTH-1:0] staged_addr;
-  wire [     WIDTH-1:0] staged_data;
-  wire                  bypass_hit;
-  wire [     WIDTH-1:0] bypass_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // The write stage's valid and address serve the flop array's write and the
+  // bypass, which read these registers by name. The tiled array writes from
+  // copies of its own, so a tiled build without the bypass has none. A read of the entry whose write waits in the stage takes that
+  // write's data, which the bypass keeps in a register of its own, so that
+  // no build has to offer its staged data to the bypass. Builds without the
+  // stage or with the read stage have no bypass, and their output register
+  // takes the array's data alone.
   generate
-    if (STAGED_WRITE) begin : g_staged_write
+    if (STAGED_WRITE && (WRITE_BYPASS || !USE_MACRO)) begin : g_staged_write
       reg                  staged_valid_reg;
       reg [ADDR_WIDTH-1:0] staged_addr_reg;
 
@@ -112,30 +157,22 @@ module lcc_ram_1r1w #(
           staged_addr_reg <= wr_addr;
         end
       end
-
-      assign staged_valid = staged_valid_reg;
-      assign staged_addr  = staged_addr_reg;
-    end else begin : g_direct_write
-      assign staged_valid = 1'b0;
-      assign staged_addr  = {ADDR_WIDTH{1'b0}};
     end
 
     if (WRITE_BYPASS) begin : g_bypass
+      reg [WIDTH-1:0] staged_data_reg;
       reg             hit_reg;
       reg [WIDTH-1:0] hit_data_reg;
 
       always @(posedge clk) begin
+        if (wr_en) begin
+          staged_data_reg <= wr_data;
+        end
         if (rd_en) begin
-          hit_reg      <= staged_valid && staged_addr == rd_addr;
-          hit_data_reg <= staged_data;
+          hit_reg      <= g_staged_write.staged_valid_reg && g_staged_write.staged_addr_reg == rd_addr;
+          hit_data_reg <= staged_data_reg;
         end
       end
-
-      assign bypass_hit  = hit_reg;
-      assign bypass_data = hit_data_reg;
-    end else begin : g_no_bypass
-      assign bypass_hit  = 1'b0;
-      assign bypass_data = {WIDTH{1'b0}};
     end
   endgenerate
 
@@ -152,9 +189,12 @@ module lcc_ram_1r1w #(
       // decode would reach the mask pins of every macro from the caller's
       // address in the cycle of the write.
       localparam PACKED = INPUT_STAGE != 0 || WRITE_STAGE != 0;
-      localparam LANES_32X46 = PACKED ? word_lanes(DEPTH, WIDTH, 32, 46) : 1;
-      localparam LANES_64X64 = PACKED ? word_lanes(DEPTH, WIDTH, 64, 64) : 1;
-      localparam LANES_128X64 = PACKED ? word_lanes(DEPTH, WIDTH, 128, 64) : 1;
+      localparam LANES_32X46 = !PACKED ? 1 : (WIDE_LANES != 0) ? wide_lanes(DEPTH, WIDTH, 32, 46) :
+          word_lanes(DEPTH, WIDTH, 32, 46);
+      localparam LANES_64X64 = !PACKED ? 1 : (WIDE_LANES != 0) ? wide_lanes(DEPTH, WIDTH, 64, 64) :
+          word_lanes(DEPTH, WIDTH, 64, 64);
+      localparam LANES_128X64 = !PACKED ? 1 : (WIDE_LANES != 0) ?
+          wide_lanes(DEPTH, WIDTH, 128, 64) : word_lanes(DEPTH, WIDTH, 128, 64);
 
       localparam COST_32X46 = tile_cost(DEPTH, WIDTH, 32, 46, LANES_32X46, AREA_32X46);
       localparam COST_64X64 = tile_cost(DEPTH, WIDTH, 64, 64, LANES_64X64, AREA_64X64);
@@ -166,7 +206,7 @@ module lcc_ram_1r1w #(
       localparam TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
       localparam LANES =
           (TILE_DEPTH == 128) ? LANES_128X64 : (TILE_DEPTH == 64) ? LANES_64X64 : LANES_32X46;
-      localparam LANE_BITS = (LANES == 4) ? 2 : (LANES == 2) ? 1 : 0;
+      localparam LANE_BITS = $clog2(LANES);
       localparam WORD_ADDR_WIDTH = ADDR_WIDTH - LANE_BITS;
       localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
       localparam ROW_WIDTH = LANES * WIDTH;
@@ -175,33 +215,55 @@ module lcc_ram_1r1w #(
       localparam COLUMNS = (ROW_WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam LAST_WIDTH = ROW_WIDTH - (COLUMNS - 1) * TILE_WIDTH;
 
-      // Each copy of the input stage drives the pins of about eight macros.
+      // Each copy of a stage's address, data and lane registers drives the
+      // pins of about eight macros: whole rows where a row has at most eight
+      // columns, and otherwise a chunk of the columns of one row. A packed
+      // row of more than eight columns is cut into chunks, each of which only
+      // takes the reads and writes of the lanes whose bits it holds, and a
+      // macro of a chunk that the lane misses sees neither its read nor its
+      // write. Those enables keep the copies of one row distinct, so that
+      // synthesis does not merge them back into one register.
       localparam COPY_MACROS = 8;
-      localparam COPY_ROWS = (COLUMNS >= COPY_MACROS) ? 1 : COPY_MACROS / COLUMNS;
+      localparam CHUNKS = (LANES > 1) ? (COLUMNS + COPY_MACROS - 1) / COPY_MACROS : 1;
+      localparam CHUNK_COLUMNS = (COLUMNS + CHUNKS - 1) / CHUNKS;
+      localparam COPY_ROWS = (CHUNKS > 1 || COLUMNS >= COPY_MACROS) ? 1 : COPY_MACROS / COLUMNS;
       localparam COPIES = (ROWS + COPY_ROWS - 1) / COPY_ROWS;
+      // A data bit of the write stage reaches one macro a row, or one a lane,
+      // so a data copy serves sixteen rows.
+      localparam DATA_COPY_ROWS = (CHUNKS > 1) ? 1 : 16;
+      localparam DATA_COPIES = (ROWS + DATA_COPY_ROWS - 1) / DATA_COPY_ROWS;
 
-      wire    [     WORD_ADDR_WIDTH-1:0] rd_word;
-      wire    [     WORD_ADDR_WIDTH-1:0] wr_word;
-      wire    [               LANES-1:0] rd_lanes;
-      wire    [               LANES-1:0] wr_lanes;
-      wire    [     TILE_ADDR_WIDTH-1:0] tile_rd_addr;
-      wire    [     TILE_ADDR_WIDTH-1:0] tile_wr_addr;
-      wire    [                ROWS-1:0] rd_select;
-      wire    [                ROWS-1:0] wr_select;
-      wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_rd_addr;
-      wire    [ROWS*TILE_ADDR_WIDTH-1:0] row_wr_addr;
-      wire    [          ROWS*WIDTH-1:0] row_wr_data;
-      wire    [               SLOTS-1:0] row_wr_lanes;
-      wire    [                ROWS-1:0] row_rd_select;
-      wire    [               LANES-1:0] row_rd_lanes;
-      wire    [                ROWS-1:0] row_wr_select;
-      wire    [      ROWS*ROW_WIDTH-1:0] row_wr_word;
-      wire    [      ROWS*ROW_WIDTH-1:0] row_wr_mask;
-      wire    [      ROWS*ROW_WIDTH-1:0] row_rdata;
-      wire    [               SLOTS-1:0] slot_rd_select;
-      reg     [               SLOTS-1:0] rd_select_reg;
-      reg     [               WIDTH-1:0] rd_mux;
-      integer                            mux_row;
+      wire    [        WORD_ADDR_WIDTH-1:0] rd_word;
+      wire    [        WORD_ADDR_WIDTH-1:0] wr_word;
+      wire    [                  LANES-1:0] rd_lanes;
+      wire    [                  LANES-1:0] wr_lanes;
+      wire    [        TILE_ADDR_WIDTH-1:0] tile_rd_addr;
+      wire    [        TILE_ADDR_WIDTH-1:0] tile_wr_addr;
+      wire    [                   ROWS-1:0] rd_select;
+      wire    [                   ROWS-1:0] wr_select;
+      // per row and chunk
+      wire    [        ROWS*CHUNKS-1:0] chunk_rd_hit;
+      wire    [        ROWS*CHUNKS-1:0] chunk_wr_hit;
+      wire    [        ROWS*CHUNKS-1:0] chunk_rd_en;
+      wire    [        ROWS*CHUNKS-1:0] chunk_wr_en;
+      wire    [ROWS*CHUNKS*TILE_ADDR_WIDTH-1:0] chunk_rd_addr;
+      wire    [ROWS*CHUNKS*TILE_ADDR_WIDTH-1:0] chunk_wr_addr;
+      wire    [      ROWS*CHUNKS*WIDTH-1:0] chunk_wr_data;
+      wire    [      ROWS*CHUNKS*LANES-1:0] chunk_wr_lanes;
+      // per row
+      wire    [                   ROWS-1:0] row_rd_select;
+      wire    [                  LANES-1:0] row_rd_lanes;
+      // A chunk's word and mask span the whole row, and its macros take only
+      // their own columns.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire    [     ROWS*CHUNKS*ROW_WIDTH-1:0] chunk_wr_word;
+      wire    [     ROWS*CHUNKS*ROW_WIDTH-1:0] chunk_wr_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire    [         ROWS*ROW_WIDTH-1:0] row_rdata;
+      wire    [                  SLOTS-1:0] slot_rd_select;
+      reg     [                  SLOTS-1:0] rd_select_reg;
+      reg     [                  WIDTH-1:0] rd_mux;
+      integer                               mux_row;
 
       // lane decode
       if (LANES == 1) begin : g_whole_words
@@ -246,6 +308,32 @@ module lcc_ram_1r1w #(
         end
       end
 
+      // A chunk takes a read or write of its row only where the lane has
+      // bits in it. With one chunk to a row, that is every read and write of
+      // the row.
+      genvar hit_row;
+      genvar hit_chunk;
+      for (hit_row = 0; hit_row < ROWS; hit_row = hit_row + 1) begin : g_hit_row
+        for (hit_chunk = 0; hit_chunk < CHUNKS; hit_chunk = hit_chunk + 1) begin : g_hit_chunk
+          if (CHUNKS == 1) begin : g_whole_row
+            assign chunk_rd_hit[hit_row*CHUNKS+hit_chunk] = rd_select[hit_row];
+            assign chunk_wr_hit[hit_row*CHUNKS+hit_chunk] = wr_select[hit_row];
+          end else begin : g_part_row
+            wire [LANES-1:0] in_chunk;
+            genvar chunk_lane;
+            for (chunk_lane = 0; chunk_lane < LANES; chunk_lane = chunk_lane + 1) begin : g_lane
+              localparam IN_CHUNK =
+                  lane_in_chunk(chunk_lane, WIDTH, hit_chunk, CHUNK_COLUMNS * TILE_WIDTH);
+              assign in_chunk[chunk_lane] = IN_CHUNK != 0;
+            end
+            assign chunk_rd_hit[hit_row*CHUNKS+hit_chunk] =
+                rd_select[hit_row] && |(rd_lanes & in_chunk);
+            assign chunk_wr_hit[hit_row*CHUNKS+hit_chunk] =
+                wr_select[hit_row] && |(wr_lanes & in_chunk);
+          end
+        end
+      end
+
       // read lane
       if (LANES > 1 && (INPUT_STAGE != 0 || STAGED_READ)) begin : g_staged_read_lane
         reg [LANES-1:0] stage_rd_lanes_reg;
@@ -261,179 +349,230 @@ module lcc_ram_1r1w #(
 
       // input stage
       genvar copy;
+      genvar copy_chunk;
       if (INPUT_STAGE != 0) begin : g_input_stage
         reg [ROWS-1:0] stage_rd_select_reg;
-        reg [ROWS-1:0] stage_wr_select_reg;
+        reg [ROWS*CHUNKS-1:0] stage_rd_en_reg;
+        reg [ROWS*CHUNKS-1:0] stage_wr_en_reg;
 
         always @(posedge clk) begin
           stage_rd_select_reg <= rd_select;
-          stage_wr_select_reg <= wr_select;
+          stage_rd_en_reg     <= chunk_rd_hit;
+          stage_wr_en_reg     <= chunk_wr_hit;
         end
 
         assign row_rd_select = stage_rd_select_reg;
-        assign row_wr_select = stage_wr_select_reg;
-        assign staged_data   = {WIDTH{1'b0}};
+        assign chunk_rd_en   = stage_rd_en_reg;
+        assign chunk_wr_en   = stage_wr_en_reg;
 
         // A copy loads only when one of its rows is selected. That keeps the
         // copies distinct, so synthesis does not merge them back into one
         // register with the full fanout.
         for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-          localparam FIRST_ROW = copy * COPY_ROWS;
-          localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-          reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
-          reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
-          reg [          WIDTH-1:0] copy_wr_data_reg;
-          genvar copy_row;
+          for (copy_chunk = 0; copy_chunk < CHUNKS; copy_chunk = copy_chunk + 1) begin : g_chunk
+            localparam FIRST_ROW = copy * COPY_ROWS;
+            localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
+            reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+            reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+            reg [          WIDTH-1:0] copy_wr_data_reg;
+            wire [ROWS*CHUNKS-1:0] copy_rd_hits = chunk_rd_hit >> (FIRST_ROW * CHUNKS);
+            wire [ROWS*CHUNKS-1:0] copy_wr_hits = chunk_wr_hit >> (FIRST_ROW * CHUNKS);
+            reg copy_rd_load;
+            reg copy_wr_load;
+            integer hit_index;
+            genvar copy_row;
 
-          always @(posedge clk) begin
-            if (|rd_select[FIRST_ROW+:COPY_SIZE]) begin
-              copy_rd_addr_reg <= tile_rd_addr;
+            always @* begin
+              copy_rd_load = 1'b0;
+              copy_wr_load = 1'b0;
+              for (hit_index = 0; hit_index < COPY_SIZE; hit_index = hit_index + 1) begin
+                copy_rd_load = copy_rd_load || copy_rd_hits[hit_index*CHUNKS+copy_chunk];
+                copy_wr_load = copy_wr_load || copy_wr_hits[hit_index*CHUNKS+copy_chunk];
+              end
             end
-            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
-              copy_wr_addr_reg <= tile_wr_addr;
-              copy_wr_data_reg <= wr_data;
-            end
-          end
 
-          for (
-              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
-          ) begin : g_copy_row
-            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
-            assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
-            assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
+            always @(posedge clk) begin
+              if (copy_rd_load) begin
+                copy_rd_addr_reg <= tile_rd_addr;
+              end
+              if (copy_wr_load) begin
+                copy_wr_addr_reg <= tile_wr_addr;
+                copy_wr_data_reg <= wr_data;
+              end
+            end
+
+            for (
+                copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+            ) begin : g_copy_row
+              localparam CHUNK_INDEX = copy_row * CHUNKS + copy_chunk;
+              assign chunk_rd_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
+              assign chunk_wr_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+              assign chunk_wr_data[CHUNK_INDEX*WIDTH+:WIDTH] = copy_wr_data_reg;
+            end
           end
         end
       end else if (STAGED_WRITE) begin : g_write_stage
         // The address copies drive about eight macros each, as in the input
-        // stage. A data bit reaches one macro a row, so a data copy serves
-        // sixteen rows, and the copy of the staged write's rows gives the
-        // bypass its data.
-        localparam DATA_COPY_ROWS = 16;
-        localparam DATA_COPIES = (ROWS + DATA_COPY_ROWS - 1) / DATA_COPY_ROWS;
-        reg  [             ROWS-1:0] stage_wr_select_reg;
-        wire [DATA_COPIES*WIDTH-1:0] copy_data;
+        // stage, and the data copies serve DATA_COPY_ROWS rows.
+        reg [ROWS*CHUNKS-1:0] stage_wr_en_reg;
 
         always @(posedge clk) begin
-          stage_wr_select_reg <= wr_select;
+          stage_wr_en_reg <= chunk_wr_hit;
         end
 
-        assign row_wr_select = stage_wr_select_reg;
+        assign chunk_wr_en = stage_wr_en_reg;
 
         if (STAGED_READ) begin : g_read_select
           reg [ROWS-1:0] stage_rd_select_reg;
+          reg [ROWS*CHUNKS-1:0] stage_rd_en_reg;
 
           always @(posedge clk) begin
             stage_rd_select_reg <= rd_select;
+            stage_rd_en_reg     <= chunk_rd_hit;
           end
 
           assign row_rd_select = stage_rd_select_reg;
+          assign chunk_rd_en   = stage_rd_en_reg;
         end else begin : g_direct_select
           assign row_rd_select = rd_select;
+          assign chunk_rd_en   = chunk_rd_hit;
         end
 
         for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-          localparam FIRST_ROW = copy * COPY_ROWS;
-          localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-          reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
-          wire [TILE_ADDR_WIDTH-1:0] copy_rd_addr;
-          genvar copy_row;
+          for (copy_chunk = 0; copy_chunk < CHUNKS; copy_chunk = copy_chunk + 1) begin : g_chunk
+            localparam FIRST_ROW = copy * COPY_ROWS;
+            localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
+            reg  [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
+            wire [TILE_ADDR_WIDTH-1:0] copy_rd_addr;
+            wire [ROWS*CHUNKS-1:0] copy_rd_hits = chunk_rd_hit >> (FIRST_ROW * CHUNKS);
+            wire [ROWS*CHUNKS-1:0] copy_wr_hits = chunk_wr_hit >> (FIRST_ROW * CHUNKS);
+            reg copy_rd_load;
+            reg copy_wr_load;
+            integer hit_index;
+            genvar copy_row;
 
-          always @(posedge clk) begin
-            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
-              copy_wr_addr_reg <= tile_wr_addr;
-            end
-          end
-
-          // read address copy
-          if (STAGED_READ) begin : g_read_copy
-            reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
-
-            always @(posedge clk) begin
-              if (|rd_select[FIRST_ROW+:COPY_SIZE]) begin
-                copy_rd_addr_reg <= tile_rd_addr;
+            always @* begin
+              copy_rd_load = 1'b0;
+              copy_wr_load = 1'b0;
+              for (hit_index = 0; hit_index < COPY_SIZE; hit_index = hit_index + 1) begin
+                copy_rd_load = copy_rd_load || copy_rd_hits[hit_index*CHUNKS+copy_chunk];
+                copy_wr_load = copy_wr_load || copy_wr_hits[hit_index*CHUNKS+copy_chunk];
               end
             end
 
-            assign copy_rd_addr = copy_rd_addr_reg;
-          end else begin : g_direct_read
-            assign copy_rd_addr = tile_rd_addr;
-          end
+            always @(posedge clk) begin
+              if (copy_wr_load) begin
+                copy_wr_addr_reg <= tile_wr_addr;
+              end
+            end
 
-          for (
-              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
-          ) begin : g_copy_row
-            assign row_rd_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr;
-            assign row_wr_addr[copy_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+            // read address copy
+            if (STAGED_READ) begin : g_read_copy
+              reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
+
+              always @(posedge clk) begin
+                if (copy_rd_load) begin
+                  copy_rd_addr_reg <= tile_rd_addr;
+                end
+              end
+
+              assign copy_rd_addr = copy_rd_addr_reg;
+            end else begin : g_direct_read
+              assign copy_rd_addr = tile_rd_addr;
+            end
+
+            for (
+                copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+            ) begin : g_copy_row
+              localparam CHUNK_INDEX = copy_row * CHUNKS + copy_chunk;
+              assign chunk_rd_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr;
+              assign chunk_wr_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
+            end
           end
         end
 
         for (copy = 0; copy < DATA_COPIES; copy = copy + 1) begin : g_data_copy
-          localparam FIRST_ROW = copy * DATA_COPY_ROWS;
-          localparam COPY_SIZE =
-              (FIRST_ROW + DATA_COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : DATA_COPY_ROWS;
-          reg [WIDTH-1:0] copy_wr_data_reg;
-          genvar copy_row;
+          for (copy_chunk = 0; copy_chunk < CHUNKS; copy_chunk = copy_chunk + 1) begin : g_chunk
+            localparam FIRST_ROW = copy * DATA_COPY_ROWS;
+            localparam COPY_SIZE =
+                (FIRST_ROW + DATA_COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : DATA_COPY_ROWS;
+            reg [WIDTH-1:0] copy_wr_data_reg;
+            wire [ROWS*CHUNKS-1:0] copy_wr_hits = chunk_wr_hit >> (FIRST_ROW * CHUNKS);
+            reg copy_wr_load;
+            integer hit_index;
+            genvar copy_row;
 
-          always @(posedge clk) begin
-            if (|wr_select[FIRST_ROW+:COPY_SIZE]) begin
-              copy_wr_data_reg <= wr_data;
+            always @* begin
+              copy_wr_load = 1'b0;
+              for (hit_index = 0; hit_index < COPY_SIZE; hit_index = hit_index + 1) begin
+                copy_wr_load = copy_wr_load || copy_wr_hits[hit_index*CHUNKS+copy_chunk];
+              end
+            end
+
+            always @(posedge clk) begin
+              if (copy_wr_load) begin
+                copy_wr_data_reg <= wr_data;
+              end
+            end
+
+            for (
+                copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
+            ) begin : g_copy_row
+              assign chunk_wr_data[(copy_row*CHUNKS+copy_chunk)*WIDTH+:WIDTH] = copy_wr_data_reg;
             end
           end
-
-          assign copy_data[copy*WIDTH+:WIDTH] = copy_wr_data_reg;
-          for (
-              copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
-          ) begin : g_copy_row
-            assign row_wr_data[copy_row*WIDTH+:WIDTH] = copy_wr_data_reg;
-          end
-        end
-
-        if (DATA_COPIES == 1) begin : g_one_data_copy
-          assign staged_data = copy_data;
-        end else begin : g_data_copies
-          localparam GROUP_LSB = LANE_BITS + TILE_ADDR_WIDTH + $clog2(DATA_COPY_ROWS);
-          wire [ADDR_WIDTH-GROUP_LSB-1:0] staged_group = staged_addr[ADDR_WIDTH-1:GROUP_LSB];
-          assign staged_data = copy_data[staged_group*WIDTH+:WIDTH];
         end
       end else begin : g_direct
+        genvar direct_index;
         assign row_rd_select = rd_select;
-        assign row_wr_select = wr_select;
-        assign staged_data   = {WIDTH{1'b0}};
-        for (copy = 0; copy < ROWS; copy = copy + 1) begin : g_direct_row
-          assign row_rd_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
-          assign row_wr_addr[copy*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
-          assign row_wr_data[copy*WIDTH+:WIDTH] = wr_data;
+        assign chunk_rd_en   = chunk_rd_hit;
+        assign chunk_wr_en   = chunk_wr_hit;
+        for (direct_index = 0; direct_index < ROWS * CHUNKS; direct_index = direct_index + 1)
+        begin : g_direct_chunk
+          assign chunk_rd_addr[direct_index*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_rd_addr;
+          assign chunk_wr_addr[direct_index*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = tile_wr_addr;
+          assign chunk_wr_data[direct_index*WIDTH+:WIDTH] = wr_data;
         end
       end
 
-      // Each row keeps its own copy of a staged write's lane, since a lane
-      // bit drives the mask pins of a whole entry in every macro it reaches.
+      // Each row, and each chunk of a row, keeps its own copy of a staged
+      // write's lane, since a lane bit drives the mask pins of a whole entry
+      // in every macro it reaches.
+      genvar lane_index;
       if (LANES == 1) begin : g_one_write_lane
-        assign row_wr_lanes = {ROWS{wr_lanes}};
+        assign chunk_wr_lanes = {(ROWS * CHUNKS) {wr_lanes}};
       end else begin : g_write_lanes
-        genvar lane_row;
-        for (lane_row = 0; lane_row < ROWS; lane_row = lane_row + 1) begin : g_lane_row
-          reg [LANES-1:0] row_wr_lanes_reg;
+        for (
+            lane_index = 0; lane_index < ROWS * CHUNKS; lane_index = lane_index + 1
+        ) begin : g_lane_chunk
+          reg [LANES-1:0] chunk_wr_lanes_reg;
 
           always @(posedge clk) begin
-            if (wr_select[lane_row]) begin
-              row_wr_lanes_reg <= wr_lanes;
+            if (chunk_wr_hit[lane_index]) begin
+              chunk_wr_lanes_reg <= wr_lanes;
             end
           end
 
-          assign row_wr_lanes[lane_row*LANES+:LANES] = row_wr_lanes_reg;
+          assign chunk_wr_lanes[lane_index*LANES+:LANES] = chunk_wr_lanes_reg;
         end
       end
 
       // A write puts its entry in every lane of the word and masks all but
       // its own lane, so the lanes share the data nets and only the mask
       // depends on the low address bits.
+      genvar word_chunk;
       genvar slot;
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        localparam SLOT_ROW = slot / LANES;
-        assign row_wr_word[slot*WIDTH+:WIDTH] = row_wr_data[SLOT_ROW*WIDTH+:WIDTH];
-        assign row_wr_mask[slot*WIDTH+:WIDTH] = {WIDTH{row_wr_lanes[slot]}};
-        assign slot_rd_select[slot] = row_rd_select[SLOT_ROW] && row_rd_lanes[slot%LANES];
+      for (word_chunk = 0; word_chunk < ROWS * CHUNKS; word_chunk = word_chunk + 1) begin : g_word
+        for (slot = 0; slot < LANES; slot = slot + 1) begin : g_slot
+          assign chunk_wr_word[word_chunk*ROW_WIDTH+slot*WIDTH+:WIDTH] =
+              chunk_wr_data[word_chunk*WIDTH+:WIDTH];
+          assign chunk_wr_mask[word_chunk*ROW_WIDTH+slot*WIDTH+:WIDTH] =
+              {WIDTH{chunk_wr_lanes[word_chunk*LANES+slot]}};
+        end
+      end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot_select
+        assign slot_rd_select[slot] = row_rd_select[slot/LANES] && row_rd_lanes[slot%LANES];
       end
 
       // tile array
@@ -443,19 +582,21 @@ module lcc_ram_1r1w #(
         for (tile_column = 0; tile_column < COLUMNS; tile_column = tile_column + 1) begin : g_column
           localparam USED_WIDTH = (tile_column == COLUMNS - 1) ? LAST_WIDTH : TILE_WIDTH;
           localparam BASE = tile_row * ROW_WIDTH + tile_column * TILE_WIDTH;
+          localparam CHUNK_INDEX = tile_row * CHUNKS + tile_column / CHUNK_COLUMNS;
+          localparam CHUNK_BASE = CHUNK_INDEX * ROW_WIDTH + tile_column * TILE_WIDTH;
           lcc_ram_tile #(
               .TILE_DEPTH(TILE_DEPTH),
               .TILE_WIDTH(TILE_WIDTH),
               .USED_WIDTH(USED_WIDTH)
           ) u_tile (
               .clk    (clk),
-              .rd_en  (row_rd_select[tile_row]),
-              .rd_addr(row_rd_addr[tile_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
+              .rd_en  (chunk_rd_en[CHUNK_INDEX]),
+              .rd_addr(chunk_rd_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
               .rd_data(row_rdata[BASE+:USED_WIDTH]),
-              .wr_en  (row_wr_select[tile_row]),
-              .wr_addr(row_wr_addr[tile_row*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
-              .wr_data(row_wr_word[BASE+:USED_WIDTH]),
-              .wr_mask(row_wr_mask[BASE+:USED_WIDTH])
+              .wr_en  (chunk_wr_en[CHUNK_INDEX]),
+              .wr_addr(chunk_wr_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH]),
+              .wr_data(chunk_wr_word[CHUNK_BASE+:USED_WIDTH]),
+              .wr_mask(chunk_wr_mask[CHUNK_BASE+:USED_WIDTH])
           );
         end
       end
@@ -476,12 +617,22 @@ module lcc_ram_1r1w #(
 
       if (STAGED_READ) begin : g_mux_out
         assign rd_data = rd_mux;
+      end else if (WRITE_BYPASS) begin : g_bypassed_out
+        reg [WIDTH-1:0] rd_data_reg;
+
+        always @(posedge clk) begin
+          if (|rd_select_reg) begin
+            rd_data_reg <= g_bypass.hit_reg ? g_bypass.hit_data_reg : rd_mux;
+          end
+        end
+
+        assign rd_data = rd_data_reg;
       end else begin : g_registered_out
         reg [WIDTH-1:0] rd_data_reg;
 
         always @(posedge clk) begin
           if (|rd_select_reg) begin
-            rd_data_reg <= bypass_hit ? bypass_data : rd_mux;
+            rd_data_reg <= rd_mux;
           end
         end
 
@@ -517,7 +668,6 @@ module lcc_ram_1r1w #(
         assign array_wr_en   = stage_wr_en_reg;
         assign array_wr_addr = stage_wr_addr_reg;
         assign array_wr_data = stage_wr_data_reg;
-        assign staged_data   = {WIDTH{1'b0}};
       end else if (STAGED_WRITE) begin : g_write_stage
         reg [WIDTH-1:0] stage_wr_data_reg;
 
@@ -545,17 +695,15 @@ module lcc_ram_1r1w #(
           assign array_rd_addr = rd_addr;
         end
 
-        assign array_wr_en   = staged_valid;
-        assign array_wr_addr = staged_addr;
+        assign array_wr_en   = g_staged_write.staged_valid_reg;
+        assign array_wr_addr = g_staged_write.staged_addr_reg;
         assign array_wr_data = stage_wr_data_reg;
-        assign staged_data   = stage_wr_data_reg;
       end else begin : g_direct
         assign array_rd_en   = rd_en;
         assign array_rd_addr = rd_addr;
         assign array_wr_en   = wr_en;
         assign array_wr_addr = wr_addr;
         assign array_wr_data = wr_data;
-        assign staged_data   = {WIDTH{1'b0}};
       end
 
       always @(posedge clk) begin
@@ -580,11 +728,18 @@ module lcc_ram_1r1w #(
       end else begin : g_registered_out
         reg             read_stage_valid_reg;
         reg [WIDTH-1:0] rd_data_reg;
+        wire [WIDTH-1:0] read_data;
+
+        if (WRITE_BYPASS) begin : g_bypassed
+          assign read_data = g_bypass.hit_reg ? g_bypass.hit_data_reg : read_stage_reg;
+        end else begin : g_array_data
+          assign read_data = read_stage_reg;
+        end
 
         always @(posedge clk) begin
           read_stage_valid_reg <= array_rd_en;
           if (read_stage_valid_reg) begin
-            rd_data_reg <= bypass_hit ? bypass_data : read_stage_reg;
+            rd_data_reg <= read_data;
           end
         end
 

@@ -17,15 +17,18 @@ class ram_test #(
     int WIDTH = 64,
     int INPUT_STAGE = 0,
     int WRITE_STAGE = 0,
-    int READ_STAGE = 0
+    int READ_STAGE = 0,
+    int WIDE_LANES = 0
 );
   localparam int ADDR_WIDTH = $clog2(DEPTH);
   localparam int WORDS = (WIDTH + 31) / 32;
   localparam int LATENCY = INPUT_STAGE ? 3 : 2;
   localparam int HOT_ADDRESSES = 4;
   // A packed tiled array keeps up to four entries in one macro word, those
-  // whose addresses differ only in their two low bits.
-  localparam int GROUP_BITS = 2;
+  // whose addresses differ only in their two low bits, and with WIDE_LANES
+  // up to 128 side by side in a macro row, which these groups of 32 reach
+  // into.
+  localparam int GROUP_BITS = WIDE_LANES ? 5 : 2;
 
   virtual ram_bus #(DEPTH, WIDTH) vif;
   string name;
@@ -168,6 +171,7 @@ module ram_harness #(
     parameter int INPUT_STAGE = 0,
     parameter int WRITE_STAGE = 0,
     parameter int READ_STAGE = 0,
+    parameter int WIDE_LANES = 0,
     parameter int RANDOM_CYCLES = 20000
 ) (
     input  logic clk,
@@ -182,7 +186,8 @@ module ram_harness #(
       .WIDTH      (WIDTH),
       .INPUT_STAGE(INPUT_STAGE),
       .WRITE_STAGE(WRITE_STAGE),
-      .READ_STAGE (READ_STAGE)
+      .READ_STAGE (READ_STAGE),
+      .WIDE_LANES (WIDE_LANES)
   ) u_dut (
       .clk    (clk),
       .rd_en  (bus.rd_en),
@@ -194,15 +199,16 @@ module ram_harness #(
   );
 
   initial begin
-    ram_test #(DEPTH, WIDTH, INPUT_STAGE, WRITE_STAGE, READ_STAGE) test = new(
+    ram_test #(DEPTH, WIDTH, INPUT_STAGE, WRITE_STAGE, READ_STAGE, WIDE_LANES) test = new(
         bus,
         $sformatf(
-            "%0dx%0d%s%s%s",
+            "%0dx%0d%s%s%s%s",
             DEPTH,
             WIDTH,
             INPUT_STAGE ? " staged" : "",
             WRITE_STAGE ? " write staged" : "",
-            READ_STAGE ? " read staged" : ""
+            READ_STAGE ? " read staged" : "",
+            WIDE_LANES ? " wide lanes" : ""
         )
     );
     done = 1'b0;
@@ -214,7 +220,7 @@ module ram_harness #(
 endmodule
 
 module tb_ram;
-  localparam int SIZES = 39;
+  localparam int SIZES = 47;
   localparam int DEPTHS[SIZES] = '{
       8192,
       8192,
@@ -254,7 +260,15 @@ module tb_ram;
       9000,
       9000,
       400,
-      400
+      400,
+      16384,
+      16384,
+      2048,
+      4096,
+      2048,
+      4096,
+      1000,
+      1500
   };
   localparam int WIDTHS[SIZES] = '{
       176,
@@ -295,7 +309,15 @@ module tb_ram;
       14,
       14,
       11,
-      11
+      11,
+      18,
+      47,
+      11,
+      62,
+      50,
+      62,
+      18,
+      14
   };
   localparam int STAGES[SIZES] = '{
       0,
@@ -336,7 +358,15 @@ module tb_ram;
       0,
       0,
       0,
-      0
+      0,
+      1,
+      1,
+      1,
+      0,
+      0,
+      0,
+      0,
+      1
   };
   localparam int WRITE_STAGES[SIZES] = '{
       0,
@@ -377,7 +407,15 @@ module tb_ram;
       1,
       1,
       0,
-      1
+      1,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      0
   };
   localparam int READ_STAGES[SIZES] = '{
       0,
@@ -418,6 +456,63 @@ module tb_ram;
       0,
       1,
       0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      1,
+      0,
+      0,
+      0
+  };
+  localparam int WIDE[SIZES] = '{
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
+      1,
       1
   };
 
@@ -434,7 +529,8 @@ module tb_ram;
         .WIDTH      (WIDTHS[index]),
         .INPUT_STAGE(STAGES[index]),
         .WRITE_STAGE(WRITE_STAGES[index]),
-        .READ_STAGE (READ_STAGES[index])
+        .READ_STAGE (READ_STAGES[index]),
+        .WIDE_LANES (WIDE[index])
     ) u_harness (
         .clk          (clk),
         .errors       (errors[index]),
