@@ -1,5 +1,8 @@
 module lcc_cal_drain #(
-    parameter NODE_WIDTH = 14
+    parameter NODE_WIDTH  = 14,
+    // With STORE_CLASS clear the links keep no class, and every release is
+    // of class zero. The timer wheel has one class only.
+    parameter STORE_CLASS = 1
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -23,15 +26,29 @@ module lcc_cal_drain #(
     input  wire [  NODE_WIDTH+3:0] cascade_write_link,
     output wire                    release_valid,
     output wire [  NODE_WIDTH-1:0] release_node,
-    output wire [             2:0] release_class
+    output wire [             2:0] release_class,
+    // The engine side's link array belongs to the owner, which may share it
+    // with a list of its own. While cascade_hold is high no engine-side lane
+    // issues, so the owner can read the array in that cycle.
+    input  wire                    cascade_hold,
+    output wire                    cascade_link_rd_en,
+    output wire [  NODE_WIDTH-1:0] cascade_link_rd_addr,
+    input  wire [NODE_WIDTH+(STORE_CLASS != 0 ? 3 : 0):0] cascade_link_rd_data,
+    output wire                    cascade_link_wr_en,
+    output wire [  NODE_WIDTH-1:0] cascade_link_wr_addr,
+    output wire [NODE_WIDTH+(STORE_CLASS != 0 ? 3 : 0):0] cascade_link_wr_data
 );
 
   `include "lcc_defs.vh"
 
   localparam NUM_NODES = 1 << NODE_WIDTH;
-  localparam LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
-  localparam LINK_NEXT_LSB = CLASS_WIDTH;
-  localparam LINK_VALID_BIT = CLASS_WIDTH + NODE_WIDTH;
+  // A port link is valid, next and class. The arrays keep the class only
+  // with STORE_CLASS set.
+  localparam PORT_LINK_WIDTH = NODE_WIDTH + 1 + CLASS_WIDTH;
+  localparam STORED_CLASS_WIDTH = (STORE_CLASS != 0) ? CLASS_WIDTH : 0;
+  localparam LINK_WIDTH = NODE_WIDTH + 1 + STORED_CLASS_WIDTH;
+  localparam LINK_NEXT_LSB = STORED_CLASS_WIDTH;
+  localparam LINK_VALID_BIT = STORED_CLASS_WIDTH + NODE_WIDTH;
   localparam SUBLISTS = 4;
   localparam BANK_LANES = 2 * SUBLISTS;
   localparam BANKS = 8;
@@ -65,7 +82,11 @@ module lcc_cal_drain #(
   reg  [BANK_WIDTH-1:0] oldest_bank_reg;
   reg  [BANK_WIDTH-1:0] load_bank_reg;
   reg  [PICK_WIDTH-1:0] bank_turn_reg                                [0:BANKS-1];
-  wire [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg;
+  // lanes 4 to 7 of every bank follow the engine side
+  localparam [BANK_LANES-1:0] CASCADE_BANK_LANES = {{SUBLISTS{1'b1}}, {SUBLISTS{1'b0}}};
+  localparam [LANES-1:0] CASCADE_LANES = {BANKS{CASCADE_BANK_LANES}};
+  wire [     LANES-1:0] lane_held = CASCADE_LANES & {LANES{cascade_hold}};
+  wire [     LANES-1:0] lane_ready = lane_valid_reg & ~lane_busy_reg & ~lane_held;
   reg  [     BANKS-1:0] bank_free;
   reg  [     BANKS-1:0] bank_any_ready;
 
@@ -121,12 +142,12 @@ module lcc_cal_drain #(
   wire take_due = load_valid && load_due;
   wire direct_due_push = direct_write_valid && direct_write_due;
   wire cascade_due_push = cascade_write_valid && cascade_write_due;
-  wire [LINK_WIDTH-1:0] direct_due_link = {
+  wire [PORT_LINK_WIDTH-1:0] direct_due_link = {
     due_direct_valid_reg[due_direct_turn_reg] && !take_due,
     due_direct_head_reg[due_direct_turn_reg],
     direct_write_link[CLASS_WIDTH-1:0]
   };
-  wire [LINK_WIDTH-1:0] cascade_due_link = {
+  wire [PORT_LINK_WIDTH-1:0] cascade_due_link = {
     due_cascade_valid_reg[due_cascade_turn_reg] && !take_due,
     due_cascade_head_reg[due_cascade_turn_reg],
     cascade_write_link[CLASS_WIDTH-1:0]
@@ -159,14 +180,23 @@ module lcc_cal_drain #(
     end
   end
 
-  // link reads through the input stage
+  // Link reads go through the input stage of the link arrays, so a read
+  // returns three cycles after it is issued. The direct side's array is
+  // kept here.
+  // Without STORE_CLASS the class bits of the port links have no load.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PORT_LINK_WIDTH-1:0] direct_port_link = direct_write_due ? direct_due_link : direct_write_link;
+  wire [PORT_LINK_WIDTH-1:0] cascade_port_link =
+      cascade_write_due ? cascade_due_link : cascade_write_link;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LINK_WIDTH-1:0] direct_link;
   wire [LINK_WIDTH-1:0] cascade_link;
 
   lcc_ram_1r1w #(
       .DEPTH      (NUM_NODES),
       .WIDTH      (LINK_WIDTH),
-      .INPUT_STAGE(1)
+      .INPUT_STAGE(1),
+      .WIDE_LANES (1)
   ) u_direct_links (
       .clk    (clk),
       .rd_en  (issue && !pick_cascade),
@@ -174,22 +204,15 @@ module lcc_cal_drain #(
       .rd_data(direct_link),
       .wr_en  (direct_write_valid),
       .wr_addr(direct_write_node),
-      .wr_data(direct_write_due ? direct_due_link : direct_write_link)
+      .wr_data(direct_port_link[PORT_LINK_WIDTH-1-:LINK_WIDTH])
   );
 
-  lcc_ram_1r1w #(
-      .DEPTH      (NUM_NODES),
-      .WIDTH      (LINK_WIDTH),
-      .INPUT_STAGE(1)
-  ) u_cascade_links (
-      .clk    (clk),
-      .rd_en  (issue && pick_cascade),
-      .rd_addr(pick_node),
-      .rd_data(cascade_link),
-      .wr_en  (cascade_write_valid),
-      .wr_addr(cascade_write_node),
-      .wr_data(cascade_write_due ? cascade_due_link : cascade_write_link)
-  );
+  assign cascade_link_rd_en   = issue && pick_cascade;
+  assign cascade_link_rd_addr = pick_node;
+  assign cascade_link         = cascade_link_rd_data;
+  assign cascade_link_wr_en   = cascade_write_valid;
+  assign cascade_link_wr_addr = cascade_write_node;
+  assign cascade_link_wr_data = cascade_port_link[PORT_LINK_WIDTH-1-:LINK_WIDTH];
 
   reg                  read1_valid_reg;
   reg [LANE_WIDTH-1:0] read1_lane_reg;
@@ -322,7 +345,16 @@ module lcc_cal_drain #(
       release_valid_reg <= read3_valid_reg;
     end
     release_node_reg  <= read3_node_reg;
-    release_class_reg <= read_link[CLASS_WIDTH-1:0];
+  end
+
+  if (STORE_CLASS != 0) begin : g_release_class
+    always @(posedge clk) begin
+      release_class_reg <= read_link[CLASS_WIDTH-1:0];
+    end
+  end else begin : g_class_zero
+    always @(posedge clk) begin
+      release_class_reg <= {CLASS_WIDTH{1'b0}};
+    end
   end
 
   assign release_valid = release_valid_reg;

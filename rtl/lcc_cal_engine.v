@@ -167,7 +167,8 @@ module lcc_cal_engine #(
   lcc_ram_1r1w #(
       .DEPTH      (NUM_NODES),
       .WIDTH      (LINK_WIDTH),
-      .INPUT_STAGE(1)
+      .INPUT_STAGE(1),
+      .WIDE_LANES (1)
   ) u_links (
       .clk    (clk),
       .rd_en  (issue_lane || issue_scan),

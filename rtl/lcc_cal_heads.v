@@ -20,11 +20,14 @@ module lcc_cal_heads #(
   localparam POSITION_WIDTH = $clog2(SLOTS);
   localparam SUBLISTS = 4;
   localparam TURN_WIDTH = 2;
+  // An entry is the four sub-list heads, the turn and a bit set once every
+  // sub-list holds a node. Sub-list i is then non-empty when that bit is set
+  // or i is below the turn, which takes three bits in place of four valid
+  // bits and the turn.
   localparam HEADS_WIDTH = SUBLISTS * NODE_WIDTH;
-  localparam VALID_LSB = HEADS_WIDTH;
-  localparam TURN_LSB = HEADS_WIDTH + SUBLISTS;
-  localparam ENTRY_WIDTH = TURN_LSB + TURN_WIDTH;
-  localparam LOAD_WIDTH = HEADS_WIDTH + SUBLISTS;
+  localparam TURN_LSB = HEADS_WIDTH;
+  localparam FULL_BIT = TURN_LSB + TURN_WIDTH;
+  localparam ENTRY_WIDTH = FULL_BIT + 1;
 
   // insert pipeline
   reg                      stage1_valid_reg;
@@ -89,10 +92,10 @@ module lcc_cal_heads #(
       for (sublist = 0; sublist < SUBLISTS; sublist = sublist + 1) begin
         if (entry_turn == sublist[TURN_WIDTH-1:0]) begin
           push[sublist*NODE_WIDTH+:NODE_WIDTH] = node;
-          push[VALID_LSB+sublist] = 1'b1;
         end
       end
       push[TURN_LSB+:TURN_WIDTH] = entry_turn + 1'b1;
+      push[FULL_BIT] = entry[FULL_BIT] || entry_turn == {TURN_WIDTH{1'b1}};
     end
   endfunction
 
@@ -112,7 +115,8 @@ module lcc_cal_heads #(
   wire [TURN_WIDTH-1:0] turn = current_entry[TURN_LSB+:TURN_WIDTH];
   wire [31:0] turn_index = {{(32 - TURN_WIDTH) {1'b0}}, turn};
 
-  assign link_valid = current_entry[VALID_LSB+turn_index];
+  // the sub-list whose turn it is holds a node once every sub-list does
+  assign link_valid = current_entry[FULL_BIT];
   assign link_node  = current_entry[turn_index*NODE_WIDTH+:NODE_WIDTH];
 
   always @(posedge clk) begin
@@ -126,16 +130,28 @@ module lcc_cal_heads #(
     older_entry_reg <= last_entry_reg;
   end
 
+  // valid sub-lists of a loaded entry
+  function automatic [SUBLISTS-1:0] heads_valid(input [ENTRY_WIDTH-1:0] entry);
+    integer sublist;
+    begin
+      for (sublist = 0; sublist < SUBLISTS; sublist = sublist + 1) begin
+        heads_valid[sublist] = entry[FULL_BIT] || sublist[TURN_WIDTH-1:0] < entry[TURN_LSB+:TURN_WIDTH];
+      end
+    end
+  endfunction
+
   generate
     if (COPIES == 2) begin : g_two_copies
       // The insert reads one copy and the slot load the other, so both can
-      // read every cycle.
-      wire [LOAD_WIDTH-1:0] load_entry;
+      // read every cycle. The load copy keeps the whole entry, which is no
+      // wider than its heads and four valid bits.
+      wire [ENTRY_WIDTH-1:0] load_entry;
 
       lcc_ram_1r1w #(
           .DEPTH      (SLOTS),
           .WIDTH      (ENTRY_WIDTH),
-          .WRITE_STAGE(1)
+          .WRITE_STAGE(1),
+          .WIDE_LANES (1)
       ) u_insert_copy (
           .clk    (clk),
           .rd_en  (rmw_valid && rmw_occupied),
@@ -148,8 +164,9 @@ module lcc_cal_heads #(
 
       lcc_ram_1r1w #(
           .DEPTH      (SLOTS),
-          .WIDTH      (LOAD_WIDTH),
-          .WRITE_STAGE(1)
+          .WIDTH      (ENTRY_WIDTH),
+          .WRITE_STAGE(1),
+          .WIDE_LANES (1)
       ) u_load_copy (
           .clk    (clk),
           .rd_en  (load_valid),
@@ -157,22 +174,23 @@ module lcc_cal_heads #(
           .rd_data(load_entry),
           .wr_en  (stage2_valid_reg),
           .wr_addr(stage2_slot_reg),
-          .wr_data(updated_entry[LOAD_WIDTH-1:0])
+          .wr_data(updated_entry)
       );
 
-      assign load_heads_valid = load_entry[VALID_LSB+:SUBLISTS];
+      assign load_heads_valid = heads_valid(load_entry);
       assign load_heads       = load_entry[HEADS_WIDTH-1:0];
     end else begin : g_one_copy
       // The owner keeps the insert read and the slot load apart in time. The
       // read address is chosen late in the cycle between the two, so it goes
       // through the read stage of lcc_ram_1r1w to a few flops in place of
-      // 32 macro rows, and the read data then comes from the macros through
+      // every macro, and the read data then comes from the macros through
       // the row multiplexer.
       lcc_ram_1r1w #(
           .DEPTH      (SLOTS),
           .WIDTH      (ENTRY_WIDTH),
           .WRITE_STAGE(1),
-          .READ_STAGE (1)
+          .READ_STAGE (1),
+          .WIDE_LANES (1)
       ) u_table (
           .clk    (clk),
           .rd_en  (load_valid || (rmw_valid && rmw_occupied)),
@@ -183,7 +201,7 @@ module lcc_cal_heads #(
           .wr_data(updated_entry)
       );
 
-      assign load_heads_valid = read_entry[VALID_LSB+:SUBLISTS];
+      assign load_heads_valid = heads_valid(read_entry);
       assign load_heads       = read_entry[HEADS_WIDTH-1:0];
     end
   endgenerate

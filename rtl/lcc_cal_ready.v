@@ -81,7 +81,8 @@ module lcc_cal_ready #(
   lcc_ram_1r1w #(
       .DEPTH      (NUM_NODES),
       .WIDTH      (NODE_WIDTH),
-      .INPUT_STAGE(1)
+      .INPUT_STAGE(1),
+      .WIDE_LANES (1)
   ) u_links (
       .clk    (clk),
       .rd_en  (fetch_next),

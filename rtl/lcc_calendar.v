@@ -337,6 +337,12 @@ module lcc_calendar #(
   wire release_valid;
   wire [NODE_WIDTH-1:0] release_node;
   wire [CLASS_WIDTH-1:0] release_class;
+  wire cascade_link_rd_en;
+  wire [NODE_WIDTH-1:0] cascade_link_rd_addr;
+  wire [FINE_LINK_WIDTH-1:0] cascade_link_rd_data;
+  wire cascade_link_wr_en;
+  wire [NODE_WIDTH-1:0] cascade_link_wr_addr;
+  wire [FINE_LINK_WIDTH-1:0] cascade_link_wr_data;
   wire cascade_write_valid;
   wire [NODE_WIDTH-1:0] cascade_write_node;
   wire [FINE_LINK_WIDTH-1:0] cascade_write_link;
@@ -366,7 +372,32 @@ module lcc_calendar #(
       .cascade_write_link (cascade_write_link),
       .release_valid      (release_valid),
       .release_node       (release_node),
-      .release_class      (release_class)
+      .release_class      (release_class),
+      .cascade_hold       (1'b0),
+      .cascade_link_rd_en (cascade_link_rd_en),
+      .cascade_link_rd_addr(cascade_link_rd_addr),
+      .cascade_link_rd_data(cascade_link_rd_data),
+      .cascade_link_wr_en (cascade_link_wr_en),
+      .cascade_link_wr_addr(cascade_link_wr_addr),
+      .cascade_link_wr_data(cascade_link_wr_data)
+  );
+
+  // The engine side's fine links, which the drain reads and the engine's
+  // placements write through the drain, with the input stage of the drain's
+  // own direct links.
+  lcc_ram_1r1w #(
+      .DEPTH      (1 << NODE_WIDTH),
+      .WIDTH      (FINE_LINK_WIDTH),
+      .INPUT_STAGE(1),
+      .WIDE_LANES (1)
+  ) u_fine_cascade_links (
+      .clk    (clk),
+      .rd_en  (cascade_link_rd_en),
+      .rd_addr(cascade_link_rd_addr),
+      .rd_data(cascade_link_rd_data),
+      .wr_en  (cascade_link_wr_en),
+      .wr_addr(cascade_link_wr_addr),
+      .wr_data(cascade_link_wr_data)
   );
 
   // cascade and rescan

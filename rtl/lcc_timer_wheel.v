@@ -26,7 +26,8 @@ module lcc_timer_wheel #(
   localparam TICK_SLOT_WIDTH = 64 - TIMER_TICK_SHIFT;
   localparam PERIOD_LSB = 11;
   localparam STORED_WIDTH = 32;
-  localparam OVERFLOW_WIDTH = NODE_WIDTH + 1 + STORED_WIDTH;
+  localparam LINK_WIDTH = NODE_WIDTH + 1;
+  localparam OVERFLOW_WIDTH = LINK_WIDTH + STORED_WIDTH;
   localparam [TICK_SLOT_WIDTH-1:0] ONE_TICK_SLOT = 1;
   localparam [TICK_SLOT_WIDTH-1:0] WHEEL_SPAN = SLOTS;
   localparam [CLASS_WIDTH-1:0] FIRE_CLASS = 0;
@@ -147,41 +148,59 @@ module lcc_timer_wheel #(
   reg insert3_valid_reg;
   reg [1:0] insert3_target_reg;
   reg insert3_occupied_reg;
+  reg insert3_rescan_occupied_reg;
   reg [NODE_WIDTH-1:0] insert3_node_reg;
   reg [POSITION_WIDTH-1:0] insert3_position_reg;
   reg [STORED_WIDTH-1:0] insert3_stored_reg;
   reg insert4_valid_reg;
   reg [1:0] insert4_target_reg;
   reg [NODE_WIDTH-1:0] insert4_node_reg;
+  reg [STORED_WIDTH-1:0] insert4_stored_reg;
   reg insert5_valid_reg;
   reg [1:0] insert5_target_reg;
   reg [NODE_WIDTH-1:0] insert5_node_reg;
+  reg [STORED_WIDTH-1:0] insert5_stored_reg;
+  reg insert4_divert_reg;
+  reg insert5_divert_reg;
+  wire insert_divert;
 
   always @(posedge clk) begin
     if (rst) begin
-      insert3_valid_reg <= 1'b0;
-      insert4_valid_reg <= 1'b0;
-      insert5_valid_reg <= 1'b0;
+      insert3_valid_reg  <= 1'b0;
+      insert4_valid_reg  <= 1'b0;
+      insert5_valid_reg  <= 1'b0;
+      insert4_divert_reg <= 1'b0;
+      insert5_divert_reg <= 1'b0;
     end else begin
-      insert3_valid_reg <= insert2_valid_reg;
-      insert4_valid_reg <= insert3_valid_reg;
-      insert5_valid_reg <= insert4_valid_reg;
+      insert3_valid_reg  <= insert2_valid_reg;
+      insert4_valid_reg  <= insert3_valid_reg;
+      insert5_valid_reg  <= insert4_valid_reg;
+      insert4_divert_reg <= insert_divert;
+      insert5_divert_reg <= insert4_divert_reg;
     end
     insert3_target_reg   <= {insert_due, insert_wheel || insert_due};
     insert3_occupied_reg <= insert_occupied[insert_position];
+    insert3_rescan_occupied_reg <= rescan_occupied[insert_position];
     insert3_node_reg     <= insert2_node_reg;
     insert3_position_reg <= insert_position;
     insert3_stored_reg   <= insert2_slot_reg[STORED_WIDTH-1:0];
     insert4_target_reg   <= insert3_target_reg;
     insert4_node_reg     <= insert3_node_reg;
+    insert4_stored_reg   <= insert3_stored_reg;
     insert5_target_reg   <= insert4_target_reg;
     insert5_node_reg     <= insert4_node_reg;
+    insert5_stored_reg   <= insert4_stored_reg;
   end
 
   wire insert3_wheel = insert3_valid_reg && insert3_target_reg == 2'b01;
   wire insert3_overflow = insert3_valid_reg && insert3_target_reg == 2'b00;
-  wire insert5_wheel = insert5_valid_reg && insert5_target_reg == 2'b01;
+  wire insert5_wheel = insert5_valid_reg && insert5_target_reg == 2'b01 && !insert5_divert_reg;
   wire insert5_due = insert5_valid_reg && insert5_target_reg == 2'b11;
+  wire insert5_overflow = insert5_valid_reg && insert5_target_reg == 2'b00;
+  // An insert writes the overflow links in its fifth stage, either pushing
+  // its node on the overflow list or, diverted, linking it into a rescan
+  // sub-list.
+  wire insert5_links_write = insert5_overflow || insert5_divert_reg;
 
   // head tables
   reg drain_load_reg;
@@ -189,6 +208,7 @@ module lcc_timer_wheel #(
   reg [POSITION_WIDTH-1:0] drain_load_position_reg;
   reg drain_load_insert_reg;
   reg drain_load_rescan_reg;
+  wire insert_heads_loaded = drain_load_reg && !drain_load_due_reg && drain_load_insert_reg;
   wire rescan_heads_loaded = drain_load_reg && !drain_load_due_reg && drain_load_rescan_reg;
   wire insert_link_valid;
   wire [NODE_WIDTH-1:0] insert_link_node;
@@ -202,34 +222,44 @@ module lcc_timer_wheel #(
   wire [POSITION_WIDTH-1:0] place_position;
   wire [NODE_WIDTH-1:0] place_node;
 
+  // Each head table has one read port. The drain loads one table a cycle,
+  // and an insert whose slot read meets a load of the insert heads goes to
+  // the rescan heads instead. The rescan holds its placement back that
+  // cycle, as it does for a load of its own table, so the insert never
+  // waits and neither table is read twice in a cycle.
+  assign insert_divert = insert3_wheel && insert3_occupied_reg && insert_heads_loaded;
+  wire rescan_rmw_valid = place_wheel || insert_divert;
+  wire [POSITION_WIDTH-1:0] rescan_rmw_slot = insert_divert ? insert3_position_reg : place_position;
+  wire [NODE_WIDTH-1:0] rescan_rmw_node = insert_divert ? insert3_node_reg : place_node;
+  wire rescan_rmw_occupied = insert_divert ? insert3_rescan_occupied_reg :
+      rescan_occupied[place_position];
+
   lcc_cal_heads #(
-      .NODE_WIDTH(NODE_WIDTH),
-      .COPIES    (2)
+      .NODE_WIDTH(NODE_WIDTH)
   ) u_insert_heads (
       .clk             (clk),
       .rst             (rst),
-      .rmw_valid       (insert3_wheel),
+      .rmw_valid       (insert3_wheel && !insert_divert),
       .rmw_slot        (insert3_position_reg),
       .rmw_node        (insert3_node_reg),
       .rmw_occupied    (insert3_occupied_reg),
       .link_valid      (insert_link_valid),
       .link_node       (insert_link_node),
-      .load_valid      (drain_load_reg && !drain_load_due_reg && drain_load_insert_reg),
+      .load_valid      (insert_heads_loaded),
       .load_slot       (drain_load_position_reg),
       .load_heads_valid(insert_heads_valid),
       .load_heads      (insert_heads)
   );
 
   lcc_cal_heads #(
-      .NODE_WIDTH(NODE_WIDTH),
-      .COPIES    (1)
+      .NODE_WIDTH(NODE_WIDTH)
   ) u_rescan_heads (
       .clk             (clk),
       .rst             (rst),
-      .rmw_valid       (place_wheel),
-      .rmw_slot        (place_position),
-      .rmw_node        (place_node),
-      .rmw_occupied    (rescan_occupied[place_position]),
+      .rmw_valid       (rescan_rmw_valid),
+      .rmw_slot        (rescan_rmw_slot),
+      .rmw_node        (rescan_rmw_node),
+      .rmw_occupied    (rescan_rmw_occupied),
       .link_valid      (rescan_link_valid),
       .link_node       (rescan_link_node),
       .load_valid      (rescan_heads_loaded),
@@ -245,27 +275,43 @@ module lcc_timer_wheel #(
   wire repush;
   wire [NODE_WIDTH-1:0] repush_node;
   wire [STORED_WIDTH-1:0] repush_stored;
-  wire push = insert3_overflow || repush;
-  wire [NODE_WIDTH-1:0] push_node = insert3_overflow ? insert3_node_reg : repush_node;
-  wire [STORED_WIDTH-1:0] push_stored = insert3_overflow ? insert3_stored_reg : repush_stored;
+  wire push = insert5_overflow || repush;
+  wire [NODE_WIDTH-1:0] push_node = insert5_overflow ? insert5_node_reg : repush_node;
+  wire [STORED_WIDTH-1:0] push_stored = insert5_overflow ? insert5_stored_reg : repush_stored;
   wire walk_read;
   wire [NODE_WIDTH-1:0] walk_read_node;
   wire [OVERFLOW_WIDTH-1:0] walk_link;
+  wire walk_hold;
+  wire rescan_link_rd_en;
+  wire [NODE_WIDTH-1:0] rescan_link_rd_addr;
+  wire rescan_link_wr_en;
+  wire [NODE_WIDTH-1:0] rescan_link_wr_addr;
+  wire [LINK_WIDTH-1:0] rescan_link_wr_data;
 
-  // The link array has an input stage, so the walk issues each read in the
-  // cycle before WALK_READ, with the node it moves to.
+  // One array keeps the links of the overflow list and of the rescan
+  // sub-lists, since a node is on one list at a time. A link of a rescan
+  // sub-list is valid and next in the upper bits of the word. The walk
+  // reads only in cycles in which it holds the drain's rescan lanes, and
+  // every write comes from one of three writers that never meet: an insert
+  // in its fifth stage, a repush, which waits for that stage to be free, and
+  // a placement's link two cycles on, which waits for an insert in its third
+  // stage bound for the overflow list or diverted. The array has an input
+  // stage, so the walk issues each read in the cycle before WALK_READ, with
+  // the node it moves to.
   lcc_ram_1r1w #(
       .DEPTH      (1 << NODE_WIDTH),
       .WIDTH      (OVERFLOW_WIDTH),
-      .INPUT_STAGE(1)
+      .INPUT_STAGE(1),
+      .WIDE_LANES (1)
   ) u_overflow_links (
       .clk    (clk),
-      .rd_en  (walk_read),
-      .rd_addr(walk_read_node),
+      .rd_en  (walk_read || rescan_link_rd_en),
+      .rd_addr(walk_hold ? walk_read_node : rescan_link_rd_addr),
       .rd_data(walk_link),
-      .wr_en  (push),
-      .wr_addr(push_node),
-      .wr_data({overflow_valid_reg && !rescan_start, overflow_head_reg, push_stored})
+      .wr_en  (push || rescan_link_wr_en),
+      .wr_addr(push ? push_node : rescan_link_wr_addr),
+      .wr_data(push ? {overflow_valid_reg && !rescan_start, overflow_head_reg, push_stored} :
+          {rescan_link_wr_data, {STORED_WIDTH{1'b0}}})
   );
 
   // The rescan takes the whole list when it starts, so a push in that cycle
@@ -312,14 +358,22 @@ module lcc_timer_wheel #(
   wire walk_placing = walk_state_reg == WALK_PLACE;
   // The rescan head table has one read port, which a drain load takes first,
   // and the overflow list takes one push a cycle, inserts first.
-  assign place_wheel = walk_placing && place_wheel_wanted && !rescan_heads_loaded;
-  wire place_due = walk_placing && place_due_wanted;
-  assign repush = walk_placing && !place_wheel_wanted && !place_due_wanted && !insert3_overflow;
+  // A diverted insert takes the rescan heads and the rescan side's link
+  // write, so no placement is made in its cycle.
+  // A placement's link write two cycles on also waits for an insert bound
+  // for the overflow list, whose push comes in that cycle.
+  wire place_link_free = !insert_divert && !insert3_overflow;
+  assign place_wheel = walk_placing && place_wheel_wanted && !rescan_heads_loaded && place_link_free;
+  wire place_due = walk_placing && place_due_wanted && place_link_free;
+  assign repush = walk_placing && !place_wheel_wanted && !place_due_wanted && !insert5_links_write;
   wire placed = place_wheel || place_due || repush;
   wire walk_first = rescan_start && overflow_valid_reg;
   wire walk_onward = walk_placing && placed && walk_next_valid_reg;
   assign walk_read = walk_first || walk_onward;
   assign walk_read_node = walk_first ? overflow_head_reg : walk_next_reg;
+  // The walk may read in the cycle of a rescan start and in every placing
+  // cycle, so the drain's rescan lanes wait in those cycles.
+  assign walk_hold = rescan_start || walk_placing;
   assign place_position = walk_slot_reg[POSITION_WIDTH-1:0];
   assign place_node = walk_node_reg;
   assign repush_node = walk_node_reg;
@@ -405,8 +459,15 @@ module lcc_timer_wheel #(
   wire [CLASS_WIDTH-1:0] release_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A diverted insert links its node into the rescan side's array, two
+  // cycles after the placement it held back.
+  wire rescan_link_write = place2_valid_reg || insert5_divert_reg;
+  wire rescan_link_due = place2_due_reg && !insert5_divert_reg;
+  wire [NODE_WIDTH-1:0] rescan_link_write_node = insert5_divert_reg ? insert5_node_reg : place2_node_reg;
+
   lcc_cal_drain #(
-      .NODE_WIDTH(NODE_WIDTH)
+      .NODE_WIDTH (NODE_WIDTH),
+      .STORE_CLASS(0)
   ) u_drain (
       .clk                (clk),
       .rst                (rst),
@@ -424,13 +485,20 @@ module lcc_timer_wheel #(
       .direct_write_due   (insert5_due),
       .direct_write_node  (insert5_node_reg),
       .direct_write_link  ({insert_link_valid, insert_link_node, FIRE_CLASS}),
-      .cascade_write_valid(place2_valid_reg),
-      .cascade_write_due  (place2_due_reg),
-      .cascade_write_node (place2_node_reg),
+      .cascade_write_valid(rescan_link_write),
+      .cascade_write_due  (rescan_link_due),
+      .cascade_write_node (rescan_link_write_node),
       .cascade_write_link ({rescan_link_valid, rescan_link_node, FIRE_CLASS}),
       .release_valid      (release_valid),
       .release_node       (release_node),
-      .release_class      (release_class)
+      .release_class      (release_class),
+      .cascade_hold       (walk_hold),
+      .cascade_link_rd_en (rescan_link_rd_en),
+      .cascade_link_rd_addr(rescan_link_rd_addr),
+      .cascade_link_rd_data(walk_link[OVERFLOW_WIDTH-1-:LINK_WIDTH]),
+      .cascade_link_wr_en (rescan_link_wr_en),
+      .cascade_link_wr_addr(rescan_link_wr_addr),
+      .cascade_link_wr_data(rescan_link_wr_data)
   );
 
   // fire list
@@ -472,14 +540,20 @@ module lcc_timer_wheel #(
   reg [TICK_SLOT_WIDTH-1:0] drain_cap_reg;
   reg due_turn_reg;
   wire [POSITION_WIDTH-1:0] drain_position = drain_slot_reg[POSITION_WIDTH-1:0];
+  // A slot with nodes on both sides is loaded in two parts, the rescan side
+  // first, since the drain reads one head table a cycle. The drain slot
+  // moves on with the last part, which also clears both occupancy bits.
+  reg drain_half_reg;
   wire drain_has_insert = insert_occupied[drain_position];
-  wire drain_has_rescan = rescan_occupied[drain_position];
+  wire drain_has_rescan = rescan_occupied[drain_position] && !drain_half_reg;
   wire drain_due = drain_slot_reg < drain_cap_reg;
   // Due lists and due slots take turns for the drain banks.
   wire drain_wheel_ready = drain_due && (drain_has_insert || drain_has_rescan);
   wire drain_take_due = drain_due_waiting && drain_load_ready && (due_turn_reg || !drain_wheel_ready);
   wire drain_load_next = drain_wheel_ready && drain_load_ready && !drain_take_due;
   wire drain_skip = drain_due && !drain_has_insert && !drain_has_rescan;
+  wire drain_load_both = drain_has_insert && drain_has_rescan;
+  wire drain_slot_done = drain_load_next && !drain_load_both;
   // A hint behind the pointer is stale, so the pointer steps by one. With no
   // occupied slot at all it goes straight to the cap.
   wire drain_hint_stale = slot_found && slot_first <= drain_slot_reg;
@@ -499,6 +573,7 @@ module lcc_timer_wheel #(
       drain_load_position_reg <= {POSITION_WIDTH{1'b0}};
       drain_load_insert_reg   <= 1'b0;
       drain_load_rescan_reg   <= 1'b0;
+      drain_half_reg          <= 1'b0;
     end else begin
       drain_cap_reg <= drain_limit;
       wheel_bound_reg <= drain_slot_reg + WHEEL_SPAN;
@@ -510,9 +585,11 @@ module lcc_timer_wheel #(
         due_turn_reg <= 1'b0;
       end
       drain_load_position_reg <= drain_position;
-      drain_load_insert_reg   <= drain_has_insert;
+      drain_load_insert_reg   <= drain_has_insert && !drain_has_rescan;
       drain_load_rescan_reg   <= drain_has_rescan;
-      if (drain_load_next) begin
+      drain_half_reg          <= (drain_half_reg || (drain_load_next && drain_load_both))
+          && !drain_slot_done && !drain_skip;
+      if (drain_slot_done) begin
         drain_slot_reg <= drain_step;
       end else if (drain_skip) begin
         drain_slot_reg <= drain_skip_target;
@@ -528,12 +605,12 @@ module lcc_timer_wheel #(
   ) u_occupancy (
       .clk            (clk),
       .rst            (rst),
-      .clear_valid    (drain_load_next),
+      .clear_valid    (drain_slot_done),
       .clear_position (drain_position),
       .insert_valid   (insert_wheel_set),
       .insert_position(insert_position),
-      .place_valid    (place_wheel),
-      .place_position (place_position),
+      .place_valid    (rescan_rmw_valid),
+      .place_position (rescan_rmw_slot),
       .node_in        (accept),
       .node_out       (fire_pop),
       .insert_occupied(insert_occupied),

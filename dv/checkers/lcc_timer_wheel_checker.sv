@@ -22,7 +22,14 @@ module lcc_timer_wheel_checker #(
     input wire                  place_wheel,
     input wire [          11:0] place_position,
     input wire                  place_occupied,
-    input wire                  rescan_heads_loaded
+    input wire                  rescan_heads_loaded,
+    input wire                  insert_heads_loaded,
+    input wire                  insert_divert_write,
+    input wire                  place_write,
+    input wire                  links_walk_read,
+    input wire                  links_drain_read,
+    input wire                  links_push,
+    input wire                  links_drain_write
 );
 
   localparam NUM_NODES = 1 << NODE_WIDTH;
@@ -68,6 +75,23 @@ module lcc_timer_wheel_checker #(
   assert property (@(posedge clk) disable iff (rst)
       !(rescan_heads_loaded && place_wheel && place_occupied))
   else $error("timer wheel rescan heads read twice in a cycle");
+
+  drain_loads_one_table :
+  assert property (@(posedge clk) disable iff (rst) !(insert_heads_loaded && rescan_heads_loaded))
+  else $error("timer wheel drain loaded both head tables in one cycle");
+
+  rescan_links_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(insert_divert_write && place_write))
+  else $error("timer wheel rescan links written by a diverted insert and a placement");
+
+  // the overflow links serve the walk and the drain's rescan lanes
+  overflow_links_one_read :
+  assert property (@(posedge clk) disable iff (rst) !(links_walk_read && links_drain_read))
+  else $error("timer wheel overflow links read by the walk and the drain in one cycle");
+
+  overflow_links_one_write :
+  assert property (@(posedge clk) disable iff (rst) !(links_push && links_drain_write))
+  else $error("timer wheel overflow links written by a push and a rescan link in one cycle");
 
   slot_set_not_loaded :
   assert property (@(posedge clk) disable iff (rst)
@@ -124,8 +148,15 @@ bind lcc_timer_wheel lcc_timer_wheel_checker #(
     .drain_position     (drain_position),
     .insert_set         (insert_wheel_set),
     .insert_position    (insert_position),
-    .place_wheel        (place_wheel),
-    .place_position     (place_position),
-    .place_occupied     (rescan_occupied[place_position]),
-    .rescan_heads_loaded(rescan_heads_loaded)
+    .place_wheel        (rescan_rmw_valid),
+    .place_position     (rescan_rmw_slot),
+    .place_occupied     (rescan_rmw_occupied),
+    .rescan_heads_loaded(rescan_heads_loaded),
+    .insert_heads_loaded(insert_heads_loaded),
+    .insert_divert_write(insert5_divert_reg),
+    .place_write        (place2_valid_reg),
+    .links_walk_read    (walk_read),
+    .links_drain_read   (rescan_link_rd_en),
+    .links_push         (push),
+    .links_drain_write  (rescan_link_wr_en)
 );
