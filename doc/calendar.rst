@@ -39,7 +39,10 @@ neither wheel ever holds two slots at one position.
 
 Each slot keeps its nodes in linked lists whose links are stored per node.
 A list is split into four sub-lists filled in rotation, and the head of each
-sub-list is kept in a head table entry per slot together with the rotation.
+sub-list is kept in a head table entry per slot together with the rotation
+and a bit that is set once every sub-list holds a node. Sub-list i is
+non-empty when that bit is set or i is below the rotation, so an entry needs
+three bits besides its heads.
 An insert pushes its node on the head of the next sub-list, so an entry is
 read and written once per insert and the sub-lists of a slot differ in length
 by one at most. Since a drain link read takes four cycles before the next
@@ -183,11 +186,11 @@ the node index width and N the number of nodes.
 ==============================  ===============  ====================  =========================
 Array                           Size             Write per cycle       Read per cycle
 ==============================  ===============  ====================  =========================
-Fine direct heads, insert copy  4,096 x (4W+6)   insert                insert
-Fine direct heads, load copy    4,096 x (4W+4)   insert                drain load
-Fine engine heads               4,096 x (4W+6)   engine placement      drain load, else engine
+Fine direct heads, insert copy  4,096 x (4W+3)   insert                insert
+Fine direct heads, load copy    4,096 x (4W+3)   insert                drain load
+Fine engine heads               4,096 x (4W+3)   engine placement      drain load, else engine
                                                                        placement
-Coarse heads                    4,096 x (4W+6)   insert, else rescan   insert, else engine load,
+Coarse heads                    4,096 x (4W+3)   insert, else rescan   insert, else engine load,
                                                  placement             else rescan placement
 Fine direct links               N x (W+4)        insert                drain
 Fine engine links               N x (W+4)        engine placement      drain
@@ -196,29 +199,49 @@ Coarse and overflow links       N x (W+36)       insert, else rescan   cascade, 
 Ready links                     N x W            release               pop
 ==============================  ===============  ====================  =========================
 
-The fine direct heads are kept twice because both the insert and the drain
-read them every cycle. Where a port is shared, the side named first has it,
-and the other waits without stalling the insert port. A cascade placement
-always goes to the fine wheel, so it never waits for an insert.
+Where a port is shared, the side named first has it, and the other waits
+without stalling the insert port. A cascade placement always goes to the
+fine wheel, so it never waits for an insert.
 
-The link arrays have 32 to 128 macro rows at full size, and a net from
-logic to all of them misses the 2.2 ns cycle by several nanoseconds
-(results manual, Timing by unit). The coarse, overflow and ready links
-and both fine link arrays therefore have the input stage of
-``lcc_ram_1r1w``, a register stage in front of the macros whose address
-and data registers are copied so that each copy drives about eight macros. A cascade or rescan link read returns
-three cycles after it is issued. The ready list issues its fetch one cycle
-earlier, in the cycle of the pop, so its next head arrives as before. The
-drain's link read also returns three cycles after it is issued, which keeps
-each bank busy a cycle longer. With four banks that cycle held
-``system_throughput`` to 0.853 grants a cycle, so the drain has eight. The
-head tables, of 32 macro rows each, have no input stage. An insert's entry
-comes from the table or from one of the two writes still in flight to its
-slot. The source is chosen a cycle ahead and the push is made on every
-source at once, so the write data is only a push and a select away from
-registers. It reaches the macros through the write stage of
-``lcc_ram_1r1w``, whose copies each drive a few macros and whose bypass
-keeps the cycles in which a table's writes land and its reads return.
+The fine direct heads are kept twice because both the insert and the drain
+read them every cycle, and the calendar pays 30 macros at full size and 24
+at 1,024 connections for the second copy. Neither reader can give way. An
+insert is taken every cycle and its read cannot be put off. A slot cannot
+be loaded early either, since inserts reach it until it is due, and a run
+of due inserts all goes to the first future slot for the seven cycles of a
+slot. A table banked by slot bits would therefore let the inserts of such a
+run hold a load back, and a run of due inserts to slots of one bank could
+hold it for as long as it lasts. The timer wheel avoids the copy by sending
+an insert whose read meets a load to its other head table (see Timer
+wheel). In the calendar that table is the engine's, and every such insert
+would hold a cascade placement back. A slot load of either fine table then
+costs the cascade a cycle, 6,144 cycles in the three coarse slot times of a
+cascade in place of 3,072, and a cascade of 16,384 nodes would need 22,548
+of its 22,341 cycles. The copy keeps the cascade within its time.
+
+The link arrays have 32 to 128 macro rows at full size with one entry to a
+macro word, and a net from logic to all of them misses the 2.2 ns cycle by
+several nanoseconds (results manual, Timing by unit). The coarse, overflow
+and ready links and both fine link arrays therefore have the input stage of
+``lcc_ram_1r1w``, a register stage in front of the macros whose address,
+data and lane registers are copied so that each copy drives about eight
+macros. A cascade or rescan link read returns three cycles after it is
+issued. The ready list issues its fetch one cycle earlier, in the cycle of
+the pop, so its next head arrives as before. The drain's link read also
+returns three cycles after it is issued, which keeps each bank busy a cycle
+longer. With four banks that cycle held ``system_throughput`` to 0.853
+grants a cycle, so the drain has eight. The engine side's fine link array
+sits beside the drain, which reads it and writes the engine's placements
+into it through ports of its own, so that the timer wheel can share that
+array with its overflow list.
+
+The head tables have no input stage. An insert's entry comes from the
+table or from one of the two writes still in flight to its slot. The source
+is chosen a cycle ahead and the push is made on every source at once, so the
+write data is only a push and a select away from registers. It reaches the
+macros through the write stage of ``lcc_ram_1r1w``, whose copies each drive
+a few macros and whose bypass keeps the cycles in which a table's writes
+land and its reads return.
 
 The fine engine heads and the coarse heads have one read port each, which a
 slot load shares with placements, and in the coarse heads with inserts too.
@@ -228,53 +251,99 @@ read address and row selects in copies that each drive a few macros, and
 passes the macros' data to the table through the row multiplexer without an
 output register. A read still returns two cycles after it is issued and sees
 every write of an earlier cycle, and the table's readers take its data only
-in that cycle. The timer wheel's rescan heads are built the same way.
+in that cycle. The timer wheel's head tables are built the same way.
 
-In synthesis every array is tiled from 128 x 64 register-file macros. An
-array whose entries fit two or four to a 64-bit macro word keeps that many
-entries in each word, in lanes chosen by the low bits of the node, so the
-fine links of up to 18 bits take half the macros and the ready links of up
-to 16 bits a quarter. A write drives its lane's bits of the macro's write
-mask, and a read picks its lane in the row multiplexer. Both ports keep one
-read and one write a cycle and their timing. The table gives the sizes,
-lanes and macro counts at full size (8,192 connections, W = 14,
-N = 16,384) and at the place-and-route size (1,024 connections, W = 11,
-N = 2,048). The columns headed One lane give the counts with one entry to
-a word.
+Packing
+-------
 
-==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
-Array                           Full size    Lanes  Macros  One lane  Place and route  Lanes  Macros  One lane
-==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
-Fine direct heads, insert copy  4,096 x 62   1      32      32        4,096 x 50       1      32      32
-Fine direct heads, load copy    4,096 x 60   1      32      32        4,096 x 48       1      32      32
-Fine engine heads               4,096 x 62   1      32      32        4,096 x 50       1      32      32
-Coarse heads                    4,096 x 62   1      32      32        4,096 x 50       1      32      32
-Fine direct links               16,384 x 18  2      64      128       2,048 x 15       4      4       16
-Fine engine links               16,384 x 18  2      64      128       2,048 x 15       4      4       16
-Coarse and overflow links       16,384 x 50  1      128     128       2,048 x 47       1      16      16
-Ready links                     16,384 x 14  4      32      128       2,048 x 11       4      4       16
-Total                           2.65 Mbit           416     640       0.99 Mbit               156     192
-==============================  ===========  =====  ======  ========  ===============  =====  ======  ========
+In synthesis every array is tiled from 128 x 64 register-file macros. The
+calendar and the timer wheel build every array with the wide lanes of
+``lcc_ram_1r1w``. A macro row then holds a power of two of entries side by
+side, an entry may run from one macro column into the next, and the wrapper
+takes the lane count of fewest macros, the smaller one on a tie. Each array
+thus comes to its bits over the macro size, rounded up to whole rows and
+columns. The low bits of the node or slot choose the lane. A write puts its
+entry in every lane of the word and sets only its own lane's bits of the
+write mask, and a read picks its lane in the row multiplexer, whose one-hot
+select is registered with the lane. A row of more than eight macro columns
+is cut into chunks of at most eight, each with its own copies of the stage
+registers, and a chunk takes only the reads and writes of lanes with bits
+in it, so no stage register drives more than about eight macros. Both
+ports keep one read and one write a cycle and their timing.
 
-The counts are computed from the cost model of ``lcc_ram_1r1w`` at each
-array's depth and width, and a Yosys elaboration of ``rtl/lcc.f`` and
-``rtl/lcc_pnr.f`` with ``SYNTHESIS`` defined, in the way ``make elab``
-reads them, holds the same register-file instances. No synthesis of the
-block was run with the lanes. The timer wheel has the same head tables and
-drain, a fire list in place of the ready list and one overflow link array
-of N x (W+33), which gets one lane. Its counts are in the second row.
+The tables give each wrapper instance at full size (8,192 connections,
+W = 14, N = 16,384) and at 1,024 connections (W = 11, N = 2,048). Used
+bits are depth times width. The macro counts at both sizes were computed
+from the wrapper's lane and tile choice and agree with a Yosys elaboration
+of ``lcc_calendar`` and ``lcc_timer_wheel`` alone with ``SYNTHESIS``
+defined, which holds 320 and 212 macros at full size and 119 and 65 at
+1,024 connections.
 
-================  ======  ========  =============  ===============
-Unit              Macros  One lane  Macros, pnr    One lane, pnr
-================  ======  ========  =============  ===============
-Pacing calendar   416     640       156            192
-Timer wheel       384     608       124            160
-================  ======  ========  =============  ===============
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
+Pacing calendar                   Full size    Lanes  Macros  Used bits  1,024 conns  Lanes  Macros  Used bits
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
+Fine direct heads, insert copy    4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Fine direct heads, load copy      4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Fine engine heads                 4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Coarse heads                      4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Fine direct links                 16,384 x 18  32     36      294,912    2,048 x 15   4      4       30,720
+Fine engine links                 16,384 x 18  32     36      294,912    2,048 x 15   4      4       30,720
+Coarse and overflow links         16,384 x 50  32     100     819,200    2,048 x 47   4      12      96,256
+Ready links                       16,384 x 14  32     28      229,376    2,048 x 11   16     3       22,528
+Total                                                 320     2,605,056                     119     950,272
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
 
-The counts with one lane match the netlists of ``make synth`` and ``make
-synth SYNTH_VARIANT=pnr``, which were run before arrays had lanes (results
-manual, Synthesis). The coarse and overflow links, at 47 to 50 bits, and the head
-tables gain nothing from lanes.
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
+Timer wheel                       Full size    Lanes  Macros  Used bits  1,024 conns  Lanes  Macros  Used bits
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
+Insert heads                      4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Rescan heads                      4,096 x 59   16     30      241,664    4,096 x 47   4      24      192,512
+Insert links                      16,384 x 15  64     30      245,760    2,048 x 12   16     3       24,576
+Overflow and rescan links         16,384 x 47  64     94      770,048    2,048 x 44   16     11      90,112
+Fire links                        16,384 x 14  32     28      229,376    2,048 x 11   16     3       22,528
+Total                                                 212     1,728,512                     65      522,240
+================================  ===========  =====  ======  =========  ===========  =====  ======  =========
+
+Together the two wheels hold 532 macros and 4.33 Mbit at full size, against
+800 macros before the wide lanes, the three-bit sub-list state and the
+timer wheel's changes below, and 184 macros at 1,024 connections, against
+280. The rest is state that the ports need. In the calendar an insert, an
+engine placement and a release each write a node array, and the drain, the
+engine and a pop each read one, all in the same cycle, so a node keeps a
+word in each of the four node arrays. The 32-bit slot of the coarse and
+overflow links is what tells overflow nodes apart after a forward step of
+time of up to about a minute.
+
+Timer wheel
+-----------
+
+The timer wheel is built from the calendar's head tables, sub-lists,
+occupancy search, drain and ready list, with one class, ticks of 1,024 ns
+in place of fine slots and an overflow list in place of the coarse wheel.
+Its links keep no class. Each slot has an insert side and a rescan side,
+each with a head table of one copy with the read stage. The drain loads one
+head table a cycle, the rescan side first, so a slot with nodes on both
+sides takes two loads, and the drain moves on with the second.
+
+An insert whose slot read meets a load of the insert heads in the same
+cycle is sent to the rescan heads instead. It pushes its node on that
+slot's rescan side and links it in the rescan side's array, and the rescan
+walk makes no placement in that cycle. The insert thus never waits, and
+neither head table is read twice in a cycle. A diverted insert only holds
+the walk, which has about 954,000 cycles for each node, and each slot load
+of the insert heads diverts at most one insert.
+
+A node is on one list at a time, so the overflow list and the rescan
+sub-lists share one link array, whose word holds the next node and its
+valid bit above the 32-bit tick of an overflow node. Its writers never meet.
+An insert writes it in its fifth stage, to push its node on the overflow
+list or to link a diverted node. A repush waits for a cycle in which no
+insert does, and a placement, whose link follows two cycles later, waits
+for an insert in its third stage that is bound for the overflow list or
+diverted. The walk reads the array only in its placing cycles and in the
+cycle in which a rescan starts, and in those cycles the drain issues no
+read from its rescan lanes, so it loses at most one cycle of those lanes
+for each node that the walk reads.
 
 Release bound
 -------------
@@ -297,9 +366,10 @@ connections.
 
 The calendar unit tests (the ``calendar_`` tests of ``make test``) check
 every release against these bounds. In their last run a release came at most
-26 cycles after the part for the nodes ahead of it, and the longest catch-up
-was 45,825 cycles, in ``calendar_overflow`` with time running at 4 us a
-cycle.
+27 cycles after the part for the nodes ahead of it, and the longest catch-up
+was 48,794 cycles, in ``calendar_overflow`` with time running at 4 us a
+cycle. In the timer wheel's ``timer_wheel_bound`` a node was handed on at
+most 22 cycles after the part for the nodes ahead of it.
 
 Reset
 -----
