@@ -277,7 +277,11 @@ bits are depth times width. The macro counts at both sizes were computed
 from the wrapper's lane and tile choice and agree with a Yosys elaboration
 of ``lcc_calendar`` and ``lcc_timer_wheel`` alone with ``SYNTHESIS``
 defined, which holds 320 and 212 macros at full size and 119 and 65 at
-1,024 connections.
+1,024 connections. ``make synth SYNTH_TOP=lcc_calendar`` maps the full-size
+calendar with the same 320 macros and a worst slack of 386.7 ps at 2.2 ns,
+on the ready list's path from ``pop_class`` to ``pop_node``, and of 401.3 ps
+inside the calendar, from the engine's rescan queue to a read address copy
+of the fine engine heads.
 
 ================================  ===========  =====  ======  =========  ===========  =====  ======  =========
 Pacing calendar                   Full size    Lanes  Macros  Used bits  1,024 conns  Lanes  Macros  Used bits
