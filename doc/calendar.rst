@@ -281,7 +281,11 @@ defined, which holds 320 and 212 macros at full size and 119 and 65 at
 calendar with the same 320 macros and a worst slack of 386.7 ps at 2.2 ns,
 on the ready list's path from ``pop_class`` to ``pop_node``, and of 401.3 ps
 inside the calendar, from the engine's rescan queue to a read address copy
-of the fine engine heads.
+of the fine engine heads. ``make synth SYNTH_TOP=lcc_timer_wheel`` maps the
+full-size timer wheel with the same 212 macros and a worst slack of
+255.3 ps, from the walk state through the hold of the drain's rescan lanes
+and the lane pick to a read address copy of the overflow links, at a logic
+depth of 40.
 
 ================================  ===========  =====  ======  =========  ===========  =====  ======  =========
 Pacing calendar                   Full size    Lanes  Macros  Used bits  1,024 conns  Lanes  Macros  Used bits
