@@ -298,7 +298,7 @@ Fine direct links                 16,384 x 18  32     36      294,912    2,048 x
 Fine engine links                 16,384 x 18  32     36      294,912    2,048 x 15   4      4       30,720
 Coarse and overflow links         16,384 x 50  32     100     819,200    2,048 x 47   4      12      96,256
 Ready links                       16,384 x 14  32     28      229,376    2,048 x 11   16     3       22,528
-Total                                                 320     2,605,056                     119     950,272
+Total                                                 320     2,605,056                      119     950,272
 ================================  ===========  =====  ======  =========  ===========  =====  ======  =========
 
 ================================  ===========  =====  ======  =========  ===========  =====  ======  =========
@@ -309,7 +309,7 @@ Rescan heads                      4,096 x 59   16     30      241,664    4,096 x
 Insert links                      16,384 x 15  64     30      245,760    2,048 x 12   16     3       24,576
 Overflow and rescan links         16,384 x 47  64     94      770,048    2,048 x 44   16     11      90,112
 Fire links                        16,384 x 14  32     28      229,376    2,048 x 11   16     3       22,528
-Total                                                 212     1,728,512                     65      522,240
+Total                                                 212     1,728,512                      65      522,240
 ================================  ===========  =====  ======  =========  ===========  =====  ======  =========
 
 Together the two wheels hold 532 macros and 4.33 Mbit at full size, against
