@@ -10,6 +10,8 @@ rtl/lcc_ram_tile.v
 rtl/lcc_csr.v
 rtl/lcc_conn_store.v
 rtl/lcc_store_feedback.v
+rtl/lcc_store_window.v
+rtl/lcc_store_profiles.v
 rtl/lcc_store_release.v
 rtl/lcc_store_forward.v
 rtl/lcc_store_record_fields.v

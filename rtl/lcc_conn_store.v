@@ -280,7 +280,7 @@ module lcc_conn_store #(
 
   // FB pipeline
   wire [PW-1:0] fb_profile_5;
-  wire [PW-1:0] fb_profile_8;
+  wire [PW-1:0] fb_profile_7;
   wire [19:0] fb_min_out;
   wire [15:0] fb_min_start_out;
   wire [23:0] fb_srtt_raw_new;
@@ -299,6 +299,8 @@ module lcc_conn_store #(
   wire fb_insert_cancel;
   wire [INSERT_ENTRY_WIDTH-1:0] fb_insert_data;
   wire [NUM_COUNTERS-1:0] fb_count;
+  wire [WINDOW_WIDTH-1:0] rel_window_new;
+  wire [TIMER_LIVE_WIDTH-1:0] rel_live_out;
 
   lcc_store_feedback #(
       .NUM_CONN (NUM_CONN),
@@ -321,7 +323,7 @@ module lcc_conn_store #(
       .stage_bank       (fb_stage_bank),
       .stage_addr       (fb_stage_addr),
       .profile_5        (fb_profile_5),
-      .profile_8        (fb_profile_8),
+      .profile_7        (fb_profile_7),
       .ident_value      (ident_value[0+:IDENT_WIDTH]),
       .min_value        (fb_min_value),
       .delay_value      (fb_delay_value),
@@ -334,6 +336,11 @@ module lcc_conn_store #(
       .path_value       (path_value[0+:ROW_WIDTH]),
       .timer_live_value (timer_live_value[0+:TIMER_LIVE_WIDTH]),
       .timer_marks_value(timer_marks_value),
+      .rel_valid        (rel_stage_valid[APPLY_STAGE-1]),
+      .rel_bank         (rel_stage_bank[(APPLY_STAGE-1)*BANK_WIDTH+:BANK_WIDTH]),
+      .rel_addr         (rel_stage_addr[(APPLY_STAGE-1)*ADDR_WIDTH+:ADDR_WIDTH]),
+      .rel_window_new   (rel_window_new),
+      .rel_live_new     (rel_live_out),
       .min_rtt_new      (fb_min_out),
       .min_start_new    (fb_min_start_out),
       .srtt_raw_new     (fb_srtt_raw_new),
@@ -367,10 +374,8 @@ module lcc_conn_store #(
   wire [COUNT_WIDTH-1:0] enq_pending_new;
   wire [1:0] enq_linked_new;
   wire [1:0] enq_state_out;
-  wire [WINDOW_WIDTH-1:0] rel_window_new;
   wire [1:0] rel_linked_new;
   wire [1:0] rel_state_new;
-  wire [TIMER_LIVE_WIDTH-1:0] rel_live_out;
   wire [HEAD_WIDTH-1:0] rel_head_new;
   wire [11:0] rel_pending_out;
   wire [31:0] rel_release_new;
@@ -652,7 +657,7 @@ module lcc_conn_store #(
       .rel_stage_bank      (rel_stage_bank),
       .rel_stage_addr      (rel_stage_addr),
       .fb_profile_5        (fb_profile_5),
-      .fb_profile_8        (fb_profile_8),
+      .fb_profile_7        (fb_profile_7),
       .enq_profile_5       (enq_profile_5),
       .enq_profile_8       (enq_profile_8),
       .rel_profile_5       (rel_profile_5),

@@ -19,7 +19,7 @@ module lcc_store_feedback #(
     stage_bank,
     stage_addr,
     profile_5,
-    profile_8,
+    profile_7,
     ident_value,
     min_value,
     delay_value,
@@ -32,6 +32,11 @@ module lcc_store_feedback #(
     path_value,
     timer_live_value,
     timer_marks_value,
+    rel_valid,
+    rel_bank,
+    rel_addr,
+    rel_window_new,
+    rel_live_new,
     min_rtt_new,
     min_start_new,
     srtt_raw_new,
@@ -71,7 +76,7 @@ module lcc_store_feedback #(
   output wire [LAST_STAGE*BANK_WIDTH-1:0] stage_bank;
   output wire [LAST_STAGE*ADDR_WIDTH-1:0] stage_addr;
   output wire [PW-1:0] profile_5;
-  output wire [PW-1:0] profile_8;
+  output wire [PW-1:0] profile_7;
   input wire [IDENT_WIDTH-1:0] ident_value;
   input wire [MIN_WIDTH-1:0] min_value;
   input wire [63:0] delay_value;
@@ -84,6 +89,11 @@ module lcc_store_feedback #(
   input wire [ROW_WIDTH-1:0] path_value;
   input wire [TIMER_LIVE_WIDTH-1:0] timer_live_value;
   input wire [TIMER_MARKS_WIDTH-1:0] timer_marks_value;
+  input wire rel_valid;
+  input wire [BANK_WIDTH-1:0] rel_bank;
+  input wire [ADDR_WIDTH-1:0] rel_addr;
+  input wire [WINDOW_WIDTH-1:0] rel_window_new;
+  input wire [TIMER_LIVE_WIDTH-1:0] rel_live_new;
   output wire [19:0] min_rtt_new;
   output wire [15:0] min_start_new;
   output wire [23:0] srtt_raw_new;
@@ -92,7 +102,7 @@ module lcc_store_feedback #(
   output wire [21:0] cwnd_new;
   output wire [21:0] ai_new;
   output wire [CWND_WIDTH-1:0] inflight_new;
-  output reg [TIMER_LIVE_WIDTH-1:0] live_new;
+  output wire [TIMER_LIVE_WIDTH-1:0] live_new;
   output wire [1:0] linked_new;
   output wire [1:0] state_new;
   output reg [ROW_WIDTH-1:0] row_new;
@@ -125,16 +135,9 @@ module lcc_store_feedback #(
   reg [19:0] fb_min_reg[4:LAST_STAGE];
   reg fb_pass_reg[4:LAST_STAGE];
   reg fb_srtt_valid_reg[5:LAST_STAGE];
-  reg [15:0] fb_excess_reg[6:LAST_STAGE];
   reg fb_below_reg[6:LAST_STAGE];
   reg [23:0] fb_srtt_pre_reg[6:LAST_STAGE];
-  reg [15:0] fb_ecn_pre_reg[6:LAST_STAGE];
   reg [23:0] fb_srtt_new_reg[6:LAST_STAGE];
-  reg [15:0] fb_term_delay_reg[7:LAST_STAGE];
-  reg [7:0] fb_term_ecn_reg[7:LAST_STAGE];
-  reg fb_decrease_reg[8:LAST_STAGE];
-  reg fb_increase_reg[8:LAST_STAGE];
-  reg [8:0] fb_factor_reg[8:LAST_STAGE];
   reg [21:0] fb_cwnd_new_reg[9:LAST_STAGE];
   reg [21:0] fb_inflight_new_reg[9:LAST_STAGE];
   reg fb_insert_reg[10:LAST_STAGE];
@@ -193,23 +196,45 @@ module lcc_store_feedback #(
   );
 
   // class profiles a stage ahead
-  // From stage 3 on, each stage's profile is looked up in the stage before
-  // and registered, which keeps the class multiplexer out of the stage that
-  // uses it. The profile of an operation in flight cannot change meanwhile,
-  // because an apply writes only the buffer that no operation in flight
-  // selects.
-  reg [PW-1:0] fb_profile_reg[3:9];
+  // From stage 3 on, each stage's profile is looked up in the stage before.
+  // Stage 8 needs none, since the apply step takes its bounds at stage 7.
+  localparam NUM_PROFILES = 6;
+  wire [NUM_PROFILES*PW-1:0] fb_profiles;
 
-  always @(posedge clk) begin : l_profile
-    integer s;
-    fb_profile_reg[3] <= fb_profile_2;
-    for (s = 4; s <= 9; s = s + 1) begin
-      fb_profile_reg[s] <=
-          profile_of(fb_class_reg[s-1], fb_select_reg[s-1], profile_buffer0, profile_buffer1);
-    end
-  end
+  lcc_store_profiles #(
+      .NUM_CONN  (NUM_CONN),
+      .NUM_PATHS (NUM_PATHS),
+      .NUM_REQ   (NUM_REQ),
+      .NUM_LOOKUP(NUM_PROFILES)
+  ) u_profiles (
+      .clk            (clk),
+      .profile_buffer0(profile_buffer0),
+      .profile_buffer1(profile_buffer1),
+      .lookup_class   ({
+        fb_class_reg[8],
+        fb_class_reg[6],
+        fb_class_reg[5],
+        fb_class_reg[4],
+        fb_class_reg[3],
+        ident_value[IDENT_LSB+9+:3]
+      }),
+      .lookup_select  ({
+        fb_select_reg[8],
+        fb_select_reg[6],
+        fb_select_reg[5],
+        fb_select_reg[4],
+        fb_select_reg[3],
+        fb_select_reg[2]
+      }),
+      .lookup_profile (fb_profiles)
+  );
 
-  wire [PW-1:0] fb_profile_5 = fb_profile_reg[5];
+  wire [PW-1:0] fb_profile_3 = fb_profiles[0*PW+:PW];
+  wire [PW-1:0] fb_profile_4 = fb_profiles[1*PW+:PW];
+  wire [PW-1:0] fb_profile_5 = fb_profiles[2*PW+:PW];
+  wire [PW-1:0] fb_profile_6 = fb_profiles[3*PW+:PW];
+  wire [PW-1:0] fb_profile_7 = fb_profiles[4*PW+:PW];
+  wire [PW-1:0] fb_profile_9 = fb_profiles[5*PW+:PW];
 
   lcc_ecn_est u_ecn_est (
       .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
@@ -228,8 +253,6 @@ module lcc_store_feedback #(
   wire fb_event_2 = fb_valid_reg[2] && fb_ok_reg[2] && !fb_state_drop;
 
   // FB stages 3 to 5: delay estimator and path slot
-  wire [PW-1:0] fb_profile_3 = fb_profile_reg[3];
-  wire [PW-1:0] fb_profile_4 = fb_profile_reg[4];
   wire fb_floor_reject;
   wire fb_sample_pass;
   wire fb_outlier;
@@ -273,7 +296,7 @@ module lcc_store_feedback #(
 
   // the echo of the last active fire's probe, and whether the event's slot
   // is the last of several used slots not probing
-  reg fb_probe_echo_reg;
+  wire fb_probe_echo;
   wire [PATH_COUNT_WIDTH-1:0] fb_path_count = fb_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH];
   reg [NUM_PATHS-1:0] fb_live_slots;
   reg [NUM_PATHS-1:0] fb_event_slot;
@@ -307,7 +330,7 @@ module lcc_store_feedback #(
       .update_slot_in   (fb_slot_in),
       .update_type      (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
       .update_marked    (fb_marked_reg[4]),
-      .update_probe_echo(fb_probe_echo_reg),
+      .update_probe_echo(fb_probe_echo),
       .update_last_live (fb_last_live),
       .ack_step         (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
       .ecn_penalty      (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
@@ -328,10 +351,8 @@ module lcc_store_feedback #(
   wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
   // FB stages 5 to 8: control law
-  wire [PW-1:0] fb_profile_6 = fb_profile_reg[6];
-  wire [PW-1:0] fb_profile_7 = fb_profile_reg[7];
-  wire [PW-1:0] fb_profile_8 = fb_profile_reg[8];
-  wire [PW-1:0] fb_profile_9 = fb_profile_reg[9];
+  // The law registers the operands of its terms, decide and apply steps,
+  // so each step's operands are given in the stage before it.
   wire [15:0] fb_excess;
   wire fb_below_target;
   wire [15:0] fb_term_delay;
@@ -339,131 +360,105 @@ module lcc_store_feedback #(
   wire fb_decrease;
   wire fb_increase_allowed;
   wire [8:0] fb_factor;
+  wire [21:0] fb_cwnd_operand;
+  wire [21:0] fb_inflight_operand;
+  wire [21:0] fb_ai_operand;
+  wire [21:0] fb_cwnd_out;
   wire [21:0] fb_inflight_out;
+  wire [21:0] fb_ai_out;
   wire fb_acked_clamp;
 
-  // timer buckets, marks and progress
-  reg [31:0] fb_boundary_3_reg;
-  reg [31:0] fb_boundary_old_3_reg;
-  reg [FIRE_COUNT_WIDTH-1:0] fb_fire_count_3_reg;
-  reg fb_bucket_old_reg[4:APPLY_STAGE];
-  reg fb_written_off_reg[4:APPLY_STAGE];
-  reg fb_exposed_answered_reg[4:APPLY_STAGE];
-  reg [CWND_WIDTH-1:0] fb_old_9_reg;
-
-  // An echo is at or after a boundary when it lies less than 2^31 ns past it.
-  localparam MARKS_BOUNDARY_LSB = 0;
-  localparam MARKS_BOUNDARY_OLD_LSB = TIMER_BOUNDARY_OLD_LSB - TIMER_BOUNDARY_LSB;
-  localparam MARKS_FIRE_COUNT_LSB = TIMER_FIRE_COUNT_LSB - TIMER_BOUNDARY_LSB;
-  wire [31:0] fb_echo_3 = fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH];
-  wire [31:0] fb_after_boundary = fb_echo_3 - fb_boundary_3_reg;
-  // only the sign of the distance is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] fb_after_boundary_old = fb_echo_3 - fb_boundary_old_3_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fb_echo_new = fb_fire_count_3_reg == 2'd0 || !fb_after_boundary[31];
-  wire fb_echo_old = fb_fire_count_3_reg == 2'd1 || !fb_after_boundary_old[31];
-  wire fb_exposed_answered = fb_fire_count_3_reg < 2'd2 || !fb_after_boundary_old[31];
-
-  wire [TIMER_LIVE_WIDTH-1:0] fb_live_in = timer_live_value;
-  wire [CWND_WIDTH-1:0] fb_old_in = fb_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
-  wire fb_old_bucket = fb_bucket_old_reg[APPLY_STAGE];
-  wire fb_written_off = fb_written_off_reg[APPLY_STAGE];
-  wire fb_carried_answered = !fb_old_bucket && !fb_written_off;
-  wire [CWND_WIDTH-1:0] fb_remainder = fb_written_off ? {CWND_WIDTH{1'b0}} :
-      fb_old_bucket ? fb_old_in : window_value[22+:22];
-  wire [CWND_WIDTH-1:0] fb_bucket_old_out = fb_old_bucket ? fb_inflight_out : fb_old_in;
-  wire fb_acknowledge_8 = fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] != FB_TYPE_NACK;
-  wire [PATH_FIELD_WIDTH-1:0] fb_path_8 = fb_record_reg[8][FB_PATH_LSB+:PATH_FIELD_WIDTH];
-
-  assign inflight_new = (fb_old_bucket || fb_written_off) ? window_value[22+:22] : fb_inflight_out;
-
-  // The law's inflight leaves its input exactly when an applied event
-  // credits bytes to a remainder above zero. Testing that on the operands
-  // keeps the subtract out of the progress mark.
-  wire fb_acked_any = fb_record_reg[8][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH] != 0;
-  wire fb_remainder_any = !fb_written_off && (fb_old_bucket ? fb_old_in != 0 :
-      window_value[22+:22] != 0);
-  wire fb_progress = fb_acknowledge_8 && fb_event_reg[APPLY_STAGE] && fb_acked_any &&
-      fb_remainder_any;
-
-  always @* begin
-    live_new = fb_live_in;
-    live_new[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = fb_bucket_old_out;
-    if (fb_progress) begin
-      live_new[TIMER_PROGRESS_BIT] = 1'b1;
-      live_new[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
-    end
-
-    // path marks, by the period of the answered grant
-    if (fb_carried_answered) begin
-      live_new[TIMER_CARRIED_LSB+{28'd0, fb_path_8}] = 1'b0;
-      live_new[TIMER_HEARD_LSB+{28'd0, fb_path_8}]   = 1'b1;
-    end
-    if (fb_exposed_answered_reg[APPLY_STAGE]) begin
-      live_new[TIMER_EXPOSED_LSB+{28'd0, fb_path_8}] = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin : l_timer_pipeline
-    integer s;
-    fb_boundary_3_reg <= timer_marks_value[MARKS_BOUNDARY_LSB+:32];
-    fb_boundary_old_3_reg <= timer_marks_value[MARKS_BOUNDARY_OLD_LSB+:32];
-    fb_fire_count_3_reg <= timer_marks_value[MARKS_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
-    fb_bucket_old_reg[4] <= !fb_echo_new && fb_echo_old;
-    fb_written_off_reg[4] <= !fb_echo_new && !fb_echo_old;
-    fb_exposed_answered_reg[4] <= fb_exposed_answered;
-    fb_probe_echo_reg <= fb_after_boundary == 32'd0;
-    for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
-      fb_bucket_old_reg[s] <= fb_bucket_old_reg[s-1];
-      fb_written_off_reg[s] <= fb_written_off_reg[s-1];
-      fb_exposed_answered_reg[s] <= fb_exposed_answered_reg[s-1];
-    end
-    fb_old_9_reg <= fb_bucket_old_out;
-  end
-
   lcc_ctrl_law u_law (
+      .clk                (clk),
       .srtt_pre           (fb_srtt_pre),
       .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
       .excess             (fb_excess),
       .below_target       (fb_below_target),
-      .ecn_pre            (fb_ecn_pre_reg[6]),
-      .gain_d             (fb_profile_6[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
-      .gain_e             (fb_profile_6[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
-      .excess_in          (fb_excess_reg[6]),
+      .ecn_pre            (delay_value[24+:16]),
+      .gain_d             (fb_profile_5[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
+      .gain_e             (fb_profile_5[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
+      .excess_in          (fb_excess),
       .term_delay         (fb_term_delay),
       .term_ecn           (fb_term_ecn),
-      .event_valid        (fb_event_reg[7]),
-      .is_nack            (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .decide_marked      (fb_marked_reg[7]),
-      .term_delay_in      (fb_term_delay_reg[7]),
-      .term_ecn_in        (fb_term_ecn_reg[7]),
-      .below_target_in    (fb_below_reg[7]),
-      .md_max             (fb_profile_7[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
-      .trim_md            (fb_profile_7[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
-      .now24              (fb_time_reg[7][23:0]),
+      .event_valid        (fb_event_reg[6]),
+      .is_nack            (fb_record_reg[6][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .decide_marked      (fb_marked_reg[6]),
+      .term_delay_in      (fb_term_delay),
+      .term_ecn_in        (fb_term_ecn),
+      .below_target_in    (fb_below_reg[6]),
+      .md_max             (fb_profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
+      .trim_md            (fb_profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
+      .now24              (fb_time_reg[6][23:0]),
       .last_decrease_in   (decrease_value[0+:24]),
-      .decide_srtt_pre    (fb_srtt_pre_reg[7]),
+      .decide_srtt_pre    (fb_srtt_pre_reg[6]),
       .decrease           (fb_decrease),
       .increase_allowed   (fb_increase_allowed),
       .factor             (fb_factor),
       .last_decrease_out  (last_decrease_new),
-      .apply_valid        (fb_event_reg[8]),
-      .apply_nack         (fb_record_reg[8][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .acked_bytes        (fb_record_reg[8][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
-      .decrease_in        (fb_decrease_reg[8]),
-      .increase_allowed_in(fb_increase_reg[8]),
-      .factor_in          (fb_factor_reg[8]),
-      .cwnd_in            (window_value[66+:22]),
-      .inflight_in        (fb_remainder),
-      .ai_in              (window_value[44+:22]),
-      .cwnd_min           (fb_profile_8[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
-      .cwnd_max           (fb_profile_8[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
-      .ai_step            (fb_profile_8[PROFILE_AI_STEP_LSB+:16]),
-      .cwnd_out           (cwnd_new),
+      .apply_valid        (fb_event_reg[7]),
+      .apply_nack         (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .acked_bytes        (fb_record_reg[7][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
+      .decrease_in        (fb_decrease),
+      .increase_allowed_in(fb_increase_allowed),
+      .factor_in          (fb_factor),
+      .cwnd_in            (fb_cwnd_operand),
+      .inflight_in        (fb_inflight_operand),
+      .ai_in              (fb_ai_operand),
+      .cwnd_min           (fb_profile_7[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
+      .cwnd_max           (fb_profile_7[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
+      .ai_step            (fb_profile_7[PROFILE_AI_STEP_LSB+:16]),
+      .cwnd_out           (fb_cwnd_out),
       .inflight_out       (fb_inflight_out),
-      .ai_out             (ai_new),
+      .ai_out             (fb_ai_out),
       .acked_clamp        (fb_acked_clamp)
+  );
+
+  // FB stages 3 to 8: window update, timer buckets and marks
+  wire [CWND_WIDTH-1:0] fb_old_9;
+  wire fb_acked_clamp_count;
+  wire fb_written_off_count;
+
+  lcc_store_window #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_window (
+      .clk              (clk),
+      .rst              (rst),
+      .marks_value      (timer_marks_value),
+      .echo_3           (fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH]),
+      .probe_echo       (fb_probe_echo),
+      .bank_7           (fb_bank_reg[7]),
+      .addr_7           (fb_addr_reg[7]),
+      .profile_7        (fb_profile_7),
+      .window_value     (window_value),
+      .live_value       (timer_live_value),
+      .valid_8          (fb_valid_reg[APPLY_STAGE]),
+      .event_8          (fb_event_reg[APPLY_STAGE]),
+      .bank_8           (fb_bank_reg[APPLY_STAGE]),
+      .addr_8           (fb_addr_reg[APPLY_STAGE]),
+      .acknowledge_8    (fb_record_reg[APPLY_STAGE][FB_TYPE_LSB+:FB_TYPE_WIDTH] != FB_TYPE_NACK),
+      .acked_any_8      (fb_record_reg[APPLY_STAGE][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH] != 0),
+      .path_8           (fb_record_reg[APPLY_STAGE][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
+      .rel_valid        (rel_valid),
+      .rel_bank         (rel_bank),
+      .rel_addr         (rel_addr),
+      .rel_window_new   (rel_window_new),
+      .rel_live_new     (rel_live_new),
+      .cwnd_operand     (fb_cwnd_operand),
+      .inflight_operand (fb_inflight_operand),
+      .ai_operand       (fb_ai_operand),
+      .cwnd_out         (fb_cwnd_out),
+      .inflight_out     (fb_inflight_out),
+      .ai_out           (fb_ai_out),
+      .acked_clamp      (fb_acked_clamp),
+      .cwnd_new         (cwnd_new),
+      .inflight_new     (inflight_new),
+      .ai_new           (ai_new),
+      .live_new         (live_new),
+      .inflight_old_9   (fb_old_9),
+      .count_acked_clamp(fb_acked_clamp_count),
+      .count_written_off(fb_written_off_count)
   );
 
   // wake step
@@ -504,7 +499,7 @@ module lcc_store_feedback #(
       .wake_state_in     (sched_value[0+:2]),
       .wake_pending      (pending_value),
       .wake_inflight     (fb_inflight_new_reg[9]),
-      .wake_inflight_old (fb_old_9_reg),
+      .wake_inflight_old (fb_old_9),
       .wake_cwnd         (fb_cwnd_new_reg[9]),
       .wake_head_length  (head_length),
       .wake_state_out    (state_new),
@@ -542,7 +537,7 @@ module lcc_store_feedback #(
 
   // profiles of the bounded stored values
   assign profile_5 = fb_profile_5;
-  assign profile_8 = fb_profile_8;
+  assign profile_7 = fb_profile_7;
 
   // pipeline registers
   always @(posedge clk) begin : l_pipeline
@@ -577,20 +572,9 @@ module lcc_store_feedback #(
       fb_srtt_valid_reg[s] <= fb_srtt_valid_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 7; s = s - 1) begin
-      fb_excess_reg[s]   <= fb_excess_reg[s-1];
       fb_below_reg[s]    <= fb_below_reg[s-1];
       fb_srtt_pre_reg[s] <= fb_srtt_pre_reg[s-1];
-      fb_ecn_pre_reg[s]  <= fb_ecn_pre_reg[s-1];
       fb_srtt_new_reg[s] <= fb_srtt_new_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 8; s = s - 1) begin
-      fb_term_delay_reg[s] <= fb_term_delay_reg[s-1];
-      fb_term_ecn_reg[s]   <= fb_term_ecn_reg[s-1];
-    end
-    for (s = LAST_STAGE; s >= 9; s = s - 1) begin
-      fb_decrease_reg[s] <= fb_decrease_reg[s-1];
-      fb_increase_reg[s] <= fb_increase_reg[s-1];
-      fb_factor_reg[s]   <= fb_factor_reg[s-1];
     end
     for (s = LAST_STAGE; s >= 10; s = s - 1) begin
       fb_cwnd_new_reg[s]     <= fb_cwnd_new_reg[s-1];
@@ -626,16 +610,9 @@ module lcc_store_feedback #(
     fb_min_reg[4]           <= min_rtt_new;
     fb_pass_reg[4]          <= fb_sample_pass;
     fb_srtt_valid_reg[5]    <= fb_srtt_sample_valid;
-    fb_excess_reg[6]        <= fb_excess;
     fb_below_reg[6]         <= fb_below_target;
     fb_srtt_pre_reg[6]      <= fb_srtt_pre;
-    fb_ecn_pre_reg[6]       <= delay_value[24+:16];
     fb_srtt_new_reg[6]      <= fb_srtt_eff_new;
-    fb_term_delay_reg[7]    <= fb_term_delay;
-    fb_term_ecn_reg[7]      <= fb_term_ecn;
-    fb_decrease_reg[8]      <= fb_decrease;
-    fb_increase_reg[8]      <= fb_increase_allowed;
-    fb_factor_reg[8]        <= fb_factor;
     fb_cwnd_new_reg[9]      <= cwnd_new;
     fb_inflight_new_reg[9]  <= inflight_new;
     fb_insert_reg[10]       <= fb_event_reg[9] && fb_insert;
@@ -677,23 +654,6 @@ module lcc_store_feedback #(
     fb_ts_old_reg     <= fb_ts_old;
   end
 
-  // The apply stage's counts are registered, because the clamp is decided on
-  // the forwarded window and the counter's increment follows it.
-  reg fb_acked_clamp_count_reg;
-  reg fb_written_off_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fb_acked_clamp_count_reg <= 1'b0;
-      fb_written_off_count_reg <= 1'b0;
-    end else begin
-      fb_acked_clamp_count_reg <= fb_valid_reg[APPLY_STAGE] && fb_event_reg[APPLY_STAGE] &&
-          fb_acked_clamp && !fb_written_off;
-      fb_written_off_count_reg <= fb_valid_reg[APPLY_STAGE] && fb_event_reg[APPLY_STAGE] &&
-          fb_written_off;
-    end
-  end
-
   // error counters
   always @* begin
     count_increment = {NUM_COUNTERS{1'b0}};
@@ -707,8 +667,8 @@ module lcc_store_feedback #(
     count_increment[COUNT_FB_PATH] = fb_valid_reg[2] && fb_drop_path;
     count_increment[COUNT_RTT_FLOOR] = fb_valid_reg[3] && fb_floor_reject;
     count_increment[COUNT_RTT_OUTLIER] = fb_valid_reg[4] && fb_outlier;
-    count_increment[COUNT_FB_ACKED_CLAMP] = fb_acked_clamp_count_reg;
-    count_increment[COUNT_FB_WRITTEN_OFF] = fb_written_off_count_reg;
+    count_increment[COUNT_FB_ACKED_CLAMP] = fb_acked_clamp_count;
+    count_increment[COUNT_FB_WRITTEN_OFF] = fb_written_off_count;
   end
 
   assign window_valid = fb_valid_reg[APPLY_STAGE];

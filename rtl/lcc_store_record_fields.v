@@ -16,7 +16,7 @@ module lcc_store_record_fields #(
     rel_stage_bank,
     rel_stage_addr,
     fb_profile_5,
-    fb_profile_8,
+    fb_profile_7,
     enq_profile_5,
     enq_profile_8,
     rel_profile_5,
@@ -92,7 +92,7 @@ module lcc_store_record_fields #(
   input wire [LAST_STAGE*BANK_WIDTH-1:0] rel_stage_bank;
   input wire [LAST_STAGE*ADDR_WIDTH-1:0] rel_stage_addr;
   input wire [PW-1:0] fb_profile_5;
-  input wire [PW-1:0] fb_profile_8;
+  input wire [PW-1:0] fb_profile_7;
   input wire [PW-1:0] enq_profile_5;
   input wire [PW-1:0] enq_profile_8;
   input wire [PW-1:0] rel_profile_5;
@@ -229,6 +229,9 @@ module lcc_store_record_fields #(
   localparam [31:0] STAGES_7772 = {8'd2, 8'd7, 8'd7, 8'd7};
   localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
   localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
+  // Feedback searches the window and live timer groups at stage 7 and takes
+  // the value of the operation one stage ahead from that operation itself.
+  localparam [23:0] SEARCH_887 = {8'd8, 8'd8, 8'd7};
 
   wire [3*MIN_WIDTH-1:0] min_value;
   wire [3*64-1:0] delay_value;
@@ -402,7 +405,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0]),
+      .SEARCH_STAGES(SEARCH_887),
       .VIEW_WIDTH(CWND_WIDTH)
   ) u_window (
       .clk(clk),
@@ -419,15 +422,15 @@ module lcc_store_record_fields #(
         fb_inflight_new,
         fb_cwnd_new
       }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[7]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[7]}),
       .search_stored({
         cwnd_bounds(rel_profile_8),
         rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
         cwnd_bounds(enq_profile_8),
         enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
-        cwnd_bounds(fb_profile_8),
-        fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH]
+        cwnd_bounds(fb_profile_7),
+        fb_raw_record_reg[7][WINDOW_LSB+:WINDOW_WIDTH]
       }),
       .search_data(window_value),
       .write_valid(aux_write_valid[12+:4]),
@@ -481,7 +484,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0])
+      .SEARCH_STAGES(SEARCH_887)
   ) u_timer_live (
       .clk(clk),
       .rst(rst),
@@ -495,12 +498,12 @@ module lcc_store_record_fields #(
         timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         fb_live_new
       }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[7]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[7]}),
       .search_stored({
         rel_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
         enq_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
-        fb_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
+        fb_raw_record_reg[7][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
       }),
       .search_data(timer_live_value),
       .write_valid(timer_aux_write_valid[0+:NUM_BANKS]),

@@ -423,14 +423,20 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_push_bank(u_record_fields.u_window.push_bank),
     .window_push_addr(u_record_fields.u_window.push_addr),
     .window_push_data(u_record_fields.u_window.push_data),
+    // Feedback is checked on the window it applies at stage 8, which joins
+    // its stage-7 search with the value of the operation one stage ahead.
     .window_search_valid({
       u_record_fields.rel_valid[8],
       u_record_fields.enq_valid[8],
       u_feedback_pipeline.fb_valid_reg[8]
     }),
-    .window_search_bank(u_record_fields.u_window.search_bank),
-    .window_search_addr(u_record_fields.u_window.search_addr),
-    .window_search_data(window_value),
+    .window_search_bank({
+      u_record_fields.rel_bank[8], u_record_fields.enq_bank[8], u_record_fields.fb_bank[8]
+    }),
+    .window_search_addr({
+      u_record_fields.rel_addr[8], u_record_fields.enq_addr[8], u_record_fields.fb_addr[8]
+    }),
+    .window_search_data({window_value[88+:176], 22'd0, u_feedback_pipeline.u_window.window_reg}),
     .fb_valid(s_fb_valid),
     .fb_behind(s_fb_behind),
     .fb_accept(u_issue.fb_accept_in),

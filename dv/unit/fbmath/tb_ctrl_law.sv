@@ -1,6 +1,7 @@
 import lcc_fbmath_ref_pkg::*;
 
 interface ctrl_law_bus;
+  logic        clk;
   logic [23:0] srtt_pre;
   logic [19:0] rtt_target;
   logic [15:0] excess;
@@ -126,6 +127,15 @@ class ctrl_law_test extends unit_test;
     this.vif = vif;
   endfunction
 
+  // The terms, decide and apply steps register their operands, so each is
+  // driven and clocked once before its outputs are read.
+  task tick();
+    vif.clk = 1'b1;
+    #1;
+    vif.clk = 1'b0;
+    #1;
+  endtask
+
   task check_excess(longint srtt_pre, longint rtt_target, string label);
     longint expect_excess = law_excess(srtt_pre, rtt_target);
     bit expect_below = law_below_target(srtt_pre, rtt_target);
@@ -154,7 +164,7 @@ class ctrl_law_test extends unit_test;
     vif.ecn_pre = ecn_pre[15:0];
     vif.gain_d = gain_d[15:0];
     vif.gain_e = gain_e[15:0];
-    #1;
+    tick();
     checked++;
     if (vif.term_delay !== expect_delay[15:0] || vif.term_ecn !== expect_ecn[7:0])
       fail($sformatf(
@@ -192,7 +202,7 @@ class ctrl_law_test extends unit_test;
     vif.decide_srtt_pre = srtt_pre[23:0];
     // The excess input is driven apart so that a decide step reading it is caught.
     vif.srtt_pre = ~srtt_pre[23:0];
-    #1;
+    tick();
     checked++;
     if (vif.decrease !== expect_decrease || vif.increase_allowed !== expect_increase ||
         vif.factor !== 9'(256 - x) || vif.last_decrease_out !== expect_last[23:0])
@@ -262,7 +272,7 @@ class ctrl_law_test extends unit_test;
     vif.cwnd_min = cwnd_min[21:0];
     vif.cwnd_max = cwnd_max[21:0];
     vif.ai_step = ai_step[15:0];
-    #1;
+    tick();
     checked++;
     if (vif.cwnd_out !== expect_value.cwnd[21:0] ||
         vif.inflight_out !== expect_value.inflight[21:0] ||
@@ -524,6 +534,7 @@ module tb_ctrl_law;
   ctrl_law_bus bus ();
 
   lcc_ctrl_law u_dut (
+      .clk                (bus.clk),
       .srtt_pre           (bus.srtt_pre),
       .rtt_target         (bus.rtt_target),
       .excess             (bus.excess),
@@ -576,6 +587,7 @@ module tb_ctrl_law;
 
   initial begin
     ctrl_law_test test;
+    bus.clk = 1'b0;
     test = new(bus);
     test.run();
     $finish;
