@@ -187,46 +187,49 @@ module lcc_store_release #(
   wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
 
   // class profiles a stage ahead
-  // Each profile is looked up in the stage before its use and registered,
-  // which keeps the class multiplexer out of the stage that uses it. A REL's
-  // class comes from its stored record in stage 2. The profile of an
-  // operation in flight cannot change meanwhile, because an apply writes
-  // only the buffer that no operation in flight selects.
-  reg [PW-1:0] enq_profile_2_reg;
-  reg [PW-1:0] enq_profile_5_reg;
-  reg [PW-1:0] enq_profile_8_reg;
-  reg [PW-1:0] rel_profile_3_reg;
-  reg [PW-1:0] rel_profile_4_reg;
-  reg [PW-1:0] rel_profile_5_reg;
-  reg [PW-1:0] rel_profile_8_reg;
+  // A REL's class comes from its stored record in stage 2.
+  localparam NUM_PROFILES = 7;
+  wire [NUM_PROFILES*PW-1:0] profiles;
 
-  always @(posedge clk) begin
-    enq_profile_2_reg <= profile_of(
-        enq_class_reg[1], enq_select_reg[1], profile_buffer0, profile_buffer1
-    );
-    enq_profile_5_reg <= profile_of(
-        enq_class_reg[4], enq_select_reg[4], profile_buffer0, profile_buffer1
-    );
-    enq_profile_8_reg <= profile_of(
-        enq_class_reg[7], enq_select_reg[7], profile_buffer0, profile_buffer1
-    );
-    rel_profile_3_reg <= profile_of(
-        rel_ident[9+:3], rel_select_reg[2], profile_buffer0, profile_buffer1
-    );
-    rel_profile_4_reg <= profile_of(
-        rel_class_reg[3], rel_select_reg[3], profile_buffer0, profile_buffer1
-    );
-    rel_profile_5_reg <= profile_of(
-        rel_class_reg[4], rel_select_reg[4], profile_buffer0, profile_buffer1
-    );
-    rel_profile_8_reg <= profile_of(
-        rel_class_reg[7], rel_select_reg[7], profile_buffer0, profile_buffer1
-    );
-  end
+  lcc_store_profiles #(
+      .NUM_CONN  (NUM_CONN),
+      .NUM_PATHS (NUM_PATHS),
+      .NUM_REQ   (NUM_REQ),
+      .NUM_LOOKUP(NUM_PROFILES)
+  ) u_profiles (
+      .clk            (clk),
+      .profile_buffer0(profile_buffer0),
+      .profile_buffer1(profile_buffer1),
+      .lookup_class   ({
+        rel_class_reg[7],
+        rel_class_reg[4],
+        rel_class_reg[3],
+        rel_ident[9+:3],
+        enq_class_reg[7],
+        enq_class_reg[4],
+        enq_class_reg[1]
+      }),
+      .lookup_select  ({
+        rel_select_reg[7],
+        rel_select_reg[4],
+        rel_select_reg[3],
+        rel_select_reg[2],
+        enq_select_reg[7],
+        enq_select_reg[4],
+        enq_select_reg[1]
+      }),
+      .lookup_profile (profiles)
+  );
+
+  wire [PW-1:0] enq_profile_2 = profiles[0*PW+:PW];
+  assign enq_profile_5 = profiles[1*PW+:PW];
+  assign enq_profile_8 = profiles[2*PW+:PW];
+  assign rel_profile_3 = profiles[3*PW+:PW];
+  wire [PW-1:0] rel_profile_4 = profiles[4*PW+:PW];
+  assign rel_profile_5 = profiles[5*PW+:PW];
+  assign rel_profile_8 = profiles[6*PW+:PW];
 
   // scheduling steps for ENQ and REL
-  wire [PW-1:0] enq_profile_2 = enq_profile_2_reg;
-  wire [PW-1:0] rel_profile_4 = rel_profile_4_reg;
   wire enq_accept;
   wire [7:0] enq_reason;
   wire enq_insert;
@@ -236,12 +239,6 @@ module lcc_store_release #(
   wire [21:0] rel_inflight_out;
   wire [1:0] rel_state_out;
   wire rel_insert;
-
-  assign enq_profile_5 = enq_profile_5_reg;
-  assign enq_profile_8 = enq_profile_8_reg;
-  assign rel_profile_3 = rel_profile_3_reg;
-  assign rel_profile_5 = rel_profile_5_reg;
-  assign rel_profile_8 = rel_profile_8_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (
