@@ -12,6 +12,7 @@ rtl/lcc_conn_store.v
 rtl/lcc_store_feedback.v
 rtl/lcc_store_window.v
 rtl/lcc_store_profiles.v
+rtl/lcc_store_path_update.v
 rtl/lcc_store_release.v
 rtl/lcc_store_forward.v
 rtl/lcc_store_record_fields.v

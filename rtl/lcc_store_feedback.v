@@ -105,7 +105,7 @@ module lcc_store_feedback #(
   output wire [TIMER_LIVE_WIDTH-1:0] live_new;
   output wire [1:0] linked_new;
   output wire [1:0] state_new;
-  output reg [ROW_WIDTH-1:0] row_new;
+  output wire [ROW_WIDTH-1:0] row_new;
   output wire pace_valid;
   output wire [31:0] pace;
   output wire insert_push;
@@ -284,67 +284,26 @@ module lcc_store_feedback #(
       .srtt_out         (fb_srtt_out)
   );
 
-  wire [3:0] fb_path_index = fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH];
-  wire [ROW_WIDTH-1:0] fb_row_in = path_value;
-  wire [15:0] fb_slot_in = fb_row_in[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH];
-  wire [15:0] fb_slot_out;
-
-  always @* begin
-    row_new = fb_row_in;
-    row_new[fb_path_index*SLOT_WIDTH+:SLOT_WIDTH] = fb_slot_out;
-  end
-
-  // the echo of the last active fire's probe, and whether the event's slot
-  // is the last of several used slots not probing
+  // FB stage 4: path slot update
   wire fb_probe_echo;
-  wire [PATH_COUNT_WIDTH-1:0] fb_path_count = fb_profile_4[PROFILE_PATH_COUNT_LSB+:PATH_COUNT_WIDTH];
-  reg [NUM_PATHS-1:0] fb_live_slots;
-  reg [NUM_PATHS-1:0] fb_event_slot;
 
-  always @* begin : l_fb_live
-    integer slot;
-    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
-      fb_live_slots[slot] = {{(32 - PATH_COUNT_WIDTH) {1'b0}}, fb_path_count} > slot
-          && !fb_row_in[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
-      fb_event_slot[slot] = {28'd0, fb_path_index} == slot;
-    end
-  end
-
-  wire fb_last_live = MP_EN != 0 && NUM_PATHS > 1 && fb_path_count > 1 && fb_live_slots == fb_event_slot;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  lcc_path_sel #(
+  lcc_store_path_update #(
+      .NUM_CONN (NUM_CONN),
       .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ),
       .MP_EN    (MP_EN)
-  ) u_fb_path (
-      .clk              (clk),
-      .rst              (rst),
-      .in_valid         (1'b0),
-      .in_row           ({ROW_WIDTH{1'b0}}),
-      .in_path_count    (5'd0),
-      .in_conn          (13'd0),
-      .out_valid        (),
-      .out_slot         (),
-      .out_entropy      (),
-      .update_valid     (fb_event_reg[4]),
-      .update_slot_in   (fb_slot_in),
-      .update_type      (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .update_marked    (fb_marked_reg[4]),
-      .update_probe_echo(fb_probe_echo),
-      .update_last_live (fb_last_live),
-      .ack_step         (fb_profile_4[PROFILE_ACK_STEP_LSB+:4]),
-      .ecn_penalty      (fb_profile_4[PROFILE_ECN_PENALTY_LSB+:4]),
-      .trim_penalty     (fb_profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
-      .bad_limit        (fb_profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
-      .score_init       (fb_profile_4[PROFILE_SCORE_INIT_LSB+:4]),
-      .update_slot_out  (fb_slot_out),
-      .update_recycled  (),
-      .entropy_conn     (13'd0),
-      .entropy_slot     (4'd0),
-      .entropy_epoch    (4'd0),
-      .entropy_value    ()
+  ) u_path_update (
+      .clk       (clk),
+      .rst       (rst),
+      .event_4   (fb_event_reg[4]),
+      .path_4    (fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
+      .type_4    (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .marked_4  (fb_marked_reg[4]),
+      .probe_echo(fb_probe_echo),
+      .profile_4 (fb_profile_4),
+      .row_in    (path_value),
+      .row_new   (row_new)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   wire [23:0] fb_srtt_pre = delay_value[40+:24];
   assign srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : delay_value[0+:24];
