@@ -72,8 +72,7 @@ module lcc_ctrl_law (
   // step input registers
   // The terms, decide and apply steps each start from registers loaded with
   // their operands in the stage before, so that no step runs from another
-  // step's logic in one cycle. The decide step takes last_decrease straight
-  // from its forwarded value, which it writes back in the same cycle.
+  // step's logic or from a port in one cycle.
   reg [EXCESS_WIDTH-1:0] excess_reg;
   reg [GAIN_WIDTH-1:0] ecn_pre_reg;
   reg [GAIN_WIDTH-1:0] gain_d_reg;
@@ -87,6 +86,7 @@ module lcc_ctrl_law (
   reg [FACTOR_WIDTH-1:0] md_max_reg;
   reg [FACTOR_WIDTH-1:0] trim_md_reg;
   reg [LAST_DECREASE_WIDTH-1:0] now24_reg;
+  reg [LAST_DECREASE_WIDTH-1:0] last_decrease_reg;
   reg [SRTT_WIDTH-1:0] decide_srtt_pre_reg;
   reg apply_valid_reg;
   reg apply_nack_reg;
@@ -115,6 +115,7 @@ module lcc_ctrl_law (
     md_max_reg           <= md_max;
     trim_md_reg          <= trim_md;
     now24_reg            <= now24;
+    last_decrease_reg    <= last_decrease_in;
     decide_srtt_pre_reg  <= decide_srtt_pre;
     apply_valid_reg      <= apply_valid;
     apply_nack_reg       <= apply_nack;
@@ -157,15 +158,15 @@ module lcc_ctrl_law (
   wire decide_srtt_absent = decide_srtt_pre_reg == {SRTT_WIDTH{1'b0}};
   // Same unwrapped-sum compare as the rtt window: T - last_decrease - srtt/16
   // decides the wrapped age against the threshold in one add.
-  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24_reg} - {2'b00, last_decrease_in} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, decide_srtt_whole};
-  wire age_wrapped = now24_reg < last_decrease_in;
+  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24_reg} - {2'b00, last_decrease_reg} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, decide_srtt_whole};
+  wire age_wrapped = now24_reg < last_decrease_reg;
   wire age_done = age_wrapped ? age_sum[LAST_DECREASE_WIDTH] : !age_sum[LAST_DECREASE_WIDTH+1];
   wire eligible = decide_srtt_absent || age_done;
 
   assign decrease = event_valid_reg && eligible && !cut_zero;
   assign increase_allowed = event_valid_reg && !is_nack_reg && !marked_reg && cut_zero && below_target_reg;
   assign factor = is_nack_reg ? trim_factor : cut_capped ? max_factor : sum_factor;
-  assign last_decrease_out = decrease ? now24_reg : last_decrease_in;
+  assign last_decrease_out = decrease ? now24_reg : last_decrease_reg;
 
   // apply step
   // Every candidate is formed from the inputs in parallel and a final mux

@@ -1,4 +1,5 @@
 module lcc_ecn_est (
+    input  wire        clk,
     input  wire [ 2:0] fb_type,
     input  wire [ 7:0] acked_packets,
     input  wire [ 7:0] ecn_count,
@@ -33,27 +34,46 @@ module lcc_ecn_est (
     end
   endgenerate
 
+  // step input registers
+  // Both steps start from registers loaded in the stage before, except the
+  // stored fraction, which the average writes back in its own cycle.
+  reg [FB_TYPE_WIDTH-1:0] fb_type_reg;
+  reg [ACKED_PACKETS_WIDTH-1:0] acked_packets_reg;
+  reg [ECN_COUNT_WIDTH-1:0] ecn_count_reg;
+  reg average_valid_reg;
+  reg [ECN_FRACTION_WIDTH-1:0] average_sample_reg;
+  reg [SHIFT_WIDTH-1:0] ecn_shift_reg;
+
+  always @(posedge clk) begin
+    fb_type_reg        <= fb_type;
+    acked_packets_reg  <= acked_packets;
+    ecn_count_reg      <= ecn_count;
+    average_valid_reg  <= average_valid;
+    average_sample_reg <= average_sample;
+    ecn_shift_reg      <= ecn_shift;
+  end
+
   // sample
   // The product count * R[p] runs beside the compare of the count with p,
   // and the compare then picks the product, the full table entry or, for an
   // unmarked ECN-echo, R[p] alone.
-  wire acknowledges = fb_type == FB_TYPE_ACK || fb_type == FB_TYPE_ECN;
-  wire echo_type = fb_type == FB_TYPE_ECN;
-  wire has_packets = acked_packets != {ACKED_PACKETS_WIDTH{1'b0}};
-  wire has_marks = ecn_count != {ECN_COUNT_WIDTH{1'b0}};
-  wire all_marked = ecn_count >= acked_packets;
-  wire [ECN_FRACTION_WIDTH-1:0] ratio = ratio_table[acked_packets];
-  wire [ECN_FRACTION_WIDTH-1:0] partial_share = ecn_count * ratio;
+  wire acknowledges = fb_type_reg == FB_TYPE_ACK || fb_type_reg == FB_TYPE_ECN;
+  wire echo_type = fb_type_reg == FB_TYPE_ECN;
+  wire has_packets = acked_packets_reg != {ACKED_PACKETS_WIDTH{1'b0}};
+  wire has_marks = ecn_count_reg != {ECN_COUNT_WIDTH{1'b0}};
+  wire all_marked = ecn_count_reg >= acked_packets_reg;
+  wire [ECN_FRACTION_WIDTH-1:0] ratio = ratio_table[acked_packets_reg];
+  wire [ECN_FRACTION_WIDTH-1:0] partial_share = ecn_count_reg * ratio;
 
   assign ecn_sample_valid = acknowledges && has_packets;
-  assign ecn_sample = all_marked ? full_table[acked_packets] :
+  assign ecn_sample = all_marked ? full_table[acked_packets_reg] :
                       has_marks ? partial_share :
                       echo_type ? ratio : {ECN_FRACTION_WIDTH{1'b0}};
   assign marked = acknowledges && (echo_type || (has_marks && has_packets));
 
   // moving average
-  wire [ECN_FRACTION_WIDTH-1:0] fraction_blend = fraction_in - (fraction_in >> ecn_shift) + (average_sample >> ecn_shift);
+  wire [ECN_FRACTION_WIDTH-1:0] fraction_blend = fraction_in - (fraction_in >> ecn_shift_reg) + (average_sample_reg >> ecn_shift_reg);
 
-  assign fraction_out = average_valid ? fraction_blend : fraction_in;
+  assign fraction_out = average_valid_reg ? fraction_blend : fraction_in;
 
 endmodule

@@ -236,17 +236,20 @@ module lcc_store_feedback #(
   wire [PW-1:0] fb_profile_7 = fb_profiles[4*PW+:PW];
   wire [PW-1:0] fb_profile_9 = fb_profiles[5*PW+:PW];
 
+  // The estimator registers the operands of both its steps, so the sample
+  // step takes the record of stage 0 and the average the values of stage 4.
   lcc_ecn_est u_ecn_est (
-      .fb_type         (fb_record_reg[1][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .acked_packets   (fb_record_reg[1][FB_ACKED_PACKETS_LSB+:ACKED_PACKETS_WIDTH]),
-      .ecn_count       (fb_record_reg[1][FB_ECN_COUNT_LSB+:ECN_COUNT_WIDTH]),
+      .clk             (clk),
+      .fb_type         (issue_data[FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .acked_packets   (issue_data[FB_ACKED_PACKETS_LSB+:ACKED_PACKETS_WIDTH]),
+      .ecn_count       (issue_data[FB_ECN_COUNT_LSB+:ECN_COUNT_WIDTH]),
       .ecn_sample_valid(fb_ecn_sample_valid),
       .ecn_sample      (fb_ecn_sample),
       .marked          (fb_marked),
-      .average_valid   (fb_event_reg[5] && fb_ecn_valid_reg[5]),
-      .average_sample  (fb_ecn_sample_reg[5]),
+      .average_valid   (fb_event_reg[4] && fb_ecn_valid_reg[4]),
+      .average_sample  (fb_ecn_sample_reg[4]),
       .fraction_in     (delay_value[24+:16]),
-      .ecn_shift       (fb_profile_5[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH]),
+      .ecn_shift       (fb_profile_4[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH]),
       .fraction_out    (fraction_new)
   );
 
@@ -311,7 +314,13 @@ module lcc_store_feedback #(
 
   // FB stages 5 to 8: control law
   // The law registers the operands of its terms, decide and apply steps,
-  // so each step's operands are given in the stage before it.
+  // so each step's operands are given in the stage before it. The decrease
+  // group is searched at stage 6, and an event of the same connection one
+  // stage ahead, which writes last_decrease at the end of the cycle, gives
+  // its value in place of the search. ENQ and REL there pass on the value
+  // they read.
+  wire fb_decide_chain = fb_event_reg[7] && fb_bank_reg[7] == fb_bank_reg[6] &&
+      fb_addr_reg[7] == fb_addr_reg[6];
   wire [15:0] fb_excess;
   wire fb_below_target;
   wire [15:0] fb_term_delay;
@@ -348,7 +357,7 @@ module lcc_store_feedback #(
       .md_max             (fb_profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
       .trim_md            (fb_profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
       .now24              (fb_time_reg[6][23:0]),
-      .last_decrease_in   (decrease_value[0+:24]),
+      .last_decrease_in   (fb_decide_chain ? last_decrease_new : decrease_value[0+:24]),
       .decide_srtt_pre    (fb_srtt_pre_reg[6]),
       .decrease           (fb_decrease),
       .increase_allowed   (fb_increase_allowed),

@@ -232,6 +232,8 @@ module lcc_store_record_fields #(
   // Feedback searches the window and live timer groups at stage 7 and takes
   // the value of the operation one stage ahead from that operation itself.
   localparam [23:0] SEARCH_887 = {8'd8, 8'd8, 8'd7};
+  // It searches the decrease group at stage 6 in the same way.
+  localparam [23:0] SEARCH_776 = {8'd7, 8'd7, 8'd6};
 
   wire [3*MIN_WIDTH-1:0] min_value;
   wire [3*64-1:0] delay_value;
@@ -370,7 +372,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_7772}),
-      .SEARCH_STAGES(STAGES_7772[23:0])
+      .SEARCH_STAGES(SEARCH_776)
   ) u_decrease (
       .clk(clk),
       .rst(rst),
@@ -384,12 +386,12 @@ module lcc_store_record_fields #(
         decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
         fb_last_decrease_new
       }),
-      .search_bank({rel_bank[7], enq_bank[7], fb_bank[7]}),
-      .search_addr({rel_addr[7], enq_addr[7], fb_addr[7]}),
+      .search_bank({rel_bank[7], enq_bank[7], fb_bank[6]}),
+      .search_addr({rel_addr[7], enq_addr[7], fb_addr[6]}),
       .search_stored({
         rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
         enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-        fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]
+        fb_raw_record_reg[6][DECREASE_LSB+:DECREASE_WIDTH]
       }),
       .search_data(decrease_value),
       .write_valid(aux_write_valid[8+:4]),

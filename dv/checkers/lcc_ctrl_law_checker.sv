@@ -65,7 +65,7 @@ bind lcc_ctrl_law lcc_ctrl_law_checker u_lcc_ctrl_law_checker (
     .decrease         (decrease),
     .increase_allowed (increase_allowed),
     .factor           (factor),
-    .last_decrease_in (last_decrease_in),
+    .last_decrease_in (last_decrease_reg),
     .last_decrease_out(last_decrease_out),
     .apply_valid      (apply_valid_reg),
     .decrease_in      (decrease_reg),

@@ -29,8 +29,8 @@ bind lcc_ecn_est lcc_ecn_est_checker u_lcc_ecn_est_checker (
     .ecn_sample_valid(ecn_sample_valid),
     .ecn_sample      (ecn_sample),
     .marked          (marked),
-    .average_valid   (average_valid),
-    .average_sample  (average_sample),
+    .average_valid   (average_valid_reg),
+    .average_sample  (average_sample_reg),
     .fraction_in     (fraction_in),
     .fraction_out    (fraction_out)
 );

@@ -1,6 +1,7 @@
 import lcc_fbmath_ref_pkg::*;
 
 interface ecn_est_bus;
+  logic        clk;
   logic [ 2:0] fb_type;
   logic [ 7:0] acked_packets;
   logic [ 7:0] ecn_count;
@@ -21,12 +22,21 @@ class ecn_est_test extends unit_test;
     this.vif = vif;
   endfunction
 
+  // Both steps register their operands, so each is driven and clocked once
+  // before its outputs are read.
+  task tick();
+    vif.clk = 1'b1;
+    #1;
+    vif.clk = 1'b0;
+    #1;
+  endtask
+
   task check_sample(longint fb_type, longint p, longint ecn_count, string label);
     ecn_sample_t expect_value = ecn_sample(fb_type, p, ecn_count);
     vif.fb_type = fb_type[2:0];
     vif.acked_packets = p[7:0];
     vif.ecn_count = ecn_count[7:0];
-    #1;
+    tick();
     checked++;
     if (expect_value.sample > 65535)
       fail($sformatf("%s: reference sample %0d above 65535", label, expect_value.sample));
@@ -58,7 +68,7 @@ class ecn_est_test extends unit_test;
     vif.average_sample = s[15:0];
     vif.fraction_in = fraction[15:0];
     vif.ecn_shift = shift[2:0];
-    #1;
+    tick();
     checked++;
     if (expect_fraction > 65535)
       fail($sformatf("%s: reference fraction %0d above 65535", label, expect_fraction));
@@ -129,6 +139,7 @@ module tb_ecn_est;
   ecn_est_bus bus ();
 
   lcc_ecn_est u_dut (
+      .clk             (bus.clk),
       .fb_type         (bus.fb_type),
       .acked_packets   (bus.acked_packets),
       .ecn_count       (bus.ecn_count),
@@ -151,6 +162,7 @@ module tb_ecn_est;
 
   initial begin
     ecn_est_test test;
+    bus.clk = 1'b0;
     test = new(bus);
     test.run();
     $finish;
