@@ -279,7 +279,7 @@ module lcc_conn_store #(
   wire [IDENT_WIDTH-1:0] rel_ident = ident_value[2*IDENT_WIDTH+:IDENT_WIDTH];
 
   // FB pipeline
-  wire [PW-1:0] fb_profile_5;
+  wire [PW-1:0] fb_profile_4;
   wire [PW-1:0] fb_profile_7;
   wire [19:0] fb_min_out;
   wire [15:0] fb_min_start_out;
@@ -322,7 +322,7 @@ module lcc_conn_store #(
       .stage_event      (fb_stage_event),
       .stage_bank       (fb_stage_bank),
       .stage_addr       (fb_stage_addr),
-      .profile_5        (fb_profile_5),
+      .profile_4        (fb_profile_4),
       .profile_7        (fb_profile_7),
       .ident_value      (ident_value[0+:IDENT_WIDTH]),
       .min_value        (fb_min_value),
@@ -656,7 +656,7 @@ module lcc_conn_store #(
       .rel_stage_valid     (rel_stage_valid),
       .rel_stage_bank      (rel_stage_bank),
       .rel_stage_addr      (rel_stage_addr),
-      .fb_profile_5        (fb_profile_5),
+      .fb_profile_4        (fb_profile_4),
       .fb_profile_7        (fb_profile_7),
       .enq_profile_5       (enq_profile_5),
       .enq_profile_8       (enq_profile_8),

@@ -58,21 +58,12 @@ module lcc_ctrl_law (
   localparam GROW_WIDTH = CWND_WIDTH + 2;
   localparam [CWND_WIDTH-1:0] AI_LIMIT = {CWND_WIDTH{1'b1}};
 
-  // excess step
-  wire [RTT_WIDTH-1:0] srtt_whole = srtt_pre[SRTT_WIDTH-1:SRTT_FRACTION_BITS];
-  wire [RTT_DIFF_WIDTH-1:0] rtt_over = {1'b0, srtt_whole} - {1'b0, rtt_target};
-  wire srtt_absent = srtt_pre == {SRTT_WIDTH{1'b0}};
-  wire rtt_under = rtt_over[RTT_DIFF_WIDTH-1];
-  wire rtt_over_max = rtt_over[RTT_DIFF_WIDTH-2:EXCESS_WIDTH] != {(RTT_DIFF_WIDTH - 1 - EXCESS_WIDTH) {1'b0}};
-
-  assign excess = srtt_absent || rtt_under ? {EXCESS_WIDTH{1'b0}} :
-                  rtt_over_max ? EXCESS_MAX : rtt_over[EXCESS_WIDTH-1:0];
-  assign below_target = srtt_absent || rtt_under;
-
   // step input registers
-  // The terms, decide and apply steps each start from registers loaded with
-  // their operands in the stage before, so that no step runs from another
-  // step's logic or from a port in one cycle.
+  // Each step starts from registers loaded with its operands in the stage
+  // before, so that no step runs from another step's logic or from a port
+  // in one cycle.
+  reg [SRTT_WIDTH-1:0] srtt_pre_reg;
+  reg [RTT_WIDTH-1:0] rtt_target_reg;
   reg [EXCESS_WIDTH-1:0] excess_reg;
   reg [GAIN_WIDTH-1:0] ecn_pre_reg;
   reg [GAIN_WIDTH-1:0] gain_d_reg;
@@ -102,6 +93,8 @@ module lcc_ctrl_law (
   reg [GAIN_WIDTH-1:0] ai_step_reg;
 
   always @(posedge clk) begin
+    srtt_pre_reg         <= srtt_pre;
+    rtt_target_reg       <= rtt_target;
     excess_reg           <= excess_in;
     ecn_pre_reg          <= ecn_pre;
     gain_d_reg           <= gain_d;
@@ -130,6 +123,17 @@ module lcc_ctrl_law (
     cwnd_max_reg         <= cwnd_max;
     ai_step_reg          <= ai_step;
   end
+
+  // excess step
+  wire [RTT_WIDTH-1:0] srtt_whole = srtt_pre_reg[SRTT_WIDTH-1:SRTT_FRACTION_BITS];
+  wire [RTT_DIFF_WIDTH-1:0] rtt_over = {1'b0, srtt_whole} - {1'b0, rtt_target_reg};
+  wire srtt_absent = srtt_pre_reg == {SRTT_WIDTH{1'b0}};
+  wire rtt_under = rtt_over[RTT_DIFF_WIDTH-1];
+  wire rtt_over_max = rtt_over[RTT_DIFF_WIDTH-2:EXCESS_WIDTH] != {(RTT_DIFF_WIDTH - 1 - EXCESS_WIDTH) {1'b0}};
+
+  assign excess = srtt_absent || rtt_under ? {EXCESS_WIDTH{1'b0}} :
+                  rtt_over_max ? EXCESS_MAX : rtt_over[EXCESS_WIDTH-1:0];
+  assign below_target = srtt_absent || rtt_under;
 
   // terms step
   /* verilator lint_off UNUSEDSIGNAL */

@@ -35,14 +35,14 @@ module lcc_ecn_est (
   endgenerate
 
   // step input registers
-  // Both steps start from registers loaded in the stage before, except the
-  // stored fraction, which the average writes back in its own cycle.
+  // Both steps start from registers loaded in the stage before.
   reg [FB_TYPE_WIDTH-1:0] fb_type_reg;
   reg [ACKED_PACKETS_WIDTH-1:0] acked_packets_reg;
   reg [ECN_COUNT_WIDTH-1:0] ecn_count_reg;
   reg average_valid_reg;
   reg [ECN_FRACTION_WIDTH-1:0] average_sample_reg;
   reg [SHIFT_WIDTH-1:0] ecn_shift_reg;
+  reg [ECN_FRACTION_WIDTH-1:0] fraction_reg;
 
   always @(posedge clk) begin
     fb_type_reg        <= fb_type;
@@ -51,6 +51,7 @@ module lcc_ecn_est (
     average_valid_reg  <= average_valid;
     average_sample_reg <= average_sample;
     ecn_shift_reg      <= ecn_shift;
+    fraction_reg       <= fraction_in;
   end
 
   // sample
@@ -72,8 +73,8 @@ module lcc_ecn_est (
   assign marked = acknowledges && (echo_type || (has_marks && has_packets));
 
   // moving average
-  wire [ECN_FRACTION_WIDTH-1:0] fraction_blend = fraction_in - (fraction_in >> ecn_shift_reg) + (average_sample_reg >> ecn_shift_reg);
+  wire [ECN_FRACTION_WIDTH-1:0] fraction_blend = fraction_reg - (fraction_reg >> ecn_shift_reg) + (average_sample_reg >> ecn_shift_reg);
 
-  assign fraction_out = average_valid_reg ? fraction_blend : fraction_in;
+  assign fraction_out = average_valid_reg ? fraction_blend : fraction_reg;
 
 endmodule

@@ -18,7 +18,7 @@ module lcc_store_feedback #(
     stage_event,
     stage_bank,
     stage_addr,
-    profile_5,
+    profile_4,
     profile_7,
     ident_value,
     min_value,
@@ -75,7 +75,7 @@ module lcc_store_feedback #(
   output wire [LAST_STAGE-2:0] stage_event;
   output wire [LAST_STAGE*BANK_WIDTH-1:0] stage_bank;
   output wire [LAST_STAGE*ADDR_WIDTH-1:0] stage_addr;
-  output wire [PW-1:0] profile_5;
+  output wire [PW-1:0] profile_4;
   output wire [PW-1:0] profile_7;
   input wire [IDENT_WIDTH-1:0] ident_value;
   input wire [MIN_WIDTH-1:0] min_value;
@@ -236,6 +236,22 @@ module lcc_store_feedback #(
   wire [PW-1:0] fb_profile_7 = fb_profiles[4*PW+:PW];
   wire [PW-1:0] fb_profile_9 = fb_profiles[5*PW+:PW];
 
+  // FB stage 4: delay group
+  // The delay group is searched at stage 4 and registered. An event of the
+  // same connection one stage ahead writes srtt and the ECN fraction at the
+  // end of the cycle, so its values, with srtt bounded through this event's
+  // profile, are taken in place of the search. ENQ, REL and timeout
+  // operations there pass the group on as they read it.
+  wire fb_delay_chain = fb_event_reg[5] && fb_bank_reg[5] == fb_bank_reg[4] &&
+      fb_addr_reg[5] == fb_addr_reg[4];
+  wire [63:0] fb_delay_4 = fb_delay_chain ?
+      {clamp_srtt(srtt_raw_new, fb_profile_4), fraction_new, srtt_raw_new} : delay_value;
+  reg [63:0] fb_delay_reg;
+
+  always @(posedge clk) begin
+    fb_delay_reg <= fb_delay_4;
+  end
+
   // The estimator registers the operands of both its steps, so the sample
   // step takes the record of stage 0 and the average the values of stage 4.
   lcc_ecn_est u_ecn_est (
@@ -248,7 +264,7 @@ module lcc_store_feedback #(
       .marked          (fb_marked),
       .average_valid   (fb_event_reg[4] && fb_ecn_valid_reg[4]),
       .average_sample  (fb_ecn_sample_reg[4]),
-      .fraction_in     (delay_value[24+:16]),
+      .fraction_in     (fb_delay_4[24+:16]),
       .ecn_shift       (fb_profile_4[PROFILE_ECN_SHIFT_LSB+:SHIFT_WIDTH]),
       .fraction_out    (fraction_new)
   );
@@ -282,7 +298,7 @@ module lcc_store_feedback #(
       .srtt_sample_valid(fb_srtt_sample_valid),
       .srtt_valid       (fb_srtt_valid_reg[5]),
       .srtt_sample      (fb_sample_reg[5]),
-      .srtt_in          (delay_value[40+:24]),
+      .srtt_in          (fb_delay_reg[40+:24]),
       .srtt_shift       (fb_profile_5[PROFILE_SRTT_SHIFT_LSB+:SHIFT_WIDTH]),
       .srtt_out         (fb_srtt_out)
   );
@@ -308,8 +324,8 @@ module lcc_store_feedback #(
       .row_new   (row_new)
   );
 
-  wire [23:0] fb_srtt_pre = delay_value[40+:24];
-  assign srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : delay_value[0+:24];
+  wire [23:0] fb_srtt_pre = fb_delay_reg[40+:24];
+  assign srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_delay_reg[0+:24];
   wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
   // FB stages 5 to 8: control law
@@ -338,11 +354,11 @@ module lcc_store_feedback #(
 
   lcc_ctrl_law u_law (
       .clk                (clk),
-      .srtt_pre           (fb_srtt_pre),
-      .rtt_target         (fb_profile_5[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
+      .srtt_pre           (fb_delay_4[40+:24]),
+      .rtt_target         (fb_profile_4[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
       .excess             (fb_excess),
       .below_target       (fb_below_target),
-      .ecn_pre            (delay_value[24+:16]),
+      .ecn_pre            (fb_delay_reg[24+:16]),
       .gain_d             (fb_profile_5[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
       .gain_e             (fb_profile_5[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
       .excess_in          (fb_excess),
@@ -504,7 +520,7 @@ module lcc_store_feedback #(
   assign stage_event[0] = fb_event_2;
 
   // profiles of the bounded stored values
-  assign profile_5 = fb_profile_5;
+  assign profile_4 = fb_profile_4;
   assign profile_7 = fb_profile_7;
 
   // pipeline registers

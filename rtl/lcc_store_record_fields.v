@@ -15,7 +15,7 @@ module lcc_store_record_fields #(
     rel_stage_valid,
     rel_stage_bank,
     rel_stage_addr,
-    fb_profile_5,
+    fb_profile_4,
     fb_profile_7,
     enq_profile_5,
     enq_profile_8,
@@ -91,7 +91,7 @@ module lcc_store_record_fields #(
   input wire [LAST_STAGE-1:0] rel_stage_valid;
   input wire [LAST_STAGE*BANK_WIDTH-1:0] rel_stage_bank;
   input wire [LAST_STAGE*ADDR_WIDTH-1:0] rel_stage_addr;
-  input wire [PW-1:0] fb_profile_5;
+  input wire [PW-1:0] fb_profile_4;
   input wire [PW-1:0] fb_profile_7;
   input wire [PW-1:0] enq_profile_5;
   input wire [PW-1:0] enq_profile_8;
@@ -232,8 +232,10 @@ module lcc_store_record_fields #(
   // Feedback searches the window and live timer groups at stage 7 and takes
   // the value of the operation one stage ahead from that operation itself.
   localparam [23:0] SEARCH_887 = {8'd8, 8'd8, 8'd7};
-  // It searches the decrease group at stage 6 in the same way.
+  // It searches the decrease group at stage 6 and the delay group at stage 4
+  // in the same way.
   localparam [23:0] SEARCH_776 = {8'd7, 8'd7, 8'd6};
+  localparam [23:0] SEARCH_554 = {8'd5, 8'd5, 8'd4};
 
   wire [3*MIN_WIDTH-1:0] min_value;
   wire [3*64-1:0] delay_value;
@@ -331,7 +333,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
-      .SEARCH_STAGES(STAGES_5552[23:0]),
+      .SEARCH_STAGES(SEARCH_554),
       .VIEW_WIDTH(SRTT_WIDTH),
       .VIEW_KEEP_ZERO(1)
   ) u_delay (
@@ -348,15 +350,15 @@ module lcc_store_record_fields #(
         fb_fraction_new,
         fb_srtt_raw_new
       }),
-      .search_bank({rel_bank[5], enq_bank[5], fb_bank[5]}),
-      .search_addr({rel_addr[5], enq_addr[5], fb_addr[5]}),
+      .search_bank({rel_bank[5], enq_bank[5], fb_bank[4]}),
+      .search_addr({rel_addr[5], enq_addr[5], fb_addr[4]}),
       .search_stored({
         srtt_bounds(rel_profile_5),
         rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
         srtt_bounds(enq_profile_5),
         enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
-        srtt_bounds(fb_profile_5),
-        fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH]
+        srtt_bounds(fb_profile_4),
+        fb_raw_record_reg[4][DELAY_LSB+:DELAY_WIDTH]
       }),
       .search_data(delay_value),
       .write_valid(aux_write_valid[4+:4]),

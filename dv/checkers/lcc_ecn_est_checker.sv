@@ -31,6 +31,6 @@ bind lcc_ecn_est lcc_ecn_est_checker u_lcc_ecn_est_checker (
     .marked          (marked),
     .average_valid   (average_valid_reg),
     .average_sample  (average_sample_reg),
-    .fraction_in     (fraction_in),
+    .fraction_in     (fraction_reg),
     .fraction_out    (fraction_out)
 );

@@ -141,7 +141,7 @@ class ctrl_law_test extends unit_test;
     bit expect_below = law_below_target(srtt_pre, rtt_target);
     vif.srtt_pre   = srtt_pre[23:0];
     vif.rtt_target = rtt_target[19:0];
-    #1;
+    tick();
     checked++;
     if (vif.excess !== expect_excess[15:0] || vif.below_target !== expect_below)
       fail($sformatf(
