@@ -14,6 +14,7 @@ rtl/lcc_store_window.v
 rtl/lcc_store_profiles.v
 rtl/lcc_store_path_update.v
 rtl/lcc_store_release.v
+rtl/lcc_store_release_records.v
 rtl/lcc_store_forward.v
 rtl/lcc_store_record_fields.v
 rtl/lcc_store_queue_fields.v

@@ -328,76 +328,8 @@ module lcc_store_feedback #(
   assign srtt_raw_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_delay_reg[0+:24];
   wire [23:0] fb_srtt_eff_new = fb_srtt_valid_reg[5] ? fb_srtt_out : fb_srtt_pre;
 
-  // FB stages 5 to 8: control law
-  // The law registers the operands of its terms, decide and apply steps,
-  // so each step's operands are given in the stage before it. The decrease
-  // group is searched at stage 6, and an event of the same connection one
-  // stage ahead, which writes last_decrease at the end of the cycle, gives
-  // its value in place of the search. ENQ and REL there pass on the value
-  // they read.
-  wire fb_decide_chain = fb_event_reg[7] && fb_bank_reg[7] == fb_bank_reg[6] &&
-      fb_addr_reg[7] == fb_addr_reg[6];
-  wire [15:0] fb_excess;
+  // FB stages 3 to 8: control law, window update, timer buckets and marks
   wire fb_below_target;
-  wire [15:0] fb_term_delay;
-  wire [7:0] fb_term_ecn;
-  wire fb_decrease;
-  wire fb_increase_allowed;
-  wire [8:0] fb_factor;
-  wire [21:0] fb_cwnd_operand;
-  wire [21:0] fb_inflight_operand;
-  wire [21:0] fb_ai_operand;
-  wire [21:0] fb_cwnd_out;
-  wire [21:0] fb_inflight_out;
-  wire [21:0] fb_ai_out;
-  wire fb_acked_clamp;
-
-  lcc_ctrl_law u_law (
-      .clk                (clk),
-      .srtt_pre           (fb_delay_4[40+:24]),
-      .rtt_target         (fb_profile_4[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
-      .excess             (fb_excess),
-      .below_target       (fb_below_target),
-      .ecn_pre            (fb_delay_reg[24+:16]),
-      .gain_d             (fb_profile_5[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
-      .gain_e             (fb_profile_5[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
-      .excess_in          (fb_excess),
-      .term_delay         (fb_term_delay),
-      .term_ecn           (fb_term_ecn),
-      .event_valid        (fb_event_reg[6]),
-      .is_nack            (fb_record_reg[6][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .decide_marked      (fb_marked_reg[6]),
-      .term_delay_in      (fb_term_delay),
-      .term_ecn_in        (fb_term_ecn),
-      .below_target_in    (fb_below_reg[6]),
-      .md_max             (fb_profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
-      .trim_md            (fb_profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
-      .now24              (fb_time_reg[6][23:0]),
-      .last_decrease_in   (fb_decide_chain ? last_decrease_new : decrease_value[0+:24]),
-      .decide_srtt_pre    (fb_srtt_pre_reg[6]),
-      .decrease           (fb_decrease),
-      .increase_allowed   (fb_increase_allowed),
-      .factor             (fb_factor),
-      .last_decrease_out  (last_decrease_new),
-      .apply_valid        (fb_event_reg[7]),
-      .apply_nack         (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
-      .acked_bytes        (fb_record_reg[7][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
-      .decrease_in        (fb_decrease),
-      .increase_allowed_in(fb_increase_allowed),
-      .factor_in          (fb_factor),
-      .cwnd_in            (fb_cwnd_operand),
-      .inflight_in        (fb_inflight_operand),
-      .ai_in              (fb_ai_operand),
-      .cwnd_min           (fb_profile_7[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
-      .cwnd_max           (fb_profile_7[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
-      .ai_step            (fb_profile_7[PROFILE_AI_STEP_LSB+:16]),
-      .cwnd_out           (fb_cwnd_out),
-      .inflight_out       (fb_inflight_out),
-      .ai_out             (fb_ai_out),
-      .acked_clamp        (fb_acked_clamp)
-  );
-
-  // FB stages 3 to 8: window update, timer buckets and marks
   wire [CWND_WIDTH-1:0] fb_old_9;
   wire fb_acked_clamp_count;
   wire fb_written_off_count;
@@ -412,6 +344,25 @@ module lcc_store_feedback #(
       .marks_value      (timer_marks_value),
       .echo_3           (fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH]),
       .probe_echo       (fb_probe_echo),
+      .srtt_pre_4       (fb_delay_4[40+:24]),
+      .profile_4        (fb_profile_4),
+      .below_target     (fb_below_target),
+      .ecn_pre_5        (fb_delay_reg[24+:16]),
+      .profile_5        (fb_profile_5),
+      .event_6          (fb_event_reg[6]),
+      .nack_6           (fb_record_reg[6][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .marked_6         (fb_marked_reg[6]),
+      .below_target_6   (fb_below_reg[6]),
+      .profile_6        (fb_profile_6),
+      .time_6           (fb_time_reg[6][23:0]),
+      .srtt_pre_6       (fb_srtt_pre_reg[6]),
+      .bank_6           (fb_bank_reg[6]),
+      .addr_6           (fb_addr_reg[6]),
+      .decrease_value   (decrease_value[0+:24]),
+      .last_decrease_new(last_decrease_new),
+      .event_7          (fb_event_reg[7]),
+      .nack_7           (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),
+      .acked_bytes_7    (fb_record_reg[7][FB_ACKED_BYTES_LSB+:ACKED_BYTES_WIDTH]),
       .bank_7           (fb_bank_reg[7]),
       .addr_7           (fb_addr_reg[7]),
       .profile_7        (fb_profile_7),
@@ -429,13 +380,6 @@ module lcc_store_feedback #(
       .rel_addr         (rel_addr),
       .rel_window_new   (rel_window_new),
       .rel_live_new     (rel_live_new),
-      .cwnd_operand     (fb_cwnd_operand),
-      .inflight_operand (fb_inflight_operand),
-      .ai_operand       (fb_ai_operand),
-      .cwnd_out         (fb_cwnd_out),
-      .inflight_out     (fb_inflight_out),
-      .ai_out           (fb_ai_out),
-      .acked_clamp      (fb_acked_clamp),
       .cwnd_new         (cwnd_new),
       .inflight_new     (inflight_new),
       .ai_new           (ai_new),

@@ -142,7 +142,7 @@ module lcc_store_release #(
   output wire [1:0] insert_push;
   output wire [1:0] insert_cancel;
   output wire [2*INSERT_ENTRY_WIDTH-1:0] insert_data;
-  output reg [NUM_COUNTERS-1:0] count_increment;
+  output wire [NUM_COUNTERS-1:0] count_increment;
 
   // pipeline stage registers
   reg enq_valid_reg[1:LAST_STAGE];
@@ -525,77 +525,50 @@ module lcc_store_release #(
     end
   end
 
-  // records
-  wire enq_at_record = enq_valid_reg[ENQ_RECORD_STAGE];
-  wire enq_reject = enq_at_record && !enq_accept_reg[ENQ_RECORD_STAGE];
-  wire [CONN_BITS-1:0] enq_record_conn = {
-    enq_addr_reg[ENQ_RECORD_STAGE], enq_bank_reg[ENQ_RECORD_STAGE]
-  };
-  wire rel_at_record = rel_valid_reg[INSERT_STAGE];
-  wire rel_record = rel_at_record && (rel_grant_reg[INSERT_STAGE] || rel_reject_reg[INSERT_STAGE]);
-  wire [CONN_BITS-1:0] rel_record_conn = {rel_addr_reg[INSERT_STAGE], rel_bank_reg[INSERT_STAGE]};
-  wire [LENGTH_WIDTH-1:0] rel_record_length = rel_head_reg[INSERT_STAGE][POOL_WIDTH+:LENGTH_WIDTH];
-
-  assign out_cancel = {rel_at_record && !rel_record, enq_at_record && !enq_reject};
-  assign out_push = {rel_record, enq_reject};
-  assign out_push_data = {
-    rel_grant_reg[INSERT_STAGE] ? grant_record(
-        KIND_GRANT,
-        rel_record_conn,
-        rel_entropy_reg[INSERT_STAGE],
-        rel_record_length,
-        rel_release_reg[INSERT_STAGE][18:0]
-    ) : grant_record(
-        KIND_REJECT, rel_record_conn, {8'd0, REJECT_WINDOW}, rel_record_length, 19'd0
-    ),
-    grant_record(
-        KIND_REJECT,
-        enq_record_conn,
-        {
-          8'd0, enq_reason_reg[ENQ_RECORD_STAGE]
-        },
-        enq_length_reg[ENQ_RECORD_STAGE],
-        19'd0
-    )
-  };
-
-  // pool nodes returned
-  assign free_valid = {enq_reject, rel_at_record && rel_pop_reg[INSERT_STAGE]};
-  assign free_node = {enq_node_reg[ENQ_RECORD_STAGE], rel_head_reg[INSERT_STAGE][0+:POOL_WIDTH]};
-
-  // error counters
-  always @* begin
-    count_increment = {NUM_COUNTERS{1'b0}};
-    if (enq_reject) begin
-      count_increment[COUNT_TX_INACTIVE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_INACTIVE;
-      count_increment[COUNT_TX_CLASS]    = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_CLASS;
-      count_increment[COUNT_TX_OVERSIZE] = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_OVERSIZE;
-      count_increment[COUNT_TX_PENDING]  = enq_reason_reg[ENQ_RECORD_STAGE] == REJECT_PENDING;
-    end
-    count_increment[COUNT_TX_WINDOW]  = rel_at_record && rel_reject_reg[INSERT_STAGE];
-    count_increment[COUNT_STALE_NODE] = rel_at_record && rel_stale_reg[INSERT_STAGE];
-  end
-
-  // wheel insert
-  assign insert_push = {
-    rel_at_record && rel_insert_reg[INSERT_STAGE],
-    enq_valid_reg[INSERT_STAGE] && enq_insert_reg[INSERT_STAGE]
-  };
-  assign insert_cancel = {
-    rel_at_record && !rel_insert_reg[INSERT_STAGE],
-    enq_valid_reg[INSERT_STAGE] && !enq_insert_reg[INSERT_STAGE]
-  };
-  assign insert_data = {
-    rel_class_reg[INSERT_STAGE],
-    rel_next_release_reg[INSERT_STAGE],
-    rel_node_incarnation_reg[INSERT_STAGE],
-    rel_addr_reg[INSERT_STAGE],
-    rel_bank_reg[INSERT_STAGE],
-    enq_class_reg[INSERT_STAGE],
-    later_time(enq_next_release_reg[INSERT_STAGE], enq_time_reg[INSERT_STAGE]),
-    enq_incarnation_reg[INSERT_STAGE],
-    enq_addr_reg[INSERT_STAGE],
-    enq_bank_reg[INSERT_STAGE]
-  };
+  // records, freed nodes, counters and wheel inserts
+  lcc_store_release_records #(
+      .NUM_CONN (NUM_CONN),
+      .NUM_PATHS(NUM_PATHS),
+      .NUM_REQ  (NUM_REQ)
+  ) u_records (
+      .enq_valid_3        (enq_valid_reg[ENQ_RECORD_STAGE]),
+      .enq_accept_3       (enq_accept_reg[ENQ_RECORD_STAGE]),
+      .enq_bank_3         (enq_bank_reg[ENQ_RECORD_STAGE]),
+      .enq_addr_3         (enq_addr_reg[ENQ_RECORD_STAGE]),
+      .enq_reason_3       (enq_reason_reg[ENQ_RECORD_STAGE]),
+      .enq_length_3       (enq_length_reg[ENQ_RECORD_STAGE]),
+      .enq_node_3         (enq_node_reg[ENQ_RECORD_STAGE]),
+      .enq_valid_10       (enq_valid_reg[INSERT_STAGE]),
+      .enq_insert_10      (enq_insert_reg[INSERT_STAGE]),
+      .enq_class_10       (enq_class_reg[INSERT_STAGE]),
+      .enq_next_release_10(enq_next_release_reg[INSERT_STAGE]),
+      .enq_time_10        (enq_time_reg[INSERT_STAGE]),
+      .enq_incarnation_10 (enq_incarnation_reg[INSERT_STAGE]),
+      .enq_bank_10        (enq_bank_reg[INSERT_STAGE]),
+      .enq_addr_10        (enq_addr_reg[INSERT_STAGE]),
+      .rel_valid_10       (rel_valid_reg[INSERT_STAGE]),
+      .rel_grant_10       (rel_grant_reg[INSERT_STAGE]),
+      .rel_reject_10      (rel_reject_reg[INSERT_STAGE]),
+      .rel_pop_10         (rel_pop_reg[INSERT_STAGE]),
+      .rel_insert_10      (rel_insert_reg[INSERT_STAGE]),
+      .rel_stale_10       (rel_stale_reg[INSERT_STAGE]),
+      .rel_class_10       (rel_class_reg[INSERT_STAGE]),
+      .rel_bank_10        (rel_bank_reg[INSERT_STAGE]),
+      .rel_addr_10        (rel_addr_reg[INSERT_STAGE]),
+      .rel_incarnation_10 (rel_node_incarnation_reg[INSERT_STAGE]),
+      .rel_head_10        (rel_head_reg[INSERT_STAGE]),
+      .rel_entropy_10     (rel_entropy_reg[INSERT_STAGE]),
+      .rel_release_10     (rel_release_reg[INSERT_STAGE][18:0]),
+      .rel_next_release_10(rel_next_release_reg[INSERT_STAGE]),
+      .out_cancel         (out_cancel),
+      .out_push           (out_push),
+      .out_push_data      (out_push_data),
+      .free_valid         (free_valid),
+      .free_node          (free_node),
+      .insert_push        (insert_push),
+      .insert_cancel      (insert_cancel),
+      .insert_data        (insert_data),
+      .count_increment    (count_increment)
+  );
 
 endmodule

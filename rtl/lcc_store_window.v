@@ -8,6 +8,25 @@ module lcc_store_window #(
     marks_value,
     echo_3,
     probe_echo,
+    srtt_pre_4,
+    profile_4,
+    below_target,
+    ecn_pre_5,
+    profile_5,
+    event_6,
+    nack_6,
+    marked_6,
+    below_target_6,
+    profile_6,
+    time_6,
+    srtt_pre_6,
+    bank_6,
+    addr_6,
+    decrease_value,
+    last_decrease_new,
+    event_7,
+    nack_7,
+    acked_bytes_7,
     bank_7,
     addr_7,
     profile_7,
@@ -25,13 +44,6 @@ module lcc_store_window #(
     rel_addr,
     rel_window_new,
     rel_live_new,
-    cwnd_operand,
-    inflight_operand,
-    ai_operand,
-    cwnd_out,
-    inflight_out,
-    ai_out,
-    acked_clamp,
     cwnd_new,
     inflight_new,
     ai_new,
@@ -49,6 +61,25 @@ module lcc_store_window #(
   input wire [TIMER_MARKS_WIDTH-1:0] marks_value;
   input wire [31:0] echo_3;
   output reg probe_echo;
+  input wire [SRTT_WIDTH-1:0] srtt_pre_4;
+  input wire [PW-1:0] profile_4;
+  output wire below_target;
+  input wire [ECN_FRACTION_WIDTH-1:0] ecn_pre_5;
+  input wire [PW-1:0] profile_5;
+  input wire event_6;
+  input wire nack_6;
+  input wire marked_6;
+  input wire below_target_6;
+  input wire [PW-1:0] profile_6;
+  input wire [LAST_DECREASE_WIDTH-1:0] time_6;
+  input wire [SRTT_WIDTH-1:0] srtt_pre_6;
+  input wire [BANK_WIDTH-1:0] bank_6;
+  input wire [ADDR_WIDTH-1:0] addr_6;
+  input wire [LAST_DECREASE_WIDTH-1:0] decrease_value;
+  output wire [LAST_DECREASE_WIDTH-1:0] last_decrease_new;
+  input wire event_7;
+  input wire nack_7;
+  input wire [ACKED_BYTES_WIDTH-1:0] acked_bytes_7;
   input wire [BANK_WIDTH-1:0] bank_7;
   input wire [ADDR_WIDTH-1:0] addr_7;
   input wire [PW-1:0] profile_7;
@@ -66,13 +97,6 @@ module lcc_store_window #(
   input wire [ADDR_WIDTH-1:0] rel_addr;
   input wire [WINDOW_WIDTH-1:0] rel_window_new;
   input wire [TIMER_LIVE_WIDTH-1:0] rel_live_new;
-  output wire [CWND_WIDTH-1:0] cwnd_operand;
-  output wire [CWND_WIDTH-1:0] inflight_operand;
-  output wire [CWND_WIDTH-1:0] ai_operand;
-  input wire [CWND_WIDTH-1:0] cwnd_out;
-  input wire [CWND_WIDTH-1:0] inflight_out;
-  input wire [CWND_WIDTH-1:0] ai_out;
-  input wire acked_clamp;
   output wire [CWND_WIDTH-1:0] cwnd_new;
   output wire [CWND_WIDTH-1:0] inflight_new;
   output wire [CWND_WIDTH-1:0] ai_new;
@@ -121,6 +145,74 @@ module lcc_store_window #(
       exposed_answered_reg[s] <= exposed_answered_reg[s-1];
     end
   end
+
+  // control law
+  // The law registers the operands of its terms, decide and apply steps,
+  // so each step's operands are given in the stage before it. The decrease
+  // group is searched at stage 6, and an event of the same connection one
+  // stage ahead, which writes last_decrease at the end of the cycle, gives
+  // its value in place of the search. ENQ and REL there pass on the value
+  // they read.
+  wire decide_chain = event_7 && bank_7 == bank_6 &&
+      addr_7 == addr_6;
+  wire [15:0] excess;
+  wire [15:0] term_delay;
+  wire [7:0] term_ecn;
+  wire decrease;
+  wire increase_allowed;
+  wire [8:0] factor;
+  wire [21:0] cwnd_operand;
+  wire [21:0] inflight_operand;
+  wire [21:0] ai_operand;
+  wire [21:0] cwnd_out;
+  wire [21:0] inflight_out;
+  wire [21:0] ai_out;
+  wire acked_clamp;
+
+  lcc_ctrl_law u_law (
+      .clk                (clk),
+      .srtt_pre           (srtt_pre_4),
+      .rtt_target         (profile_4[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
+      .excess             (excess),
+      .below_target       (below_target),
+      .ecn_pre            (ecn_pre_5),
+      .gain_d             (profile_5[PROFILE_GAIN_D_LSB+:GAIN_WIDTH]),
+      .gain_e             (profile_5[PROFILE_GAIN_E_LSB+:GAIN_WIDTH]),
+      .excess_in          (excess),
+      .term_delay         (term_delay),
+      .term_ecn           (term_ecn),
+      .event_valid        (event_6),
+      .is_nack            (nack_6),
+      .decide_marked      (marked_6),
+      .term_delay_in      (term_delay),
+      .term_ecn_in        (term_ecn),
+      .below_target_in    (below_target_6),
+      .md_max             (profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
+      .trim_md            (profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
+      .now24              (time_6),
+      .last_decrease_in   (decide_chain ? last_decrease_new : decrease_value),
+      .decide_srtt_pre    (srtt_pre_6),
+      .decrease           (decrease),
+      .increase_allowed   (increase_allowed),
+      .factor             (factor),
+      .last_decrease_out  (last_decrease_new),
+      .apply_valid        (event_7),
+      .apply_nack         (nack_7),
+      .acked_bytes        (acked_bytes_7),
+      .decrease_in        (decrease),
+      .increase_allowed_in(increase_allowed),
+      .factor_in          (factor),
+      .cwnd_in            (cwnd_operand),
+      .inflight_in        (inflight_operand),
+      .ai_in              (ai_operand),
+      .cwnd_min           (profile_7[PROFILE_CWND_MIN_LSB+:CWND_WIDTH]),
+      .cwnd_max           (profile_7[PROFILE_CWND_MAX_LSB+:CWND_WIDTH]),
+      .ai_step            (profile_7[PROFILE_AI_STEP_LSB+:16]),
+      .cwnd_out           (cwnd_out),
+      .inflight_out       (inflight_out),
+      .ai_out             (ai_out),
+      .acked_clamp        (acked_clamp)
+  );
 
   // stage 7: window and live fields of the event
   // The group search of stage 7 misses only the operation one stage ahead

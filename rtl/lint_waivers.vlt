@@ -23,7 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_record_fields.v" -match "*'pro
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_queue_fields.v" -match "*'profile'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*profile*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*profile*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_window.v" -match "*'profile_7'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_window.v" -match "*'profile_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_path_update.v" -match "*'profile_4'*"
 
 // Some readers need only part of a group.

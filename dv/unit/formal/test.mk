@@ -1,5 +1,6 @@
 FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_release.v \
   rtl/lcc_store_window.v rtl/lcc_store_profiles.v rtl/lcc_store_path_update.v \
+  rtl/lcc_store_release_records.v \
   rtl/lcc_store_issue.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \
   rtl/lcc_store_forward.v rtl/lcc_store_record_fields.v rtl/lcc_store_queue_fields.v \
   rtl/lcc_ram_1r1w.v \
