@@ -31,50 +31,58 @@ Block diagram
 Units
 -----
 
-=======================  =========================================================
-Module                   Role
-=======================  =========================================================
-lcc_top                  skid buffers, sweep completion, wiring
-lcc_engine_time          engine time with its step credit
-lcc_scrub_walk           scrub walker, one SCRUB offered every 16 cycles
-lcc_skid                 two-entry skid buffer with registered ready and valid
-lcc_admit                request intake checks, pool free map with a two-level
-                         find-first, one node a cycle
-lcc_conn_store           top of the connection store, wiring of its sub-modules
-                         and merge of their outputs
-lcc_store_feedback       FB pipeline from validation to pace and wheel insert
-lcc_store_release        ENQ and REL pipelines, the pool link array, grant and
-                         reject records
-lcc_store_issue          client queues, issue holds and bank arbitration
-lcc_store_banks          bank arrays and their reset sweep
-lcc_store_maint          CMD and SCRUB pipeline, refusals and the close flush
-                         walker
-lcc_store_insert         wheel insert merge and insert credits
-lcc_store_forward        forwarding slots and search for one field group
-lcc_store_record_fields  record field groups, the stored values each reader
-                         searches, record write data
-lcc_store_queue_fields   queue, pacing and path field groups, the stored values
-                         each reader searches, their write data
-lcc_fb_validate          stateless and stateful feedback checks
-lcc_delay_est            windowed minimum, outlier filter, srtt average
-lcc_ecn_est              marked-fraction sample and average
-lcc_ctrl_law             excess, terms, decision and window update steps
-lcc_recip                reciprocal of cwnd, table and one Newton step
-lcc_pace                 pace from srtt and the reciprocal, clamped
-lcc_sched                ENQ, REL and wake decisions on the window rule
-lcc_release_product      length times pace, two multiply stages
-lcc_release_time         release time and next release time
-lcc_path_sel             path selection pipeline, score update, entropy
-lcc_calendar             pacing wheel with fine and coarse levels, overflow list,
-                         ready lists (sub-modules lcc_cal_*)
-lcc_slot_occupancy       occupancy bits of a wheel's two head tables and the count
-                         of nodes held, in the calendar and the timer wheel
-lcc_wrr                  weighted round robin over the class ready lists
-lcc_out                  output merge of four sources with credits
-lcc_csr                  AXI4-Lite registers, profiles, commands, counters
-lcc_ram_1r1w             RAM wrapper, behavioural or tiled from macros
-lcc_fifo                 flop FIFO
-=======================  =========================================================
+==========================  =========================================================
+Module                      Role
+==========================  =========================================================
+lcc_top                     skid buffers, sweep completion, wiring
+lcc_engine_time             engine time with its step credit
+lcc_scrub_walk              scrub walker, one SCRUB offered every 16 cycles
+lcc_skid                    two-entry skid buffer with registered ready and valid
+lcc_admit                   request intake checks, pool free map with a two-level
+                            find-first, one node a cycle
+lcc_conn_store              top of the connection store, wiring of its sub-modules
+                            and merge of their outputs
+lcc_store_feedback          FB pipeline from validation to pace and wheel insert
+lcc_store_window            FB control law and window update, with the window and
+                            live timer operands taken from the operation one stage
+                            ahead, timer buckets and marks
+lcc_store_path_update       FB path slot update
+lcc_store_profiles          class profile lookups of the FB, ENQ and REL stages
+lcc_store_release           ENQ and REL pipelines and the pool link array
+lcc_store_release_records   grant and reject records, freed nodes, their counters
+                            and wheel insert requests
+lcc_store_issue             client queues, issue holds and bank arbitration
+lcc_store_banks             bank arrays and their reset sweep
+lcc_store_maint             CMD and SCRUB pipeline, refusals and the close flush
+                            walker
+lcc_store_insert            wheel insert merge and insert credits
+lcc_store_forward           forwarding slots and search for one field group
+lcc_store_record_fields     record field groups, the stored values each reader
+                            searches, record write data
+lcc_store_queue_fields      queue, pacing and path field groups, the stored values
+                            each reader searches, their write data
+lcc_fb_validate             stateless and stateful feedback checks
+lcc_delay_est               windowed minimum, outlier filter, srtt average
+lcc_ecn_est                 marked-fraction sample and average, each from
+                            registered operands
+lcc_ctrl_law                excess, terms, decision and window update steps, each
+                            from registered operands
+lcc_recip                   reciprocal of cwnd, table and one Newton step
+lcc_pace                    pace from srtt and the reciprocal, clamped
+lcc_sched                   ENQ, REL and wake decisions on the window rule
+lcc_release_product         length times pace, two multiply stages
+lcc_release_time            release time and next release time
+lcc_path_sel                path selection pipeline, score update, entropy
+lcc_calendar                pacing wheel with fine and coarse levels, overflow list,
+                            ready lists (sub-modules lcc_cal_*)
+lcc_slot_occupancy          occupancy bits of a wheel's two head tables and the count
+                            of nodes held, in the calendar and the timer wheel
+lcc_wrr                     weighted round robin over the class ready lists
+lcc_out                     output merge of four sources with credits
+lcc_csr                     AXI4-Lite registers, profiles, commands, counters
+lcc_ram_1r1w                RAM wrapper, behavioural or tiled from macros
+lcc_fifo                    flop FIFO
+==========================  =========================================================
 
 Clock, reset and start-up
 -------------------------

@@ -60,6 +60,24 @@ lcc_store_queue_fields   u_queue_fields       queue, pacing and path groups, the
                                               pace, write data of the three arrays
 =======================  ===================  ==========================================
 
+The two pipeline modules hold modules of their own.
+
+============================  ===================  =====================================
+Module                        Instance             Contents
+============================  ===================  =====================================
+lcc_store_window              u_feedback_pipeline  control law, window and live timer
+                              .u_window            operands with the value of the
+                                                   operation one stage ahead, timer
+                                                   buckets and marks, apply counts
+lcc_store_path_update         u_feedback_pipeline  path slot update of stage 4
+                              .u_path_update
+lcc_store_profiles            u_profiles in both   class profile of each stage, looked
+                              pipelines            up a stage ahead and registered
+lcc_store_release_records     u_release_pipeline   grant and reject records, freed
+                              .u_records           nodes, their counters and the wheel
+                                                   insert requests of ENQ and REL
+============================  ===================  =====================================
+
 The two pipeline modules and the two field modules meet at these ports,
 whose directions are given from the pipeline side. Stage buses are flat,
 with stage s at index s - 1, or s - 2 for the push conditions, whose stage 2
@@ -184,24 +202,53 @@ sees the same value whether it takes it from a slot or from the array, also
 when the writer issued under another profile selection, and a profile apply
 holds no operation at issue.
 
-===========  ============  ====================================  =============
+===========  ============  ====================================  ==================
 Group        Field         Bounds                                Readers
-===========  ============  ====================================  =============
-window       cwnd          CWND_MIN to CWND_MAX                  FB, ENQ, REL
-                                                                 at stage 8
-delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 5
+===========  ============  ====================================  ==================
+window       cwnd          CWND_MIN to CWND_MAX                  FB at stage 7, ENQ
+                                                                 and REL at stage 8
+delay        srtt          ``16 * max(RTT_FLOOR, 1)`` and up,    FB at stage 4
                            0 kept
 pace         pace          PACE_MIN to PACE_MAX                  REL at stage 3
-===========  ============  ====================================  =============
+===========  ============  ====================================  ==================
 
 The feedback and release pipelines look up each stage's class profile from
 stage 3 on in the stage before and register it, so the class multiplexer of
-``profile_of`` is not in the logic of the stage that uses the profile. A
-REL's profile for stage 3 comes from the class in its stored identity in
-stage 2. The profile of an operation in flight cannot change in between,
-because a profile apply writes only the buffer that no operation in flight
-selects. A stage-2 profile, such as the PATH_COUNT of the feedback checks,
-is still looked up in its own stage.
+``profile_of`` is not in the logic of the stage that uses the profile. Both
+use ``lcc_store_profiles``, which takes a class and a profile selection for
+each lookup. A REL's profile for stage 3 comes from the class in its stored
+identity in stage 2. The profile of an operation in flight cannot change in
+between, because a profile apply writes only the buffer that no operation
+in flight selects. A stage-2 profile, such as the PATH_COUNT of the
+feedback checks, is still looked up in its own stage.
+
+Feedback updates three groups in a one-cycle recurrence, srtt and the ECN
+fraction at stage 5, last_decrease at stage 7 and the window with the live
+timer fields at stage 8. It searches each of them one stage early and
+registers the result, so that the search and the step that uses it are in
+different cycles. The search misses only the operation one stage ahead in
+the same bank, which writes the group at the end of the cycle of the
+search. When that operation is a feedback event of the same connection,
+its new values are taken in place of the search, and for the window and
+live groups so are those of a REL of the same connection. ENQ passes on
+the values it read, a timeout operation the delay and decrease fields it
+read, and a command or a timeout operation there has already pushed the
+window. A value taken this way is bounded through the reader's own profile,
+as the group bounds its slots. The store checker compares the window that
+feedback applies at stage 8 with the last one written for its connection.
+
+===========  ===============  ==========  ==========================  ==========
+Group        Fields           FB search   Value taken from the        Step
+                                          operation one stage ahead
+===========  ===============  ==========  ==========================  ==========
+delay        srtt, ECN        4           FB                          5
+             fraction
+decrease     last_decrease    6           FB                          7
+window       cwnd, inflight,  7           FB, REL                     8
+             ai_count
+timer, live  old bucket,      7           FB, REL                     8
+             marks
+===========  ===============  ==========  ==========================  ==========
 
 The other fields that a profile governs need no bounded copy. Each reader
 compares min_start with its own MIN_WINDOW, uses the path slots below its
@@ -222,19 +269,24 @@ Stage  FB                                     ENQ                          REL
                                               append, pool link write      check, head, pool
                                                                            link read
 3      min step                               reject record, free          pace_eff
-4      outlier step, path slot update                                      path selection
-                                                                           starts, link data,
+4      outlier step, path slot update,                                     path selection
+       delay read                                                          starts, link data,
                                                                            release product
                                                                            starts
 5      srtt step, ECN average, excess step
-6      terms                                                               product done
-7      decide                                                              path selected
+6      terms, decrease read                                                product done
+7      decide, window read                                                 path selected
 8      apply, ``fb_window_valid``             window read                  window step
 9      wake, pace starts                      schedule step                release time, state
 10     insert                                 insert                       record, insert,
                                                                            free
 18     pace final
 =====  =====================================  ===========================  ===================
+
+The control law, ``lcc_ctrl_law``, and the ECN estimator, ``lcc_ecn_est``,
+register the operands of each of their steps, which the pipeline gives
+them in the stage before the step. The ECN sample takes the record at
+stage 0 and is ready in stage 1 as before.
 
 REL registers pace_eff at the end of stage 3 and starts the release
 product from the register in stage 4, because the bound and the forwarding
