@@ -575,7 +575,7 @@ output delays of 30 percent of the cycle as the block's ports, so a path
 from port to port is only a guide to the module's place in the block. The
 table gives the WNS of each run. Before is the module's source at commit
 d3512a8, or at 087efde for ``lcc_store_banks`` and ``lcc_store_issue`` and
-at 15f3ed5 for ``lcc_store_feedback`` and ``lcc_ctrl_law``, and after is the
+at fca6981 for the feedback pipeline's units, and after is the
 commit that changed it.
 
 ==================  ==========  ==========  =======  ==============================================
@@ -600,10 +600,16 @@ lcc_out             1,073.2     1,073.2     none     none failing
 lcc_wrr             399.9       399.9       none     none failing
 lcc_path_sel        136.8       136.8       none     none failing
 lcc_timer_wheel     not run     578.1       none     none failing
-lcc_store_feedback  -607.4      -379.3      6e8dd08  ``timer_live_value`` through the apply step's
-                                                     clamp to ``ai_new``, port to port
-lcc_ctrl_law        -248.0      -178.1      6e8dd08  ``factor_in`` through the shrink product to
-                                                     ``cwnd_out``, port to port
+lcc_store_feedback  -310.7      139.8       689ff7b  ``timer_live_value`` through the apply step's
+                                                     clamp to ``cwnd_new``, port to port
+lcc_ctrl_law        -178.1      376.1       689ff7b  ``gain_e`` through the terms step's product
+                                                     to ``term_ecn``, port to port
+lcc_ecn_est         -203.3      297.2       6ff6c18  ``acked_packets`` through the share table
+                                                     and product to ``ecn_sample``, port to port
+lcc_delay_est       120.6       120.6       none     none failing
+lcc_recip           693.4       693.4       none     none failing
+lcc_pace            671.0       671.0       none     none failing
+lcc_store_window    new         156.2       689ff7b  none, new module
 ==================  ==========  ==========  =======  ==============================================
 
 Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
@@ -825,6 +831,24 @@ from these changes alone, and the block has not been timed with them.
 In the runs of the module alone the 22-bit compare that sets the clamp maps
 as a chain of 16 MAJ cells, about 750 ps. The flow's ABC script sets no
 delay target.
+
+The feedback pipeline now searches each group it updates in a one-cycle
+recurrence a stage before the step that uses it, the delay group at stage
+4, the decrease group at stage 6 and the window and live timer groups at
+stage 7, and registers the result (Connection store manual, Forwarding).
+The search misses only the operation one stage ahead in its bank, whose new
+values are taken from that operation itself when it is a feedback event or,
+for the window and live groups, a REL of the same connection. The control
+law and the ECN estimator register the operands of each of their steps. So
+the path from ``stage_bank`` through the window group's search ends at the
+law's operand registers, and the recurrence that remains runs from those
+registers through the apply step, the bound of cwnd and the pick of the
+operation ahead back to them. The window is still final at stage 8, so the
+latency from the handshake is unchanged. Mapped alone, the worst path of
+``lcc_store_window`` is that recurrence, at 156.2 ps and a logic depth of
+44, and the worst of ``lcc_store_feedback`` runs from ``head_length``
+through the wake step to ``state_new`` at 139.8 ps. The whole store and the
+block were not synthesized with these changes.
 
 The whole calendar was first timed on the tree of commit 7b209e1, before
 the head tables had the write stage. The run took about 90 minutes, 75 of
