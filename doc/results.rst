@@ -610,7 +610,18 @@ lcc_delay_est       120.6       120.6       none     none failing
 lcc_recip           693.4       693.4       none     none failing
 lcc_pace            671.0       671.0       none     none failing
 lcc_store_window    new         156.2       689ff7b  none, new module
+lcc_store_release   not run     -135.4      none     not run
 ==================  ==========  ==========  =======  ==============================================
+
+``lcc_store_path_update``, ``lcc_store_profiles`` and
+``lcc_store_release_records``, new in commits db27664, d7c6b4a and
+689ff7b, gave 73.6 ps, 1,169.4 ps and 475.8 ps. ``lcc_store_release`` was
+first timed alone on commit 689ff7b, whose changes to it, the shared profile
+lookups and the records split, do not touch its failing paths. Its next_release recurrence of stage 9, from the pacing
+group's search through the release time to the value it pushes, fails by
+135.4 ps, and the window step's timer marks of stage 8, from ``rel_live_in``
+through the grant decision to ``rel_live_new``, by 54.8 ps, both port to
+port. They are not yet fixed.
 
 Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst

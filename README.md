@@ -116,7 +116,7 @@ packages none of these.
 | WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree at the start of these changes (087efde) | 0 | -1,091.8 ps, -1,262,433.2 ps | `make synth SYNTH_VARIANT=pnr` |
 | cell area, flops and macros at that size, same run | none | 240,129 um2, 118,513 flops, 440 macros, every one of the 32 RAM wrappers in macros: calendar 192, store 248 of which timer wheel 160 | `make synth SYNTH_VARIANT=pnr` |
 | macros with narrow arrays packed two or four entries a word, computed from the RAM wrapper's parameters, not synthesized | none | calendar 416 and timer wheel 384 at full size, 156 and 124 at 1,024 connections; whole block 1,600 and 368 | results manual, Packed link arrays |
-| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps, `lcc_store_issue` -1,166.2 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps before this round), `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
+| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps, `lcc_store_issue` -1,166.2 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps before this round), `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_profiles` 1,169.4 ps, `lcc_store_release_records` 475.8 ps, `lcc_store_release` -135.4 ps (next_release recurrence, first run), `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -149,6 +149,6 @@ proof held, and 39 planted faults were killed with M15 waived. The run took
 | Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. `rtl/lcc_store_issue.v` grew to 764 lines with the per-outcome picks of the issue logic, and `rtl/lcc_store_feedback.v` to 717 before its control law and window update, path slot update and profile lookups went into modules of their own (605 lines now, and `rtl/lcc_store_release.v` 574 with its records apart). |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` now completes at full size with hierarchical synthesis, in 62 minutes for the tree at the start of these changes and 88 minutes on a loaded machine for 81cee36. The first gave WNS -8,205.8 ps, from the store's bank read address, which came from the issue logic of `lcc_store_issue` without a register and reached every macro of a bank. The RAM wrapper's read stage now registers the address and row selects in front of the macros and returns the macros' data through the row multiplexer two cycles after the read, as before, and the head tables of the calendar and the timer wheel with one read port use it too. The run of 81cee36 gave WNS -457.1 ps and TNS -487,837.6 ps over 2,304 failing endpoints, worst from the maintenance operation's connection through the issue decisions into the timer wheel's fire list. Its other groups end at the feedback error counters (-453.1 ps), in the release product (-433.2 ps), at the window, delay and timer slots of the record fields (-427.0 ps), at the insert credits (-294.3 ps), inside the feedback pipeline (-240.1 ps), at the bank arrays' read address registers (-204.5 ps), and at the output merge and the scrub walker (-51.0 ps and less). After that run the feedback error counts, the bounded pace in front of the release product and the apply step's results got registers, and the insert credit count, the fire list pop, the output merge's credits and the scrub walker's ready took the issue results a cycle later from registers. `make synth SYNTH_TOP=lcc_conn_store` then gave -836.7 ps against its 30% port delays, worst from `s_scrub_addr` through the issue decisions to `s_scrub_ready` and `out_reserve`, and -577.2 ps to the bank arrays' read address registers. The issue history in `lcc_store_issue` still ends paths from the maintenance pipeline (-155.1 ps in the first run). In the feedback pipeline the window update did the window group's forwarding search and the control law's apply step in one cycle. The search now runs a stage earlier into the law's operand registers, and `lcc_store_feedback` mapped alone gives 139.8 ps where it gave -310.7 ps, but the whole store has not been synthesized with it. The release product's bounded pace view failed by 394.2 ps in a whole-store run before the pace register. The tree as it stands was not synthesized as a whole, and `make pnr` was not run. The results manual gives the figures by unit (Timing by unit). |
+| Timing and area | failing | `make synth` now completes at full size with hierarchical synthesis, in 62 minutes for the tree at the start of these changes and 88 minutes on a loaded machine for 81cee36. The first gave WNS -8,205.8 ps, from the store's bank read address, which came from the issue logic of `lcc_store_issue` without a register and reached every macro of a bank. The RAM wrapper's read stage now registers the address and row selects in front of the macros and returns the macros' data through the row multiplexer two cycles after the read, as before, and the head tables of the calendar and the timer wheel with one read port use it too. The run of 81cee36 gave WNS -457.1 ps and TNS -487,837.6 ps over 2,304 failing endpoints, worst from the maintenance operation's connection through the issue decisions into the timer wheel's fire list. Its other groups end at the feedback error counters (-453.1 ps), in the release product (-433.2 ps), at the window, delay and timer slots of the record fields (-427.0 ps), at the insert credits (-294.3 ps), inside the feedback pipeline (-240.1 ps), at the bank arrays' read address registers (-204.5 ps), and at the output merge and the scrub walker (-51.0 ps and less). After that run the feedback error counts, the bounded pace in front of the release product and the apply step's results got registers, and the insert credit count, the fire list pop, the output merge's credits and the scrub walker's ready took the issue results a cycle later from registers. `make synth SYNTH_TOP=lcc_conn_store` then gave -836.7 ps against its 30% port delays, worst from `s_scrub_addr` through the issue decisions to `s_scrub_ready` and `out_reserve`, and -577.2 ps to the bank arrays' read address registers. The issue history in `lcc_store_issue` still ends paths from the maintenance pipeline (-155.1 ps in the first run). In the feedback pipeline the window update did the window group's forwarding search and the control law's apply step in one cycle. The search now runs a stage earlier into the law's operand registers, and `lcc_store_feedback` mapped alone gives 139.8 ps where it gave -310.7 ps, but the whole store has not been synthesized with it. Mapped alone, `lcc_store_release` fails by 135.4 ps in its next_release recurrence, from the pacing group's value through the release time to the value it pushes, and by 54.8 ps from the live timer fields through the grant decision to their new marks. The release product's bounded pace view failed by 394.2 ps in a whole-store run before the pace register. The tree as it stands was not synthesized as a whole, and `make pnr` was not run. The results manual gives the figures by unit (Timing by unit). |
 | Coverage run time | weakness | On the coverage build `top_release_beyond_horizon` and `top_idle_stored_times` take about 1,450 s and 1,400 s of processor time, so CI runs them on the plain build and leaves them out of its coverage check. `make coverage` runs every top-level test, those two included. Without them the calendar's overflow list and cascade are reached only by unit tests. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has 19 of 24 line points and 44 of 56 branch points in the coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
