@@ -15,8 +15,8 @@ module lcc_store_record_fields #(
     rel_stage_valid,
     rel_stage_bank,
     rel_stage_addr,
-    fb_profile_5,
-    fb_profile_8,
+    fb_profile_4,
+    fb_profile_7,
     enq_profile_5,
     enq_profile_8,
     rel_profile_5,
@@ -91,8 +91,8 @@ module lcc_store_record_fields #(
   input wire [LAST_STAGE-1:0] rel_stage_valid;
   input wire [LAST_STAGE*BANK_WIDTH-1:0] rel_stage_bank;
   input wire [LAST_STAGE*ADDR_WIDTH-1:0] rel_stage_addr;
-  input wire [PW-1:0] fb_profile_5;
-  input wire [PW-1:0] fb_profile_8;
+  input wire [PW-1:0] fb_profile_4;
+  input wire [PW-1:0] fb_profile_7;
   input wire [PW-1:0] enq_profile_5;
   input wire [PW-1:0] enq_profile_8;
   input wire [PW-1:0] rel_profile_5;
@@ -229,6 +229,13 @@ module lcc_store_record_fields #(
   localparam [31:0] STAGES_7772 = {8'd2, 8'd7, 8'd7, 8'd7};
   localparam [31:0] STAGES_8882 = {8'd2, 8'd8, 8'd8, 8'd8};
   localparam [31:0] STAGES_9992 = {8'd2, 8'd9, 8'd9, 8'd9};
+  // Feedback searches the window and live timer groups at stage 7 and takes
+  // the value of the operation one stage ahead from that operation itself.
+  localparam [23:0] SEARCH_887 = {8'd8, 8'd8, 8'd7};
+  // It searches the decrease group at stage 6 and the delay group at stage 4
+  // in the same way.
+  localparam [23:0] SEARCH_776 = {8'd7, 8'd7, 8'd6};
+  localparam [23:0] SEARCH_554 = {8'd5, 8'd5, 8'd4};
 
   wire [3*MIN_WIDTH-1:0] min_value;
   wire [3*64-1:0] delay_value;
@@ -326,7 +333,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_5552}),
-      .SEARCH_STAGES(STAGES_5552[23:0]),
+      .SEARCH_STAGES(SEARCH_554),
       .VIEW_WIDTH(SRTT_WIDTH),
       .VIEW_KEEP_ZERO(1)
   ) u_delay (
@@ -343,15 +350,15 @@ module lcc_store_record_fields #(
         fb_fraction_new,
         fb_srtt_raw_new
       }),
-      .search_bank({rel_bank[5], enq_bank[5], fb_bank[5]}),
-      .search_addr({rel_addr[5], enq_addr[5], fb_addr[5]}),
+      .search_bank({rel_bank[5], enq_bank[5], fb_bank[4]}),
+      .search_addr({rel_addr[5], enq_addr[5], fb_addr[4]}),
       .search_stored({
         srtt_bounds(rel_profile_5),
         rel_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
         srtt_bounds(enq_profile_5),
         enq_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH],
-        srtt_bounds(fb_profile_5),
-        fb_raw_record_reg[5][DELAY_LSB+:DELAY_WIDTH]
+        srtt_bounds(fb_profile_4),
+        fb_raw_record_reg[4][DELAY_LSB+:DELAY_WIDTH]
       }),
       .search_data(delay_value),
       .write_valid(aux_write_valid[4+:4]),
@@ -367,7 +374,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_7772}),
-      .SEARCH_STAGES(STAGES_7772[23:0])
+      .SEARCH_STAGES(SEARCH_776)
   ) u_decrease (
       .clk(clk),
       .rst(rst),
@@ -381,12 +388,12 @@ module lcc_store_record_fields #(
         decrease_value[DECREASE_WIDTH+:DECREASE_WIDTH],
         fb_last_decrease_new
       }),
-      .search_bank({rel_bank[7], enq_bank[7], fb_bank[7]}),
-      .search_addr({rel_addr[7], enq_addr[7], fb_addr[7]}),
+      .search_bank({rel_bank[7], enq_bank[7], fb_bank[6]}),
+      .search_addr({rel_addr[7], enq_addr[7], fb_addr[6]}),
       .search_stored({
         rel_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
         enq_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH],
-        fb_raw_record_reg[7][DECREASE_LSB+:DECREASE_WIDTH]
+        fb_raw_record_reg[6][DECREASE_LSB+:DECREASE_WIDTH]
       }),
       .search_data(decrease_value),
       .write_valid(aux_write_valid[8+:4]),
@@ -402,7 +409,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0]),
+      .SEARCH_STAGES(SEARCH_887),
       .VIEW_WIDTH(CWND_WIDTH)
   ) u_window (
       .clk(clk),
@@ -419,15 +426,15 @@ module lcc_store_record_fields #(
         fb_inflight_new,
         fb_cwnd_new
       }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[7]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[7]}),
       .search_stored({
         cwnd_bounds(rel_profile_8),
         rel_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
         cwnd_bounds(enq_profile_8),
         enq_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH],
-        cwnd_bounds(fb_profile_8),
-        fb_raw_record_reg[8][WINDOW_LSB+:WINDOW_WIDTH]
+        cwnd_bounds(fb_profile_7),
+        fb_raw_record_reg[7][WINDOW_LSB+:WINDOW_WIDTH]
       }),
       .search_data(window_value),
       .write_valid(aux_write_valid[12+:4]),
@@ -481,7 +488,7 @@ module lcc_store_record_fields #(
       .NUM_PUSH(5),
       .NUM_SEARCH(3),
       .PUSH_STAGES({TIMEOUT_STAGE[7:0], STAGES_8882}),
-      .SEARCH_STAGES(STAGES_8882[23:0])
+      .SEARCH_STAGES(SEARCH_887)
   ) u_timer_live (
       .clk(clk),
       .rst(rst),
@@ -495,12 +502,12 @@ module lcc_store_record_fields #(
         timer_live_value[TIMER_LIVE_WIDTH+:TIMER_LIVE_WIDTH],
         fb_live_new
       }),
-      .search_bank({rel_bank[8], enq_bank[8], fb_bank[8]}),
-      .search_addr({rel_addr[8], enq_addr[8], fb_addr[8]}),
+      .search_bank({rel_bank[8], enq_bank[8], fb_bank[7]}),
+      .search_addr({rel_addr[8], enq_addr[8], fb_addr[7]}),
       .search_stored({
         rel_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
         enq_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH],
-        fb_raw_record_reg[8][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
+        fb_raw_record_reg[7][TIMER_LIVE_LSB+:TIMER_LIVE_WIDTH]
       }),
       .search_data(timer_live_value),
       .write_valid(timer_aux_write_valid[0+:NUM_BANKS]),
