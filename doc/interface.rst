@@ -274,7 +274,8 @@ path slot i     16     score 4, epoch 4, trim count 4, bad count 3,
                        probing 1, for i below NUM_PATHS
 ==============  =====  ===================================================
 
-The timeout tracker adds these fields, 166 bits in all.
+The timeout tracker adds these fields, 183 bits in all. READ returns all
+of them except ``dormant`` and ``probed``.
 
 ==============  =====  ===================================================
 Field           Bits   Meaning
@@ -293,6 +294,10 @@ exposed         16     per slot, a grant before the last fire and no
                        feedback on it since
 heard           16     per slot, feedback since the last fire on a grant
                        sent since that fire
+dormant         16     per slot, carried no grant in the period before
+                       the last fire and still in the draw
+probed          1      the last active fire probed slot
+                       ``probe_next - 1`` by rule 5b
 timer linked    2      per incarnation, the timer node is in the wheel or
                        on its way to a timeout operation
 ==============  =====  ===================================================
@@ -585,6 +590,15 @@ inflight 0 is idle. It only resets the bucket history and the path marks and
 sets the next fire, so for the user the timer is armed while bytes are in
 flight.
 
+A slot's epoch, and so its entropy, changes only on evidence against that
+slot: a grant it carried or a probe sent on it that goes unanswered for a
+period, or NACKs on it. A slot that merely carries no grant for a while is
+taken out of the data draw and checked by a probe on its current entropy,
+and it keeps its score, bad count and epoch while it waits. On a network
+that loses nothing, and whose feedback comes within a period of its grant
+or probe, no slot is timed out or recycled and no epoch changes, whatever
+the connection's rate.
+
 Period
 ^^^^^^
 
@@ -616,16 +630,22 @@ inflight bytes are split into two buckets. The new bucket holds
 fires since the open or since the last idle fire, saturating at 2, and says
 how many of the two boundaries are valid.
 
-Each used path slot has four marks. ``carried`` is set for a slot that
+Each used path slot has five marks. ``carried`` is set for a slot that
 carried a grant since the last fire. ``exposed`` is set for a slot that
 carried a grant before the last fire. Feedback on the slot clears either
 mark only when its echo shows that it answers a grant no older than the
 period that the mark stands for (see Changes to other operations).
 ``heard`` is set for a slot that had feedback since the last fire on a grant
 sent since that fire, so a slot with neither ``carried`` nor ``heard``
-carried no grant since the last fire. The path
-slot's bit 15, ``probing``, marks a slot that was timed out or recycled and
-waits for its probe to be acknowledged.
+carried no grant since the last fire. ``dormant`` is set by an active fire
+for a slot that stayed in the draw through the period that the fire ends
+without carrying a grant (see Timeout operation), and only timeout
+operations change it. The path slot's bit 15, ``probing``, marks a slot
+that was timed out, recycled or checked and waits for its probe to be
+acknowledged. A probing slot has weight 0 in the draw (see Changes to
+other operations). ``probed`` is set by an active fire that sends a probe
+by rule 5b, whose target is then ``(probe_next - 1) mod 16``, and cleared
+by an active fire that sends none or one by rule 5a.
 
 A slot is used when its index is below the class's PATH_COUNT. With
 MP_EN = 0 only slot 0 is used.
@@ -642,30 +662,42 @@ steps below in this order, each step on the results of the steps before.
    ``i``, the node is dropped. The node's linked flag is cleared, nothing
    else changes, and the node is not put back.
 1. Idle fire. If inflight is 0, ``fire_count = 0`` and ``carried``,
-   ``exposed`` and ``heard`` are cleared for every slot, and the operation
-   goes to step 7.
+   ``exposed``, ``heard`` and ``dormant`` are cleared for every slot, and
+   the operation goes to step 7. ``probed`` and the path slots are
+   unchanged.
 2. Write-off. ``inflight = inflight - inflight_old``, then
    ``inflight_old = inflight``. ``boundary_old = boundary``,
    ``boundary = (T[31:0] + 64) mod 2^32`` and
    ``fire_count = min(2, fire_count + 1)``.
    The old bucket is dropped and the new bucket becomes the old one.
-3. Path check, on every used slot at once, with the scores and marks read
-   at the start of the step. A slot with ``exposed`` set is timed out. Its
-   score becomes 0, its bad count rises by 1, PATH_TIMEOUT counts it and
-   ``probing = 1``, and it keeps its epoch. Any other slot whose score is 0
-   is charged, and its bad count rises by 1. Any other slot with
-   ``probing = 0``, a score above 0 and neither ``carried`` nor ``heard``
-   set is silent, provided that some used slot has ``carried`` or ``heard``
-   set. A silent slot's score becomes 0, and its bad count, epoch and
-   ``probing`` are unchanged. No counter counts it. A slot whose bad count
-   was incremented in this step and is now at or above BAD_LIMIT is
-   recycled. Its epoch advances by 1 modulo 16, its score, bad count and
-   trim count become 0 and ``probing = 1``. When at least two slots are
-   used and every used slot that still has ``probing = 0`` after the
-   time-outs would be recycled, those slots are not recycled and keep their
-   epoch and bad count. Then ``exposed = carried`` for every used slot,
-   ``exposed = 0`` for the others, and ``carried = 0`` and ``heard = 0`` for
-   every slot.
+3. Path check, on every used slot at once, with the path slots, the marks
+   and ``probed`` read at the start of the step. The connection *sent* in
+   the period when some used slot has ``carried`` or ``heard`` set.
+
+   a. Time-out. A slot with ``exposed`` set is timed out. Its score
+      becomes 0, ``probing = 1``, PATH_TIMEOUT counts it and it keeps its
+      epoch. It is charged.
+   b. Unanswered probe. When ``probed`` is 1, the slot
+      ``q = (probe_next - 1) mod 16`` is used, has ``probing = 1`` and is
+      not timed out, its probe went unanswered and it is charged.
+   c. Charge and recycle. A charged slot's bad count rises by 1,
+      saturating at 7. A charged slot whose bad count is then at or above
+      BAD_LIMIT is recycled. Its epoch advances by 1 modulo 16, its score,
+      bad count and trim count become 0 and ``probing = 1``. No other slot
+      is charged, whatever its score.
+   d. Check. A used slot with ``probing = 0``, ``exposed`` clear and
+      ``heard`` clear is *unheard*, and *idle* when ``carried`` is clear as
+      well. When the connection sent, an unheard slot with ``dormant`` set
+      is a candidate. Every candidate is checked, unless every used slot
+      that has ``probing = 0`` and ``exposed`` clear is a candidate, in
+      which case none is. A checked slot gets ``probing = 1`` and keeps its
+      score, bad count, trim count and epoch. No counter counts it.
+   e. Marks. ``dormant = 1`` for every idle slot that is not checked and
+      for which the connection sent or ``dormant`` was set, and
+      ``dormant = 0`` for every other slot. Then ``exposed = carried`` for
+      every used slot, ``exposed = 0`` for the others, and ``carried = 0``
+      and ``heard = 0`` for every slot.
+
 4. Connection check. If ``progress`` is 0 the connection has timed out:
    ``cwnd = CWND_MIN``, ``ai_count = 0``,
    ``backoff = min(BACKOFF_MAX, backoff + 1)``, and TIMEOUT counts it. In
@@ -676,10 +708,16 @@ steps below in this order, each step on the results of the steps before.
       ``probing = 0``, the best live slot, which is the used slot with
       ``probing = 0`` and the highest score, the lowest index among equal
       scores;
-   b. when a used slot has ``probing = 1``, the first such slot at or after
+   b. when a used slot is *due a probe*, the first such slot at or after
       ``probe_next`` in the order ``probe_next``, ``probe_next + 1``, up to
-      15 and on from 0, and then ``probe_next = (slot + 1) mod 16``;
+      15 and on from 0, and then ``probe_next = (slot + 1) mod 16`` and
+      ``probed = 1``. A used slot is due a probe when it has
+      ``probing = 1`` after step 3 and either had neither ``carried`` nor
+      ``heard`` set at the start of step 3, or every used slot has
+      ``probing = 1`` after step 3;
    c. otherwise there is no probe.
+
+   ``probed = 0`` unless rule b sends the probe.
 
    A probe record has kind 1, the connection, the entropy of the target slot
    with its epoch after step 3, length 0 and the release time
@@ -690,46 +728,88 @@ steps below in this order, each step on the results of the steps before.
 7. Next fire. The node goes back into the wheel as given under Period.
 
 Scores, epochs and counters change only in steps 3 to 5. Score and bad
-counts are those of the Score update section, saturating at 15 and 7. Step 3
-takes a blackholed slot out of selection at the first fire after its grants
-are exposed, and a slot that carries no grant for a whole period at the fire
-that ends it. A slot at score 0 has weight 0 while some other used slot has
-``probing = 0`` and a score above 0 (see Selection). A timed-out slot is
-recycled by the charges of the next active fires, by the third fire with the
-reset BAD_LIMIT of 3, and a silent slot by the third active fire after it
-falls silent. A probe on the slot (step 5b) uses its current epoch until the
-recycle and the new epoch after it. A live slot that falls silent comes
-back through an unmarked acknowledgement of one of its earlier grants, which
-raises its score by ACK_STEP, or through its probe after the recycle. A
-silent slot keeps ``probing = 0``, so that a connection that makes fewer
-grants in a period than it has used slots does not send a probe from its
-first active fire on, and so that such an acknowledgement can bring it back.
+counts are those of the Score update section, saturating at 15 and 7. A
+slot is charged only on evidence against it: a grant that it carried and
+that was not answered within the period after the fire that exposed it
+(3a), or its own probe, not acknowledged by the next active fire (3b).
+With the reset BAD_LIMIT of 3, a timed-out slot is therefore recycled when
+its time-out is followed by two unanswered probes, and a recycled slot's
+probe uses the new epoch. A probe on a slot (5b) uses its current epoch,
+so a checked slot whose probe is acknowledged comes back with its entropy,
+its bad count cleared and its score raised to at least SCORE_INIT (see
+Probe acknowledgement). A slot at score 0 with ``probing = 0`` has weight
+0 while some other used slot has ``probing = 0`` and a score above 0 (see
+Selection), so it carries no grant, becomes dormant, is checked and comes
+back through its probe.
+
+A slot that carried no grant for a whole period in which the connection
+sent becomes dormant and stays in the draw. It is checked at the next
+active fire if by then it has had no feedback on a grant sent in the new
+period, either because it again carried no grant or because its grants of
+the new period are not yet answered. A slot that carries a grant that is
+answered within the period, or whose probe is acknowledged, is heard and
+not dormant. A period in which the connection sent nothing does not count:
+its idle slots keep their ``dormant`` marks as they are. The last used
+slots with ``probing = 0`` are not checked all at once, so that data keeps
+a path that is known to deliver.
+
+On a network that loses nothing, no grant stays exposed and no probe goes
+unanswered, so no slot is timed out, charged or recycled, and every
+checked slot is back in the draw at the next active fire after its probe.
+A connection whose used slots all carried a grant in the period has no
+slot due a probe by rule 5b and sends no probe, and one that carries a
+grant on every used slot in every two periods, with its grants of the
+second period answered by its end, checks no slot. Checks take slots out
+of the draw no faster than probes bring them back for such a connection. A
+connection that makes fewer grants in two periods than it has used slots
+necessarily leaves some of them without a grant, checks them, and brings
+one back with each active fire, so it keeps a share of its slots out of
+the draw and probes at every active fire; this is the probe traffic given
+under Timer rate. With ``G`` grants a period drawn by weight, a slot with a
+share ``w`` of the weight goes two periods without a grant with
+probability about ``exp(-2 * G * w)``; with ``N`` used slots of equal
+score, fewer than one slot a fire becomes a candidate on average once
+``G`` exceeds ``N * ln(N) / 2``, 23 grants a period for 16 slots, and the
+draw then spreads the traffic over every used slot by its score, with at
+most one slot out of the draw at a time on average.
 
 The worst case for a path that dies at time ``B`` is as follows. Let F1,
 F2 and F3 be the first three fires of a connection after ``B``, all of them
 active. Assume that every grant sent before ``B`` is answered before F2,
 which holds when feedback comes within a period of its grant, and that some
-other used slot with ``probing = 0`` and a score above 0 carries a grant in
-every period. No feedback answers a grant sent on the dead slot from ``B``
-on. A late answer to a grant sent before ``B`` can still clear the
-``carried`` mark of a later grant until F1, and its ``exposed`` mark until
-F2, because the boundary that the mark needs is before ``B`` until then.
-From F1 on ``boundary`` is after ``B``, so nothing sets ``heard`` on the
-slot or clears a ``carried`` mark set after F1, and from F2 on
+other used slot keeps ``probing = 0`` and a score above 0 and carries a
+grant in every period that is answered within it, so that the connection
+sends in every period and that slot is heard and never a candidate. No feedback answers
+a grant or probe sent on the dead slot from ``B`` on. A late answer to a
+grant sent before ``B`` can still clear the ``carried`` mark of a later
+grant until F1, and its ``exposed`` mark until F2, because the boundary
+that the mark needs is before ``B`` until then. From F1 on ``boundary`` is
+after ``B``, so nothing sets ``heard`` on the slot, clears a ``carried``
+mark set after F1 or acknowledges a probe on it, and from F2 on
 ``boundary_old`` is after ``B``, so nothing clears an ``exposed`` mark set
-at F2. At F2 the slot is timed out if it is exposed, silent if it carried
-no grant since F1, charged if its score is 0 already, and otherwise exposed
-at F2 and timed out at F3. From F3 on its score is therefore 0, and no
-acknowledgement raises it again, so it carries no data after F3. F1 is at
-most one period plus the fire bound (Limits) after ``B``, so the dead path
-carries no data later than three periods plus the fire bound after ``B``.
+at F2. Take the slot at F2 with ``probing = 0``, since a probing slot
+carries no data. If it is exposed at F2 it is timed out there. If it
+carried a grant since F1, that grant is unanswered, so it is exposed at F2
+and timed out at F3. If it carried no grant since F1, it is idle at F2: it
+is checked there if it was dormant, and otherwise becomes dormant at F2.
+A dormant slot has no feedback between F2 and F3 on a grant sent after F2,
+whether it is first drawn in that period or not, so it is unheard and
+checked at F3. This is the case of a slot with a low score that is first
+drawn late, up to three periods after ``B``: it is out of the draw at the
+third fire. From F3 on the slot therefore has ``probing = 1``, and only
+the acknowledgement of a probe sent on it could clear that, so it carries
+no data after F3. Its later probes go unanswered, so it is charged at every
+active fire that follows one of them and recycled when its bad count
+reaches BAD_LIMIT. F1 is at most one period plus the fire bound (Limits)
+after ``B``, so the dead path carries no data later than three periods
+plus the fire bound after ``B``.
 
 ``heard`` is set only on an echo at or after ``boundary``, not
 ``boundary_old``. With ``boundary_old``, a late answer after F1 to a grant
 sent just before ``B`` would set ``heard`` at F2, a slot that carried no
-grant between F1 and F2 would then keep its score, and a grant between F2
-and F3 would keep it in selection until F4. Because the bound above holds,
-an exposed slot keeps its weight until it is timed out.
+grant between F1 and F2 would then not become dormant, and a grant between
+F2 and F3 would keep it in selection until F4. Because the bound above
+holds, an exposed slot keeps its weight until it is timed out.
 
 A probe carries no data and leaves inflight unchanged. Its acknowledgement
 is an ACK on the probed slot with the probe's release time as echo.
@@ -792,19 +872,24 @@ A late answer to a grant sent before the last fire therefore leaves the
 ``carried`` mark of a later grant in place, and a late answer to a grant
 sent before the fire before the last leaves its ``exposed`` mark.
 
-Probe acknowledgement. An ACK or ECN-echo event with ``e`` equal to 0 (see
-ECN estimator) and an echo equal to ``boundary`` on a slot with
-``probing = 1`` acknowledges the probe of the last active fire. It sets the
-score to SCORE_INIT, the bad count to 0 and ``probing`` to 0, in place of
-the ACK_STEP increase. Any other unmarked event leaves a probing slot
-unchanged, because feedback names the slot and not its epoch, and a late
-ACK of data sent on an older epoch must not end the probing of the new one.
-A probe acknowledged after the next active fire is therefore ignored, and
-the slot waits for a later probe. A marked event or NACK on a probing slot
-takes its penalty as usual and the slot stays probing. A recycle by a
-NACK also sets ``probing``, so the new epoch carries only its probe,
-sent at the connection's next active fire (step 5b), until that probe is
-acknowledged.
+Probe acknowledgement. An ACK or ECN-echo event with an echo equal to
+``boundary`` on a slot with ``probing = 1`` acknowledges the probe of the
+last active fire and sets ``probing`` to 0. With ``e`` equal to 0 (see ECN
+estimator) it sets the score to ``max(score, SCORE_INIT)`` and the bad
+count to 0, in place of the ACK_STEP increase, so a checked slot keeps the
+score it had and a timed-out or recycled one starts at SCORE_INIT. With
+``e`` above 0 it takes the ECN penalty as usual and leaves the bad count
+unchanged: the path delivered the probe, and a mark is not evidence against
+it. Any other ACK or ECN-echo event leaves ``probing`` set, because
+feedback names the slot and not its epoch, and a late ACK of data sent on
+an older epoch must not end the probing of the new one; an unmarked one
+leaves the probing slot unchanged, and a marked one takes its penalty. A
+probe acknowledged after the next active fire is therefore ignored, its
+probe counts as unanswered (step 3b), and the slot waits for a later
+probe. A NACK on a probing slot takes its penalty as usual and the slot
+stays probing. A recycle by a NACK also sets ``probing``, so the new epoch
+carries only its probe, sent at the connection's next active fire (step
+5b), until that probe is acknowledged.
 
 Timer rate and RTO_MIN floor
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -821,6 +906,16 @@ cycles the probes take at most one output cycle in 32, which leaves 31 in
 32 (0.969) for grants. At one fire in 20 cycles, with every fire sending
 a probe, grants could take exactly 0.95 and the output would have no cycle
 to spare.
+
+On a network that loses nothing, probes check slots that carried no grant
+(see Timeout operation). A connection whose used slots all carry a grant
+in every period sends none, and one that makes fewer grants in two periods
+than it has used slots keeps some slots checked and sends one probe at
+every active fire, which is the most any connection sends. At the RTO_MIN
+floor, with every connection open and firing at one fire in 32 cycles,
+lossless probe traffic is therefore at most one output cycle in 32, 3.1%
+of the output, and exactly that when every connection is of the second
+kind; it leaves 0.969 of the output for grants.
 
 Timeout operations, connection commands and the scrub share one
 maintenance client, which issues at most one operation a cycle. A command
@@ -1346,7 +1441,7 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
 calendar overflow node time           low 32 bits of its 16 ns slot, within
                                       2^32 slots of its list's earliest
 connection record                     183 bits, plus 50 queue, 64 pacing,
-                                      166 timer and 16 per path slot
+                                      183 timer and 16 per path slot
 RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
                                       608 timer wheel, 640 calendar
 RAM macros, place-and-route size      64 store and pool, 24 timer state,
