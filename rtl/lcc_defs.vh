@@ -158,7 +158,9 @@ localparam TIMER_FIRE_COUNT_LSB = 138;
 localparam TIMER_DUE_LSB = 140;
 localparam TIMER_PROBE_NEXT_LSB = 160;
 localparam TIMER_LINKED_LSB = 164;
-localparam TIMER_WIDTH = 166;
+localparam TIMER_DORMANT_LSB = 166;
+localparam TIMER_PROBED_BIT = 182;
+localparam TIMER_WIDTH = 183;
 localparam TIMER_FIXED_WIDTH = TIMER_WIDTH - TIMER_LIVE_WIDTH;
 localparam FIRE_COUNT_WIDTH = 2;
 // boundary, boundary_old and fire_count, which a timeout operation fixes early

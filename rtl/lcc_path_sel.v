@@ -91,6 +91,11 @@ module lcc_path_sel #(
   wire [SCORE_WIDTH-1:0] lowered_score = lowered[SCORE_WIDTH] ? {SCORE_WIDTH{1'b0}} : lowered[SCORE_WIDTH-1:0];
   wire [BAD_COUNT_WIDTH-1:0] bad_raised = &bad_count ? bad_count : bad_count + 1'b1;
   wire [TRIM_COUNT_WIDTH-1:0] trim_raised = &trim_count ? trim_count : trim_count + 1'b1;
+  wire [SCORE_WIDTH-1:0] restored_score = score < score_init ? score_init : score;
+  // Only the probe's own acknowledgement ends probing, since a late ACK of an
+  // older epoch names the same slot. A marked one ends it too, since the path
+  // delivered the probe.
+  wire probe_answered = update_valid && is_acknowledge && probing && update_probe_echo;
 
   // Only trims count towards a recycle, since marks from a shared bottleneck
   // reach every path and would keep most slots waiting for probes. The last
@@ -111,10 +116,8 @@ module lcc_path_sel #(
         update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = trim_raised;
       end
     end else if (good_event && probing) begin
-      // Only the probe's own acknowledgement ends probing, since a late ACK
-      // of an older epoch names the same slot.
       if (update_probe_echo) begin
-        update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = score_init;
+        update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH]   = restored_score;
         update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
       end
     end else if (good_event) begin
@@ -122,8 +125,7 @@ module lcc_path_sel #(
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end
     // a recycled slot waits for its probe like a timed-out one
-    update_slot_out[SLOT_PROBING_BIT] = update_recycled
-        || (probing && !(good_event && update_probe_echo));
+    update_slot_out[SLOT_PROBING_BIT] = update_recycled || (probing && !probe_answered);
   end
 
   // selection pipeline

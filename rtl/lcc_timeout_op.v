@@ -134,6 +134,10 @@ module lcc_timeout_op #(
   wire [SLOT_MASK_WIDTH-1:0] carried = s_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH];
   wire [SLOT_MASK_WIDTH-1:0] exposed = s_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH];
   wire [SLOT_MASK_WIDTH-1:0] heard = s_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH];
+  wire [SLOT_MASK_WIDTH-1:0] dormant = s_timer[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH];
+  wire probed = s_timer[TIMER_PROBED_BIT];
+  wire [PATH_FIELD_WIDTH-1:0] probed_slot = s_timer[TIMER_PROBE_NEXT_LSB+:PATH_FIELD_WIDTH] - 1'b1;
+  wire [SLOT_MASK_WIDTH-1:0] probed_mask = {{(SLOT_MASK_WIDTH - 1) {1'b0}}, probed} << probed_slot;
 
   // step 0 and 1, stale and idle fires
   wire stale = !s_active || s_incarnation != s_node_incarnation;
@@ -154,61 +158,57 @@ module lcc_timeout_op #(
 
   // step 3, path check
   reg [NUM_PATHS*SLOT_WIDTH-1:0] row_checked;
+  reg [SLOT_MASK_WIDTH-1:0] probing_in;
   reg [SLOT_MASK_WIDTH-1:0] slot_timed_out;
-  reg [SLOT_MASK_WIDTH-1:0] slot_silent;
-  reg [SLOT_MASK_WIDTH-1:0] slot_probing;
   reg [SLOT_MASK_WIDTH-1:0] slot_charged;
-  reg [SLOT_MASK_WIDTH-1:0] slot_at_limit;
-  reg [SLOT_MASK_WIDTH-1:0] slot_live;
   reg [SLOT_MASK_WIDTH-1:0] slot_recycled;
+  reg [SLOT_MASK_WIDTH-1:0] slot_probing;
   reg [BAD_COUNT_WIDTH-1:0] bad_charged[0:NUM_PATHS-1];
-  reg keep_live;
 
-  // A slot is silent only while another one carried or heard, so that a
-  // connection that sent nothing for a period keeps its scores.
+  // A slot is checked only while the connection sent in the period, so that
+  // a connection that sent nothing keeps its slots in the draw.
   wire some_slot_sent = ((carried | heard) & used) != {SLOT_MASK_WIDTH{1'b0}};
+  wire [SLOT_MASK_WIDTH-1:0] slot_open = used & ~probing_in & ~exposed;
+  wire [SLOT_MASK_WIDTH-1:0] slot_unheard = slot_open & ~heard;
+  wire [SLOT_MASK_WIDTH-1:0] slot_idle = slot_unheard & ~carried;
+  wire [SLOT_MASK_WIDTH-1:0] slot_candidate = {SLOT_MASK_WIDTH{some_slot_sent}} & slot_unheard & dormant;
+  // the last open slots are not checked all at once
+  wire keep_open = (slot_open & ~slot_candidate) == {SLOT_MASK_WIDTH{1'b0}};
+  wire [SLOT_MASK_WIDTH-1:0] slot_checked = keep_open ? {SLOT_MASK_WIDTH{1'b0}} : slot_candidate;
+  wire [SLOT_MASK_WIDTH-1:0] dormant_next = slot_idle & ~slot_checked
+      & ({SLOT_MASK_WIDTH{some_slot_sent}} | dormant);
 
   always @* begin : path_check
     integer slot;
-    reg [SCORE_WIDTH-1:0] score;
     reg [BAD_COUNT_WIDTH-1:0] bad;
     slot_timed_out = {SLOT_MASK_WIDTH{1'b0}};
-    slot_silent    = {SLOT_MASK_WIDTH{1'b0}};
     slot_charged   = {SLOT_MASK_WIDTH{1'b0}};
-    slot_at_limit  = {SLOT_MASK_WIDTH{1'b0}};
-    slot_live      = {SLOT_MASK_WIDTH{1'b0}};
+    slot_recycled  = {SLOT_MASK_WIDTH{1'b0}};
+    for (slot = 0; slot < SLOT_MASK_WIDTH; slot = slot + 1) begin
+      probing_in[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_PROBING_BIT];
+    end
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
-      score = s_row[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH];
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
       slot_timed_out[slot] = used[slot] && exposed[slot];
-      slot_silent[slot] = used[slot] && !exposed[slot] && !carried[slot] && !heard[slot]
-          && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT] && score != {SCORE_WIDTH{1'b0}}
-          && some_slot_sent;
-      slot_charged[slot] = used[slot] && (exposed[slot] || score == {SCORE_WIDTH{1'b0}});
+      // the probe of the last active fire went unanswered
+      slot_charged[slot] = slot_timed_out[slot]
+          || (probed_mask[slot] && used[slot] && probing_in[slot]);
       if (slot_charged[slot] && bad != {BAD_COUNT_WIDTH{1'b1}}) begin
         bad = bad + 1'b1;
       end
       bad_charged[slot] = bad;
-      slot_at_limit[slot] = slot_charged[slot] && bad >= bad_limit;
-      slot_live[slot] = used[slot] && !exposed[slot] && !s_row[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
+      slot_recycled[slot] = slot_charged[slot] && bad >= bad_limit;
     end
   end
 
-  // With several used slots, the live slots are not all recycled at once.
-  always @* begin : path_recycle
+  always @* begin : path_result
     integer slot;
-    keep_live = MP_EN != 0 && NUM_PATHS > 1 && path_count > 1
-        && (slot_live & ~slot_at_limit) == {SLOT_MASK_WIDTH{1'b0}};
-    slot_recycled = keep_live ? slot_at_limit & ~slot_live : slot_at_limit;
-    row_checked = s_row;
+    row_checked  = s_row;
     slot_probing = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
-      end
-      if (slot_silent[slot]) begin
-        row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
       end
       if (slot_charged[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_charged[slot];
@@ -221,9 +221,18 @@ module lcc_timeout_op #(
         row_checked[slot*SLOT_WIDTH+SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = {TRIM_COUNT_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
+      if (slot_checked[slot]) begin
+        row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
+      end
       slot_probing[slot] = used[slot] && row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
     end
   end
+
+  // A slot whose grants of the period are still to be judged waits a fire
+  // for its probe, unless every used slot probes.
+  wire every_slot_probing = (used & ~slot_probing) == {SLOT_MASK_WIDTH{1'b0}};
+  wire [SLOT_MASK_WIDTH-1:0] slot_due = slot_probing
+      & (~(carried | heard) | {SLOT_MASK_WIDTH{every_slot_probing}});
 
   // stage 1
   reg a_valid_reg;
@@ -245,6 +254,7 @@ module lcc_timeout_op #(
   reg [NUM_PATHS*SLOT_WIDTH-1:0] a_row_reg;
   reg [SLOT_MASK_WIDTH-1:0] a_timed_out_slots_reg;
   reg [SLOT_MASK_WIDTH-1:0] a_probing_reg;
+  reg [SLOT_MASK_WIDTH-1:0] a_due_reg;
   reg [SLOT_MASK_WIDTH-1:0] a_used_reg;
   reg [TIMER_WIDTH-1:0] a_timer_reg;
   reg [ENTROPY_WIDTH-1:0] a_hash_reg;
@@ -275,7 +285,9 @@ module lcc_timeout_op #(
       if (idle) begin
         timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = {FIRE_COUNT_WIDTH{1'b0}};
         timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
+        timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
       end else begin
+        timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH] = dormant_next;
         timer_checked[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = s_inflight;
         timer_checked[TIMER_BOUNDARY_OLD_LSB+:TIME32_WIDTH] = boundary;
         timer_checked[TIMER_BOUNDARY_LSB+:TIME32_WIDTH] = s_time + BOUNDARY_OFFSET;
@@ -313,6 +325,7 @@ module lcc_timeout_op #(
     a_row_reg              <= (stale || idle) ? s_row : row_checked;
     a_timed_out_slots_reg  <= (stale || idle) ? {SLOT_MASK_WIDTH{1'b0}} : slot_timed_out;
     a_probing_reg          <= slot_probing;
+    a_due_reg              <= slot_due;
     a_used_reg             <= used;
     a_timer_reg            <= timer_checked;
     a_hash_reg             <= {{(ENTROPY_WIDTH - CONN_BITS) {1'b0}}, s_conn} * ENTROPY_MULTIPLIER;
@@ -336,8 +349,8 @@ module lcc_timeout_op #(
 
   wire [SLOT_MASK_WIDTH-1:0] live = a_used_reg & ~a_probing_reg;
   wire [SLOT_INDEX_WIDTH-1:0] probe_next = a_timer_reg[TIMER_PROBE_NEXT_LSB+:SLOT_INDEX_WIDTH];
-  wire [2*SLOT_MASK_WIDTH-1:0] probing_twice = {a_probing_reg, a_probing_reg};
-  wire [SLOT_MASK_WIDTH-1:0] probing_rotated = probing_twice[{1'b0, probe_next}+:SLOT_MASK_WIDTH];
+  wire [2*SLOT_MASK_WIDTH-1:0] due_twice = {a_due_reg, a_due_reg};
+  wire [SLOT_MASK_WIDTH-1:0] due_rotated = due_twice[{1'b0, probe_next}+:SLOT_MASK_WIDTH];
   reg [ENTRY_WIDTH-1:0] best_tier[0:SLOT_MASK_WIDTH-1];
   reg [ENTRY_WIDTH-1:0] first_tier[0:SLOT_MASK_WIDTH-1];
   reg [PATH_COUNT_WIDTH-1:0] count_tier[0:SLOT_MASK_WIDTH-1];
@@ -354,7 +367,7 @@ module lcc_timeout_op #(
         candidate[SLOT_INDEX_WIDTH-1:0]
       };
       first_tier[candidate] = {
-        probing_rotated[candidate], {SCORE_WIDTH{1'b0}}, candidate[SLOT_INDEX_WIDTH-1:0]
+        due_rotated[candidate], {SCORE_WIDTH{1'b0}}, candidate[SLOT_INDEX_WIDTH-1:0]
       };
       count_tier[candidate] = {{(PATH_COUNT_WIDTH - 1) {1'b0}}, a_timed_out_slots_reg[candidate]};
     end
@@ -389,6 +402,7 @@ module lcc_timeout_op #(
   // stage 2
   reg b_valid_reg;
   reg b_stale_reg;
+  reg b_active_reg;
   reg b_timed_out_reg;
   reg [CONN_BITS-1:0] b_conn_reg;
   reg b_node_incarnation_reg;
@@ -419,6 +433,7 @@ module lcc_timeout_op #(
       b_valid_reg <= a_valid_reg;
     end
     b_stale_reg <= a_stale_reg;
+    b_active_reg <= !a_stale_reg && !a_idle_reg;
     b_timed_out_reg <= a_timed_out_reg;
     b_conn_reg <= a_conn_reg;
     b_node_incarnation_reg <= a_node_incarnation_reg;
@@ -460,6 +475,9 @@ module lcc_timeout_op #(
     timer_probed = b_timer_reg;
     if (b_probe_advances_reg) begin
       timer_probed[TIMER_PROBE_NEXT_LSB+:SLOT_INDEX_WIDTH] = b_target_reg + 1'b1;
+    end
+    if (b_active_reg) begin
+      timer_probed[TIMER_PROBED_BIT] = b_probe_advances_reg;
     end
   end
 

@@ -10,62 +10,82 @@ module lcc_timeout_op_checker #(
     input wire [            15:0] carried,
     input wire [            15:0] exposed,
     input wire [            15:0] heard,
+    input wire [            15:0] dormant,
+    input wire [            15:0] probed_mask,
     input wire [NUM_PATHS*16-1:0] row_in,
     input wire [NUM_PATHS*16-1:0] row_out,
     input wire [            15:0] carried_out,
-    input wire [            15:0] heard_out
+    input wire [            15:0] heard_out,
+    input wire [            15:0] dormant_out
 );
 
   logic [15:0] sent;
-  logic [15:0] score_kept;
-  logic [15:0] silent;
-  logic [15:0] silenced;
+  logic [15:0] probing_in;
+  logic [15:0] probing_out;
   logic [15:0] state_kept;
+  logic [15:0] accused;
+  logic [15:0] open_in;
+  logic [15:0] newly_probing;
   logic [15:0] entry;
   logic [15:0] result;
 
   // per-slot view of the path check
   always_comb begin
-    sent       = (carried | heard) & used;
-    score_kept = '0;
-    silent     = '0;
-    silenced   = '0;
-    state_kept = '0;
+    sent        = (carried | heard) & used;
+    probing_in  = '0;
+    probing_out = '0;
+    state_kept  = '0;
     for (int slot = 0; slot < NUM_PATHS; slot++) begin
       entry = row_in[16*slot+:16];
       result = row_out[16*slot+:16];
-      score_kept[slot] = result[3:0] == entry[3:0];
-      silent[slot] = used[slot] && !exposed[slot] && !carried[slot] && !heard[slot]
-          && !entry[15] && entry[3:0] != 4'd0 && sent != 16'd0;
-      silenced[slot] = result[3:0] == 4'd0;
-      state_kept[slot] = result[15:4] == entry[15:4];
+      probing_in[slot] = entry[15];
+      probing_out[slot] = result[15];
+      state_kept[slot] = result[14:0] == entry[14:0];
     end
+    // evidence against a slot: an exposed grant or its own unanswered probe
+    accused       = used & (exposed | (probed_mask & probing_in));
+    open_in       = used & ~probing_in & ~exposed;
+    newly_probing = used & ~probing_in & probing_out;
   end
 
   wire fire = op_valid && !stale && !idle;
 
-  sending_slot_keeps_score :
+  unaccused_slot_keeps_state :
+  assert property (@(posedge clk) disable iff (rst) fire |-> (used & ~accused & ~state_kept) == 16'd0)
+  else $error("path check changed score, epoch, trim or bad count of unaccused slots %h", used & ~accused & ~state_kept);
+
+  heard_slot_stays_open :
+  assert property (@(posedge clk) disable iff (rst) fire |-> (open_in & heard & probing_out) == 16'd0)
+  else $error("path check took heard slots %h out of the draw", open_in & heard & probing_out);
+
+  checked_slot_was_dormant :
   assert property (@(posedge clk) disable iff (rst)
-      fire |-> ((sent & ~exposed) & ~score_kept) == 16'd0)
-  else $error("path check changed the score of a slot that carried or heard (mask %h)", sent);
+      fire |-> (newly_probing & ~exposed & ~dormant) == 16'd0)
+  else $error("path check took slots %h out of the draw without a dormant period", newly_probing & ~exposed & ~dormant);
 
-  silent_slot_to_zero :
-  assert property (@(posedge clk) disable iff (rst) fire |-> (silent & ~silenced) == 16'd0)
-  else $error("silent slots %h kept a score above 0", silent & ~silenced);
-
-  silent_slot_keeps_state :
-  assert property (@(posedge clk) disable iff (rst) fire |-> (silent & ~state_kept) == 16'd0)
-  else $error("silent slots %h changed epoch, trim, bad count or probing", silent & ~state_kept);
-
-  quiet_connection_keeps_scores :
+  quiet_connection_keeps_draw :
   assert property (@(posedge clk) disable iff (rst)
-      fire && sent == 16'd0 |-> ((used & ~exposed) & ~score_kept) == 16'd0)
-  else $error("path check changed a score of a connection that sent nothing for a period");
+      fire && sent == 16'd0 |-> (newly_probing & ~exposed) == 16'd0)
+  else $error("path check took slots out of the draw of a connection that sent nothing");
+
+  last_open_slot_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      fire && open_in != 16'd0 |-> (open_in & ~probing_out) != 16'd0)
+  else $error("path check took the last open slots %h out of the draw", open_in);
+
+  dormant_only_idle :
+  assert property (@(posedge clk) disable iff (rst)
+      fire |-> (dormant_out & ~(open_in & ~carried & ~heard & ~probing_out)) == 16'd0)
+  else $error("dormant marks %h on slots that were not idle in the draw", dormant_out);
 
   marks_cleared :
   assert property (@(posedge clk) disable iff (rst)
       op_valid && !stale |-> carried_out == 16'd0 && heard_out == 16'd0)
   else $error("fire left carried %h or heard %h", carried_out, heard_out);
+
+  idle_fire_clears_dormant :
+  assert property (@(posedge clk) disable iff (rst) op_valid && !stale && idle |-> dormant_out == 16'd0)
+  else $error("idle fire left dormant marks %h", dormant_out);
 
 endmodule
 
@@ -81,8 +101,11 @@ bind lcc_timeout_op lcc_timeout_op_checker #(
     .carried    (carried),
     .exposed    (exposed),
     .heard      (heard),
+    .dormant    (dormant),
+    .probed_mask(probed_mask),
     .row_in     (s_row),
     .row_out    (row_checked),
     .carried_out(timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH]),
-    .heard_out  (timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH])
+    .heard_out  (timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH]),
+    .dormant_out(timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH])
 );

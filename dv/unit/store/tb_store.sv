@@ -38,6 +38,8 @@ class store_model;
   bit [15:0] carried[];
   bit [15:0] exposed[];
   bit [15:0] heard[];
+  bit [15:0] dormant[];
+  bit probed[];
   bit [1:0] timer_linked[];
   int counts[30];
 
@@ -94,6 +96,8 @@ class store_model;
     carried = new[conns];
     exposed = new[conns];
     heard = new[conns];
+    dormant = new[conns];
+    probed = new[conns];
     timer_linked = new[conns];
     cleared = new[conns];
     foreach (slots[c]) slots[c] = new[paths];
@@ -187,6 +191,7 @@ class store_model;
     bit timed_out = 0;
     int target = -1;
     bit [19:0] next;
+    bit [15:0] was_sent;
     order++;
     if (!active[c] || inc != incarnation[c]) begin
       timer_linked[c][inc] = 1'b0;
@@ -197,48 +202,57 @@ class store_model;
       carried[c] = 0;
       exposed[c] = 0;
       heard[c] = 0;
+      dormant[c] = 0;
     end else begin
       inflight[c] -= inflight_old[c];
       inflight_old[c] = inflight[c];
       boundary_old[c] = boundary[c];
       boundary[c] = now + 32'd64;
       if (fire_count[c] != 2) fire_count[c]++;
-      // path check: time-outs and charges first, then the recycles, which
-      // spare the live slots when every one of them would go
+      // path check: a slot is charged only for an exposed grant or its own
+      // unanswered probe, and a dormant slot without feedback is checked
       begin
-        bit [15:0] at_limit = 0;
-        bit [15:0] live = 0;
-        bit keep_live;
+        bit [15:0] open_slots = 0;
+        bit [15:0] candidate = 0;
+        bit [15:0] idle_slots = 0;
+        bit [15:0] next_dormant = 0;
         bit sent = 0;
+        int probed_slot = (probe_next[c] + 15) % 16;
         for (int i = 0; i < used; i++) sent |= carried[c][i] || heard[c][i];
         for (int i = 0; i < used; i++) begin
           bit [15:0] slot = slots[c][i];
           bit charged = 0;
+          if (!slot[15] && !exposed[c][i]) begin
+            open_slots[i] = 1'b1;
+            if (!heard[c][i] && dormant[c][i] && sent) candidate[i] = 1'b1;
+            if (!heard[c][i] && !carried[c][i]) idle_slots[i] = 1'b1;
+          end
           if (exposed[c][i]) begin
             slot[3:0] = 0;
             slot[15]  = 1'b1;
             charged   = 1;
             counts[24]++;
-          end else if (slot[3:0] == 0) charged = 1;
-          else if (!slot[15] && !carried[c][i] && !heard[c][i] && sent) slot[3:0] = 0;
-          live[i] = !slot[15];
+          end else if (probed[c] && i == probed_slot && slot[15]) charged = 1;
           if (charged) begin
             if (slot[14:12] != 7) slot[14:12] = slot[14:12] + 1;
-            at_limit[i] = slot[14:12] >= field(301, 3);
+            if (slot[14:12] >= field(301, 3)) begin
+              slot[7:4] = slot[7:4] + 1;
+              slot[3:0] = 0;
+              slot[14:12] = 0;
+              slot[11:8] = 0;
+              slot[15] = 1'b1;
+            end
           end
           slots[c][i] = slot;
         end
-        keep_live = used >= 2 && (live & ~at_limit) == 0;
+        if ((open_slots & ~candidate) == 0) candidate = 0;
         for (int i = 0; i < used; i++) begin
-          if (at_limit[i] && !(keep_live && live[i])) begin
-            slots[c][i][7:4] = slots[c][i][7:4] + 1;
-            slots[c][i][3:0] = 0;
-            slots[c][i][14:12] = 0;
-            slots[c][i][11:8] = 0;
-            slots[c][i][15] = 1'b1;
-          end
+          if (candidate[i]) slots[c][i][15] = 1'b1;
+          next_dormant[i] = idle_slots[i] && !candidate[i] && (sent || dormant[c][i]);
         end
+        dormant[c] = next_dormant;
       end
+      was_sent = carried[c] | heard[c];
       exposed[c] = 0;
       for (int i = 0; i < used; i++) exposed[c][i] = carried[c][i];
       carried[c] = 0;
@@ -258,12 +272,16 @@ class store_model;
         if (!slots[c][i][15] && (target < 0 || slots[c][i][3:0] > slots[c][target][3:0]))
           target = i;
       end
+      probed[c] = 0;
       if (target < 0) begin
+        bit every_probing = 1;
+        for (int i = 0; i < used; i++) if (!slots[c][i][15]) every_probing = 0;
         for (int k = 0; k < 16; k++) begin
           int i = (probe_next[c] + k) % 16;
-          if (i < used && slots[c][i][15]) begin
+          if (i < used && slots[c][i][15] && (every_probing || !was_sent[i])) begin
             target = i;
             probe_next[c] = 4'(i + 1);
+            probed[c] = 1;
             break;
           end
         end
@@ -481,7 +499,7 @@ class store_model;
       if (!penalty_event && probing) begin
         // only the probe of the last active fire is acknowledged
         if (echo == boundary[c]) begin
-          score   = field(285, 4);
+          if (score < field(285, 4)) score = field(285, 4);
           bad     = 0;
           probing = 0;
         end
@@ -494,6 +512,8 @@ class store_model;
         if (score < 0) score = 0;
         if (kind == 2 && bad < 7) bad++;
         if (kind == 2 && trim < 15) trim++;
+        // a marked answer to the probe ends probing as well
+        if (kind != 2 && probing && echo == boundary[c]) probing = 0;
       end
       if (kind == 2 && bad >= field(301, 3) && !(used > 1 && !probing && others_live == 0)) begin
         slot[7:4] = slot[7:4] + 1;
@@ -644,6 +664,8 @@ class store_model;
       carried[c] = 0;
       exposed[c] = 0;
       heard[c] = 0;
+      dormant[c] = 0;
+      probed[c] = 0;
       due[c] = tick(now) + 20'(field(304, 16));
       timer_linked[c][incarnation[c]] = 1'b1;
       return 1;

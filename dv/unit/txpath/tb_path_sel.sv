@@ -82,8 +82,8 @@ class path_model;
     return 0;
   endfunction
 
-  // Only the probe's echo ends probing, an ECN mark costs score only, and
-  // the last live slot of several is not recycled.
+  // Only the probe's echo ends probing, marked or not, an ECN mark costs
+  // score only, and the last live slot of several is not recycled.
   static function bit [15:0] update(bit [15:0] slot_in, int kind, bit marked, bit probe_echo,
                                     bit last_live, int ack_step, int ecn_penalty, int trim_penalty,
                                     int bad_limit, int score_init, output bit recycled);
@@ -96,11 +96,11 @@ class path_model;
     recycled = 0;
     if (kind == 1) marked = 1;
     if (kind == 0 || kind == 1) begin
+      good = slot_in[15] && probe_echo;
       if (!marked && slot_in[15]) begin
         if (probe_echo) begin
-          score = score_init;
+          score = (score < score_init) ? score_init : score;
           bad   = 0;
-          good  = 1;
         end
       end else if (!marked) begin
         score = (score + ack_step > 15) ? 15 : score + ack_step;
@@ -375,6 +375,44 @@ class path_test;
            ));
     vif.update_valid = 0;
   endtask
+
+  // A checked slot's probe acknowledgement keeps a score above SCORE_INIT
+  // and ends probing even when marked.
+  task check_probe_answers();
+    bit [15:0] cases[4][2] = '{
+        '{16'hA35C, 16'h035C},
+        '{16'hA353, 16'h0358},
+        '{16'hA35C, 16'h235A},
+        '{16'hA351, 16'h2350}
+    };
+    foreach (cases[index]) begin
+      vif.update_valid = 1;
+      vif.update_slot_in = cases[index][0];
+      vif.update_type = 3'd0;
+      vif.update_marked = index >= 2;
+      vif.update_probe_echo = 1;
+      vif.update_last_live = 0;
+      vif.ack_step = 1;
+      vif.ecn_penalty = 2;
+      vif.trim_penalty = 4;
+      vif.bad_limit = 3;
+      vif.score_init = 8;
+      #1;
+      if (vif.update_slot_out != cases[index][1] || vif.update_recycled)
+        fail($sformatf(
+             "probe answer %0d on %h gave %h, expected %h",
+             index,
+             cases[index][0],
+             vif.update_slot_out,
+             cases[index][1]
+             ));
+      vif.update_probe_echo = 0;
+      #1;
+      if (vif.update_slot_out[15] != 1'b1)
+        fail($sformatf("answer without the probe's echo on %h ended probing", cases[index][0]));
+    end
+    vif.update_valid = 0;
+  endtask
 endclass
 
 module tb_path_sel;
@@ -459,6 +497,7 @@ module tb_path_sel;
       tests[index].check_recycle_sequence(16'h0008, 0);
       tests[index].check_recycle_sequence(16'h8008, 0);
       tests[index].check_recycle_sequence(16'h0008, 1);
+      tests[index].check_probe_answers();
     end
     for (int sample = 0; sample < 48; sample ++) begin
       tests[0].check_entropy(
