@@ -270,12 +270,14 @@ ecn_fraction    16     marked fraction, Q0.16
 last_decrease   24     bits 23:0 of ``E`` at the last decrease
 next_release    32     bits 31:0 of the earliest next release time, ns
 pace            32     pacing interval, unsigned Q16.16 ns per byte
-path slot i     16     score 4, epoch 4, trim count 4, bad count 3,
-                       probing 1, for i below NUM_PATHS
+path slot i     16     score 4, epoch 4, dormant 1, 3 unused bits that
+                       stay 0, bad count 3, probing 1, for i below
+                       NUM_PATHS
 ==============  =====  ===================================================
 
-The timeout tracker adds these fields, 183 bits in all. READ returns all
-of them except ``dormant`` and ``probed``.
+The timeout tracker adds these fields, 167 bits in all, and the
+``dormant`` mark of each path slot. READ returns all of them except
+``probed``.
 
 ==============  =====  ===================================================
 Field           Bits   Meaning
@@ -294,8 +296,6 @@ exposed         16     per slot, a grant before the last fire and no
                        feedback on it since
 heard           16     per slot, feedback since the last fire on a grant
                        sent since that fire
-dormant         16     per slot, carried no grant in the period before
-                       the last fire and still in the draw
 probed          1      the last active fire probed slot
                        ``probe_next - 1`` by rule 5b
 timer linked    2      per incarnation, the timer node is in the wheel or
@@ -474,8 +474,6 @@ constant table ``R[p] = floor(65535 / p)``, the sample is ``s = e * R[p]``
 
 ``ecn_fraction = ecn_fraction - (ecn_fraction >> ECN_SHIFT) + (s >> ECN_SHIFT)``.
 
-A NACK increments the trim count of its path slot, saturating at 15.
-
 Control law
 -----------
 
@@ -563,15 +561,17 @@ A valid feedback event updates the slot named by its path field:
   and bad count 0.
 - ACK or ECN with ``e`` above 0: ``score = max(0, score - ECN_PENALTY)``,
   and the bad count is unchanged.
-- NACK: ``score = max(0, score - TRIM_PENALTY)``, bad count plus 1 and trim
-  count plus 1 (saturating).
+- NACK: ``score = max(0, score - TRIM_PENALTY)`` and bad count plus 1.
+
+A slot keeps no count of its trims, since no rule and no register reads
+one.
 
 An ECN mark lowers the score but is not a bad event. Marks from a shared
 bottleneck reach every path, and a recycle on them would leave most slots
 waiting for probes. The bad count saturates at 7. When a NACK raises the
-bad count to BAD_LIMIT or above, the slot is recycled. Its epoch advances by 1 modulo 16, its
-score, bad count and trim count become 0 and its ``probing`` mark is set, so
-that it waits for a probe as given under Timeout tracker. A slot is not
+bad count to BAD_LIMIT or above, the slot is recycled. Its epoch advances
+by 1 modulo 16, its score and bad count become 0, its ``dormant`` mark is
+cleared and its ``probing`` mark is set, so that it waits for a probe as given under Timeout tracker. A slot is not
 recycled while it is the last used slot with ``probing = 0`` and at least
 two slots are used. It then keeps its epoch, penalty and bad count, so that
 data keeps a path that is known to deliver.
@@ -637,10 +637,11 @@ mark only when its echo shows that it answers a grant no older than the
 period that the mark stands for (see Changes to other operations).
 ``heard`` is set for a slot that had feedback since the last fire on a grant
 sent since that fire, so a slot with neither ``carried`` nor ``heard``
-carried no grant since the last fire. ``dormant`` is set by an active fire
-for a slot that stayed in the draw through the period that the fire ends
-without carrying a grant (see Timeout operation), and only timeout
-operations change it. The path slot's bit 15, ``probing``, marks a slot
+carried no grant since the last fire. The path slot's bit 8, ``dormant``,
+is set by an active fire for a slot that stayed in the draw through the
+period that the fire ends without carrying a grant (see Timeout
+operation), and only timeout operations and a recycle by a NACK change
+it. The path slot's bit 15, ``probing``, marks a slot
 that was timed out, recycled or checked and waits for its probe to be
 acknowledged. A probing slot has weight 0 in the draw (see Changes to
 other operations). ``probed`` is set by an active fire that sends a probe
@@ -683,7 +684,7 @@ steps below in this order, each step on the results of the steps before.
    c. Charge and recycle. A charged slot's bad count rises by 1,
       saturating at 7. A charged slot whose bad count is then at or above
       BAD_LIMIT is recycled. Its epoch advances by 1 modulo 16, its score,
-      bad count and trim count become 0 and ``probing = 1``. No other slot
+      bad count become 0 and ``probing = 1``. No other slot
       is charged, whatever its score.
    d. Check. A used slot with ``probing = 0``, ``exposed`` clear and
       ``heard`` clear is *unheard*, and *idle* when ``carried`` is clear as
@@ -691,7 +692,7 @@ steps below in this order, each step on the results of the steps before.
       is a candidate. Every candidate is checked, unless every used slot
       that has ``probing = 0`` and ``exposed`` clear is a candidate, in
       which case none is. A checked slot gets ``probing = 1`` and keeps its
-      score, bad count, trim count and epoch. No counter counts it.
+      score, bad count and epoch. No counter counts it.
    e. Marks. ``dormant = 1`` for every idle slot that is not checked and
       for which the connection sent or ``dormant`` was set, and
       ``dormant = 0`` for every other slot. Then ``exposed = carried`` for
@@ -1094,7 +1095,7 @@ OPEN    Refused if the connection is out of range or open, or if the pacing
         class bounds, inflight, ai_count, srtt, min_rtt, min_start and
         ecn_fraction 0, last_decrease = ``T[23:0] - 2^23``,
         next_release = ``T[31:0]``, pace = PACE_MIN, every path slot score
-        SCORE_INIT with epoch, trim, bad and probing 0. The timer fields
+        SCORE_INIT with epoch, dormant, bad and probing 0. The timer fields
         are all 0 except ``due = (tick(T) + RTO_MIN) mod 2^20``, the
         linked flag of the new incarnation, which is set, and that of the
         other incarnation, which is kept. The timer node of
@@ -1441,7 +1442,7 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
 calendar overflow node time           low 32 bits of its 16 ns slot, within
                                       2^32 slots of its list's earliest
 connection record                     183 bits, plus 50 queue, 64 pacing,
-                                      183 timer and 16 per path slot
+                                      167 timer and 16 per path slot
 RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
                                       608 timer wheel, 640 calendar
 RAM macros, place-and-route size      64 store and pool, 24 timer state,

@@ -101,7 +101,7 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        349     10
+record        active, generation, class, incarnation, min_rtt,        350     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
               inflight, ai_count, state, two linked flags, and the
               timer fields in two groups
@@ -112,6 +112,65 @@ pool link     next node, next length, by node                        26      ENQ
 ============  =====================================================  ======  ============
 
 Widths are for NUM_REQ = 4096 and NUM_PATHS = 16.
+
+Record layout
+^^^^^^^^^^^^^
+
+The record holds the fields below, from bit 0 up, in the groups that the
+forwarding network keeps apart. Each width is the least that holds the
+field's range in the interface specification, or the range that a
+comparison against engine time needs.
+
+=============  =====  ===========  =============================================
+Field          Bits   Group        Reason for the width
+=============  =====  ===========  =============================================
+active         1      ident        open or closed
+generation     8      ident        the grant and feedback generation field
+class          3      ident        eight traffic classes
+incarnation    1      ident        two timer and pacing nodes per connection
+min_rtt        20     min          RTT samples are below 2^20 ns
+min_start      16     min          1,024 ns units, a window expires at 2^15
+srtt           24     delay        Q20.4 ns
+ecn_fraction   16     delay        Q0.16
+last_decrease  24     decrease     kept by the scrub within 2^23 ns of ``E``
+cwnd           22     window       windows are below 2^22 bytes
+inflight       22     window       the new bucket, below 2^22 bytes
+ai_count       22     window       counts up to a window
+state          2      sched        IDLE, SCHEDULED, PARKED
+pacing linked  2      sched        one flag per incarnation's pacing node
+inflight_old   22     timer live   the old bucket, below 2^22 bytes
+backoff        3      timer live   BACKOFF_MAX is at most 7
+progress       1      timer live   one flag
+carried        16     timer live   one mark per slot
+exposed        16     timer live   one mark per slot
+heard          16     timer live   one mark per slot
+boundary       32     timer fixed  compared with a 32-bit echo within 2^31 ns
+boundary_old   32     timer fixed  as boundary
+fire_count     2      timer fixed  0, 1 or 2 valid boundaries
+due            20     timer fixed  the wheel's 20-bit tick
+probe_next     4      timer fixed  one of 16 slots
+timer linked   2      timer fixed  one flag per incarnation's timer node
+probed         1      timer fixed  one flag, its slot is ``probe_next - 1``
+=============  =====  ===========  =============================================
+
+The record is 350 bits, 183 outside the timer groups, 74 in the live timer
+group and 93 in the fixed one, and takes six 64-bit macro words. The
+``dormant`` mark of each path slot sits in the path row, in bit 8 of its
+slot, where the trim count was. The interface specification keeps no trim
+count, since no rule or register reads it, so the mark costs the record no
+bits. Only timeout operations set and clear it, and they push the checked
+path row at stage 3 already, while feedback writes a slot back with the
+bits it does not change and releases do not write the row.
+
+The record does not meet the budget of 256 bits, four macro words. The
+carried, exposed and heard marks, 48 bits, would fit in the three unused
+bits of each slot with the dormant mark, but releases set ``carried`` and
+would then need a write port on the path row. Boundaries held as tick
+offsets from ``due`` would take about 17 bits each instead of 32, but the
+echo tests and the probe acknowledgement compare nanoseconds, so they
+would become tick-exact rules of the specification and of READ. With both
+changes the record would still be about 270 bits, so the groups outside
+the timer have to give up bits as well.
 
 The record, queue, pacing and path arrays of every bank are built with both
 the write stage and the read stage of ``lcc_ram_1r1w`` (architecture manual,
@@ -346,8 +405,9 @@ carried mark of its slot and sets its heard mark when its echo falls in the
 new bucket, and clears the exposed mark when fire_count is below 2 or the
 echo is at or after boundary_old. Both tests are made at stage 3 with the
 bucket's. The fixed group (boundaries, fire count, due tick, probe cursor,
-timer linked flags) is written only by TMO and commands, and the other
-operations pass it through.
+timer linked flags and the flag of the last slot probe) is written only by
+TMO and commands, and the other operations pass it through. The dormant
+marks are in the path row, which the TMO pushes at stage 3.
 
 The record keeps the new bucket as inflight and the old bucket in the live
 timer group. Every window test adds the two, and feedback credits the

@@ -124,17 +124,20 @@ localparam STATE_IDLE = 2'd0;
 localparam STATE_SCHEDULED = 2'd1;
 localparam STATE_PARKED = 2'd2;
 
-// path slot layout, 16 bits a slot
+// path slot layout, 16 bits a slot, bits 11:9 unused
 localparam SLOT_WIDTH = 16;
 localparam SLOT_SCORE_LSB = 0;
 localparam SLOT_EPOCH_LSB = 4;
-localparam SLOT_TRIM_LSB = 8;
+localparam SLOT_DORMANT_BIT = 8;
 localparam SLOT_BAD_LSB = 12;
 localparam SLOT_PROBING_BIT = 15;
 localparam SCORE_WIDTH = 4;
 localparam EPOCH_WIDTH = 4;
-localparam TRIM_COUNT_WIDTH = 4;
 localparam BAD_COUNT_WIDTH = 3;
+// The trim count is not stored. A model may keep it in these bits of its
+// own copy of a slot.
+localparam SLOT_TRIM_LSB = 8;
+localparam TRIM_COUNT_WIDTH = 4;
 localparam SCORE_MAX = 15;
 
 // fixed latencies and timing constants
@@ -158,9 +161,8 @@ localparam TIMER_FIRE_COUNT_LSB = 138;
 localparam TIMER_DUE_LSB = 140;
 localparam TIMER_PROBE_NEXT_LSB = 160;
 localparam TIMER_LINKED_LSB = 164;
-localparam TIMER_DORMANT_LSB = 166;
-localparam TIMER_PROBED_BIT = 182;
-localparam TIMER_WIDTH = 183;
+localparam TIMER_PROBED_BIT = 166;
+localparam TIMER_WIDTH = 167;
 localparam TIMER_FIXED_WIDTH = TIMER_WIDTH - TIMER_LIVE_WIDTH;
 localparam FIRE_COUNT_WIDTH = 2;
 // boundary, boundary_old and fire_count, which a timeout operation fixes early

@@ -73,7 +73,6 @@ module lcc_path_sel #(
   // score update
   wire [SCORE_WIDTH-1:0] score = update_slot_in[SLOT_SCORE_LSB+:SCORE_WIDTH];
   wire [EPOCH_WIDTH-1:0] epoch = update_slot_in[SLOT_EPOCH_LSB+:EPOCH_WIDTH];
-  wire [TRIM_COUNT_WIDTH-1:0] trim_count = update_slot_in[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH];
   wire [BAD_COUNT_WIDTH-1:0] bad_count = update_slot_in[SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
   wire probing = update_slot_in[SLOT_PROBING_BIT];
 
@@ -90,7 +89,6 @@ module lcc_path_sel #(
   wire [SCORE_WIDTH-1:0] raised_score = raised[SCORE_WIDTH] ? SCORE_MAX[SCORE_WIDTH-1:0] : raised[SCORE_WIDTH-1:0];
   wire [SCORE_WIDTH-1:0] lowered_score = lowered[SCORE_WIDTH] ? {SCORE_WIDTH{1'b0}} : lowered[SCORE_WIDTH-1:0];
   wire [BAD_COUNT_WIDTH-1:0] bad_raised = &bad_count ? bad_count : bad_count + 1'b1;
-  wire [TRIM_COUNT_WIDTH-1:0] trim_raised = &trim_count ? trim_count : trim_count + 1'b1;
   wire [SCORE_WIDTH-1:0] restored_score = score < score_init ? score_init : score;
   // Only the probe's own acknowledgement ends probing, since a late ACK of an
   // older epoch names the same slot. A marked one ends it too, since the path
@@ -107,13 +105,12 @@ module lcc_path_sel #(
     if (update_recycled) begin
       update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
       update_slot_out[SLOT_EPOCH_LSB+:EPOCH_WIDTH] = epoch + 1'b1;
-      update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = {TRIM_COUNT_WIDTH{1'b0}};
+      update_slot_out[SLOT_DORMANT_BIT] = 1'b0;
       update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
     end else if (bad_event) begin
       update_slot_out[SLOT_SCORE_LSB+:SCORE_WIDTH] = lowered_score;
       if (is_trim) begin
-        update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH]   = bad_raised;
-        update_slot_out[SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = trim_raised;
+        update_slot_out[SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = bad_raised;
       end
     end else if (good_event && probing) begin
       if (update_probe_echo) begin

@@ -134,7 +134,7 @@ module lcc_timeout_op #(
   wire [SLOT_MASK_WIDTH-1:0] carried = s_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH];
   wire [SLOT_MASK_WIDTH-1:0] exposed = s_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH];
   wire [SLOT_MASK_WIDTH-1:0] heard = s_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH];
-  wire [SLOT_MASK_WIDTH-1:0] dormant = s_timer[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH];
+  reg [SLOT_MASK_WIDTH-1:0] dormant;
   wire probed = s_timer[TIMER_PROBED_BIT];
   wire [PATH_FIELD_WIDTH-1:0] probed_slot = s_timer[TIMER_PROBE_NEXT_LSB+:PATH_FIELD_WIDTH] - 1'b1;
   wire [SLOT_MASK_WIDTH-1:0] probed_mask = {{(SLOT_MASK_WIDTH - 1) {1'b0}}, probed} << probed_slot;
@@ -158,6 +158,7 @@ module lcc_timeout_op #(
 
   // step 3, path check
   reg [NUM_PATHS*SLOT_WIDTH-1:0] row_checked;
+  reg [NUM_PATHS*SLOT_WIDTH-1:0] row_rested;
   reg [SLOT_MASK_WIDTH-1:0] probing_in;
   reg [SLOT_MASK_WIDTH-1:0] slot_timed_out;
   reg [SLOT_MASK_WIDTH-1:0] slot_charged;
@@ -186,6 +187,7 @@ module lcc_timeout_op #(
     slot_recycled  = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < SLOT_MASK_WIDTH; slot = slot + 1) begin
       probing_in[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_PROBING_BIT];
+      dormant[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_DORMANT_BIT];
     end
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
@@ -204,8 +206,10 @@ module lcc_timeout_op #(
   always @* begin : path_result
     integer slot;
     row_checked  = s_row;
+    row_rested   = s_row;
     slot_probing = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
+      row_rested[slot*SLOT_WIDTH+SLOT_DORMANT_BIT] = 1'b0;
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
@@ -218,12 +222,12 @@ module lcc_timeout_op #(
             s_row[slot*SLOT_WIDTH+SLOT_EPOCH_LSB+:EPOCH_WIDTH] + 1'b1;
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH] = {BAD_COUNT_WIDTH{1'b0}};
-        row_checked[slot*SLOT_WIDTH+SLOT_TRIM_LSB+:TRIM_COUNT_WIDTH] = {TRIM_COUNT_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
       if (slot_checked[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
+      row_checked[slot*SLOT_WIDTH+SLOT_DORMANT_BIT] = dormant_next[slot];
       slot_probing[slot] = used[slot] && row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
     end
   end
@@ -285,9 +289,7 @@ module lcc_timeout_op #(
       if (idle) begin
         timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = {FIRE_COUNT_WIDTH{1'b0}};
         timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
-        timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
       end else begin
-        timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH] = dormant_next;
         timer_checked[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = s_inflight;
         timer_checked[TIMER_BOUNDARY_OLD_LSB+:TIME32_WIDTH] = boundary;
         timer_checked[TIMER_BOUNDARY_LSB+:TIME32_WIDTH] = s_time + BOUNDARY_OFFSET;
@@ -322,7 +324,7 @@ module lcc_timeout_op #(
     a_pending_reg          <= s_pending;
     a_head_length_reg      <= s_head_length;
     a_next_release_reg     <= s_next_release;
-    a_row_reg              <= (stale || idle) ? s_row : row_checked;
+    a_row_reg              <= stale ? s_row : idle ? row_rested : row_checked;
     a_timed_out_slots_reg  <= (stale || idle) ? {SLOT_MASK_WIDTH{1'b0}} : slot_timed_out;
     a_probing_reg          <= slot_probing;
     a_due_reg              <= slot_due;

@@ -14,14 +14,16 @@ module lcc_timeout_op_checker #(
     input wire [            15:0] probed_mask,
     input wire [NUM_PATHS*16-1:0] row_in,
     input wire [NUM_PATHS*16-1:0] row_out,
+    input wire [NUM_PATHS*16-1:0] row_rested,
     input wire [            15:0] carried_out,
-    input wire [            15:0] heard_out,
-    input wire [            15:0] dormant_out
+    input wire [            15:0] heard_out
 );
 
   logic [15:0] sent;
   logic [15:0] probing_in;
   logic [15:0] probing_out;
+  logic [15:0] dormant_out;
+  logic [15:0] dormant_rested;
   logic [15:0] state_kept;
   logic [15:0] accused;
   logic [15:0] open_in;
@@ -34,13 +36,17 @@ module lcc_timeout_op_checker #(
     sent        = (carried | heard) & used;
     probing_in  = '0;
     probing_out = '0;
+    dormant_out = '0;
+    dormant_rested = '0;
     state_kept  = '0;
     for (int slot = 0; slot < NUM_PATHS; slot++) begin
       entry = row_in[16*slot+:16];
       result = row_out[16*slot+:16];
       probing_in[slot] = entry[15];
       probing_out[slot] = result[15];
-      state_kept[slot] = result[14:0] == entry[14:0];
+      dormant_out[slot] = result[8];
+      dormant_rested[slot] = row_rested[16*slot+8];
+      state_kept[slot] = {result[14:9], result[7:0]} == {entry[14:9], entry[7:0]};
     end
     // evidence against a slot: an exposed grant or its own unanswered probe
     accused       = used & (exposed | (probed_mask & probing_in));
@@ -84,8 +90,8 @@ module lcc_timeout_op_checker #(
   else $error("fire left carried %h or heard %h", carried_out, heard_out);
 
   idle_fire_clears_dormant :
-  assert property (@(posedge clk) disable iff (rst) op_valid && !stale && idle |-> dormant_out == 16'd0)
-  else $error("idle fire left dormant marks %h", dormant_out);
+  assert property (@(posedge clk) disable iff (rst) op_valid && !stale && idle |-> dormant_rested == 16'd0)
+  else $error("idle fire left dormant marks %h", dormant_rested);
 
 endmodule
 
@@ -105,7 +111,7 @@ bind lcc_timeout_op lcc_timeout_op_checker #(
     .probed_mask(probed_mask),
     .row_in     (s_row),
     .row_out    (row_checked),
+    .row_rested (row_rested),
     .carried_out(timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH]),
-    .heard_out  (timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH]),
-    .dormant_out(timer_checked[TIMER_DORMANT_LSB+:SLOT_MASK_WIDTH])
+    .heard_out  (timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH])
 );

@@ -490,7 +490,6 @@ class store_model;
     begin
       int score = slot[3:0];
       int bad = slot[14:12];
-      int trim = slot[11:8];
       bit probing = slot[15];
       bit penalty_event = (kind == 2) || e > 0;
       int used = used_paths();
@@ -511,7 +510,6 @@ class store_model;
         score = score - (kind == 2 ? field(297, 4) : field(293, 4));
         if (score < 0) score = 0;
         if (kind == 2 && bad < 7) bad++;
-        if (kind == 2 && trim < 15) trim++;
         // a marked answer to the probe ends probing as well
         if (kind != 2 && probing && echo == boundary[c]) probing = 0;
       end
@@ -519,13 +517,11 @@ class store_model;
         slot[7:4] = slot[7:4] + 1;
         score = 0;
         bad = 0;
-        trim = 0;
         probing = 1;
       end
       slot[15] = probing;
       slot[3:0] = score;
       slot[14:12] = bad;
-      slot[11:8] = trim;
       slots[c][path] = slot;
     end
     // law

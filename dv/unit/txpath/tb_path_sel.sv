@@ -89,7 +89,7 @@ class path_model;
                                     int bad_limit, int score_init, output bit recycled);
     int score = slot_in[3:0];
     int epoch = slot_in[7:4];
-    int trim = slot_in[11:8];
+    bit [3:0] middle = slot_in[11:8];
     int bad = slot_in[14:12];
     bit bad_event = 0;
     bit good = 0;
@@ -110,7 +110,6 @@ class path_model;
       end
     end else if (kind == 2) begin
       score = (score < trim_penalty) ? 0 : score - trim_penalty;
-      trim = (trim == 15) ? 15 : trim + 1;
       bad_event = 1;
     end
     if (bad_event) begin
@@ -120,10 +119,10 @@ class path_model;
         epoch = (epoch + 1) % 16;
         score = 0;
         bad = 0;
-        trim = 0;
+        middle[0] = 0;
       end
     end
-    return {recycled || (slot_in[15] && !good), 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
+    return {recycled || (slot_in[15] && !good), 3'(bad), middle, 4'(epoch), 4'(score)};
   endfunction
 endclass
 
@@ -291,7 +290,8 @@ class path_test;
       bit [15:0] expected;
       int kind = ($urandom_range(9) == 0) ? $urandom_range(7) : $urandom_range(2);
       vif.update_valid = $urandom_range(9) != 0;
-      vif.update_slot_in = $urandom;
+      // bits 11:9 of a stored slot are always 0
+      vif.update_slot_in = $urandom & 16'hF1FF;
       vif.update_type = 3'(kind);
       vif.update_marked = $urandom_range(1);
       vif.update_probe_echo = $urandom_range(1);
@@ -355,8 +355,8 @@ class path_test;
     end
     // the last live slot keeps its epoch with its penalties
     if (last_live) begin
-      if (slot != 16'h3300)
-        fail($sformatf("last live slot after three trims %h, expected 3300", slot));
+      if (slot != 16'h3000)
+        fail($sformatf("last live slot after three trims %h, expected 3000", slot));
       vif.update_valid = 0;
       return;
     end
@@ -380,10 +380,10 @@ class path_test;
   // and ends probing even when marked.
   task check_probe_answers();
     bit [15:0] cases[4][2] = '{
-        '{16'hA35C, 16'h035C},
-        '{16'hA353, 16'h0358},
-        '{16'hA35C, 16'h235A},
-        '{16'hA351, 16'h2350}
+        '{16'hA05C, 16'h005C},
+        '{16'hA153, 16'h0158},
+        '{16'hA05C, 16'h205A},
+        '{16'hA051, 16'h2050}
     };
     foreach (cases[index]) begin
       vif.update_valid = 1;
