@@ -780,8 +780,8 @@ active. Assume that every grant sent before ``B`` is answered before F2,
 which holds when feedback comes within a period of its grant, and that some
 other used slot keeps ``probing = 0`` and a score above 0 and carries a
 grant in every period that is answered within it, so that the connection
-sends in every period and that slot is heard and never a candidate. No feedback answers
-a grant or probe sent on the dead slot from ``B`` on. A late answer to a
+sends in every period and that slot is heard and never a candidate. No
+feedback answers a grant or probe sent on the dead slot from ``B`` on. A late answer to a
 grant sent before ``B`` can still clear the ``carried`` mark of a later
 grant until F1, and its ``exposed`` mark until F2, because the boundary
 that the mark needs is before ``B`` until then. From F1 on ``boundary`` is
