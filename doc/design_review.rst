@@ -73,13 +73,13 @@ exist yet says so.
    * - R11
      - A blackholed slot at score 0 is skipped, so it is never charged again and never recycled.
      - medium
-     - Every score-0 slot is charged a bad event at each timer fire. A timed-out slot is marked probing at once, so it carries no data from that fire until the probe of a later fire is acknowledged.
-     - top_timer_path_check, top_timer_timed_out_slot, and system_dead_path and system_noisy for the whole loop. Both system tests fail, because a dead slot first drawn late is timed out only two fires after that grant (README, known issues).
+     - A slot is charged for a grant that stays exposed and for each of its own probes that goes unanswered, whatever its score, so a blackholed slot is timed out, probed on its epoch and recycled after BAD_LIMIT charges. A timed-out or checked slot is marked probing at once and carries no data until the probe of a later fire is acknowledged. A slot that carries no grant for a period becomes dormant and is checked at the next fire unless it has had feedback since, so a dead slot first drawn late leaves the draw by the third fire.
+     - top_timer_recycled_probe, top_timer_timed_out_slot, top_timer_silent_slot and top_timer_late_ack_marks, and system_dead_path and system_noisy for the whole loop.
    * - R12
      - A grant sent just before a timer fire times out a healthy slot.
      - medium
-     - A slot times out only for a grant placed before the previous fire and not acknowledged since. Such a grant is at least one period old, which is at least one srtt unless RTO_MAX caps the period.
-     - top_timer_path_check
+     - A slot times out only for a grant placed before the previous fire and not acknowledged since. Such a grant is at least one period old, which is at least one srtt unless RTO_MAX caps the period. A slot that carries no grant is checked by a probe on its own entropy and keeps its epoch while the probe is answered.
+     - top_timer_path_check, top_timer_lossless_rates
    * - R13
      - The 19-bit release time wraps when the output is stalled for more than 2^18 ns.
      - low
