@@ -82,25 +82,25 @@ class path_model;
     return 0;
   endfunction
 
-  // Only the probe's echo ends probing, an ECN mark costs score only, and
-  // the last live slot of several is not recycled.
+  // Only the probe's echo ends probing, marked or not, an ECN mark costs
+  // score only, and the last live slot of several is not recycled.
   static function bit [15:0] update(bit [15:0] slot_in, int kind, bit marked, bit probe_echo,
                                     bit last_live, int ack_step, int ecn_penalty, int trim_penalty,
                                     int bad_limit, int score_init, output bit recycled);
     int score = slot_in[3:0];
     int epoch = slot_in[7:4];
-    int trim = slot_in[11:8];
+    bit [3:0] middle = slot_in[11:8];
     int bad = slot_in[14:12];
     bit bad_event = 0;
     bit good = 0;
     recycled = 0;
     if (kind == 1) marked = 1;
     if (kind == 0 || kind == 1) begin
+      good = slot_in[15] && probe_echo;
       if (!marked && slot_in[15]) begin
         if (probe_echo) begin
-          score = score_init;
+          score = (score < score_init) ? score_init : score;
           bad   = 0;
-          good  = 1;
         end
       end else if (!marked) begin
         score = (score + ack_step > 15) ? 15 : score + ack_step;
@@ -110,7 +110,6 @@ class path_model;
       end
     end else if (kind == 2) begin
       score = (score < trim_penalty) ? 0 : score - trim_penalty;
-      trim = (trim == 15) ? 15 : trim + 1;
       bad_event = 1;
     end
     if (bad_event) begin
@@ -120,10 +119,10 @@ class path_model;
         epoch = (epoch + 1) % 16;
         score = 0;
         bad = 0;
-        trim = 0;
+        middle[0] = 0;
       end
     end
-    return {recycled || (slot_in[15] && !good), 3'(bad), 4'(trim), 4'(epoch), 4'(score)};
+    return {recycled || (slot_in[15] && !good), 3'(bad), middle, 4'(epoch), 4'(score)};
   endfunction
 endclass
 
@@ -291,7 +290,8 @@ class path_test;
       bit [15:0] expected;
       int kind = ($urandom_range(9) == 0) ? $urandom_range(7) : $urandom_range(2);
       vif.update_valid = $urandom_range(9) != 0;
-      vif.update_slot_in = $urandom;
+      // bits 11:9 of a stored slot are always 0
+      vif.update_slot_in = $urandom & 16'hF1FF;
       vif.update_type = 3'(kind);
       vif.update_marked = $urandom_range(1);
       vif.update_probe_echo = $urandom_range(1);
@@ -355,8 +355,8 @@ class path_test;
     end
     // the last live slot keeps its epoch with its penalties
     if (last_live) begin
-      if (slot != 16'h3300)
-        fail($sformatf("last live slot after three trims %h, expected 3300", slot));
+      if (slot != 16'h3000)
+        fail($sformatf("last live slot after three trims %h, expected 3000", slot));
       vif.update_valid = 0;
       return;
     end
@@ -373,6 +373,44 @@ class path_test;
     if (vif.update_slot_out != 16'h0018)
       fail($sformatf("slot after its probe acknowledgement %h, expected 0018", vif.update_slot_out
            ));
+    vif.update_valid = 0;
+  endtask
+
+  // A checked slot's probe acknowledgement keeps a score above SCORE_INIT
+  // and ends probing even when marked.
+  task check_probe_answers();
+    bit [15:0] cases[4][2] = '{
+        '{16'hA05C, 16'h005C},
+        '{16'hA153, 16'h0158},
+        '{16'hA05C, 16'h205A},
+        '{16'hA051, 16'h2050}
+    };
+    foreach (cases[index]) begin
+      vif.update_valid = 1;
+      vif.update_slot_in = cases[index][0];
+      vif.update_type = 3'd0;
+      vif.update_marked = index >= 2;
+      vif.update_probe_echo = 1;
+      vif.update_last_live = 0;
+      vif.ack_step = 1;
+      vif.ecn_penalty = 2;
+      vif.trim_penalty = 4;
+      vif.bad_limit = 3;
+      vif.score_init = 8;
+      #1;
+      if (vif.update_slot_out != cases[index][1] || vif.update_recycled)
+        fail($sformatf(
+             "probe answer %0d on %h gave %h, expected %h",
+             index,
+             cases[index][0],
+             vif.update_slot_out,
+             cases[index][1]
+             ));
+      vif.update_probe_echo = 0;
+      #1;
+      if (vif.update_slot_out[15] != 1'b1)
+        fail($sformatf("answer without the probe's echo on %h ended probing", cases[index][0]));
+    end
     vif.update_valid = 0;
   endtask
 endclass
@@ -459,6 +497,7 @@ module tb_path_sel;
       tests[index].check_recycle_sequence(16'h0008, 0);
       tests[index].check_recycle_sequence(16'h8008, 0);
       tests[index].check_recycle_sequence(16'h0008, 1);
+      tests[index].check_probe_answers();
     end
     for (int sample = 0; sample < 48; sample ++) begin
       tests[0].check_entropy(
