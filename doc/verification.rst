@@ -378,6 +378,18 @@ timer_late_fire         output held while a CLOSE of another connection
                         comes more than a period after its due tick: fire
                         count 1, due set to the fire's own tick plus the
                         period, and the next probe not before that tick
+timer_lossless_rates    four connections on 16 used slots over the plant's
+                        eight network paths, which lose nothing, making 1,
+                        4, 16 and 64 grants a period of 16 ticks at random
+                        points of it, for 100 periods, on the full size
+                        build: PATH_TIMEOUT and TIMEOUT 0, every grant and
+                        probe and the model's slots on epoch 0, two probes
+                        of a connection at least a period less the late
+                        fire bound apart, and the probes of each
+                        connection printed; the 64-grant connection's
+                        grants spread over its 16 slots, whose scores all
+                        sit at 15, with the largest count on one slot at
+                        most 1.5 times the smallest
 time_backward_credit    ``time_ns`` held 8,000 cycles behind engine time,
                         then a forward step of 120 us: taken at once with
                         the full credit, TIME_STEP_LIMITED 0, TIME_BACKWARD

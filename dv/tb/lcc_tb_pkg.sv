@@ -136,6 +136,9 @@ package lcc_tb_pkg;
       (16'(1) << REJECT_OVERSIZE) | (16'(1) << REJECT_PENDING);
   // candidate states kept per connection before it leaves bit-exact checking
   localparam int MAX_CANDIDATES = 2048;
+  // candidate count above which states that differ only in adjoining
+  // boundary ranges are joined
+  localparam int RANGE_MERGE_FROM = 4;
 
   // A paced grant must carry exactly next_release when its node was
   // inserted at least this long before next_release. The figure is the
@@ -655,10 +658,16 @@ package lcc_tb_pkg;
       return other;
     endfunction
 
-    function bit same(lcc_timer_state other);
-      if (inflight_old != other.inflight_old || boundary_low != other.boundary_low ||
-          boundary_high != other.boundary_high || boundary_old_low != other.boundary_old_low ||
-          boundary_old_high != other.boundary_old_high || fire_count != other.fire_count ||
+    // `skip` 0 leaves the boundary range out of the comparison, 1 the old
+    // boundary's range
+    function bit same(lcc_timer_state other, int skip = -1);
+      if (skip != 0 && (boundary_low != other.boundary_low ||
+                        boundary_high != other.boundary_high))
+        return 0;
+      if (skip != 1 && (boundary_old_low != other.boundary_old_low ||
+                        boundary_old_high != other.boundary_old_high))
+        return 0;
+      if (inflight_old != other.inflight_old || fire_count != other.fire_count ||
           due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
           progress != other.progress || probe_next != other.probe_next ||
           carried != other.carried || exposed != other.exposed || heard != other.heard ||
@@ -674,10 +683,14 @@ package lcc_tb_pkg;
     endfunction
 
     // equal for states that `same` finds equal
-    function longint unsigned digest(longint unsigned value);
-      value = digest_step(value, 64'({inflight_old, boundary_low, fire_count, backoff, progress}));
-      value = digest_step(value, 64'({boundary_high, boundary_old_low}));
-      value = digest_step(value, 64'({boundary_old_high, due_low, probe_next}));
+    function longint unsigned digest(longint unsigned value, int skip = -1);
+      bit [31:0] low = (skip == 0) ? 0 : boundary_low;
+      bit [31:0] high = (skip == 0) ? 0 : boundary_high;
+      bit [31:0] old_low = (skip == 1) ? 0 : boundary_old_low;
+      bit [31:0] old_high = (skip == 1) ? 0 : boundary_old_high;
+      value = digest_step(value, 64'({inflight_old, low, fire_count, backoff, progress}));
+      value = digest_step(value, 64'({high, old_low}));
+      value = digest_step(value, 64'({old_high, due_low, probe_next}));
       value = digest_step(value, 64'({due_high, carried, exposed, linked}));
       value = digest_step(value, 64'(heard));
       foreach (node_low[i]) value = digest_step(value, 64'({node_low[i], node_high[i]}));
@@ -868,8 +881,8 @@ package lcc_tb_pkg;
       end
     endfunction
 
-    // equal in every field but ai_count
-    function bit same(lcc_conn_state other);
+    // equal in every field but ai_count, and with `skip` as for the timer
+    function bit same(lcc_conn_state other, int skip = -1);
       if (active != other.active || generation != other.generation ||
           class_id != other.class_id || incarnation != other.incarnation || cwnd != other.cwnd ||
           inflight != other.inflight || srtt != other.srtt ||
@@ -878,7 +891,7 @@ package lcc_tb_pkg;
           next_release != other.next_release || pace != other.pace ||
           next_release_loose != other.next_release_loose || slot != other.slot ||
           deferred.size() != other.deferred.size() || !timer.same(
-              other.timer
+              other.timer, skip
           ))
         return 0;
       foreach (deferred[i]) if (deferred[i] != other.deferred[i]) return 0;
@@ -886,7 +899,7 @@ package lcc_tb_pkg;
     endfunction
 
     // equal for states that `same` finds equal
-    function longint unsigned digest();
+    function longint unsigned digest(int skip = -1);
       longint unsigned value = 64'hCBF2_9CE4_8422_2325;
       value = digest_step(value, 64'({active, generation, class_id, incarnation, cwnd, inflight}));
       value = digest_step(value, 64'({srtt, min_rtt, ecn_fraction}));
@@ -896,7 +909,7 @@ package lcc_tb_pkg;
       foreach (slot[i]) value = digest_step(value, 64'(slot[i]));
       value = digest_step(value, 64'({next_release_loose, deferred.size()}));
       foreach (deferred[i]) value = digest_step(value, 64'(deferred[i].feedback.cycle));
-      return timer.digest(value);
+      return timer.digest(value, skip);
     endfunction
 
     function string sprint();
@@ -1813,6 +1826,74 @@ package lcc_tb_pkg;
     // Merges candidates that agree in every field but ai_count. Candidates
     // are looked up by a digest of those fields, since a connection can
     // hold thousands of them.
+    // one state for `state` and `other`, with the counts of both as a range
+    function void absorb(lcc_conn_state state, lcc_conn_state other);
+      state.add_ai_values(other);
+      foreach (other.fb_counts[c]) begin
+        longint unsigned low = min_u64(state.fb_counts[c], other.fb_counts[c]);
+        longint unsigned high = max_u64(
+            state.fb_counts[c] + state.fb_spread[c], other.fb_counts[c] + other.fb_spread[c]
+        );
+        state.fb_counts[c] = 32'(low);
+        state.fb_spread[c] = 32'(high - low);
+      end
+      foreach (other.timer.counts[c]) begin
+        lcc_timer_state timer = state.timer;
+        longint unsigned low = min_u64(timer.counts[c], other.timer.counts[c]);
+        longint unsigned high = max_u64(
+            timer.counts[c] + timer.spread[c], other.timer.counts[c] + other.timer.spread[c]
+        );
+        timer.counts[c] = 32'(low);
+        timer.spread[c] = 32'(high - low);
+      end
+    endfunction
+
+    // Joins states equal but for adjoining ranges of the boundary (`which`
+    // 0) or the old boundary (1). A state that owes a probe keeps its range,
+    // since the probe's time range is matched to it.
+    function void merge_ranges(ref lcc_conn_state states[$], input int which);
+      int groups[longint unsigned][$];
+      bit gone[int];
+      lcc_conn_state kept[$];
+      foreach (states[i])
+      if (states[i].timer.owed.size() == 0) groups[states[i].digest(which)].push_back(i);
+      foreach (groups[key]) begin
+        int members[$] = groups[key];
+        if (members.size() < 2) continue;
+        // join repeatedly until no two members adjoin
+        for (bit joined = 1; joined;) begin
+          joined = 0;
+          foreach (members[a]) begin
+            lcc_timer_state first;
+            if (gone.exists(members[a])) continue;
+            first = states[members[a]].timer;
+            foreach (members[b]) begin
+              lcc_timer_state second;
+              bit [31:0] first_low, first_high, second_low, second_high;
+              if (a == b || gone.exists(members[b])) continue;
+              second = states[members[b]].timer;
+              first_low = which ? first.boundary_old_low : first.boundary_low;
+              first_high = which ? first.boundary_old_high : first.boundary_high;
+              second_low = which ? second.boundary_old_low : second.boundary_low;
+              second_high = which ? second.boundary_old_high : second.boundary_high;
+              if (second_low != first_high + 1) continue;
+              // the joined range stays below 2^31
+              if (second_high - first_low >= 32'h4000_0000) continue;
+              if (!states[members[a]].same(states[members[b]], which)) continue;
+              absorb(states[members[a]], states[members[b]]);
+              if (which) first.boundary_old_high = second_high;
+              else first.boundary_high = second_high;
+              gone[members[b]] = 1;
+              joined = 1;
+            end
+          end
+        end
+      end
+      if (gone.size() == 0) return;
+      foreach (states[i]) if (!gone.exists(i)) kept.push_back(states[i]);
+      states = kept;
+    endfunction
+
     function void prune_duplicates(lcc_conn_entry item);
       lcc_conn_state kept[$];
       int by_digest[longint unsigned][$];
@@ -1825,33 +1906,22 @@ package lcc_tb_pkg;
             int j = by_digest[key][k];
             if (!duplicate && kept[j].same(state)) begin
               duplicate = 1;
-              kept[j].add_ai_values(state);
-              // one state, with the counts of both orders as a range
-              foreach (state.fb_counts[c]) begin
-                longint unsigned low = min_u64(kept[j].fb_counts[c], state.fb_counts[c]);
-                longint unsigned high = max_u64(
-                    kept[j].fb_counts[c] + kept[j].fb_spread[c],
-                    state.fb_counts[c] + state.fb_spread[c]
-                );
-                kept[j].fb_counts[c] = 32'(low);
-                kept[j].fb_spread[c] = 32'(high - low);
-              end
-              foreach (state.timer.counts[c]) begin
-                lcc_timer_state kept_timer = kept[j].timer;
-                longint unsigned low = min_u64(kept_timer.counts[c], state.timer.counts[c]);
-                longint unsigned high = max_u64(
-                    kept_timer.counts[c] + kept_timer.spread[c],
-                    state.timer.counts[c] + state.timer.spread[c]
-                );
-                kept_timer.counts[c] = 32'(low);
-                kept_timer.spread[c] = 32'(high - low);
-              end
+              absorb(kept[j], state);
             end
           end
         if (!duplicate) begin
           by_digest[key].push_back(kept.size());
           kept.push_back(state);
         end
+      end
+      // Candidates that differ only in adjoining ranges of a boundary stand
+      // for the states of the range that covers both. Every echo inside a
+      // fire's range splits it, so without this a connection that grants
+      // every few hundred ns while no probe or READ pins its fire times
+      // keeps a product of such parts over two fires.
+      if (kept.size() > RANGE_MERGE_FROM) begin
+        merge_ranges(kept, 0);
+        merge_ranges(kept, 1);
       end
       if (kept.size() > MAX_CANDIDATES) begin
         loosen(item, $sformatf("more than %0d candidate states", MAX_CANDIDATES));
@@ -2237,7 +2307,7 @@ package lcc_tb_pkg;
     function void loosen(lcc_conn_entry item, string why);
       if (!item.loose) begin
         warnings++;
-        if (warnings <= 10) $display("NOTE cycle %0d: connection checks relaxed: %s", cycle, why);
+        if (warnings <= 10) $display("NOTE cycle %0d: conn %0d: connection checks relaxed: %s", cycle, item.conn, why);
       end
       item.loose = 1;
     endfunction

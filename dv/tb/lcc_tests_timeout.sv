@@ -1,4 +1,5 @@
 import lcc_tb_pkg::*;
+import lcc_plant_pkg::*;
 
 // Directed tests of the timeout tracker. The scoreboard applies every fire
 // of the model and matches every probe record; each test adds its own
@@ -1855,6 +1856,195 @@ class test_timer_quiet_period extends lcc_timer_period_test;
   endtask
 endclass
 
+// Four connections on 16 used slots over the plant's 8 network paths, which
+// lose nothing, making about 1, 4, 16 and 64 grants a timer period for 100
+// periods. Each request is placed at a random point of its share of the
+// period, so that grants fall at every phase of the fires, some just before
+// a fire and answered after it. On a network that loses nothing no slot may
+// be timed out or recycled: PATH_TIMEOUT and TIMEOUT stay 0 and every grant
+// and probe carries epoch 0. A probe may check an idle slot, at most one a
+// fire, so two probes of a connection are at least a period less the late
+// fire bound apart, and every probe is matched by the scoreboard to an
+// active fire of the model. The probes of each connection are printed. The
+// busy connection's grants spread over its 16 slots by weight: with nothing
+// lost every slot's score rises to 15 and stays there, so the weights are
+// equal, and the largest count of grants on one slot is at most
+// SPREAD_BOUND times the smallest.
+class test_timer_lossless_rates extends lcc_timeout_test;
+  localparam int FIRST_CONN = 80;
+  localparam int CONNS = 4;
+  localparam int CLASS_ID = 3;
+  localparam int RTO_TICKS = 16;
+  localparam int PERIODS = 100;
+  localparam int LENGTH = 1000;
+  localparam int SLOTS = 16;
+  localparam int RATES[CONNS] = '{1, 4, 16, 64};
+  localparam real SPREAD_BOUND = 1.5;
+  lcc_plant plant;
+  longint unsigned period_ns;
+  longint unsigned run_start;
+  longint unsigned run_end;
+  bit running;
+  int grant_count[CONNS];
+  int probe_total[CONNS];
+  int slot_grants[CONNS][SLOTS];
+  int slot_probes[CONNS][SLOTS];
+  int other_epoch[CONNS];
+  longint unsigned last_probe[CONNS];
+  int close_probes[CONNS];
+
+  function new(lcc_env env);
+    super.new(env);
+    plant = new();
+    // every path far above the offered load, so nothing queues or marks
+    plant.set_capacity(800000);
+    plant.one_way_ns = 1500;
+    plant.jitter_ns = 500;
+    plant.reorder_percent = 0;
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    int slot;
+    int epoch;
+    int index = int'(record.conn) - FIRST_CONN;
+    super.on_output(record);
+    if (record.kind == KIND_REJECT || index < 0 || index >= CONNS) return;
+    plant.take_grant(record);
+    if (!decode_entropy(record.conn, record.entropy, slot, epoch) || slot >= SLOTS) begin
+      error($sformatf("%s: entropy of no used slot", record.sprint()));
+      return;
+    end
+    if (epoch != 0) begin
+      if (other_epoch[index] == 0)
+        error($sformatf("%s: slot %0d epoch %0d, every slot must keep epoch 0 on a lossless network",
+                        record.sprint(), slot, epoch));
+      other_epoch[index]++;
+    end
+    if (record.kind == KIND_GRANT) begin
+      grant_count[index]++;
+      slot_grants[index][slot]++;
+    end else begin
+      longint unsigned release_ns = release_of(record);
+      probe_total[index]++;
+      slot_probes[index][slot]++;
+      if (last_probe[index] != 0 &&
+          release_ns < last_probe[index] + period_ns - TIMER_LATE_CYCLES * env.time_step_max) begin
+        close_probes[index]++;
+        error($sformatf("conn %0d: probes released at %0d and %0d ns, closer than one period of %0d ns",
+                        record.conn, last_probe[index], release_ns, period_ns));
+      end
+      last_probe[index] = release_ns;
+    end
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    lcc_feedback ready[$];
+    super.on_cycle(cycle);
+    if (env.in_reset) return;
+    plant.collect(env.engine_time, ready);
+    foreach (ready[i]) env.send_feedback(ready[i]);
+  endfunction
+
+  // one request at a random point of each of its shares of the period
+  task offer(int index);
+    longint unsigned interval = period_ns / RATES[index];
+    for (int k = 0; run_start + k * interval < run_end; k++) begin
+      wait_until(run_start + k * interval + $urandom_range(int'(interval) - 1));
+      void'(env.send_request(FIRST_CONN + index, LENGTH, CLASS_ID));
+    end
+  endtask
+
+  task body();
+    lcc_profile profile = timer_profile(RTO_TICKS);
+    bit [31:0] path_timeouts;
+    bit [31:0] timeouts;
+    bit [31:0] probes_counted;
+    profile.path_count = SLOTS;
+    // a fixed window, so that the orders of feedback and fires the model
+    // allows do not leave candidate states that differ only in cwnd
+    fixed_cwnd(profile, 200000);
+    check(NUM_PATHS >= SLOTS, $sformatf("the build has %0d path slots, the test needs %0d",
+                                        NUM_PATHS, SLOTS));
+    apply_checked(CLASS_ID, profile);
+    for (int i = 0; i < CONNS; i++) begin
+      string line = "";
+      open_checked(FIRST_CONN + i, CLASS_ID);
+      plant.generation_step(FIRST_CONN + i);
+      for (int slot = 0; slot < SLOTS; slot++)
+        line = {line, $sformatf(" %0d", network_path(lcc_ref_model::entropy(FIRST_CONN + i, slot, 0)))};
+      $display("lossless: conn %0d, %0d grants a period, network path of slots 0 to 15:%s",
+               FIRST_CONN + i, RATES[i], line);
+    end
+    period_ns = longint'(RTO_TICKS) * TICK_NS;
+    run_start = env.engine_time + 1000;
+    run_end = run_start + PERIODS * period_ns;
+    fork
+      offer(0);
+      offer(1);
+      offer(2);
+      offer(3);
+    join
+    for (int p = 0; p < 4; p++) begin
+      env.wait_answered();
+      wait_until(env.engine_time + 4 * plant.one_way_ns);
+    end
+    // every grant answered, and the fires of the last period seen
+    wait_until(env.engine_time + 2 * period_ns);
+
+    env.read_counter(COUNTER_PATH_TIMEOUT, path_timeouts);
+    env.read_counter(COUNTER_TIMEOUT, timeouts);
+    env.read_counter(COUNTER_PROBE, probes_counted);
+    $display("lossless: %0d periods of %0d ns, PATH_TIMEOUT %0d, TIMEOUT %0d, PROBE %0d",
+             PERIODS, period_ns, path_timeouts, timeouts, probes_counted);
+    check(path_timeouts == 0, $sformatf("PATH_TIMEOUT reads %0d on a lossless network", path_timeouts));
+    check(timeouts == 0, $sformatf("TIMEOUT reads %0d on a lossless network", timeouts));
+    for (int i = 0; i < CONNS; i++) begin
+      string grants_line = "";
+      string probes_line = "";
+      lcc_conn_entry item = env.scoreboard.entry(FIRST_CONN + i);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        grants_line = {grants_line, $sformatf(" %0d", slot_grants[i][slot])};
+        probes_line = {probes_line, $sformatf(" %0d", slot_probes[i][slot])};
+      end
+      $display("lossless: conn %0d (%0d a period): %0d grants, %0d probes in %0d periods, %0d records not on epoch 0",
+               FIRST_CONN + i, RATES[i], grant_count[i], probe_total[i], PERIODS, other_epoch[i]);
+      $display("lossless: conn %0d grants by slot:%s", FIRST_CONN + i, grants_line);
+      $display("lossless: conn %0d probes by slot:%s", FIRST_CONN + i, probes_line);
+      check(probe_total[i] <= PERIODS + 3, $sformatf(
+            "conn %0d: %0d probes in %0d periods, more than one a fire", FIRST_CONN + i,
+            probe_total[i], PERIODS));
+      begin
+        string moved = "";
+        for (int slot = 0; slot < SLOTS; slot++)
+        if (item.candidates[0].slot[slot][SLOT_EPOCH_LSB+:4] != 0)
+          moved = {moved, $sformatf(" %0d:%0d", slot, item.candidates[0].slot[slot][SLOT_EPOCH_LSB+:4])};
+        check(moved == "", $sformatf("conn %0d: the model ends with slots on another epoch (slot:epoch)%s",
+                                     FIRST_CONN + i, moved));
+      end
+    end
+    begin
+      int busy = CONNS - 1;
+      int most = 0;
+      int least = slot_grants[busy][0];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_grants[busy][slot] > most) most = slot_grants[busy][slot];
+        if (slot_grants[busy][slot] < least) least = slot_grants[busy][slot];
+      end
+      $display("lossless: conn %0d spread: largest slot %0d grants, smallest %0d, ratio %.3f, bound %.2f",
+               FIRST_CONN + busy, most, least, (least == 0) ? 999.0 : real'(most) / real'(least),
+               SPREAD_BOUND);
+      check(least > 0 && real'(most) <= SPREAD_BOUND * real'(least), $sformatf(
+            "conn %0d: slot grants from %0d to %0d, largest over smallest above %.2f",
+            FIRST_CONN + busy, least, most, SPREAD_BOUND));
+    end
+    for (int i = 0; i < CONNS; i++) begin
+      env.check_connection(FIRST_CONN + i);
+      close_checked(FIRST_CONN + i);
+      check_exact(FIRST_CONN + i);
+    end
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -1927,6 +2117,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_quiet_period": begin
       test_timer_quiet_period item = new(env);
+      return item;
+    end
+    "timer_lossless_rates": begin
+      test_timer_lossless_rates item = new(env);
       return item;
     end
     "time_backward_credit": begin

@@ -11,3 +11,7 @@ LCC_TIMEOUT_DIRECTED = timer_backoff timer_probe_format timer_lost_bytes timer_l
   timer_silent_probe timer_silent_late_ack timer_quiet_period
 
 $(foreach name,$(LCC_TIMEOUT_DIRECTED),$(eval $(call lcc_timeout_test,top_$(name),$(name),)))
+
+# Path liveness on a network that loses nothing: 16 used slots, so the full
+# size build, which has 16 path slots.
+$(eval $(call lcc_harness_test,top_timer_lossless_rates,timer_lossless_rates,+SEED=1,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
