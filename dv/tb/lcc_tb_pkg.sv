@@ -92,6 +92,14 @@ package lcc_tb_pkg;
   // maintenance operation ahead of it, before the model applies it anyway.
   localparam int TIMER_LATE_CYCLES = TIMER_FIRE_CYCLES + 2 * MAINTENANCE_CYCLES;
   localparam int PROBE_OUTPUT_CYCLES = 300;
+  // The model's path slot layout, that of the connection state table:
+  // score 3:0, epoch 7:4, dormant 8, bits 11:9 zero, bad count 14:12 and
+  // probing 15. No register reads a slot, so the model keeps its own copy
+  // of the layout rather than the RTL's.
+  localparam int MODEL_SCORE_LSB = 0;
+  localparam int MODEL_EPOCH_LSB = 4;
+  localparam int DORMANT_MARK_BIT = 8;
+  localparam int MODEL_BAD_LSB = 12;
   localparam int PROBING_MARK_BIT = 15;
   localparam int CONN_READ_WORDS = TIMERS_EN ? 14 : 8;
   localparam int TIMER_PROFILE_WORDS = 16;
@@ -603,6 +611,8 @@ package lcc_tb_pkg;
     bit            [15:0] carried;
     bit            [15:0] exposed;
     bit            [15:0] heard;
+    // the last active fire probed slot probe_next - 1 by rule 5b
+    bit                   probed;
     bit            [ 1:0] linked;
     bit            [19:0] node_low          [             2];
     bit            [19:0] node_high         [             2];
@@ -639,6 +649,7 @@ package lcc_tb_pkg;
       other.carried = carried;
       other.exposed = exposed;
       other.heard = heard;
+      other.probed = probed;
       other.linked = linked;
       other.node_low = node_low;
       other.node_high = node_high;
@@ -671,7 +682,7 @@ package lcc_tb_pkg;
           due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
           progress != other.progress || probe_next != other.probe_next ||
           carried != other.carried || exposed != other.exposed || heard != other.heard ||
-          linked != other.linked ||
+          probed != other.probed || linked != other.linked ||
           node_low != other.node_low || node_high != other.node_high ||
           open_cycle != other.open_cycle || owed.size() != other.owed.size())
         return 0;
@@ -692,7 +703,7 @@ package lcc_tb_pkg;
       value = digest_step(value, 64'({high, old_low}));
       value = digest_step(value, 64'({old_high, due_low, probe_next}));
       value = digest_step(value, 64'({due_high, carried, exposed, linked}));
-      value = digest_step(value, 64'(heard));
+      value = digest_step(value, 64'({probed, heard}));
       foreach (node_low[i]) value = digest_step(value, 64'({node_low[i], node_high[i]}));
       foreach (open_cycle[i]) value = digest_step(value, longint'(open_cycle[i]));
       foreach (owed[i]) value = digest_step(value, 64'({owed[i].entropy, owed[i].time_low}));
@@ -701,7 +712,7 @@ package lcc_tb_pkg;
 
     function string sprint();
       return $sformatf(
-          "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d carried %h exposed %h heard %h linked %b nodes %0d,%0d owed %0d",
+          "inflight_old %0d boundary %0d+%0d old %0d+%0d fires %0d due %0d+%0d backoff %0d progress %0d probe_next %0d probed %0d carried %h exposed %h heard %h linked %b nodes %0d,%0d owed %0d",
           inflight_old,
           boundary_low,
           boundary_high - boundary_low,
@@ -713,6 +724,7 @@ package lcc_tb_pkg;
           backoff,
           progress,
           probe_next,
+          probed,
           carried,
           exposed,
           heard,
@@ -1034,12 +1046,11 @@ package lcc_tb_pkg;
 
     // Splits a state whose boundary range holds `echo` into the part where
     // the boundary is `echo` and the parts where it is not, when the event
-    // is an unmarked ACK on a probing slot, which ends probing only on an
-    // echo equal to the boundary.
+    // is an ACK or ECN-echo on a probing slot, which ends probing only on
+    // an echo equal to the boundary.
     static function void split_for_probe(ref lcc_conn_state work[$], input lcc_feedback feedback);
       lcc_conn_state next[$];
-      if (feedback.fb_type != FB_TYPE_ACK || (feedback.ecn_count != 0 && feedback.acked_packets != 0))
-        return;
+      if (feedback.fb_type != FB_TYPE_ACK && feedback.fb_type != FB_TYPE_ECN) return;
       foreach (work[i]) begin
         lcc_timer_state timer = work[i].timer;
         bit [31:0] offset = feedback.echo - timer.boundary_low;
@@ -1089,6 +1100,7 @@ package lcc_tb_pkg;
       timer.backoff = 0;
       timer.progress = 0;
       timer.probe_next = 0;
+      timer.probed = 0;
       timer.carried = 0;
       timer.exposed = 0;
       timer.heard = 0;
@@ -1107,7 +1119,7 @@ package lcc_tb_pkg;
     static function int slot_of(int conn, lcc_conn_state state, lcc_profile profile,
                                 bit [15:0] entropy);
       for (int i = 0; i < profile.used_paths(); i++)
-      if (lcc_ref_model::entropy(conn, i, state.slot[i][SLOT_EPOCH_LSB+:4]) == entropy) return i;
+      if (lcc_ref_model::entropy(conn, i, state.slot[i][MODEL_EPOCH_LSB+:4]) == entropy) return i;
       return -1;
     endfunction
 
@@ -1124,6 +1136,7 @@ package lcc_tb_pkg;
       lcc_timer_state timer = state.timer;
       int used = profile.used_paths();
       bit timed_out = 0;
+      bit [15:0] due_probe;
       int target = -1;
       int period;
       bit [19:0] next_low;
@@ -1143,6 +1156,7 @@ package lcc_tb_pkg;
         timer.carried = 0;
         timer.exposed = 0;
         timer.heard = 0;
+        foreach (state.slot[i]) state.slot[i][DORMANT_MARK_BIT] = 1'b0;
       end else begin
         bit [15:0] slot_value;
         // write-off
@@ -1154,52 +1168,76 @@ package lcc_tb_pkg;
         timer.boundary_high = time_high[31:0] + 32'd64;
         if (timer.fire_count != 2) timer.fire_count++;
 
-        // path check
+        // path check, on the slots and marks at the start of the step
         begin
-          bit [15:0] at_limit = 0;
-          bit [15:0] live = 0;
-          bit [15:0] active_marks = 0;
-          bit keep_live;
-          for (int i = 0; i < used; i++) active_marks[i] = timer.carried[i] | timer.heard[i];
+          bit [15:0] probing_before = 0;
+          bit [15:0] dormant_before = 0;
+          bit [15:0] timed = 0;
+          bit [15:0] charged = 0;
+          bit [15:0] unheard = 0;
+          bit [15:0] idle = 0;
+          bit [15:0] candidate = 0;
+          bit [15:0] eligible = 0;
+          bit sent = 0;
+          int q = (int'(timer.probe_next) + 15) % 16;
           for (int i = 0; i < used; i++) begin
-            bit [3:0] score;
-            bit [2:0] bad;
-            bit charged = 0;
-            slot_value = state.slot[i];
-            score = slot_value[SLOT_SCORE_LSB+:4];
-            bad = slot_value[SLOT_BAD_LSB+:3];
-            if (timer.exposed[i]) begin
-              score = 0;
-              charged = 1;
-              slot_value[PROBING_MARK_BIT] = 1'b1;
-              timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
-            end else if (score == 0) begin
-              charged = 1;
-            end else if (!slot_value[PROBING_MARK_BIT] && !active_marks[i] && active_marks != 0) begin
-              // silent slot
-              slot_value[SLOT_SCORE_LSB+:4] = 0;
-              state.slot[i] = slot_value;
-            end
-            if (!slot_value[PROBING_MARK_BIT]) live[i] = 1'b1;
-            if (charged) begin
-              if (bad != 3'd7) bad = bad + 1;
-              slot_value[SLOT_SCORE_LSB+:4] = score;
-              slot_value[SLOT_BAD_LSB+:3] = bad;
-              at_limit[i] = bad >= profile.bad_limit;
-              state.slot[i] = slot_value;
+            probing_before[i] = state.slot[i][PROBING_MARK_BIT];
+            dormant_before[i] = state.slot[i][DORMANT_MARK_BIT];
+            if (timer.carried[i] || timer.heard[i]) sent = 1;
+          end
+          // a: time-outs
+          for (int i = 0; i < used; i++)
+          if (timer.exposed[i]) begin
+            timed[i] = 1'b1;
+            charged[i] = 1'b1;
+            state.slot[i][MODEL_SCORE_LSB+:4] = 0;
+            state.slot[i][PROBING_MARK_BIT] = 1'b1;
+            timer.counts[COUNTER_PATH_TIMEOUT-COUNTER_TIMEOUT]++;
+          end
+          // b: the probe of the last active fire went unanswered
+          if (timer.probed && q < used && probing_before[q] && !timed[q]) charged[q] = 1'b1;
+          // c: charges and recycles
+          for (int i = 0; i < used; i++)
+          if (charged[i]) begin
+            bit [2:0] bad = state.slot[i][MODEL_BAD_LSB+:3];
+            if (bad != 3'd7) bad = bad + 1;
+            state.slot[i][MODEL_BAD_LSB+:3] = bad;
+            if (bad >= profile.bad_limit) begin
+              state.slot[i][MODEL_EPOCH_LSB+:4] = state.slot[i][MODEL_EPOCH_LSB+:4] + 4'd1;
+              state.slot[i][MODEL_SCORE_LSB+:4] = 0;
+              state.slot[i][MODEL_BAD_LSB+:3] = 0;
+              state.slot[i][PROBING_MARK_BIT] = 1'b1;
             end
           end
-          // the live slots are kept when every one of them would go
-          keep_live = used >= 2 && (live & ~at_limit) == 0;
+          // d: checks of unheard dormant slots, unless they are all the
+          // slots still in the draw
           for (int i = 0; i < used; i++) begin
-            if (!at_limit[i] || (keep_live && live[i])) continue;
-            slot_value = state.slot[i];
-            slot_value[SLOT_EPOCH_LSB+:4] = slot_value[SLOT_EPOCH_LSB+:4] + 4'd1;
-            slot_value[SLOT_SCORE_LSB+:4] = 0;
-            slot_value[SLOT_BAD_LSB+:3] = 0;
-            slot_value[SLOT_TRIM_LSB+:4] = 0;
-            slot_value[PROBING_MARK_BIT] = 1'b1;
-            state.slot[i] = slot_value;
+            if (probing_before[i] || timer.exposed[i]) continue;
+            eligible[i] = 1'b1;
+            if (timer.heard[i]) continue;
+            unheard[i] = 1'b1;
+            if (!timer.carried[i]) idle[i] = 1'b1;
+            if (sent && dormant_before[i]) candidate[i] = 1'b1;
+          end
+          if (candidate != 0 && candidate != eligible) begin
+            for (int i = 0; i < used; i++)
+            if (candidate[i]) state.slot[i][PROBING_MARK_BIT] = 1'b1;
+          end else begin
+            candidate = 0;
+          end
+          // e: marks
+          for (int i = 0; i < 16; i++)
+            state.slot[i][DORMANT_MARK_BIT] = i < used && idle[i] && !candidate[i] &&
+                (sent || dormant_before[i]);
+          // slots due a probe by rule 5b
+          due_probe = 0;
+          begin
+            bit all_probing = used > 0;
+            for (int i = 0; i < used; i++) if (!state.slot[i][PROBING_MARK_BIT]) all_probing = 0;
+            for (int i = 0; i < used; i++)
+            if (state.slot[i][PROBING_MARK_BIT] &&
+                ((!timer.carried[i] && !timer.heard[i]) || all_probing))
+              due_probe[i] = 1'b1;
           end
         end
         timer.exposed = 0;
@@ -1226,12 +1264,16 @@ package lcc_tb_pkg;
             target = i;
           end
         end
+        timer.probed = 0;
         if (target < 0) begin
           for (int k = 0; k < 16 && target < 0; k++) begin
             int i = (int'(timer.probe_next) + k) % 16;
-            if (i < used && state.slot[i][PROBING_MARK_BIT]) target = i;
+            if (i < used && due_probe[i]) target = i;
           end
-          if (target >= 0) timer.probe_next = 4'(target + 1);
+          if (target >= 0) begin
+            timer.probe_next = 4'(target + 1);
+            timer.probed = 1'b1;
+          end
         end
         if (target >= 0) begin
           lcc_owed_probe probe = new();
@@ -1410,9 +1452,10 @@ package lcc_tb_pkg;
       longint window_now;
       bit [15:0] slot_value;
       int slot_index;
-      bit [3:0] score, epoch, trim;
+      bit [3:0] score, epoch;
       bit [2:0] bad;
       bit probing;
+      bit dormant;
       int bucket;
       bit [21:0] remainder;
 
@@ -1518,18 +1561,22 @@ package lcc_tb_pkg;
       // path slot
       slot_index = feedback.path;
       slot_value = state.slot[slot_index];
-      score = slot_value[SLOT_SCORE_LSB+:4];
-      epoch = slot_value[SLOT_EPOCH_LSB+:4];
-      trim = slot_value[SLOT_TRIM_LSB+:4];
-      bad = slot_value[SLOT_BAD_LSB+:3];
+      score = slot_value[MODEL_SCORE_LSB+:4];
+      epoch = slot_value[MODEL_EPOCH_LSB+:4];
+      bad = slot_value[MODEL_BAD_LSB+:3];
       probing = slot_value[PROBING_MARK_BIT];
-      if (is_ack && e == 0 && probing) begin
-        // only the echo of the last active fire's probe ends probing
-        if (lcc_timer_model::is_boundary(state.timer, feedback.echo)) begin
-          score = profile.score_init;
+      dormant = slot_value[DORMANT_MARK_BIT];
+      if (is_ack && probing && lcc_timer_model::is_boundary(state.timer, feedback.echo)) begin
+        // the acknowledgement of the last active fire's probe
+        probing = 0;
+        if (e == 0) begin
+          if (score < profile.score_init) score = profile.score_init;
           bad = 0;
-          probing = 0;
+        end else begin
+          score = (score > profile.ecn_penalty) ? score - profile.ecn_penalty : 4'd0;
         end
+      end else if (is_ack && e == 0 && probing) begin
+        // a late answer leaves a probing slot as it is
       end else if (is_ack && e == 0) begin
         score = 4'(min_u64(15, longint'(score) + profile.ack_step));
         bad   = 0;
@@ -1538,22 +1585,21 @@ package lcc_tb_pkg;
       end else begin
         score = (score > profile.trim_penalty) ? score - profile.trim_penalty : 4'd0;
         if (bad != 3'd7) bad = bad + 1;
-        if (trim != 4'd15) trim = trim + 1;
         if (bad >= profile.bad_limit && !lcc_timer_model::last_live(
                 state, profile, slot_index
             )) begin
           epoch = epoch + 1;
           score = 0;
           bad = 0;
-          trim = 0;
+          dormant = 0;
           probing = 1;
         end
       end
       slot_value[PROBING_MARK_BIT] = probing;
-      slot_value[SLOT_SCORE_LSB+:4] = score;
-      slot_value[SLOT_EPOCH_LSB+:4] = epoch;
-      slot_value[SLOT_TRIM_LSB+:4] = trim;
-      slot_value[SLOT_BAD_LSB+:3] = bad;
+      slot_value[DORMANT_MARK_BIT] = dormant;
+      slot_value[MODEL_SCORE_LSB+:4] = score;
+      slot_value[MODEL_EPOCH_LSB+:4] = epoch;
+      slot_value[MODEL_BAD_LSB+:3] = bad;
       state.slot[slot_index] = slot_value;
 
       state.inflight = state.inflight - credit;

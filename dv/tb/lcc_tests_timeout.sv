@@ -2016,8 +2016,8 @@ class test_timer_lossless_rates extends lcc_timeout_test;
       begin
         string moved = "";
         for (int slot = 0; slot < SLOTS; slot++)
-        if (item.candidates[0].slot[slot][SLOT_EPOCH_LSB+:4] != 0)
-          moved = {moved, $sformatf(" %0d:%0d", slot, item.candidates[0].slot[slot][SLOT_EPOCH_LSB+:4])};
+        if (item.candidates[0].slot[slot][MODEL_EPOCH_LSB+:4] != 0)
+          moved = {moved, $sformatf(" %0d:%0d", slot, item.candidates[0].slot[slot][MODEL_EPOCH_LSB+:4])};
         check(moved == "", $sformatf("conn %0d: the model ends with slots on another epoch (slot:epoch)%s",
                                      FIRST_CONN + i, moved));
       end
