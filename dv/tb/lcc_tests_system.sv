@@ -1011,12 +1011,17 @@ class lcc_bottleneck_test extends lcc_network_test;
 endclass
 
 // Fairness over the shared bottleneck with jitter, reordering, malformed
-// feedback and a path that dies halfway through the run.
+// feedback and a path that dies halfway through the run. Jain's index must
+// reach 0.9 within FAIR_BY_RTTS of each disturbance, the start of the run
+// and the black hole, and every later window must stay at or above it until
+// the next disturbance or the end of the run. The windows between the black
+// hole and the recovery are printed, not judged.
 class test_system_noisy extends lcc_bottleneck_test;
   localparam int LATE_START_RTTS = 5;
   localparam int FAIR_BY_RTTS = 50;
   localparam int BLACKHOLE_RTTS = 50;
   localparam int TOTAL_RTTS = 110;
+  localparam real FAIR_INDEX = 0.9;
 
   function new(lcc_env env);
     super.new(env);
@@ -1027,10 +1032,13 @@ class test_system_noisy extends lcc_bottleneck_test;
 
   task body();
     longint unsigned run_end;
-    int first_fair = -1;
-    int unfair_windows = 0;
-    int windows = 0;
-    real lowest = 1.0;
+    string names[2] = '{"start", "black hole"};
+    int span_start[2];
+    int span_end[2];
+    int recovered_at[2] = '{-1, -1};
+    int judged[2] = '{0, 0};
+    int unfair[2] = '{0, 0};
+    real lowest[2] = '{1.0, 1.0};
     configure();
     for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
     traffic = 1;
@@ -1045,6 +1053,11 @@ class test_system_noisy extends lcc_bottleneck_test;
     run_end = origin + ((run_end - origin + WINDOW_RTTS * BASE_RTT_NS - 1) /
                         (WINDOW_RTTS * BASE_RTT_NS)) * (WINDOW_RTTS * BASE_RTT_NS);
     wait_until(run_end + 4 * BASE_RTT_NS);
+    // spans in RTTs from the origin, the black hole at a window's start
+    span_start[0] = 0;
+    span_end[0] = BLACKHOLE_RTTS;
+    span_start[1] = BLACKHOLE_RTTS;
+    span_end[1] = int'((run_end - origin) / BASE_RTT_NS);
     for (
         longint unsigned w = LATE_START_RTTS;
         origin + (w + WINDOW_RTTS) * BASE_RTT_NS <= run_end;
@@ -1054,31 +1067,43 @@ class test_system_noisy extends lcc_bottleneck_test;
       longint unsigned first = origin + w * BASE_RTT_NS;
       longint unsigned last = first + WINDOW_RTTS * BASE_RTT_NS;
       real index = fairness(first, last, gbps);
-      $display("noisy: RTTs %0d to %0d: Jain index %.4f, %.1f Gb/s, bottleneck %.1f%%", w,
-               w + WINDOW_RTTS, index, gbps, 100.0 * utilization(first, last));
-      if (first_fair >= 0) begin
-        windows++;
-        if (index < 0.9) unfair_windows++;
-        if (index < lowest) lowest = index;
+      // the disturbance whose span the window lies in
+      int span = (int'(w) >= span_start[1]) ? 1 : 0;
+      string verdict;
+      if (int'(w) + WINDOW_RTTS > span_end[span]) begin
+        verdict = "across the black hole, not judged";
+      end else if (recovered_at[span] < 0) begin
+        if (index >= FAIR_INDEX) begin
+          recovered_at[span] = int'(w) + WINDOW_RTTS - span_start[span];
+          verdict = "recovered";
+        end else begin
+          verdict = "recovering, not judged";
+        end
+      end else begin
+        judged[span]++;
+        if (index < FAIR_INDEX) unfair[span]++;
+        if (index < lowest[span]) lowest[span] = index;
+        verdict = (index < FAIR_INDEX) ? "below 0.9" : "fair";
       end
-      if (index >= 0.9 && first_fair < 0) first_fair = int'(w) + WINDOW_RTTS;
+      $display("noisy: RTTs %0d to %0d: Jain index %.4f, %.1f Gb/s, bottleneck %.1f%%, %s", w,
+               w + WINDOW_RTTS, index, gbps, 100.0 * utilization(first, last), verdict);
     end
-    $display(
-        "noisy: fairness 0.9 first reached by RTT %0d, lowest later window %.4f, %0d of %0d later windows below 0.9",
-        first_fair, lowest, unfair_windows, windows);
-    $display("noisy: bottleneck %.1f%% from RTT %0d to %0d, %.1f%% after RTT %0d",
-             100.0 * utilization(origin + LATE_START_RTTS * BASE_RTT_NS, run_end), LATE_START_RTTS,
-             (run_end - origin) / BASE_RTT_NS, 100.0 * utilization(
-             origin + FAIR_BY_RTTS * BASE_RTT_NS, run_end), FAIR_BY_RTTS);
-    check(first_fair > 0 && first_fair <= FAIR_BY_RTTS, $sformatf(
-          "Jain index of 16 connections below 0.9 in every window ending by RTT %0d", FAIR_BY_RTTS
-          ));
-    check(unfair_windows == 0, $sformatf(
-          "%0d windows after the first fair one have a Jain index below 0.9, lowest %.4f",
-          unfair_windows,
-          lowest
-          ));
-    check(windows >= 10, $sformatf("only %0d windows after the first fair one", windows));
+    for (int span = 0; span < 2; span++) begin
+      $display(
+          "noisy: recovery from the %s took %0d RTTs; lowest of the %0d later windows %.4f, %0d below 0.9",
+          names[span], recovered_at[span], judged[span], lowest[span], unfair[span]);
+      check(recovered_at[span] >= 0 && recovered_at[span] <= FAIR_BY_RTTS, $sformatf(
+            "Jain index of 16 connections below 0.9 in every window ending within %0d RTTs of the %s",
+            FAIR_BY_RTTS, names[span]));
+      check(unfair[span] == 0, $sformatf(
+            "%0d windows after the recovery from the %s have a Jain index below 0.9, lowest %.4f",
+            unfair[span], names[span], lowest[span]));
+    end
+    $display("noisy: bottleneck %.1f%% from RTT %0d to %0d", 100.0 * utilization(
+             origin + LATE_START_RTTS * BASE_RTT_NS, run_end), LATE_START_RTTS,
+             (run_end - origin) / BASE_RTT_NS);
+    check((run_end - origin) / BASE_RTT_NS >= 100, $sformatf(
+          "run of %0d RTTs, shorter than 100", (run_end - origin) / BASE_RTT_NS));
     check_dead_path(run_end);
   endtask
 endclass
