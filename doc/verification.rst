@@ -346,27 +346,32 @@ timer_lost_bytes        one slot's first entropy loses every packet while
 timer_late_ack          ACK of a grant written off by the second active fire:
                         no credit, the new bucket's 2,000 bytes stay,
                         FB_WRITTEN_OFF 1 and FB_ACKED_CLAMP 0
-timer_recycled_probe    a dead slot is timed out, charged and recycled by
-                        the timer, gets no grant until its probe is
-                        acknowledged 4 us later, and grants again afterwards
+timer_recycled_probe    a dead slot is timed out, charged for its
+                        unanswered probes and recycled by the timer, gets
+                        no grant until its probe on the new epoch is
+                        acknowledged 4 us later, and grants again
+                        afterwards
 timer_close_reopen      three opens inside one period: both nodes linked,
                         the other incarnation's node dropped when it fires,
                         the kept node acting for the new connection, stale
                         feedback counted FB_GENERATION
 timer_parked_timeout    a parked connection without feedback granted after
                         the connection timeout of its second active fire
-timer_path_check        six grants each released about 300 ns before a fire
-                        and acknowledged 3 us later: no path timeout, no
-                        connection timeout and no probe
+timer_path_check        six grants on 16 used slots, on the full size
+                        build, each released about 300 ns before a fire and
+                        acknowledged 3 us later, and the probes of the idle
+                        slots acknowledged 2 us after release: no path
+                        timeout, no connection timeout, at most one probe a
+                        fire and every grant and probe on epoch 0
 timer_timed_out_slot    a lost slot at a SCORE_INIT of 1 beside a live slot
                         held at score 0 by an ECN mark: no grant on the lost
                         slot from the fire that times it out until its probe
                         on the same epoch is acknowledged, then grants on it
                         alone, and on both slots after one ECN_PENALTY of 1
 timer_nack_recycle      three NACKs recycle a slot: no grant on it, its
-                        probe on epoch 1 at the first active fire after the
-                        recycle, and grants on the new epoch once the probe
-                        is acknowledged
+                        probe on epoch 1 by the second active fire after the
+                        recycle, since the trims leave it heard, and grants
+                        on the new epoch once the probe is acknowledged
 timer_stale_ack         timer_nack_recycle with a late ACK of data sent on
                         the old epoch right after the recycle, which leaves
                         the slot probing
@@ -382,14 +387,35 @@ timer_lossless_rates    four connections on 16 used slots over the plant's
                         eight network paths, which lose nothing, making 1,
                         4, 16 and 64 grants a period of 16 ticks at random
                         points of it, for 100 periods, on the full size
-                        build: PATH_TIMEOUT and TIMEOUT 0, every grant and
-                        probe and the model's slots on epoch 0, two probes
-                        of a connection at least a period less the late
-                        fire bound apart, and the probes of each
-                        connection printed; the 64-grant connection's
-                        grants spread over its 16 slots, whose scores all
-                        sit at 15, with the largest count on one slot at
-                        most 1.5 times the smallest
+                        build, the busy one moving its requests out of the
+                        1.4 us around each of its fires: PATH_TIMEOUT and
+                        TIMEOUT 0, every grant and probe and the model's
+                        slots on epoch 0, two probes of a connection at least a
+                        period less the late fire bound apart, and the
+                        probes of each connection printed. The 64-grant
+                        connection's slots all sit at score 15, and the
+                        largest count of its grants on one slot must be at
+                        most 1.5 times the smallest.
+timer_silent_slot       a path dies under a low-score slot whose last grant
+                        is answered after the black hole with an ECN mark:
+                        no data grant on the dead entropy after the third
+                        fire, for four connections in turn
+timer_late_ack_marks    a late answer to a grant before a fire leaves the
+                        carried mark of a later grant on a dead slot, which
+                        is timed out at the third fire and probed on epoch 0
+timer_silent_probe      a slot at score 0 carries no grant while the other
+                        takes them all: dormant at fire 1 with no probe,
+                        checked and probed on epoch 0 at fire 2, and every
+                        grant on it once the probe is answered and the
+                        busy slot is marked to 0; no time-out, no recycle
+timer_silent_late_ack   timer_silent_probe with a late answer to the dormant
+                        slot's warm-up grant after fire 1: FB_WRITTEN_OFF 1,
+                        the slot takes the grants, answered within the
+                        period, and fire 2 sends no probe
+timer_quiet_period      a period with bytes in flight but no grant and no
+                        answer: no slot dormant or checked, the held slot
+                        timed out, and the connection timeout's probe on the
+                        best live slot
 time_backward_credit    ``time_ns`` held 8,000 cycles behind engine time,
                         then a forward step of 120 us: taken at once with
                         the full credit, TIME_STEP_LIMITED 0, TIME_BACKWARD

@@ -633,24 +633,53 @@ endclass
 
 // Grants released just before a fire and acknowledged within the next
 // period leave their slot untouched: a slot is timed out only for a grant
-// before the last fire with no feedback since. The class has one slot,
-// since with more a single grant a period leaves the others silent, and
-// their charges then recycle and probe them.
+// before the last fire with no feedback since. The class uses 16 slots, so
+// one grant a period leaves the others idle. Those become dormant and are
+// checked by probes, one a fire, which the network answers 2 us after
+// their release like the grants, so no slot is timed out or recycled and
+// every grant and probe keeps epoch 0.
 class test_timer_path_check extends lcc_timeout_test;
   localparam int CONN = 47;
   localparam int CLASS_ID = 1;
   localparam int RTO_TICKS = 8;
   localparam int ROUNDS = 6;
+  localparam int SLOTS = 16;
   localparam int ACK_DELAY_NS = 3000;
+  localparam int PROBE_ACK_DELAY_NS = 2000;
+  lcc_output_record probe_acks[$];
+  int other_epoch;
 
   function new(lcc_env env);
     super.new(env);
   endfunction
 
+  virtual function void on_output(lcc_output_record record);
+    int epoch;
+    super.on_output(record);
+    if (record.conn != CONN || record.kind == KIND_REJECT) return;
+    void'(slot_of(record, epoch));
+    if (epoch != 0) other_epoch++;
+    if (record.kind == KIND_PROBE) probe_acks.push_back(record);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    int epoch;
+    super.on_cycle(cycle);
+    while (probe_acks.size() != 0 &&
+           release_of(probe_acks[0]) + PROBE_ACK_DELAY_NS <= env.engine_time) begin
+      lcc_output_record record = probe_acks.pop_front();
+      longint unsigned release_ns = release_of(record);
+      env.send_feedback(env.make_feedback(CONN, slot_of(record, epoch), FB_TYPE_ACK, 0, 1, 0,
+                                          release_ns[31:0]));
+    end
+  endfunction
+
   task body();
     lcc_profile profile = timer_profile(RTO_TICKS);
     lcc_conn_record record;
-    profile.path_count = 1;
+    check(NUM_PATHS >= SLOTS, $sformatf("the build has %0d path slots, the test needs %0d",
+                                        NUM_PATHS, SLOTS));
+    profile.path_count = SLOTS;
     apply_checked(CLASS_ID, profile);
     open_checked(CONN, CLASS_ID);
     for (int round = 0; round < ROUNDS; round++) begin
@@ -673,6 +702,7 @@ class test_timer_path_check extends lcc_timeout_test;
       ack_record(grant);
     end
     wait_until(next_due_ns(CONN) + 2000);
+    wait_until(env.engine_time + 2 * PROBE_ACK_DELAY_NS);
     env.read_connection(CONN, record);
     check(record.exposed() == 0 && record.inflight() == 0, $sformatf(
           "exposed %h inflight %0d after every grant was acknowledged",
@@ -680,9 +710,13 @@ class test_timer_path_check extends lcc_timeout_test;
           record.inflight()
           ));
     env.check_connection(CONN);
+    $display("path check: %0d probes in %0d rounds", probe_count(CONN), ROUNDS);
+    check(other_epoch == 0, $sformatf("%0d grants or probes not on epoch 0", other_epoch));
+    check(probe_count(CONN) <= ROUNDS, $sformatf(
+          "%0d probes, more than one a fire over %0d rounds", probe_count(CONN), ROUNDS));
     expect_counter(COUNTER_PATH_TIMEOUT, 0);
     expect_counter(COUNTER_TIMEOUT, 0);
-    expect_counter(COUNTER_PROBE, 0);
+    expect_counter(COUNTER_PROBE, probe_count(CONN));
     check_exact(CONN);
   endtask
 endclass
@@ -890,8 +924,11 @@ class test_timer_timed_out_slot extends lcc_timeout_network_test;
 endclass
 
 // Three NACKs recycle a slot to its next epoch. The slot then carries no
-// data, its probe leaves on the new entropy at the next active fire, and
-// grants return to it once the probe is acknowledged.
+// data, its probe leaves on the new entropy, and grants return to it once
+// the probe is acknowledged. The trims answer grants sent since the last
+// fire, so they leave the slot heard, and a slot heard in the period that a
+// fire ends is not due a probe there. The probe therefore leaves at the
+// second active fire after the trims.
 class test_timer_nack_recycle extends lcc_timeout_network_test;
   localparam int CONN = 49;
   localparam int CLASS_ID = 3;
@@ -982,12 +1019,12 @@ class test_timer_nack_recycle extends lcc_timeout_network_test;
           ));
     check(other_probes == 0, $sformatf("%0d probes before the recycled slot's", other_probes));
 
-    // the first fire with bytes in flight sends it
+    // the second fire with bytes in flight sends it
     fire_time = release_of(slot_probe) - DECISION_LATENCY_NS;
-    latest = first_grant_time + RTO_TICKS * TICK_NS + TIMER_LATE_CYCLES * env.time_step_max;
+    latest = first_grant_time + 2 * RTO_TICKS * TICK_NS + TIMER_LATE_CYCLES * env.time_step_max;
     $display("recycled slot: first grant at %0d, probe's fire at %0d", first_grant_time, fire_time);
     check(fire_time <= latest, $sformatf(
-          "probe's fire at %0d, more than one period after the first grant at %0d",
+          "probe's fire at %0d, more than two periods after the first grant at %0d",
           fire_time,
           first_grant_time
           ));
@@ -1360,13 +1397,16 @@ endclass
 // One path of a connection over two slots dies while its slot's score is
 // low. The last grant on the slot before the black hole is answered after
 // it with an ECN mark that takes the score from 15 to 2, so that the slot
-// is heard, and not silent, at the first fire. The rest of that period and
-// the next carry only the grants that keep the live slot in use, so the
-// low-score slot is seldom drawn before steady traffic starts at the second
-// fire. The slot either falls silent at the second fire or is exposed then
-// and timed out at the third, so no data grant uses the dead entropy after
-// the third fire, which is due at most three periods after the black hole.
-// Four connections run it in turn.
+// is heard at the first fire and does not become dormant there. The rest
+// of that period and the next carry only the grants that keep the live
+// slot in use, so the low-score slot is seldom drawn before steady traffic
+// starts at the second fire. If it carried no grant by then it becomes
+// dormant at the second fire, and the third finds it unheard, whether it
+// was first drawn in between or not, and checks it. If it carried a grant
+// it is exposed at the second fire and timed out at the third. Either way
+// no data grant uses the dead entropy after the third fire, which is due
+// at most three periods after the black hole. Four connections run it in
+// turn.
 class test_timer_silent_slot extends lcc_timer_period_test;
   localparam int FIRST_CONN = 60;
   localparam int RUNS = 4;
@@ -1620,13 +1660,15 @@ class test_timer_late_ack_marks extends lcc_timer_period_test;
   endtask
 endclass
 
-// A live slot that carries no grant and hears no answer for a whole period
-// falls silent at the fire that ends it. Its score becomes 0, so that the
-// other slot takes every grant. The period holds a single grant, and the
-// slot it does not use is the silent one. The charges of the next three
-// active fires recycle the silent slot, and the third sends its probe. Once
-// the probe is answered and one ECN mark takes the busy slot to 0, every
-// grant uses the silent slot's new epoch.
+// A slot that carries no grant through a period in which the connection
+// sends becomes dormant at the fire that ends it, and keeps its score and
+// its place in the draw. One ECN mark with an ECN_PENALTY of 15 takes the
+// silent slot to score 0 before fire 0, so that the busy slot takes every
+// grant from then on. Fire 1 makes the silent slot dormant and sends no
+// probe. Fire 2 finds it unheard again, checks it and probes it on epoch 0.
+// Once the probe is answered and one ECN mark takes the busy slot to 0,
+// every grant uses the silent slot on epoch 0, which the answer raised to
+// SCORE_INIT. No slot is timed out, charged or recycled.
 class test_timer_silent_probe extends lcc_timer_period_test;
   localparam int CONN = 52;
   localparam int CLASS_ID = 7;
@@ -1636,11 +1678,11 @@ class test_timer_silent_probe extends lcc_timer_period_test;
   localparam int SPACING_NS = 1000;
   localparam int BUSY_GRANTS = 5;
   localparam int RETURN_GRANTS = 4;
+  localparam int BUSY = 0;
+  localparam int SILENT = 1;
   bit late_ack;
   // the last warm-up grant of each slot, answered for half its bytes
   lcc_output_record warm[2];
-  int busy;
-  int silent;
   lcc_output_record held;
 
   function new(lcc_env env);
@@ -1654,7 +1696,7 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     for (int k = 0; k < BUSY_GRANTS && !broken; k++) begin
       grant_one(CONN, CLASS_ID, LENGTH, grant);
       if (grant == null) break;
-      check(slot_of(grant, epoch) == busy && epoch == 0, $sformatf(
+      check(slot_of(grant, epoch) == BUSY && epoch == 0, $sformatf(
             "%s: grant %s on slot %0d epoch %0d, expected only the busy slot %0d",
             step,
             grant.sprint(),
@@ -1662,32 +1704,31 @@ class test_timer_silent_probe extends lcc_timer_period_test;
                 grant, epoch
             ),
             epoch,
-            busy
+            BUSY
             ));
       if (k + 1 < BUSY_GRANTS) ack_record(grant);
       else held = grant;
     end
   endtask
 
-  // every grant uses the silent slot on `epoch_expected`
-  task expect_return(int epoch_expected, string how);
+  // every grant uses the silent slot on epoch 0
+  task expect_return(string how);
     lcc_output_record grant;
     int epoch;
-    send_ack(CONN, busy, 0, 1000, FB_TYPE_ECN, 1, 1);
+    send_ack(CONN, BUSY, 0, 1000, FB_TYPE_ECN, 1, 1);
     env.wait_cycles(40);
     for (int k = 0; k < RETURN_GRANTS && !broken; k++) begin
       grant_one(CONN, CLASS_ID, LENGTH, grant);
       if (grant == null) break;
-      check(slot_of(grant, epoch) == silent && epoch == epoch_expected, $sformatf(
-            "after %s: grant %s on slot %0d epoch %0d, expected slot %0d epoch %0d",
+      check(slot_of(grant, epoch) == SILENT && epoch == 0, $sformatf(
+            "after %s: grant %s on slot %0d epoch %0d, expected slot %0d epoch 0",
             how,
             grant.sprint(),
             slot_of(
                 grant, epoch
             ),
             epoch,
-            silent,
-            epoch_expected
+            SILENT
             ));
       ack_record(grant);
     end
@@ -1704,7 +1745,8 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     run_conn = CONN;
     sync_fires(CONN, RTO_TICKS);
 
-    // fire 0: each slot carries a grant answered for half its bytes
+    // fire 0: each slot carries a grant answered for half its bytes, and
+    // the silent slot is marked down to score 0
     for (int k = 0; k < HOLD_ATTEMPTS && !broken && (warm[0] == null || warm[1] == null); k++) begin
       grant_one(CONN, CLASS_ID, LENGTH, grant);
       if (grant == null) break;
@@ -1713,60 +1755,58 @@ class test_timer_silent_probe extends lcc_timer_period_test;
     end
     check(warm[0] != null && warm[1] != null, "no warm-up grant on one of the two slots");
     if (warm[0] == null || warm[1] == null) broken = 1;
+    send_ack(CONN, SILENT, 0, 1000, FB_TYPE_ECN, 1, 1);
     check_before(0, "warm-up period");
     wait_fire(0);
 
-    // fire 1: a single grant, held over the fire
-    grant_one(CONN, CLASS_ID, LENGTH, held);
-    if (held == null) broken = 1;
-    if (!broken) begin
-      busy   = slot_of(held, epoch);
-      silent = 1 - busy;
-      ack_record(warm[busy], LENGTH - HALF);
-    end
-    check_before(1, "period of the single grant");
+    // fire 1: the busy slot alone carries grants, and the silent slot
+    // becomes dormant
+    if (!broken) ack_record(warm[BUSY], LENGTH - HALF);
+    busy_period("period after fire 0");
+    check_before(1, "first busy period");
     wait_fire(1);
-
-    // the silent slot's score is 0, so the busy slot takes every grant
+    check(probe_count(CONN) == 0, $sformatf("%0d probes by fire 1", probe_count(CONN)));
     if (held != null) ack_record(held);
     if (!broken) begin
       read_checked(CONN, record);
-      check(record.carried() == 0 && record.exposed() == 0 && record.heard() == 0, $sformatf(
-            "after the held grant's answer carried %h exposed %h heard %h, expected none",
+      check(record.carried() == 0 && record.exposed() == 0, $sformatf(
+            "after the held grant's answer carried %h exposed %h, expected none",
             record.carried(),
-            record.exposed(),
-            record.heard()
+            record.exposed()
             ));
     end
-    busy_period("period after the silent fire");
     if (late_ack) begin
-      // the late answer raises the silent slot by ACK_STEP
-      if (!broken) ack_record(warm[silent], LENGTH - HALF);
-      expect_return(0, "the late answer");
+      // The late answer raises the dormant slot by ACK_STEP. The grants
+      // that follow it, answered within the period, make it heard, so fire
+      // 2 does not check it.
+      if (!broken) ack_record(warm[SILENT], LENGTH - HALF);
+      expect_return("the late answer");
       check_before(2, "period of the late answer");
+      wait_fire(2);
+      check(probe_count(CONN) == 0, $sformatf("%0d probes by fire 2, expected none",
+                                               probe_count(CONN)));
       expect_counter(COUNTER_FB_WRITTEN_OFF, 1);
+      expect_counter(COUNTER_PROBE, 0);
     end else begin
-      // charges at fires 2, 3 and 4, then the recycle and its probe
-      for (int k = 2; k <= 4 && !broken; k++) begin
-        check_before(k, $sformatf("period before fire %0d", k));
-        wait_fire(k);
-        check(probe_count(CONN) == ((k == 4) ? 1 : 0), $sformatf(
-              "%0d probes after fire %0d", probe_count(CONN), k));
-        if (held != null) ack_record(held);
-        if (k < 4) busy_period($sformatf("period after fire %0d", k));
-      end
+      // fire 2 checks the silent slot and probes it on its own epoch
+      busy_period("period after fire 1");
+      check_before(2, "second busy period");
+      wait_fire(2);
+      check(probe_count(CONN) == 1, $sformatf("%0d probes by fire 2, expected 1",
+                                               probe_count(CONN)));
+      if (held != null) ack_record(held);
       if (!broken && probe_count(CONN) == 1) begin
-        check(slot_of(probes[0], epoch) == silent && epoch == 1 && probe_of_fire(probes[0], 4),
+        check(slot_of(probes[0], epoch) == SILENT && epoch == 0 && probe_of_fire(probes[0], 2),
               $sformatf(
-              "probe %s, expected slot %0d epoch 1 from fire 4 due at %0d ns",
+              "probe %s, expected slot %0d epoch 0 from fire 2 due at %0d ns",
               probes[0].sprint(),
-              silent,
+              SILENT,
               fire_start(
-                  4
+                  2
               )
               ));
         ack_record(probes[0]);
-        expect_return(1, "the probe's answer");
+        expect_return("the probe's answer");
       end
       expect_counter(COUNTER_PROBE, 1);
     end
@@ -1778,10 +1818,12 @@ class test_timer_silent_probe extends lcc_timer_period_test;
   endtask
 endclass
 
-// As above, but the silent slot comes back before its recycle through a
-// late answer to its warm-up grant, whose echo lies before both boundaries.
-// The answer credits nothing and counts FB_WRITTEN_OFF, and it raises the
-// slot's score by ACK_STEP.
+// As above, but the dormant slot is brought back before its check by a
+// late answer to its warm-up grant, whose echo lies before both
+// boundaries. The answer credits nothing and counts FB_WRITTEN_OFF, and it
+// raises the slot's score by ACK_STEP, so that the slot carries the
+// following grants. Their answers within the period keep fire 2 from
+// checking it, and no probe is sent.
 class test_timer_silent_late_ack extends test_timer_silent_probe;
   function new(lcc_env env);
     super.new(env);
@@ -1790,11 +1832,12 @@ class test_timer_silent_late_ack extends test_timer_silent_probe;
 endclass
 
 // A period with bytes in flight but no grant and no answer marks no slot
-// as carried or heard, so no slot falls silent at the fire that ends it.
-// The slot holding the unanswered grant is timed out there, the connection
-// times out, and its probe goes to the best live slot, the one of the two
-// others with the higher score. Were the other two silent, both would be
-// at 0 and the probe would go to the lower index.
+// as carried or heard, so the connection did not send in it, and no slot
+// becomes dormant or is checked at the fire that ends it. The slot holding
+// the unanswered grant is timed out there, the connection times out, and
+// its probe goes to the best live slot, the one of the two others with the
+// higher score. Were the other two checked, neither would be live, and the
+// probe would go to a probing slot instead.
 class test_timer_quiet_period extends lcc_timer_period_test;
   localparam int CONN = 53;
   localparam int CLASS_ID = 2;
@@ -1880,7 +1923,11 @@ class test_timer_lossless_rates extends lcc_timeout_test;
   localparam int SLOTS = 16;
   localparam int RATES[CONNS] = '{1, 4, 16, 64};
   localparam real SPREAD_BOUND = 1.5;
+  localparam int FIRE_QUIET_BEFORE_NS = 400;
+  localparam int FIRE_QUIET_AFTER_NS = 1000;
   lcc_plant plant;
+  bit [19:0] first_due;
+  int moved;
   longint unsigned period_ns;
   longint unsigned run_start;
   longint unsigned run_end;
@@ -1945,11 +1992,32 @@ class test_timer_lossless_rates extends lcc_timeout_test;
     foreach (ready[i]) env.send_feedback(ready[i]);
   endfunction
 
+  // The busy connection moves its requests out of the time around its own
+  // fires. The model knows a fire's time only within the fire bound, and
+  // every grant released inside it splits the candidate states, which at
+  // one grant in 256 ns come near the scoreboard's limit.
+  function longint unsigned clear_of_fire(longint unsigned time_ns);
+    longint signed start = lcc_timer_model::tick_start(first_due, env.engine_time);
+    longint signed offset;
+    if (start < 0) return time_ns;
+    offset = (longint'(time_ns) - start) % longint'(period_ns);
+    if (offset < 0) offset += longint'(period_ns);
+    if (offset < FIRE_QUIET_AFTER_NS) return time_ns + longint'(FIRE_QUIET_AFTER_NS - offset);
+    if (offset > longint'(period_ns) - FIRE_QUIET_BEFORE_NS)
+      return time_ns + longint'(period_ns) - longint'(offset) + FIRE_QUIET_AFTER_NS;
+    return time_ns;
+  endfunction
+
   // one request at a random point of each of its shares of the period
   task offer(int index);
     longint unsigned interval = period_ns / RATES[index];
     for (int k = 0; run_start + k * interval < run_end; k++) begin
-      wait_until(run_start + k * interval + $urandom_range(int'(interval) - 1));
+      longint unsigned at = run_start + k * interval + $urandom_range(int'(interval) - 1);
+      if (index == CONNS - 1 && clear_of_fire(at) != at) begin
+        at = clear_of_fire(at);
+        moved++;
+      end
+      wait_until(at);
       void'(env.send_request(FIRST_CONN + index, LENGTH, CLASS_ID));
     end
   endtask
@@ -1976,6 +2044,12 @@ class test_timer_lossless_rates extends lcc_timeout_test;
                FIRST_CONN + i, RATES[i], line);
     end
     period_ns = longint'(RTO_TICKS) * TICK_NS;
+    begin
+      lcc_conn_record record;
+      env.read_connection(FIRST_CONN + CONNS - 1, record);
+      env.scoreboard.compare_record(FIRST_CONN + CONNS - 1, record, env.engine_time);
+      first_due = record.due();
+    end
     run_start = env.engine_time + 1000;
     run_end = run_start + PERIODS * period_ns;
     fork
@@ -1996,6 +2070,8 @@ class test_timer_lossless_rates extends lcc_timeout_test;
     env.read_counter(COUNTER_PROBE, probes_counted);
     $display("lossless: %0d periods of %0d ns, PATH_TIMEOUT %0d, TIMEOUT %0d, PROBE %0d",
              PERIODS, period_ns, path_timeouts, timeouts, probes_counted);
+    $display("lossless: conn %0d moved %0d requests out of the time near its fires",
+             FIRST_CONN + CONNS - 1, moved);
     check(path_timeouts == 0, $sformatf("PATH_TIMEOUT reads %0d on a lossless network", path_timeouts));
     check(timeouts == 0, $sformatf("TIMEOUT reads %0d on a lossless network", timeouts));
     for (int i = 0; i < CONNS; i++) begin

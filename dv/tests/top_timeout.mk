@@ -5,13 +5,13 @@ $(call lcc_harness_test,$(1),$(2),$(3))
 endef
 
 LCC_TIMEOUT_DIRECTED = timer_backoff timer_probe_format timer_lost_bytes timer_late_ack \
-  timer_recycled_probe timer_close_reopen timer_parked_timeout timer_path_check \
+  timer_recycled_probe timer_close_reopen timer_parked_timeout \
   timer_timed_out_slot timer_nack_recycle timer_stale_ack timer_last_live_slot \
   timer_late_fire time_backward_credit timer_silent_slot timer_late_ack_marks \
   timer_silent_probe timer_silent_late_ack timer_quiet_period
 
 $(foreach name,$(LCC_TIMEOUT_DIRECTED),$(eval $(call lcc_timeout_test,top_$(name),$(name),)))
 
-# Path liveness on a network that loses nothing: 16 used slots, so the full
-# size build, which has 16 path slots.
+# tests of 16 used slots, on the full size build, which has 16 path slots
+$(eval $(call lcc_harness_test,top_timer_path_check,timer_path_check,,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
 $(eval $(call lcc_harness_test,top_timer_lossless_rates,timer_lossless_rates,+SEED=1,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
