@@ -759,9 +759,21 @@ other top-level tests, which pass it without them (Results).
 Known failures
 --------------
 
-The system test that fails, system_noisy, is listed with its figures in the
-system results and in the README's known issues. It is the only test in
-``dv/known_fail.mk``.
+system_noisy judges Jain's index twice, from the start of the run and from
+the black hole. Each time the index must reach 0.9 in a window that ends
+within 50 RTTs, and every later window must stay at or above 0.9 until the
+black hole or the end of the run. The windows between the black hole and
+the recovery are printed with their index and the bottleneck's use and are
+not judged. ``make test T=system_noisy SEED=n`` and ``make test
+T=system_dead_path SEED=n`` run the network tests with seed n in place of
+their own.
+
+With the dormant slot checks, system_noisy passes at its own seed, 3, and
+at seeds 5 and 7, and fails at seeds 4 and 6, where the window of RTTs 55
+to 60 falls to 0.8752 and 0.8484 after a first window at 0.9360 and 0.9391
+had counted as the recovery. It is the only test in ``dv/known_fail.mk``.
+system_dead_path passes at seeds 3 to 7 with no data packet on the dead
+path after three timer periods.
 
 Design review coverage
 ----------------------
@@ -785,7 +797,7 @@ R7   top_latency_probe
 R8   not built (a layout fact, no test)
 R9   not built at the top level (no crowded slot test)
 R10  top_back_to_back
-R11  system_dead_path, system_noisy (both fail, see the known failures)
+R11  system_dead_path, system_noisy (see the known failures)
 R12  top_timer_path_check
 R13  top_long_backpressure
 R14  top_timer_lost_bytes

@@ -1,3 +1,5 @@
 # Tests that are known to fail. They still run and are reported apart.
 # The README's known issues give the reason for each.
-KNOWN_FAIL := system_noisy top_timer_lossless_rates
+# system_noisy passes at its own seed, 3, but at SEED=4 and SEED=6 one
+# window after the recovery from the black hole falls below 0.9.
+KNOWN_FAIL := system_noisy

@@ -457,9 +457,11 @@ class test_timer_late_ack extends lcc_timeout_test;
   endtask
 endclass
 
-// A slot recycled by the timer restarts at score 0 with its probing mark.
-// It carries its probe and no grant until the probe is acknowledged, and
-// grants return to it afterwards.
+// A dead slot is timed out by the timer and charged at each active fire
+// that follows one of its unanswered probes, and the charge that reaches
+// BAD_LIMIT recycles it. It restarts at score 0 with its probing mark,
+// carries its probe on the new epoch and no grant until the probe is
+// acknowledged, and grants return to it afterwards.
 class test_timer_recycled_probe extends lcc_timeout_test;
   localparam int CONN = 44;
   localparam int CLASS_ID = 5;
