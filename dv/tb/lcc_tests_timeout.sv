@@ -1933,14 +1933,12 @@ class test_timer_lossless_rates extends lcc_timeout_test;
   longint unsigned period_ns;
   longint unsigned run_start;
   longint unsigned run_end;
-  bit running;
   int grant_count[CONNS];
   int probe_total[CONNS];
   int slot_grants[CONNS][SLOTS];
   int slot_probes[CONNS][SLOTS];
   int other_epoch[CONNS];
   longint unsigned last_probe[CONNS];
-  int close_probes[CONNS];
 
   function new(lcc_env env);
     super.new(env);
@@ -1977,11 +1975,9 @@ class test_timer_lossless_rates extends lcc_timeout_test;
       probe_total[index]++;
       slot_probes[index][slot]++;
       if (last_probe[index] != 0 &&
-          release_ns < last_probe[index] + period_ns - TIMER_LATE_CYCLES * env.time_step_max) begin
-        close_probes[index]++;
+          release_ns < last_probe[index] + period_ns - TIMER_LATE_CYCLES * env.time_step_max)
         error($sformatf("conn %0d: probes released at %0d and %0d ns, closer than one period of %0d ns",
                         record.conn, last_probe[index], release_ns, period_ns));
-      end
       last_probe[index] = release_ns;
     end
   endfunction
