@@ -257,6 +257,29 @@ def fill(seed):
                 index += 1
 
 
+def repoint():
+    """Move each row whose line moved to the one line that reads as drawn, and
+    drop a row whose line is gone or now reads the same in several places."""
+    kept = []
+    for line in open("dv/mutants/table.tsv"):
+        if not line.strip() or line.startswith("#"):
+            kept.append(line)
+            continue
+        row = line.rstrip("\n").split("\t")
+        if os.path.exists(row[1]) and live(row):
+            kept.append(line)
+            continue
+        lines = open(row[1]).read().split("\n") if os.path.exists(row[1]) else []
+        places = [number for number, text in enumerate(lines, 1) if text.split("//")[0].strip() == row[4]]
+        if len(places) == 1:
+            row[2] = str(places[0])
+            kept.append("\t".join(row) + "\n")
+            print(f"{row[0]} moved to {row[1]}:{places[0]}", file=sys.stderr)
+        else:
+            print(f"{row[0]} dropped, its line of {row[1]} is gone", file=sys.stderr)
+    open("dv/mutants/table.tsv", "w").write("".join(kept))
+
+
 def add(seed, count, paths):
     table = read_table()
     taken = {(row[1], row[4]) for row in table}
@@ -279,6 +302,9 @@ def add(seed, count, paths):
 def main():
     if len(sys.argv) > 1 and sys.argv[1] == "--add":
         add(sys.argv[2], int(sys.argv[3]), sys.argv[4:])
+        return
+    if len(sys.argv) > 1 and sys.argv[1] == "--repoint":
+        repoint()
         return
     if len(sys.argv) > 1 and sys.argv[1] == "--fill":
         fill(sys.argv[2])
