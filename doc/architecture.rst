@@ -45,7 +45,13 @@ lcc_conn_store           top of the connection store, wiring of its sub-modules
 lcc_store_feedback       FB pipeline from validation to pace and wheel insert
 lcc_store_release        ENQ and REL pipelines, the pool link array, grant and
                          reject records
-lcc_store_issue          client queues, issue holds and bank arbitration
+lcc_store_issue          issue stage: candidates a cycle ahead, the pick, and
+                         the issue and bank read address registers
+lcc_issue_queues         ENQ and REL client queues and their next front entries
+lcc_issue_history        issue history and the holds of the next candidates
+lcc_issue_maint          maintenance candidates and the maintenance choice
+lcc_issue_pick           grant candidates, feedback queue, the pick and the
+                         issue registers
 lcc_store_banks          bank arrays and their reset sweep
 lcc_store_maint          CMD and SCRUB pipeline, refusals and the close flush
                          walker

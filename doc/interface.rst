@@ -327,14 +327,18 @@ connection ``c`` becomes pending ``16 * c`` cycles after the start of a
 pass, and a pass lasts ``16 * NUM_CONN`` cycles, after which the next pass
 starts at connection 0. A pending SCRUB issues when no operation of its
 connection is in flight, in the same sense as a connection command, and
-when the maintenance client and the connection's bank are free. It holds
-no other operation. Once it has been pending for 32 cycles, it takes its
-bank from grant work and feedback, except from a feedback record that has
-already lost its bank once (see Ordering), which keeps it for the one cycle
-it needs to issue. A SCRUB that has not issued 64 cycles after it became
-pending is dropped, SCRUB_SKIPPED counts it, and the connection is next
-visited one pass later. A SCRUB whose connection has no
-operation in flight during its 64 cycles is never dropped.
+when the maintenance client is free, which commands and timeout operations
+take first (see Timer rate and RTO_MIN floor). It holds no other operation.
+It takes its bank when no other operation does, and once it has been
+pending for 32 cycles it takes it from grant work and feedback, except that
+a feedback record can keep the bank from it in at most two cycles in a row
+(see Ordering). It can start to issue until 61 cycles after it became
+pending,
+and then issues at most 3 cycles later. A SCRUB that has not issued 64
+cycles after it became pending is dropped, SCRUB_SKIPPED counts it, and the
+connection is next visited one pass later. A SCRUB whose connection has no
+operation in flight during its 64 cycles is never dropped while the timer
+rate is within its limit.
 
 A SCRUB runs at time ``T`` and changes nothing in a closed connection. In
 an open connection it applies these rules, each to the stored value before
@@ -823,18 +827,20 @@ a probe, grants could take exactly 0.95 and the output would have no cycle
 to spare.
 
 Timeout operations, connection commands and the scrub share one
-maintenance client, which issues at most one operation a cycle. A command
-goes first. Timeout and scrub operations alternate, so that when both can
-issue, the kind that lost the last time goes first, unless only the other
-one has waited long enough to take its bank. A timeout operation
-takes a bank that no other client takes in that cycle. After 13 cycles in
-which it could have issued but found its bank taken, it takes its bank from
-every other client. A scrub operation whose turn it is can delay that take
-by one cycle, and a feedback record that has already lost its bank once
-keeps it for one more cycle. Timeout operations therefore issue at least
-once in 16 cycles while fires wait and no command runs. At one fire in 32
-cycles fires do not back up, and the bank cycles that timeout operations
-take from grant work and feedback are at most one in 32.
+maintenance client, which issues at most one operation a cycle. Of the
+operations that can issue, a command goes first, then a timeout operation,
+then a scrub operation. A command or timeout operation takes its bank from
+grant work and feedback, and so does a scrub operation once it has been
+pending for 32 cycles (see Scrub), except that a feedback record can keep
+the bank from it in at most two cycles in a row (see Ordering). A scrub
+operation pending for less takes its bank only when no other operation
+does. A timeout operation that can issue
+while no command can therefore issues at the latest in the fourth cycle in
+a row in which it can, and timeout operations issue at least once in 6
+cycles while fires wait and no command runs. Between two timeout operations
+the client is free for a scrub operation. At one fire in 32 cycles fires do
+not back up, and the bank cycles that timeout operations take from grant
+work and feedback are at most one in 32.
 
 With every connection open, RTO_MIN must therefore be at least
 ``ceil(NUM_CONN * 32 * 2.2 / 1024)`` ticks.
@@ -1283,21 +1289,23 @@ together, the outcome is stated here.
   output holds its arrival operation back, and the command waits for it.
   Feedback of the connection whose handshake falls between that write and
   the command's completion may be applied before or after the command.
-- Feedback and grant work on one bank. Feedback records and the arrival
-  and release operations share the four banks of the connection store by
-  ``conn[1:0]``. Where a feedback record and grant work need the same bank
-  in a cycle, the side that lost the last such conflict on that bank wins.
-  A record does not give up its bank while a record whose ``s_axis_fb``
-  handshake has passed waits behind it. A maintenance operation that has
-  waited long enough takes its bank from feedback as well (see Scrub and
-  Timer rate and RTO_MIN floor). A record loses its bank once at most, to
-  grant work or to such a maintenance operation, and keeps it against
-  every client in the next cycle, so a maintenance operation that would
-  take it waits one cycle more. A feedback record therefore waits at issue at most one cycle
-  for grant work and maintenance operations together, and grant work gets
-  a bank contended by feedback in at least one cycle in three while no
-  maintenance operation takes it. The 12-cycle window update bound holds
-  under this rule.
+- Feedback, grant work and maintenance on one bank. Feedback records, the
+  arrival and release operations and the maintenance operations (commands,
+  timeout operations and scrub operations) share the four banks of the
+  connection store by ``conn[1:0]``, one operation a bank and cycle. Where
+  a feedback record and grant work need the same bank in a cycle, the side
+  that lost the last such conflict on that bank wins. A command, a timeout
+  operation or a scrub operation pending for 32 cycles takes its bank from
+  grant work and feedback (see Scrub and Timer rate and RTO_MIN floor). A record loses its bank once at most, to
+  grant work or to a maintenance operation, and never while a later record
+  whose ``s_axis_fb`` handshake has passed waits behind it. A record that
+  has lost its bank, or that has such a record behind it, keeps its bank
+  against every client. A feedback record therefore waits at issue at most
+  one cycle for grant work and maintenance operations together, a
+  maintenance operation is kept from its bank by feedback in at most two
+  cycles in a row, and grant work gets a bank contended by feedback in at
+  least one cycle in three while no maintenance operation takes it. The
+  12-cycle window update bound holds under these rules.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of

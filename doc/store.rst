@@ -30,9 +30,11 @@ sees, and the write data of their arrays.
 =======================  ===================  ==========================================
 Module                   Instance             Contents
 =======================  ===================  ==========================================
-lcc_store_issue          u_issue              client queues of ENQ, REL and FB, issue
-                                              history and holds, insert credit checks,
-                                              bank arbitration, bank read port
+lcc_store_issue          u_issue              issue stage in four sub-modules (see Issue
+                                              stage): client queues of ENQ, REL and FB,
+                                              issue history and holds, maintenance
+                                              choice, bank arbitration, issue and bank
+                                              read address registers
 lcc_store_banks          u_banks              reset sweep and the record, queue, pacing
                                               and path arrays of the four banks
 lcc_store_feedback       u_feedback_pipeline  FB stage registers, validation, ECN and
@@ -310,17 +312,19 @@ Timeout operations
 ``lcc_store_timeout`` holds the timer wheel. A node the wheel hands on waits
 in a register as the pending timeout operation (TMO). A second register
 holds the next node, so that the fire list pops whenever that register is
-empty and the pop does not wait for the late issue decision. When the TMO
-issues, the next node becomes the pending one, or the node popped in that
-cycle does when none was waiting, so a TMO can issue in every cycle and
-each one becomes pending in the same cycle as with one register.
+empty and the pop does not wait for the issue flag. When the TMO issues,
+the next node becomes the pending one, or the node popped in that cycle
+does when none was waiting. The issue logic registers a pending TMO as its
+candidate in the next cycle and picks it at the earliest in the cycle after
+(see Issue stage), so TMOs issue at most once in four cycles.
 ``lcc_store_issue`` issues the TMO like a command: after every older operation of
 its connection has passed stage 19, with requests and releases of the
 connection held behind it and its feedback held once it has waited 64
 cycles in which it had its credits. Its share of the maintenance pipeline
-and of the banks is set out under Issue and credits. It issues only with an output credit on
-source 3, at least 16 free insert credits, no close flush running and no
-CLOSE at stages 1 and 2, whose flush may be about to start, and
+and of the banks is set out under Issue and credits. It issues only with an
+output credit on source 3, at least 3 free insert credits, as feedback, no
+close flush running and no CLOSE at stages 1 and 2, whose flush may be about
+to start, and
 the flush walker reads no link while a TMO is in flight, so the probe and
 the close rejects never meet on source 3.
 
@@ -353,6 +357,60 @@ The record keeps the new bucket as inflight and the old bucket in the live
 timer group. Every window test adds the two, and feedback credits the
 bucket its echo selects.
 
+Issue stage
+-----------
+
+``lcc_store_issue`` picks the operations of each cycle in the cycle before
+and issues them from registers: the issue flags, the operations' data, the
+bank read enables and the bank read addresses all leave registers, and the
+RAM wrapper's read stage registers the address once more in front of the
+macros, so the stage plan is unchanged. The picks rest on candidates
+registered a cycle ahead, so that no path crosses more than one cycle's
+decisions. Four sub-modules, one a file, hold the work.
+
+=================  ===========  ============================================
+Module             Instance     Contents
+=================  ===========  ============================================
+lcc_issue_queues   u_queues     ENQ and REL queues of each bank, their two
+                                front entries of the next cycle, the ENQs
+                                that a command waits for
+lcc_issue_history  u_history    issue history of each bank, and the holds
+                                of the next cycle's candidates
+lcc_issue_maint    u_maint      command, TMO and SCRUB candidates, the waits
+                                that hold feedback, and the maintenance
+                                operation chosen for the next pick
+lcc_issue_pick     u_pick       grant candidates, FB queue, the pick, the
+                                issue registers and the bank read address
+                                registers
+=================  ===========  ============================================
+
+An operation passes three cycles at issue.
+
+- Candidate. At the end of a cycle the two front entries of each bank's ENQ
+  and REL queue in the next cycle are registered, each with its holds for an
+  issue two cycles on. The command, the pending TMO and the pending SCRUB of
+  each bank are registered in the same way, with their holds for an issue
+  three cycles on, and in the next cycle ``u_maint`` chooses one of them and
+  registers it for the pick. Queued feedback records are registered with
+  their match against the command and TMO candidates.
+- Pick. The pick sees the operations that issue in its own cycle, which it
+  picked in the cycle before, through a small correction: a queue whose
+  front entry issues or rotates now offers its second entry, every
+  candidate is checked against the operation issuing now in its bank, and
+  the chosen maintenance operation is dropped if it issues now. The record
+  on ``s_fb`` is the only candidate that comes straight from a port.
+- Issue. The picked operations leave the registers in the next cycle, which
+  is their stage 0. Queues pop the issued entries at its end, and the
+  history takes them.
+
+An operation picked in a cycle reserves its output place and its insert
+credit when it issues, in the next cycle. The output merge gives the store,
+beside the room for one record of sources 1 and 2, the room for two
+(``out_credit_two``), which an ENQ or REL picked beside one that issues now
+needs. ``lcc_store_insert`` gives the insert credits left free after the
+operations that issue now. The output merge, the insert queue, the timeout
+unit and the scrub walker take the issue flags from these registers.
+
 Issue holds
 -----------
 
@@ -375,57 +433,59 @@ ENQ, REL           TMO                  1 to 4 (groups it writes at stage 6)
 =================  ===================  ==========================================
 
 A change of the profile selection holds nothing, since every reader bounds
-the values it reads through its own profile (see Forwarding). The issue
-history of each bank therefore reaches back 19 stages, the longest hold.
+the values it reads through its own profile (see Forwarding). A candidate is
+checked against the history when it is registered and against the
+operations issued after that when it is chosen and picked, so the history of
+each bank holds the 16 cycles before the operation issuing now, which with
+the three issue cycles reach back the 19 stages of the longest hold.
 
 A command first waits for the ENQs of its connection that were already in
-its bank's queue when it came, because such a request can precede the
-CMD_CTRL write by more than the 16 cycles in which the two may pass each
-other. It waits for every one of them, however long they wait for an output
-credit. While a command waits at issue, later ENQs and every REL of its
-connection wait too, so that a steady stream of requests cannot hold the
-command back. Feedback of the connection keeps issuing, to keep its latency,
-until the command has waited 64 counted cycles since its handshake on
-``s_cmd``. A cycle does not count while an earlier ENQ holds the command and
+its bank's queue in the first cycle it was pending, because such a request
+can precede the CMD_CTRL write by more than the 16 cycles in which the two
+may pass each other. It waits for every one of them, however long they wait
+for an output credit. While a command waits at issue, later ENQs and every
+REL of its connection wait too, so that a steady stream of requests cannot
+hold the command back. Feedback of the connection keeps issuing, to keep its
+latency, until the command has waited 64 counted cycles, counted from the
+second cycle after its handshake on ``s_cmd``, when the issue logic first
+sees it. A cycle does not count while an earlier ENQ holds the command and
 either ENQs have no output credit or the ENQ at the head of the bank's queue
-waits behind a TMO of its connection. From the 64th counted cycle FB of the
-connection waits at issue as well, except in cycles that do not count, and
-the command takes its bank from every other client as soon as its earlier
-ENQs have issued and the operations issued before it have passed stage 19,
-or one cycle later when a feedback record keeps that bank (see Issue and
-credits).
+waits behind the TMO candidate of its connection. From the 64th counted
+cycle FB of the connection waits at issue as well, except in cycles that do
+not count, until the command issues.
 A held record could not free an output credit or speed the TMO, and two of
 them would stop ``s_fb`` for every connection for as long as the output
 stalls, so no hold lasts through such a cycle.
 
 Nothing that a command waits for waits for the command. An earlier ENQ
 waits for credits, a bank, the holds of the table and a TMO of its
-connection, and a TMO waits for its credits and the holds. A command takes
-a bank only once it can issue, which is after its earlier ENQs, and a TMO
-never waits for a command that has not issued. The CSR block adds 2 cycles from the CMD_CTRL write to
-``s_cmd``, and the store checker holds every command to the remaining 98
-counted cycles of the 100 in the specification. It also keeps its own copy
-of each bank's ENQ queue, and checks that ENQs issue in queue order and that
-no command issues while an ENQ of its connection that reached ``s_enq``
-before it is still queued.
+connection, and a TMO waits for its credits and the holds. A command is
+chosen only once it can issue, which is after its earlier ENQs, and a TMO
+never waits for a command that has not issued. The CSR block adds 2 cycles
+from the CMD_CTRL write to ``s_cmd``, and the store checker holds every
+command to the remaining 98 counted cycles of the 100 in the specification.
+It also keeps its own copy of each bank's ENQ queue, and checks that ENQs
+issue in queue order and that no command issues while an ENQ of its
+connection that reached ``s_enq`` before it is still queued.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on
-``s_scrub_valid`` with its entry on ``s_scrub_addr``, and takes it back
-after 64 cycles if it has not issued, so the walker never stalls on a busy
-connection, which it visits again one pass later. The walker registers
-``s_scrub_ready``, since the issue decision comes late in the cycle, and
-masks the taken SCRUB from ``s_scrub_valid`` in the next cycle until its
-pending bit clears. It counts a dropped SCRUB from the registered ready in
-the cycle after the next one starts, as before.
+``s_scrub_valid`` with its entry on ``s_scrub_addr``, for 61 cycles, and
+drops it after 64 cycles if it has not issued, so the walker never stalls on
+a busy connection, which it visits again one pass later. The store takes a
+SCRUB on ``s_scrub_ready`` three cycles after the last cycle in which it saw
+it offered, which is therefore at the latest in the 64th cycle. The walker
+registers ``s_scrub_ready``, masks the taken SCRUB from ``s_scrub_valid`` in
+the next cycle until its pending bit clears, and counts a dropped SCRUB from
+the registered ready in the cycle after the next one starts.
 
 FB is never held by FB, ENQ or REL, nor by a TMO in flight. It waits behind
 a command of its connection that has waited 64 counted cycles, or a TMO of
 its connection that has waited 64 cycles. Records of other connections issue
 past a held record, but two held records fill the feedback queue and lower
-``s_fb_ready`` until one of them issues. A REL waits while a record of its connection is in the
-feedback queue, since that record may already be past the point from which
-the release must see it applied.
+``s_fb_ready`` until one of them issues. A REL waits while a record of its
+connection is in the feedback queue, since that record may already be past
+the point from which the release must see it applied.
 
 A record whose connection is at or above NUM_CONN is dropped at stage 1 and
 belongs to no connection. Below full size its low connection bits name an
@@ -437,120 +497,129 @@ Issue and credits
 
 ENQ and REL have an eight-entry queue per bank, so that each usually has
 work in more than one bank and can turn to another bank when it loses one. A
-REL held at the head of its queue moves to the back when another REL waits
+REL held at the front of its queue moves to the back when another REL waits
 behind it, so a REL held behind feedback of its connection for up to 15
 cycles does not stop the releases of other connections in its bank. ENQ
 keeps its order, since the requests of one connection are queued in arrival
-order. FB has a two-entry queue for all banks and also issues straight from
-``s_fb``. ``s_fb_ready`` is low while two records wait, and also while one
-waits that could issue but lost its bank for a cycle, so that the records
-behind it wait upstream rather than in the store. A record held behind a
-command, a TMO or insert credit lets one more record in, and records of
-other connections issue past it. The oldest record that can issue goes
-first.
+order. FB has a two-entry queue for all banks and is also picked straight
+from ``s_fb``. ``s_fb_ready`` is low while two records wait, and also while
+one waits that could issue but lost its bank for a cycle, so that the
+records behind it wait upstream rather than in the store. A record held
+behind a command, a TMO or insert credit lets one more record in, and
+records of other connections issue past it. The oldest record that can
+issue goes first.
+
+The maintenance client starts at most one operation a cycle. ``u_maint``
+chooses it a cycle before the pick from the candidates that can issue: a
+command, then a TMO, then a SCRUB, urgent ones (``s_scrub_urgent``) first
+and then the lowest bank. A TMO is not chosen in the two cycles after a
+command is picked, since a CLOSE at stage 1 or 2 may start a close flush
+while it is in flight. A command or a TMO takes its bank from grant work and
+feedback, and so does a SCRUB that ``s_scrub_urgent`` shows has waited 32
+cycles (``m_takes_fb``), except from a feedback record that keeps it. Grant
+work then never gets that bank. Another SCRUB takes its bank only when
+neither feedback nor grant work does, since SCRUBs are the most frequent
+maintenance operations and each bank taken from feedback costs a feedback
+cycle. A command, or a TMO while no command can issue, therefore issues by
+the fourth cycle in a row in which it can issue: chosen in the first, picked
+from the second, and kept from its bank in at most two picks.
 
 FB and grant work alternate priority on a bank. Grant work needs a bank when
 taking that bank away would issue fewer ENQ and REL operations in the cycle,
 so a bank that grant work could replace by another is never a conflict. When
 the oldest FB record that can issue wants a bank that grant work needs, the
 side that lost the last conflict on that bank wins it, and no FB issues in a
-cycle in which the record gives its bank up. A record loses its bank once at
-most, either to grant work in this way or to a CMD, TMO or SCRUB that takes
-the bank. From then on it keeps the bank against every client
-(``fb_keeps``), so it issues in the next cycle and a take of that bank
-waits one cycle. A record never gives its bank to grant work of its
-own connection, nor while another record that has passed its
-``s_axis_fb`` handshake waits behind it, so that its wait does not pass on
-to that record. Such a record may be in the FB queue, on ``s_fb`` while the
-port is stopped, or in the second entry of the intake skid, which the store
-sees on ``s_fb_behind``. REL and ENQ alternate the first choice of the
-banks FB leaves, rotate over banks, and the first one leaves the other its
-only free bank whenever it has another. CMD takes a bank no other client
-takes and, after 15 cycles in which it could issue or once it has waited 64
-cycles, takes its bank from every client but a record that keeps it.
+cycle in which the record gives its bank up. A record loses its bank once
+at most, either to grant work in this way or to a maintenance operation, and
+never while a younger record that has passed its ``s_axis_fb`` handshake
+waits behind it, so that its wait does not pass on to that record. Such a
+record may be in the FB queue, on ``s_fb`` while the port is stopped, or in
+the second entry of the intake skid, which the store sees on
+``s_fb_behind``. Older held records in the queue do not count. A record
+that has lost its bank, or that has such a record behind it, keeps its bank
+against every client (``fb_cand_keeps``), and the maintenance operation
+waits. After a record loses its bank it keeps it in the next pick, the port
+stop lets the next two records pass the handshake, and the first of them
+keeps its bank as the second waits behind it, so a maintenance operation is
+kept from its bank in at most two picks in a row. A record never gives its
+bank to grant work of its own connection. REL and ENQ alternate the first
+choice of the banks FB and the maintenance operation leave, rotate over
+banks, and the first one leaves the other its only free bank whenever it has
+another.
 
 ==================  ===================================================
 Side                Longest wait for the other side on one bank
 ==================  ===================================================
 FB                  1 cycle for each record
 grant work          2 cycles between two cycles in which it has the bank
+maintenance         2 cycles in a row
 ==================  ===================================================
 
 Under feedback that targets one bank in every cycle, grant work therefore
 still gets that bank in at least one cycle in three while no maintenance
-operation takes it. After a record gives up its bank, the port stop lets
-the next two records pass the handshake, and the first of them then has a
-record behind it and keeps its bank.
+operation takes it.
 
-The maintenance pipeline starts at most one operation a cycle, and a command
-that can issue goes first. When no command issues and both a TMO and a
-SCRUB can, the kind that lost the last such contest goes first, so the two
-alternate while both wait, unless only the other one has taken its bank.
-``scrub_first_reg`` holds the turn and starts with the TMO. A TMO or a
-SCRUB takes a bank that no other client takes. A TMO takes its bank from
-every other client after 13 cycles in which it could issue, or once it has
-waited 64 cycles, unless a command takes one. A SCRUB does so once
-``s_scrub_urgent`` shows that it has waited 32 cycles and no command can
-issue. When both have waited that long, only the one whose turn it is takes
-its bank, so a TMO waits at most one cycle more for a SCRUB. None of them
-takes a bank that a feedback record keeps, and since the record issues in
-that cycle, the take waits one cycle. A TMO held off in this way counts as
-the loser of a contest with a SCRUB that issues in its place, so the next
-turn is its own. Outside the holds of the table above only one record can
-keep a bank at a time, so a TMO issues by the 16th cycle in which it could
-issue. The walker offers one SCRUB every 16 cycles, so the scrub uses at
-most one cycle in 64 of each bank.
+The walker offers one SCRUB every 16 cycles, so the scrub uses at most one
+cycle in 64 of each bank, and at the timer rate limit TMOs use at most one
+cycle in 32 of all banks together.
 
 ENQ and REL issue only with an output credit (sources 1 and 2) and with at
 least 15 free wheel insert credits, which keeps 12 for FB. FB needs 3 free
-insert credits. The insert queue holds 64 entries. The issue flags reach
-``lcc_store_insert`` late in the cycle, so it registers them and subtracts
-them from its held count in the next cycle, and ``insert_free`` is the held
-count less the operations issued in the cycle before. Issue therefore sees
-the same free count as if the flags had been subtracted at once. The output
+insert credits, and so does a TMO. The insert queue holds 64 entries. The
+issue flags reach ``lcc_store_insert`` from registers. It subtracts them from
+its held count in the next cycle, and ``insert_free`` is the held count less
+the operations issued in the cycle before and in the present one, which are
+the credits the operations picked in the present cycle may take. The output
 merge counts the store's reserves a cycle later in the same way, and picks
-each source's credit between the room for one and for two records with the
-registered reserve. Each operation holds its
-credit from issue to stage 10, so with all three pipelines issuing every
-cycle about 30 credits are held in flight. Every unused reservation is
-cancelled in the operation's final stage.
+each source's credit between the room for one, two and three records with
+the registered reserve. Each operation holds its credit from issue to stage
+10, so with all three pipelines issuing every cycle about 30 credits are held
+in flight. Every unused reservation is cancelled in the operation's final
+stage.
 
 Latency
 -------
 
-With no waiting, ``fb_window_valid`` rises 8 cycles after the record is
-accepted on ``s_fb``, 9 cycles after the ``s_axis_fb`` handshake. A record
-waits at issue only for a bank given to grant work or taken by a command, a
-TMO or a SCRUB, behind an older record that issues first, or behind a
-command or TMO of its connection that has waited 64 cycles. An older record
-issues first only when it was held in the last way or came after one that
-was, and these are the held cases of the specification.
+With no waiting, a record accepted on ``s_fb`` is picked in the same cycle
+and issues in the next, and ``fb_window_valid`` rises 9 cycles after the
+record is accepted, 10 cycles after the ``s_axis_fb`` handshake. The pick
+costs one cycle against the earlier issue logic, which issued a record in
+the cycle it was accepted. A record waits at issue only for a bank given to
+grant work or taken by a maintenance operation, behind an older record that
+issues first, or behind a command or TMO of its connection that has waited
+64 cycles. An older record issues first only when it was held in the last
+way or came after one that was, and these are the held cases of the
+specification.
 
-Outside the held cases, a record loses its bank at most once and then
-issues in the next cycle, so its window update comes at most 9 cycles after
+Outside the held cases, a record loses its bank at most once and then is
+picked in the next cycle, so its window update comes at most 10 cycles after
 ``s_fb``. Before ``s_fb`` it waits only while the port is stopped for a
 record ahead of it that lost its bank. Its handshake falls in a cycle in
 which the second entry of the intake skid is empty. If the record goes
 straight to ``s_fb``, the port is stopped in the next cycle at most, for a
-record that lost its bank in the handshake cycle. If it goes to the second
-entry, the record on ``s_fb`` is stopped by one that lost its bank in the
-cycle before the handshake and issues in the handshake cycle. That record is accepted in the
-next cycle, cannot give its bank to grant work with a record behind it, and
-loses it at most once to a maintenance take. The record is then accepted
-on ``s_fb`` at most 3 cycles after its handshake, and its window update
-comes at most 12 cycles after the handshake.
+record that lost its bank in the handshake cycle, so the record is accepted
+at most 2 cycles after its handshake. If it goes to the second entry, the record on ``s_fb`` is stopped by one that lost its
+bank in the cycle before the handshake and issues in the handshake cycle.
+That record is accepted in the next cycle and keeps its bank, since the
+record waits behind it. The record reaches ``s_fb`` 2 cycles after its
+handshake and is accepted there, and it loses its bank at most once. It is
+picked at most 3 cycles after its handshake, and its window update comes at
+most 12 cycles after the handshake. Without the rule that a record with
+another behind it keeps its bank, the record on ``s_fb`` could lose its bank
+to a maintenance operation and stop the port once more, for 13 cycles.
 
-The store checker holds every record to 9 cycles from ``s_fb`` to the window
-update, plus one cycle for each older record that issues while it waits at
-issue and the cycles it spends held. It tells each record's handshake from
-the records that appear on ``s_fb`` and ``s_fb_behind``, and holds every
-record to 12 cycles from the handshake unless it was held or a held record
-issued after its handshake. ``make test T=store_fb_takes`` crowds one bank
-with feedback and grant work while a command and an urgent SCRUB wait to
-take it, and measured at most 12 cycles from the handshake.
-``make test T=store_fb_takes_timers`` runs the same with a timer period of
-about 1,300 cycles, so that timeout operations take the bank as well, and
-measured at most 12 cycles for every record that was not held.
+The store checker holds every record to 10 cycles from ``s_fb`` to the
+window update, plus one cycle for each older record that issues while it
+waits at issue and the cycles it spends held. It tells each record's
+handshake from the records that appear on ``s_fb`` and ``s_fb_behind``, and
+holds every record to 12 cycles from the handshake unless it was held or a
+held record issued after its handshake. ``make test T=store_fb_takes``
+crowds one bank with feedback and grant work while a command and a SCRUB
+wait to take it, and measured at most 12 cycles from the handshake, and a
+maintenance operation kept from its bank in at most 2 picks in a row, both
+bounds reached. ``make test T=store_fb_takes_timers`` runs the same with a
+timer period of about 1,300 cycles, so that timeout operations take the bank
+as well.
 
 Reset
 -----

@@ -182,14 +182,22 @@ command start within 98 counted cycles of   connection store checker
 ``s_cmd``, after every arrival of its
 connection that reached the store before
 it, with arrivals issued in queue order
-window update within 9 cycles of ``s_fb``   connection store checker, each
+window update within 10 cycles of ``s_fb``  connection store checker, each
 plus the cycles spent held or behind an     feedback event
 older record, and within 12 of the
 ``s_axis_fb`` handshake unless the record
 or one issued after that handshake was
 held
 a feedback record loses its bank once at    issue checker, every cycle
-most and issues in the next cycle
+most, never with a younger record behind
+it, and is picked in the next cycle
+a maintenance operation is kept from its    issue checker, every cycle
+bank in at most two picks in a row, and a
+command, or a TMO while no command can,
+issues by the fourth cycle in a row in
+which it can
+a SCRUB is offered for at most 61 cycles    scrub walker checker, every cycle
+and taken at most 3 cycles after its offer
 ==========================================  ==================================
 
 Directed tests

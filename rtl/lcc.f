@@ -17,6 +17,10 @@ rtl/lcc_store_queue_fields.v
 rtl/lcc_store_insert.v
 rtl/lcc_store_maint.v
 rtl/lcc_store_issue.v
+rtl/lcc_issue_queues.v
+rtl/lcc_issue_history.v
+rtl/lcc_issue_maint.v
+rtl/lcc_issue_pick.v
 rtl/lcc_store_banks.v
 rtl/lcc_fb_validate.v
 rtl/lcc_delay_est.v

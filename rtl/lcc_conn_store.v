@@ -48,6 +48,7 @@ module lcc_conn_store #(
     out_push,
     out_push_data,
     out_credit_ok,
+    out_credit_two,
     free_valid,
     free_node,
     count_increment,
@@ -97,6 +98,9 @@ module lcc_conn_store #(
   output wire [2:0] out_push;
   output wire [191:0] out_push_data;
   input wire [2:0] out_credit_ok;
+  // room for two ENQ and two REL records, for an op picked beside one
+  // that reserves
+  input wire [1:0] out_credit_two;
   output wire [2:0] free_valid;
   output wire [3*$clog2(NUM_REQ)-1:0] free_node;
   output wire [NUM_COUNTERS-1:0] count_increment;
@@ -198,6 +202,7 @@ module lcc_conn_store #(
       .s_scrub_urgent   (s_scrub_urgent),
       .s_scrub_addr     (s_scrub_addr),
       .out_credit_ok    (out_credit_ok[1:0]),
+      .out_credit_two   (out_credit_two),
       .insert_free      (insert_free),
       .fb_issue         (fb_issue),
       .fb_issue_bank    (fb_issue_bank),

@@ -13,6 +13,8 @@ module lcc_out #(
     input  wire [  2:0] push,
     input  wire [191:0] push_data,
     output wire [  3:0] credit_ok,
+    // room for two more reserves of sources 1 and 2
+    output wire [  1:0] credit_two,
     // merged records
     output wire         m_valid,
     input  wire         m_ready,
@@ -39,6 +41,7 @@ module lcc_out #(
   reg [NUM_SOURCES-1:0] reserved_reg;
   reg [NUM_SOURCES-1:0] room_one_reg;
   reg [NUM_SOURCES-1:0] room_two_reg;
+  reg [2:1] room_three_reg;
   wire [NUM_SOURCES-1:0] credit_ok_now;
   reg [SOURCE_WIDTH-1:0] last_reg;
   reg m_valid_reg;
@@ -99,6 +102,9 @@ module lcc_out #(
   end
 
   assign credit_ok_now = (reserved_reg & room_two_reg) | (~reserved_reg & room_one_reg);
+  // The store picks its ops a cycle before they reserve, so an op picked
+  // beside one that reserves now needs room for two.
+  assign credit_two = (reserved_reg[2:1] & room_three_reg) | (~reserved_reg[2:1] & room_two_reg[2:1]);
 
   // control state
   always @(posedge clk) begin : control
@@ -113,6 +119,7 @@ module lcc_out #(
       reserved_reg <= {NUM_SOURCES{1'b0}};
       room_one_reg <= {NUM_SOURCES{1'b0}};
       room_two_reg <= {NUM_SOURCES{1'b0}};
+      room_three_reg <= 2'b00;
       last_reg     <= LAST_SOURCE;
       m_valid_reg  <= 1'b0;
     end else begin
@@ -132,6 +139,8 @@ module lcc_out #(
         room_one_reg[source] <= used_kept[source] < USED_FULL;
         room_two_reg[source] <= used_kept[source] < USED_FULL - USED_ONE;
       end
+      room_three_reg[1] <= used_kept[1] < USED_FULL - USED_ONE - USED_ONE;
+      room_three_reg[2] <= used_kept[2] < USED_FULL - USED_ONE - USED_ONE;
       reserved_reg <= source_reserve;
       if (load) begin
         m_valid_reg <= found;

@@ -18,6 +18,9 @@ module lcc_scrub_walk #(
   localparam PHASE_WIDTH = 4;
   localparam AGE_WIDTH = 6;
   localparam [PHASE_WIDTH-1:0] PHASE_LAST = {PHASE_WIDTH{1'b1}};
+  // The store takes a SCRUB three cycles after it last saw it offered, so
+  // the offer ends three cycles before the bank's next SCRUB starts.
+  localparam [AGE_WIDTH-1:0] OFFER_LAST = ~{{(AGE_WIDTH - 2) {1'b0}}, 2'b11};
 
   reg [PHASE_WIDTH-1:0] phase_reg;
   reg [CONN_BITS-1:0] conn_reg;
@@ -33,10 +36,9 @@ module lcc_scrub_walk #(
   wire [ADDR_WIDTH-1:0] start_addr = conn_reg[CONN_BITS-1:BANK_WIDTH];
   wire [NUM_BANKS-1:0] start_mask = {{(NUM_BANKS - 1) {1'b0}}, start} << start_bank;
 
-  // The ready input comes late in the cycle from the store's issue logic, so
-  // it is registered, and a SCRUB taken in the last cycle is masked from
-  // the pending ones until its bit clears. A take in the cycle that started
-  // the bank's next SCRUB was of the one before.
+  // The ready input is registered, and a SCRUB taken in the last cycle is
+  // masked from the pending ones until its bit clears. A take in the cycle
+  // that started the bank's next SCRUB was of the one before.
   wire [NUM_BANKS-1:0] cleared = taken_reg & ~started_reg;
   wire [NUM_BANKS-1:0] pending = offered_reg & ~cleared;
 
@@ -100,11 +102,11 @@ module lcc_scrub_walk #(
   generate
     for (g = 0; g < NUM_BANKS; g = g + 1) begin : g_bank
       assign m_scrub_addr[g*ADDR_WIDTH+:ADDR_WIDTH] = addr_reg[g];
-      assign m_scrub_urgent[g] = pending[g] && age_reg[g][AGE_WIDTH-1];
+      assign m_scrub_valid[g] = pending[g] && age_reg[g] <= OFFER_LAST;
+      assign m_scrub_urgent[g] = m_scrub_valid[g] && age_reg[g][AGE_WIDTH-1];
     end
   endgenerate
 
-  assign m_scrub_valid = pending;
   assign count_skipped = |dropped;
 
 endmodule

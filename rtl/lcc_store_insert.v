@@ -47,12 +47,15 @@ module lcc_store_insert #(
   reg [NUM_SOURCES-1:0] issued_reg;
   wire [POINTER_WIDTH:0] issued_count = {{POINTER_WIDTH{1'b0}}, issued_reg[0]} + issued_reg[1] +
       issued_reg[2] + issued_reg[3];
+  wire [POINTER_WIDTH:0] issuing_count = {{POINTER_WIDTH{1'b0}}, issue_fb} + issue_enq +
+      issue_rel + issue_timeout;
   wire insert_pop = insert_count_reg != 0 && m_insert_ready;
   wire [ENTRY_WIDTH-1:0] insert_head = insert_entry_reg[insert_read_reg];
 
-  // The issue flags come late in the cycle, so the free count subtracts them
-  // a cycle later, and the credit it gives leaves them out until then.
-  assign free_count = insert_free_reg - issued_count;
+  // The held count subtracts the issue flags a cycle after their issue. The
+  // free count is for the ops picked in this cycle, which issue in the next
+  // one, so it leaves out the ops of the cycle before and of this cycle.
+  assign free_count = insert_free_reg - issued_count - issuing_count;
   assign m_insert_valid = insert_count_reg != 0;
   assign m_insert_node = insert_head[0+:NODE_WIDTH];
   assign m_insert_time = insert_head[NODE_WIDTH+:32];

@@ -312,6 +312,7 @@ module lcc_top #(
   wire [              2:0] store_push;
   wire [3*TXGNT_WIDTH-1:0] store_push_data;
   wire [              2:0] store_credit_ok;
+  wire [              1:0] store_credit_two;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -363,6 +364,7 @@ module lcc_top #(
       .out_push          (store_push),
       .out_push_data     (store_push_data),
       .out_credit_ok     (store_credit_ok),
+      .out_credit_two    (store_credit_two),
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (store_count_increment),
@@ -392,6 +394,7 @@ module lcc_top #(
       .push     (store_push),
       .push_data(store_push_data),
       .credit_ok(source_credit_ok),
+      .credit_two(store_credit_two),
       .m_valid  (output_valid),
       .m_ready  (output_ready),
       .m_data   (output_data)

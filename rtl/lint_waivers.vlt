@@ -16,7 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_top.v" -match "*'source_credit_ok'*"
 // The store keeps 32-bit times, so it reads only the low half of the clock. A build
 // with fewer than 8,192 connections reads only the low bits of the request's conn field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'now_ns'[63:32]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_issue.v" -match "*'s_enq_conn'[12:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_issue_queues.v" -match "*'s_enq_conn'[12:*"
 
 // A class profile is passed whole, and each stage or clamp reads only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_record_fields.v" -match "*'profile'*"

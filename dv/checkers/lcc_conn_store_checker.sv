@@ -60,12 +60,13 @@ module lcc_conn_store_checker #(
 
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
   localparam CONN_BITS = $clog2(NUM_CONN);
-  // The record issues in the cycle it reaches s_fb, or in the next cycle
-  // when it loses its bank once.
-  localparam FB_WINDOW_BUDGET = 9;
+  // The record is picked in the cycle it reaches s_fb, or in the next cycle
+  // when it loses its bank once, and issues in the cycle after its pick.
+  localparam FB_WINDOW_BUDGET = 10;
   // from the s_axis_fb handshake, in front of the intake skid
   localparam FB_HANDSHAKE_BUDGET = 12;
   localparam CMD_FB_HOLD_WAIT = 64;
+  localparam CMD_SEEN_CYCLES = 2;
   // the issue cycle and the two feedback records of the connection that the
   // queue can hold ahead of a record
   localparam TIMEOUT_HOLD = 3;
@@ -168,13 +169,17 @@ module lcc_conn_store_checker #(
     end
   end
 
-  // Feedback of a command's connection may wait at issue from the command's
-  // 65th counted cycle after its s_cmd handshake until it starts, and only in
-  // counted cycles. The CSR block adds 2 cycles from the CMD_CTRL write
-  // handshake to s_cmd, which leaves 98 of the 100 cycles for the start. A
-  // cycle does not count while the command waits for an arrival of its
-  // connection queued before it and either arrival operations have no output
-  // place or the head arrival of its bank waits behind a timeout operation.
+  // Feedback of a command's connection may wait at issue once the command
+  // has waited 64 counted cycles, counted from the second cycle after its
+  // s_cmd handshake, in which the issue logic first sees it, until the
+  // cycle in which it issues, and only in counted cycles. The issue logic
+  // picks the ops of a cycle in the cycle before, so a record that issues
+  // is checked against the hold of the cycle before. The CSR block adds 2
+  // cycles from the CMD_CTRL write handshake to s_cmd, which leaves 98 of
+  // the 100 cycles for the start. A cycle does not count while the command
+  // waits for an arrival of its connection queued before it and either
+  // arrival operations have no output place or the head arrival of its bank
+  // waits behind a timeout operation.
   integer accept_cycle[0:65535];
   integer accept_held[0:65535];
   reg [CONN_BITS-1:0] accept_conn[0:65535];
@@ -191,18 +196,25 @@ module lcc_conn_store_checker #(
   integer older_count;
   reg cmd_held_back;
   reg fb_held_sampled;
+  reg fb_held_picked;
+  reg tmo_holds_fb_last;
+  // the timeout operation as the issue logic sees it, a cycle after the
+  // timeout unit offers it
+  reg tmo_seen;
+  reg [CONN_BITS-1:0] tmo_seen_conn;
+  wire cmd_seen = cmd_waiting && cycle - cmd_accept_cycle >= CMD_SEEN_CYCLES;
   always @* begin
     cmd_held_back = 1'b0;
-    if (cmd_waiting && cmd_older != 0) begin
+    if (cmd_seen && cmd_older != 0) begin
       cmd_held_back = !arrival_credit_ok;
-      if (tmo_pending && tmo_conn[1:0] == cmd_conn_reg[1:0] &&
+      if (tmo_seen && tmo_seen_conn[1:0] == cmd_conn_reg[1:0] &&
           arrival_queue[cmd_conn_reg[1:0]].size() != 0 &&
-          arrival_queue[cmd_conn_reg[1:0]][0] == tmo_conn)
+          arrival_queue[cmd_conn_reg[1:0]][0] == tmo_seen_conn)
         cmd_held_back = 1'b1;
     end
   end
-  wire fb_held_now = cmd_waiting && !cmd_held_back &&
-      cycle - cmd_accept_cycle - 1 - cmd_held_back_cycles >= CMD_FB_HOLD_WAIT;
+  wire fb_held_now = cmd_seen && !cmd_issue && !cmd_held_back &&
+      cycle - cmd_accept_cycle - CMD_SEEN_CYCLES - cmd_held_back_cycles >= CMD_FB_HOLD_WAIT;
   integer window_budget;
 
   // a record accepted this cycle is not yet in accept_conn
@@ -249,6 +261,9 @@ module lcc_conn_store_checker #(
         held_cycles[conn_index] <= 0;
       end
       cmd_waiting <= 1'b0;
+      fb_held_picked <= 1'b0;
+      tmo_holds_fb_last <= 1'b0;
+      tmo_seen <= 1'b0;
       timeout_hold_left <= 0;
       waiting.delete();
       handshake_queue.delete();
@@ -261,12 +276,16 @@ module lcc_conn_store_checker #(
     end else begin
       // sampled before the arrival queues below change
       fb_held_sampled = fb_held_now;
+      fb_held_picked <= fb_held_now;
+      tmo_holds_fb_last <= tmo_holds_fb;
+      tmo_seen <= tmo_pending && !tmo_issue;
+      tmo_seen_conn <= tmo_conn;
       cycle <= cycle + 1;
       if (fb_held_now) held_cycles[cmd_conn_reg] <= held_cycles[cmd_conn_reg] + 1;
       if (tmo_holds_fb || tmo_issue) held_cycles[tmo_conn] <= held_cycles[tmo_conn] + 1;
       if (timeout_hold_left != 0)
         held_cycles[timeout_hold_conn] <= held_cycles[timeout_hold_conn] + 1;
-      if (tmo_issue && tmo_holds_fb) begin
+      if (tmo_issue && tmo_holds_fb_last) begin
         timeout_hold_left <= TIMEOUT_HOLD - 1;
         timeout_hold_conn <= tmo_conn;
       end else if (timeout_hold_left != 0) begin
@@ -316,7 +335,7 @@ module lcc_conn_store_checker #(
         else $error("command of connection %0d issued ahead of an earlier arrival", cmd_conn_reg);
       end
       if (fb_issue) begin
-        assert (!(fb_held_sampled && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
+        assert (!(fb_held_picked && fb_issue_in_range && fb_issue_conn == cmd_conn_reg))
         else $error("feedback of connection %0d issued past a long-waiting command", fb_issue_conn);
       end
       // handshakes of the records that appear this cycle
@@ -326,6 +345,22 @@ module lcc_conn_store_checker #(
       assert (appeared >= 0 && appeared <= 1)
       else $error("%0d feedback records appeared at s_fb in one cycle", appeared);
       if (appeared == 1) handshake_queue.push_back(cycle - 1);
+      // A record that issues now was picked in the cycle before, so it went
+      // ahead of the records waiting then, but not of one accepted now.
+      if (fb_issue) begin
+        issued_sequence = fb_issue_sequence;
+        if (record_held[issued_sequence]) held_issue_last <= cycle;
+        for (
+            waiting_index = waiting.size() - 1;
+            waiting_index >= 0;
+            waiting_index = waiting_index - 1
+        ) begin
+          waiting_age = 16'(waiting[waiting_index] - issued_sequence);
+          if (waiting_age == 0) waiting.delete(waiting_index);
+          else if (waiting_age < 32768)
+            ahead[waiting[waiting_index]] = ahead[waiting[waiting_index]] + 1;
+        end
+      end
       if (fb_accept) begin
         accept_cycle[fb_accept_sequence] <= cycle;
         accept_held[fb_accept_sequence] <= held_cycles[fb_accept_conn];
@@ -347,20 +382,6 @@ module lcc_conn_store_checker #(
         hold_conn_now = (fb_held_sampled && accept_conn_now(waiting[position]) == cmd_conn_reg) ||
             (tmo_holds_fb && accept_conn_now(waiting[position]) == tmo_conn);
         if (in_range_now(waiting[position]) && hold_conn_now) record_held[waiting[position]] = 1'b1;
-      end
-      if (fb_issue) begin
-        issued_sequence = fb_issue_sequence;
-        if (record_held[issued_sequence]) held_issue_last <= cycle;
-        for (
-            waiting_index = waiting.size() - 1;
-            waiting_index >= 0;
-            waiting_index = waiting_index - 1
-        ) begin
-          waiting_age = 16'(waiting[waiting_index] - issued_sequence);
-          if (waiting_age == 0) waiting.delete(waiting_index);
-          else if (waiting_age < 32768)
-            ahead[waiting[waiting_index]] = ahead[waiting[waiting_index]] + 1;
-        end
       end
       if (fb_window_valid) begin
         // a record beyond NUM_CONN belongs to no connection and is never held
@@ -400,8 +421,9 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .issue_fb({4{fb_issue}} & (4'b1 << fb_issue_bank)),
     .issue_enq({4{enq_issue}} & (4'b1 << enq_issue_bank)),
     .issue_rel({4{rel_issue}} & (4'b1 << rel_issue_bank)),
-    .issue_cmd(({4{cmd_issue}} & (4'b1 << u_issue.cmd_bank)) |
-               ({4{tmo_issue}} & (4'b1 << u_issue.tmo_bank))),
+    .issue_cmd(({4{cmd_issue}} & (4'b1 << cmd_conn[1:0])) |
+               ({4{tmo_issue}} & (4'b1 << tmo_conn[1:0])) |
+               ({4{scrub_issue}} & (4'b1 << scrub_issue_bank))),
     .record_write(record_wr_valid),
     .aux_write({u_queue_fields.aux_write_valid, u_record_fields.aux_write_valid}),
     .queue_write(queue_wr_valid),
@@ -415,7 +437,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .insert_count(u_insert.insert_count_reg),
     .insert_free(u_insert.free_count),
     .insert_free_held(u_insert.insert_free_reg),
-    .insert_issued(u_insert.issued_count),
+    .insert_issued(u_insert.issued_count + u_insert.issuing_count),
     .timeout_pending(u_timeout.pending_reg),
     .timeout_next(u_timeout.next_reg),
     .timeout_issue(tmo_issue),
@@ -433,8 +455,8 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .window_search_data(window_value),
     .fb_valid(s_fb_valid),
     .fb_behind(s_fb_behind),
-    .fb_accept(u_issue.fb_accept_in),
-    .fb_accept_sequence(u_issue.fb_accept_count_reg),
+    .fb_accept(u_issue.u_pick.fb_accept_in),
+    .fb_accept_sequence(u_issue.u_pick.fb_accept_count_reg),
     .fb_accept_conn(s_fb_data[CONN_BITS-1:0]),
     .fb_accept_in_range({1'b0, s_fb_data[CONN_FIELD_WIDTH-1:0]} < NUM_CONN),
     .fb_issue(fb_issue),
@@ -446,7 +468,7 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .cmd_issue(cmd_issue),
     .tmo_issue(tmo_issue),
     .tmo_conn(tmo_conn),
-    .tmo_holds_fb(u_issue.tmo_holds_fb),
+    .tmo_holds_fb(u_issue.u_maint.tmo_holds_fb),
     .tmo_pending(tmo_pending),
     .enq_accept(s_enq_valid && s_enq_ready),
     .enq_accept_conn(s_enq_conn[CONN_BITS-1:0]),

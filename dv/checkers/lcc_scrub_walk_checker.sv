@@ -10,10 +10,15 @@ module lcc_scrub_walk_checker #(
     input wire [           NUM_BANKS-1:0] m_scrub_urgent,
     input wire [NUM_BANKS*ADDR_WIDTH-1:0] m_scrub_addr,
     input wire [           NUM_BANKS-1:0] start_mask,
+    input wire [           NUM_BANKS-1:0] pending,
     input wire                            count_skipped
 );
 
   localparam WINDOW_CYCLES = 64;
+  // The store takes a SCRUB up to three cycles after it last saw it offered,
+  // so the offer ends three cycles before the window does.
+  localparam TAKE_DELAY = 3;
+  localparam OFFER_CYCLES = WINDOW_CYCLES - TAKE_DELAY;
 
   int pending_cycles[NUM_BANKS];
 
@@ -21,8 +26,8 @@ module lcc_scrub_walk_checker #(
   assert property (@(posedge clk) rst |=> m_scrub_valid == '0 && !count_skipped)
   else $error("scrub pending after reset");
 
-  ready_needs_valid :
-  assert property (@(posedge clk) disable iff (rst) (m_scrub_ready & ~m_scrub_valid) == '0)
+  ready_needs_pending :
+  assert property (@(posedge clk) disable iff (rst) (m_scrub_ready & ~pending) == '0)
   else $error("SCRUB issued in a bank without a pending SCRUB");
 
   one_issue_a_cycle :
@@ -49,15 +54,35 @@ module lcc_scrub_walk_checker #(
     logic                  held_last;
     logic [ADDR_WIDTH-1:0] addr_last;
 
+    // cycles since the bank's last offer, 0 while it offers
+    logic [2:0] since_offer_reg;
+    wire  [2:0] since_offer = m_scrub_valid[b] ? 3'd0 : since_offer_reg;
+
     always @(posedge clk) begin
-      held_last <= !rst && m_scrub_valid[b] && !m_scrub_ready[b] && !start_mask[b];
+      held_last <= !rst && m_scrub_valid[b] && !m_scrub_ready[b] && !start_mask[b] &&
+          pending_cycles[b] < OFFER_CYCLES - 1;
       addr_last <= addr;
+      if (rst) since_offer_reg <= 3'd7;
+      else if (m_scrub_valid[b]) since_offer_reg <= 3'd1;
+      else if (since_offer_reg != 3'd7) since_offer_reg <= since_offer_reg + 3'd1;
     end
 
     held_until_issued :
     assert property (@(posedge clk) disable iff (rst)
         held_last |-> m_scrub_valid[b] && addr == addr_last)
     else $error("bank %0d SCRUB withdrawn or changed before it issued", b);
+
+    offer_window :
+    assert property (@(posedge clk) disable iff (rst)
+        m_scrub_valid[b] |-> pending_cycles[b] < OFFER_CYCLES)
+    else $error("bank %0d SCRUB offered for more than %0d cycles", b, OFFER_CYCLES);
+
+    // a SCRUB is taken at most three cycles after it was last offered, at
+    // the latest in the cycle that starts the bank's next one
+    take_after_offer :
+    assert property (@(posedge clk) disable iff (rst)
+        m_scrub_ready[b] |-> since_offer <= TAKE_DELAY)
+    else $error("bank %0d SCRUB taken %0d cycles after its offer ended", b, since_offer);
 
     urgent_after_half_window :
     assert property (@(posedge clk) disable iff (rst)
@@ -76,7 +101,7 @@ module lcc_scrub_walk_checker #(
 
   skip_only_at_window_end :
   assert property (@(posedge clk) disable iff (rst) count_skipped |-> $past(
-      |(start_mask & m_scrub_valid & ~m_scrub_ready)
+      |(start_mask & pending & ~m_scrub_ready)
   ))
   else $error("SCRUB counted as skipped outside the end of its window");
 
@@ -94,5 +119,6 @@ bind lcc_scrub_walk lcc_scrub_walk_checker #(
     .m_scrub_urgent(m_scrub_urgent),
     .m_scrub_addr  (m_scrub_addr),
     .start_mask    (start_mask),
+    .pending       (pending),
     .count_skipped (count_skipped)
 );

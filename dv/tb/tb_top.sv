@@ -143,17 +143,17 @@ module tb_top;
   lcc_grant_probe_if grant_probe ();
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_grant_probe_bank
-    assign grant_probe.rel_waiting[bank] = dut.u_store.u_issue.rel_count_reg[bank] != 0;
+    assign grant_probe.rel_waiting[bank] = dut.u_store.u_issue.u_queues.rel_count_reg[bank] != 0;
     assign grant_probe.fb_bank[bank] = dut.u_store.fb_issue && dut.u_store.fb_issue_bank == bank;
     assign grant_probe.enq_bank[bank] = dut.u_store.enq_issue && dut.u_store.enq_issue_bank == bank;
-    assign grant_probe.cmd_bank[bank] = dut.u_store.cmd_issue && dut.u_store.u_issue.cmd_bank == bank;
+    assign grant_probe.cmd_bank[bank] = dut.u_store.cmd_issue && dut.u_store.cmd_conn[1:0] == bank;
     assign grant_probe.rel_bank[bank] = dut.u_store.rel_issue && dut.u_store.rel_issue_bank == bank;
-    assign grant_probe.enq_waiting[bank] = dut.u_store.u_issue.enq_count_reg[bank] != 0;
+    assign grant_probe.enq_waiting[bank] = dut.u_store.u_issue.u_queues.enq_count_reg[bank] != 0;
   end
   assign grant_probe.rel_issue = dut.u_store.rel_issue;
-  assign grant_probe.rel_can = dut.u_store.u_issue.rel_can;
+  assign grant_probe.rel_can = dut.u_store.u_issue.u_pick.rel_ok;
   assign grant_probe.output_credit = dut.u_store.out_credit_ok[1];
-  assign grant_probe.insert_credit = dut.u_store.u_issue.insert_ok_grant;
+  assign grant_probe.insert_credit = dut.u_store.u_issue.u_pick.insert_ok_grant;
   assign grant_probe.rel_record = dut.u_store.u_release_pipeline.rel_at_record;
   assign grant_probe.rel_granted = dut.u_store.u_release_pipeline.rel_grant_reg[10];
   assign grant_probe.rel_parked = !dut.u_store.u_release_pipeline.rel_stale_reg[10] &&
@@ -164,7 +164,7 @@ module tb_top;
   assign grant_probe.pool_free = 32'(dut.u_admit.free_count_reg);
   assign grant_probe.intake_blocked = txreq_bus.tvalid && !txreq_bus.tready;
   assign grant_probe.enq_issue = dut.u_store.enq_issue;
-  assign grant_probe.enq_can = dut.u_store.u_issue.enq_can;
+  assign grant_probe.enq_can = dut.u_store.u_issue.u_pick.enq_ok;
   assign grant_probe.arrival_credit = dut.u_store.out_credit_ok[0];
   assign grant_probe.store_refused = dut.enq_valid && !dut.enq_ready;
 `endif

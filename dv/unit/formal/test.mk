@@ -1,5 +1,6 @@
 FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_release.v \
-  rtl/lcc_store_issue.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \
+  rtl/lcc_store_issue.v rtl/lcc_issue_queues.v rtl/lcc_issue_history.v \
+  rtl/lcc_issue_maint.v rtl/lcc_issue_pick.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \
   rtl/lcc_store_forward.v rtl/lcc_store_record_fields.v rtl/lcc_store_queue_fields.v \
   rtl/lcc_ram_1r1w.v \
   rtl/lcc_ram_tile.v rtl/lcc_fb_validate.v rtl/lcc_delay_est.v rtl/lcc_ecn_est.v rtl/lcc_ctrl_law.v \

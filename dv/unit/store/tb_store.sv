@@ -718,6 +718,7 @@ module tb_store;
   wire [2:0] out_push;
   wire [191:0] out_push_data;
   logic [2:0] out_credit_ok;
+  logic [1:0] out_credit_two;
   wire [2:0] free_valid;
   wire [3*POOL_WIDTH-1:0] free_node;
   wire [29:0] count_increment;
@@ -775,6 +776,7 @@ module tb_store;
       .out_push          (out_push),
       .out_push_data     (out_push_data),
       .out_credit_ok     (out_credit_ok),
+      .out_credit_two    (out_credit_two),
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (count_increment),
@@ -841,7 +843,7 @@ module tb_store;
     // come from the store checker, which tracks the arrivals ahead of it.
     if (dut.u_conn_store_checker.fb_held_now) cmd_held_cycles[cmd_held_conn]++;
     // the same for a timeout operation that has waited 64 cycles with its credits
-    if (dut.u_issue.tmo_holds_fb) cmd_held_cycles[int'(dut.tmo_conn)]++;
+    if (dut.u_issue.u_maint.tmo_holds_fb) cmd_held_cycles[int'(dut.tmo_conn)]++;
     // model application in issue order; inserts of FB, ENQ and REL are pushed
     // at stage 10 and those of a timeout operation at stage 6
     if (dut.fb_issue) begin
@@ -990,9 +992,9 @@ module tb_store;
     dut_counts[24] += path_timeout_count;
     // feedback latency from the handshake on s_fb
     if (s_fb_valid && s_fb_ready) begin
-      fb_accept_cycle[dut.u_issue.fb_accept_count_reg] = cycle;
-      fb_accept_held[dut.u_issue.fb_accept_count_reg]  = cmd_held_cycles[int'(s_fb_data[12:0])];
-      fb_accept_conn[dut.u_issue.fb_accept_count_reg]  = s_fb_data[12:0];
+      fb_accept_cycle[dut.u_issue.u_pick.fb_accept_count_reg] = cycle;
+      fb_accept_held[dut.u_issue.u_pick.fb_accept_count_reg] = cmd_held_cycles[int'(s_fb_data[12:0])];
+      fb_accept_conn[dut.u_issue.u_pick.fb_accept_count_reg] = s_fb_data[12:0];
     end
     if (fb_window_valid) begin
       int latency = cycle - fb_accept_cycle[fb_window_sequence];
@@ -1085,11 +1087,26 @@ module tb_store;
     m_insert_ready <= rnd(20) != 0;
     // credits: long stretches low, then restored
     if (cycle % 500 == 0) credit_mode = focus >= 0 ? 3 : rnd(4);
+    // room for two records only where there is room for one
     case (credit_mode)
-      0: out_credit_ok <= 3'b111;
-      1: out_credit_ok <= 3'(rnd(8));
-      2: out_credit_ok <= 3'b000;
-      default: out_credit_ok <= {rnd(4) != 0, rnd(4) != 0, rnd(4) != 0};
+      0: begin
+        out_credit_ok  <= 3'b111;
+        out_credit_two <= 2'b11;
+      end
+      1: begin
+        bit [2:0] credit = 3'(rnd(8));
+        out_credit_ok  <= credit;
+        out_credit_two <= credit[1:0] & 2'(rnd(4));
+      end
+      2: begin
+        out_credit_ok  <= 3'b000;
+        out_credit_two <= 2'b00;
+      end
+      default: begin
+        bit [2:0] credit = {rnd(4) != 0, rnd(4) != 0, rnd(4) != 0};
+        out_credit_ok  <= credit;
+        out_credit_two <= credit[1:0] & {rnd(3) != 0, rnd(3) != 0};
+      end
     endcase
   endtask
 
@@ -1201,6 +1218,7 @@ module tb_store;
     s_cmd_valid = 0;
     m_insert_ready = 1;
     out_credit_ok = 3'b111;
+    out_credit_two = 2'b11;
     now_ns = 64'd5000;
     rst = 1;
     repeat (4) @(posedge clk);

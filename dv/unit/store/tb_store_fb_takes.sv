@@ -16,11 +16,17 @@ module tb_store_fb_takes;
   localparam NODE_WIDTH = 7;
   localparam FB_ENTRY_WIDTH = 160;
   localparam LIMIT_CYCLES = 12;
+  // picks in a row in which a maintenance op may be kept from its bank
+  localparam KEPT_PICKS = 2;
+  // cycles in a row in which a command, or a timeout operation while no
+  // command can, may be able to issue without issuing
+  localparam MAINT_RUN_CYCLES = 4;
   // longer than any hold behind a command or a timeout operation
   localparam LOST_CYCLES = 400;
   localparam TRIAL_CYCLES = 140;
   localparam SCRUB_URGENT_WAIT = 32;
-  localparam SCRUB_WINDOW = 64;
+  // the walker's offer, which ends three cycles before its 64-cycle window
+  localparam SCRUB_OFFER = 61;
   localparam bit [1:0] OP_OPEN = 2'd1;
   localparam bit [1:0] OP_READ = 2'd3;
 
@@ -128,6 +134,7 @@ module tb_store_fb_takes;
       .out_push          (),
       .out_push_data     (),
       .out_credit_ok     (3'b111),
+      .out_credit_two    (2'b11),
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (),
@@ -145,11 +152,15 @@ module tb_store_fb_takes;
   int takes[int];
   int handshakes;
   int worst;
-  int worst_two_takes;
-  int two_takes;
-  int pairs;
-  int hit_age;
-  int hit_bank;
+  int taken_records;
+  int worst_taken;
+  int kept_run;
+  int worst_kept_run;
+  int kept_picks;
+  int cmd_run;
+  int worst_cmd_run;
+  int tmo_run;
+  int worst_tmo_run;
   int latency_count[int];
   int commands_done;
   int scrubs_issued;
@@ -185,23 +196,32 @@ module tb_store_fb_takes;
     return data;
   endfunction
 
-  // Observation of the design, only to say how often the case was reached.
-  // A pair is a forced take of the bank of a waiting record followed by
-  // another forced take of that bank within two cycles.
+  // Observation of the design, only to say how often the cases were
+  // reached: a maintenance take of the bank of a waiting record, and the
+  // picks in a row in which the feedback candidate kept its bank from a
+  // maintenance op, which the issue checker bounds at 2.
   task automatic observe();
-    bit hit = dut.u_issue.fb_cand_ok && dut.u_issue.cmd_taken[dut.u_issue.fb_cand_bank];
-    if ((hit_age == 1 || hit_age == 2) && dut.u_issue.cmd_taken[hit_bank]) begin
-      pairs++;
-      hit_age = 0;
-    end else if (hit_age != 0) begin
-      hit_age = hit_age == 2 ? 0 : hit_age + 1;
+    bit [3:0] taken = {4{dut.u_issue.u_pick.m_takes}} & (4'b1 << dut.u_issue.u_pick.m_bank);
+    bit hit = dut.u_issue.u_pick.fb_cand_ok && taken[dut.u_issue.u_pick.fb_cand_bank];
+    bit kept = dut.u_issue.u_pick.m_ok && dut.u_issue.u_pick.m_takes_fb &&
+        !dut.u_issue.u_pick.m_issue;
+    if (kept) begin
+      kept_picks++;
+      kept_run++;
+      if (kept_run > worst_kept_run) worst_kept_run = kept_run;
+    end else begin
+      kept_run = 0;
     end
-    if (hit && dut.tmo_issue && dut.u_issue.tmo_takes) timeout_hits++;
-    if (hit) begin
-      takes[int'(dut.u_issue.fb_sequence[dut.u_issue.fb_first])]++;
-      hit_bank = dut.u_issue.fb_cand_bank;
-      hit_age  = 1;
-    end
+    // cycles in a row in which a command, or a timeout operation while no
+    // command, could issue, which the issue checker bounds at 4
+    if (dut.u_issue.u_maint.cmd_ok) cmd_run++;
+    else cmd_run = 0;
+    if (dut.u_issue.u_maint.tmo_ok && !dut.u_issue.u_maint.cmd_ok) tmo_run++;
+    else tmo_run = 0;
+    if (cmd_run > worst_cmd_run) worst_cmd_run = cmd_run;
+    if (tmo_run > worst_tmo_run) worst_tmo_run = tmo_run;
+    if (hit && dut.u_issue.u_pick.m_kind == 2'd2) timeout_hits++;
+    if (hit) takes[int'(dut.u_issue.u_pick.fb_sequence[dut.u_issue.u_pick.fb_first])]++;
     if (dut.scrub_issue) scrubs_issued++;
     if (dut.tmo_issue) timeouts_issued++;
   endtask
@@ -236,9 +256,9 @@ module tb_store_fb_takes;
       if (latency >= 0) begin
         latency_count[latency]++;
         if (latency > worst) worst = latency;
-        if (takes.exists(sequence_number) && takes[sequence_number] >= 2) begin
-          two_takes++;
-          if (latency > worst_two_takes) worst_two_takes = latency;
+        if (takes.exists(sequence_number)) begin
+          taken_records++;
+          if (latency > worst_taken) worst_taken = latency;
         end
         takes.delete(sequence_number);
         if (latency > LIMIT_CYCLES)
@@ -296,11 +316,11 @@ module tb_store_fb_takes;
       s_cmd_conn <= 13'(CONN_COMMAND);
       command_busy = 1'b1;
     end
-    // The walker's contract: urgent after 32 cycles, taken back after 64.
+    // The walker's contract: urgent after 32 cycles, offered for 61.
     if (scrub_ready[1]) scrub_valid[1] <= 1'b0;
     if (trial_cycle == 0) scrub_valid[1] <= 1'b1;
     scrub_urgent[1] <= scrub_valid[1] && !scrub_ready[1] && trial_cycle + 1 >= SCRUB_URGENT_WAIT;
-    if (trial_cycle + 1 == SCRUB_WINDOW) begin
+    if (trial_cycle + 1 == SCRUB_OFFER) begin
       scrub_valid[1]  <= 1'b0;
       scrub_urgent[1] <= 1'b0;
     end
@@ -350,9 +370,9 @@ module tb_store_fb_takes;
     repeat (30) @(posedge clk);
     for (trials = 0; trials < run_trials; trials++) begin
       // The command starts its 16-cycle share count a few cycles after
-      // s_cmd, so its forced take falls either side of the SCRUB's urgent
-      // point.
-      command_at = 4 + rnd(28);
+      // s_cmd, so that its take falls either side of the SCRUB's urgent
+      // point, and the urgent SCRUB can follow it at once.
+      command_at = 4 + rnd(56);
       feedback_percent = 30 + rnd(70);
       for (trial_cycle = 0; trial_cycle < TRIAL_CYCLES; trial_cycle++) begin
         @(posedge clk);
@@ -382,15 +402,27 @@ module tb_store_fb_takes;
       error($sformatf("%0d feedback records without a window update", handshake_cycle.size()));
     $display("%0d trials, %0d records, %0d commands, %0d SCRUBs and %0d timeout operations issued",
              trials, handshakes, commands_done, scrubs_issued, timeouts_issued);
-    $display("%0d forced timeout operations took the bank of a waiting record", timeout_hits);
+    $display("%0d timeout operations took the bank of a waiting record", timeout_hits);
     $display("%0d records held or behind a held one, worst %0d cycles", held, worst_held);
-    $display(
-        "worst latency %0d cycles; %0d pairs of takes; %0d records had their bank taken twice, worst %0d cycles",
-        worst, pairs, two_takes, worst_two_takes);
+    $display("worst latency %0d cycles; %0d records lost their bank to a maintenance take, worst %0d cycles",
+             worst, taken_records, worst_taken);
+    $display("maintenance ops kept from their bank in %0d picks, at most %0d in a row",
+             kept_picks, worst_kept_run);
+    $display("could issue in a row: command %0d cycles, timeout operation %0d cycles",
+             worst_cmd_run, worst_tmo_run);
     foreach (latency_count[l]) $display("latency %0d: %0d", l, latency_count[l]);
-    if (pairs == 0) error("no waiting record had its bank taken with another take close behind");
+    // the worst cases of both bounds are reached
+    if (worst != LIMIT_CYCLES)
+      error($sformatf("worst latency %0d cycles, short of the bound of %0d", worst, LIMIT_CYCLES));
+    if (worst_kept_run != KEPT_PICKS)
+      error($sformatf("a maintenance take was kept from its bank at most %0d picks in a row, not %0d",
+                      worst_kept_run, KEPT_PICKS));
+    if ($test$plusargs("require_runs") &&
+        (worst_cmd_run != MAINT_RUN_CYCLES || worst_tmo_run != MAINT_RUN_CYCLES))
+      error($sformatf("command and timeout operation could issue %0d and %0d cycles in a row, not %0d",
+                      worst_cmd_run, worst_tmo_run, MAINT_RUN_CYCLES));
     if (rto_min != 0 && timeout_hits == 0)
-      error("no forced timeout operation took the bank of a waiting record");
+      error("no timeout operation took the bank of a waiting record");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

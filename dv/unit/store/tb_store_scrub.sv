@@ -126,6 +126,7 @@ module tb_store_scrub;
       .out_push          (out_push),
       .out_push_data     (out_push_data),
       .out_credit_ok     (3'b111),
+      .out_credit_two    (2'b11),
       .free_valid        (free_valid),
       .free_node         (free_node),
       .count_increment   (count_increment),
@@ -184,6 +185,41 @@ module tb_store_scrub;
     s_fb_valid = 1'b0;
   endtask
 
+  // The SCRUB of CONN_BUSY waits while feedback of its connection is in
+  // flight. Feedback in every cycle until the SCRUB's age reaches last_age
+  // holds it until its hold ends a fixed number of cycles later. Returns the
+  // age at which it was taken, the cycles since the walker last offered it,
+  // or -1 when it was dropped.
+  task offer_edge(input int last_age, output int taken_age, output int since_offer);
+    localparam int BUSY_BANK = CONN_BUSY % NUM_BANKS;
+    taken_age = -1;
+    since_offer = -1;
+    // wait for the start of the SCRUB of CONN_BUSY
+    do @(posedge clk);
+    while (!(walk.start_mask[BUSY_BANK] && walk.conn_reg == CONN_BUSY));
+    @(negedge clk);
+    s_fb_data = '0;
+    s_fb_data[0+:13] = 13'(CONN_BUSY);
+    s_fb_data[48+:8] = 8'd1;
+    s_fb_valid = 1'b1;
+    while (walk.age_reg[BUSY_BANK] < last_age || !walk.offered_reg[BUSY_BANK]) begin
+      s_fb_data[64+:32] = now_ns[31:0] - 32'd1000;
+      s_fb_data[128+:32] = now_ns[31:0];
+      @(negedge clk);
+    end
+    s_fb_valid = 1'b0;
+    // taken, or dropped when the bank's next SCRUB starts
+    forever begin
+      @(posedge clk);
+      if (scrub_ready[BUSY_BANK]) begin
+        taken_age = walk.age_reg[BUSY_BANK];
+        since_offer = walk.u_lcc_scrub_walk_checker.g_bank[BUSY_BANK].since_offer;
+        break;
+      end
+      if (walk.start_mask[BUSY_BANK]) break;
+    end
+  endtask
+
   task step_time(input bit [63:0] amount);
     @(negedge clk);
     now_ns = now_ns + amount;
@@ -206,6 +242,37 @@ module tb_store_scrub;
     @(negedge clk);
     rst = 1'b0;
     while (!init_done) @(posedge clk);
+
+    // The walker offers a SCRUB for 61 cycles and the store takes it at most
+    // 3 cycles after its last offer, within the 64-cycle window. Feedback
+    // that holds the SCRUB to later and later ages finds the last age at
+    // which it is still taken: the take then falls exactly 3 cycles after the
+    // offer ended, and one cycle more of feedback drops it.
+    if ($test$plusargs("offer_edge")) begin
+      int taken_age;
+      int since_offer;
+      int last_taken = -1;
+      int edge_since = -1;
+      bit dropped_after = 1'b0;
+      command(OP_OPEN, CONN_BUSY, data);
+      for (int age = 30; age < 60; age++) begin
+        offer_edge(age, taken_age, since_offer);
+        $display("feedback to age %0d: SCRUB taken at age %0d, %0d cycles after its offer", age,
+                 taken_age, since_offer);
+        if (taken_age >= 0) begin
+          last_taken = age;
+          edge_since = since_offer;
+        end else if (last_taken == age - 1) begin
+          dropped_after = 1'b1;
+        end
+      end
+      check(last_taken >= 0 && edge_since == 3 && dropped_after, $sformatf(
+            "last SCRUB taken with feedback to age %0d, %0d cycles after its offer, then %0s",
+            last_taken, edge_since, dropped_after ? "dropped" : "not dropped"));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
 
     // open three connections and give one a minimum of 5000 ns
     command(OP_OPEN, CONN_IDLE, data);

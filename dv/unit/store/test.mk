@@ -1,5 +1,6 @@
 STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_release.v \
-  rtl/lcc_store_issue.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \
+  rtl/lcc_store_issue.v rtl/lcc_issue_queues.v rtl/lcc_issue_history.v \
+  rtl/lcc_issue_maint.v rtl/lcc_issue_pick.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \
   rtl/lcc_store_forward.v rtl/lcc_store_record_fields.v rtl/lcc_store_queue_fields.v \
   rtl/lcc_ram_1r1w.v \
   rtl/lcc_ram_tile.v rtl/lcc_fb_validate.v rtl/lcc_delay_est.v rtl/lcc_ecn_est.v rtl/lcc_ctrl_law.v \
@@ -26,8 +27,14 @@ $(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed
 STORE_SCRUB_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_scrub_walk.v \
   dv/checkers/lcc_scrub_walk_checker.sv dv/unit/store/tb_store_scrub.sv
 $(eval $(call lcc_test,store_scrub,tb_store_scrub,$(STORE_SCRUB_FILES)))
+# a SCRUB taken 3 cycles after the walker's last offer of it, at the end of
+# its window
+$(eval $(call lcc_test,store_scrub_offer,tb_store_scrub,$(STORE_SCRUB_FILES),+offer_edge,))
 
 STORE_TAKES_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_skid.v \
   dv/unit/store/tb_store_fb_takes.sv
 $(eval $(call lcc_test,store_fb_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=1,))
 $(eval $(call lcc_test,store_fb_takes_timers,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,))
+# a command and a timeout operation that could issue in 4 cycles in a row,
+# and a maintenance op kept from its bank in 2 picks in a row
+$(eval $(call lcc_test,store_maint_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=3 +rto_min=20 +time_step=16 +require_runs,))
