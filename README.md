@@ -96,13 +96,13 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.983 | `make test T=system_throughput` |
-| feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.988 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 12 | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.989, 11 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.985, 11, with acknowledgements at most 667 ns late and 5.2% back-to-back (known issues) | `make test T=system_throughput_timers` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.976, 0.973, 12, with acknowledgements at most 732 ns late and 5.2% back-to-back (known issues) | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 11 cycles over 29,042 events and 67 applies | `make test T=top_apply_latency` |
-| feedback handshake to new window with two maintenance takes aimed at one waiting record | at most 12 cycles | 12 (13 before the rule that a record loses its bank once at most) | `make test T=store_fb_takes` |
+| feedback handshake to new window with feedback, grant work and maintenance takes crowding one bank | at most 12 cycles | 12, with a maintenance operation kept from its bank at most 2 picks in a row | `make test T=store_fb_takes` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,037 exact | `make test T=system_pacing` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
@@ -116,7 +116,7 @@ packages none of these.
 | WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree at the start of these changes (087efde) | 0 | -1,091.8 ps, -1,262,433.2 ps | `make synth SYNTH_VARIANT=pnr` |
 | cell area, flops and macros at that size, same run | none | 240,129 um2, 118,513 flops, 440 macros, every one of the 32 RAM wrappers in macros: calendar 192, store 248 of which timer wheel 160 | `make synth SYNTH_VARIANT=pnr` |
 | macros with narrow arrays packed two or four entries a word, computed from the RAM wrapper's parameters, not synthesized | none | calendar 416 and timer wheel 384 at full size, 156 and 124 at 1,024 connections; whole block 1,600 and 368 | results manual, Packed link arrays |
-| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps, `lcc_store_issue` -1,166.2 ps, `lcc_store_feedback` -379.3 ps, `lcc_ctrl_law` -178.1 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
+| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps before the issue stage was pipelined, `lcc_store_issue` 234.6 ps (-1,223.3 ps before), its sub-modules `lcc_issue_pick` 242.5 ps, `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` -379.3 ps, `lcc_ctrl_law` -178.1 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. Every proof of
 `make formal` holds: the store's forwarding slots (unbounded, and bounded at
@@ -141,12 +141,12 @@ proof held, and 39 planted faults were killed with M15 waived. The run took
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
-| Feedback latency margin | weakness | A feedback record loses its bank at most once, to grant work or to a forced command, TMO or SCRUB, so a record that is not held reaches its window update at most 12 cycles after its handshake, and the store checker asserts 9 cycles from `s_fb` and 12 from the handshake. `store_fb_takes` and `store_fb_takes_timers` reach 12 and the throughput tests 11, so the worst case has no cycle to spare. |
+| Feedback latency margin | weakness | The issue stage picks a record in the cycle it is accepted and issues it in the next, one cycle later than before. A record loses its bank at most once, and never while a younger record waits behind it, so a record that is not held reaches its window update at most 12 cycles after its handshake, and the store checker asserts 10 cycles from `s_fb` and 12 from the handshake. `store_fb_takes` and the throughput tests reach 12, so the worst case has no cycle to spare. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
 | Planted fault M15 | weakness | The waiver of M15 was shown by reading the RTL, not with eqy or mcy. Its reason was re-read against the ready list with its RAM input stage and still holds. |
 | RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar had 640 macros at full size and 192 at 1,024 connections, and the timer wheel 608 and 160, in the synthesized netlists. The RAM wrapper now packs arrays of up to half a macro word two or four entries a word, which by its parameters gives 416, 156, 384 and 124. These packed counts were not synthesized. The store's pool links have no register stage at the RAM and are not packed, and no test packs an array without a stage. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. `rtl/lcc_store_issue.v` grew to 764 lines with the per-outcome picks of the issue logic, and `rtl/lcc_store_feedback.v` to 717. |
+| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. The issue stage is split into `rtl/lcc_store_issue.v` and four `lcc_issue_*` modules of at most 585 lines, and `rtl/lcc_store_feedback.v` is 717 lines. |
 | Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timing and area | failing | `make synth` now completes at full size with hierarchical synthesis, in 62 minutes for the tree at the start of these changes and 88 minutes on a loaded machine for 81cee36. The first gave WNS -8,205.8 ps, from the store's bank read address, which came from the issue logic of `lcc_store_issue` without a register and reached every macro of a bank. The RAM wrapper's read stage now registers the address and row selects in front of the macros and returns the macros' data through the row multiplexer two cycles after the read, as before, and the head tables of the calendar and the timer wheel with one read port use it too. The run of 81cee36 gave WNS -457.1 ps and TNS -487,837.6 ps over 2,304 failing endpoints, worst from the maintenance operation's connection through the issue decisions into the timer wheel's fire list. Its other groups end at the feedback error counters (-453.1 ps), in the release product (-433.2 ps), at the window, delay and timer slots of the record fields (-427.0 ps), at the insert credits (-294.3 ps), inside the feedback pipeline (-240.1 ps), at the bank arrays' read address registers (-204.5 ps), and at the output merge and the scrub walker (-51.0 ps and less). After that run the feedback error counts, the bounded pace in front of the release product and the apply step's results got registers, and the insert credit count, the fire list pop, the output merge's credits and the scrub walker's ready took the issue results a cycle later from registers. `make synth SYNTH_TOP=lcc_conn_store` then gave -836.7 ps against its 30% port delays, worst from `s_scrub_addr` through the issue decisions to `s_scrub_ready` and `out_reserve`, and -577.2 ps to the bank arrays' read address registers. The issue history in `lcc_store_issue` still ends paths from the maintenance pipeline (-155.1 ps in the first run). In the feedback pipeline the window update still does the window group's forwarding search and the control law's apply step in one cycle, which mapped alone take more than 2.2 ns (-379.3 ps for `lcc_store_feedback`), and the release product's bounded pace view failed by 394.2 ps in a whole-store run before the pace register. The tree as it stands was not synthesized as a whole, and `make pnr` was not run. The results manual gives the figures by unit (Timing by unit). |
