@@ -51,7 +51,13 @@ lcc_store_profiles          class profile lookups of the FB, ENQ and REL stages
 lcc_store_release           ENQ and REL pipelines and the pool link array
 lcc_store_release_records   grant and reject records, freed nodes, their counters
                             and wheel insert requests
-lcc_store_issue             client queues, issue holds and bank arbitration
+lcc_store_issue             issue stage: candidates a cycle ahead, the pick, and
+                            the issue and bank read address registers
+lcc_issue_queues            ENQ and REL client queues and their next front entries
+lcc_issue_history           issue history and the holds of the next candidates
+lcc_issue_maint             maintenance candidates and the maintenance choice
+lcc_issue_pick              grant candidates, feedback queue, the pick and the
+                            issue registers
 lcc_store_banks             bank arrays and their reset sweep
 lcc_store_maint             CMD and SCRUB pipeline, refusals and the close flush
                             walker

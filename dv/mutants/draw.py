@@ -42,6 +42,10 @@ UNITS = {
     "rtl/lcc_store_profiles.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_path_update.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_issue.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_issue_queues.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_issue_history.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_issue_pick.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_issue_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_banks.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_insert.v": "store store_seed2 store_timers store_full_size",
@@ -101,6 +105,10 @@ TOP_TESTS = {
     "rtl/lcc_store_profiles.v": TOP_STORE,
     "rtl/lcc_store_path_update.v": TOP_STORE,
     "rtl/lcc_store_issue.v": TOP_STORE,
+    "rtl/lcc_issue_queues.v": TOP_STORE,
+    "rtl/lcc_issue_history.v": TOP_STORE,
+    "rtl/lcc_issue_pick.v": TOP_STORE,
+    "rtl/lcc_issue_maint.v": TOP_STORE,
     "rtl/lcc_store_banks.v": TOP_STORE,
     "rtl/lcc_store_maint.v": "top_open_close_read top_profile_swap top_apply_latency top_scrub_busy top_random_seed1",
     "rtl/lcc_store_insert.v": TOP_STORE,
@@ -127,7 +135,7 @@ TOP_TESTS = {
 # store, calendar, timer and path units
 UNIT_QUOTA = 2
 LARGE_QUOTA = 4
-LARGE_UNITS = re.compile(r"rtl/lcc_(conn_store|store_\w+|calendar|cal_\w+|timer_wheel|timeout_op|path_sel)\.v$")
+LARGE_UNITS = re.compile(r"rtl/lcc_(conn_store|store_\w+|issue_\w+|calendar|cal_\w+|timer_wheel|timeout_op|path_sel)\.v$")
 
 # fixed operator list, tried in this order; the first that applies is used
 OPERATORS = [
