@@ -893,8 +893,10 @@ probe acknowledged after the next active fire is therefore ignored, its
 probe counts as unanswered (step 3b), and the slot waits for a later
 probe. A NACK on a probing slot takes its penalty as usual and the slot
 stays probing. A recycle by a NACK also sets ``probing``, so the new epoch
-carries only its probe, sent at the connection's next active fire (step
-5b), until that probe is acknowledged.
+carries only its probe until that probe is acknowledged. The NACKs that
+recycle a slot mark it heard when they answer grants of the current
+period, and step 5b then skips it at the next active fire, so its probe
+leaves at the active fire after that.
 
 Timer rate and RTO_MIN floor
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
