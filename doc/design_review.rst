@@ -59,7 +59,7 @@ exist yet says so.
      - The record as first listed needed over 300 bits plus a 256-bit path row.
      - medium
      - Record of at most 192 bits, with the queue entry, path row and pacing words in separate arrays read in the same op slot.
-     - Record layout in the architecture manual. The timeout tracker's fields take the record to 349 bits, over the budget, as the README's known issues say.
+     - Record layout in the architecture manual. The timeout tracker's fields take the record to 350 bits, over the budget of 256, as the README's known issues say. The record table is in the connection store manual.
    * - R9
      - With a registered RAM output, a slot's list drains at one node every two cycles.
      - high

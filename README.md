@@ -37,9 +37,11 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
   window law with at most one decrease per srtt, and pace from a table plus
   Newton reciprocal.
 - Weighted random path selection over per-slot scores (MP_EN). A slot
-  that times out, that carries no grant for a whole timer period while
-  another slot does, or that trims recycle to a new entropy, carries only a
-  probe until that probe is acknowledged.
+  changes its entropy only on evidence against it: its own grant or probe
+  left unanswered, or trims and NACKs on it. A slot that carries no grant
+  for a timer period is taken out of the data draw and checked by a probe
+  on its current entropy, so on a network that loses nothing no slot is
+  ever recycled.
 - A two-level pacing calendar (4,096 slots of 16 ns and 4,096 of 16.384 us)
   with an overflow list and per-class ready lists, served by weighted round
   robin.
@@ -48,7 +50,7 @@ checkers in `dv/checkers/` and class-based SystemVerilog testbenches in
   16 x NUM_CONN cycles and keeps its stored times within range.
 - A timeout tracker whose timer wheel fires a retransmission timer for every
   open connection. A fire writes off lost bytes, backs off, sends a probe
-  and times out silent path slots. Timeout operations share the store's
+  and checks idle path slots. Timeout operations share the store's
   maintenance pipeline with commands and the scrub, one operation a cycle.
 - Eight class profiles with a staging copy and double-buffered active
   profiles, connection open, close and read commands, and 30 saturating
