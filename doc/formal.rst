@@ -40,12 +40,14 @@ calendar_bound        as calendar, release bound only        abc bmc3          b
                                                                                cycles
 timer_wheel           2 connections, 16 slots, time at the   abc bmc3          bounded, 120     no failure
                       clock                                                    cycles
-store_issue           8 connections, maintenance bounds      abc bmc3          bounded, 30      no failure
+store_issue           8 connections, maintenance operation   abc bmc3          refuted          counterexample
+                      kept by feedback                                                          at step 8
+store_issue_command   as store_issue, command and timeout    abc bmc3          refuted          counterexample
+                      operation issue                                                           at step 8
+store_issue_feedback  as store_issue, feedback bound         abc bmc3          bounded, 30      no failure
                                                                                cycles
-store_issue_feedback  as store_issue, feedback bound         abc bmc3          refuted          counterexample
-                                                                                                at step 17
 store_issue_grant     as store_issue, grant work bound       abc bmc3          refuted          counterexample
-                                                                                                at step 6
+                                                                                                at step 7
 ====================  =====================================  ================  ===============  ==========
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
@@ -359,60 +361,68 @@ with their connection until they issue, as in ``lcc_store_maint`` and
 urgent after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``.
 The credits, ``insert_free`` and the timeout operation's credit are free.
 
-The bounds are about decisions that the ports do not show, so the harness
-reads ``fb_valid``, ``fb_ok``, ``fb_sequence``, ``fb_pick``, ``grant_needs``,
-``fb_wants``, ``cmd_taken``, ``tmo_can`` and ``scrub_can`` inside the
-module. The tracked feedback record is given by its number in handshake
-order, which the module carries as ``fb_issue_sequence``.
+The harness asserts the starvation bounds of the specification's Ordering
+section for feedback, grant work and the maintenance client. They are about
+decisions that the ports do not show, so the harness reads five of them
+inside the module. From ``u_pick`` it reads which feedback candidates could
+issue (``fb_ok``) and their numbers (``fb_sequence``), whether the chosen
+maintenance operation could take its bank (``m_ok``, with ``m_takes_fb`` of
+the issue stage), and which banks grant work needs and feedback wants
+(``grant_needs`` and ``fb_wants``). From ``u_maint`` it reads whether the
+command and the timeout operation could issue (``cmd_ok`` and ``tmo_ok``).
+Whether an operation then issued is taken from the issue ports in the next
+cycle. The tracked feedback record is given by its number in
+``s_axis_fb`` handshake order, which the module carries as
+``fb_issue_sequence``. Each claim is an immediate assertion of one
+expression. The timeout wait and SCRUB bounds of the harness for the
+earlier issue stage are not restated.
 
 ==================  ==========================================================
 Claim               Assertion
 ==================  ==========================================================
-feedback            the tracked record has waited at most one cycle in which
-                    it could issue and neither it nor an older record issued
+feedback            when the oldest record that could issue does not issue in
+                    the next cycle, the tracked record has not lost its bank
+                    before, and no younger record past its handshake waited
+                    behind it
+maintenance kept    a command, timeout operation or urgent SCRUB that could
+                    take its bank is kept from it by feedback in at most 2
+                    picks in a row
+command issue       a command, and a timeout operation while no command can,
+                    could issue in at most 4 cycles in a row
 grant work          in a cycle in which grant work needs a bank that feedback
-                    wants and no maintenance operation takes, grant work gets
-                    it or has lost it fewer than 2 such cycles since it last
-                    got it
-timeout share       a pending timeout operation that could issue, with no
-                    command pending, issues or has waited fewer than 15 such
-                    cycles
-timeout wait        a pending timeout operation with a credit and no command
-                    pending issues or has waited fewer than 92 such cycles
-SCRUB               a SCRUB that could issue in every cycle since it became
-                    pending, with no command pending, issues before its 63rd
-                    cycle
+                    wants, grant work gets it or has lost it fewer than 2 such
+                    cycles since it last got it
 ==================  ==========================================================
 
-``store_issue`` checks the three maintenance bounds and passed to 30 cycles
-in 136 s, of which 38 s of processor time. At that depth only the timeout
-share bound can fail. The SCRUB bound needs 64 cycles of a pending SCRUB
-and the timeout wait bound 93, so those two are checked in simulation only.
+``store_issue_feedback`` passed to 30 cycles in 113 s, 107 s of processor
+time. The other three bounds do not hold, and their proofs are listed as
+refuted. Each stopped within 20 s.
 
-The other two bounds of the specification do not hold, and their proofs are
-listed as refuted.
+* Maintenance kept. ``store_issue`` finds a command kept from bank 0 in
+  three picks in a row, at step 8. Feedback arrives every cycle for bank 0,
+  so each record in turn has a younger record behind it, in the feedback
+  queue, on ``s_fb`` or in the second entry of the intake skid, and keeps
+  its bank. With the bound raised to three picks the claim held to 30
+  cycles in a copy of the harness.
+* Command issue. ``store_issue_command`` finds the same stream holding a
+  command that could issue in five cycles in a row, at step 8.
+* Grant work. ``store_issue_grant`` finds grant work that loses bank 0 to
+  feedback in three conflicts in a row, at step 7. A feedback record does
+  not yield its bank when the head of the bank's arrival or release queue
+  has its entry. That check reads the head whether or not the queue holds an
+  entry, and in the second conflict the arrival queue is empty and its
+  stale head has the record's entry. In the third the queued arrival is of
+  the record's own connection. The specification states no exception for
+  either case. The bound checker stops the unit tests
+  ``formal_store_issue_refuted`` after 1,437 ns and
+  ``formal_store_issue_takes_refuted`` after 309 ns of simulated time with
+  the same claim.
 
-* Feedback. ``store_issue_feedback`` finds a record that waits two cycles,
-  at step 17. A timeout operation takes the bank of two records at issue. Only
-  the older one counts as having lost its bank, so in the next cycle it
-  issues and the younger one waits behind it. In the cycle after, the
-  younger one is alone, has not lost its bank and yields it to a release.
-  A record queued behind a record that lost its bank can thus lose its bank
-  once more.
-* Grant work. ``store_issue_grant`` finds grant work that loses a bank to
-  feedback three cycles in a row, at step 6. A feedback record does not
-  yield its bank when its connection is that of the head of the bank's
-  arrival or release queue, and the test reads the head of the arrival
-  queue whether or not the queue holds an entry. Here the arrival queue of
-  bank 0 is empty and its stale head names the connection of a feedback
-  stream, so a release on bank 0 waits as long as that stream lasts. The
-  bound checker stops the unit tests ``formal_store_issue_refuted`` after
-  1,687 ns and ``formal_store_issue_takes_refuted`` after 283 ns of simulated
-  time with the same claim.
-
-A copy of the issue logic that takes the timeout operation's bank after 15
-cycles in place of 13 failed ``store_issue`` at step 18, on the timeout
-share bound.
+A copy of ``lcc_issue_pick`` in which a record that has lost its bank no
+longer keeps it failed ``store_issue_feedback`` at step 6, on the claim
+that a record loses its bank once at most. With the same copy the bound
+checker stopped ``formal_store_issue_takes`` after 897 ns, in a build
+without ``lcc_store_issue_checker``, which stops it 4 ns earlier.
 
 Simulation checkers
 -------------------
@@ -442,9 +452,10 @@ lcc_calendar_formal_checker         every calendar claim above but the node coun
                                     release bound only in steady operation
 lcc_timer_wheel_formal_checker      every timer wheel claim above, with the append
                                     bound only in steady operation
-lcc_store_issue_formal_checker      the maintenance bounds of the store issue
-                                    proof, and with LCC_STORE_ISSUE_REFUTED the
-                                    feedback and grant work bounds too
+lcc_store_issue_formal_checker      the feedback bound of the store issue proof,
+                                    and with LCC_STORE_ISSUE_REFUTED the
+                                    maintenance, command and grant work bounds
+                                    too
 ==================================  ===============================================
 
 The store forwarding checker is bound to every ``lcc_store_forward``
@@ -467,8 +478,10 @@ calendar, it stopped ``calendar_random`` after 233 cycles.
 
 The timer wheel checker follows every node as the calendar checker does,
 with a queue of the fire list in append order. The store issue checker keeps
-the proof's counters for every feedback record, by its number, and for every
-bank, and reads the same decisions inside the module as the proof.
+the records that have passed the store's feedback handshake and those that
+have lost their bank by number, and reads the same decisions inside the
+module as the proof. It reports a feedback record's loss one cycle after
+the proof would.
 
 The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
@@ -479,5 +492,5 @@ in ``formal_timer_wheel_bound``, ``_random``, ``_overflow`` and ``_reopen``,
 which run the timer wheel unit tests, and in ``formal_store_issue``,
 ``_timers``, ``_scrub`` and ``_takes``, which run the store, SCRUB and
 maintenance take unit tests. ``formal_store_issue_refuted`` and
-``formal_store_issue_takes_refuted`` add the two refuted bounds and are
+``formal_store_issue_takes_refuted`` add the three refuted bounds and are
 listed as known failures.

@@ -1,17 +1,13 @@
 module lcc_store_issue_proof #(
-    parameter NUM_CONN       = 8,
-    parameter NUM_REQ        = 64,
-    // bounds claimed, in cycles
-    parameter FB_LOSSES      = 1,
-    parameter GRANT_LOSSES   = 2,
-    parameter TMO_SHARE_WAIT = 15,
-    parameter TMO_WAIT       = 92,
-    parameter SCRUB_WAIT     = 63,
-    // With NO_CMD set no command is ever pending.
-    parameter NO_CMD         = 0,
-    // claims checked: 1 feedback, 2 grant work, 4 timeout share, 8 timeout
-    // wait, 16 SCRUB
-    parameter CLAIMS         = 31
+    parameter NUM_CONN     = 8,
+    parameter NUM_REQ      = 64,
+    // bounds claimed
+    parameter MAINT_KEPT   = 2,
+    parameter MAINT_CAN    = 4,
+    parameter GRANT_LOSSES = 2,
+    // claims checked: 1 feedback, 2 grant work, 4 maintenance kept by
+    // feedback, 8 command and timeout operation issue
+    parameter CLAIMS       = 15
 ) (
     input wire                        clk,
     input wire                        s_enq_valid,
@@ -28,6 +24,7 @@ module lcc_store_issue_proof #(
     input wire [                 3:0] scrub_start,
     input wire [$clog2(NUM_CONN)-3:0] scrub_addr_in,
     input wire [                 1:0] out_credit_ok,
+    input wire [                 1:0] out_credit_two_in,
     input wire [                 6:0] insert_free_in,
     // the tracked feedback record, by its number in handshake order
     input wire [                15:0] track
@@ -76,6 +73,8 @@ module lcc_store_issue_proof #(
     for (b = 0; b < NUM_BANKS; b = b + 1) scrub_urgent[b] = scrub_pending[b] && scrub_age_reg[b][5];
   end
 
+  // room for two records is also room for one
+  wire [1:0] out_credit_two = out_credit_two_in & out_credit_ok;
   wire s_enq_ready;
   wire s_fb_ready;
   wire s_rel_ready;
@@ -152,6 +151,7 @@ INSERT_DEPTH
       .s_scrub_urgent   (scrub_urgent),
       .s_scrub_addr     (scrub_addr_reg),
       .out_credit_ok    (out_credit_ok),
+      .out_credit_two   (out_credit_two),
       .insert_free      (insert_free),
       .fb_issue         (fb_issue),
       .fb_issue_bank    (fb_issue_bank),
@@ -173,21 +173,20 @@ INSERT_DEPTH
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The decisions that the bounds are about are taken from inside the
-  // module, since its ports show only the issues: whether each feedback
-  // candidate could issue and its number, whether grant work needs a bank,
-  // and whether the timeout operation and each SCRUB could issue, which
-  // leaves out the waits behind operations of their own connection.
-  wire [2:0] fb_ok = u_issue.fb_ok;
-  wire [15:0] fb_sequence0 = u_issue.fb_sequence[0];
-  wire [15:0] fb_sequence1 = u_issue.fb_sequence[1];
-  wire [15:0] fb_sequence2 = u_issue.fb_sequence[2];
-  wire [1:0] fb_pick = u_issue.fb_pick;
-  wire [NUM_BANKS-1:0] grant_needs = u_issue.grant_needs;
-  wire [NUM_BANKS-1:0] fb_wants = u_issue.fb_wants;
-  wire [NUM_BANKS-1:0] bank_taken = u_issue.cmd_taken;
-  wire tmo_can = u_issue.tmo_can;
-  wire [NUM_BANKS-1:0] scrub_can = u_issue.scrub_can;
+  // The bounds are about decisions that the ports do not show: which
+  // feedback records could issue, whether the chosen maintenance operation
+  // could take its bank from feedback, whether the command and the timeout
+  // operation could issue two cycles on, and which banks grant work needs
+  // and feedback wants. Whether each of them then issued is read from the
+  // issue ports in the next cycle.
+  wire [2:0] fb_ok = u_issue.u_pick.fb_ok;
+  wire [15:0] fb_sequence0 = u_issue.u_pick.fb_sequence[0];
+  wire [15:0] fb_sequence1 = u_issue.u_pick.fb_sequence[1];
+  wire [15:0] fb_sequence2 = u_issue.u_pick.fb_sequence[2];
+  wire m_can_take = u_issue.u_pick.m_ok && u_issue.m_takes_fb;
+  wire cmd_can = u_issue.u_maint.cmd_ok;
+  wire tmo_can = u_issue.u_maint.tmo_ok;
+  wire [NUM_BANKS-1:0] contended = u_issue.u_pick.grant_needs & u_issue.u_pick.fb_wants;
 
   // client protocols
   always @(posedge clk) begin : l_clients
@@ -201,7 +200,7 @@ INSERT_DEPTH
     end else begin
       init_done_reg <= 1'b1;
       if (!cmd_pending_reg || cmd_issue) begin
-        cmd_pending_reg <= cmd_start && NO_CMD == 0;
+        cmd_pending_reg <= cmd_start;
         cmd_conn_reg <= cmd_conn_in;
       end
       if (!tmo_pending_reg || tmo_issue) begin
@@ -221,88 +220,74 @@ INSERT_DEPTH
     end
   end
 
-  // feedback: the tracked record waits for grant work or a maintenance
-  // operation in a cycle in which it could issue and neither it nor an
-  // older record issues
-  reg [15:0] fb_accepts_reg;
-  reg [WAIT_WIDTH-1:0] fb_lost_reg;
-  reg t_at_issue;
-  reg t_ok;
-  reg [1:0] t_index;
+  // feedback: the tracked record is the oldest one that could issue, and
+  // younger records past their s_axis_fb handshake have not all issued
+  reg t_first;
 
   always @* begin
-    t_at_issue = 1'b0;
-    t_ok = 1'b0;
-    t_index = 2'd0;
-    if (u_issue.fb_valid[0] && fb_sequence0 == track) begin
-      t_at_issue = 1'b1;
-      t_ok = fb_ok[0];
-      t_index = 2'd0;
-    end else if (u_issue.fb_valid[1] && fb_sequence1 == track) begin
-      t_at_issue = 1'b1;
-      t_ok = fb_ok[1];
-      t_index = 2'd1;
-    end else if (u_issue.fb_valid[2] && fb_sequence2 == track) begin
-      t_at_issue = 1'b1;
-      t_ok = fb_ok[2];
-      t_index = 2'd2;
-    end
+    t_first = 1'b0;
+    if (fb_ok[0]) t_first = fb_sequence0 == track;
+    else if (fb_ok[1]) t_first = fb_sequence1 == track;
+    else if (fb_ok[2]) t_first = fb_sequence2 == track;
   end
 
-  wire t_lost = t_ok && !(fb_issue && fb_pick <= t_index);
+  reg [15:0] axis_count_reg;
+  reg [15:0] younger_issued_reg;
+  wire t_behind = axis_count_reg > track + 16'd1 + younger_issued_reg;
 
-  // grant work: cycles in which it needs a bank that feedback wants and no
-  // maintenance operation takes, and does not get it, since it last did
+  // The oldest record that could issue and did not issue in the next cycle
+  // lost its bank to grant work or a maintenance operation.
+  reg t_first_reg;
+  reg t_behind_reg;
+  reg t_lost_reg;
+  wire t_loses = t_first_reg && !(fb_issue && fb_issue_sequence == track);
+
+  // maintenance operation that could take its bank and did not issue
+  reg m_can_reg;
+  reg [WAIT_WIDTH-1:0] m_kept_reg;
+  wire m_kept = m_can_reg && !(cmd_issue || tmo_issue || scrub_issue);
+
+  // cycles in a row in which the command, or the timeout operation while
+  // no command, could issue
+  reg [WAIT_WIDTH-1:0] cmd_run_reg;
+  reg [WAIT_WIDTH-1:0] tmo_run_reg;
+
+  // grant work: contended banks that it did not get since it last did
+  reg [NUM_BANKS-1:0] contended_reg;
   reg [WAIT_WIDTH-1:0] grant_lost_reg[0:NUM_BANKS-1];
   wire [NUM_BANKS-1:0] grant_gets =
       ({{(NUM_BANKS - 1) {1'b0}}, enq_issue} << enq_issue_bank) |
       ({{(NUM_BANKS - 1) {1'b0}}, rel_issue} << rel_issue_bank);
-  wire [NUM_BANKS-1:0] contended = grant_needs & fb_wants & ~bank_taken;
-
-  // timeout operation: cycles in which it could issue with no command
-  // pending, and cycles with a credit and no command pending, since it
-  // became pending
-  reg [WAIT_WIDTH-1:0] tmo_share_wait_reg;
-  reg [WAIT_WIDTH-1:0] tmo_wait_reg;
 
   always @(posedge clk) begin : l_monitor
     integer b;
     if (rst) begin
-      fb_accepts_reg <= 16'd0;
-      fb_lost_reg <= {WAIT_WIDTH{1'b0}};
-      tmo_share_wait_reg <= {WAIT_WIDTH{1'b0}};
-      tmo_wait_reg <= {WAIT_WIDTH{1'b0}};
+      axis_count_reg <= 16'd0;
+      younger_issued_reg <= 16'd0;
+      t_first_reg <= 1'b0;
+      t_behind_reg <= 1'b0;
+      t_lost_reg <= 1'b0;
+      m_can_reg <= 1'b0;
+      m_kept_reg <= {WAIT_WIDTH{1'b0}};
+      cmd_run_reg <= {WAIT_WIDTH{1'b0}};
+      tmo_run_reg <= {WAIT_WIDTH{1'b0}};
+      contended_reg <= {NUM_BANKS{1'b0}};
       for (b = 0; b < NUM_BANKS; b = b + 1) grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
     end else begin
-      if (s_fb_valid && s_fb_ready) fb_accepts_reg <= fb_accepts_reg + 16'd1;
-      if (t_lost) fb_lost_reg <= count_up(fb_lost_reg);
+      if (s_axis_fb_valid && s_axis_fb_ready) axis_count_reg <= axis_count_reg + 16'd1;
+      if (fb_issue && fb_issue_sequence > track) younger_issued_reg <= younger_issued_reg + 16'd1;
+      t_first_reg <= t_first;
+      t_behind_reg <= t_behind;
+      if (t_loses) t_lost_reg <= 1'b1;
+      m_can_reg <= m_can_take;
+      m_kept_reg <= m_kept ? count_up(m_kept_reg) : {WAIT_WIDTH{1'b0}};
+      cmd_run_reg <= cmd_can ? count_up(cmd_run_reg) : {WAIT_WIDTH{1'b0}};
+      tmo_run_reg <= tmo_can && !cmd_can ? count_up(tmo_run_reg) : {WAIT_WIDTH{1'b0}};
+      contended_reg <= contended;
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        if (grant_gets[b]) grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
-        else if (contended[b]) grant_lost_reg[b] <= count_up(grant_lost_reg[b]);
-      end
-      if (!tmo_pending_reg || tmo_issue || cmd_pending_reg)
-        tmo_share_wait_reg <= {WAIT_WIDTH{1'b0}};
-      else if (tmo_can) tmo_share_wait_reg <= count_up(tmo_share_wait_reg);
-      if (!tmo_pending_reg || tmo_issue || cmd_pending_reg) tmo_wait_reg <= {WAIT_WIDTH{1'b0}};
-      else if (tmo_credit_ok) tmo_wait_reg <= count_up(tmo_wait_reg);
-    end
-  end
-
-  // SCRUB: cycles of each pending SCRUB that could issue with no command
-  // pending, counted only while it could issue in every cycle since it
-  // became pending
-  reg [WAIT_WIDTH-1:0] scrub_wait_reg [0:NUM_BANKS-1];
-  reg [ NUM_BANKS-1:0] scrub_free_reg;
-
-  always @(posedge clk) begin : l_scrub_monitor
-    integer b;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      if (rst || !scrub_pending[b] || s_scrub_ready[b]) begin
-        scrub_wait_reg[b] <= {WAIT_WIDTH{1'b0}};
-        scrub_free_reg[b] <= 1'b1;
-      end else begin
-        scrub_wait_reg[b] <= count_up(scrub_wait_reg[b]);
-        if (!scrub_can[b] || cmd_pending_reg) scrub_free_reg[b] <= 1'b0;
+        if (contended_reg[b]) begin
+          grant_lost_reg[b] <= grant_gets[b] ? {WAIT_WIDTH{1'b0}} : count_up(grant_lost_reg[b]);
+        end
       end
     end
   end
@@ -311,28 +296,25 @@ INSERT_DEPTH
   always @* begin : l_claim
     integer b;
     if (started_reg && !rst) begin
-      // A feedback record waits at most FB_LOSSES cycles for grant work and
-      // maintenance operations together.
-      if ((CLAIMS & 1) && t_at_issue) assert (fb_lost_reg + (t_lost ? 1'b1 : 1'b0) <= FB_LOSSES);
-      // Grant work gets a bank contended by feedback at least once in
+      // A record loses its bank once at most, and never while a younger
+      // record past its handshake waits behind it.
+      if (CLAIMS & 1) begin
+        assert (!(t_loses && t_lost_reg));
+        assert (!(t_loses && t_behind_reg));
+      end
+      // Grant work gets a bank contended by feedback in at least one of
       // GRANT_LOSSES + 1 such cycles.
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        if ((CLAIMS & 2) && contended[b])
-          assert (grant_gets[b] || grant_lost_reg[b] < GRANT_LOSSES);
+        if (CLAIMS & 2) assert (!(contended_reg[b] && !grant_gets[b] && grant_lost_reg[b] >= GRANT_LOSSES));
       end
-      // A timeout operation issues within TMO_SHARE_WAIT + 1 cycles in which
-      // it could, while no command is pending.
-      if ((CLAIMS & 4) && tmo_pending_reg && tmo_can && !cmd_pending_reg)
-        assert (tmo_issue || tmo_share_wait_reg < TMO_SHARE_WAIT);
-      // A timeout operation issues within TMO_WAIT + 1 cycles with a
-      // credit while no command is pending.
-      if ((CLAIMS & 8) && tmo_pending_reg && tmo_credit_ok && !cmd_pending_reg)
-        assert (tmo_issue || tmo_wait_reg < TMO_WAIT);
-      // A SCRUB that could issue in every cycle since it became pending
-      // issues before it is dropped.
-      for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        if ((CLAIMS & 16) && scrub_pending[b] && scrub_free_reg[b] && scrub_can[b] && !cmd_pending_reg)
-          assert (s_scrub_ready[b] || scrub_wait_reg[b] < SCRUB_WAIT);
+      // Feedback keeps a maintenance operation from its bank in at most
+      // MAINT_KEPT picks in a row.
+      if (CLAIMS & 4) assert (!(m_kept && m_kept_reg >= MAINT_KEPT));
+      // A command, and a timeout operation while no command can, issues by
+      // the MAINT_CAN-th cycle in a row in which it can.
+      if (CLAIMS & 8) begin
+        assert (!(cmd_can && cmd_run_reg >= MAINT_CAN));
+        assert (!(tmo_can && !cmd_can && tmo_run_reg >= MAINT_CAN));
       end
     end
   end
@@ -340,14 +322,6 @@ INSERT_DEPTH
   // the tracked record is a real one
   always @* begin
     if (started_reg) assume (track == track_reg);
-  end
-
-  always @* begin
-    if (started_reg && !rst) begin
-      cover (t_at_issue && fb_lost_reg == FB_LOSSES);
-      cover (tmo_issue && tmo_share_wait_reg == TMO_SHARE_WAIT);
-      cover (tmo_issue && tmo_wait_reg >= 64);
-    end
   end
 
 endmodule

@@ -1,19 +1,24 @@
 [tasks]
 maintenance
+issue
 feedback
 grant
 
 [options]
 mode bmc
-depth 30
+maintenance: depth 20
+issue: depth 30
+feedback: depth 30
+grant: depth 20
 
 [engines]
 abc bmc3
 
 [script]
-maintenance: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=28
-feedback: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
-grant: read_slang -I . lcc_store_issue.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2
+maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4
+issue: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=8
+feedback: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
+grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2
 prep -top lcc_store_issue_proof
 memory_map
 opt -fast
@@ -24,7 +29,12 @@ opt -fast
 
 [files]
 ../rtl/lcc_store_issue.v
+../rtl/lcc_issue_queues.v
+../rtl/lcc_issue_history.v
+../rtl/lcc_issue_maint.v
+../rtl/lcc_issue_pick.v
 ../rtl/lcc_skid.v
 ../rtl/lcc_defs.vh
 ../rtl/lcc_store_defs.vh
+../rtl/lcc_issue_defs.vh
 lcc_store_issue_proof.sv

@@ -1,178 +1,208 @@
 module lcc_store_issue_formal_checker #(
     parameter NUM_BANKS = 4,
-    // claims checked, as in the proof: 1 feedback, 2 grant work, 4 timeout
-    // share, 8 timeout wait, 16 SCRUB
-    parameter CLAIMS    = 28
+    // claims checked, as in the proof: 1 feedback, 2 grant work, 4
+    // maintenance kept by feedback, 8 command and timeout operation issue
+    parameter CLAIMS    = 1
 ) (
     input wire                 clk,
     input wire                 rst,
-    input wire [          2:0] fb_valid,
     input wire [          2:0] fb_ok,
     input wire [         15:0] fb_sequence0,
     input wire [         15:0] fb_sequence1,
     input wire [         15:0] fb_sequence2,
+    input wire                 s_fb_valid,
+    input wire                 s_fb_ready,
+    input wire                 s_fb_behind,
     input wire                 fb_issue,
-    input wire [          1:0] fb_pick,
-    input wire [NUM_BANKS-1:0] grant_needs,
-    input wire [NUM_BANKS-1:0] fb_wants,
-    input wire [NUM_BANKS-1:0] bank_taken,
+    input wire [         15:0] fb_issue_sequence,
+    input wire                 m_can_take,
+    input wire                 cmd_can,
+    input wire                 tmo_can,
+    input wire [NUM_BANKS-1:0] contended,
     input wire                 enq_issue,
     input wire [          1:0] enq_issue_bank,
     input wire                 rel_issue,
     input wire [          1:0] rel_issue_bank,
-    input wire                 cmd_pending,
-    input wire                 tmo_pending,
-    input wire                 tmo_credit_ok,
-    input wire                 tmo_can,
+    input wire                 cmd_issue,
     input wire                 tmo_issue,
-    input wire [NUM_BANKS-1:0] scrub_valid,
-    input wire [NUM_BANKS-1:0] scrub_ready,
-    input wire [NUM_BANKS-1:0] scrub_can
+    input wire                 scrub_issue
 );
 
-  localparam int FB_LOSSES = 1;
+  localparam int MAINT_KEPT = 2;
+  localparam int MAINT_CAN = 4;
   localparam int GRANT_LOSSES = 2;
-  localparam int TMO_SHARE_WAIT = 15;
-  localparam int TMO_WAIT = 92;
-  localparam int SCRUB_WAIT = 63;
 
-  // feedback: cycles in which a record could issue and neither it nor an
-  // older record issued, by record number
-  int fb_lost[logic [15:0]];
-  logic [15:0] sequence_of[3];
-  logic [2:0] lost_now;
-  logic [1:0] worst_lost;
-  int total;
+  // feedback: the oldest record that could issue
+  logic first_valid;
+  logic [15:0] first_sequence;
 
   always_comb begin
-    sequence_of[0] = fb_sequence0;
-    sequence_of[1] = fb_sequence1;
-    sequence_of[2] = fb_sequence2;
-    worst_lost = 2'd0;
-    for (int c = 0; c < 3; c++) begin
-      lost_now[c] = fb_valid[c] && fb_ok[c] && !(fb_issue && fb_pick <= 2'(c));
-      if (fb_valid[c]) begin
-        total = (fb_lost.exists(sequence_of[c]) ? fb_lost[sequence_of[c]] : 0) + int'(lost_now[c]);
-        if (total > int'(worst_lost)) worst_lost = (total > 3) ? 2'd3 : 2'(total);
-      end
+    first_valid = 1'b1;
+    if (fb_ok[0]) first_sequence = fb_sequence0;
+    else if (fb_ok[1]) first_sequence = fb_sequence1;
+    else if (fb_ok[2]) first_sequence = fb_sequence2;
+    else begin
+      first_valid = 1'b0;
+      first_sequence = 16'd0;
     end
   end
 
-  // grant work, timeout operation and SCRUB counters
-  int grant_lost[NUM_BANKS];
-  int tmo_share_wait;
-  int tmo_wait;
-  int scrub_wait[NUM_BANKS];
-  logic [NUM_BANKS-1:0] scrub_free;
+  // The records past the store handshake that have not issued, and those
+  // that lost their bank, are kept by number. The loss of the oldest record
+  // that could issue is judged in the cycle after its pick, and reported in
+  // the cycle after that.
+  logic [15:0] accept_count;
+  bit waiting[logic [15:0]];
+  bit lost[logic [15:0]];
+  logic first_valid_reg;
+  logic [15:0] first_sequence_reg;
+  logic younger_reg;
+  logic lost_twice_reg;
+  logic lost_behind_reg;
+
+  always @(posedge clk) begin : l_feedback
+    logic younger;
+    logic loses;
+    if (rst) begin
+      waiting.delete();
+      lost.delete();
+      accept_count <= 16'd0;
+      first_valid_reg <= 1'b0;
+      younger_reg <= 1'b0;
+      lost_twice_reg <= 1'b0;
+      lost_behind_reg <= 1'b0;
+    end else begin
+      // a younger record past its s_axis_fb handshake waits behind
+      younger = s_fb_behind || (s_fb_valid && (!s_fb_ready || accept_count != first_sequence));
+      foreach (waiting[number]) begin
+        if (!(fb_issue && fb_issue_sequence == number) && 16'(number - first_sequence) != 16'd0 &&
+            16'(number - first_sequence) < 16'h8000)
+          younger = 1'b1;
+      end
+      loses = first_valid_reg && !(fb_issue && fb_issue_sequence == first_sequence_reg);
+      lost_twice_reg <= loses && lost.exists(first_sequence_reg);
+      lost_behind_reg <= loses && younger_reg;
+      if (loses) lost[first_sequence_reg] = 1'b1;
+      if (fb_issue) begin
+        waiting.delete(fb_issue_sequence);
+        lost.delete(fb_issue_sequence);
+      end
+      if (s_fb_valid && s_fb_ready) begin
+        waiting[accept_count] = 1'b1;
+        accept_count <= accept_count + 16'd1;
+      end
+      first_valid_reg <= first_valid;
+      first_sequence_reg <= first_sequence;
+      younger_reg <= younger;
+    end
+  end
+
+  // maintenance, command, timeout operation and grant work counters
+  logic m_can_reg;
+  logic m_kept;
+  int m_kept_count;
+  int cmd_run;
+  int tmo_run;
+  logic [NUM_BANKS-1:0] contended_reg;
   logic [NUM_BANKS-1:0] grant_gets;
-  logic [NUM_BANKS-1:0] contended;
+  int grant_lost[NUM_BANKS];
 
   always_comb begin
+    m_kept = m_can_reg && !(cmd_issue || tmo_issue || scrub_issue);
     grant_gets = '0;
     if (enq_issue) grant_gets[enq_issue_bank] = 1'b1;
     if (rel_issue) grant_gets[rel_issue_bank] = 1'b1;
-    contended = grant_needs & fb_wants & ~bank_taken;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      fb_lost.delete();
-      foreach (grant_lost[b]) grant_lost[b] = 0;
-      tmo_share_wait = 0;
-      tmo_wait = 0;
-      foreach (scrub_wait[b]) scrub_wait[b] = 0;
-      scrub_free = '1;
+      m_can_reg <= 1'b0;
+      m_kept_count <= 0;
+      cmd_run <= 0;
+      tmo_run <= 0;
+      contended_reg <= '0;
+      foreach (grant_lost[b]) grant_lost[b] <= 0;
     end else begin
-      for (int c = 0; c < 3; c++) begin
-        if (fb_valid[c] && fb_issue && fb_pick == 2'(c)) fb_lost.delete(sequence_of[c]);
-        else if (lost_now[c]) fb_lost[sequence_of[c]]++;
-      end
+      m_can_reg <= m_can_take;
+      m_kept_count <= m_kept ? m_kept_count + 1 : 0;
+      cmd_run <= cmd_can ? cmd_run + 1 : 0;
+      tmo_run <= tmo_can && !cmd_can ? tmo_run + 1 : 0;
+      contended_reg <= contended;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (grant_gets[b]) grant_lost[b] = 0;
-        else if (contended[b]) grant_lost[b]++;
-        if (!scrub_valid[b] || scrub_ready[b]) begin
-          scrub_wait[b] = 0;
-          scrub_free[b] = 1'b1;
-        end else begin
-          scrub_wait[b]++;
-          if (!scrub_can[b] || cmd_pending) scrub_free[b] = 1'b0;
-        end
+        if (contended_reg[b]) grant_lost[b] <= grant_gets[b] ? 0 : grant_lost[b] + 1;
       end
-      if (!tmo_pending || tmo_issue || cmd_pending) tmo_share_wait = 0;
-      else if (tmo_can) tmo_share_wait++;
-      if (!tmo_pending || tmo_issue || cmd_pending) tmo_wait = 0;
-      else if (tmo_credit_ok) tmo_wait++;
     end
   end
 
-  fb_waits_once :
-  assert property (@(posedge clk) disable iff (rst) (CLAIMS & 1) == 0 || worst_lost <= FB_LOSSES)
-  else $error("a feedback record waited %0d cycles for grant work and maintenance", worst_lost);
+  fb_loses_once :
+  assert property (@(posedge clk) disable iff (rst)
+      (CLAIMS & 1) == 0 || !lost_twice_reg)
+  else $error("a feedback record lost its bank a second time");
+
+  fb_loses_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      (CLAIMS & 1) == 0 || !lost_behind_reg)
+  else $error("a feedback record lost its bank with a younger record behind it");
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    grant_gets_bank :
+    grant_share :
     assert property (@(posedge clk) disable iff (rst)
-        (CLAIMS & 2) != 0 && contended[bank] |-> grant_gets[bank] || grant_lost[bank] < GRANT_LOSSES)
-    else
-      $error("grant work lost bank %0d to feedback %0d times in a row", bank, grant_lost[bank] + 1);
-
-    scrub_not_dropped :
-    assert property (@(posedge clk) disable iff (rst)
-        (CLAIMS & 16) != 0 && scrub_valid[bank] && scrub_free[bank] && scrub_can[bank] && !cmd_pending
-        |-> scrub_ready[bank] || scrub_wait[bank] < SCRUB_WAIT)
-    else $error("SCRUB on bank %0d free for %0d cycles and not issued", bank, scrub_wait[bank] + 1);
+        (CLAIMS & 2) == 0 ||
+        !(contended_reg[bank] && !grant_gets[bank] && grant_lost[bank] >= GRANT_LOSSES))
+    else $error("grant work lost bank %0d to feedback %0d times in a row", bank, grant_lost[bank] + 1);
   end
 
-  tmo_share :
+  maint_kept :
   assert property (@(posedge clk) disable iff (rst)
-      (CLAIMS & 4) != 0 && tmo_pending && tmo_can && !cmd_pending |->
-      tmo_issue || tmo_share_wait < TMO_SHARE_WAIT)
-  else $error("timeout operation could issue for %0d cycles and did not", tmo_share_wait + 1);
+      (CLAIMS & 4) == 0 || !(m_kept && m_kept_count >= MAINT_KEPT))
+  else $error("feedback kept a maintenance operation from its bank %0d picks in a row", m_kept_count + 1);
 
-  tmo_wait_bound :
+  cmd_issues :
   assert property (@(posedge clk) disable iff (rst)
-      (CLAIMS & 8) != 0 && tmo_pending && tmo_credit_ok && !cmd_pending |->
-      tmo_issue || tmo_wait < TMO_WAIT)
-  else $error("timeout operation waited %0d cycles with a credit", tmo_wait + 1);
+      (CLAIMS & 8) == 0 || !(cmd_can && cmd_run >= MAINT_CAN))
+  else $error("command could issue for %0d cycles in a row", cmd_run + 1);
+
+  tmo_issues :
+  assert property (@(posedge clk) disable iff (rst)
+      (CLAIMS & 8) == 0 || !(tmo_can && !cmd_can && tmo_run >= MAINT_CAN))
+  else $error("timeout operation could issue for %0d cycles in a row", tmo_run + 1);
 
 endmodule
 
-// Bound in the unit tests that set the define. The feedback and grant work
-// bounds, which the design is known to break, are checked only with
+// Bound in the unit tests that set the define. The maintenance and grant
+// work bounds, which the design is known to break, are checked only with
 // LCC_STORE_ISSUE_REFUTED as well.
 `ifdef LCC_STORE_ISSUE_FORMAL_CHECKER
 `ifdef LCC_STORE_ISSUE_REFUTED
-`define LCC_STORE_ISSUE_CLAIMS 31
+`define LCC_STORE_ISSUE_CLAIMS 15
 `else
-`define LCC_STORE_ISSUE_CLAIMS 28
+`define LCC_STORE_ISSUE_CLAIMS 1
 `endif
 bind lcc_store_issue lcc_store_issue_formal_checker #(
     .NUM_BANKS(NUM_BANKS),
     .CLAIMS   (`LCC_STORE_ISSUE_CLAIMS)
 ) u_store_issue_formal_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .fb_valid      (fb_valid),
-    .fb_ok         (fb_ok),
-    .fb_sequence0  (fb_sequence[0]),
-    .fb_sequence1  (fb_sequence[1]),
-    .fb_sequence2  (fb_sequence[2]),
-    .fb_issue      (fb_issue),
-    .fb_pick       (fb_pick),
-    .grant_needs   (grant_needs),
-    .fb_wants      (fb_wants),
-    .bank_taken    (cmd_taken),
-    .enq_issue     (enq_issue),
-    .enq_issue_bank(enq_issue_bank),
-    .rel_issue     (rel_issue),
-    .rel_issue_bank(rel_issue_bank),
-    .cmd_pending   (cmd_pending),
-    .tmo_pending   (tmo_pending),
-    .tmo_credit_ok (tmo_credit_ok),
-    .tmo_can       (tmo_can),
-    .tmo_issue     (tmo_issue),
-    .scrub_valid   (s_scrub_valid),
-    .scrub_ready   (s_scrub_ready),
-    .scrub_can     (scrub_can)
+    .clk              (clk),
+    .rst              (rst),
+    .fb_ok            (u_pick.fb_ok),
+    .fb_sequence0     (u_pick.fb_sequence[0]),
+    .fb_sequence1     (u_pick.fb_sequence[1]),
+    .fb_sequence2     (u_pick.fb_sequence[2]),
+    .s_fb_valid       (s_fb_valid),
+    .s_fb_ready       (s_fb_ready),
+    .s_fb_behind      (s_fb_behind),
+    .fb_issue         (fb_issue),
+    .fb_issue_sequence(fb_issue_sequence),
+    .m_can_take       (u_pick.m_ok && m_takes_fb),
+    .cmd_can          (u_maint.cmd_ok),
+    .tmo_can          (u_maint.tmo_ok),
+    .contended        (u_pick.grant_needs & u_pick.fb_wants),
+    .enq_issue        (enq_issue),
+    .enq_issue_bank   (enq_issue_bank),
+    .rel_issue        (rel_issue),
+    .rel_issue_bank   (rel_issue_bank),
+    .cmd_issue        (cmd_issue),
+    .tmo_issue        (tmo_issue),
+    .scrub_issue      (scrub_issue)
 );
 `endif

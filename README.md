@@ -137,6 +137,7 @@ proof held, and 39 planted faults were killed with M15 waived. The run took
 |---|---|---|
 | Fewer back-to-back feedback records with timers at the floor | weakness | In `system_throughput_timers` the engine's request pool grows to about 500 requests, and each acknowledgement then covers one grant. The test's feedback source keeps up with the feedback port only because it sends an acknowledgement that is more than 500 ns late as one record and never splits it into a back-to-back pair. So in the last CI run 5.2% of its acknowledging records repeated the connection of the record before, against 9.8% in `system_throughput` and the 10% of the requirement, and the worst lag was 667 ns against the test's own limit of 1 us. Before this rule the test failed that limit with 1,097 ns. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
+| Store issue starvation bounds | failing test | Three bounds of the specification's Ordering section do not hold in the issue stage. A stream of feedback records, one a cycle for one bank, keeps a command from its bank in three picks in a row where two are allowed, so the command can issue in five cycles in a row where four are allowed, since each record has a younger one behind it. Feedback does not yield a bank to grant work whose queue head has the record's entry, even when the queue is empty and the head is stale, so grant work can lose three conflicts in a row. The proofs `store_issue`, `store_issue_command` and `store_issue_grant` are listed as refuted, and `formal_store_issue_refuted` and `formal_store_issue_takes_refuted` fail on the grant work bound. The formal proofs manual gives the counterexamples. |
 | Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port up to 20 cycles behind a timeout operation and up to 34 counted cycles behind a command. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
