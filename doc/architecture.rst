@@ -164,13 +164,19 @@ store queues                 8,192 x 50        64       1,024 x 50       8
 store pacing words           8,192 x 64        64       1,024 x 64       8
 store path rows              8,192 x 256       256      1,024 x 128      16
 pool links                   4,096 x 26        32       1,024 x 26       8
-pacing calendar, 8 arrays    2.65 Mbit         416      2,048 nodes      156
+pacing calendar, 8 arrays    2.61 Mbit         320      0.95 Mbit        119
+timer wheel, 5 arrays        1.73 Mbit         212      0.52 Mbit        65
 ===========================  ================  =======  ===============  =======
 
 The calendar needs more RAM than the plan's single node array, because each
 writer and reader pair of its lists has an array of its own so that inserts,
-cascade, rescan and drain never share a port. The Pacing calendar manual
-lists the arrays.
+cascade, rescan and drain never share a port. Wide lanes let an entry of
+every wheel array cross macro columns, so a macro row holds as many entries
+as its bits allow. The wheel counts at full size are those of
+``make synth SYNTH_TOP=lcc_calendar`` and ``make synth SYNTH_TOP=lcc_timer_wheel``,
+and at place-and-route size they were computed from the wrapper parameters
+and agree with a Yosys elaboration of each unit alone. The Pacing calendar
+manual lists the arrays.
 
 A wrapper read returns its data two cycles after ``rd_en``. A wrapper built
 with INPUT_STAGE set registers both ports in front of the macros, in copies
