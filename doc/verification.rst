@@ -612,10 +612,14 @@ with a new seed tops up only the files that fell below their quota::
 
     python3 dv/mutants/draw.py --fill 7 >>dv/mutants/table.tsv
 
-A row whose line moved is re-pointed to its new line number by hand, since
-its text and fault stay those drawn, and a row whose line is gone or that
-does not build leaves the table. Commit the table before running the new
-rows.
+``draw.py --repoint`` moves a row whose line moved to the one line of its
+file that reads as drawn, since its text and fault stay those drawn, and
+drops a row whose line is gone or reads the same in several places. A row
+that does not build leaves the table too. A row whose line kept its fault
+but was rewritten around it (a signal renamed, a statement moved to a new
+module) was moved by hand to the new text: M06, M13 and M23 to the issue
+modules, M33 to ``lcc_store_release_records`` and M36 to the scrub
+walker's new urgent flag. Commit the table before running the new rows.
 
 =================  ====================================  ====================
 Rows               Drawn with                            Files
@@ -631,12 +635,17 @@ M34 to M43         ``draw.py --add 5 2``, two rows a     engine time, scrub
                                                          wheel
 M44 to M121        ``draw.py --fill 6``                  every RTL file below
                                                          its quota
+M122 to M153       ``draw.py --fill 7``, after the       the issue modules,
+                   issue stage, feedback pipeline and    the new store
+                   wheels were changed and nine rows     modules and the files
+                   had been dropped                      that lost rows
 =================  ====================================  ====================
 
-The table holds 118 rows over all 41 RTL files. ``lcc_conn_store``,
-``lcc_store_record_fields``, ``lcc_store_queue_fields`` and
-``lcc_release_product`` have fewer candidate lines than their quota and
-give all of them.
+After ``--repoint`` dropped M65, M66, M68, M69, M75, M76, M95, M100 and
+M102 and the fill added 32 rows, the table holds 141 rows. M122 to M153
+have not been run. ``lcc_conn_store``, ``lcc_store_record_fields``,
+``lcc_store_queue_fields`` and ``lcc_release_product`` have fewer candidate
+lines than their quota and give all of them.
 
 Runs and kill rates
 ^^^^^^^^^^^^^^^^^^^

@@ -84,7 +84,8 @@ the end.
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
-| `make ci` | lint, elaboration, tests, coverage check, proofs and the forty planted faults of `MUTANT_CI_ROWS` in one make, longest jobs first; the top-level tests run once, on the coverage build, except `top_release_beyond_horizon` and `top_idle_stored_times`, which run on the plain build and are left out of the coverage check; run by `.ci/run` |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and the planted faults of `MUTANT_CI_ROWS` in one make, longest jobs first; the top-level tests run once, on the coverage build; the three tests of `LCC_CI_LEFT_OUT` do not run; run by `.ci/run` |
+| `make test-long` | the three tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, and `system_throughput_full_size` |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts place and route at 1,024 connections with 8 paths; not run in CI and not yet run on the whole block |
