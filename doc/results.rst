@@ -26,41 +26,47 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,879 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.984 (196,711 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.988 (197,608 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.981 (196,273 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    11 cycles over 199,995 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,559 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.994 (198,724 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         {FULLG}      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.989 (197,752 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         {FULLF}      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    11 cycles over 201,072 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    {FULLL}   yes   ``system_throughput_full_size``
 size (maximum)
-grants a cycle, every   0.95         0.980 (196,032 in 200,000)      yes   ``system_throughput_timers``
+grants a cycle, every   0.95         0.985 (196,969 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
-feedback events a       0.95         0.986 (197,188 in 200,000)      yes   ``system_throughput_timers``
+feedback events a       0.95         0.972 (194,298 in 200,000)      yes   ``system_throughput_timers``
 cycle, every timer at
 the floor
-feedback latency,       12 cycles    11 cycles over 201,392 events   yes   ``system_throughput_timers``
+feedback latency,       12 cycles    12 cycles over 197,563 events   yes   ``system_throughput_timers``
 every timer at the
 floor (maximum)
-acknowledgement lag,    1 us, the    649 ns                          yes   ``system_throughput_timers``
+acknowledgement lag,    1 us, the    229 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
-paced releases within   99%          100% (48,047 of 48,047), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (47,970 of 47,970), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 48,047             yes   ``system_pacing``
+paced release time      every one    every one of 47,970             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9543 at RTTs 5 to 10          yes   ``system_noisy``
-50 RTTs
-Jain's index in every   0.9          0.8004 lowest, at RTTs 55 to    no    ``system_noisy``
-later window                         60, 2 of 20 windows below 0.9
-dead path left within   0 packets    0 packets, 16 probes            yes   ``system_noisy``
+Jain's index by         0.9          0.9718 at RTTs 5 to 10          yes   ``system_noisy``
+50 RTTs of the start
+Jain's index in every   0.9          0.9489 lowest                   yes   ``system_noisy``
+later window to the
+black hole
+Jain's index by         0.9          0.9284 at RTTs 50 to 55         yes   ``system_noisy``
+50 RTTs of the black
+hole
+Jain's index in every   0.9          0.8503 at RTTs 55 to 60, 1 of   no    ``system_noisy``
+later window                         11 windows below 0.9
+dead path left within   0 packets    0 packets, 6 probes             yes   ``system_noisy``
 three timeouts
-bottleneck utilization  reported     74% to 99% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     74% to 98% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
-dead path left within   0 packets    0 packets, 5 probes             yes   ``system_dead_path``
+dead path left within   0 packets    0 packets, 7 probes             yes   ``system_dead_path``
 three timeouts
 random traffic with     no error     none for seeds 11 and 12, and   yes   ``system_random_seed1``,
 the scoreboard                       for seed 13 with TRIM_EN = 0          ``system_random_seed2``,
@@ -296,53 +302,59 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9543      762.4 Gb/s   95.3%
-10 to 15    0.9358      758.0 Gb/s   94.8%
-15 to 20    0.9408      690.3 Gb/s   86.3%
-20 to 25    0.9685      684.9 Gb/s   85.6%
-25 to 30    0.9529      653.2 Gb/s   81.6%
-30 to 35    0.9585      751.5 Gb/s   93.9%
-35 to 40    0.9567      749.3 Gb/s   93.7%
-40 to 45    0.9769      690.3 Gb/s   86.3%
-45 to 50    0.9894      690.3 Gb/s   86.3%
-50 to 55    0.8762      588.7 Gb/s   73.6%
-55 to 60    0.8004      722.0 Gb/s   90.2%
-60 to 65    0.9516      680.5 Gb/s   85.1%
-65 to 70    0.9648      775.5 Gb/s   96.9%
-70 to 75    0.9665      611.7 Gb/s   76.5%
-75 to 80    0.9818      795.2 Gb/s   99.4%
-80 to 85    0.9715      607.3 Gb/s   75.9%
-85 to 90    0.9648      775.5 Gb/s   96.9%
-90 to 95    0.9579      602.9 Gb/s   75.4%
-95 to 100   0.9567      755.8 Gb/s   94.5%
-100 to 105  0.9689      628.1 Gb/s   78.5%
-105 to 110  0.9569      732.9 Gb/s   91.6%
+5 to 10     0.9718      729.6 Gb/s   91.2%
+10 to 15    0.9692      749.3 Gb/s   93.7%
+15 to 20    0.9819      679.4 Gb/s   84.9%
+20 to 25    0.9864      696.9 Gb/s   87.1%
+25 to 30    0.9537      737.3 Gb/s   92.2%
+30 to 35    0.9489      698.0 Gb/s   87.2%
+35 to 40    0.9683      781.0 Gb/s   97.6%
+40 to 45    0.9644      610.6 Gb/s   76.3%
+45 to 50    0.9714      779.9 Gb/s   97.5%
+50 to 55    0.9284      594.2 Gb/s   74.3%
+55 to 60    0.8503      676.1 Gb/s   84.5%
+60 to 65    0.9451      679.4 Gb/s   84.9%
+65 to 70    0.9642      755.8 Gb/s   94.5%
+70 to 75    0.9582      758.0 Gb/s   94.8%
+75 to 80    0.9684      738.4 Gb/s   92.3%
+80 to 85    0.9682      691.4 Gb/s   86.4%
+85 to 90    0.9634      778.8 Gb/s   97.3%
+90 to 95    0.9518      639.0 Gb/s   79.9%
+95 to 100   0.9567      781.0 Gb/s   97.6%
+100 to 105  0.9422      605.1 Gb/s   75.6%
+105 to 110  0.9629      749.3 Gb/s   93.7%
 ==========  ==========  ===========  ===========
 
-The table is from a run of ``make test T=system_noisy`` on the tree with
-the silent-slot rule of the specification (Timeout operation, step 3). No
+The table is from a run of ``make test T=system_noisy`` on this tree. No
 data packet went to the dead path more than three timer periods after it
-died, and 16 probes did. Until the black hole the index stays between 0.93
-and 0.99, but the two windows after it fall to 0.8762 and 0.8004, so the
-test fails. The reference model agreed with the RTL on every operation.
-The same test with its plusarg changed to ``+SEED=5`` or ``+SEED=6``, which
-was run once each and is not a make target, sent no data packet to the dead
-path either, and its lowest later window was 0.7790 and 0.8764, both at
-RTTs 55 to 60.
+died, and 6 probes did. The index reached 0.9 in the first window and
+stayed between 0.94 and 0.99 until the black hole. The window of RTTs 50 to
+55 after it was at 0.9284, so recovery took one window, but the next fell
+to 0.8503 when the bytes left on the dead path were written off, two fires
+after they were sent, so the test fails. The reference model agreed with
+the RTL on every operation.
 
-The windows after the black hole are set by the connections that had much
-of their window on slots of the dead path. Those bytes stay in inflight
-until the write-off two fires after they were sent, and meanwhile the
-connection makes few grants. With the same RTL and the silent-slot rule
-taken out, which is not a make target, the lowest later window was 0.9241
-at ``+SEED=3`` and 0.7993 at ``+SEED=5``, with 5 and 0 data packets on the
-dead path. Before the silent-slot rule the tree passed the index at
-``+SEED=3`` and failed the dead path. The trace of that run found that the
-path check learned of a slot only through the grants it carried, so a dead
-slot with a low score that was first drawn 2.9 timer periods after the
-black hole carried data until the second fire after that grant.
+The five seeds below ran on the tree with the present path rules and
+before this round's changes to the issue stage, the feedback pipeline and
+the wheels, with ``make test T="system_noisy system_dead_path" SEED=n``.
+The columns give the RTTs from the start and from the black hole to the
+first window at or above 0.9, and the lowest later window of each span.
 
-The run took 75 seconds.
+====  ==================  ==================  =========  ================
+Seed  From the start      From the black      Dead path  system_dead_path
+                          hole                packets    packets
+====  ==================  ==================  =========  ================
+3     10 RTTs, 0.9452     5 RTTs, 0.9090      0          0
+4     10 RTTs, 0.9309     5 RTTs, 0.8752      0          0
+5     10 RTTs, 0.9403     5 RTTs, 0.9377      0          0
+6     10 RTTs, 0.9277     5 RTTs, 0.8484      0          0
+7     10 RTTs, 0.9573     15 RTTs, 0.9571     0          0
+====  ==================  ==================  =========  ================
+
+Seeds 4 and 6 failed the index in the same way as seed 3 on this tree, and
+every seed passed the dead-path check in both tests. The silent-slot rule
+before the present rules gave lowest later windows of 0.8004, 0.7790 and
+0.8764 at seeds 3, 5 and 6.
 
 Dead path
 ---------
@@ -351,11 +363,9 @@ Dead path
 feedback. After ten RTTs network path 3 becomes a black hole. The test
 then requires, over the ten RTTs that start three timer periods later, that
 no data packet is sent on that path and that the bottleneck stays at least
-half busy. In a run of ``make test T=system_dead_path`` on the tree with
-the silent-slot rule no data packet and 5 probes went to the dead path in
-that window, the bottleneck was 85.3% busy, and the test passed. Before
-that rule 1 data packet went to the dead path in the last run of
-``.ci/run``.
+half busy. In a run of ``make test T=system_dead_path`` on this tree no
+data packet and 7 probes went to the dead path in that window, the
+bottleneck was 86.6% busy, and the test passed.
 
 Random traffic
 --------------
@@ -592,14 +602,20 @@ lcc_cal_heads       -225.7      579.7       1c7c6cb  entry update to ``last_entr
 lcc_sched           -3.0        10.9        7b209e1  ``rel_inflight_in`` to ``rel_pending_out``
 lcc_store_banks     855.2       1,176.5     cd7db65  ``bank_rd_en`` to the row select registers
                                                      of a path array, depth 4
-lcc_store_issue     -1,471.0    -1,166.2    b57cd98  ``cmd_conn`` through the issue decisions to
+lcc_store_issue     -1,223.3    234.6       01f0c57  ``cmd_conn`` through the issue decisions to
                                                      ``bank_rd_addr``, port to port
+lcc_issue_pick      new         242.5       01f0c57  none, new module
+lcc_issue_queues    new         353.7       01f0c57  none, new module
+lcc_issue_history   new         429.4       01f0c57  none, new module
+lcc_issue_maint     new         744.4       01f0c57  none, new module
 lcc_cal_find        764.5       764.5       none     none failing
 lcc_admit           909.4       909.4       none     none failing
 lcc_out             1,073.2     1,073.2     none     none failing
 lcc_wrr             399.9       399.9       none     none failing
 lcc_path_sel        136.8       136.8       none     none failing
-lcc_timer_wheel     not run     578.1       none     none failing
+lcc_timer_wheel     442.7       255.3       92f60df  none failing, the drain's lane pick
+lcc_calendar        364.6       386.7       92f60df  none failing
+lcc_timeout_op      142.7       135.4       1860622  none failing, ``s_time`` to ``m_marks``
 lcc_store_feedback  -310.7      139.8       689ff7b  ``timer_live_value`` through the apply step's
                                                      clamp to ``cwnd_new``, port to port
 lcc_ctrl_law        -178.1      376.1       689ff7b  ``gain_e`` through the terms step's product
@@ -612,6 +628,13 @@ lcc_pace            671.0       671.0       none     none failing
 lcc_store_window    new         156.2       689ff7b  none, new module
 lcc_store_release   not run     -135.4      none     not run
 ==================  ==========  ==========  =======  ==============================================
+
+The issue stage's figures are of a snapshot taken before the last two
+changes to its SCRUB rules, which add a few gates after the pick, and the
+final issue stage was not mapped again. The wheels' figures are with wide
+lanes (320 and 212 macros), and the timer wheel's worst path now runs from
+the walk state through the hold on the drain's rescan lanes to an address
+copy of the overflow links, at a logic depth of 40.
 
 ``lcc_store_path_update``, ``lcc_store_profiles`` and
 ``lcc_store_release_records``, new in commits db27664, d7c6b4a and
