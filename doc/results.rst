@@ -1008,3 +1008,150 @@ that run's netlist, with a script outside the repository, gives the worst
 path to a mask pin 248.4 ps from such a register, with 1,901.6 ps of slack.
 The worst path of both builds runs from the ``wr_addr`` port to the copies
 of the input stage.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD-flow-scripts flow on ASAP7 from
+``syn/config.mk`` and ``syn/constraint.sdc``: floorplan, placement, CTS,
+global route, detailed route and the final report, at 2.2 ns with the slow
+(WC) and fast (BC) corners. The SDC gives every input other than the clock
+and every output a maximum delay of 30 percent of the cycle and a minimum
+of 20 ps and 0 ps, as in synthesis. The whole block is laid out at 1,024
+connections and 8 paths. ``make pnr PNR_TOP=<module>`` lays out one module
+alone at its default parameters, the full size, under the flow variant of
+the module's name, so it goes on from the netlist of ``make synth
+SYNTH_TOP=<module>`` if that was run. ``NUM_CORES=n`` sets the threads.
+
+The flow's own hooks run three scripts of ``syn/``. Before the floorplan
+``pnr_reset_untimed.tcl`` takes the paths from ``rst`` out of timing, as
+``synth_timing.tcl`` does, because the reset net has no buffer tree before
+placement. After the floorplan ``pnr_corners.tcl`` times them again, so
+the SDC of every later stage is the SDC given. After the floorplan,
+detailed placement, CTS, global route, detailed route and final report
+``pnr_corners.tcl`` writes ``lcc_<stage>_corners.rpt`` with setup WNS and
+TNS and hold WNS and TNS at each corner and the worst setup path of each
+corner, since the flow's reports and metrics give only the worst over both.
+After detailed routing it extracts parasitics as the final report does and
+adds the timing and area metrics that the flow leaves out at that stage.
+
+``syn/pnr_report.py`` then prints, for each of floorplan, place, cts, grt,
+route and finish, whether the stage was reached and, if so, the stage's
+wall time and peak memory, setup WNS and TNS and hold WNS and TNS at each
+corner and the flow's worst over both, cell area, instance count, core area
+and utilization, macro count and area, a DRC count and the worst setup path
+of each corner. The DRC count is placement violations up to CTS, global
+route overflow and antenna violations at grt, the detailed router's
+violations at route, and the violations in the detailed router's DRC report
+of the final routing at finish. The flow's KLayout DRC of the final GDS is
+not run, as on ``lcc_ctrl_law`` it had not got past the front-end layer
+rules after 20 minutes. The target fails if a stage was not reached or a
+reached stage lacks one of the figures, and writes the report to
+``lcc_pnr.rpt`` among the flow's reports. ``make pnr_report`` prints the
+report of results already there, ``PNR_WORK=<dir>`` of another tree's
+``build/orfs``.
+
+Units laid out alone
+~~~~~~~~~~~~~~~~~~~~
+
+The runs below are of the RTL of commit fca6981 with ``NUM_CORES=2``, on
+an 8-core machine of 24 GB that ran the whole-block layout below, a CI run
+and other synthesis runs at the same time, at a load average of 25 to 40,
+so the wall times are long. Each figure is from the finish stage of the
+report of ``make pnr PNR_TOP=<module> NUM_CORES=2``. Slacks are in ps.
+
+=============  =========  ==========  ===========  ========  ========  =======  ====  ========  =======
+Module         Instances  Area (um2)  Utilization  Setup WC  Setup BC  Hold BC  DRC   Wall      Peak
+                                                                                       time      memory
+=============  =========  ==========  ===========  ========  ========  =======  ====  ========  =======
+lcc_ctrl_law   10,400     1,067.8     39.2%        -217.2    361.9     53.6     0     34 min    1.7 GB
+lcc_pace       9,419      1,237.8     32.9%        256.4     994.2     20.4     0     80 min    3.7 GB
+lcc_out        25,026     3,428.4     33.1%        665.4     1,148.4   28.1     n/a   stopped   8.4 GB
+=============  =========  ==========  ===========  ========  ========  =======  ====  ========  =======
+
+The figures of ``lcc_out`` are of global route, the last stage it reached
+(below). None of the three has a macro. At finish the hold slack at WC is 88.9 ps
+in ``lcc_ctrl_law`` and 49.4 ps in ``lcc_pace``, and no hold or BC setup
+endpoint fails at any stage of the three. The wall time is the sum of the
+report's stages with synthesis, the peak memory the largest of its steps,
+in detailed routing each time.
+
+``lcc_pace``, which holds ``lcc_recip``, is the largest unit run to the end,
+and ``make pnr PNR_TOP=lcc_pace`` passes: every stage is reached with every
+figure, no endpoint fails at either corner, and the detailed router ends
+with no violation. Its worst setup path at every stage runs from the
+``cwnd`` input, with its 660 ps input delay, into the reciprocal's
+``u_recip/m1_reg``. Setup WNS at WC by stage:
+
+============  =========  ========  ========  ========  ========  ========
+Module        Floorplan  Place     CTS       GRT       Route     Finish
+============  =========  ========  ========  ========  ========  ========
+lcc_pace      671.0      244.3     307.2     210.8     256.4     256.4
+lcc_ctrl_law  -153.1     -280.3    -223.6    -251.6    -217.2    -217.2
+lcc_out       1,088.8    780.5     749.5     665.4     --        --
+============  =========  ========  ========  ========  ========  ========
+
+``lcc_ctrl_law`` is combinational, so its SDC's clock has no source and its
+paths run from port to port through 880 ps between the two 660 ps port
+delays. It passes ``make pnr PNR_TOP=lcc_ctrl_law`` as a flow, every stage
+with every figure, but misses 2.2 ns at WC by 217.2 ps with TNS
+-14,624.0 ps. The worst path runs from ``cwnd_in[1]`` through the apply
+step's window add and clamp to ``cwnd_out[3]``, 27 cells and 1,097 ps after
+the input delay. Seven of the cells are buffers of the flow's resizer, 261
+ps with the port buffers. Mapped alone in synthesis the module failed by
+178.1 ps. In the block the apply step
+runs after the window group's search in the same cycle, so the port delays
+here are only a guide. Nothing was relaxed.
+
+``lcc_out`` (the output merge, 21,626 cells after synthesis) met 2.2 ns at
+both corners through global route. Its detailed routing had 7,014
+violations after the first of its iterations and had reached 8.4 GB after
+59 minutes, in its second iteration, when the machine had 1.1 GB left with
+the whole-block run at 4.3 GB beside it, so it was stopped there. So
+``make pnr PNR_TOP=lcc_out`` failed with route and finish not reached, and
+printed the four stages before. ``lcc_store_feedback``, which holds
+``lcc_ctrl_law``, ``lcc_pace`` and the feedback pipeline's other units, has
+55,669 cells after ``make synth SYNTH_TOP=lcc_store_feedback`` (10.5
+minutes, WNS -310.7 ps against its 30 percent port delays, from
+``timer_live_value`` to ``cwnd_new``). Earlier ASAP7 runs took about an
+hour to route 30,000 cells and 18 GB for 60,000, and ``lcc_out`` had
+reached 8.4 GB with 25,026 instances, so at about 18 GB and two hours it
+was not laid out beside the whole block.
+
+Gate-level reset check
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate_reset`` simulates the netlist of ``make synth
+SYNTH_TOP=lcc_store_feedback`` in Icarus Verilog 13 with the platform's
+``*RVT*.v`` and ``empty.v`` cell models, in which every flop starts at X.
+``syn/gate_reset.py`` writes the testbench from the netlist's ports: it
+holds ``rst`` for 16 cycles with every other input at 0, then checks in
+each of the next 16 cycles that no control output has an X or Z bit. On
+the netlist above it passes: ``stage_event`` (27 bits),
+``count_increment`` (30 bits), ``pace_valid``, ``insert_push``,
+``insert_cancel`` and ``window_valid`` are all 0 after reset. Without the
+reset cycles the same testbench fails, with 24 of the ``stage_event`` bits,
+``pace_valid``, ``insert_cancel``, ``window_valid`` and five
+``count_increment`` bits at X. ``GATE_TOP`` and ``GATE_CONTROL`` choose
+another unit and its control outputs.
+
+Whole block
+~~~~~~~~~~~
+
+``make pnr`` of the whole block ran once, on the tree of commit fca6981
+before the hooks above, so its report has no figures by corner. Synthesis
+took 2 hours 9 minutes at a peak of 3.4 GB and gave 879,954 cells of
+215,774 um2, with 116,036 flops and 368 ``fakeregfile_128x64`` macros. The
+floorplan then read 786,422 instances of 208,202 um2 into a core of
+693,851 um2 at 30 percent utilization. Its timing repair started from a
+setup WNS of -342.8 ps and endpoint TNS of -143,096.5 ps over 684 failing
+endpoints, worst in the store's bank write stages and window record slots,
+and after 2,190 passes in 62 minutes at 4.3 GB had reached -275.4 ps and
+-74,734.5 ps, when the run was stopped from outside the flow. The
+floorplan was therefore not reached, and ``make pnr_report
+PNR_WORK=<tree>/build/orfs`` of that run prints every stage as not reached.
+The limit met was time, with the machine at a load average of 25 to 40.
+Memory had not been reached in the floorplan, but at the 8.4 GB that the
+detailed routing of 25,026 instances took here, routing 786,422 instances
+would need far more than the machine's 24 GB, so the whole block is not
+expected to route on it.

@@ -52,3 +52,16 @@ export MACRO_PLACE_HALO = 2 2
 # floorplan
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
+
+# layout
+# Before placement the reset input drives every synchronous reset without a
+# buffer tree, so the floorplan times data pins only, as synthesis does.
+# The hook of each stage reports setup and hold at each corner, which the
+# flow's own reports give only as the worst over both.
+export PRE_FLOORPLAN_TCL = $(LCC_ROOT)/syn/pnr_reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+export POST_DETAIL_PLACE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+export POST_CTS_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+export POST_GLOBAL_ROUTE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+export POST_DETAIL_ROUTE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+export POST_FINAL_REPORT_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
