@@ -102,64 +102,55 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.983 | `make test T=system_throughput` |
-| feedback handshake to new window, every event of that run | at most 12 cycles | 11 | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.994, 0.989, 11 | `make test T=system_throughput_full_size` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.980, 0.985, 11, with acknowledgements at most 667 ns late and 5.2% back-to-back (known issues) | `make test T=system_throughput_timers` |
-| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 11 cycles over 29,042 events and 67 applies | `make test T=top_apply_latency` |
-| feedback handshake to new window with two maintenance takes aimed at one waiting record | at most 12 cycles | 12 (13 before the rule that a record loses its bank once at most) | `make test T=store_fb_takes` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,037 exact | `make test T=system_pacing` |
-| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs and in every later window | 0.9543 at RTTs 5 to 10; lowest later window 0.8004 at RTTs 55 to 60, 2 of the 20 below 0.9 (known issues); bottleneck 74% to 99% busy by window | `make test T=system_noisy` |
-| data packets on the blackholed path more than three timer periods after it died | 0 | 0 in `system_dead_path`, 0 in `system_noisy` | `make test T=system_dead_path`, `make test T=system_noisy` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.988 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 12 (244 of 199,559 events) | `make test T=system_throughput` |
+| the same three at full size | 0.95, 0.95, 12 cycles | {FULL} | `make test-long` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.985, 0.972, 12, with 9.9% of acknowledgements back-to-back and at most 229 ns late | `make test T=system_throughput_timers` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 28,668 events and 64 applies | `make test T=top_apply_latency` |
+| feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 47,970 exact | `make test T=system_pacing` |
+| lossless network, 16 slots on 8 paths, 1, 4, 16 and 64 grants a period, 100 periods | no slot timed out or recycled, no epoch change | none; probes 25, 62, 98 and 1; the 64-grant connection's busiest slot 1.20 times its quietest (bound 1.5) | `make test T=top_timer_lossless_rates` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults killed, 118 rows over all 41 RTL files | 95% | 94 of the 100 rows run (94.0%): M01 to M43 from the last CI run (39 killed, M15 waived), and 55 of the 60 new rows run (M59 waived on its proof, M46, M58 and M92 changes the specification allows, M94 without a test yet); 18 new rows not run | `make mutants MUTANT_JOBS=2` |
-| planted faults killed by the top-level suite alone | none | 2 of the 2 rows run (M44, M65) | `make mutants-top` |
-| top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, all 74 top-level tests, 3 points excluded, tree at 81cee36 | 90% | 98.4% and 97.1% | `make coverage` |
-| the same, the 72 top-level tests of the CI check, last CI run | 90% | 96.9% (438 of 452) and 94.7% (864 of 912) | `make ci` |
-| test plan cover points hit | every one | 73 of 73 | `make coverage` |
+| planted faults killed by their unit tests | 95% | 94 of the 100 rows run (94.0%), on the tree before this round's merges; M122 to M153 and 18 earlier rows not run (known issues) | `make mutants` |
+| planted faults killed by the top-level suite alone | none | 2 of the 2 rows run before the merges (M44, and M65, which the merges dropped) | `make mutants-top` |
+| planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | {CIMUTANTS} | `make ci` |
+| top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before this round's issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | {COVERAGE} | `make ci` |
+| test plan cover points hit | every one | {COVER} | `make ci` |
 | WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
-| cell area, flops and macros at full size, same run | none | 701,444 um2 in 1,047,803 cells, 139,108 flops, 2,048 `fakeregfile_128x64` macros (16.8 Mbit, 563,585 um2): calendar 640, store 1,408 of which timer wheel 608 | `make synth` |
-| WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, tree at the start of these changes (087efde) | 0 | -1,091.8 ps, -1,262,433.2 ps | `make synth SYNTH_VARIANT=pnr` |
-| cell area, flops and macros at that size, same run | none | 240,129 um2, 118,513 flops, 440 macros, every one of the 32 RAM wrappers in macros: calendar 192, store 248 of which timer wheel 160 | `make synth SYNTH_VARIANT=pnr` |
-| macros with narrow arrays packed two or four entries a word, computed from the RAM wrapper's parameters, not synthesized | none | calendar 416 and timer wheel 384 at full size, 156 and 124 at 1,024 connections; whole block 1,600 and 368 | results manual, Packed link arrays |
-| WNS at 2.2 ns of modules mapped alone, full size | 0 | whole calendar 364.6 ps, head table 846.4 ps, timer wheel 442.7 ps, store bank arrays 1,176.5 ps, `lcc_sched` 10.9 ps; whole store -836.7 ps, `lcc_store_issue` -1,166.2 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps before this round), `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_profiles` 1,169.4 ps, `lcc_store_release_records` 475.8 ps, `lcc_store_release` -135.4 ps (next_release recurrence, first run), `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, all with 30% port delays | `make synth SYNTH_TOP=<module>` |
+| WNS and TNS at 2.2 ns, 1,024 connections and 8 paths, this tree | 0 | {SYNPNR} | `make synth SYNTH_VARIANT=pnr` |
+| macros of the two wheels with wide lanes, full size and 1,024 connections | none (block budget 1,024 and 256) | calendar 320 and 119, timer wheel 212 and 65; the full-size counts from the units' synthesis, the others computed from the wrapper's parameters | `make synth SYNTH_TOP=lcc_calendar`, `make synth SYNTH_TOP=lcc_timer_wheel` |
+| WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 234.6 ps (-1,223.3 ps before its pipelining), `lcc_issue_pick` 242.5 ps, `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps; `lcc_store_release` -135.4 ps (known issues) | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. Every proof of
-`make formal` holds: the store's forwarding slots (unbounded, and bounded at
-20 cycles in a mixed configuration), the skid buffer, the FIFO, the output
-merge's credits, and the calendar's conservation bounded at 58 cycles.
-In the last run of `.ci/run`, on a clean clone of the tree before these
-notes, lint and elaboration were clean on every build, 148 tests passed and
-`system_noisy` failed as listed below, the coverage check passed, every
-proof held, and 39 planted faults were killed with M15 waived. The run took
-25 minutes on an 8-core machine shared with one synthesis run.
+The system results manual defines each measurement. {CIPARA}
 
 ## Known issues
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Fewer back-to-back feedback records with timers at the floor | weakness | In `system_throughput_timers` the engine's request pool grows to about 500 requests, and each acknowledgement then covers one grant. The test's feedback source keeps up with the feedback port only because it sends an acknowledgement that is more than 500 ns late as one record and never splits it into a back-to-back pair. So in the last CI run 5.2% of its acknowledging records repeated the connection of the record before, against 9.8% in `system_throughput` and the 10% of the requirement, and the worst lag was 667 ns against the test's own limit of 1 us. Before this rule the test failed that limit with 1,097 ns. |
-| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, but its Jain's index falls to 0.8762 and 0.8004 in the two windows after the black hole (RTTs 50 to 60), against 0.9 required, with no scoreboard error. Run once each with `+SEED=5` and `+SEED=6` in place of 3 the lowest later window was 0.7790 and 0.8764. Connections that had much of their window on slots of the dead path keep those bytes in inflight until the write-off two fires after they were sent and make few grants meanwhile. With the silent-slot rule taken out of the same RTL the index was 0.9241 at seed 3 and 0.7993 at seed 5, so the rule costs margin at some seeds, and the windows after a black hole were below 0.9 at some seeds before it too. |
-| Store issue starvation bounds | failing test | Three bounds of the specification's Ordering section do not hold in the issue stage. A stream of feedback records, one a cycle for one bank, keeps a command from its bank in three picks in a row where two are allowed, so the command can issue in five cycles in a row where four are allowed, since each record has a younger one behind it. Feedback does not yield a bank to grant work whose queue head has the record's entry, even when the queue is empty and the head is stale, so grant work can lose three conflicts in a row. The proofs `store_issue`, `store_issue_command` and `store_issue_grant` are listed as refuted, and `formal_store_issue_refuted` and `formal_store_issue_takes_refuted` fail on the grant work bound. The formal proofs manual gives the counterexamples. |
-| Path probing | weakness | A probing slot comes back only through its connection's probe, one a fire, and a probe acknowledged after the next active fire is ignored. A slot that carries no grant in a timer period while another slot does is silent and drops to score 0, so a connection that makes fewer grants in a period than it has slots recycles and probes its unused slots over and over, one probe a fire, and `top_timer_path_check` runs on one slot for that reason. ECN marks lower a slot's score but never recycle it, so a path that only marks keeps its entropy until timer charges at score 0 recycle it. The last live slot of several is never recycled by NACKs. |
-| Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. |
-| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port up to 20 cycles behind a timeout operation and up to 34 counted cycles behind a command. The store checker allows 3 cycles for such a hold, and credits one cycle to a timeout operation's connection in each cycle a timeout operation issues. |
-| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, so it waits as long as the output holds back such a request's arrival operation, or as long as a timeout operation holds the request at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back, so a copy of the design that held feedback in such cycles passed `store`, `store_command_wait` and `store_timers`. |
-| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its 64-cycle window. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
-| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. They took 688 s and 546 s in the last CI run, the first with its release then 72 ms ahead, and each has its own time-out of 1,800 s. On a shared machine the release test at 67.5 ms took 638 s of processor time and the idle test 473 s (`make test T=top_release_beyond_horizon`, `make test T=top_idle_stored_times`). |
+| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed, except for the run at 1,024 connections given above. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns but `lcc_store_release`, whose next_release recurrence at stage 9 fails by 135.4 ps and whose live timer marks, from the timer fields through the grant decision to their new marks, fail by 54.8 ps. The whole store (`lcc_conn_store`) was last timed alone at -836.7 ps, before these changes. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
+| Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, and never while a younger record waits behind it, so the 12-cycle bound from the handshake holds and the store checker asserts it, but `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
+| Store issue starvation bounds | failing proof | Three bounds of the specification's Ordering section do not hold in the issue stage. A stream of feedback records, one a cycle for one bank, keeps a command from its bank in three picks in a row where two are allowed, so the command can issue in five cycles in a row where four are allowed, since each record has a younger one behind it. Feedback does not yield a bank to grant work whose queue head has the record's entry, even when the queue is empty and the head is stale, so grant work can lose three conflicts in a row. The proofs `store_issue`, `store_issue_command` and `store_issue_grant` are listed as refuted in `make formal`, with counterexamples at steps 8, 8 and 7, and the unit tests `formal_store_issue_refuted` and `formal_store_issue_takes_refuted` stop on the grant bound. The feedback bound is proven to 30 cycles (`store_issue_feedback`). No store or top-level test makes the pattern, so the store checker does not see it. |
+| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
+| Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
+| Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
+| Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
+| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, so it waits as long as the output holds back such a request's arrival operation, or as long as a timeout operation holds the request at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
+| Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: {LONG}. |
+| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
-| Feedback latency margin | weakness | A feedback record loses its bank at most once, to grant work or to a forced command, TMO or SCRUB, so a record that is not held reaches its window update at most 12 cycles after its handshake, and the store checker asserts 9 cycles from `s_fb` and 12 from the handshake. `store_fb_takes` and `store_fb_takes_timers` reach 12 and the throughput tests 11, so the worst case has no cycle to spare. Feedback now searches its window, decrease and delay groups a stage early and takes the values of the operation one stage ahead from that operation, which keeps the window final at stage 8 but wins no cycle either. |
-| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, and with every timer at the floor most fires send no probe, so the split candidates go on to differ in inflight and ai_count. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, at the size where the same states kept apart would have left exact checking, and a READ then does not check that candidate's ai_count. The scoreboard counts such READs at the end of the test. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. That test makes a fire late only by filling the 16-deep output buffer for probes and close rejects. |
-| Planted faults of free order | weakness | M46 and M58 change the order in which due calendar nodes leave, across banks of the drain and within a slot. The specification bounds each release but leaves that order free, so no test from it can kill them, and by reading neither copy is equivalent. They count as not killed. |
+| Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
+| Planted faults | weakness | The table has 141 rows over every RTL file with logic. Before this round's merges 94 of the 100 rows then run were killed (94.0%, against 95%): M15 and M59 are waived on an equivalence miter, M46, M58 and M92 change only an order or a start-up cycle that the specification leaves free, and M94 (feedback's linked-flag update) survived its four store tests with no test written for it. Rows whose lines moved in the merges were moved with `dv/mutants/draw.py --repoint`, nine whose lines are gone were dropped, and 32 rows were drawn for the new files (M122 to M153); those 32 and 18 earlier rows have not been run, and only M44 and M65 have been run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
+| Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
-| Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar takes that from its port contract, which the calendar checker asserts in simulation but no proof shows at the top level. CI does not run the waivers' proofs. |
-| RAM and record size | weakness | The record is 349 bits with the timer fields, against about 170 in the requirements. The pacing calendar had 640 macros at full size and 192 at 1,024 connections, and the timer wheel 608 and 160, in the synthesized netlists. The RAM wrapper now packs arrays of up to half a macro word two or four entries a word, which by its parameters gives 416, 156, 384 and 124. These packed counts were not synthesized. The store's pool links have no register stage at the RAM and are not packed, and no test packs an array without a stage. |
+| RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's own arrays about 800 at full size, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 350 bits against 256: the three 16-bit slot mark vectors did not move into the path row, because releases would then need a write port on it, and the boundary times were not narrowed to ticks. The store manual's record table lists every field. |
+| Proof depth | weakness | The calendar proofs are bounded at 64 and 88 cycles and the timer wheel's at 120, at reduced sizes. They show that nothing is released twice, early or out of order, and the release bound, for nodes due early in the run, but not a whole wheel turn, a cascade, the overflow rescan or the stale-incarnation drop, which happens in the store's timeout glue. A drain that drops the second sub-list of a slot was not caught within the depth. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | The field groups are in `rtl/lcc_store_record_fields.v` and `rtl/lcc_store_queue_fields.v`. `rtl/lcc_conn_store.v` is still 835 lines, above the house limit of about 600, although all but about 30 of them are port lists, wire declarations and the named port connections of its nine sub-modules. `rtl/lcc_store_issue.v` grew to 764 lines with the per-outcome picks of the issue logic, and `rtl/lcc_store_feedback.v` to 717 before its control law and window update, path slot update and profile lookups went into modules of their own (605 lines now, and `rtl/lcc_store_release.v` 574 with its records apart). |
-| Calendar proof | weakness | The calendar proof is bounded at 58 cycles on two fixed time lines. It does not show that every node is released, where the cascade places a node, or the overflow rescan, so a fault that loses a node is caught only in simulation. |
+| Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
-| Timing and area | failing | `make synth` now completes at full size with hierarchical synthesis, in 62 minutes for the tree at the start of these changes and 88 minutes on a loaded machine for 81cee36. The first gave WNS -8,205.8 ps, from the store's bank read address, which came from the issue logic of `lcc_store_issue` without a register and reached every macro of a bank. The RAM wrapper's read stage now registers the address and row selects in front of the macros and returns the macros' data through the row multiplexer two cycles after the read, as before, and the head tables of the calendar and the timer wheel with one read port use it too. The run of 81cee36 gave WNS -457.1 ps and TNS -487,837.6 ps over 2,304 failing endpoints, worst from the maintenance operation's connection through the issue decisions into the timer wheel's fire list. Its other groups end at the feedback error counters (-453.1 ps), in the release product (-433.2 ps), at the window, delay and timer slots of the record fields (-427.0 ps), at the insert credits (-294.3 ps), inside the feedback pipeline (-240.1 ps), at the bank arrays' read address registers (-204.5 ps), and at the output merge and the scrub walker (-51.0 ps and less). After that run the feedback error counts, the bounded pace in front of the release product and the apply step's results got registers, and the insert credit count, the fire list pop, the output merge's credits and the scrub walker's ready took the issue results a cycle later from registers. `make synth SYNTH_TOP=lcc_conn_store` then gave -836.7 ps against its 30% port delays, worst from `s_scrub_addr` through the issue decisions to `s_scrub_ready` and `out_reserve`, and -577.2 ps to the bank arrays' read address registers. The issue history in `lcc_store_issue` still ends paths from the maintenance pipeline (-155.1 ps in the first run). In the feedback pipeline the window update did the window group's forwarding search and the control law's apply step in one cycle. The search now runs a stage earlier into the law's operand registers, and `lcc_store_feedback` mapped alone gives 139.8 ps where it gave -310.7 ps, but the whole store has not been synthesized with it. Mapped alone, `lcc_store_release` fails by 135.4 ps in its next_release recurrence, from the pacing group's value through the release time to the value it pushes, and by 54.8 ps from the live timer fields through the grant decision to their new marks. The release product's bounded pace view failed by 394.2 ps in a whole-store run before the pace register. The tree as it stands was not synthesized as a whole, and `make pnr` was not run. The results manual gives the figures by unit (Timing by unit). |
-| Coverage run time | weakness | On the coverage build `top_release_beyond_horizon` and `top_idle_stored_times` take about 1,450 s and 1,400 s of processor time, so CI runs them on the plain build and leaves them out of its coverage check. `make coverage` runs every top-level test, those two included. Without them the calendar's overflow list and cascade are reached only by unit tests. |
-| Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has 19 of 24 line points and 44 of 56 branch points in the coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
+| Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
+| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths does not fit this 24 GB machine in a session. A run of the tree before this round (fca6981) spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before this round's pipelining of the law. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
