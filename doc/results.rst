@@ -31,11 +31,11 @@ feedback events a       0.95         0.981 (196,273 in 200,000)      yes   ``sys
 cycle
 feedback latency        12 cycles    12 cycles over 199,559 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         {FULLG}      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.991 (198,134 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         {FULLF}      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.984 (196,828 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    {FULLL}   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 200,165 events   yes   ``system_throughput_full_size``
 size (maximum)
 grants a cycle, every   0.95         0.985 (196,969 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor

@@ -105,7 +105,7 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.988 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.981 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 12 (244 of 199,559 events) | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | {FULL} | `make test-long` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.991, 0.984, 12, on the plain build | `make test-long` |
 | the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.985, 0.972, 12, with 9.9% of acknowledgements back-to-back and at most 229 ns late | `make test T=system_throughput_timers` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 28,668 events and 64 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
