@@ -2,7 +2,7 @@ LCC_SELECTED := $(if $(T),$(T),$(LCC_TESTS))
 LCC_UNKNOWN := $(filter-out $(LCC_TESTS),$(LCC_SELECTED))
 
 # The longest tests start first, so that a parallel run does not end on them.
-LCC_LONG_TESTS := system_noisy top_release_beyond_horizon top_idle_stored_times
+LCC_LONG_TESTS := system_noisy top_timer_lossless_rates top_release_beyond_horizon top_idle_stored_times
 
 # CI leaves these out for its processor-time budget, and make test-long runs
 # them. The first two need about 8.4 million cycles each to follow a forward
