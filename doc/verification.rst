@@ -789,7 +789,9 @@ system results give their last figures. ``coverage-summary`` checks the
 coverage of the tests that CI ran. ``make coverage`` runs every top-level
 test, those three included, and the same check under ``build/coverage``,
 and ``make coverage T="..."`` runs a selection of them. ``make test``
-keeps the plain build and runs every test.
+keeps the plain build and runs every test. A test that passes on an
+expected error, such as ``top_reset_mid_traffic_stale``, stops before the
+simulator writes its coverage file, so the check leaves it out.
 
 The coverage build adds ``--coverage-line``, ``--coverage-user`` and
 ``dv/coverage/coverage.vlt``, which turns line coverage off for the files

@@ -12,6 +12,9 @@ COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach test,$(LCC_TESTS),$(if
 
 COVERAGE_MODELS := $(foreach id,$(LCC_MODEL_IDS),$(if $(filter tb_top|%,$(firstword $(LCC_MODEL_CONFIG.$(id)))),$(id)))
 COVERAGE_SELECTED = $(filter $(LCC_SELECTED),$(COVERAGE_TESTS))
+# A test that passes on an expected error stops before the simulator writes
+# its coverage file. It shows that a check fires and is left out of the sum.
+COVERAGE_CHECKED = $(foreach test,$(COVERAGE_SELECTED),$(if $(LCC_EXPECT.$(test)),,$(test)))
 
 # The harness models and their tests use the coverage build only under the
 # goals below, so that the tests of make test and of the planted faults'
@@ -37,7 +40,7 @@ coverage-results: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(filter $(COVERA
 
 coverage-summary:
 	@files=; missing=; status=0; \
-	for test in $(COVERAGE_SELECTED); do \
+	for test in $(COVERAGE_CHECKED); do \
 	  if [ -s $(TEST_DIR)/$$test/coverage.dat ]; then \
 	    files="$$files $(TEST_DIR)/$$test/coverage.dat"; \
 	  else \

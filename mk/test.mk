@@ -16,6 +16,7 @@ LCC_MODEL_IDS :=
 define lcc_test
 LCC_TESTS += $(1)
 LCC_CONFIG.$(1) := $(strip $(2))|$(strip $(3))|$(strip $(5))
+LCC_EXPECT.$(1) := $(strip $(6))
 LCC_MODEL.$(1) := $$(call lcc_model_of,$$(LCC_CONFIG.$(1)))
 ifeq ($$(LCC_MODEL.$(1)),)
 LCC_MODEL.$(1) := model$$(words $$(LCC_MODEL_IDS) x)

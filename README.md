@@ -116,15 +116,24 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 94 of the 100 rows run (94.0%), on the tree before this round's merges; M122 to M153 and 18 earlier rows not run (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 2 of the 2 rows run before the merges (M44, and M65, which the merges dropped) | `make mutants-top` |
-| planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | {CIMUTANTS} | `make ci` |
+| planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before this round's issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, the top-level tests of the CI check | 90% | {COVERAGE} | `make ci` |
-| test plan cover points hit | every one | {COVER} | `make ci` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.5% (469 of 486) and 94.1% (879 of 934) over 73 tests | `make ci` |
+| test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
 | macros of the two wheels with wide lanes, full size and 1,024 connections | none (block budget 1,024 and 256) | calendar 320 and 119, timer wheel 212 and 65; the full-size counts from the units' synthesis, the others computed from the wrapper's parameters | `make synth SYNTH_TOP=lcc_calendar`, `make synth SYNTH_TOP=lcc_timer_wheel` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 234.6 ps (-1,223.3 ps before its pipelining), `lcc_issue_pick` 242.5 ps, `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps; `lcc_store_release` -135.4 ps (known issues) | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. {CIPARA}
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of the tree before
+its last two build fixes, lint and elaboration were clean on every build,
+158 tests passed and the three listed as known failures failed, every proof
+held or was reported as a known refutation, and 39 planted faults were
+killed with M15 waived. The run used 162.5 processor-minutes in 36 minutes
+on an 8-core machine shared with other runs. Its coverage check failed on
+`top_reset_mid_traffic_stale`, which ends on the error it expects and so
+writes no coverage data. The check now leaves out such tests, and on that
+run's data it passed. The other fix only starts `top_timer_lossless_rates`
+among the longest jobs.
 
 ## Known issues
 
@@ -139,7 +148,7 @@ The system results manual defines each measurement. {CIPARA}
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
 | Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, so it waits as long as the output holds back such a request's arrival operation, or as long as a timeout operation holds the request at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
-| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: {LONG}. |
+| Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
