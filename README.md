@@ -114,10 +114,10 @@ packages none of these.
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults killed by their unit tests | 95% | 94 of the 100 rows run (94.0%), on the tree before this round's merges; M122 to M153 and 18 earlier rows not run (known issues) | `make mutants` |
+| planted faults killed by their unit tests | 95% | 94 of the 100 rows run (94.0%), on the tree before the issue-stage, feedback and wheel changes; M122 to M153 and 18 earlier rows not run (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 2 of the 2 rows run before the merges (M44, and M65, which the merges dropped) | `make mutants-top` |
 | planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
-| top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before this round's issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
+| top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before the issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.5% (469 of 486) and 94.1% (879 of 934) over 73 tests | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
@@ -139,7 +139,7 @@ among the longest jobs.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed. A run of `make synth SYNTH_VARIANT=pnr` on this tree was still in ABC after 40 minutes on a loaded machine and was stopped at the end of the session; the run of the tree before these changes took 129 minutes there. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns but `lcc_store_release`, whose next_release recurrence at stage 9 fails by 135.4 ps and whose live timer marks, from the timer fields through the grant decision to their new marks, fail by 54.8 ps. The whole store (`lcc_conn_store`) was last timed alone at -836.7 ps, before these changes. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
+| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed. A run of `make synth SYNTH_VARIANT=pnr` on this tree was still in ABC after 40 minutes on a loaded machine and was stopped unfinished; the run of the tree before these changes took 129 minutes there. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns but `lcc_store_release`, whose next_release recurrence at stage 9 fails by 135.4 ps and whose live timer marks, from the timer fields through the grant decision to their new marks, fail by 54.8 ps. The whole store (`lcc_conn_store`) was last timed alone at -836.7 ps, before these changes. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, and never while a younger record waits behind it, so the 12-cycle bound from the handshake holds and the store checker asserts it, but `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
 | Store issue starvation bounds | failing proof | Three bounds of the specification's Ordering section do not hold in the issue stage. A stream of feedback records, one a cycle for one bank, keeps a command from its bank in three picks in a row where two are allowed, so the command can issue in five cycles in a row where four are allowed, since each record has a younger one behind it. Feedback does not yield a bank to grant work whose queue head has the record's entry, even when the queue is empty and the head is stale, so grant work can lose three conflicts in a row. The proofs `store_issue`, `store_issue_command` and `store_issue_grant` are listed as refuted in `make formal`, with counterexamples at steps 8, 8 and 7, and the unit tests `formal_store_issue_refuted` and `formal_store_issue_takes_refuted` stop on the grant bound. The feedback bound is proven to 30 cycles (`store_issue_feedback`). No store or top-level test makes the pattern, so the store checker does not see it. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
@@ -152,7 +152,7 @@ among the longest jobs.
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
-| Planted faults | weakness | The table has 141 rows over every RTL file with logic. Before this round's merges 94 of the 100 rows then run were killed (94.0%, against 95%): M15 and M59 are waived on an equivalence miter, M46, M58 and M92 change only an order or a start-up cycle that the specification leaves free, and M94 (feedback's linked-flag update) survived its four store tests with no test written for it. Rows whose lines moved in the merges were moved with `dv/mutants/draw.py --repoint`, nine whose lines are gone were dropped, and 32 rows were drawn for the new files (M122 to M153); those 32 and 18 earlier rows have not been run, and only M44 and M65 have been run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
+| Planted faults | weakness | The table has 141 rows over every RTL file with logic. Before the issue-stage, feedback and wheel changes 94 of the 100 rows then run were killed (94.0%, against 95%): M15 and M59 are waived on an equivalence miter, M46, M58 and M92 change only an order or a start-up cycle that the specification leaves free, and M94 (feedback's linked-flag update) survived its four store tests with no test written for it. Rows whose lines moved in the merges were moved with `dv/mutants/draw.py --repoint`, nine whose lines are gone were dropped, and 32 rows were drawn for the new files (M122 to M153); those 32 and 18 earlier rows have not been run, and only M44 and M65 have been run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's own arrays about 800 at full size, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 350 bits against 256: the three 16-bit slot mark vectors did not move into the path row, because releases would then need a write port on it, and the boundary times were not narrowed to ticks. The store manual's record table lists every field. |
@@ -161,4 +161,4 @@ among the longest jobs.
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
-| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths does not fit this 24 GB machine in a session. A run of the tree before this round (fca6981) spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before this round's pipelining of the law. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
+| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before the law was pipelined. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
