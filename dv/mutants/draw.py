@@ -232,10 +232,14 @@ def read_table():
             if line.strip() and not line.startswith("#")]
 
 
+def code(text):
+    return text.split("//")[0].strip()
+
+
 def live(row):
     lines = open(row[1]).read().split("\n")
     number = int(row[2])
-    return number <= len(lines) and lines[number - 1].split("//")[0].strip() == row[4]
+    return number <= len(lines) and code(lines[number - 1]) == row[4]
 
 
 def fill(seed):
@@ -278,11 +282,13 @@ def repoint():
             kept.append(line)
             continue
         lines = open(row[1]).read().split("\n") if os.path.exists(row[1]) else []
-        places = [number for number, text in enumerate(lines, 1) if text.split("//")[0].strip() == row[4]]
+        places = [number for number, text in enumerate(lines, 1) if code(text) == row[4]]
         if len(places) == 1:
             row[2] = str(places[0])
             kept.append("\t".join(row) + "\n")
             print(f"{row[0]} moved to {row[1]}:{places[0]}", file=sys.stderr)
+        elif places:
+            print(f"{row[0]} dropped, its line reads the same in {len(places)} places of {row[1]}", file=sys.stderr)
         else:
             print(f"{row[0]} dropped, its line of {row[1]} is gone", file=sys.stderr)
     open("dv/mutants/table.tsv", "w").write("".join(kept))
