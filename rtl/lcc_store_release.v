@@ -183,7 +183,7 @@ module lcc_store_release #(
   reg [31:0] rel_next_release_reg[10:LAST_STAGE];
 
   reg [CWND_WIDTH-1:0] enq_old_9_reg;
-  reg [PATH_FIELD_WIDTH-1:0] rel_slot_8_reg;
+  reg [SLOT_MASK_WIDTH-1:0] rel_carried_8_reg;
   wire [PATH_FIELD_WIDTH-1:0] rel_select_slot;
 
   // class profiles a stage ahead
@@ -239,6 +239,14 @@ module lcc_store_release #(
   wire [21:0] rel_inflight_out;
   wire [1:0] rel_state_out;
   wire rel_insert;
+  wire rel_park;
+
+  // A REL that is not live schedules a head of length zero, so that its
+  // inflight passes through the schedule step unchanged and the window it
+  // pushes needs no select after the grant decision.
+  wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
+  wire [LENGTH_WIDTH-1:0] rel_live_length_8 =
+      {LENGTH_WIDTH{rel_live_8}} & rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH];
 
   /* verilator lint_off PINCONNECTEMPTY */
   lcc_sched u_sched (
@@ -261,12 +269,12 @@ module lcc_store_release #(
       .rel_inflight_in   (rel_window_in[22+:22]),
       .rel_inflight_old  (rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH]),
       .rel_cwnd          (rel_window_in[66+:22]),
-      .rel_head_length   (rel_head_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
+      .rel_head_length   (rel_live_length_8),
       .rel_pending_in    (rel_pending_in),
       .rel_next_length   (rel_link_reg[8][POOL_WIDTH+:LENGTH_WIDTH]),
       .rel_grant         (rel_grant),
       .rel_reject_window (rel_reject_window),
-      .rel_park          (),
+      .rel_park          (rel_park),
       .rel_pop           (rel_pop),
       .rel_inflight_out  (rel_inflight_out),
       .rel_pending_out   (rel_pending_new),
@@ -337,9 +345,10 @@ module lcc_store_release #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   lcc_release_time u_release_time (
+      .clk             (clk),
+      .early_now32     (rel_time_reg[SCHED_STAGE-1]),
+      .early_product   (rel_product_reg[SCHED_STAGE-1]),
       .next_release_in (rel_release_in),
-      .now32           (rel_time_reg[SCHED_STAGE]),
-      .product         (rel_product_reg[SCHED_STAGE]),
       .release_time    (rel_release_time),
       .next_release_out(rel_next_release_out)
   );
@@ -365,7 +374,6 @@ module lcc_store_release #(
   // final values pushed by each op
   wire rel_stale_9 = rel_stale_reg[9];
   wire [1:0] rel_linked_cleared = rel_sched_in[2+:2] & ~(2'b01 << rel_node_incarnation_reg[9]);
-  wire rel_live_8 = rel_valid_reg[8] && !rel_stale_reg[8];
 
   assign enq_linked_new = enq_sched_in[2+:2] | ({1'b0, enq_insert} << enq_incarnation_reg[9]);
   assign rel_linked_new = rel_linked_cleared |
@@ -374,31 +382,33 @@ module lcc_store_release #(
   assign enq_head_new = enq_pending_now == 0 ? {enq_length_reg[2], enq_node_reg[2]} : enq_head_now;
   assign enq_tail_new = enq_node_reg[2];
   assign enq_pending_new = enq_pending_now + 1'b1;
-  assign rel_window_new = {
-    rel_window_in[44+:22],
-    rel_stale_reg[8] ? rel_window_in[22+:22] : rel_inflight_out,
-    rel_window_in[0+:22]
-  };
-  assign rel_head_new = rel_pop ? rel_link_reg[8] : rel_head_reg[8];
+  assign rel_window_new = {rel_window_in[44+:22], rel_inflight_out, rel_window_in[0+:22]};
+
+  // Pop and park are complements. Each selects one of the two heads, so
+  // that neither carries the fanout of the whole head.
+  assign rel_head_new = ({HEAD_WIDTH{rel_pop}} & rel_link_reg[8])
+      | ({HEAD_WIDTH{rel_park}} & rel_head_reg[8]);
   assign rel_release_new = rel_grant_reg[9] ? rel_next_release_out : rel_release_in;
 
   // timer marks
   wire rel_from_idle = rel_window_in[22+:22] == {CWND_WIDTH{1'b0}}
       && rel_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] == {CWND_WIDTH{1'b0}};
 
+  // The carried mark of the selected slot is decoded a stage early, so
+  // that the grant decision meets a single gate on its way to the marks.
   always @* begin
     rel_live_new = rel_live_in;
-    if (rel_live_8 && rel_grant) begin
-      rel_live_new[TIMER_CARRIED_LSB+{28'd0, rel_slot_8_reg}] = 1'b1;
-      if (rel_from_idle) begin
-        rel_live_new[TIMER_PROGRESS_BIT] = 1'b1;
-      end
-    end
+    rel_live_new[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH] =
+        rel_live_in[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH]
+        | ({SLOT_MASK_WIDTH{rel_grant}} & rel_carried_8_reg);
+    rel_live_new[TIMER_PROGRESS_BIT] =
+        rel_live_in[TIMER_PROGRESS_BIT] | (rel_grant && rel_live_8 && rel_from_idle);
   end
 
   always @(posedge clk) begin
-    enq_old_9_reg  <= enq_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
-    rel_slot_8_reg <= rel_select_slot;
+    enq_old_9_reg <= enq_live_in[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH];
+    rel_carried_8_reg <= {SLOT_MASK_WIDTH{rel_valid_reg[7] && !rel_stale_reg[7]}}
+        & ({{(SLOT_MASK_WIDTH - 1) {1'b0}}, 1'b1} << rel_select_slot);
   end
 
   // The bounded pace is registered before the product, because its bound

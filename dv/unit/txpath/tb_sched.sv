@@ -296,12 +296,16 @@ class sched_test;
     end
   endtask
 
+  // The time and product are registered a cycle before the forwarded
+  // next_release meets them, so each round drives the pair for the next
+  // cycle beside the next_release of the pair registered at the last edge.
   task check_release_time(int rounds);
-    repeat (rounds) begin
-      bit [31:0] now = ($urandom_range(3) == 0) ? 32'hffff_ffff - $urandom_range(200) : $urandom;
+    bit [31:0] now = 0;
+    bit [29:0] product = 0;
+    @(negedge pif.clk);
+    for (int round = 0; round <= rounds; round++) begin
       bit [31:0] earliest = now + 32'd64;
       bit [31:0] next;
-      bit [29:0] product = ($urandom_range(3) == 0) ? 30'h3fff_ffff - $urandom_range(10) : $urandom;
       bit [31:0] expected_release;
       bit [31:0] distance;
       case ($urandom_range(
@@ -314,23 +318,29 @@ class sched_test;
         default: next = $urandom;
       endcase
       vif.next_release_in = next;
-      vif.now32 = now;
-      vif.product = product;
+      vif.now32 = ($urandom_range(3) == 0) ? 32'hffff_ffff - $urandom_range(200) : $urandom;
+      vif.product = ($urandom_range(3) == 0) ? 30'h3fff_ffff - $urandom_range(10) : $urandom;
       #1;
       distance = next - earliest;
       expected_release = (distance < 32'h8000_0000) ? next : earliest;
-      checks++;
-      if (vif.release_time != expected_release || vif.next_release_out != expected_release + product)
-        fail($sformatf(
-             "release time next %h now %h product %h: %h %h, expected %h %h",
-             next,
-             now,
-             product,
-             vif.release_time,
-             vif.next_release_out,
-             expected_release,
-             expected_release + product
-             ));
+      if (round > 0) begin
+        checks++;
+        if (vif.release_time != expected_release ||
+            vif.next_release_out != expected_release + product)
+          fail($sformatf(
+               "release time next %h now %h product %h: %h %h, expected %h %h",
+               next,
+               now,
+               product,
+               vif.release_time,
+               vif.next_release_out,
+               expected_release,
+               expected_release + product
+               ));
+      end
+      now = vif.now32;
+      product = vif.product;
+      @(negedge pif.clk);
     end
   endtask
 
@@ -419,9 +429,10 @@ module tb_sched;
   );
 
   lcc_release_time u_release_time (
+      .clk             (clk),
+      .early_now32     (bus.now32),
+      .early_product   (bus.product),
       .next_release_in (bus.next_release_in),
-      .now32           (bus.now32),
-      .product         (bus.product),
       .release_time    (bus.release_time),
       .next_release_out(bus.next_release_out)
   );
