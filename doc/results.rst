@@ -626,7 +626,9 @@ lcc_delay_est       120.6       120.6       none     none failing
 lcc_recip           693.4       693.4       none     none failing
 lcc_pace            671.0       671.0       none     none failing
 lcc_store_window    new         156.2       689ff7b  none, new module
-lcc_store_release   not run     -135.4      none     not run
+lcc_store_release   -54.8       48.5        4bac20b  ``rel_live_in`` through the grant decision to
+                                                     ``rel_live_new``, port to port
+lcc_release_time    not run     121.8       4bac20b  none, not run before
 ==================  ==========  ==========  =======  ==============================================
 
 The issue stage's figures are of a snapshot taken before the last two
@@ -640,11 +642,35 @@ copy of the overflow links, at a logic depth of 40.
 ``lcc_store_release_records``, new in commits db27664, d7c6b4a and
 689ff7b, gave 73.6 ps, 1,169.4 ps and 475.8 ps. ``lcc_store_release`` was
 first timed alone on commit 689ff7b, whose changes to it, the shared profile
-lookups and the records split, do not touch its failing paths. Its next_release recurrence of stage 9, from the pacing
-group's search through the release time to the value it pushes, fails by
-135.4 ps, and the window step's timer marks of stage 8, from ``rel_live_in``
-through the grant decision to ``rel_live_new``, by 54.8 ps, both port to
-port. They are not yet fixed.
+lookups and the records split, do not touch its failing paths. Before is
+the tree at e80ba5c, where it gave a TNS of -1,799.3 ps. Its ten worst
+paths ran from ``rel_live_in`` through the grant decision of ``u_sched`` to
+the carried marks of ``rel_live_new``. The next_release recurrence of stage
+9, from the pacing group's search through the release time to
+``rel_release_new``, failed by 50.6 ps, where 135.4 ps had been recorded
+for 689ff7b. The head and the inflight that REL pushes at stage 8 failed by
+35.7 ps and 19.5 ps, through the same decision. All four are port to port.
+
+Commit 4bac20b closes these paths without moving a read or write stage or
+changing the forwarding. ``lcc_release_time`` sums the earliest release
+time, its next release and the negated earliest time in stage 8, from the
+engine time and product of that stage, and registers them. The forwarded
+next_release then meets one compare and one add in stage 9, and a paced
+grant's release time is still its next_release. The release pipeline
+decodes the carried mark of the selected slot in stage 7, so the grant
+meets one AND-OR gate on its way to the marks. A REL that is not live gives
+the schedule step a head length of zero, so its inflight passes through
+unchanged and the window it pushes needs no select after the decision. The
+pop flag and its complement, the park flag, each select one of the two
+heads and share the head's fanout.
+
+After the change the module gives 48.5 ps and no failing path. Its worst
+path runs from ``rel_window_in`` through the grant decision to
+``rel_head_new``, at a logic depth of 18. The timer marks have 70.8 ps, the
+next_release path 59.2 ps and the pushed inflight 95.8 ps. The slacks by
+output were read with OpenSTA from the netlist of the run, which is not a
+make target. ``lcc_release_time`` alone gives 121.8 ps, worst from
+``next_release_in`` to ``next_release_out``, port to port.
 
 Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
