@@ -85,7 +85,15 @@ lcc_slot_occupancy          occupancy bits of a wheel's two head tables and the 
                             of nodes held, in the calendar and the timer wheel
 lcc_wrr                     weighted round robin over the class ready lists
 lcc_out                     output merge of four sources with credits
-lcc_csr                     AXI4-Lite registers, profiles, commands, counters
+lcc_csr                     AXI4-Lite registers, profiles, commands, counters, with
+                            the register read and write multiplexers, LEAD and
+                            RTT_HORIZON
+lcc_csr_port                AXI4-Lite write and read channels, address decode
+lcc_csr_commands            CMD_CONN fields, command start, refusal and status,
+                            connection read data
+lcc_csr_profiles            staging profile, apply check and drain, double-buffered
+                            class profiles and their register words
+lcc_csr_counters            saturating error counters
 lcc_ram_1r1w                RAM wrapper, behavioural or tiled from macros
 lcc_fifo                    flop FIFO
 ==========================  =========================================================

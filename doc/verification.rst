@@ -845,10 +845,10 @@ reason   why no input reaches the point
 An exclusion is stale, and fails the check, when its text is missing from
 the file or occurs on more than one line, or when the line holds no point
 of that kind and arm. The three exclusions are the default items of the
-two case statements over the 16 profile words in ``lcc_csr.v``, whose 4-bit
-index takes no other value, and the default item of the timer wheel's walk
-state case, whose 3-bit state register holds only its six named states
-after reset.
+two case statements over the 16 profile words in ``lcc_csr_profiles.v``,
+whose 4-bit index takes no other value, and the default item of the timer
+wheel's walk state case, whose 3-bit state register holds only its six
+named states after reset.
 
 Cover points
 ^^^^^^^^^^^^

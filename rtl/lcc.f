@@ -8,6 +8,10 @@ rtl/lcc_fifo.v
 rtl/lcc_ram_1r1w.v
 rtl/lcc_ram_tile.v
 rtl/lcc_csr.v
+rtl/lcc_csr_port.v
+rtl/lcc_csr_commands.v
+rtl/lcc_csr_profiles.v
+rtl/lcc_csr_counters.v
 rtl/lcc_conn_store.v
 rtl/lcc_store_feedback.v
 rtl/lcc_store_window.v

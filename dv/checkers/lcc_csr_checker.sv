@@ -280,8 +280,8 @@ bind lcc_csr lcc_csr_checker #(
     .cmd_refused       (cmd_refused),
     .count_increment   (count_increment),
     .path_timeout_count(path_timeout_count),
-    .cmd_busy          (cmd_busy_reg),
-    .apply_drain       (apply_drain_reg),
+    .cmd_busy          (cmd_busy),
+    .apply_drain       (u_profiles.apply_drain_reg),
     .counter_values    (counter_values),
     .counter_clear     (counter_clear),
     .internal_increment(internal_increment)

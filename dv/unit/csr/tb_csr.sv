@@ -99,8 +99,8 @@ module tb_csr;
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : preset
     always @(preset_event) begin
       if (preset_index == index) begin
-        force dut.error_counter[index].count_reg = preset_value;
-        #0 release dut.error_counter[index].count_reg;
+        force dut.u_counters.error_counter[index].count_reg = preset_value;
+        #0 release dut.u_counters.error_counter[index].count_reg;
       end
     end
   end
@@ -797,18 +797,18 @@ module tb_csr;
     issue_command(CMD_OPEN);
     while (!bus.cmd_valid) @(negedge clk);
     wait_cycles(2);
-    force dut.cmd_valid_reg = 1'b0;
+    force dut.u_commands.cmd_valid_reg = 1'b0;
     wait_cycles(1);
-    release dut.cmd_valid_reg;
+    release dut.u_commands.cmd_valid_reg;
     wait_cycles(5);
   endtask
 
   task automatic fault_active_write();
     bit [NUM_CLASSES*PROFILE_WIDTH-1:0] value = bus.profile_buffer0 ^ 1;
     wait_cycles(5);
-    force dut.profile_buffer0_reg = value;
+    force dut.u_profiles.profile_buffer0_reg = value;
     wait_cycles(1);
-    release dut.profile_buffer0_reg;
+    release dut.u_profiles.profile_buffer0_reg;
     wait_cycles(5);
   endtask
 

@@ -1,4 +1,5 @@
-CSR_FILES := rtl/lcc_csr.v dv/checkers/lcc_axis_checker.sv dv/checkers/lcc_axil_checker.sv \
+CSR_FILES := rtl/lcc_csr.v rtl/lcc_csr_port.v rtl/lcc_csr_commands.v rtl/lcc_csr_profiles.v \
+  rtl/lcc_csr_counters.v dv/checkers/lcc_axis_checker.sv dv/checkers/lcc_axil_checker.sv \
   dv/checkers/lcc_csr_checker.sv dv/unit/csr/lcc_csr_tb_if.sv dv/unit/csr/lcc_csr_tb_pkg.sv \
   dv/unit/csr/tb_csr.sv
 CSR_PNR := CSR_NUM_CONN=1024 CSR_NUM_PATHS=8 CSR_NUM_REQ=1024
