@@ -1176,6 +1176,66 @@ hour to route 30,000 cells and 18 GB for 60,000, and ``lcc_out`` had
 reached 8.4 GB with 25,026 instances, so at about 18 GB and two hours it
 was not laid out beside the whole block.
 
+Control law after its pipelining
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Since the runs above the control law registers the operands of each of its
+steps, so its paths run from those registers to the ports and no longer from
+port to port. The runs below are of the RTL of commit e80ba5c, with
+``make synth SYNTH_TOP=<module> NUM_CORES=2`` and then ``make pnr
+PNR_TOP=<module> NUM_CORES=2``, on the shared 8-core machine with at least 9
+GB left. Each figure is from the report that ``make pnr`` printed. Slacks
+are in ps, and setup and hold at place use the ideal clock.
+
+==================  =========  =========  ============  ============  ==========  ==========
+Module              Synthesis  Instances  Setup WC,     Setup BC,     Hold WC,    Last stage
+                    WNS                   place         place         BC, place   reached
+==================  =========  =========  ============  ============  ==========  ==========
+lcc_ctrl_law        376.1      8,443      131.0         875.2         27.6, 23.4  place
+lcc_store_window    156.2      10,715     -20.5         730.6         27.6, 23.4  place
+lcc_store_feedback  139.8      56,587     --            --            --          floorplan
+==================  =========  =========  ============  ============  ==========  ==========
+
+``lcc_ctrl_law`` and ``lcc_store_window``, which holds the law and the
+forwarding of its operands, both stop in CTS on the hold repair, in 0.4 and
+4.4 minutes at under 0.5 GB. Once the clock tree is built the clock reaches
+the law's registers 206 ps after the ideal edge at WC and 146 ps after it
+at BC, while the SDC's 20 ps minimum input delay is taken from the ideal
+edge. Every register loaded straight from an input port then fails hold,
+383 endpoints in the law by up to 186.7 ps at WC and 126.0 ps at BC, and
+496 in ``lcc_store_window`` by up to 150.9 ps. The resizer inserted 1,702
+and 2,174 hold buffers, the 20 percent of the instances that it allows,
+reached -88.7 ps and -80.9 ps, and ended the step with RSZ-0060, so no
+later stage ran. Setup after the tree at WC was -43.1 ps in the law and
+-138.8 ps in ``lcc_store_window``, on paths from a law register through the
+apply step to a window output, which carry the clock's insertion delay at
+the launch and none at the output's 660 ps delay. The repair before the
+hold repair brought these to 2.3 ps and -29.8 ps.
+
+The hold failure comes from taking the law's registers as loaded from ports
+with 20 ps of delay after an ideal clock. In the block those registers are
+loaded from the window's search and forwarding and from the store's stage
+registers, which see the same clock tree. Registering the law's results
+instead of its operands would give the same cycle at its ports, but would
+put the group search of the window's stage 7 and the apply step in one
+cycle, which is the path the pipelining took apart. The law was therefore
+not changed, and the SDC, the clock and the flow's hold buffer limit were
+not changed either, so no run of the law reaches CTS.
+
+In ``lcc_store_window`` the worst path at place is the law's own loop: from
+``u_law/factor_reg[2]`` through the apply step's shrink product, the
+window's bound of the forwarded cwnd by the next event's profile and the
+chain multiplexer, back into ``u_law/cwnd_reg[8]``, 2,210.6 ps against
+2,190.2 ps. The first 286 ps are the factor register and the two buffers
+that spread its 13 and more loads over the product's partial products.
+
+``lcc_store_feedback`` stops at the placement of its pins. Its 8,242 port
+bits, 5,488 of them the two buffers of the eight class profiles, need more
+positions than the 6,192 of a die at 30 percent utilization, and the
+flow's PPL-0024 asks for a perimeter of 791.2 um in place of 600.3 um. The limit is
+the pin count of the unit alone, not memory or time: the floorplan took 3.1
+minutes at 0.6 GB.
+
 Gate-level reset check
 ~~~~~~~~~~~~~~~~~~~~~~
 
