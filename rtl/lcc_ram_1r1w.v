@@ -229,8 +229,9 @@ module lcc_ram_1r1w #(
       localparam COPY_ROWS = (CHUNKS > 1 || COLUMNS >= COPY_MACROS) ? 1 : COPY_MACROS / COLUMNS;
       localparam COPIES = (ROWS + COPY_ROWS - 1) / COPY_ROWS;
       // A data bit of the write stage reaches one macro a row, or one a lane,
-      // so a data copy serves sixteen rows.
-      localparam DATA_COPY_ROWS = (CHUNKS > 1) ? 1 : 16;
+      // so a data copy serves sixteen rows. The input stage keeps a data copy
+      // beside each address copy.
+      localparam DATA_COPY_ROWS = (INPUT_STAGE != 0) ? COPY_ROWS : (CHUNKS > 1) ? 1 : 16;
       localparam DATA_COPIES = (ROWS + DATA_COPY_ROWS - 1) / DATA_COPY_ROWS;
 
       wire    [        WORD_ADDR_WIDTH-1:0] rd_word;
@@ -347,73 +348,16 @@ module lcc_ram_1r1w #(
         assign row_rd_lanes = rd_lanes;
       end
 
-      // input stage
+      // input and write stages
+      // The input stage registers both ports ahead of the macros, the write
+      // stage the write port and, with the read stage, the read address and
+      // selects. A copy loads only when one of its rows is selected. That
+      // keeps the copies distinct, so synthesis does not merge them back into
+      // one register with the full fanout.
       genvar copy;
       genvar copy_chunk;
-      if (INPUT_STAGE != 0) begin : g_input_stage
-        reg [ROWS-1:0] stage_rd_select_reg;
-        reg [ROWS*CHUNKS-1:0] stage_rd_en_reg;
-        reg [ROWS*CHUNKS-1:0] stage_wr_en_reg;
-
-        always @(posedge clk) begin
-          stage_rd_select_reg <= rd_select;
-          stage_rd_en_reg     <= chunk_rd_hit;
-          stage_wr_en_reg     <= chunk_wr_hit;
-        end
-
-        assign row_rd_select = stage_rd_select_reg;
-        assign chunk_rd_en   = stage_rd_en_reg;
-        assign chunk_wr_en   = stage_wr_en_reg;
-
-        // A copy loads only when one of its rows is selected. That keeps the
-        // copies distinct, so synthesis does not merge them back into one
-        // register with the full fanout.
-        for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-          for (copy_chunk = 0; copy_chunk < CHUNKS; copy_chunk = copy_chunk + 1) begin : g_chunk
-            localparam FIRST_ROW = copy * COPY_ROWS;
-            localparam COPY_SIZE = (FIRST_ROW + COPY_ROWS > ROWS) ? ROWS - FIRST_ROW : COPY_ROWS;
-            reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
-            reg [TILE_ADDR_WIDTH-1:0] copy_wr_addr_reg;
-            reg [          WIDTH-1:0] copy_wr_data_reg;
-            wire [ROWS*CHUNKS-1:0] copy_rd_hits = chunk_rd_hit >> (FIRST_ROW * CHUNKS);
-            wire [ROWS*CHUNKS-1:0] copy_wr_hits = chunk_wr_hit >> (FIRST_ROW * CHUNKS);
-            reg copy_rd_load;
-            reg copy_wr_load;
-            integer hit_index;
-            genvar copy_row;
-
-            always @* begin
-              copy_rd_load = 1'b0;
-              copy_wr_load = 1'b0;
-              for (hit_index = 0; hit_index < COPY_SIZE; hit_index = hit_index + 1) begin
-                copy_rd_load = copy_rd_load || copy_rd_hits[hit_index*CHUNKS+copy_chunk];
-                copy_wr_load = copy_wr_load || copy_wr_hits[hit_index*CHUNKS+copy_chunk];
-              end
-            end
-
-            always @(posedge clk) begin
-              if (copy_rd_load) begin
-                copy_rd_addr_reg <= tile_rd_addr;
-              end
-              if (copy_wr_load) begin
-                copy_wr_addr_reg <= tile_wr_addr;
-                copy_wr_data_reg <= wr_data;
-              end
-            end
-
-            for (
-                copy_row = FIRST_ROW; copy_row < FIRST_ROW + COPY_SIZE; copy_row = copy_row + 1
-            ) begin : g_copy_row
-              localparam CHUNK_INDEX = copy_row * CHUNKS + copy_chunk;
-              assign chunk_rd_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_rd_addr_reg;
-              assign chunk_wr_addr[CHUNK_INDEX*TILE_ADDR_WIDTH+:TILE_ADDR_WIDTH] = copy_wr_addr_reg;
-              assign chunk_wr_data[CHUNK_INDEX*WIDTH+:WIDTH] = copy_wr_data_reg;
-            end
-          end
-        end
-      end else if (STAGED_WRITE) begin : g_write_stage
-        // The address copies drive about eight macros each, as in the input
-        // stage, and the data copies serve DATA_COPY_ROWS rows.
+      if (INPUT_STAGE != 0 || STAGED_WRITE) begin : g_stage
+        localparam READ_COPIES = INPUT_STAGE != 0 || STAGED_READ;
         reg [ROWS*CHUNKS-1:0] stage_wr_en_reg;
 
         always @(posedge clk) begin
@@ -422,7 +366,7 @@ module lcc_ram_1r1w #(
 
         assign chunk_wr_en = stage_wr_en_reg;
 
-        if (STAGED_READ) begin : g_read_select
+        if (READ_COPIES) begin : g_read_select
           reg [ROWS-1:0] stage_rd_select_reg;
           reg [ROWS*CHUNKS-1:0] stage_rd_en_reg;
 
@@ -467,7 +411,7 @@ module lcc_ram_1r1w #(
             end
 
             // read address copy
-            if (STAGED_READ) begin : g_read_copy
+            if (READ_COPIES) begin : g_read_copy
               reg [TILE_ADDR_WIDTH-1:0] copy_rd_addr_reg;
 
               always @(posedge clk) begin
