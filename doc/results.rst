@@ -1228,6 +1228,12 @@ window's bound of the forwarded cwnd by the next event's profile and the
 chain multiplexer, back into ``u_law/cwnd_reg[8]``, 2,210.6 ps against
 2,190.2 ps. The first 286 ps are the factor register and the two buffers
 that spread its 13 and more loads over the product's partial products.
+A version of the apply step that read the factor as five radix-4 digits
+from -2 to 2, so that the shrink product summed five rows of the window in
+place of nine, passed the law's unit tests but mapped worse: ``make synth
+SYNTH_TOP=lcc_store_window`` gave -203.7 ps on the same loop, 51 cells deep,
+against 156.2 ps and 44 cells for the committed multiply. It was not kept,
+and its layout was stopped in the floorplan.
 
 ``lcc_store_feedback`` stops at the placement of its pins. Its 8,242 port
 bits, 5,488 of them the two buffers of the eight class profiles, need more
