@@ -1179,9 +1179,9 @@ was not laid out beside the whole block.
 Control law after its pipelining
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Since the runs above the control law registers the operands of each of its
-steps, so its paths run from those registers to the ports and no longer from
-port to port. The runs below are of the RTL of commit e80ba5c, with
+Since the runs above, the control law registers the operands of each of
+its steps, so its paths run from those registers to the ports and no
+longer from port to port. The runs below are of the RTL of commit e80ba5c, with
 ``make synth SYNTH_TOP=<module> NUM_CORES=2`` and then ``make pnr
 PNR_TOP=<module> NUM_CORES=2``, on the shared 8-core machine with at least 9
 GB left. Each figure is from the report that ``make pnr`` printed. Slacks
@@ -1198,15 +1198,17 @@ lcc_store_feedback  139.8      56,587     --            --            --        
 
 ``lcc_ctrl_law`` and ``lcc_store_window``, which holds the law and the
 forwarding of its operands, both stop in CTS on the hold repair, in 0.4 and
-4.4 minutes at under 0.5 GB. Once the clock tree is built the clock reaches
-the law's registers 206 ps after the ideal edge at WC and 146 ps after it
-at BC, while the SDC's 20 ps minimum input delay is taken from the ideal
-edge. Every register loaded straight from an input port then fails hold,
-383 endpoints in the law by up to 186.7 ps at WC and 126.0 ps at BC, and
-496 in ``lcc_store_window`` by up to 150.9 ps. The resizer inserted 1,702
-and 2,174 hold buffers, the 20 percent of the instances that it allows,
+4.4 minutes at under 0.5 GB. Once the clock tree is built, every register
+loaded straight from an input port fails hold, since the SDC's 20 ps
+minimum input delay is taken from the ideal clock edge. The flow's log
+gives 383 such endpoints in the law, worst at -186.7 ps, and 496 in
+``lcc_store_window``, worst at -150.9 ps. The resizer inserted 1,702 and
+2,174 hold buffers, the 20 percent of the instances that it allows,
 reached -88.7 ps and -80.9 ps, and ended the step with RSZ-0060, so no
-later stage ran. Setup after the tree at WC was -43.1 ps in the law and
+later stage ran. The law's tree before the repair, saved by the flow with
+``CTS_SNAPSHOTS=1`` and read with OpenSTA outside the make targets, brings
+the clock to the registers 206 ps after the ideal edge at WC and 146 ps
+after it at BC, where the worst hold slack is -126.0 ps. Setup after the tree at WC was -43.1 ps in the law and
 -138.8 ps in ``lcc_store_window``, on paths from a law register through the
 apply step to a window output, which carry the clock's insertion delay at
 the launch and none at the output's 660 ps delay. The repair before the
@@ -1238,9 +1240,9 @@ and its layout was stopped in the floorplan.
 ``lcc_store_feedback`` stops at the placement of its pins. Its 8,242 port
 bits, 5,488 of them the two buffers of the eight class profiles, need more
 positions than the 6,192 of a die at 30 percent utilization, and the
-flow's PPL-0024 asks for a perimeter of 791.2 um in place of 600.3 um. The limit is
-the pin count of the unit alone, not memory or time: the floorplan took 3.1
-minutes at 0.6 GB.
+flow's PPL-0024 asks for a perimeter of 791.2 um in place of 600.3 um.
+The limit is the pin count of the unit alone, not memory or time, since
+the floorplan took 3.1 minutes at 0.6 GB.
 
 Gate-level reset check
 ~~~~~~~~~~~~~~~~~~~~~~
