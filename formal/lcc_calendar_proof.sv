@@ -10,6 +10,9 @@ module lcc_calendar_proof #(
     parameter JUMPS         = 0,
     parameter JUMP_NS       = 96,
     parameter JUMP_PERIOD   = 8,
+    // With STEP_NS set, time runs by STEP_NS ns in every cycle in place of
+    // the 2.2 ns line, so that the wheels turn within the depth.
+    parameter STEP_NS       = 0,
     parameter START_NOW     = 64'h0000_0012_3400_0000,
     parameter LEAD_NS       = 64,
     // An insert time is the present plus a signed offset of OFFSET_BITS
@@ -19,9 +22,6 @@ module lcc_calendar_proof #(
     // With SLOT_OFFSETS set the offset counts whole 16 ns slots, so a node
     // lands exactly that many slots from the present one.
     parameter SLOT_OFFSETS  = 0,
-    // cycles a node may wait after a forward step of time, on top of the
-    // release bound (JUMPS only)
-    parameter CATCH_UP      = 64,
     // Classes 0 to 2^CLASS_BITS - 1 are used.
     parameter CLASS_BITS    = 3,
     // With POPS clear nothing is popped, so every node is inserted once.
@@ -55,11 +55,6 @@ module lcc_calendar_proof #(
   localparam NUM_CLASSES = 8;
   localparam SLOT_WIDTH = 60;
   localparam COUNT_WIDTH = 8;
-  localparam BOUND_WIDTH = COUNT_WIDTH + 4;
-  localparam [BOUND_WIDTH-1:0] RELEASE_FIXED = 48;
-  localparam [BOUND_WIDTH-1:0] RELEASE_PER_NODE = 6;
-  localparam [COUNT_WIDTH-1:0] COUNT_MAX = {COUNT_WIDTH{1'b1}};
-  localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
   localparam [2:0] STEADY_PHASES = 3'd5;
 
   // Reset is the first cycle, so it is part of the model rather than an
@@ -87,7 +82,8 @@ module lcc_calendar_proof #(
   reg [63:0] now_reg;
   reg [2:0] phase_reg;
   wire [15:0] lead = LEAD_NS;
-  wire [63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  wire [63:0] clock_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  wire [63:0] steady_step = STEP_NS != 0 ? STEP_NS : clock_step;
   reg [7:0] jump_count_reg;
   wire jump_now = JUMP_PERIOD == 0 ? jump_ns != 8'd0 : jump_count_reg == JUMP_PERIOD - 1;
   wire jump = JUMPS != 0 && jump_now;
@@ -163,41 +159,62 @@ module lcc_calendar_proof #(
   end
 
   // the tracked node
-  reg t_held_reg;
-  reg t_released_reg;
-  reg [2:0] t_class_reg;
-  reg [SLOT_WIDTH-1:0] t_slot_reg;
+  wire t_insert = accept && s_insert_node == track;
+  wire t_release = release_valid && release_node == track;
+  wire t_pop = pop_valid && pop_node == track;
+  wire t_held;
+  wire t_released;
+  wire t_waiting;
+  wire t_bounded;
+  wire [SLOT_WIDTH-1:0] t_slot;
+  wire [2:0] t_class;
+  wire [COUNT_WIDTH-1:0] t_wait;
+  wire [COUNT_WIDTH-1:0] t_between;
+  wire [NODE_WIDTH:0] t_ahead;
+  wire t_due;
+  wire t_within_bound;
+  wire [NODE_WIDTH:0] class_before = class_count_reg[release_class] -
+      ((pop_valid && pop_class == release_class) ? 1'b1 : 1'b0);
+
+  lcc_tracked_node #(
+      .TIME_WIDTH (SLOT_WIDTH),
+      .TAG_WIDTH  (3),
+      .LIST_WIDTH (NODE_WIDTH + 1),
+      .COUNT_WIDTH(COUNT_WIDTH)
+  ) u_track (
+      .clk          (clk),
+      .rst          (rst),
+      .present      (horizon_slot),
+      .insert       (t_insert),
+      .insert_due   (insert_slot),
+      .insert_tag   (s_insert_class),
+      .unsteady     (jump),
+      .release_valid(t_release),
+      .other_release(release_valid && release_node != track),
+      .list_length  (class_before),
+      .list_take    (pop_valid && pop_class == t_class && !t_pop),
+      .take         (t_pop),
+      .held         (t_held),
+      .released     (t_released),
+      .waiting      (t_waiting),
+      .bounded      (t_bounded),
+      .due_time     (t_slot),
+      .tag          (t_class),
+      .wait_count   (t_wait),
+      .between      (t_between),
+      .ahead        (t_ahead),
+      .due_now      (t_due),
+      .within_bound (t_within_bound)
+  );
+
+  // where the tracked node was inserted, in slots beyond the horizon, and
+  // whether its insert went to a coarse slot or the overflow list
   reg [SLOT_WIDTH-1:0] t_distance_reg;
-  reg [NODE_WIDTH:0] t_ahead_reg;
-  reg t_waiting_reg;
-  reg [COUNT_WIDTH-1:0] t_wait_reg;
-  reg [COUNT_WIDTH-1:0] t_between_reg;
-  reg [COUNT_WIDTH-1:0] t_jumped_reg;
-  reg t_after_jump_reg;
-  // where the tracked node's insert went, taken from the last stage of the
-  // insert pipeline for the reachability claims only
   reg t_coarse_reg;
   reg t_overflow_reg;
   reg t_due_list_reg;
   wire insert5_valid = u_calendar.insert5_valid_reg && u_calendar.insert5_node_reg == track;
-
-  wire t_insert = accept && s_insert_node == track;
-  wire t_release = release_valid && release_node == track;
-  wire t_pop = pop_valid && pop_node == track;
-  wire other_release = release_valid && release_node != track;
-  wire t_due = t_slot_reg <= horizon_slot;
-
-  function automatic [BOUND_WIDTH-1:0] widen(input [COUNT_WIDTH-1:0] count);
-    widen = {{(BOUND_WIDTH - COUNT_WIDTH) {1'b0}}, count};
-  endfunction
-
-  function automatic [COUNT_WIDTH-1:0] count_up(input [COUNT_WIDTH-1:0] count, input increment);
-    count_up = (increment && count != COUNT_MAX) ? count + COUNT_ONE : count;
-  endfunction
-
-  wire [BOUND_WIDTH-1:0] t_bound = RELEASE_FIXED + RELEASE_PER_NODE * widen(
-      t_between_reg
-  ) + (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
+  wire reached = REACH == 1 ? t_coarse_reg : REACH == 2 ? t_overflow_reg : t_due_list_reg;
 
   // environment
   always @* begin : l_environment
@@ -209,24 +226,23 @@ module lcc_calendar_proof #(
   // the claims, each one expression
   always @* begin : l_claim
     integer klass;
-    if (started_reg && !rst) begin
+    if (started_reg && !rst && REACH != 0) assert (!(t_release && reached));
+    if (started_reg && !rst && REACH == 0) begin
       // released once, only after an insert, in its class, never early
       if (CLAIMS & 1) begin
-        if (t_release) assert (t_held_reg && !t_released_reg);
+        if (t_release) assert (t_held && !t_released);
       end
       if (CLAIMS & 16) begin
-        if (t_release) assert (release_class == t_class_reg);
+        if (t_release) assert (release_class == t_class);
       end
       if (CLAIMS & 32) begin
         if (t_release) assert (t_due);
       end
       // never lost: waiting within the bound in every cycle
-      if (CLAIMS & 2) begin
-        if (t_held_reg && !t_released_reg && t_waiting_reg) assert (widen(t_wait_reg) <= t_bound);
-      end
+      if (CLAIMS & 2) assert (t_within_bound);
       // popped once, first in first out within its class
       if (CLAIMS & 4) begin
-        if (t_pop) assert (t_released_reg && t_class_reg == pop_class && t_ahead_reg == 0);
+        if (t_pop) assert (t_released && t_class == pop_class && t_ahead == 0);
       end
       if (CLAIMS & 8) begin
         for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
@@ -240,11 +256,11 @@ module lcc_calendar_proof #(
   // reachability: the tracked node released from every destination
   always @* begin
     if (started_reg && !rst) begin
-      cover (t_release && t_distance_reg >= 2 * FINE_SLOTS);
-      cover (t_release && t_distance_reg >= 3 * FINE_SLOTS / 2);
+      cover (t_release && t_overflow_reg);
+      cover (t_release && t_coarse_reg);
       cover (t_release && t_distance_reg >= FINE_SLOTS);
       cover (t_release && t_distance_reg == 0);
-      cover (t_release && t_between_reg != 0);
+      cover (t_release && t_between != 0);
     end
   end
 
@@ -257,9 +273,9 @@ module lcc_calendar_proof #(
       for (klass = 0; klass < NUM_CLASSES; klass = klass + 1) begin
         class_count_reg[klass] <= {(NODE_WIDTH + 1) {1'b0}};
       end
-      t_held_reg <= 1'b0;
-      t_released_reg <= 1'b0;
-      t_waiting_reg <= 1'b0;
+      t_coarse_reg   <= 1'b0;
+      t_overflow_reg <= 1'b0;
+      t_due_list_reg <= 1'b0;
     end else begin
       for (node = 0; node < NUM_NODES; node = node + 1) begin
         if (pop_valid && pop_node == node) held_reg[node] <= 1'b0;
@@ -270,50 +286,13 @@ module lcc_calendar_proof #(
             ((release_valid && release_class == klass) ? 1'b1 : 1'b0) -
             ((pop_valid && pop_class == klass) ? 1'b1 : 1'b0);
       end
-      // release bound bookkeeping
-      if (t_held_reg && !t_released_reg) begin
-        if (t_waiting_reg) begin
-          t_wait_reg <= count_up(t_wait_reg, 1'b1);
-          t_between_reg <= count_up(t_between_reg, other_release);
-          if (jump) t_after_jump_reg <= 1'b1;
-        end else if (t_due) begin
-          t_waiting_reg <= 1'b1;
-          t_wait_reg <= COUNT_ONE;
-          t_between_reg <= other_release ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
-          t_after_jump_reg <= jump || t_jumped_reg != 0;
-        end else begin
-          if (jump) t_jumped_reg <= 8'd1;
-        end
-      end
-      if (t_release) begin
-        t_released_reg <= 1'b1;
-        t_waiting_reg <= 1'b0;
-        t_ahead_reg <= class_count_reg[release_class] -
-            ((pop_valid && pop_class == release_class) ? 1'b1 : 1'b0);
-      end
-      if (pop_valid && pop_class == t_class_reg && t_released_reg && !t_pop) begin
-        t_ahead_reg <= t_ahead_reg - 1'b1;
-      end
-      if (t_pop) begin
-        t_held_reg <= 1'b0;
-        t_released_reg <= 1'b0;
-      end
       if (insert5_valid) begin
         t_coarse_reg   <= u_calendar.insert5_coarse;
         t_overflow_reg <= u_calendar.insert5_overflow;
         t_due_list_reg <= u_calendar.insert5_due;
       end
       if (t_insert) begin
-        t_held_reg <= 1'b1;
-        t_released_reg <= 1'b0;
-        t_class_reg <= s_insert_class;
-        t_slot_reg <= insert_slot;
         t_distance_reg <= (insert_slot > horizon_slot) ? insert_slot - horizon_slot : {SLOT_WIDTH{1'b0}};
-        t_waiting_reg <= insert_slot <= horizon_slot;
-        t_wait_reg <= COUNT_ONE;
-        t_between_reg <= other_release ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
-        t_after_jump_reg <= jump;
-        t_jumped_reg <= jump ? 8'd1 : 8'd0;
       end
     end
   end

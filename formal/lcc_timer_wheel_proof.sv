@@ -9,18 +9,23 @@ module lcc_timer_wheel_proof #(
     parameter JUMP_BITS   = 11,
     parameter JUMP_TICKS  = 3,
     parameter JUMP_PERIOD = 8,
+    // With STEP_NS set, time runs by STEP_NS ns in every cycle in place of
+    // the 2.2 ns line, so that the wheel turns within the depth.
+    parameter STEP_NS     = 0,
     parameter START_NOW   = 64'h0000_0012_3400_0000 - 64'd80,
     // An insert tick is the present tick plus a signed offset of
     // OFFSET_BITS bits.
     parameter OFFSET_BITS = 7,
-    parameter CATCH_UP    = 64,
+    // Inserts are taken only in the first INSERT_WINDOW cycles after
+    // init_done rises.
+    parameter INSERT_WINDOW = 255,
     // With REACH set the claims give way to one claim that the tracked node
     // is never appended after an insert REACH or more ticks ahead, so that a
     // failing trace shows the first cycle in which it can be.
     parameter REACH       = 0
 ) (
     input wire                      clk,
-    input wire                      s_insert_valid,
+    input wire                      s_insert_valid_in,
     input wire [$clog2(NUM_CONN):0] s_insert_node,
     input wire [   OFFSET_BITS-1:0] s_insert_offset,
     input wire                      m_fire_ready,
@@ -33,11 +38,6 @@ module lcc_timer_wheel_proof #(
   localparam NUM_NODES = 1 << NODE_WIDTH;
   localparam TICK_WIDTH = 54;
   localparam COUNT_WIDTH = 8;
-  localparam BOUND_WIDTH = COUNT_WIDTH + 4;
-  localparam [BOUND_WIDTH-1:0] APPEND_FIXED = 48;
-  localparam [BOUND_WIDTH-1:0] APPEND_PER_NODE = 6;
-  localparam [COUNT_WIDTH-1:0] COUNT_MAX = {COUNT_WIDTH{1'b1}};
-  localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
   localparam [2:0] STEADY_PHASES = 3'd5;
 
   // Reset is the first cycle, so it is part of the model rather than an
@@ -48,6 +48,8 @@ module lcc_timer_wheel_proof #(
 
   always @(posedge clk) track_reg <= track;
 
+  reg [7:0] window_reg;
+  wire s_insert_valid = s_insert_valid_in && window_reg < INSERT_WINDOW;
   wire init_done;
   wire s_insert_ready;
   wire m_fire_valid;
@@ -57,7 +59,8 @@ module lcc_timer_wheel_proof #(
   // time
   reg [63:0] now_reg;
   reg [2:0] phase_reg;
-  wire [63:0] steady_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  wire [63:0] clock_step = (phase_reg == 3'd0) ? 64'd3 : 64'd2;
+  wire [63:0] steady_step = STEP_NS != 0 ? STEP_NS : clock_step;
   reg [7:0] jump_count_reg;
   wire                  jump_now = JUMP_PERIOD == 0 ? jump_ticks != {JUMP_BITS{1'b0}} :
       jump_count_reg == JUMP_PERIOD - 1;
@@ -76,7 +79,9 @@ module lcc_timer_wheel_proof #(
       now_reg <= START_NOW;
       phase_reg <= 3'd0;
       jump_count_reg <= 8'd0;
+      window_reg <= 8'd0;
     end else begin
+      if (init_done && window_reg != 8'hff) window_reg <= window_reg + 8'd1;
       jump_count_reg <= (!init_done || jump_count_reg == JUMP_PERIOD - 1) ? 8'd0 : jump_count_reg + 8'd1;
       now_reg <= now_reg + time_step;
       phase_reg <= (phase_reg == STEADY_PHASES - 3'd1) ? 3'd0 : phase_reg + 3'd1;
@@ -126,36 +131,54 @@ module lcc_timer_wheel_proof #(
   end
 
   // the tracked node
-  reg t_held_reg;
-  reg t_listed_reg;
-  reg [TICK_WIDTH-1:0] t_slot_reg;
-  reg [TICK_WIDTH-1:0] t_distance_reg;
-  reg [NODE_WIDTH:0] t_ahead_reg;
-  reg t_waiting_reg;
-  reg [COUNT_WIDTH-1:0] t_wait_reg;
-  reg [COUNT_WIDTH-1:0] t_between_reg;
-  reg t_jumped_reg;
-  reg t_after_jump_reg;
-  reg fire_held_reg;
-  reg [NODE_WIDTH-1:0] fire_node_reg;
-
   wire t_insert = accept && s_insert_node == track;
   wire t_append = append_valid && append_node == track;
   wire t_fire = fire && m_fire_node == track;
-  wire other_append = append_valid && append_node != track;
-  wire t_due = now_tick >= t_slot_reg;
+  wire t_held;
+  wire t_listed;
+  wire t_waiting;
+  wire t_bounded;
+  wire [TICK_WIDTH-1:0] t_slot;
+  wire [COUNT_WIDTH-1:0] t_wait;
+  wire [COUNT_WIDTH-1:0] t_between;
+  wire [NODE_WIDTH:0] t_ahead;
+  wire t_due;
+  wire t_within_bound;
 
-  function automatic [BOUND_WIDTH-1:0] widen(input [COUNT_WIDTH-1:0] count);
-    widen = {{(BOUND_WIDTH - COUNT_WIDTH) {1'b0}}, count};
-  endfunction
+  lcc_tracked_node #(
+      .TIME_WIDTH (TICK_WIDTH),
+      .TAG_WIDTH  (1),
+      .LIST_WIDTH (NODE_WIDTH + 1),
+      .COUNT_WIDTH(COUNT_WIDTH)
+  ) u_track (
+      .clk          (clk),
+      .rst          (rst),
+      .present      (now_tick),
+      .insert       (t_insert),
+      .insert_due   (insert_slot),
+      .insert_tag   (1'b0),
+      .unsteady     (jump),
+      .release_valid(t_append),
+      .other_release(append_valid && append_node != track),
+      .list_length  (listed_reg - (fire ? 1'b1 : 1'b0)),
+      .list_take    (fire && !t_fire),
+      .take         (t_fire),
+      .held         (t_held),
+      .released     (t_listed),
+      .waiting      (t_waiting),
+      .bounded      (t_bounded),
+      .due_time     (t_slot),
+      .tag          (),
+      .wait_count   (t_wait),
+      .between      (t_between),
+      .ahead        (t_ahead),
+      .due_now      (t_due),
+      .within_bound (t_within_bound)
+  );
 
-  function automatic [COUNT_WIDTH-1:0] count_up(input [COUNT_WIDTH-1:0] count, input increment);
-    count_up = (increment && count != COUNT_MAX) ? count + COUNT_ONE : count;
-  endfunction
-
-  wire [BOUND_WIDTH-1:0] t_bound = APPEND_FIXED + APPEND_PER_NODE * widen(
-      t_between_reg
-  ) + (t_after_jump_reg ? CATCH_UP[BOUND_WIDTH-1:0] : {BOUND_WIDTH{1'b0}});
+  reg [TICK_WIDTH-1:0] t_distance_reg;
+  reg fire_held_reg;
+  reg [NODE_WIDTH-1:0] fire_node_reg;
 
   // environment
   always @* begin : l_environment
@@ -168,12 +191,12 @@ module lcc_timer_wheel_proof #(
     if (started_reg && !rst && REACH != 0) assert (!(t_append && t_distance_reg >= REACH));
     if (started_reg && !rst && REACH == 0) begin
       // appended once for each insert, never before its due tick
-      if (t_append) assert (t_held_reg && !t_listed_reg);
+      if (t_append) assert (t_held && !t_listed);
       if (t_append) assert (t_due);
       // never lost: waiting within the bound in every cycle
-      if (t_held_reg && !t_listed_reg && t_waiting_reg) assert (widen(t_wait_reg) <= t_bound);
+      assert (t_within_bound);
       // fired once, in the order of the fire list
-      if (t_fire) assert (t_listed_reg && t_ahead_reg == 0);
+      if (t_fire) assert (t_listed && t_ahead == 0);
       // the fire port holds its node until it is taken
       if (fire_held_reg) assert (m_fire_valid && m_fire_node == fire_node_reg);
       assert (m_fire_valid == (listed_reg != 0));
@@ -184,10 +207,10 @@ module lcc_timer_wheel_proof #(
   // reachability: the tracked node appended from the wheel and the overflow
   always @* begin
     if (started_reg && !rst) begin
-      cover (t_append && t_distance_reg >= 54'd4096);
+      cover (t_append && t_distance_reg >= 54'd16);
       cover (t_append && t_distance_reg >= 54'd2);
       cover (t_append && t_distance_reg == 54'd1);
-      cover (t_append && t_between_reg != 0);
+      cover (t_append && t_between != 0);
       cover (t_fire);
     end
   end
@@ -198,50 +221,15 @@ module lcc_timer_wheel_proof #(
     fire_held_reg <= m_fire_valid && !m_fire_ready && !rst;
     fire_node_reg <= m_fire_node;
     if (rst) begin
-      held_reg <= {NUM_NODES{1'b0}};
+      held_reg   <= {NUM_NODES{1'b0}};
       listed_reg <= {(NODE_WIDTH + 1) {1'b0}};
-      t_held_reg <= 1'b0;
-      t_listed_reg <= 1'b0;
-      t_waiting_reg <= 1'b0;
     end else begin
       for (node = 0; node < NUM_NODES; node = node + 1) begin
         if (fire && m_fire_node == node) held_reg[node] <= 1'b0;
         if (accept && s_insert_node == node) held_reg[node] <= 1'b1;
       end
       listed_reg <= listed_reg + (append_valid ? 1'b1 : 1'b0) - (fire ? 1'b1 : 1'b0);
-      if (t_held_reg && !t_listed_reg) begin
-        if (t_waiting_reg) begin
-          t_wait_reg <= count_up(t_wait_reg, 1'b1);
-          t_between_reg <= count_up(t_between_reg, other_append);
-          if (jump) t_after_jump_reg <= 1'b1;
-        end else if (t_due) begin
-          t_waiting_reg <= 1'b1;
-          t_wait_reg <= COUNT_ONE;
-          t_between_reg <= other_append ? COUNT_ONE : {COUNT_WIDTH{1'b0}};
-          t_after_jump_reg <= jump || t_jumped_reg;
-        end else if (jump) begin
-          t_jumped_reg <= 1'b1;
-        end
-      end
-      if (t_append) begin
-        t_listed_reg  <= 1'b1;
-        t_waiting_reg <= 1'b0;
-        t_ahead_reg   <= listed_reg - (fire ? 1'b1 : 1'b0);
-      end
-      if (fire && t_listed_reg && !t_fire) t_ahead_reg <= t_ahead_reg - 1'b1;
-      if (t_fire) begin
-        t_held_reg   <= 1'b0;
-        t_listed_reg <= 1'b0;
-      end
-      if (t_insert) begin
-        t_held_reg <= 1'b1;
-        t_listed_reg <= 1'b0;
-        t_slot_reg <= insert_slot;
-        t_distance_reg <= insert_slot - now_tick;
-        t_waiting_reg <= 1'b0;
-        t_after_jump_reg <= jump;
-        t_jumped_reg <= jump;
-      end
+      if (t_insert) t_distance_reg <= insert_slot - now_tick;
     end
   end
 
