@@ -3,7 +3,9 @@
 # proof of KIND refuted is a claim of the specification that the design is
 # known to break. It is reported as a known failure while the engine finds
 # a counterexample, and fails once it does not, so that the entry is
-# revisited when the design changes, as dv/known_fail.mk does for tests.
+# revisited when the design changes, as dv/known_fail.mk does for tests. A
+# proof of KIND planted runs on a copy with a planted fault and passes only
+# when the engine finds a counterexample.
 FORMAL_DIR ?= build/formal
 FORMAL_PROOFS := \
   store_forward:store_forward_small.sby:prove:unbounded \
@@ -15,31 +17,60 @@ FORMAL_PROOFS := \
   calendar:calendar.sby:steady:bounded_64 \
   calendar_bound:calendar.sby:bound:bounded_88 \
   timer_wheel:timer_wheel.sby:steady:bounded_120 \
+  store_timeout_stale:store_timeout.sby:stale:unbounded \
+  calendar_lost:calendar.sby:lost:bounded_100 \
+  calendar_planted:calendar.sby:lost_planted:planted \
   store_issue:store_issue.sby:maintenance:refuted \
   store_issue_command:store_issue.sby:issue:refuted \
   store_issue_feedback:store_issue.sby:feedback:bounded_30 \
   store_issue_grant:store_issue.sby:grant:refuted
+
+# Proofs that take longer than the processor time CI gives make formal run
+# only in make formal-long.
+FORMAL_LONG_PROOFS := \
+  calendar_turn:calendar.sby:turn:bounded_160 \
+  timer_wheel_turn:timer_wheel.sby:turn:bounded_120
 
 # lcc_timer_wheel keeps its slot count in a localparam, so its proofs read a
 # copy with 16 slots, which formal/reduce_timer_wheel.py writes and checks.
 # The sby file names the copy at this fixed place.
 FORMAL_REDUCED_WHEEL := build/formal/src/lcc_timer_wheel.v
 FORMAL_PREREQ.timer_wheel := $(FORMAL_REDUCED_WHEEL)
+FORMAL_PREREQ.timer_wheel_turn := $(FORMAL_REDUCED_WHEEL)
+FORMAL_PREREQ.store_timeout_stale := $(FORMAL_REDUCED_WHEEL)
 
 .PHONY: $(FORMAL_REDUCED_WHEEL)
 $(FORMAL_REDUCED_WHEEL):
 	@mkdir -p $(dir $@)
 	@python3 formal/reduce_timer_wheel.py rtl/lcc_timer_wheel.v $@ 16
 
+# The planted proof reads a copy of the drain that drops the second direct
+# sub-list of a slot, which formal/plant_drain.py writes and checks.
+FORMAL_PLANTED_DRAIN := build/formal/planted/lcc_cal_drain.v
+# Every calendar task copies it, so every calendar proof needs it.
+$(foreach name,calendar calendar_bound calendar_lost calendar_planted calendar_turn,$(eval FORMAL_PREREQ.$(name) := $(FORMAL_PLANTED_DRAIN)))
+
+.PHONY: $(FORMAL_PLANTED_DRAIN)
+$(FORMAL_PLANTED_DRAIN):
+	@mkdir -p $(dir $@)
+	@python3 formal/plant_drain.py rtl/lcc_cal_drain.v $@
+
 # Each proof is a target of its own, so that a parallel make runs the proofs
 # side by side. A proof writes its line to FORMAL_DIR/NAME.result and leaves
 # the verdict to formal-summary, which prints every line in the listed order
 # and fails if any proof did not pass.
-FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
-FORMAL_ORDER := calendar calendar_bound timer_wheel store_forward out store_issue \
-  store_issue_command store_issue_feedback store_issue_grant store_forward_mixed fifo fifo_depth3 skid
+proof_names = $(foreach proof,$(1),$(firstword $(subst :, ,$(proof))))
+FORMAL_NAMES := $(call proof_names,$(FORMAL_PROOFS))
+FORMAL_LONG_NAMES := $(call proof_names,$(FORMAL_LONG_PROOFS))
+FORMAL_ORDER := calendar calendar_bound calendar_lost calendar_planted timer_wheel store_timeout_stale store_forward out \
+  store_issue store_issue_command store_issue_feedback store_issue_grant store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
+FORMAL_LONG_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_LONG_NAMES)))
+
+# A proof is stopped after ten minutes, a long one after an hour.
+$(foreach name,$(FORMAL_NAMES),$(eval FORMAL_TIMEOUT.$(name) := 600))
+$(foreach name,$(FORMAL_LONG_NAMES),$(eval FORMAL_TIMEOUT.$(name) := 3600))
 
 define formal_proof
 .PHONY: $(FORMAL_DIR)/$(1).result
@@ -49,9 +80,16 @@ $(FORMAL_DIR)/$(1).result: $(FORMAL_PREREQ.$(1))
 	[ "$$$$task" = - ] && task=; \
 	dir=$(CURDIR)/$(FORMAL_DIR)/$$$$name; log=$(FORMAL_DIR)/$$$$name.log; start=$$$$SECONDS; \
 	rm -f $$@; \
-	(cd formal && timeout 600 sby -f -d $$$$dir $$$$file $$$$task) >$$$$log 2>&1; \
+	(cd formal && timeout $(FORMAL_TIMEOUT.$(1)) sby -f -d $$$$dir $$$$file $$$$task) >$$$$log 2>&1; \
 	rc=$$$$?; seconds=$$$$((SECONDS - start)); \
-	if [ "$$$$kind" = refuted ]; then \
+	if [ "$$$$kind" = planted ]; then \
+	  step=$$$$(grep -oE 'failed assertion .* step [0-9]+' $$$$log | head -n 1 | grep -oE '[0-9]+$$$$'); \
+	  if grep -q 'DONE (FAIL' $$$$log && [ -n "$$$$step" ]; then \
+	    echo "PASS formal $$$$name: planted fault caught at step $$$$step ($$$$seconds s)"; \
+	  else \
+	    echo "FAIL formal $$$$name: planted fault not caught ($$$$seconds s), see $$$$log"; \
+	  fi >$$@; \
+	elif [ "$$$$kind" = refuted ]; then \
 	  step=$$$$(grep -oE 'failed assertion .* step [0-9]+' $$$$log | head -n 1 | grep -oE '[0-9]+$$$$'); \
 	  if grep -q 'DONE (FAIL' $$$$log && [ -n "$$$$step" ]; then \
 	    echo "KNOWN formal $$$$name: refuted, counterexample at step $$$$step ($$$$seconds s), see $$$$log"; \
@@ -71,11 +109,14 @@ $(FORMAL_DIR)/$(1).result: $(FORMAL_PREREQ.$(1))
 	    grep -E 'failed assertion|ERROR' $$$$log | head -n 3; } >$$@; \
 	fi
 endef
-$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(firstword $(subst :, ,$(proof))),$(proof))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_LONG_PROOFS),$(eval $(call formal_proof,$(firstword $(subst :, ,$(proof))),$(proof))))
 
-.PHONY: formal formal-summary
+.PHONY: formal formal-long formal-summary
 formal: $(FORMAL_RESULTS)
 	+@$(MAKE) --no-print-directory formal-summary
+
+formal-long: $(FORMAL_LONG_RESULTS)
+	+@$(MAKE) --no-print-directory formal-summary FORMAL_NAMES='$(FORMAL_LONG_NAMES)'
 
 formal-summary:
 	@status=0; \
