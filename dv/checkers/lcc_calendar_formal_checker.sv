@@ -1,3 +1,5 @@
+`include "dv/checkers/lcc_tracked_node.svh"
+
 module lcc_calendar_formal_checker #(
     parameter NODE_WIDTH = 14
 ) (
@@ -168,6 +170,100 @@ module lcc_calendar_formal_checker #(
       cycle++;
     end
   end
+
+  // The tracked node monitor of the proof follows one node at a time, the
+  // first one inserted while it holds none, and its claims are restated
+  // below as in the proof.
+  logic [NODE_WIDTH-1:0] track_reg;
+  logic [NODE_WIDTH:0] class_count_reg[NUM_CLASSES];
+  logic started_reg;
+  logic [63:0] previous_now_reg;
+  logic [15:0] previous_lead_reg;
+  longint quiet_reg;
+  wire track_held;
+  wire track_released;
+  wire [2:0] track_class;
+  wire [NODE_WIDTH:0] track_ahead;
+  wire track_due;
+  wire track_within_bound;
+  wire track_insert = accept && !track_held;
+  wire track_release = release_valid && release_node == track_reg;
+  wire track_pop = pop_valid && pop_node == track_reg;
+  wire track_fast = started_reg && (now_ns < previous_now_reg ||
+      now_ns - previous_now_reg > STEADY_STEP_NS || lead_ns != previous_lead_reg);
+  wire [NODE_WIDTH:0] class_before = class_count_reg[release_class] -
+      ((pop_valid && pop_class == release_class) ? 1'b1 : 1'b0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      started_reg <= 1'b0;
+      quiet_reg   <= CATCH_UP_CYCLES;
+      foreach (class_count_reg[klass]) class_count_reg[klass] <= '0;
+    end else begin
+      started_reg <= 1'b1;
+      quiet_reg   <= track_fast ? 0 : (quiet_reg < CATCH_UP_CYCLES ? quiet_reg + 1 : quiet_reg);
+      foreach (class_count_reg[klass]) begin
+        class_count_reg[klass] <= class_count_reg[klass] +
+            ((release_valid && release_class == klass) ? 1'b1 : 1'b0) -
+            ((pop_valid && pop_class == klass) ? 1'b1 : 1'b0);
+      end
+    end
+    previous_now_reg  <= now_ns;
+    previous_lead_reg <= lead_ns;
+    if (track_insert) track_reg <= s_insert_node;
+  end
+
+  lcc_tracked_node #(
+      .TIME_WIDTH (60),
+      .TAG_WIDTH  (3),
+      .LIST_WIDTH (NODE_WIDTH + 1),
+      .COUNT_WIDTH(20)
+  ) u_track (
+      .clk          (clk),
+      .rst          (rst),
+      .present      (horizon_slot),
+      .insert       (track_insert),
+      .insert_due   (insert_slot),
+      .insert_tag   (s_insert_class),
+      .unsteady     (track_fast || quiet_reg < CATCH_UP_CYCLES),
+      .release_valid(track_release),
+      .other_release(release_valid && release_node != track_reg),
+      .list_length  (class_before),
+      .list_take    (pop_valid && pop_class == track_class && !track_pop),
+      .take         (track_pop),
+      .held         (track_held),
+      .released     (track_released),
+      .waiting      (),
+      .bounded      (),
+      .due_time     (),
+      .tag          (track_class),
+      .wait_count   (),
+      .between      (),
+      .ahead        (track_ahead),
+      .due_now      (track_due),
+      .within_bound (track_within_bound)
+  );
+
+  tracked_release_once :
+  assert property (@(posedge clk) disable iff (rst) track_release |-> track_held && !track_released)
+  else $error("calendar released tracked node %0d that is not held or already released", track_reg);
+
+  tracked_release_in_class :
+  assert property (@(posedge clk) disable iff (rst) track_release |-> release_class == track_class)
+  else $error("calendar released tracked node %0d in class %0d", track_reg, release_class);
+
+  tracked_release_not_early :
+  assert property (@(posedge clk) disable iff (rst) track_release |-> track_due)
+  else $error("calendar released tracked node %0d before its drain time", track_reg);
+
+  tracked_within_bound :
+  assert property (@(posedge clk) disable iff (rst) track_within_bound)
+  else $error("calendar holds tracked node %0d beyond its release bound", track_reg);
+
+  tracked_pop_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+      track_pop |-> track_released && track_class == pop_class && track_ahead == 0)
+  else $error("calendar popped tracked node %0d out of its class order", track_reg);
 
   release_once :
   assert property (@(posedge clk) disable iff (rst)

@@ -1,3 +1,5 @@
+`include "dv/checkers/lcc_tracked_node.svh"
+
 module lcc_timer_wheel_formal_checker #(
     parameter NODE_WIDTH = 14
 ) (
@@ -146,6 +148,86 @@ module lcc_timer_wheel_formal_checker #(
       cycle++;
     end
   end
+
+  // The tracked node monitor of the proof follows one node at a time, the
+  // first one inserted while it holds none, and its claims are restated
+  // below as in the proof.
+  logic [NODE_WIDTH-1:0] track_reg;
+  logic [NODE_WIDTH:0] listed_reg;
+  logic started_reg;
+  logic [63:0] previous_now_reg;
+  longint quiet_reg;
+  wire track_held;
+  wire track_listed;
+  wire [NODE_WIDTH:0] track_ahead;
+  wire track_due;
+  wire track_within_bound;
+  wire track_insert = accept && !track_held;
+  wire track_append = append_valid && append_node == track_reg;
+  wire track_fire = fire && m_fire_node == track_reg;
+  wire track_fast = started_reg && (now_ns < previous_now_reg ||
+      now_ns - previous_now_reg > STEADY_STEP_NS);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      started_reg <= 1'b0;
+      quiet_reg   <= CATCH_UP_CYCLES;
+      listed_reg  <= '0;
+    end else begin
+      started_reg <= 1'b1;
+      quiet_reg   <= track_fast ? 0 : (quiet_reg < CATCH_UP_CYCLES ? quiet_reg + 1 : quiet_reg);
+      listed_reg  <= listed_reg + (append_valid ? 1'b1 : 1'b0) - (fire ? 1'b1 : 1'b0);
+    end
+    previous_now_reg <= now_ns;
+    if (track_insert) track_reg <= s_insert_node;
+  end
+
+  lcc_tracked_node #(
+      .TIME_WIDTH (54),
+      .TAG_WIDTH  (1),
+      .LIST_WIDTH (NODE_WIDTH + 1),
+      .COUNT_WIDTH(20)
+  ) u_track (
+      .clk          (clk),
+      .rst          (rst),
+      .present      (now_tick),
+      .insert       (track_insert),
+      .insert_due   (insert_tick),
+      .insert_tag   (1'b0),
+      .unsteady     (track_fast || quiet_reg < CATCH_UP_CYCLES),
+      .release_valid(track_append),
+      .other_release(append_valid && append_node != track_reg),
+      .list_length  (listed_reg - (fire ? 1'b1 : 1'b0)),
+      .list_take    (fire && !track_fire),
+      .take         (track_fire),
+      .held         (track_held),
+      .released     (track_listed),
+      .waiting      (),
+      .bounded      (),
+      .due_time     (),
+      .tag          (),
+      .wait_count   (),
+      .between      (),
+      .ahead        (track_ahead),
+      .due_now      (track_due),
+      .within_bound (track_within_bound)
+  );
+
+  tracked_append_once :
+  assert property (@(posedge clk) disable iff (rst) track_append |-> track_held && !track_listed)
+  else $error("timer wheel appended tracked node %0d that is not held or already listed", track_reg);
+
+  tracked_append_not_early :
+  assert property (@(posedge clk) disable iff (rst) track_append |-> track_due)
+  else $error("timer wheel appended tracked node %0d before its due tick", track_reg);
+
+  tracked_within_bound :
+  assert property (@(posedge clk) disable iff (rst) track_within_bound)
+  else $error("timer wheel holds tracked node %0d beyond its append bound", track_reg);
+
+  tracked_fire_in_order :
+  assert property (@(posedge clk) disable iff (rst) track_fire |-> track_listed && track_ahead == 0)
+  else $error("timer wheel fired tracked node %0d out of the order of its fire list", track_reg);
 
   append_once :
   assert property (@(posedge clk) disable iff (rst)
