@@ -274,8 +274,6 @@ module lcc_timer_wheel_formal_checker #(
 
 endmodule
 
-// Bound in the unit tests that set the define.
-`ifdef LCC_TIMER_WHEEL_FORMAL_CHECKER
 bind lcc_timer_wheel lcc_timer_wheel_formal_checker #(
     .NODE_WIDTH(NODE_WIDTH)
 ) u_lcc_timer_wheel_formal_checker (
@@ -293,4 +291,3 @@ bind lcc_timer_wheel lcc_timer_wheel_formal_checker #(
     .m_fire_node   (m_fire_node),
     .node_count    (node_count)
 );
-`endif
