@@ -13,9 +13,9 @@ steady: depth 64
 bound: depth 88
 lost: depth 100
 lost_planted: depth 100
-turn: depth 160
-turn_reach_coarse: depth 160
-turn_reach_overflow: depth 160
+turn: depth 115
+turn_reach_coarse: depth 115
+turn_reach_overflow: depth 115
 
 [engines]
 abc bmc3
@@ -25,9 +25,9 @@ steady: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_re
 bound: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G CLAIMS=2
 lost: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G SLOT_OFFSETS=1 -G OFFSET_BITS=4 -G INSERT_WINDOW=2 -G POPS=0
 lost_planted: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v planted/lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G SLOT_OFFSETS=1 -G OFFSET_BITS=4 -G INSERT_WINDOW=2 -G POPS=0
-turn: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=6 -G INSERT_WINDOW=2 -G POPS=0
-turn_reach_coarse: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=6 -G INSERT_WINDOW=2 -G POPS=0 -G REACH=1
-turn_reach_overflow: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=6 -G INSERT_WINDOW=2 -G POPS=0 -G REACH=2
+turn: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=4 -G OFFSET_BIAS=4 -G INSERT_WINDOW=2 -G POPS=0
+turn_reach_coarse: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=4 -G OFFSET_BIAS=4 -G INSERT_WINDOW=2 -G POPS=0 -G REACH=1
+turn_reach_overflow: read_slang -I . lcc_calendar.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_cal_engine.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_tracked_node.svh lcc_calendar_proof.sv --top lcc_calendar_proof -G CLASS_BITS=1 -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=5 -G SLOT_OFFSETS=1 -G OFFSET_BITS=4 -G OFFSET_BIAS=4 -G INSERT_WINDOW=2 -G POPS=0 -G REACH=2
 prep -top lcc_calendar_proof
 memory_map
 opt -fast

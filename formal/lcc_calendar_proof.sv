@@ -22,6 +22,9 @@ module lcc_calendar_proof #(
     // With SLOT_OFFSETS set the offset counts whole 16 ns slots, so a node
     // lands exactly that many slots from the present one.
     parameter SLOT_OFFSETS  = 0,
+    // The offset is raised by OFFSET_BIAS, in the same unit, so that its
+    // range can start at the present and reach further ahead.
+    parameter OFFSET_BIAS   = 0,
     // Classes 0 to 2^CLASS_BITS - 1 are used.
     parameter CLASS_BITS    = 3,
     // With POPS clear nothing is popped, so every node is inserted once.
@@ -107,7 +110,7 @@ module lcc_calendar_proof #(
 
   wire [31:0] offset_wide = {
     {(32 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset
-  };
+  } + OFFSET_BIAS;
   wire [31:0] insert_ahead = SLOT_OFFSETS != 0 ? offset_wide << 4 : offset_wide;
   wire [31:0] s_insert_time = now_reg[31:0] + insert_ahead;
 

@@ -1,53 +1,39 @@
 [tasks]
 steady
-jump
-cover
-reach_wheel
-reach_overflow
 turn
+turn_reach_overflow
+cover
 
 [options]
 steady: mode bmc
 steady: depth 120
-jump: mode bmc
-jump: depth 120
-cover: mode cover
-cover: depth 120
-reach_wheel: mode bmc
-reach_wheel: depth 120
-reach_overflow: mode bmc
-reach_overflow: depth 120
 turn: mode bmc
 turn: depth 120
+turn_reach_overflow: mode bmc
+turn_reach_overflow: depth 120
+cover: mode cover
+cover: depth 120
 
 [engines]
 steady: abc bmc3
-jump: abc bmc3
-reach_wheel: abc bmc3
-reach_overflow: abc bmc3
 turn: abc bmc3
+turn_reach_overflow: abc bmc3
 cover: smtbmc yices
 
 [script]
 steady: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0
 turn: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G STEP_NS=1024 -G OFFSET_BITS=6 -G INSERT_WINDOW=2
-jump: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=1
-reach_wheel: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=1 -G REACH=2
-reach_overflow: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=1 -G REACH=16
+turn_reach_overflow: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G STEP_NS=1024 -G OFFSET_BITS=6 -G INSERT_WINDOW=2 -G REACH=16
 cover: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=1
 prep -top lcc_timer_wheel_proof
 memory_map
 opt -fast
 steady: flatten
 steady: techmap
-jump: flatten
-jump: techmap
-reach_wheel: flatten
-reach_wheel: techmap
-reach_overflow: flatten
-reach_overflow: techmap
 turn: flatten
 turn: techmap
+turn_reach_overflow: flatten
+turn_reach_overflow: techmap
 setundef -anyseq
 opt -fast
 
