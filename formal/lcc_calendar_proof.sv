@@ -5,8 +5,8 @@ module lcc_calendar_proof #(
     // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and
     // 2 ns in turn, and with JUMPS set it also steps forward by JUMP_NS in
     // every JUMP_PERIOD-th cycle once init_done is high, or, with a
-    // JUMP_PERIOD of 0, by any amount below 256 ns in any cycle. After a
-    // step the release bound gives way to the catch-up allowance.
+    // JUMP_PERIOD of 0, by any amount below 256 ns in any cycle. A node held
+    // through a step is not held to the release bound.
     parameter JUMPS         = 0,
     parameter JUMP_NS       = 96,
     parameter JUMP_PERIOD   = 8,
@@ -27,7 +27,8 @@ module lcc_calendar_proof #(
     parameter OFFSET_BIAS   = 0,
     // Classes 0 to 2^CLASS_BITS - 1 are used.
     parameter CLASS_BITS    = 3,
-    // With POPS clear nothing is popped, so every node is inserted once.
+    // With POPS clear nothing is popped, so every node is inserted at most
+    // once.
     parameter POPS          = 1,
     // Inserts are taken only in the first INSERT_WINDOW cycles after
     // init_done rises, none for a window of 0.

@@ -172,7 +172,7 @@ module lcc_store_timeout_proof #(
   always @(posedge clk) begin : l_stages
     integer stage;
     issue_valid_reg[1] <= op_issue;
-    issue_node_reg[1] <= pending_node;
+    issue_node_reg[1]  <= pending_node;
     for (stage = 2; stage <= DATA_STAGE; stage = stage + 1) begin
       issue_valid_reg[stage] <= issue_valid_reg[stage-1];
       issue_node_reg[stage]  <= issue_node_reg[stage-1];

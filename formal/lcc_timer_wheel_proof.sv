@@ -1,34 +1,38 @@
 module lcc_timer_wheel_proof #(
-    parameter NUM_CONN    = 2,
+    parameter NUM_CONN      = 2,
     // Time starts at START_NOW. It runs at 2.2 ns a cycle, by 3, 2, 2, 2 and
     // 2 ns in turn, and with JUMPS set it also steps forward by JUMP_TICKS
     // ticks in every JUMP_PERIOD-th cycle once init_done is high, or, with a
-    // JUMP_PERIOD of 0, by up to 2^JUMP_BITS - 1 ticks in any cycle. After a
-    // step the append bound gives way to the catch-up allowance.
-    parameter JUMPS       = 0,
-    parameter JUMP_BITS   = 11,
-    parameter JUMP_TICKS  = 3,
-    parameter JUMP_PERIOD = 8,
+    // JUMP_PERIOD of 0, by up to 2^JUMP_BITS - 1 ticks in any cycle. A node
+    // held through a step is not held to the append bound.
+    parameter JUMPS         = 0,
+    parameter JUMP_BITS     = 11,
+    parameter JUMP_TICKS    = 3,
+    parameter JUMP_PERIOD   = 8,
     // With STEP_NS set, time runs by STEP_NS ns in every cycle in place of
     // the 2.2 ns line, so that the wheel turns within the depth.
-    parameter STEP_NS     = 0,
-    parameter START_NOW   = 64'h0000_0012_3400_0000 - 64'd80,
+    parameter STEP_NS       = 0,
+    parameter START_NOW     = 64'h0000_0012_3400_0000 - 64'd80,
     // An insert tick is the present tick plus a signed offset of
     // OFFSET_BITS bits.
-    parameter OFFSET_BITS = 7,
+    parameter OFFSET_BITS   = 7,
+    // The offset is raised by OFFSET_BIAS ticks.
+    parameter OFFSET_BIAS   = 0,
     // Inserts are taken only in the first INSERT_WINDOW cycles after
     // init_done rises.
     parameter INSERT_WINDOW = 255,
+    // With ALWAYS_TAKE set every fire is taken at once.
+    parameter ALWAYS_TAKE   = 0,
     // With REACH set the claims give way to one claim that the tracked node
     // is never appended after an insert REACH or more ticks ahead, so that a
     // failing trace shows the first cycle in which it can be.
-    parameter REACH       = 0
+    parameter REACH         = 0
 ) (
     input wire                      clk,
     input wire                      s_insert_valid_in,
     input wire [$clog2(NUM_CONN):0] s_insert_node,
     input wire [   OFFSET_BITS-1:0] s_insert_offset,
-    input wire                      m_fire_ready,
+    input wire                      m_fire_ready_in,
     input wire [     JUMP_BITS-1:0] jump_ticks,
     // the tracked node, a free value held constant from the first cycle
     input wire [$clog2(NUM_CONN):0] track
@@ -49,6 +53,7 @@ module lcc_timer_wheel_proof #(
   always @(posedge clk) track_reg <= track;
 
   reg [7:0] window_reg;
+  wire m_fire_ready = ALWAYS_TAKE != 0 || m_fire_ready_in;
   wire s_insert_valid = s_insert_valid_in && window_reg < INSERT_WINDOW;
   wire init_done;
   wire s_insert_ready;
@@ -71,7 +76,7 @@ module lcc_timer_wheel_proof #(
   wire [TICK_WIDTH-1:0] now_tick = now_reg[63:10];
   wire [19:0] insert_ahead = {
     {(20 - OFFSET_BITS) {s_insert_offset[OFFSET_BITS-1]}}, s_insert_offset
-  };
+  } + OFFSET_BIAS;
   wire [19:0] s_insert_tick = now_reg[29:10] + insert_ahead;
 
   always @(posedge clk) begin

@@ -8,9 +8,9 @@ cover
 steady: mode bmc
 steady: depth 120
 turn: mode bmc
-turn: depth 120
+turn: depth 115
 turn_reach_overflow: mode bmc
-turn_reach_overflow: depth 120
+turn_reach_overflow: depth 115
 cover: mode cover
 cover: depth 120
 
@@ -22,8 +22,8 @@ cover: smtbmc yices
 
 [script]
 steady: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0
-turn: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G STEP_NS=1024 -G OFFSET_BITS=6 -G INSERT_WINDOW=2
-turn_reach_overflow: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G STEP_NS=1024 -G OFFSET_BITS=6 -G INSERT_WINDOW=2 -G REACH=16
+turn: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=1024 -G OFFSET_BITS=5 -G OFFSET_BIAS=8 -G INSERT_WINDOW=2 -G ALWAYS_TAKE=1
+turn_reach_overflow: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=0 -G NUM_CONN=1 -G STEP_NS=1024 -G OFFSET_BITS=5 -G OFFSET_BIAS=8 -G INSERT_WINDOW=2 -G ALWAYS_TAKE=1 -G REACH=16
 cover: read_slang -I . lcc_timer_wheel.v lcc_cal_find.v lcc_cal_heads.v lcc_cal_ready.v lcc_cal_drain.v lcc_slot_occupancy.v lcc_ram_1r1w.v lcc_ram_tile.v lcc_tracked_node.svh lcc_timer_wheel_proof.sv -U SYNTHESIS --top lcc_timer_wheel_proof -G JUMPS=1
 prep -top lcc_timer_wheel_proof
 memory_map

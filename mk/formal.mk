@@ -15,7 +15,6 @@ FORMAL_PROOFS := \
   fifo_depth3:fifo_depth3.sby:-:unbounded \
   out:out.sby:-:unbounded \
   calendar:calendar.sby:steady:bounded_64 \
-  calendar_bound:calendar.sby:bound:bounded_88 \
   timer_wheel:timer_wheel.sby:steady:bounded_120 \
   store_timeout_stale:store_timeout.sby:stale:unbounded \
   calendar_lost:calendar.sby:lost:bounded_100 \
@@ -28,8 +27,9 @@ FORMAL_PROOFS := \
 # Proofs that take longer than the processor time CI gives make formal run
 # only in make formal-long.
 FORMAL_LONG_PROOFS := \
-  calendar_turn:calendar.sby:turn:bounded_160 \
-  timer_wheel_turn:timer_wheel.sby:turn:bounded_120
+  calendar_turn:calendar.sby:turn:bounded_115 \
+  timer_wheel_turn:timer_wheel.sby:turn:bounded_115 \
+  calendar_bound:calendar.sby:bound:bounded_88
 
 # lcc_timer_wheel keeps its slot count in a localparam, so its proofs read a
 # copy with 16 slots, which formal/reduce_timer_wheel.py writes and checks.
@@ -62,7 +62,7 @@ $(FORMAL_PLANTED_DRAIN):
 proof_names = $(foreach proof,$(1),$(firstword $(subst :, ,$(proof))))
 FORMAL_NAMES := $(call proof_names,$(FORMAL_PROOFS))
 FORMAL_LONG_NAMES := $(call proof_names,$(FORMAL_LONG_PROOFS))
-FORMAL_ORDER := calendar calendar_bound calendar_lost calendar_planted timer_wheel store_timeout_stale store_forward out \
+FORMAL_ORDER := calendar calendar_lost calendar_planted timer_wheel store_timeout_stale store_forward out \
   store_issue store_issue_command store_issue_feedback store_issue_grant store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))

@@ -123,7 +123,10 @@ module lcc_store_timeout_formal_checker #(
 
   stale_unlinked :
   assert property (@(posedge clk) disable iff (rst) stale |-> timer_new == unlinked_timer)
-  else $error("stale timeout operation of node %0d changed its timer beyond the linked flag", stale_node);
+  else
+    $error(
+        "stale timeout operation of node %0d changed its timer beyond the linked flag", stale_node
+    );
 
   stale_unchanged :
   assert property (@(posedge clk) disable iff (rst)

@@ -215,7 +215,8 @@ module lcc_timer_wheel_formal_checker #(
 
   tracked_append_once :
   assert property (@(posedge clk) disable iff (rst) track_append |-> track_held && !track_listed)
-  else $error("timer wheel appended tracked node %0d that is not held or already listed", track_reg);
+  else
+    $error("timer wheel appended tracked node %0d that is not held or already listed", track_reg);
 
   tracked_append_not_early :
   assert property (@(posedge clk) disable iff (rst) track_append |-> track_due)
