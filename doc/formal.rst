@@ -6,11 +6,17 @@ requests decides the result and random simulation reaches the collision only
 by chance. Each proof wraps one module in a small harness that drives free
 inputs, keeps its own reference state and asserts the claim with immediate
 assertions. SymbiYosys runs the proofs with ``read_slang`` as the front end.
-``make formal`` runs every proof, prints one line per proof in a fixed
-order and exits non-zero when any proof is not proven. A proof of a claim
+``make formal`` runs every proof but the long ones, prints one line per
+proof in a fixed order and exits non-zero when any proof is not proven. An
+engine that stops undecided, or is stopped after its time limit of ten
+minutes, fails the proof. The proofs that need more processor time than CI
+gives ``make formal`` run in ``make formal-long`` instead, with a limit of
+an hour each. A proof of a claim
 that the design is known to break is listed as refuted. It is reported as a
 known failure while the engine finds a counterexample, and fails the run
 once it finds none, so that it is looked at again when the design changes.
+A proof on a copy with a planted fault passes only when the engine finds a
+counterexample.
 Each proof is a make target of its own, so ``make -j4 formal`` runs four at
 a time. Logs and traces go to ``build/formal/<name>``.
 
@@ -160,39 +166,80 @@ Tracked nodes and bounds
 The proofs of the pacing calendar, the timer wheel and the store's issue
 logic claim that something happens within a bound. Each harness follows one
 tracked item, whose identity is a free input in the first cycle and held
-from then on, so that a proof holds for every item. A small monitor follows
-the item's insert, its release and its removal, and counts the cycles it
-waits. Every claim is an immediate assertion of one expression on the
-monitor's registers, so a bound is a comparison of a counter. Reset is the
-first cycle of the harness rather than an assumption on an input, and time
-follows a fixed line, so that every reset register and the time are
-constants in each cycle of the unrolled model, which the bounded engine
-uses to simplify it.
+from then on, so that a proof holds for every item. Every claim is an
+immediate assertion of one expression, so a bound is a comparison of a
+counter. Reset is the first cycle of the harness rather than an assumption
+on an input, and time follows a fixed line, so that every reset register
+and the time are constants in each cycle of the unrolled model, which the
+bounded engine uses to simplify it.
 
-All three proofs are bounded. ``abc bmc3`` checks them on the bit-level
-model after ``flatten`` and ``techmap``, where ``setundef -anyseq`` turns the
-undefined values of out-of-range selects into free inputs, which can only
-add behaviours. Each proof states its depth, that is the number of cycles
-after reset it covers, and says nothing beyond it.
+The calendar and timer wheel harnesses and their simulation checkers follow
+the tracked node with one monitor, ``lcc_tracked_node`` in
+``dv/checkers/lcc_tracked_node.svh``. It is told of the node's insert, with
+its due time and a tag, of its release to its list, of other releases, and
+of takes from the list, and keeps these registers.
+
+==============  ==============================================================
+Register        Meaning
+==============  ==============================================================
+held            inserted and not yet taken from its list
+released        on its list
+waiting         due, or inserted due, and not yet released
+bounded         held to the bound, cleared by any cycle of unsteady time
+                while held and not released
+due_time        the due time of the insert, the slot or the tick
+tag             the class of the insert
+wait_count      cycles waited, from the later of the insert and the due time
+between         other nodes released while it waited
+ahead           nodes ahead of it on its list
+==============  ==============================================================
+
+Its output ``within_bound`` is low only when a bounded node has waited more
+than 48 cycles plus 6 for each node in ``between``, the release bound of the
+calendar and the append bound of the timer wheel. The harness names the
+tracked node with its free input. A checker follows the first node inserted
+while the monitor holds none, so that it follows one node after another
+through a test.
+
+All calendar and timer wheel proofs are bounded. ``abc bmc3`` checks them on
+the bit-level model after ``flatten`` and ``techmap``, where ``setundef
+-anyseq`` turns the undefined values of out-of-range selects into free
+inputs, which can only add behaviours. Each proof states its depth, that is
+the number of cycles after reset it covers, and says nothing beyond it.
+Neither block was tried with k-induction or ``abc pdr``. Their 60-bit slot
+and 64-bit time registers would need invariants tying every pointer to the
+time, which the harnesses do not state.
 
 Pacing calendar
 ---------------
 
-The harness ``lcc_calendar_proof`` drives ``lcc_calendar`` with
-``NUM_CONN`` 2, so 4 nodes, 8 fine slots and 4 coarse slots. A fine slot is
+The harness ``lcc_calendar_proof`` drives ``lcc_calendar`` with 8 fine slots
+and 4 coarse slots, and ``NUM_CONN`` 2 or 1, so 4 or 2 nodes. A fine slot is
 still 16 ns, so a coarse slot is 2 fine slots, or 32 ns, the fine wheel spans
 128 ns and the coarse wheel 128 ns more, and nodes further ahead go to the
-overflow list. Every array has the flip-flop form of ``lcc_ram_1r1w`` at
-this size and starts with arbitrary contents.
+overflow list. Every array has the flip-flop form of ``lcc_ram_1r1w`` at this
+size and starts with arbitrary contents. LEAD is 64 ns.
 
-Each cycle the harness may insert any node it does not hold, in class 0 or 1,
-at the present time plus a free signed offset of 11 bits, so within 1,024 ns
-either side of the present, which reaches the due list, both wheels and the
-overflow list. It may pop any class whose ``ready_nonempty`` bit is high.
-LEAD is 64 ns. On the steady time line time advances by 3, 2, 2, 2 and 2 ns
-in turn, as at a 2.2 ns clock. On the jump time line it also steps forward by
-96 ns in every eighth cycle once ``init_done`` is high, so it passes the fine
-wheel in about ten cycles.
+Each cycle the harness may insert any node it does not hold, in class 0 or
+1, at the present time plus a free signed offset, and may pop any class
+whose ``ready_nonempty`` bit is high. These are the guarantees of the
+calendar's user, the store, which inserts a node only while the calendar
+does not hold it, within 2^31 ns of the present, and pops only a class that
+is not empty. The offset, the time line, the window of cycles in which
+inserts are taken and whether pops are made are parameters of the harness.
+
+=============  ===========================================================
+Parameter      Meaning
+=============  ===========================================================
+OFFSET_BITS    width of the signed insert offset, in ns or, with
+               SLOT_OFFSETS, in whole 16 ns slots
+STEP_NS        time advances by this many ns a cycle, or, at 0, by 3, 2, 2,
+               2 and 2 ns in turn, as at a 2.2 ns clock
+INSERT_WINDOW  inserts are taken in the first this many cycles after
+               ``init_done`` rises
+POPS           at 0 nothing is popped, so every node is inserted at most
+               once
+=============  ===========================================================
 
 The release is the append to a ready list. The block has no port for it, so
 the harness takes ``release_valid``, ``release_node`` and ``release_class``,
@@ -211,7 +258,7 @@ never before drain time    at the release, ``now_ns + LEAD`` has reached the
                            start of the node's slot
 never lost                 in every cycle in which the node waits, it has
                            waited at most 48 cycles plus 6 for each other node
-                           released meanwhile (steady time line only)
+                           released meanwhile
 popped in order            a pop of the tracked node finds it released, of the
                            popped class, with no node of its class ahead of it
 ready flags                ``ready_nonempty[c]`` is high exactly when class c
@@ -222,60 +269,96 @@ node count                 ``node_count`` equals the nodes held
 A node waits from the later of its insert and the first cycle in which
 ``now_ns + LEAD`` reaches the start of its slot. Checking the bound in every
 waiting cycle, not only at the release, is what makes a lost node fail the
-proof. The first insert is accepted in cycle 34, so a lost node can first
-break the bound in cycle 83.
+proof, since a node that is never released fails in the first cycle after
+its bound. The first insert is accepted in cycle 34, so a lost node can
+first break the bound in cycle 83, and in cycle 89 when it shares its slot
+with a node that is released.
 
-``make formal`` runs two tasks of ``calendar.sby``.
+==============  ==============================  =========================  =====
+Proof           Harness parameters              Claims                     Depth
+==============  ==============================  =========================  =====
+calendar        4 nodes, clock line, offsets    all                        64
+                of 11 bits in ns
+calendar_bound  as calendar                     never lost                 88
+calendar_lost   2 nodes, clock line, offsets    all but the pop claims     100
+                of -8 to 7 slots, inserts in
+                the first 2 cycles, no pops
+calendar_turn   2 nodes, 5 ns a cycle, offsets  all but the pop claims     115
+                of 0 to 15 slots, inserts in
+                the first 2 cycles, no pops
+==============  ==============================  =========================  =====
 
-==============  ===========  ==================  =====  ==============================
-Proof           Time line    Claims              Depth  Covers
-==============  ===========  ==================  =====  ==============================
-calendar        steady       all                 64     releases up to cycle 63, 29
-                                                        cycles after the first insert
-calendar_bound  steady       never lost          88     the bound of nodes due by
-                                                        cycle 38
-==============  ===========  ==================  =====  ==============================
+``calendar`` covers releases up to cycle 63, 29 cycles after the first
+insert, and ``calendar_bound`` the bound of the nodes due by cycle 38.
+``calendar_bound`` passed in 98 s of processor time with a monitor of its
+own. With the shared monitor, which makes the same claims, the engine had
+not passed step 86 when ``make formal`` stopped it after 600 s, on a machine
+with a load of about 24, so it now runs in ``make formal-long``. At
+2.2 ns a cycle a turn of the fine wheel takes 58 cycles, and a node placed
+beyond it falls due 50 to 100 cycles after its insert, so these two depths
+show the claims only for nodes placed straight in the fine wheel.
 
-Both passed, ``calendar`` in 297 s, of which 74 s of processor time, on a
-machine with a load of about 35 from other work, and ``calendar_bound`` in
-174 s, of which 98 s of processor time. A turn of the fine wheel takes 58 cycles at
-this size and 2.2 ns a cycle, a node inserted beyond the fine wheel falls
-due about 50 cycles after its insert, and one on the overflow list about
-100 cycles after. So the two depths reach neither a whole wheel turn nor a
-release through the cascade or the overflow list, and the claims are shown
-for nodes placed straight in the fine wheel only. The bounded engine spent over
-seven minutes of processor time on cycle 89 of ``calendar_bound`` without
-closing it, and the release claims ran into the same wall near cycle 66, so
-deeper runs do not fit the time budget of ``make formal``. An unbounded
-proof was not tried.
+``calendar_lost`` inserts both nodes in cycles 34 and 35 at most 8 slots
+behind and 7 slots ahead of the present, so each goes to the due list or
+one of the first fine slots, and two nodes can share a slot. A node is due
+by cycle ``35 + (16 k - 64) / 2.2`` for an offset of k slots, and a node
+that is never released breaks its bound of 54 cycles 55 cycles after it is
+due. So for the nodes of offsets up to 5 slots, due by cycle 43, the depth
+of 100 holds their whole bound, which catches a node that the drain loads
+and drops. A node further ahead is held to its bound up to cycle 99. In a
+simulation at 5 ns a cycle, nodes 5 to 7 slots ahead went to a coarse slot,
+so this proof may also reach the cascade, but no task shows that it does.
 
-The tasks ``jump``, ``reach_coarse`` and ``reach_overflow`` of
-``calendar.sby`` step time forward by 96 ns every eighth cycle, which brings
-nodes beyond the fine wheel and on the overflow list due within a few
-dozen cycles. The reachability tasks claim that no node inserted to a coarse
-slot or to the overflow list is ever released, so that a failing trace
-would show the first release through the cascade and the rescan. None of
-them was run to completion, so they are not part of ``make formal`` and
-the cascade and the overflow list remain covered by simulation only.
+``calendar_turn`` makes time run at 5 ns a cycle, faster than the 3 ns of
+steady operation, so that the wheels turn within the depth, and still
+claims the steady release bound, which is a stronger claim than the
+specification makes for that pace. The specification holds the calendar to
+the catch-up bound while time runs faster than the clock, which is 4,042
+cycles for 2 nodes and far beyond any depth in reach. At 4 ns a cycle and
+slower the calendar at this size raises ``init_done`` in cycle 34 and at 6 ns
+in cycle 58. At 8 ns it had not raised it after 120 cycles in a simulation,
+since the cascade needs at least five cycles for a coarse slot of 32 ns,
+which then passes in four. The depth of 115 is argued from the parameters.
 
-Two altered copies of the calendar in a scratch tree show that the proofs
-fail where they should.
+* Time advances by 405 ns between the first insert and the last cycle,
+  more than three turns of the coarse wheel of 128 ns, each of which takes
+  26 cycles.
+* An offset of 4 bits raised by 4 places a node from 4 slots behind to 11
+  slots ahead of the present slot. In a simulation of the harness with
+  ``yosys sim``, a node inserted in cycle 34 3 slots ahead went to the due
+  list, 5 to 7 slots ahead to a coarse slot, and 8 slots or more ahead to
+  the overflow list, since the cascade slot has only just caught
+  up with the present. A node on the overflow list needs a rescan, which
+  sorts it to a slot of the coarse or the fine wheel, and one in a coarse
+  slot a cascade. In that simulation a node 5 slots ahead fell due in cycle
+  38 and was released in cycle 63, and one 8 slots ahead in cycles 47 and
+  63.
+* A node inserted in cycle 34 or 35 with an offset of k slots is due by
+  cycle ``35 + (16 k - 64) / 5``, so the latest, 11 slots ahead, is due by
+  cycle 58, and a node that is never released breaks its bound of 54
+  cycles in cycle 113 at the latest, within the depth. Every node of the
+  proof thus lives its whole life, insert, wait and release, within the
+  depth.
 
-=================================================  =====================================
-Copy                                               Result
-=================================================  =====================================
-drain takes a fine slot as due two slots early     ``calendar`` fails at step 50, a
-(``drain_limit`` plus 2)                           release of a node that is not held
-drain drops the first direct sub-list of each      ``calendar_bound`` fails at step 83,
-slot it loads                                      the first cycle in which a lost node
-                                                   can break the bound
-=================================================  =====================================
+The tasks ``turn_reach_coarse`` and ``turn_reach_overflow`` of
+``calendar.sby`` replace the claims with one claim that no node inserted to
+a coarse slot, or to the overflow list, is ever released, so that the step
+of their counterexample shows the first such release within the depth.
+Both failed at step 63, in 56 and 57 s of processor time, so
+``calendar_turn`` reaches a release through the cascade and one through the
+rescan. They are not part of ``make formal``.
 
-A copy that drops the second direct sub-list in place of the first passed
-``calendar_bound`` up to step 84, where the run was stopped. Its lost node
-shares a slot with a node that is released, which raises the lost node's
-bound to 54 cycles, so it can first break the bound in cycle 90, beyond the
-depth.
+A copy of the drain that drops the second direct sub-list of every slot it
+loads, which ``formal/plant_drain.py`` writes to ``build/formal/planted``,
+runs as ``calendar_planted``, the configuration of ``calendar_lost``. It
+fails at step 90 on the claim that a node is never lost. Its
+lost node shares a slot with the node that is released, so it breaks a
+bound of 54 cycles. The earlier proofs did not catch this copy, since their
+depth ended before that cycle. Two copies altered in a scratch tree before
+these proofs were added failed the earlier ones. A drain that takes a fine
+slot as due two slots early (``drain_limit`` plus 2) failed ``calendar`` at
+step 50, on a release of a node that is not held, and a drain that drops
+the first direct sub-list failed ``calendar_bound`` at step 83.
 
 Timer wheel
 -----------
@@ -294,14 +377,16 @@ nodes 16 or more ticks ahead go to the overflow list. At 4,096 slots the
 proof did not get past cycle 7 in several minutes.
 
 Each cycle the harness may insert any node it does not hold, with a due tick
-of the present tick plus a free signed offset of 7 bits, and may take the
-fire port's node or not. The steady time line runs at 2.2 ns a cycle from
-80 ns before the start of a tick, so that the nodes inserted in the first
-cycles after ``init_done`` fall due together in cycle 36. The jump time line
-also steps forward by 3 ticks in every eighth cycle once ``init_done`` is
-high. The append to the fire list is taken from ``release_valid`` and
-``release_node`` in ``lcc_timer_wheel``, the wires between the drain and
-the fire list.
+of the present tick plus a free signed offset, and may take the fire port's
+node or not. The timeout tracker, the wheel's user, inserts a node only
+while the wheel does not hold it, and every insert tick within 2^19 ticks
+of the present. On the clock line time runs at 2.2 ns a cycle from 80 ns
+before the start of a tick, so that the nodes inserted in the first cycles
+after ``init_done`` fall due together in cycle 36. With ``STEP_NS`` set it
+runs by that many ns a cycle, and ``INSERT_WINDOW`` limits the inserts to
+the first cycles after ``init_done``, as for the calendar. The append to the
+fire list is taken from ``release_valid`` and ``release_node`` in
+``lcc_timer_wheel``, the wires between the drain and the fire list.
 
 =========================  =====================================================
 Claim                      Assertion
@@ -313,7 +398,7 @@ never before its tick      at the append, ``now_ns`` has reached the start of
                            resolves the insert tick
 never lost                 in every cycle in which the node waits, it has
                            waited at most 48 cycles plus 6 for each other node
-                           appended meanwhile (steady time line only)
+                           appended meanwhile
 fired once, in order       a fire of the tracked node finds it appended, with
                            no node appended before it still on the fire list
 fire port held             a node offered and not taken is offered again
@@ -325,27 +410,104 @@ node count                 ``node_count`` equals the nodes held
 A node waits from the later of its insert and the start of its due tick. Two
 incarnations of one connection are two nodes, so the proof covers an old
 incarnation held beside the new one. The wheel does not know incarnations
-and never drops a node. A stale node is dropped by the timeout operation
-(step 0 of the specification's Timeout operation), which this proof does
-not cover.
+and never drops a node. A stale node is dropped by the timeout operation,
+which the store timeout proof below covers.
 
-``timer_wheel`` runs the steady time line to 120 cycles. It passed in 269 s,
-of which 136 s of processor time. The
-nodes inserted in cycles 34 and 35 fall due in cycle 36, so the depth covers
-their whole life, appends and fires included, up to the bound of 48 plus 6
-for each of the other three nodes. A node inserted from cycle 36 on falls
-due at the next tick, 465 cycles later, so for those the proof shows only
-that nothing is appended early, twice or out of order. The overflow list,
-the rescan and a turn of the wheel are reached only with time steps, in the
-tasks ``jump`` and ``reach_overflow`` of ``timer_wheel.sby``, which were not
-run to completion and are not part of ``make formal``. With a start 100 ns
-before the tick, so that nodes inserted up to cycle 45 fall due together,
-the engine had not passed cycle 79 after more than five minutes of
-processor time.
+=================  =====================================  =====
+Proof              Harness parameters                     Depth
+=================  =====================================  =====
+timer_wheel        clock line, offsets of 7 bits in       120
+                   ticks
+timer_wheel_turn   2 nodes, 1,024 ns a cycle, offsets    115
+                   of 0 to 23 ticks, inserts in the
+                   first 2 cycles, every fire taken
+=================  =====================================  =====
+
+In ``timer_wheel`` the nodes inserted in cycles 34 and 35 fall due in cycle
+36, so the depth covers their whole life, appends and fires included, up to
+the bound of 48 plus 6 for each of the other three nodes. A node inserted
+from cycle 36 on falls due at the next tick, 465 cycles later, so for those
+the proof shows only that nothing is appended early, twice or out of order.
+
+``timer_wheel_turn`` moves time by one tick a cycle, so the 16 slots turn
+every 16 cycles and the rescan starts every 8. Like ``calendar_turn`` it
+claims the steady append bound at a pace the specification does not hold
+the wheel to. It has ``NUM_CONN`` 1, so its 2 nodes are the two
+incarnations of one connection, and it takes every fire at once, so the
+claim that the fire port holds an untaken node is not exercised. The
+offset of 5 bits is raised by 8 ticks, and a node whose tick is at or before
+the present goes to the next tick, so a node inserted in cycle 34 or 35
+falls due from 1 to 23 ticks ahead, by cycle ``35 + k`` for an offset of k
+ticks. A node 16 or more ticks ahead goes to the overflow list and returns
+through a rescan. With the one other node its bound is 54 cycles, which a
+node that is never appended breaks 55 cycles after it is due, by cycle
+113 for the latest. So every node lives its whole life within the depth of
+115, which takes in nodes on the overflow list, five turns of the wheel
+and ten rescans. In a simulation of the harness with ``yosys sim`` a node
+inserted in cycle 41 with an offset of 20 ticks fell due in cycle 62 and
+was appended in cycle 81. The task ``turn_reach_overflow`` claims that no
+node inserted 16 or more ticks ahead is ever appended, so that its
+counterexample shows the first such append. It failed at step 68, in 29 s
+of processor time, and is not part of ``make formal``.
 
 A copy of the wheel that places a node whose tick is at or before the present
 in the present tick, in place of the next one, failed ``timer_wheel`` at
 step 57 on the claim that nothing is appended before its tick.
+
+Store timeout
+-------------
+
+The timer wheel hands a due node to ``lcc_store_timeout``, which issues a
+timeout operation (TMO) for it. Step 0 of the specification's Timeout
+operation drops a node whose connection is closed or whose incarnation
+differs from the connection's. The node's linked flag is cleared, nothing
+else changes, and the node is not put back in the wheel. The harness
+``lcc_store_timeout_proof`` drives the whole glue, with its wheel reduced to
+16 slots as above and ``NUM_CONN`` 8, 2 paths and 16 requests. The record,
+queue, pacing and path row read data, the profiles, the opens' inserts and
+the issue are free inputs, and time advances by a free step of up to 8
+ticks a cycle. The only rule kept is the issue stage's, which issues an
+operation only while one is pending.
+
+The harness reads the issued node from ``pending_node_reg`` at the issue,
+since its incarnation bit is on no port, and the record that the operation
+reads at its data stage from the read data of its bank. At the result stage
+it asserts the claims below for an operation whose record is closed or of
+the other incarnation.
+
+=====================  ==========================================================
+Claim                  Assertion
+=====================  ==========================================================
+written back           the record of the node's connection is written
+not put back           the wheel's insert is exactly the open's insert that
+                       reaches that stage, if any
+linked flag cleared    the timer field written equals the one read with the
+                       node's linked bit cleared
+nothing else changes   the window, the state and linked bits, and the identity
+                       written equal those read
+no effect              no probe, no schedule, no timeout or probe count and no
+                       path timeout
+=====================  ==========================================================
+
+``store_timeout_stale`` proves the claims by k-induction with ``smtbmc
+yices`` at depth 10, which holds in every reachable state, since the claims
+rest only on the operation's pipeline of 6 stages. The harness makes no
+assumption, so the proof cannot hold by a contradiction among its inputs,
+but it does not show that a stale operation is reached. The tasks
+``reach_closed`` and ``reach_incarnation`` claim that no such operation
+reaches its result stage, closed or of the other incarnation, so that a
+counterexample would show one. A wheel fire needs about 60 cycles, and
+``abc bmc3`` spent 82 s on step 54 of ``reach_incarnation`` alone, so
+neither was run to completion and neither is part
+of ``make formal``.
+
+A copy of ``lcc_timeout_op`` that puts every fired node back in the wheel,
+stale or not, fails the induction step of ``store_timeout_stale`` on the
+claim that the node is not put back. That result is undecided rather than
+a reachable counterexample. The same copy in the top-level harness stopped
+``top_timer_close_reopen`` after 9,012 ns, in
+``lcc_store_timeout_formal_checker``, on the same claim, which shows that
+the test makes stale operations and the checker sees them.
 
 Store issue
 -----------
@@ -448,10 +610,14 @@ lcc_fifo_formal_checker             held records within DEPTH, count equals held
 lcc_out_formal_checker              reservations plus buffered records within
                                     DEPTH for every source
 lcc_calendar_formal_checker         every calendar claim above but the node count,
-                                    which lcc_calendar_checker asserts, with the
-                                    release bound only in steady operation
-lcc_timer_wheel_formal_checker      every timer wheel claim above, with the append
+                                    which lcc_calendar_checker asserts, for every
+                                    node, and again for the node that its
+                                    lcc_tracked_node follows, with the release
                                     bound only in steady operation
+lcc_timer_wheel_formal_checker      every timer wheel claim above, for every node
+                                    and for the tracked node, with the append
+                                    bound only in steady operation
+lcc_store_timeout_formal_checker    every store timeout claim above
 lcc_store_issue_formal_checker      the feedback bound of the store issue proof,
                                     and with LCC_STORE_ISSUE_REFUTED the
                                     maintenance, command and grant work bounds
@@ -476,6 +642,12 @@ release bound. With a
 drain that drops the second direct sub-list of every slot in a copy of the
 calendar, it stopped ``calendar_random`` after 233 cycles.
 
+Each of the two checkers also follows one node at a time with the
+proofs' monitor, ``lcc_tracked_node``, and restates the proofs' claims on
+its registers as concurrent assertions. Its bound is waived, as the
+checker's own, for a node that is held through a cycle of unsteady time or
+within the catch-up bound after one.
+
 The timer wheel checker follows every node as the calendar checker does,
 with a queue of the fire list in append order. The store issue checker keeps
 the records that have passed the store's feedback handshake and those that
@@ -487,9 +659,11 @@ The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
 checkers added. The calendar checker is bound in every ``calendar_`` unit
 test, and like every checker in the top-level and system tests. The timer
-wheel and store issue checkers are bound only where their define is set,
-in ``formal_timer_wheel_bound``, ``_random``, ``_overflow`` and ``_reopen``,
-which run the timer wheel unit tests, and in ``formal_store_issue``,
+wheel checker is bound in ``formal_timer_wheel_bound``, ``_random``,
+``_overflow`` and ``_reopen``, which run the timer wheel unit tests, and in
+the top-level and system tests, and so is the store timeout checker. The
+store issue checker is bound only where its define is set, in
+``formal_store_issue``,
 ``_timers``, ``_scrub`` and ``_takes``, which run the store, SCRUB and
 maintenance take unit tests. ``formal_store_issue_refuted`` and
 ``formal_store_issue_takes_refuted`` add the three refuted bounds and are

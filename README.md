@@ -82,6 +82,7 @@ the end.
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
+| `make formal-long` | the two proofs that take longer than the processor time CI gives the proofs, `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan; not run in CI; times and results in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
 | `make ci` | lint, elaboration, tests, coverage check, proofs and the planted faults of `MUTANT_CI_ROWS` in one make, longest jobs first; the top-level tests run once, on the coverage build; the three tests of `LCC_CI_LEFT_OUT` do not run; run by `.ci/run` |
@@ -117,6 +118,10 @@ packages none of these.
 | planted faults killed by their unit tests | 95% | 94 of the 100 rows run (94.0%), on the tree before the issue-stage, feedback and wheel changes; M122 to M153 and 18 earlier rows not run (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 2 of the 2 rows run before the merges (M44, and M65, which the merges dropped) | `make mutants-top` |
 | planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
+| calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
+| timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
+| calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
+| stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before the issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.5% (469 of 486) and 94.1% (879 of 934) over 73 tests | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
@@ -156,7 +161,7 @@ among the longest jobs.
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's own arrays about 800 at full size, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 350 bits against 256: the three 16-bit slot mark vectors did not move into the path row, because releases would then need a write port on it, and the boundary times were not narrowed to ticks. The store manual's record table lists every field. |
-| Proof depth | weakness | The calendar proofs are bounded at 64 and 88 cycles and the timer wheel's at 120, at reduced sizes. They show that nothing is released twice, early or out of order, and the release bound, for nodes due early in the run, but not a whole wheel turn, a cascade, the overflow rescan or the stale-incarnation drop, which happens in the store's timeout glue. A drain that drops the second sub-list of a slot was not caught within the depth. |
+| Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal` and moved to `make formal-long`. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
