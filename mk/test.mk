@@ -41,8 +41,8 @@ lcc_model_of = $(firstword $(foreach id,$(LCC_MODEL_IDS),$(if $(call lcc_same,$(
 # top-level tests of one build configuration share one model.
 LCC_HARNESS_FILES = $(sort $(wildcard rtl/*.v)) $(sort $(wildcard dv/checkers/*.sv)) \
   dv/tb/lcc_tb_pkg.sv dv/tb/lcc_tests_directed.sv dv/tb/lcc_plant.sv dv/tb/lcc_tests_system.sv \
-  dv/tb/lcc_tests_order.sv dv/tb/lcc_tests_timeout.sv dv/tb/tb_top.sv
-LCC_HARNESS_DEFINES := LCC_SYSTEM_TESTS LCC_ORDER_TESTS LCC_TIMEOUT_TESTS
+  dv/tb/lcc_tests_order.sv dv/tb/lcc_tests_timeout.sv dv/tb/lcc_tests_contention.sv dv/tb/tb_top.sv
+LCC_HARNESS_DEFINES := LCC_SYSTEM_TESTS LCC_ORDER_TESTS LCC_TIMEOUT_TESTS LCC_CONTENTION_TESTS
 
 # $(call lcc_harness_test,NAME,TEST_CLASS,PLUSARGS,DEFINES)
 define lcc_harness_test

@@ -2831,6 +2831,9 @@ package lcc_tb_pkg;
 
     // connections with an open fire window or an owed probe
     bit timer_watch[int];
+    // cycles a test adds to the fire window, for fires that share their
+    // tick with many others
+    int timer_late_extra;
 
     // Opens the fire window of every node whose due tick has come, applies
     // the fires that can wait no longer, and drops candidates whose probe
@@ -2885,7 +2888,8 @@ package lcc_tb_pkg;
             timer.late_stall[node] = stall_cycles;
           end
           if (timer.late_cycle[node] >= 0 && cycle - timer.late_cycle[node] -
-              (stall_cycles - timer.late_stall[node]) > TIMER_LATE_CYCLES) begin
+              (stall_cycles - timer.late_stall[node]) >
+              TIMER_LATE_CYCLES + timer_late_extra) begin
             fire_now(conn, state, node, engine_time);
             changed = 1;
           end

@@ -186,6 +186,9 @@ module tb_top;
 `ifdef LCC_TIMEOUT_TESTS
     if (test == null) test = lcc_create_timeout_test(test_name, env);
 `endif
+`ifdef LCC_CONTENTION_TESTS
+    if (test == null) test = lcc_create_contention_test(test_name, env);
+`endif
     if (test == null) begin
       $display("unknown test %s", test_name);
       $display("TEST FAILED");
