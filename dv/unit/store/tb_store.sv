@@ -826,6 +826,9 @@ module tb_store;
   bit [31:0] seed;
   int focus;
   int focus_arrival[$];
+  bit focus_feedback;
+  int hold_node;
+  bit reopen_held;
   int close_accept;
   int open_accept;
   int cmd_accept;
@@ -1089,12 +1092,12 @@ module tb_store;
     // feedback client
     if (!s_fb_valid || s_fb_ready) begin
       s_fb_valid <= 0;
-      if (traffic && rnd(10) < 6) begin
-        int c = pick_conn();
+      if ((traffic || focus_feedback) && rnd(10) < 6) begin
+        int c = focus_feedback ? focus : pick_conn();
         bit [127:0] r;
         int kind;
         // the last quiet_conns connections get no feedback, so their fires time out
-        while (c >= NUM_CONN - quiet_conns) c = rnd(NUM_CONN - quiet_conns);
+        while (!focus_feedback && c >= NUM_CONN - quiet_conns) c = rnd(NUM_CONN - quiet_conns);
         kind = rnd(100);
         r = '0;
         r[12:0] = 13'(rnd(50) == 0 ? NUM_CONN + rnd(100) : c);
@@ -1114,7 +1117,7 @@ module tb_store;
     if (!s_rel_valid || s_rel_ready) begin
       s_rel_valid <= 0;
       foreach (calendar_due[i]) begin
-        if (calendar_due[i] <= cycle && rnd(4) != 0) begin
+        if (calendar_due[i] <= cycle && calendar_node[i] != hold_node && rnd(4) != 0) begin
           s_rel_valid <= 1;
           s_rel_node  <= NODE_WIDTH'(calendar_node[i]);
           calendar_node.delete(i);
@@ -1242,6 +1245,65 @@ module tb_store;
     end
   endtask
 
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      drive(0, 0);
+    end
+  endtask
+
+  task automatic open_focus();
+    int accepted;
+    focus_command(1, 3'd1, accepted);
+    if (cmd_done_refused) begin
+      idle(200);
+      focus_command(1, 3'd1, accepted);
+    end
+    if (cmd_done_refused || !model.active[focus]) error("focus connection did not open");
+  endtask
+
+  // An open is refused while the pacing node of the incarnation it would use
+  // is held, whatever feedback the connection had since the node was linked.
+  // The testbench holds the focus connection's node in its calendar through
+  // feedback, a close and open, more feedback, and a second close and open.
+  task automatic reopen_held_node();
+    int accepted;
+    bit held;
+    int start;
+    focus = hot[2];
+    if (model.active[focus]) focus_command(2, 0, accepted);
+    open_focus();
+    hold_node = int'(model.incarnation[focus]) << CONN_BITS | focus;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      drive(0, 0);
+      held = 0;
+      foreach (calendar_node[i]) if (calendar_node[i] == hold_node) held = 1;
+    end while (!held && cycle < start + 2000);
+    if (!held) error("focus connection's pacing node never reached the calendar");
+    focus_feedback = 1;
+    idle(200);
+    focus_feedback = 0;
+    idle(50);
+    focus_command(2, 0, accepted);
+    open_focus();
+    focus_feedback = 1;
+    idle(200);
+    focus_feedback = 0;
+    idle(50);
+    focus_command(2, 0, accepted);
+    focus_command(1, 3'd1, accepted);
+    if (!cmd_done_refused)
+      error($sformatf("open of connection %0d taken while its node %0d is held", focus, hold_node));
+    $display("reopen with node %0d held: %0s", hold_node, cmd_done_refused ? "refused" : "taken");
+    hold_node = -1;
+    idle(200);
+    if (!model.active[focus]) open_focus();
+    focus = -1;
+    idle(100);
+  endtask
+
   initial begin
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
     // a short timer period, so that fires come every few thousand cycles
@@ -1253,7 +1315,10 @@ module tb_store;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     check_command_wait = $test$plusargs("check_command_wait");
+    reopen_held = $test$plusargs("reopen_held");
     focus = -1;
+    focus_feedback = 0;
+    hold_node = -1;
     cmd_accept = 0;
     cmd_held_conn = -1;
     cmd_wait_max = 0;
@@ -1308,6 +1373,7 @@ module tb_store;
       drive(0, 0);
     end
     close_full_queue();
+    if (reopen_held) reopen_held_node();
     repeat (3000) begin
       @(posedge clk);
       drive(0, 0);

@@ -18,6 +18,8 @@ $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
 $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2,))
 $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +seed=3,STORE_FULL_SIZE))
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
+# a close and open refused while the node it would use is held, after feedback
+$(eval $(call lcc_test,store_reopen_held,tb_store,$(STORE_FILES),+cycles=2000 +seed=4 +reopen_held,))
 # The same store on the tiled arrays and the platform macro models, whose
 # read data is unknown in any cycle without a read.
 STORE_MACRO_FILES := $(STORE_FILES) dv/models/fakeregfile_32x46.v dv/models/fakeregfile_64x64.v \
