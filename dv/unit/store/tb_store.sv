@@ -1164,9 +1164,16 @@ module tb_store;
     endcase
   endtask
 
+  // A port that stays busy ends the run, since a command that never completes
+  // would otherwise hold the test until its wall-clock limit.
   task automatic command(bit [1:0] op, int c, bit [2:0] cls);
+    int start;
     @(posedge clk);
-    while (!s_cmd_ready) @(posedge clk);
+    start = cycle;
+    while (!s_cmd_ready) begin
+      @(posedge clk);
+      if (cycle > start + 2000) $fatal(1, "maintenance port busy for 2000 cycles");
+    end
     s_cmd_valid <= 1;
     s_cmd_op <= op;
     s_cmd_conn <= 13'(c);
