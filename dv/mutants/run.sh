@@ -59,6 +59,8 @@ PY
     esac
   done
   echo "$id $verdict $detail ($file:$line)"
+  # the log of the test that failed outlives the build
+  [ "$verdict" = KILLED ] && cp "$copy/build/test/$test/run.log" "$copy/kill.log"
   rm -rf "$copy/build"
 }
 
