@@ -47,7 +47,7 @@ UNITS = {
     "rtl/lcc_issue_pick.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_banks.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_maint.v": "store store_scrub store_seed2 store_command_wait store_timers store_full_size",
+    "rtl/lcc_store_maint.v": "store store_scrub_decrease store_scrub store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_insert.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_forward.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_record_fields.v": "store store_seed2 store_timers store_full_size",

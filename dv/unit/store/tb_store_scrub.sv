@@ -15,6 +15,7 @@ module tb_store_scrub;
   localparam PASS_CYCLES = 16 * NUM_CONN;
   localparam bit [31:0] RELEASE_AGE = 32'h4000_0000;
   localparam bit [63:0] WINDOW_AGE_NS = 64'h0200_0000;
+  localparam int CUT_RTT = 20000;
   localparam bit [1:0] OP_OPEN = 2'd1;
   localparam bit [1:0] OP_READ = 2'd3;
 
@@ -185,6 +186,20 @@ module tb_store_scrub;
     s_fb_valid = 1'b0;
   endtask
 
+  // NACK (trim) record of `conn`, with no bytes
+  task send_trim(input int conn, input int generation);
+    @(negedge clk);
+    s_fb_data = '0;
+    s_fb_data[0+:13] = 13'(conn);
+    s_fb_data[13+:8] = 8'(generation);
+    s_fb_data[25+:3] = 3'd2;
+    s_fb_data[128+:32] = now_ns[31:0];
+    s_fb_valid = 1'b1;
+    do @(posedge clk); while (!s_fb_ready);
+    @(negedge clk);
+    s_fb_valid = 1'b0;
+  endtask
+
   // The SCRUB of CONN_BUSY waits while feedback of its connection is in
   // flight. Feedback in every cycle until the SCRUB's age reaches last_age
   // holds it until its hold ends a fixed number of cycles later. Returns the
@@ -269,6 +284,46 @@ module tb_store_scrub;
       check(last_taken >= 0 && edge_since == 3 && dropped_after, $sformatf(
             "last SCRUB taken with feedback to age %0d, %0d cycles after its offer, then %0s",
             last_taken, edge_since, dropped_after ? "dropped" : "not dropped"));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+
+    // A NACK cuts the window and sets last_decrease to T, which no visit in
+    // the next 2^22 ns finds stale, so a second NACK within srtt >> 4 of the
+    // cut leaves cwnd as it is. Time first moves 3 * 2^20 ns into the range
+    // of last_decrease, away from 0 and 2^23.
+    if ($test$plusargs("decrease_scrub")) begin
+      bit [21:0] cwnd_min = profile[0+:22];
+      bit [21:0] cwnd_init = profile[44+:22];
+      bit [7:0] trim_md = profile[140+:8];
+      bit [21:0] cwnd_cut = 22'((32'(cwnd_init) * (256 - trim_md)) >> 8);
+      bit [31:0] cut_time;
+      if (cwnd_cut < cwnd_min) cwnd_cut = cwnd_min;
+      step_time(64'h30_0000);
+      command(OP_OPEN, CONN_SAMPLED, data);
+      // the first visit raises the last_decrease that OPEN sets
+      repeat (PASS_CYCLES) @(posedge clk);
+      send_feedback(CONN_SAMPLED, 1, CUT_RTT);
+      send_trim(CONN_SAMPLED, 1);
+      cut_time = now_ns[31:0];
+      repeat (40) @(posedge clk);
+      command(OP_READ, CONN_SAMPLED, data);
+      check(data[32+:22] == cwnd_cut, $sformatf(
+            "cwnd %0d after a NACK, expected %0d", data[32+:22], cwnd_cut));
+      check(data[96+:24] == 24'(CUT_RTT << 4), $sformatf(
+            "srtt %0d after one sample of %0d ns", data[96+:24], CUT_RTT));
+      raised_before = raised;
+      repeat (2 * PASS_CYCLES) @(posedge clk);
+      check(raised == raised_before, $sformatf(
+            "%0d SCRUBs raised a field in two passes after the cut", raised - raised_before));
+      send_trim(CONN_SAMPLED, 1);
+      check(now_ns[31:0] - cut_time < CUT_RTT, "second NACK too late");
+      repeat (40) @(posedge clk);
+      command(OP_READ, CONN_SAMPLED, data);
+      check(data[32+:22] == cwnd_cut, $sformatf(
+            "cwnd %0d after a second NACK %0d ns after the cut, expected %0d", data[32+:22],
+            now_ns[31:0] - cut_time, cwnd_cut));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
