@@ -50,7 +50,7 @@ UNITS = {
     "rtl/lcc_store_maint.v": "store store_scrub_decrease store_scrub store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_insert.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_forward.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_record_fields.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_record_fields.v": "store store_scrub_floor store_seed2 store_timers store_full_size",
     "rtl/lcc_store_queue_fields.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
     "rtl/lcc_cal_find.v": "calendar_find calendar_random",

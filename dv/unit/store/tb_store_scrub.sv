@@ -16,6 +16,9 @@ module tb_store_scrub;
   localparam bit [31:0] RELEASE_AGE = 32'h4000_0000;
   localparam bit [63:0] WINDOW_AGE_NS = 64'h0200_0000;
   localparam int CUT_RTT = 20000;
+  localparam int FLOOR_RTT = 2000;
+  localparam int RAISED_FLOOR = 5000;
+  localparam int RAISED_RTT = 6000;
   localparam bit [1:0] OP_OPEN = 2'd1;
   localparam bit [1:0] OP_READ = 2'd3;
 
@@ -43,6 +46,8 @@ module tb_store_scrub;
   wire [NUM_COUNTERS-1:0] count_increment;
   wire init_done;
   bit [342:0] profile;
+  bit [342:0] profile_raised;
+  logic [7:0] profile_select;
   wire [NUM_BANKS-1:0] scrub_valid;
   wire [NUM_BANKS-1:0] scrub_ready;
   wire [NUM_BANKS-1:0] scrub_urgent;
@@ -89,9 +94,9 @@ module tb_store_scrub;
       .init_done         (init_done),
       .now_ns            (now_ns),
       .rtt_horizon       (20'd500000),
-      .profile_select    (8'd0),
+      .profile_select    (profile_select),
       .profile_buffer0   ({8{profile}}),
-      .profile_buffer1   ({8{profile}}),
+      .profile_buffer1   ({8{profile_raised}}),
       .s_enq_valid       (1'b0),
       .s_enq_ready       (),
       .s_enq_conn        ('0),
@@ -249,6 +254,9 @@ module tb_store_scrub;
     time busy_start;
 
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
+    profile_raised = profile;
+    profile_raised[82+:20] = RAISED_FLOOR;
+    profile_select = 8'd0;
     now_ns = 64'h1_0000_0000;
     s_cmd_valid = 1'b0;
     s_fb_valid = 1'b0;
@@ -324,6 +332,35 @@ module tb_store_scrub;
       check(data[32+:22] == cwnd_cut, $sformatf(
             "cwnd %0d after a second NACK %0d ns after the cut, expected %0d", data[32+:22],
             now_ns[31:0] - cut_time, cwnd_cut));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+
+    // A profile that raises RTT_FLOOR above srtt >> 4 raises srtt_eff to
+    // 16 * RTT_FLOOR, and the next sample moves srtt from there.
+    if ($test$plusargs("floor_raise")) begin
+      bit [2:0] srtt_shift = profile[122+:3];
+      bit [23:0] srtt_floor = 24'(16 * RAISED_FLOOR);
+      bit [23:0] srtt_next = srtt_floor - (srtt_floor >> srtt_shift) + 24'((RAISED_RTT << 4) >> srtt_shift);
+      command(OP_OPEN, CONN_SAMPLED, data);
+      send_feedback(CONN_SAMPLED, 1, FLOOR_RTT);
+      repeat (40) @(posedge clk);
+      command(OP_READ, CONN_SAMPLED, data);
+      check(data[96+:24] == 24'(FLOOR_RTT << 4), $sformatf(
+            "srtt %0d after one sample of %0d ns", data[96+:24], FLOOR_RTT));
+      @(negedge clk);
+      profile_select = 8'd1;
+      repeat (40) @(posedge clk);
+      command(OP_READ, CONN_SAMPLED, data);
+      check(data[96+:24] == srtt_floor, $sformatf(
+            "srtt %0d under RTT_FLOOR %0d, expected %0d", data[96+:24], RAISED_FLOOR, srtt_floor));
+      send_feedback(CONN_SAMPLED, 1, RAISED_RTT);
+      repeat (40) @(posedge clk);
+      command(OP_READ, CONN_SAMPLED, data);
+      check(data[96+:24] == srtt_next, $sformatf(
+            "srtt %0d after a sample of %0d ns under RTT_FLOOR %0d, expected %0d", data[96+:24],
+            RAISED_RTT, RAISED_FLOOR, srtt_next));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;

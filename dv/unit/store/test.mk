@@ -36,6 +36,8 @@ $(eval $(call lcc_test,store_scrub,tb_store_scrub,$(STORE_SCRUB_FILES)))
 $(eval $(call lcc_test,store_scrub_offer,tb_store_scrub,$(STORE_SCRUB_FILES),+offer_edge,))
 # a second NACK soon after a cut, with scrub visits between them
 $(eval $(call lcc_test,store_scrub_decrease,tb_store_scrub,$(STORE_SCRUB_FILES),+decrease_scrub,))
+# srtt under a profile whose RTT_FLOOR lies above it
+$(eval $(call lcc_test,store_scrub_floor,tb_store_scrub,$(STORE_SCRUB_FILES),+floor_raise,))
 
 STORE_TAKES_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_skid.v \
   dv/unit/store/tb_store_fb_takes.sv
