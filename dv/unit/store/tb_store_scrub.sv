@@ -302,11 +302,15 @@ module tb_store_scrub;
     // cut leaves cwnd as it is. Time first moves 3 * 2^20 ns into the range
     // of last_decrease, away from 0 and 2^23.
     if ($test$plusargs("decrease_scrub")) begin
-      bit [21:0] cwnd_min = profile[0+:22];
-      bit [21:0] cwnd_init = profile[44+:22];
-      bit [7:0] trim_md = profile[140+:8];
-      bit [21:0] cwnd_cut = 22'((32'(cwnd_init) * (256 - trim_md)) >> 8);
+      bit [21:0] cwnd_min;
+      bit [21:0] cwnd_init;
+      bit [7:0] trim_md;
+      bit [21:0] cwnd_cut;
       bit [31:0] cut_time;
+      cwnd_min = profile[0+:22];
+      cwnd_init = profile[44+:22];
+      trim_md = profile[140+:8];
+      cwnd_cut = 22'((32'(cwnd_init) * (256 - trim_md)) >> 8);
       if (cwnd_cut < cwnd_min) cwnd_cut = cwnd_min;
       step_time(64'h30_0000);
       command(OP_OPEN, CONN_SAMPLED, data);
@@ -340,9 +344,12 @@ module tb_store_scrub;
     // A profile that raises RTT_FLOOR above srtt >> 4 raises srtt_eff to
     // 16 * RTT_FLOOR, and the next sample moves srtt from there.
     if ($test$plusargs("floor_raise")) begin
-      bit [2:0] srtt_shift = profile[122+:3];
-      bit [23:0] srtt_floor = 24'(16 * RAISED_FLOOR);
-      bit [23:0] srtt_next = srtt_floor - (srtt_floor >> srtt_shift) + 24'((RAISED_RTT << 4) >> srtt_shift);
+      bit [2:0] srtt_shift;
+      bit [23:0] srtt_floor;
+      bit [23:0] srtt_next;
+      srtt_shift = profile[122+:3];
+      srtt_floor = 24'(16 * RAISED_FLOOR);
+      srtt_next = srtt_floor - (srtt_floor >> srtt_shift) + 24'((RAISED_RTT << 4) >> srtt_shift);
       command(OP_OPEN, CONN_SAMPLED, data);
       send_feedback(CONN_SAMPLED, 1, FLOOR_RTT);
       repeat (40) @(posedge clk);
