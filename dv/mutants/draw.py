@@ -68,7 +68,7 @@ UNITS = {
     "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit",
     "rtl/lcc_slot_occupancy.v": "calendar_random timer_wheel_random",
     "rtl/lcc_ram_tile.v": "ram_macro",
-    "rtl/lcc_top.v": "top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
+    "rtl/lcc_top.v": "reset_ready top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
 }
 
 # top-level tests that reach each unit, broad ones first
