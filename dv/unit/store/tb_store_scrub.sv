@@ -304,13 +304,13 @@ module tb_store_scrub;
     if ($test$plusargs("decrease_scrub")) begin
       bit [21:0] cwnd_min;
       bit [21:0] cwnd_init;
-      bit [7:0] trim_md;
+      bit [ 7:0] trim_md;
       bit [21:0] cwnd_cut;
       bit [31:0] cut_time;
-      cwnd_min = profile[0+:22];
+      cwnd_min  = profile[0+:22];
       cwnd_init = profile[44+:22];
-      trim_md = profile[140+:8];
-      cwnd_cut = 22'((32'(cwnd_init) * (256 - trim_md)) >> 8);
+      trim_md   = profile[140+:8];
+      cwnd_cut  = 22'((32'(cwnd_init) * (256 - trim_md)) >> 8);
       if (cwnd_cut < cwnd_min) cwnd_cut = cwnd_min;
       step_time(64'h30_0000);
       command(OP_OPEN, CONN_SAMPLED, data);
@@ -334,8 +334,11 @@ module tb_store_scrub;
       repeat (40) @(posedge clk);
       command(OP_READ, CONN_SAMPLED, data);
       check(data[32+:22] == cwnd_cut, $sformatf(
-            "cwnd %0d after a second NACK %0d ns after the cut, expected %0d", data[32+:22],
-            now_ns[31:0] - cut_time, cwnd_cut));
+            "cwnd %0d after a second NACK %0d ns after the cut, expected %0d",
+            data[32+:22],
+            now_ns[31:0] - cut_time,
+            cwnd_cut
+            ));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
@@ -344,12 +347,12 @@ module tb_store_scrub;
     // A profile that raises RTT_FLOOR above srtt >> 4 raises srtt_eff to
     // 16 * RTT_FLOOR, and the next sample moves srtt from there.
     if ($test$plusargs("floor_raise")) begin
-      bit [2:0] srtt_shift;
+      bit [ 2:0] srtt_shift;
       bit [23:0] srtt_floor;
       bit [23:0] srtt_next;
       srtt_shift = profile[122+:3];
       srtt_floor = 24'(16 * RAISED_FLOOR);
-      srtt_next = srtt_floor - (srtt_floor >> srtt_shift) + 24'((RAISED_RTT << 4) >> srtt_shift);
+      srtt_next  = srtt_floor - (srtt_floor >> srtt_shift) + 24'((RAISED_RTT << 4) >> srtt_shift);
       command(OP_OPEN, CONN_SAMPLED, data);
       send_feedback(CONN_SAMPLED, 1, FLOOR_RTT);
       repeat (40) @(posedge clk);
@@ -366,8 +369,12 @@ module tb_store_scrub;
       repeat (40) @(posedge clk);
       command(OP_READ, CONN_SAMPLED, data);
       check(data[96+:24] == srtt_next, $sformatf(
-            "srtt %0d after a sample of %0d ns under RTT_FLOOR %0d, expected %0d", data[96+:24],
-            RAISED_RTT, RAISED_FLOOR, srtt_next));
+            "srtt %0d after a sample of %0d ns under RTT_FLOOR %0d, expected %0d",
+            data[96+:24],
+            RAISED_RTT,
+            RAISED_FLOOR,
+            srtt_next
+            ));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
