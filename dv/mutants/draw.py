@@ -47,10 +47,10 @@ UNITS = {
     "rtl/lcc_issue_pick.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_banks.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_maint.v": "store store_seed2 store_command_wait store_timers store_full_size",
+    "rtl/lcc_store_maint.v": "store store_scrub_decrease store_scrub store_seed2 store_command_wait store_timers store_full_size",
     "rtl/lcc_store_insert.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_forward.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_record_fields.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_record_fields.v": "store store_scrub_floor store_seed2 store_timers store_full_size",
     "rtl/lcc_store_queue_fields.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_calendar.v": "calendar_random calendar_crowded calendar_crowded_coarse calendar_overflow calendar_jump",
     "rtl/lcc_cal_find.v": "calendar_find calendar_random",
@@ -68,7 +68,7 @@ UNITS = {
     "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit",
     "rtl/lcc_slot_occupancy.v": "calendar_random timer_wheel_random",
     "rtl/lcc_ram_tile.v": "ram_macro",
-    "rtl/lcc_top.v": "top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
+    "rtl/lcc_top.v": "reset_ready top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
 }
 
 # top-level tests that reach each unit, broad ones first
