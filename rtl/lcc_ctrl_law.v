@@ -85,6 +85,7 @@ module lcc_ctrl_law (
   reg decrease_reg;
   reg increase_allowed_reg;
   reg [CUT_WIDTH-1:0] factor_reg;
+  reg [CUT_WIDTH-1:0] factor_inverted_reg;
   reg [CWND_WIDTH-1:0] cwnd_reg;
   reg [CWND_WIDTH-1:0] inflight_reg;
   reg [CWND_WIDTH-1:0] ai_reg;
@@ -116,6 +117,7 @@ module lcc_ctrl_law (
     decrease_reg         <= decrease_in;
     increase_allowed_reg <= increase_allowed_in;
     factor_reg           <= factor_in;
+    factor_inverted_reg  <= ~factor_in;
     cwnd_reg             <= cwnd_in;
     inflight_reg         <= inflight_in;
     ai_reg               <= ai_in;
@@ -179,7 +181,11 @@ module lcc_ctrl_law (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SHRINK_WIDTH-1:0] shrink_product = cwnd_reg * factor_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SHRINK_WIDTH:0] shrink_room = cwnd_reg * factor_reg - {cwnd_min_reg, {FACTOR_WIDTH{1'b0}}};
+  // The clamp's product takes the factor from a copy of its own, kept
+  // inverted so that synthesis does not merge it with factor_reg, which
+  // halves the load on each factor register.
+  wire [CUT_WIDTH-1:0] factor_copy = ~factor_inverted_reg;
+  wire [SHRINK_WIDTH:0] shrink_room = cwnd_reg * factor_copy - {cwnd_min_reg, {FACTOR_WIDTH{1'b0}}};
   wire [CWND_WIDTH-1:0] cwnd_shrunk = shrink_room[SHRINK_WIDTH] ? cwnd_min_reg : shrink_product[SHRINK_WIDTH-1:FACTOR_WIDTH];
 
   wire [GROW_WIDTH-1:0] grow_room = {2'b00, cwnd_max_reg} - {2'b00, cwnd_reg} - {{(GROW_WIDTH - GAIN_WIDTH) {1'b0}}, ai_step_reg};
