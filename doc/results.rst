@@ -1220,9 +1220,10 @@ loaded from the window's search and forwarding and from the store's stage
 registers, which see the same clock tree. Registering the law's results
 instead of its operands would give the same cycle at its ports, but would
 put the group search of the window's stage 7 and the apply step in one
-cycle, which is the path the pipelining took apart. The law was therefore
-not changed, and the SDC, the clock and the flow's hold buffer limit were
-not changed either, so no run of the law reaches CTS.
+cycle, which is the path the pipelining took apart. The law's registers
+therefore stay at its operands. The SDC, the clock and the flow's hold
+buffer limit were not changed, so no run of the law reaches the end of
+CTS.
 
 In ``lcc_store_window`` the worst path at place is the law's own loop: from
 ``u_law/factor_reg[2]`` through the apply step's shrink product, the
@@ -1234,8 +1235,31 @@ A version of the apply step that read the factor as five radix-4 digits
 from -2 to 2, so that the shrink product summed five rows of the window in
 place of nine, passed the law's unit tests but mapped worse: ``make synth
 SYNTH_TOP=lcc_store_window`` gave -203.7 ps on the same loop, 51 cells deep,
-against 156.2 ps and 44 cells for the committed multiply. It was not kept,
-and its layout was stopped in the floorplan.
+against 156.2 ps and 44 cells for the multiply. It was not kept, and its
+layout was stopped in the floorplan.
+
+The law now gives the clamp's product, the shrink product less the
+CWND_MIN row, a factor register of its own. The copy holds the inverted
+factor so that synthesis keeps it apart from ``factor_reg``, and each of
+the two registers drives one product. On the RTL of commit aaf4c1e the same
+two runs of ``lcc_store_window`` give the figures below, against those of
+e80ba5c in the first table. The run stops in CTS as before, with 495 hold
+endpoints, -151.2 ps before and -60.5 ps after 2,277 hold buffers. The
+``lcc_ctrl_law`` figures of the first table are of e80ba5c, and the law
+alone was not laid out again.
+
+==================  =========  =========  ============  ============  ====================
+Run of              Synthesis  Instances  Setup WC,     Setup BC,     Setup WC, CTS, after
+lcc_store_window    WNS                   place         place         its setup repair
+==================  =========  =========  ============  ============  ====================
+e80ba5c             156.2      10,715     -20.5         730.6         -29.8
+aaf4c1e             257.4      11,278     25.2          750.9         -0.2
+==================  =========  =========  ============  ============  ====================
+
+At place the worst path of aaf4c1e runs from ``u_law/cwnd_reg[0]`` back to
+itself, and hold is 27.6 ps at WC and 23.4 ps at BC. The CTS figure is that
+of the window's ``cwnd_new`` outputs, which carry the tree's insertion
+delay at the launch only.
 
 ``lcc_store_feedback`` stops at the placement of its pins. Its 8,242 port
 bits, 5,488 of them the two buffers of the eight class profiles, need more

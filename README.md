@@ -161,4 +161,4 @@ among the longest jobs.
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
-| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before the law was pipelined. On the RTL of e80ba5c, `make pnr PNR_TOP=lcc_ctrl_law` and `make pnr PNR_TOP=lcc_store_window` stop in CTS. Once the clock tree is built, every register loaded straight from an input port fails hold, by up to 186.7 ps in the law, since the SDC takes the ports' 20 ps minimum delay from the ideal clock edge, and the resizer stops at its limit of hold buffers (RSZ-0060). At place the law alone met 2.2 ns at both corners (WC 131.0 ps), and `lcc_store_window` missed it by 20.5 ps at WC on the law's loop from `factor_reg` through the apply step and the window's forwarding back to `cwnd_reg`; a radix-4 recoding of the apply step's factor mapped 359.9 ps worse on that loop in synthesis and was not kept. `make pnr PNR_TOP=lcc_store_feedback` stops at pin placement, with 8,242 port bits for 6,192 positions. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
+| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before the law was pipelined. On the RTL of e80ba5c, `make pnr PNR_TOP=lcc_ctrl_law` and `make pnr PNR_TOP=lcc_store_window` stop in CTS. Once the clock tree is built, every register loaded straight from an input port fails hold, by up to 186.7 ps in the law, since the SDC takes the ports' 20 ps minimum delay from the ideal clock edge, and the resizer stops at its limit of hold buffers (RSZ-0060). At place the law alone met 2.2 ns at both corners (WC 131.0 ps), and `lcc_store_window` missed it by 20.5 ps at WC on the law's loop from `factor_reg` through the apply step and the window's forwarding back to `cwnd_reg`. A radix-4 recoding of the apply step's factor mapped 359.9 ps worse on that loop in synthesis and was not kept. With a second factor register for the clamp's product (aaf4c1e), `lcc_store_window` meets 2.2 ns at place (WC 25.2 ps, BC 750.9 ps) and stops in CTS on hold as before. `make pnr PNR_TOP=lcc_store_feedback` stops at pin placement, with 8,242 port bits for 6,192 positions. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
