@@ -1246,7 +1246,9 @@ two runs of ``lcc_store_window`` give the figures below, against those of
 e80ba5c in the first table. The run stops in CTS as before, with 495 hold
 endpoints, -151.2 ps before and -60.5 ps after 2,277 hold buffers. The
 ``lcc_ctrl_law`` figures of the first table are of e80ba5c, and the law
-alone was not laid out again.
+alone was not laid out again. Its ``make synth SYNTH_TOP=lcc_ctrl_law`` on
+aaf4c1e gives 299.1 ps with 388 flops, against 376.1 ps with 383, worst now
+on the terms step's delay product, which the change does not touch.
 
 ==================  =========  =========  ============  ============  ====================
 Run of              Synthesis  Instances  Setup WC,     Setup BC,     Setup WC, CTS, after
