@@ -23,38 +23,53 @@ a time. Logs and traces go to ``build/formal/<name>``.
 Results
 -------
 
-The table lists the result of the last run of each proof. A proof marked
+The table lists the result of the last run of each proof, in ``make
+formal`` or, where the size says so, ``make formal-long``. A proof marked
 unbounded holds in every reachable state. A bounded proof holds for the stated
-number of cycles after reset and says nothing beyond them.
+number of cycles after reset, its depth, and says nothing beyond them. The
+time is the wall time that make reports, on a machine with a load of about
+20 from other work, and the processor time that SymbiYosys reports. The
+proofs of ``make formal`` took 689 s of processor time in all, of which the
+three added with the shared monitor, ``calendar_lost``, ``calendar_planted``
+and ``store_timeout_stale``, took 192 s.
 
-====================  =====================================  ================  ===============  ==========
-Proof                 Size                                   Engine            Kind             Result
-====================  =====================================  ================  ===============  ==========
-store_forward         2 banks, 2 connections a bank, write   abc pdr           unbounded        proven
-                      stage 3, 3 operation types, 1 bit,
+====================  ====================================  =============  ==========  ==========  ========================  ====================
+Proof                 Size                                  Engine         Kind        Depth       Result                    Time
+====================  ====================================  =============  ==========  ==========  ========================  ====================
+store_forward         2 banks, 2 connections a bank, write  abc pdr        unbounded               proven                    106 s, 49 s
+                      stage 3, 3 operation types, 1 bit,                                                                     processor
                       1-bit bounds
-store_forward_mixed   2 banks, 2 connections a bank, write   smtbmc yices      bounded, 20      no failure
-                      stage 4, 4 operation types, 2 data                       cycles
+store_forward_mixed   2 banks, 2 connections a bank, write  smtbmc yices   bounded     20          no failure                12 s, 7 s processor
+                      stage 4, 4 operation types, 2 data
                       bits, 2-bit bounds, zero kept
-skid                  3 data bits                            abc pdr           unbounded        proven
-fifo                  DEPTH 4, 4 data bits                   abc pdr           unbounded        proven
-fifo_depth3           DEPTH 3, 4 data bits                   abc pdr           unbounded        proven
-out                   DEPTH 2, 4 sources                     abc pdr           unbounded        proven
-calendar              2 connections, 8 fine and 4 coarse     abc bmc3          bounded, 64      no failure
-                      slots, 2 classes, time at the clock                      cycles
-calendar_bound        as calendar, release bound only        abc bmc3          bounded, 88      no failure
-                                                                               cycles
-timer_wheel           2 connections, 16 slots, time at the   abc bmc3          bounded, 120     no failure
-                      clock                                                    cycles
-store_issue           8 connections, maintenance operation   abc bmc3          refuted          counterexample
-                      kept by feedback                                                          at step 8
-store_issue_command   as store_issue, command and timeout    abc bmc3          refuted          counterexample
-                      operation issue                                                           at step 8
-store_issue_feedback  as store_issue, feedback bound         abc bmc3          bounded, 30      no failure
-                                                                               cycles
-store_issue_grant     as store_issue, grant work bound       abc bmc3          refuted          counterexample
-                                                                                                at step 7
-====================  =====================================  ================  ===============  ==========
+skid                  3 data bits                           abc pdr        unbounded               proven                    1 s, 0 s processor
+fifo                  DEPTH 4, 4 data bits                  abc pdr        unbounded               proven                    3 s, 1 s processor
+fifo_depth3           DEPTH 3, 4 data bits                  abc pdr        unbounded               proven                    4 s, 1 s processor
+out                   DEPTH 2, 4 sources                    abc pdr        unbounded               proven                    52 s, 25 s processor
+calendar              4 nodes, 8 fine and 4 coarse slots,   abc bmc3       bounded     64          no failure                120 s, 68 s
+                      2 classes, time at the clock                                                                           processor
+calendar_lost         2 nodes, as calendar, inserts in 2    abc bmc3       bounded     100         no failure                192 s, 106 s
+                      cycles, no pops                                                                                        processor
+calendar_planted      as calendar_lost, drain dropping the  abc bmc3       planted     100         caught at step 90         150 s, 78 s
+                      second sub-list                                                                                        processor
+timer_wheel           4 nodes, 16 slots, time at the clock  abc bmc3       bounded     120         no failure                353 s, 174 s
+                                                                                                                             processor
+store_timeout_stale   8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
+                      slots                                                            induction
+store_issue           8 connections, maintenance operation  abc bmc3       refuted                 counterexample at step 8  51 s, 22 s processor
+                      kept by feedback
+store_issue_command   as store_issue, command and timeout   abc bmc3       refuted                 counterexample at step 8  45 s, 20 s processor
+                      operation issue
+store_issue_feedback  as store_issue, feedback bound        abc bmc3       bounded     30          no failure                213 s, 111 s
+                                                                                                                             processor
+store_issue_grant     as store_issue, grant work bound      abc bmc3       refuted                 counterexample at step 7  35 s, 19 s processor
+calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          undecided at step 86,     600 s
+                      make formal-long                                                             stopped
+calendar_turn         2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
+                      formal-long                                                                                            processor
+timer_wheel_turn      2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
+                      make formal-long                                                                                       processor
+====================  ====================================  =============  ==========  ==========  ========================  ====================
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
 part of ``make formal`` because of its time. The mixed forwarding
