@@ -82,7 +82,7 @@ the end.
 | `make elab` | Yosys `read_slang` of each build; fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit, top-level and system test; `make test T=name` runs one, `SEED=n` changes the seed, `TEST_DIR=dir` moves the results; the tests in `dv/known_fail.mk` run but do not fail the target |
 | `make formal` | SymbiYosys proofs at reduced sizes, listed in the formal proofs manual; `make -j4 formal` runs four at a time |
-| `make formal-long` | the two proofs that take longer than the processor time CI gives the proofs, `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan; not run in CI; times and results in the formal proofs manual |
+| `make formal-long` | the proofs that take longer than the ten minutes a proof has in `make formal`: `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan, and `calendar_bound`; an hour a proof; not run in CI; times and results in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
 | `make ci` | lint, elaboration, tests, coverage check, proofs and the planted faults of `MUTANT_CI_ROWS` in one make, longest jobs first; the top-level tests run once, on the coverage build; the three tests of `LCC_CI_LEFT_OUT` do not run; run by `.ci/run` |
