@@ -306,9 +306,12 @@ calendar_turn   2 nodes, 5 ns a cycle, offsets  all but the pop claims     115
 ``calendar`` covers releases up to cycle 63, 29 cycles after the first
 insert, and ``calendar_bound`` the bound of the nodes due by cycle 38.
 ``calendar_bound`` passed in 98 s of processor time with a monitor of its
-own. With the shared monitor, which makes the same claims, the engine had
+own, and in 100 s again in a run of that harness beside the runs listed
+here. With the shared monitor, which makes the same claims, the engine had
 not passed step 86 when ``make formal`` stopped it after 600 s, on a machine
-with a load of about 24, so it now runs in ``make formal-long``. At
+with a load of about 24, so it now runs in ``make formal-long``. A copy
+whose bound claim restated the old assertion on the monitor's registers
+also slowed down at step 86. At
 2.2 ns a cycle a turn of the fine wheel takes 58 cycles, and a node placed
 beyond it falls due 50 to 100 cycles after its insert, so these two depths
 show the claims only for nodes placed straight in the fine wheel.
