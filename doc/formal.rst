@@ -63,8 +63,8 @@ store_issue_command   as store_issue, command and timeout   abc bmc3       refut
 store_issue_feedback  as store_issue, feedback bound        abc bmc3       bounded     30          no failure                213 s, 111 s
                                                                                                                              processor
 store_issue_grant     as store_issue, grant work bound      abc bmc3       refuted                 counterexample at step 7  35 s, 19 s processor
-calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          undecided at step 86,     600 s
-                      make formal-long                                                             stopped
+calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
+                      make formal-long                                                                                       processor
 calendar_turn         2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
                       formal-long                                                                                            processor
 timer_wheel_turn      2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
@@ -309,7 +309,8 @@ insert, and ``calendar_bound`` the bound of the nodes due by cycle 38.
 own, and in 100 s again in a run of that harness beside the runs listed
 here. With the shared monitor, which makes the same claims, the engine had
 not passed step 86 when ``make formal`` stopped it after 600 s, on a machine
-with a load of about 24, so it now runs in ``make formal-long``. A copy
+with a load of about 24, so it now runs in ``make formal-long``, where it
+passed in 892 s, of which 601 s of processor time. A copy
 whose bound claim restated the old assertion on the monitor's registers
 also slowed down at step 86. At
 2.2 ns a cycle a turn of the fine wheel takes 58 cycles, and a node placed
