@@ -338,7 +338,8 @@ class lcc_contention_test extends lcc_base_test;
   endfunction
 
   function bit in_measure(int cycle);
-    return traffic && measure_start != 0 && cycle >= measure_start;
+    return traffic && measure_start != 0 && cycle >= measure_start &&
+        cycle < measure_start + run_cycles;
   endfunction
 
   function lcc_feedback make_ack(lcc_bank_ack ack);
@@ -562,7 +563,7 @@ class lcc_contention_test extends lcc_base_test;
     if (!traffic) return;
     offer_requests();
     drive_stalls(cycle);
-    if (measure_start == 0) return;
+    if (!in_measure(cycle)) return;
     if (cycle - last_stall_cycle < STALL_GUARD_CYCLES) window_clean = 0;
     if (env.request_queue.size() == 0 || !env.txreq_vif.tvalid) window_clean = 0;
     if (cycle - window_start + 1 == WINDOW_CYCLES) close_window(cycle);
