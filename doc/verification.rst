@@ -333,6 +333,16 @@ forward_step_traffic    traffic on eight connections across a forward step of
                         it and given a larger sample
 backward_step_traffic   traffic across a backward step of 5 us, TIME_BACKWARD
                         equal to the cycles spent behind engine time
+bank_contention         feedback offered in every cycle for 64 connections
+                        of bank 0, a request in every cycle, OPEN, READ and
+                        CLOSE on eight idle connections of the bank and
+                        every timer at the RTO_MIN floor, against the bounds
+                        of the Ordering section (Bank contention tests)
+bank_stalls             bank_contention with the output held low for up to
+                        100 cycles every 4,000 to 7,000 cycles;
+                        ``top_bank_long_stalls`` holds it for up to 300
+bank_one_conn           bank_contention with runs of 8 to 64 feedback
+                        records for one connection back to back
 ======================  =====================================================
 
 Timeout tracker tests
@@ -491,6 +501,193 @@ head tables with the wrapper's read stage return the macros' data through
 the row multiplexer, which gives zero in any cycle that does not follow a
 read by two. A reader that took a head table's data in another cycle would
 see zero there in these two tests.
+
+Bank contention tests
+---------------------
+
+The Ordering section bounds how feedback records, arrival and release
+operations and maintenance operations share a bank of the connection
+store. These tests put the whole load of a run on bank 0, so that every
+operation needs it, and check at the ports what those bounds promise. They
+are registered in ``dv/tests/top_contention.mk`` with the default build,
+from ``dv/tb/lcc_tests_contention.sv``.
+
+Every open connection has ``conn[1:0] = 0``. 64 connections carry traffic
+and eight others take the commands. Class 1 has a window from 131,072 to
+1,048,576 bytes that starts at 262,144, pace 0, an RTT_TARGET of 6 us, so
+that the samples of 2 to 10 us both raise and cut the window, a
+PENDING_LIMIT of 1,024, an RTO_MULTIPLE of 1 and an RTO_MIN at the floor
+for 72 open connections. Engine time runs 6 ns a cycle, so the floor is 14
+ticks, one fire in 32 cycles, and about five fires share a tick. At the
+harness's usual 2 to 3 ns a dozen share one, and the last of them then
+issues close to the end of the scoreboard's fire window.
+
+==============  ==========================================================
+Stimulus        Content
+==============  ==========================================================
+requests        one offered in every cycle, 64 to 9,216 bytes, for a
+                random traffic connection
+feedback        one offered in every cycle; each grant acknowledged 600 to
+                1,600 cycles after its handshake in one to three records
+                that together carry its length, with its release time as
+                echo, a tenth of them ECN-echo; each probe acknowledged the
+                same way with no bytes; the cycles left carry an ACK of no
+                bytes with an RTT of 2 to 6 us for a random traffic
+                connection
+commands        OPEN, READ and CLOSE in turn on the eight idle
+                connections, one every 150 to 400 cycles, each READ
+                compared with the model
+run             4,000 cycles of warm-up and 40,000 measured, then a drain,
+                a READ of every eighth traffic connection and the counters
+==============  ==========================================================
+
+bank_stalls holds the output low for up to 100 cycles every 4,000 to 7,000
+cycles and measures 24,000 cycles. ``top_bank_long_stalls`` runs it with
+stalls of up to 300 cycles. bank_one_conn measures 30,000 cycles and sends
+the leftover feedback in runs of 8 to 64 records, six runs in ten of them
+to connection 0, which takes no requests. With requests of its own, its
+releases beside runs of its own feedback left the scoreboard more
+candidate states, one for each order of a release and the records near
+it, than it can follow.
+
+==========================================  ==================================
+Check                                       Bound
+==========================================  ==================================
+every grant, reject and probe               the scoreboard, as in every test
+window update of every feedback record,     12 cycles from the handshake, but
+seen through ``fb_window_valid``            see below for records held behind
+                                            a timeout operation
+command done in CMD_STATUS, from the        132 cycles, the start bound of
+cycle of its CMD_CTRL write                 100 and 32 for the command's own
+                                            run, its status and the polling
+                                            read, which the specification
+                                            does not bound
+arrival and release operations in each      the one-in-three rule, below
+window of 2,048 cycles
+issue of the fire that each probe reports   ``48 + 6(n - 1) + 93(n + 1)``
+                                            cycles after its due tick began,
+                                            without output stall cycles, for
+                                            ``n`` nodes due in that tick
+==========================================  ==================================
+
+A timeout operation that has waited 64 cycles holds its connection's
+feedback, and records accepted behind a held record wait with it. A record
+of a connection whose timer node the model has had due for 64 cycles or
+more, without having placed its fire, may therefore take until 12 cycles
+after the fire bound of that tick, and a record accepted while such a
+record waits may take until 12 cycles after that record's update. Every
+other record must be final within 12 cycles. The model places a fire only
+through a probe, a READ or the end of its window, so this allowance covers
+a record whenever its connection's fire window is open past 64 cycles, a
+tenth or so of the time. On this tree only bank_one_conn needed it.
+
+The grant check counts each grant as an arrival and a release operation and
+each reject as an arrival. A window is judged when the output was ready in
+it and in the 512 cycles before it and a request waited at
+``s_axis_txreq`` in every one of its cycles. The rule gives grant work one
+bank cycle in three in every run of cycles that no maintenance operation
+breaks, so each maintenance operation costs a window its own cycle and two
+of the run that it breaks, and a command counts as four operations. A
+window of ``W`` cycles charges ``s`` scrubs, ``W / 64`` plus two, ``c``
+commands, those that ran in it plus one, and ``f`` timer nodes, those of
+every tick that began no more than ``48 + 12n + 132`` cycles before the
+window's start (the append bound, one timeout operation in 6 cycles while
+fires wait, and one command ahead) and before its end. It must then hold
+at least ``(W - 3s - 12c - 3f) / 3 - 64`` operations, where the 64 are
+operations whose records leave after the window's end.
+
+The probe's release field gives ``T + 64`` of its fire, and the model's
+next due tick less one period gives the tick that the fire served. A probe
+that the model cannot place this way is counted and not judged.
+
+bank_stalls widens the scoreboard's fire window from 327 to 630 cycles,
+the fire bound for five nodes due in one tick. After a stall the fires wait
+for output credits. With the window of 327 cycles the scoreboard reported
+after stalls a probe that never came, or an FB_ACKED_CLAMP count of 0
+where the model required at least 3. With the wider window and stalls of up
+to 100 cycles neither came back.
+
+Results
+^^^^^^^
+
+The four tests ran on this tree with ``make test T="top_bank_contention
+top_bank_stalls top_bank_one_conn top_bank_long_stalls"`` on the plain
+build. Processor times are those of the simulation alone.
+
+=====================  ======  ===============================================
+Test                   Result  Figures
+=====================  ======  ===============================================
+top_bank_contention    pass    0.139 grants and 0.673 feedback records a
+                               cycle, 19 windows with at least 566
+                               operations against 490 required, 195 commands
+                               done within 15 cycles, 818 fires placed with
+                               the latest 152 cycles after its due tick,
+                               every feedback record final within 12 cycles,
+                               12.9 s
+top_bank_stalls        pass    0.140 and 0.673 a cycle, 378 stall cycles, 6
+                               windows judged with at least 556 against 488,
+                               commands within 15 cycles, the latest of 512
+                               fires at 145 cycles, latency within 12, two
+                               connections left exact checking, 25.6 s
+top_bank_one_conn      pass    0.140 and 0.671 a cycle, 14 windows with at
+                               least 566 against 488, commands within 31
+                               cycles, the latest of 641 fires at 126 cycles,
+                               9 records of connection 0 final 30 or 31
+                               cycles after their handshake behind its timeout
+                               operation and 5 accepted behind them, every
+                               other record within 12, 9.0 s
+top_bank_long_stalls   fail    as top_bank_stalls, but FB_ACKED_CLAMP reads 0
+                               where the model requires 3 to 365 (Known
+                               failures), 13.8 s
+=====================  ======  ===============================================
+
+In every run bank 0 gave feedback about two cycles in three and grant work
+about one in three, 0.28 arrival and release operations a cycle, so the
+design runs at the rule's limit and each window holds only 14% to 16% more
+operations than required. The check therefore catches grant work that
+starves, but not a rule broken in a few cycles, such as grant work that
+now and then loses three conflicts in a row, which costs a window a few
+operations. In the same way the ports show when a command completes and
+when a fire issues, not how many picks in a row feedback kept from them,
+so the bounds on maintenance picks that the known issues list as failing
+proofs are not seen here: no command took more than 31 cycles and no fire more
+than 181.
+
+Planted issue-stage faults
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each test was run against copies of the tree under
+``build/broken/<copy>``, each with one line of ``rtl/lcc_issue_pick.v``
+changed by sed and with every bound checker of ``dv/checkers`` removed but
+the stream and AXI4-Lite checkers and the cover points, so that only the
+ports and the model judge. The copies were run with ``make test T="..."``
+in the copy.
+
+=======  ==================================  =================================
+Copy     Change                              Result
+=======  ==================================  =================================
+grant    feedback never yields a bank to     all four fail: every window holds
+         grant work (the last term of        0 to 30 operations against 475
+         ``fb_cand_yields`` is 0)            to 499 required, with 0 to 56
+                                             grants in a whole run
+maint    every feedback record keeps its     all four fail: the first OPEN of
+         bank against maintenance            an idle connection is done 983
+         (``fb_cand_ok`` in place of         to 1,035 cycles after its write,
+         ``fb_cand_keeps`` in ``m_takes``)   later commands never complete,
+                                             feedback records take up to 635
+                                             cycles, the scoreboard misses
+                                             probes and READs differ, and the
+                                             grant windows fall to 0
+latency  no record keeps its bank            all four fail: feedback records
+         (``fb_cand_keeps`` is 0)            take up to 17 cycles, thousands
+                                             of them above 12 that no held
+                                             timeout operation explains
+=======  ==================================  =================================
+
+No copy delays timer fires alone, so the fire check has not been seen to
+fail. In the maint copy grants stop as well, no connection has bytes in
+flight at a fire and no probe is sent.
+
 
 Test runs
 ---------
@@ -997,6 +1194,19 @@ to 60 falls to 0.8752 and 0.8484 after a first window at 0.9360 and 0.9391
 had counted as the recovery. It is the only test in ``dv/known_fail.mk``.
 system_dead_path passes at seeds 3 to 7 with no data packet on the dead
 path after three timer periods.
+
+top_bank_long_stalls fails on the scoreboard's counter check: the model
+requires an FB_ACKED_CLAMP count of 3 to 365 and the design counts 0. In
+the same run one grant left the output after the probe of a later fire of
+its connection, which the specification allows, since probe records are not
+ordered with grants. The scoreboard applies a probe's fire to every
+candidate when the probe appears, so it applies the release of that grant
+after the fire, gives its bytes to the new bucket and clamps the one to
+three acknowledgements that answer it. The required count of 3 fits that
+one grant, so the failure points to the scoreboard, which has not been
+changed here, since other tests share its checks. The test stays listed in
+``dv/known_fail.mk`` until the scoreboard keeps a release that a grant's
+release time places before a fire whose probe has already left.
 
 Design review coverage
 ----------------------
