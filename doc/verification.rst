@@ -641,6 +641,11 @@ top_bank_long_stalls   fail    as top_bank_stalls, but FB_ACKED_CLAMP reads 0
                                failures), 13.8 s
 =====================  ======  ===============================================
 
+On the coverage build, with ``make coverage`` and the same ``T``, the four
+took 16.7, 26.4, 11.9 and 16.3 s of processor time with the same results.
+The coverage check of that selection alone fails, since four tests reach
+only part of the RTL.
+
 In every run bank 0 gave feedback about two cycles in three and grant work
 about one in three, 0.28 arrival and release operations a cycle, so the
 design runs at the rule's limit and each window holds only 14% to 16% more

@@ -12,10 +12,10 @@ class lcc_bank_ack;
 endclass
 
 // Feedback, grant work and maintenance on bank 0 of the connection store.
-// Every open connection has conn[1:0] = 0. The feedback port takes a record
-// in every cycle, requests arrive in every cycle, commands run one after
-// another on idle connections of the bank, and every timer is armed at the
-// RTO_MIN floor for the open connections. The scoreboard checks every
+// Every open connection has conn[1:0] = 0. A feedback record and a request
+// are offered in every cycle, commands run one after another on idle
+// connections of the bank, and every timer is armed at the RTO_MIN floor
+// for the open connections. The scoreboard checks every
 // record; the test adds the bounds of the Ordering section that the ports
 // show.
 class lcc_contention_test extends lcc_base_test;
