@@ -12,10 +12,10 @@ class lcc_bank_ack;
 endclass
 
 // Feedback, grant work and maintenance on bank 0 of the connection store.
-// Every open connection has conn[1:0] = 0. The feedback port takes a record
-// in every cycle, requests arrive in every cycle, commands run one after
-// another on idle connections of the bank, and every timer is armed at the
-// RTO_MIN floor for the open connections. The scoreboard checks every
+// Every open connection has conn[1:0] = 0. A feedback record and a request
+// are offered in every cycle, commands run one after another on idle
+// connections of the bank, and every timer is armed at the RTO_MIN floor
+// for the open connections. The scoreboard checks every
 // record; the test adds the bounds of the Ordering section that the ports
 // show.
 class lcc_contention_test extends lcc_base_test;
@@ -338,7 +338,8 @@ class lcc_contention_test extends lcc_base_test;
   endfunction
 
   function bit in_measure(int cycle);
-    return traffic && measure_start != 0 && cycle >= measure_start;
+    return traffic && measure_start != 0 && cycle >= measure_start &&
+        cycle < measure_start + run_cycles;
   endfunction
 
   function lcc_feedback make_ack(lcc_bank_ack ack);
@@ -562,7 +563,7 @@ class lcc_contention_test extends lcc_base_test;
     if (!traffic) return;
     offer_requests();
     drive_stalls(cycle);
-    if (measure_start == 0) return;
+    if (!in_measure(cycle)) return;
     if (cycle - last_stall_cycle < STALL_GUARD_CYCLES) window_clean = 0;
     if (env.request_queue.size() == 0 || !env.txreq_vif.tvalid) window_clean = 0;
     if (cycle - window_start + 1 == WINDOW_CYCLES) close_window(cycle);
