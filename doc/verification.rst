@@ -642,10 +642,17 @@ M122 to M153       ``draw.py --fill 7``, after the       the issue modules,
 =================  ====================================  ====================
 
 After ``--repoint`` dropped M65, M66, M68, M69, M75, M76, M95, M100 and
-M102 and the fill added 32 rows, the table holds 141 rows. M122 to M153
-have not been run. ``lcc_conn_store``, ``lcc_store_record_fields``,
+M102 and the fill added 32 rows, the table holds 141 rows.
+``lcc_conn_store``, ``lcc_store_record_fields``,
 ``lcc_store_queue_fields`` and ``lcc_release_product`` have fewer candidate
 lines than their quota and give all of them.
+
+A row's tests column may gain a test written for it after a run, placed
+first when it is the only test that can tell the fault. ``draw.py`` lists
+the tests of later rows in the same way: the scrub bench's
+``store_scrub_decrease`` and ``store_scrub`` for ``lcc_store_maint``,
+``store_scrub_floor`` for ``lcc_store_record_fields`` and the block test
+``reset_ready`` for ``lcc_top``.
 
 Runs and kill rates
 ^^^^^^^^^^^^^^^^^^^
@@ -692,6 +699,15 @@ M15    ``formal/cal_ready_planted.sby``. Task miter runs the planted ready
 M59    The same file. M59 sets fetch1_valid_reg at reset in place of
        fetch2_valid_reg, so its stray fetch lands a cycle later, in the
        window that the same assumptions cover.
+M132   ``formal/issue_maint_tmo_planted.sby``. The miter runs the planted
+       maintenance pick (``lcc_issue_maint``, 64 connections) against the
+       original from a reset, with free inputs, and shows by k-induction
+       that the planted wait of a timeout operation reads ``128 - w``
+       where the original reads ``w`` (0 where it reads 0), that every
+       other register agrees and that every output agrees.
+M133   ``formal/issue_maint_cmd_planted.sby``, the same miter with the
+       command's wait planted. Run on the copy of M133, the file of M132
+       fails its base case, so each proof tells the two apart.
 =====  ======================================================================
 
 The miter fails on a planted copy that differs at the ports. Run with M60,
@@ -701,78 +717,181 @@ assertion at step 4.
 Results
 ^^^^^^^
 
-The forty rows of CI, M01 to M43, were not run again here. In their last
-run 39 were killed and M15 survived, now waived on its proof.
+The rows ran on this branch against their unit tests, in batches of
+rows, with::
 
-The 78 rows drawn with ``draw.py --fill 6`` ran against their unit tests
-with ``make mutants MUTANT_JOBS=2 MUTANTS="<rows>"``, the rows of cheap
-unit models first, on the shared machine. In the time given 60 of them
-ran. 55 were killed, M59 survived and is waived on its proof, M46, M58 and
-M92 survived as changes that the specification allows, and M94 survived
-every store test and still needs a test of its own. The 18 rows M99 to
-M112, M115, M116, M119 and M120 did not run. Over the 100 rows run, with
-the forty of CI from their last run, 94 are killed, which is 94.0% and
-short of the 95% wanted. The runner's summary over the new rows,
-``dv/mutants/run.sh --summary M44 ... M121``, gave::
+    make mutants MUTANT_JOBS=2 MUTANTS="<rows>"
 
-    mutants (unit tests): 55 killed, 1 waived, 22 not killed
-    kill rate, unit tests: 55 of 60 rows killed (91.6%), 18 not run, 0 not reached
-    kill rate, top-level suite: 2 of 2 rows killed (100.0%), 76 not run, 0 not reached
+from a clone of the branch under ``build/``, whose logs and verdicts stay
+there. The branch leaves the RTL as it was at commit e80ba5c, and the
+rows were run with the tests of the branch up to commit 8f0dc7b. The rows
+never run before
+went first, then each survivor again with its new test. The machine was
+shared, at a load of about 22 on its 8 cores, and a store row took about
+four minutes, nearly all of it the build of its copy's model, so not
+every row ran in the time given.
 
-Four survivors led to new checks in the store testbench, and the tests
-columns of the rows of the store and timeout files gained the store's
-timer test ``store_timers`` and, for the store files, ``store_full_size``,
-which the first lists had left out.
+=================================  =====  ======  =======  ===========
+Rows                               Rows   Run     Killed   Not killed
+=================================  =====  ======  =======  ===========
+never run before                   48     31      29       2
+run before, on an older tree       93     1       1        0
+=================================  =====  ======  =======  ===========
+
+The never run rows ran but for M135 to M138 and M141 to M153, whose
+turn had not come when the time ran out. Of the rows run before, only M94
+ran again. M132 and M133, which count the waits of a timeout operation and
+of a command down instead of up, survived every store test. Both counters
+start at 0 and saturate at 64, the only value that any logic compares
+them with, and counting down from 0 in seven bits also reaches 64 after
+64 steps (0, 127, 126 and on to 64), so both copies hold feedback in the
+same cycles as the original. ``dv/mutants/run.sh --prove`` proves both
+equivalent (see Waivers), and they are waived. The runner's summary over
+every row of the table, ``dv/mutants/run.sh --summary`` with the ids of
+``dv/mutants/run.sh --ids`` in the clone, gave::
+
+    mutants (unit tests): 30 killed, 2 waived, 109 not killed
+    kill rate, unit tests: 30 of 32 rows killed (93.7%), 109 not run, 0 not reached
+
+Five survivors and a time-out led to new tests and checks. Each new test
+takes its expected values from the interface specification, and each
+passes on the unplanted tree.
 
 =====  ==========================  ==============================================
 Row    Change                      Outcome
 =====  ==========================  ==============================================
-M113   fire list ready ignores     survived ``store`` and ``store_scrub`` and the
-       the held next node          top-level timer tests. Killed by
-                                   ``store_timers`` once the testbench checked
-                                   that every open connection's timer fires
-                                   within eight ticks of its due tick
-M114   next node overwritten by    killed the same way. A fire taken while a
-       the fire list's head        TMO waits is replaced by the next node in the
-       while a TMO waits           list, so one fire is lost
-M63    output reservation of the   survived ``store`` and ``store_seed2``. The
-       TMO and scrub source needs  testbench now checks that every push or
-       both                        cancel of a source takes one of its
-                                   reservations. Killed by ``store`` with it
-M62    init_done from one sweep    survived ``store`` and ``store_seed2``, where
-                                   the bank sweep ends before the wheel's.
-                                   Killed by ``store_timers``
-M91    bank sweep flag inverted    timed out in ``store``, whose wait for
-                                   init_done had no bound. The testbench now
-                                   stops when the sweep passes 2 * NUM_CONN + 64
-                                   cycles. Killed by ``store`` with it
-M92    bank sweep counts down      survived the four store tests. By reading,
-                                   the sweep clears every entry in the other
-                                   order and sets init_done one cycle later,
-                                   within the sweep bound of the specification
-M94    feedback's linked flags     survived ``store``, ``store_seed2``,
-       ANDed with the insert       ``store_timers`` and ``store_full_size``. An
-                                   insert by feedback does not set its node's
-                                   linked flag. No test aimed at it was written
-M46    drain's oldest bank moves   survived. A due bank of a later slot can go
-       backwards                   before an earlier one when the pointer meets
-                                   the load pointer. The release bound counts
-                                   every node appended meanwhile, and the
-                                   specification leaves the order of due nodes
-                                   free, so no test from the specification can
-                                   tell. By reading, the copy releases in
-                                   another order, so no proof can waive it
-M58    slot head table turns       survived for the same reason. The nodes of
-       backwards                   one slot fill their sub-lists in the other
-                                   rotation and leave in another order
-M59    ready list fetch flag set   survived and is waived on its proof, as M15
-       at reset
+M94    feedback's linked flags     an insert by feedback leaves its node's
+       ANDed with the insert       linked flag clear, and any feedback clears
+                                   both flags, which only an open can show.
+                                   The new test ``store_reopen_held`` holds the
+                                   focus connection's node in the testbench's
+                                   calendar through feedback, a close and open,
+                                   more feedback and a second close and open,
+                                   which must be refused. Killed by it
+M111   arrival's linked flags      the same fault on the arrival path. It
+       ANDed with the insert       survived the four store tests and was
+                                   killed by ``store_reopen_held``
+M105   last_decrease age taken as  survived the store tests, which hold the
+       a sum in the SCRUB          scrub off, and ``store_scrub``, whose other
+                                   stale fields raise the same connections.
+                                   The new test ``store_scrub_decrease`` cuts
+                                   the window with a NACK 3 * 2^20 ns into the
+                                   range of last_decrease and checks that no
+                                   visit in the next two passes raises a field
+                                   and that a second NACK within srtt >> 4
+                                   leaves cwnd as cut. Killed by it
+M109   zero RTT_FLOOR test         survived the four store tests, whose
+       inverted in the readers'    profile never puts 16 * RTT_FLOOR above
+       srtt bounds                 srtt. The new test ``store_scrub_floor``
+                                   switches the class to a profile with
+                                   RTT_FLOOR 5,000 ns after a sample of
+                                   2,000 ns and checks srtt after the next
+                                   sample. Killed by it
+M120   block's init_done register  survived its four top-level tests. The
+       set at reset                stream readies rise for one cycle right
+                                   after reset. The new block test
+                                   ``reset_ready`` reads STATUS from the first
+                                   cycle after reset and checks that no ready
+                                   was high before a read that still found
+                                   init_done 0. Killed by it
+M103   CLOSE alone completes a     ran into the wall-clock limit in ``store``,
+       command                     whose wait for the maintenance port had no
+                                   bound. The store testbench now stops after
+                                   2,000 cycles of a busy port. Killed by
+                                   ``store`` with it
 =====  ==========================  ==============================================
 
-``make mutants-top`` ran on M44 and M65 only, both killed by their first
-top-level test (``top_random_seed1`` and ``top_ecn_decrease``). The summary
-of ``run.sh --top --summary`` therefore reports the top-level suite's kill
-rate over two rows, which says little yet.
+``store_reopen_held`` runs 2,000 cycles of random traffic at seed 4 before
+its sequence. The other two new store tests are modes of the scrub bench,
+and ``reset_ready`` builds the block at 64 connections with no checkers
+(``dv/unit/reset``).
+
+The rows not killed in their last run stay in the table with their
+reasons.
+
+=====  ==========================  ==============================================
+Row    Change                      Reason
+=====  ==========================  ==============================================
+M15    ready list fetch flag set   waived on the miter of ``formal/
+       at reset                    cal_ready_planted.sby``
+M59    the same for the first      waived on the same miter
+       fetch stage
+M46    drain's oldest bank moves   a due bank of a later slot can go before an
+       backwards                   earlier one when the pointer meets the load
+                                   pointer. The release bound counts every
+                                   node appended meanwhile, and the
+                                   specification leaves the order of due nodes
+                                   free, so no test from it can tell. The copy
+                                   releases in another order, so no proof can
+                                   waive it
+M58    slot head table turns       the same reason. The nodes of one slot fill
+       backwards                   their sub-lists in the other rotation and
+                                   leave in another order
+M92    bank sweep counts down      the sweep clears every entry in the other
+                                   order and sets init_done two cycles later,
+                                   within the specification's sweep bound of
+                                   ``2 * NUM_CONN + 64`` cycles
+M132   timeout operation's wait   survived the five store tests. Waived on
+       counted down                the miter of
+                                   ``formal/issue_maint_tmo_planted.sby``
+M133   command's wait counted      the same, for a command. Waived on
+       down                        ``formal/issue_maint_cmd_planted.sby``
+=====  ==========================  ==============================================
+
+The 92 rows not run again keep their last result, from the older tree,
+where 87 were killed and M15, M59, M46, M58 and M92 were not. With those,
+117 of the 124 rows with a result are killed (94.4%), short of the 95%
+wanted, and 17 rows have never run. The proofs of M132 and M133 ran on this
+tree. Those of M15 and M59 did not, since ``make mutants`` runs a waived
+row's proof only with the row. A waived row counts as not killed, so with
+every row run and killed but the seven above, 134 of 141 rows (95.0%)
+would be killed.
+
+Rows of files that other work changes
+"""""""""""""""""""""""""""""""""""""
+
+The rows of the files below were run on this tree as well, or not, as the
+table gives. Their lines may move when that work is merged, and such rows
+are re-pointed and run again then.
+
+==============================  ===============================================
+Files                           Rows and results on this tree
+==============================  ===============================================
+``lcc_store_issue``,            M126 to M131 and M134 killed by ``store``,
+``lcc_issue_*``                 M132 and M133 survived and are waived on a
+                                miter, M06, M13, M23, M135 to M138 and
+                                M143 not run
+``lcc_store_release*``,         M111 killed by ``store_reopen_held``, M112 by
+``lcc_release_*``               ``store``, M31, M33, M81 to M84 and M146 to
+                                M149 not run
+``lcc_store_record_fields``,    M109 killed by ``store_scrub_floor``, M110 by
+``lcc_store_timeout``,          ``store``, M115 by ``store_timers``, M116 by
+``lcc_timeout_op``,             ``top_timer_late_fire``, M38 to M41, M113,
+``lcc_store_path_update``       M114, M144 and M145 not run.
+                                ``lcc_store_defs.vh`` has no rows
+``lcc_csr``, ``lcc_ctrl_law``,  M122 and M123 killed by ``fbmath_law``, M140
+``lcc_ram_1r1w``                by ``ram_macro``, M10, M21 and M27 not run
+==============================  ===============================================
+
+Top-level suite
+"""""""""""""""
+
+``make mutants-top`` ran on the rows of a fixed rule, every thirtieth row
+of the table in table order (M33, M63, M101 and M132), after the unit
+runs, with::
+
+    make mutants-top MUTANT_JOBS=2 MUTANTS="M33 M63 M101 M132"
+
+M33 and M101 were killed by ``top_random_seed1`` and M63 by
+``top_open_close_read``. M132 survived all five of its top-level tests, as
+its proof says it must. The runner's summary gave::
+
+    mutants (top tests): 3 killed, 1 waived, 0 not killed
+    kill rate, top-level suite: 3 of 4 rows killed (75.0%), 0 not run, 0 not reached
+
+Four rows say little of the suite as a whole. Each top-level row builds the
+whole block in its copy, about five minutes on the shared machine, so no
+more rows fitted.
 
 Coverage
 --------
