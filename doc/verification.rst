@@ -831,7 +831,7 @@ M92    bank sweep counts down      the sweep clears every entry in the other
                                    order and sets init_done two cycles later,
                                    within the specification's sweep bound of
                                    ``2 * NUM_CONN + 64`` cycles
-M132   timeout operation's wait   survived the five store tests. Waived on
+M132   timeout operation's wait    survived the five store tests. Waived on
        counted down                the miter of
                                    ``formal/issue_maint_tmo_planted.sby``
 M133   command's wait counted      the same, for a command. Waived on
