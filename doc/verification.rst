@@ -734,12 +734,14 @@ every row ran in the time given.
 =================================  =====  ======  =======  ===========
 Rows                               Rows   Run     Killed   Not killed
 =================================  =====  ======  =======  ===========
-never run before                   48     31      29       2
+never run before                   48     33      29       4
 run before, on an older tree       93     1       1        0
 =================================  =====  ======  =======  ===========
 
-The never run rows ran but for M135 to M138 and M141 to M153, whose
-turn had not come when the time ran out. Of the rows run before, only M94
+The never run rows ran but for M137, M138 and M141 to M153, whose turn
+had not come when the time ran out. M135 and M136, in the issue stage's
+pick, ran last and survived the five store tests, and no test was written
+for them in the time. Of the rows run before, only M94
 ran again. M132 and M133, which count the waits of a timeout operation and
 of a command down instead of up, survived every store test. Both counters
 start at 0 and saturate at 64, the only value that any logic compares
@@ -751,7 +753,7 @@ every row of the table, ``dv/mutants/run.sh --summary`` with the ids of
 ``dv/mutants/run.sh --ids`` in the clone, gave::
 
     mutants (unit tests): 30 killed, 2 waived, 109 not killed
-    kill rate, unit tests: 30 of 32 rows killed (93.7%), 109 not run, 0 not reached
+    kill rate, unit tests: 30 of 34 rows killed (88.2%), 107 not run, 0 not reached
 
 Five survivors and a time-out led to new tests and checks. Each new test
 takes its expected values from the interface specification, and each
@@ -836,16 +838,25 @@ M132   timeout operation's wait    survived the five store tests. Waived on
                                    ``formal/issue_maint_tmo_planted.sby``
 M133   command's wait counted      the same, for a command. Waived on
        down                        ``formal/issue_maint_cmd_planted.sby``
+M135   feedback's same-connection  survived the five store tests. The fault
+       test inverted in the issue  decides which of feedback and grant work
+       pick                        takes a contended bank, which the store
+                                   tests check only through the 12-cycle
+                                   window bound. Not analysed further, no test
+M136   release bank rotation of    survived the five store tests. Releases of
+       the issue pick turned       free banks issue in the other rotation. Not
+       backwards                   analysed further, no test
 =====  ==========================  ==============================================
 
 The 92 rows not run again keep their last result, from the older tree,
 where 87 were killed and M15, M59, M46, M58 and M92 were not. With those,
-117 of the 124 rows with a result are killed (94.4%), short of the 95%
-wanted, and 17 rows have never run. The proofs of M132 and M133 ran on this
+117 of the 126 rows with a result are killed (92.9%), short of the 95%
+wanted, and 15 rows have never run. The proofs of M132 and M133 ran on this
 tree. Those of M15 and M59 did not, since ``make mutants`` runs a waived
-row's proof only with the row. A waived row counts as not killed, so with
-every row run and killed but the seven above, 134 of 141 rows (95.0%)
-would be killed.
+row's proof only with the row. A waived row counts as not killed, so the
+seven rows that cannot be killed (M15, M59, M46, M58, M92, M132 and M133)
+leave at most 134 of 141 rows (95.0%), which needs M135, M136 and every
+row not yet run killed.
 
 Rows of files that other work changes
 """""""""""""""""""""""""""""""""""""
@@ -859,8 +870,8 @@ Files                           Rows and results on this tree
 ==============================  ===============================================
 ``lcc_store_issue``,            M126 to M131 and M134 killed by ``store``,
 ``lcc_issue_*``                 M132 and M133 survived and are waived on a
-                                miter, M06, M13, M23, M135 to M138 and
-                                M143 not run
+                                miter, M135 and M136 survived, M06, M13,
+                                M23, M137, M138 and M143 not run
 ``lcc_store_release*``,         M111 killed by ``store_reopen_held``, M112 by
 ``lcc_release_*``               ``store``, M31, M33, M81 to M84 and M146 to
                                 M149 not run

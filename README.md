@@ -114,7 +114,7 @@ packages none of these.
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults killed by their unit tests | 95% | 30 of the 32 rows run on this branch (93.7%), RTL of e80ba5c and tests of 8f0dc7b; with the last result of the 92 rows not run again, 117 of 124 (94.4%); M132 and M133 waived on an equivalence miter; 17 rows never run (known issues) | `make mutants` |
+| planted faults killed by their unit tests | 95% | 30 of the 34 rows run on this branch (88.2%), RTL of e80ba5c and tests of 8f0dc7b; with the last result of the 92 rows not run again, 117 of 126 (92.9%); M132 and M133 waived on an equivalence miter, M135 and M136 survived with no test; 15 rows never run (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 3 of 4 rows (75.0%), every thirtieth row of the table (M33, M63, M101, M132), on this branch; M132 is waived as equivalent | `make mutants-top` |
 | planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before the issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
@@ -152,7 +152,7 @@ among the longest jobs.
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
-| Planted faults | weakness | The table has 141 rows over every RTL file with logic. On this branch, whose RTL is that of e80ba5c, 32 rows ran against their unit tests and 30 were killed (93.7%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on this branch. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 124 rows are killed (94.4%). M135 to M138 and M141 to M153 have never run, and with seven rows that cannot be killed the table reaches at most 95.0%. CI runs the forty rows of `MUTANT_CI_ROWS`. |
+| Planted faults | weakness | The table has 141 rows over every RTL file with logic. On this branch, whose RTL is that of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on this branch. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138 and M141 to M153 have never run, and the seven rows that cannot be killed leave the table at most 95.0%. Only four rows have run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's own arrays about 800 at full size, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 350 bits against 256: the three 16-bit slot mark vectors did not move into the path row, because releases would then need a write port on it, and the boundary times were not narrowed to ticks. The store manual's record table lists every field. |
