@@ -153,7 +153,7 @@ among the longest jobs.
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
 | Planted faults | weakness | The table has 141 rows over every RTL file with logic. On this branch, whose RTL is that of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on this branch. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138 and M141 to M153 have never run, and the seven rows that cannot be killed leave the table at most 95.0%. Only four rows have run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
-| Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
+| Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. The waivers of M132 and M133 rest on a miter of the maintenance pick from a reset with free inputs (`formal/issue_maint_*_planted.sby`), which needs no assumption. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's own arrays about 800 at full size, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 350 bits against 256: the three 16-bit slot mark vectors did not move into the path row, because releases would then need a write port on it, and the boundary times were not narrowed to ticks. The store manual's record table lists every field. |
 | Proof depth | weakness | The calendar proofs are bounded at 64 and 88 cycles and the timer wheel's at 120, at reduced sizes. They show that nothing is released twice, early or out of order, and the release bound, for nodes due early in the run, but not a whole wheel turn, a cascade, the overflow rescan or the stale-incarnation drop, which happens in the store's timeout glue. A drain that drops the second sub-list of a slot was not caught within the depth. |
