@@ -672,6 +672,31 @@ output were read with OpenSTA from the netlist of the run, which is not a
 make target. ``lcc_release_time`` alone gives 121.8 ps, worst from
 ``next_release_in`` to ``next_release_out``, port to port.
 
+``make synth SYNTH_TOP=lcc_conn_store NUM_CORES=2`` of commit 4bac20b took
+55 minutes and gave a WNS of -167.6 ps and a TNS of -19,014.9 ps, against
+-836.7 ps at commit c539370. Its ten worst paths, below, start at the bank
+register of REL stage 8 and run through the slot search of the window and
+live timer groups, the grant decision, and the feedback pipeline's take of
+the new window and marks of a REL one stage ahead of it into the operands
+of its apply step. That take is in ``lcc_store_window``, and no path from
+the issue logic is among the ten.
+
+=========  =====  ==============================================================
+Slack      Depth  Start to end
+=========  =====  ==============================================================
+-167.6     52     ``u_release_pipeline/rel_stage_bank[14]`` to
+                  ``u_feedback_pipeline/u_window/u_law/inflight_reg[8]``
+-167.6     52     the same start to ``inflight_reg[9]``
+-167.6     52     the same start to ``inflight_reg[5]``
+-167.6     52     the same start to ``inflight_reg[7]``
+-167.6     52     the same start to ``inflight_reg[4]``
+-167.6     52     the same start to ``inflight_reg[6]``
+-166.0     52     the same start to ``inflight_reg[19]``
+-162.0     52     the same start to ``inflight_reg[0]``
+-160.5     51     the same start to ``live_reg[25]`` of ``u_window``
+-152.5     52     the same start to ``inflight_reg[17]``
+=========  =====  ==============================================================
+
 Figures are in ps. ``lcc_timer_wheel`` was first timed on the tree at
 73d0a82, after the head table fix, so it has no before figure. Its worst
 path is the drain's, from a lane's busy flag through the lane pick to a read

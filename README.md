@@ -139,7 +139,7 @@ among the longest jobs.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed. A run of `make synth SYNTH_VARIANT=pnr` on this tree was still in ABC after 40 minutes on a loaded machine and was stopped unfinished; the run of the tree before these changes took 129 minutes there. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns. `lcc_store_release` gives 48.5 ps since commit 4bac20b, which moved the release time's candidates and the slot's carried mark a stage earlier. Before it gave -54.8 ps, with its timer marks, its next_release recurrence, its new head and its new inflight failing through the grant decision and the release time. The whole store (`lcc_conn_store`) was last timed alone at -836.7 ps, before these changes. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
+| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed. A run of `make synth SYNTH_VARIANT=pnr` on this tree was still in ABC after 40 minutes on a loaded machine and was stopped unfinished; the run of the tree before these changes took 129 minutes there. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns. `lcc_store_release` gives 48.5 ps since commit 4bac20b, which moved the release time's candidates and the slot's carried mark a stage earlier. Before it gave -54.8 ps, with its timer marks, its next_release recurrence, its new head and its new inflight failing through the grant decision and the release time. The whole store alone (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b) gives WNS -167.6 ps and TNS -19,014.9 ps, against -836.7 ps before the issue-stage, feedback and wheel changes. Its ten worst paths run from the REL stage-8 bank register through the window search and the grant decision into the feedback apply step's take of a REL one stage ahead, in `lcc_store_window`. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, and never while a younger record waits behind it, so the 12-cycle bound from the handshake holds and the store checker asserts it, but `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
 | Store issue starvation bounds | failing proof | Three bounds of the specification's Ordering section do not hold in the issue stage. A stream of feedback records, one a cycle for one bank, keeps a command from its bank in three picks in a row where two are allowed, so the command can issue in five cycles in a row where four are allowed, since each record has a younger one behind it. Feedback does not yield a bank to grant work whose queue head has the record's entry, even when the queue is empty and the head is stale, so grant work can lose three conflicts in a row. The proofs `store_issue`, `store_issue_command` and `store_issue_grant` are listed as refuted in `make formal`, with counterexamples at steps 8, 8 and 7, and the unit tests `formal_store_issue_refuted` and `formal_store_issue_takes_refuted` stop on the grant bound. The feedback bound is proven to 30 cycles (`store_issue_feedback`). No store or top-level test makes the pattern, so the store checker does not see it. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
