@@ -680,6 +680,10 @@ live timer groups, the grant decision, and the feedback pipeline's take of
 the new window and marks of a REL one stage ahead of it into the operands
 of its apply step. That take is in ``lcc_store_window``, and no path from
 the issue logic is among the ten.
+Read from the same netlist with OpenSTA, the worst path through REL's
+next_release push has 498.3 ps, while the head and pending count that REL
+pushes at stage 8 fail by 63.5 ps and 78.8 ps, from the same bank register
+through the grant decision into the write data of the queue groups.
 
 =========  =====  ==============================================================
 Slack      Depth  Start to end
