@@ -270,14 +270,15 @@ ecn_fraction    16     marked fraction, Q0.16
 last_decrease   24     bits 23:0 of ``E`` at the last decrease
 next_release    32     bits 31:0 of the earliest next release time, ns
 pace            32     pacing interval, unsigned Q16.16 ns per byte
-path slot i     16     score 4, epoch 4, dormant 1, 3 unused bits that
-                       stay 0, bad count 3, probing 1, for i below
-                       NUM_PATHS
+path slot i     16     score 4, epoch 4, dormant 1, exposed 1, heard 1,
+                       one unused bit that stays 0, bad count 3,
+                       probing 1, for i below NUM_PATHS
 ==============  =====  ===================================================
 
-The timeout tracker adds these fields, 167 bits in all, and the
-``dormant`` mark of each path slot. READ returns all of them except
-``probed``.
+The timeout tracker adds these fields, 135 bits in all beside the
+``dormant``, ``exposed`` and ``heard`` marks, which are bits 8, 9 and 10 of
+each path slot. READ returns all of them except ``probed`` and
+``dormant``, with ``exposed`` and ``heard`` gathered from the path slots.
 
 ==============  =====  ===================================================
 Field           Bits   Meaning
@@ -292,10 +293,11 @@ backoff         3      timer backoff exponent
 progress        1      bytes acknowledged since the last fire
 probe_next      4      first slot looked at for the next slot probe
 carried         16     per slot, a grant since the last fire
-exposed         16     per slot, a grant before the last fire and no
-                       feedback on it since
-heard           16     per slot, feedback since the last fire on a grant
-                       sent since that fire
+exposed         1      per slot, in bit 9 of the path slot, a grant
+                       before the last fire and no feedback on it since
+heard           1      per slot, in bit 10 of the path slot, feedback
+                       since the last fire on a grant sent since that
+                       fire
 probed          1      the last active fire probed slot
                        ``probe_next - 1`` by rule 5b
 timer linked    2      per incarnation, the timer node is in the wheel or
@@ -641,7 +643,10 @@ mark only when its echo shows that it answers a grant no older than the
 period that the mark stands for (see Changes to other operations).
 ``heard`` is set for a slot that had feedback since the last fire on a grant
 sent since that fire, so a slot with neither ``carried`` nor ``heard``
-carried no grant since the last fire. The path slot's bit 8, ``dormant``,
+carried no grant since the last fire. ``exposed`` and ``heard`` are bits 9
+and 10 of the path slot, since only feedback and timeout operations change
+them, and ``carried`` is a 16-bit field of the connection, since releases
+set it and do not write the path slots. The path slot's bit 8, ``dormant``,
 is set by an active fire for a slot that stayed in the draw through the
 period that the fire ends without carrying a grant (see Timeout
 operation), and only timeout operations and a recycle by a NACK change
@@ -1451,12 +1456,13 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
                                       cycles for N held nodes
 calendar overflow node time           low 32 bits of its 16 ns slot, within
                                       2^32 slots of its list's earliest
-connection record                     183 bits, plus 50 queue, 64 pacing,
-                                      167 timer and 16 per path slot
-RAM macros (128 x 64), full size      608 store and pool, 192 timer state,
-                                      608 timer wheel, 640 calendar
-RAM macros, place-and-route size      64 store and pool, 24 timer state,
-                                      160 timer wheel, 192 calendar
+connection record                     318 bits with 135 of timer fields,
+                                      plus 50 queue, 64 pacing and 16 per
+                                      path slot, against a budget of 256
+RAM macros (128 x 64), full size      736 store and pool, 212 timer wheel,
+                                      320 calendar
+RAM macros, place-and-route size      80 store and pool, 65 timer wheel,
+                                      119 calendar
 ====================================  ========================================
 
 The scrub leaves the timer's stored times as they are, and they need no

@@ -121,13 +121,14 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        350     10
+record        active, generation, class, incarnation, min_rtt,        318     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
               inflight, ai_count, state, two linked flags, and the
               timer fields in two groups
 queue         head, head length, tail, pending                       50      9
 pacing        pace, next_release                                     64      19
-path          NUM_PATHS slots of 16 bits                             256     5
+path          NUM_PATHS slots of 16 bits, with the dormant, exposed  256     5
+              and heard marks
 pool link     next node, next length, by node                        26      ENQ stage 2
 ============  =====================================================  ======  ============
 
@@ -162,8 +163,6 @@ inflight_old   22     timer live   the old bucket, below 2^22 bytes
 backoff        3      timer live   BACKOFF_MAX is at most 7
 progress       1      timer live   one flag
 carried        16     timer live   one mark per slot
-exposed        16     timer live   one mark per slot
-heard          16     timer live   one mark per slot
 boundary       32     timer fixed  compared with a 32-bit echo within 2^31 ns
 boundary_old   32     timer fixed  as boundary
 fire_count     2      timer fixed  0, 1 or 2 valid boundaries
@@ -173,24 +172,75 @@ timer linked   2      timer fixed  one flag per incarnation's timer node
 probed         1      timer fixed  one flag, its slot is ``probe_next - 1``
 =============  =====  ===========  =============================================
 
-The record is 350 bits, 183 outside the timer groups, 74 in the live timer
-group and 93 in the fixed one, and takes six 64-bit macro words. The
-``dormant`` mark of each path slot sits in the path row, in bit 8 of its
-slot, where the trim count was. The interface specification keeps no trim
-count, since no rule or register reads it, so the mark costs the record no
-bits. Only timeout operations set and clear it, and they push the checked
-path row at stage 3 already, while feedback writes a slot back with the
-bits it does not change and releases do not write the row.
+The record is 318 bits, 183 outside the timer groups, 42 in the live timer
+group and 93 in the fixed one, and takes five 64-bit macro words. The
+``dormant``, ``exposed`` and ``heard`` marks of each path slot sit in the
+path row, so they cost the record no bits. A path slot holds these fields,
+from bit 0 up.
 
-The record does not meet the budget of 256 bits, four macro words. The
-carried, exposed and heard marks, 48 bits, would fit in the three unused
-bits of each slot with the dormant mark, but releases set ``carried`` and
-would then need a write port on the path row. Boundaries held as tick
-offsets from ``due`` would take about 17 bits each instead of 32, but the
-echo tests and the probe acknowledgement compare nanoseconds, so they
-would become tick-exact rules of the specification and of READ. With both
-changes the record would still be about 270 bits, so the groups outside
-the timer have to give up bits as well.
+=========  ====  ==================================================
+Field      Bits  Written by
+=========  ====  ==================================================
+score      4     feedback, timeout operations, OPEN
+epoch      4     feedback (recycle), timeout operations, OPEN
+dormant    1     feedback (recycle), timeout operations, OPEN
+exposed    1     feedback, timeout operations, OPEN
+heard      1     feedback, timeout operations, OPEN
+unused     1     stays 0
+bad count  3     feedback, timeout operations, OPEN
+probing    1     feedback, timeout operations, OPEN
+=========  ====  ==================================================
+
+Feedback sets the heard mark of its slot and clears the exposed mark in the
+slot update of stage 4, from the echo tests that the window makes at stage
+3 for the buckets, and pushes the row there as before. A timeout operation
+sets ``exposed`` to ``carried`` and clears ``heard`` in the checked row
+that it pushes at stage 3, or clears both with ``dormant`` at an idle fire.
+READ gathers the two marks from the path row of its data stage. The
+``carried`` mark stays in the live timer group, since releases set it at
+stage 8, after their slot is chosen, and the path array is written at
+stage 5.
+
+The record still exceeds the budget of 256 bits, four macro words, by 62
+bits. These changes would reach it, each a change of the interface
+specification as well as of the design.
+
+====================================  =====  ====================================  ======================================
+Change                                Saves  Rule of the interface specification   Files
+====================================  =====  ====================================  ======================================
+``carried`` into bit 11 of the slot   16     none, the connection state table      lcc_store_release.v,
+                                             places the mark                       lcc_store_queue_fields.v,
+                                                                                   lcc_store_defs.vh, lcc_store_issue.v,
+                                                                                   lcc_timeout_op.v, lcc_store_maint.v
+fire tick, due and the fire before    34     Period, Timer state, Feedback         lcc_timeout_op.v, lcc_store_window.v,
+it in ticks, in place of                     bucket, Path marks, Probe             lcc_store_maint.v, lcc_defs.vh,
+``boundary``, ``boundary_old``,              acknowledgement, the probe            sw/lcc_regs.h, lcc_tb_pkg.sv,
+``fire_count`` and ``due``                   record's release time, READ           tb_store.sv, lcc_tests_timeout.sv
+``last_decrease`` in 1,024 ns units   10     Control law (decrease spacing),       lcc_ctrl_law.v, lcc_store_window.v,
+                                             Scrub, OPEN                           lcc_store_maint.v, lcc_tb_pkg.sv,
+                                                                                   tb_store.sv
+``active`` and ``incarnation`` from   2      Connection state (the two become      every reader of the ident group
+``generation``                               functions of generation)
+====================================  =====  ====================================  ======================================
+
+The first needs a release writer of the path group. A release chooses its
+slot at stage 8, so the path array's write stage would move from 5 to at
+least 9, and the release would search the row at stage 8 and push it with
+its mark set (see Forwarding). Feedback issued behind a release of its
+connection would then wait for that push, which the issue holds do not
+give today. The second keeps the tick of the last fire (20 bits), ``due``
+as an offset from it (16 bits, one period at most once a fire that comes
+before its due tick restarts the phase), and the ticks from the fire before
+the last to the last (16 bits, saturating, with two codes for a
+``fire_count`` of 0 and 1). A boundary then becomes the start of the tick
+after the fire, so the echo tests and the probe acknowledgement compare
+tick-aligned times, a grant released in the rest of the fire's tick counts
+for the period before it, and a probe leaves up to 1,024 ns later than
+``T + 64``. The model keeps boundary ranges in ticks. The third makes the
+decrease spacing test ``srtt_pre >> 4`` against an age in whole ticks. The
+fourth rests on ``generation`` being odd exactly while the connection is
+open, and on ``incarnation`` being bit 1 of it exclusive-or bit 0, since
+only OPEN and CLOSE change either. Together they give 256 bits.
 
 The record, queue, pacing and path arrays of every bank are built with both
 the write stage and the read stage of ``lcc_ram_1r1w`` (architecture manual,
@@ -455,15 +505,16 @@ the arrays, so the TMO also pushes these three at stage 2 into a separate
 forwarding group, ``u_timer_marks``, that feedback searches at stage 2.
 Commands push it too. This group has no array of its own, since the fixed
 timer group writes the same fields. The live timer group (old bucket,
-backoff, progress, and the carried, exposed and heard marks) is written by
-feedback and releases at stage 8 beside the window. Feedback clears the
-carried mark of its slot and sets its heard mark when its echo falls in the
-new bucket, and clears the exposed mark when fire_count is below 2 or the
-echo is at or after boundary_old. Both tests are made at stage 3 with the
-bucket's. The fixed group (boundaries, fire count, due tick, probe cursor,
-timer linked flags and the flag of the last slot probe) is written only by
-TMO and commands, and the other operations pass it through. The dormant
-marks are in the path row, which the TMO pushes at stage 3.
+backoff, progress and the carried marks) is written by feedback and
+releases at stage 8 beside the window. Feedback clears the carried mark of
+its slot there when its echo falls in the new bucket. The same test sets
+the slot's heard mark, and the test of fire_count below 2 or an echo at or
+after boundary_old clears its exposed mark, both in the path slot update of
+stage 4. Both tests are made at stage 3 with the bucket's. The fixed group
+(boundaries, fire count, due tick, probe cursor, timer linked flags and the
+flag of the last slot probe) is written only by TMO and commands, and the
+other operations pass it through. The dormant, exposed and heard marks are
+in the path row, which the TMO pushes at stage 3.
 
 The record keeps the new bucket as inflight and the old bucket in the live
 timer group. Every window test adds the two, and feedback credits the

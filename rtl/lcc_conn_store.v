@@ -529,6 +529,7 @@ module lcc_conn_store #(
       .record_rd_data   (record_rd_data),
       .queue_rd_data    (queue_rd_data),
       .pacing_rd_data   (pacing_rd_data),
+      .path_rd_data     (path_rd_data),
       .write_record     (cmd_write_record),
       .write_queue      (cmd_write_queue),
       .write_pacing     (cmd_write_pacing),

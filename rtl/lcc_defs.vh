@@ -124,20 +124,18 @@ localparam STATE_IDLE = 2'd0;
 localparam STATE_SCHEDULED = 2'd1;
 localparam STATE_PARKED = 2'd2;
 
-// path slot layout, 16 bits a slot, bits 11:9 unused
+// path slot layout, 16 bits a slot, bit 11 unused
 localparam SLOT_WIDTH = 16;
 localparam SLOT_SCORE_LSB = 0;
 localparam SLOT_EPOCH_LSB = 4;
 localparam SLOT_DORMANT_BIT = 8;
+localparam SLOT_EXPOSED_BIT = 9;
+localparam SLOT_HEARD_BIT = 10;
 localparam SLOT_BAD_LSB = 12;
 localparam SLOT_PROBING_BIT = 15;
 localparam SCORE_WIDTH = 4;
 localparam EPOCH_WIDTH = 4;
 localparam BAD_COUNT_WIDTH = 3;
-// The trim count is not stored. A model may keep it in these bits of its
-// own copy of a slot.
-localparam SLOT_TRIM_LSB = 8;
-localparam TRIM_COUNT_WIDTH = 4;
 localparam SCORE_MAX = 15;
 
 // fixed latencies and timing constants
@@ -152,17 +150,15 @@ localparam TIMER_INFLIGHT_OLD_LSB = 0;
 localparam TIMER_BACKOFF_LSB = 22;
 localparam TIMER_PROGRESS_BIT = 25;
 localparam TIMER_CARRIED_LSB = 26;
-localparam TIMER_EXPOSED_LSB = 42;
-localparam TIMER_HEARD_LSB = 58;
-localparam TIMER_LIVE_WIDTH = 74;
-localparam TIMER_BOUNDARY_LSB = 74;
-localparam TIMER_BOUNDARY_OLD_LSB = 106;
-localparam TIMER_FIRE_COUNT_LSB = 138;
-localparam TIMER_DUE_LSB = 140;
-localparam TIMER_PROBE_NEXT_LSB = 160;
-localparam TIMER_LINKED_LSB = 164;
-localparam TIMER_PROBED_BIT = 166;
-localparam TIMER_WIDTH = 167;
+localparam TIMER_LIVE_WIDTH = 42;
+localparam TIMER_BOUNDARY_LSB = 42;
+localparam TIMER_BOUNDARY_OLD_LSB = 74;
+localparam TIMER_FIRE_COUNT_LSB = 106;
+localparam TIMER_DUE_LSB = 108;
+localparam TIMER_PROBE_NEXT_LSB = 128;
+localparam TIMER_LINKED_LSB = 132;
+localparam TIMER_PROBED_BIT = 134;
+localparam TIMER_WIDTH = 135;
 localparam TIMER_FIXED_WIDTH = TIMER_WIDTH - TIMER_LIVE_WIDTH;
 localparam FIRE_COUNT_WIDTH = 2;
 // boundary, boundary_old and fire_count, which a timeout operation fixes early

@@ -305,6 +305,8 @@ module lcc_store_feedback #(
 
   // FB stage 4: path slot update
   wire fb_probe_echo;
+  wire fb_answers_period;
+  wire fb_answers_exposed;
 
   lcc_store_path_update #(
       .NUM_CONN (NUM_CONN),
@@ -312,16 +314,18 @@ module lcc_store_feedback #(
       .NUM_REQ  (NUM_REQ),
       .MP_EN    (MP_EN)
   ) u_path_update (
-      .clk       (clk),
-      .rst       (rst),
-      .event_4   (fb_event_reg[4]),
-      .path_4    (fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
-      .type_4    (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
-      .marked_4  (fb_marked_reg[4]),
-      .probe_echo(fb_probe_echo),
-      .profile_4 (fb_profile_4),
-      .row_in    (path_value),
-      .row_new   (row_new)
+      .clk            (clk),
+      .rst            (rst),
+      .event_4        (fb_event_reg[4]),
+      .path_4         (fb_record_reg[4][FB_PATH_LSB+:PATH_FIELD_WIDTH]),
+      .type_4         (fb_record_reg[4][FB_TYPE_LSB+:FB_TYPE_WIDTH]),
+      .marked_4       (fb_marked_reg[4]),
+      .probe_echo     (fb_probe_echo),
+      .answers_period (fb_answers_period),
+      .answers_exposed(fb_answers_exposed),
+      .profile_4      (fb_profile_4),
+      .row_in         (path_value),
+      .row_new        (row_new)
   );
 
   wire [23:0] fb_srtt_pre = fb_delay_reg[40+:24];
@@ -344,6 +348,8 @@ module lcc_store_feedback #(
       .marks_value      (timer_marks_value),
       .echo_3           (fb_record_reg[3][FB_ECHO_LSB+:ECHO_WIDTH]),
       .probe_echo       (fb_probe_echo),
+      .answers_period   (fb_answers_period),
+      .answers_exposed  (fb_answers_exposed),
       .srtt_pre_4       (fb_delay_4[40+:24]),
       .profile_4        (fb_profile_4),
       .below_target     (fb_below_target),

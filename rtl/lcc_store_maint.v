@@ -28,6 +28,7 @@ module lcc_store_maint #(
     record_rd_data,
     queue_rd_data,
     pacing_rd_data,
+    path_rd_data,
     write_record,
     write_queue,
     write_pacing,
@@ -88,6 +89,7 @@ module lcc_store_maint #(
   input wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
   input wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_rd_data;
   input wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_rd_data;
+  input wire [NUM_BANKS*ROW_WIDTH-1:0] path_rd_data;
   output wire write_record;
   output wire write_queue;
   output wire write_pacing;
@@ -199,6 +201,7 @@ module lcc_store_maint #(
   wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
   wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
   wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] cmd_rd_row = path_rd_data[cmd_stage_bank*ROW_WIDTH+:ROW_WIDTH];
   wire [PW-1:0] cmd_profile = profile_of(
       cmd_class_reg, profile_select, profile_buffer0, profile_buffer1
   );
@@ -327,14 +330,28 @@ module lcc_store_maint #(
       cmd_rec[9+:3], profile_select, profile_buffer0, profile_buffer1
   );
   wire [TIMER_WIDTH-1:0] cmd_read_timer = cmd_rec[TIMER_LSB+:TIMER_WIDTH];
+  reg [SLOT_MASK_WIDTH-1:0] cmd_read_exposed;
+  reg [SLOT_MASK_WIDTH-1:0] cmd_read_heard;
+
+  // slot marks kept in the path row
+  always @* begin : l_read_marks
+    integer slot;
+    cmd_read_exposed = {SLOT_MASK_WIDTH{1'b0}};
+    cmd_read_heard   = {SLOT_MASK_WIDTH{1'b0}};
+    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
+      cmd_read_exposed[slot] = cmd_rd_row[slot*SLOT_WIDTH+SLOT_EXPOSED_BIT];
+      cmd_read_heard[slot]   = cmd_rd_row[slot*SLOT_WIDTH+SLOT_HEARD_BIT];
+    end
+  end
+
   wire [CONN_DATA_WORDS*32-1:0] cmd_read_value = {
     12'd0,
     cmd_read_timer[TIMER_DUE_LSB+:TIMER_TICK_WIDTH],
     cmd_read_timer[TIMER_BOUNDARY_OLD_LSB+:32],
     cmd_read_timer[TIMER_BOUNDARY_LSB+:32],
-    cmd_read_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH],
+    cmd_read_exposed,
     cmd_read_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH],
-    cmd_read_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH],
+    cmd_read_heard,
     4'd0,
     cmd_read_timer[TIMER_LINKED_LSB+:2],
     cmd_read_timer[TIMER_PROBE_NEXT_LSB+:4],

@@ -11,6 +11,8 @@ module lcc_store_path_update #(
     type_4,
     marked_4,
     probe_echo,
+    answers_period,
+    answers_exposed,
     profile_4,
     row_in,
     row_new
@@ -26,13 +28,23 @@ module lcc_store_path_update #(
   input wire [FB_TYPE_WIDTH-1:0] type_4;
   input wire marked_4;
   input wire probe_echo;
+  input wire answers_period;
+  input wire answers_exposed;
   input wire [PW-1:0] profile_4;
   input wire [ROW_WIDTH-1:0] row_in;
   output reg [ROW_WIDTH-1:0] row_new;
 
   wire [3:0] path_index = path_4;
   wire [15:0] slot_in = row_in[path_index*SLOT_WIDTH+:SLOT_WIDTH];
-  wire [15:0] slot_out;
+  wire [15:0] slot_scored;
+  reg  [15:0] slot_out;
+
+  // heard and exposed marks, by the period of the answered grant
+  always @* begin
+    slot_out = slot_scored;
+    if (answers_period) slot_out[SLOT_HEARD_BIT] = 1'b1;
+    if (answers_exposed) slot_out[SLOT_EXPOSED_BIT] = 1'b0;
+  end
 
   always @* begin
     row_new = row_in;
@@ -80,7 +92,7 @@ module lcc_store_path_update #(
       .trim_penalty     (profile_4[PROFILE_TRIM_PENALTY_LSB+:4]),
       .bad_limit        (profile_4[PROFILE_BAD_LIMIT_LSB+:3]),
       .score_init       (profile_4[PROFILE_SCORE_INIT_LSB+:4]),
-      .update_slot_out  (slot_out),
+      .update_slot_out  (slot_scored),
       .update_recycled  (),
       .entropy_conn     (13'd0),
       .entropy_slot     (4'd0),

@@ -8,6 +8,8 @@ module lcc_store_window #(
     marks_value,
     echo_3,
     probe_echo,
+    answers_period,
+    answers_exposed,
     srtt_pre_4,
     profile_4,
     below_target,
@@ -61,6 +63,8 @@ module lcc_store_window #(
   input wire [TIMER_MARKS_WIDTH-1:0] marks_value;
   input wire [31:0] echo_3;
   output reg probe_echo;
+  output reg answers_period;
+  output reg answers_exposed;
   input wire [SRTT_WIDTH-1:0] srtt_pre_4;
   input wire [PW-1:0] profile_4;
   output wire below_target;
@@ -119,7 +123,6 @@ module lcc_store_window #(
   reg [FIRE_COUNT_WIDTH-1:0] fire_count_3_reg;
   reg bucket_old_reg[4:APPLY_STAGE];
   reg written_off_reg[4:APPLY_STAGE];
-  reg exposed_answered_reg[4:APPLY_STAGE];
 
   wire [31:0] after_boundary = echo_3 - boundary_3_reg;
   // only the sign of the distance is used
@@ -137,12 +140,12 @@ module lcc_store_window #(
     fire_count_3_reg <= marks_value[MARKS_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
     bucket_old_reg[4] <= !echo_new && echo_old;
     written_off_reg[4] <= !echo_new && !echo_old;
-    exposed_answered_reg[4] <= exposed_answered;
+    answers_period <= echo_new;
+    answers_exposed <= exposed_answered;
     probe_echo <= after_boundary == 32'd0;
     for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
       bucket_old_reg[s] <= bucket_old_reg[s-1];
       written_off_reg[s] <= written_off_reg[s-1];
-      exposed_answered_reg[s] <= exposed_answered_reg[s-1];
     end
   end
 
@@ -279,13 +282,9 @@ module lcc_store_window #(
       live_new[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
     end
 
-    // path marks, by the period of the answered grant
+    // carried mark, by the period of the answered grant
     if (carried_answered) begin
       live_new[TIMER_CARRIED_LSB+{28'd0, path_8}] = 1'b0;
-      live_new[TIMER_HEARD_LSB+{28'd0, path_8}]   = 1'b1;
-    end
-    if (exposed_answered_reg[APPLY_STAGE]) begin
-      live_new[TIMER_EXPOSED_LSB+{28'd0, path_8}] = 1'b0;
     end
   end
 

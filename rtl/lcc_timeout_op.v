@@ -132,8 +132,8 @@ module lcc_timeout_op #(
   wire [BACKOFF_WIDTH-1:0] backoff = s_timer[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH];
   wire progress = s_timer[TIMER_PROGRESS_BIT];
   wire [SLOT_MASK_WIDTH-1:0] carried = s_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH];
-  wire [SLOT_MASK_WIDTH-1:0] exposed = s_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH];
-  wire [SLOT_MASK_WIDTH-1:0] heard = s_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH];
+  reg [SLOT_MASK_WIDTH-1:0] exposed;
+  reg [SLOT_MASK_WIDTH-1:0] heard;
   reg [SLOT_MASK_WIDTH-1:0] dormant;
   wire probed = s_timer[TIMER_PROBED_BIT];
   wire [PATH_FIELD_WIDTH-1:0] probed_slot = s_timer[TIMER_PROBE_NEXT_LSB+:PATH_FIELD_WIDTH] - 1'b1;
@@ -188,6 +188,8 @@ module lcc_timeout_op #(
     for (slot = 0; slot < SLOT_MASK_WIDTH; slot = slot + 1) begin
       probing_in[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_PROBING_BIT];
       dormant[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_DORMANT_BIT];
+      exposed[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_EXPOSED_BIT];
+      heard[slot] = slot < NUM_PATHS && s_row[(slot%NUM_PATHS)*SLOT_WIDTH+SLOT_HEARD_BIT];
     end
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       bad = s_row[slot*SLOT_WIDTH+SLOT_BAD_LSB+:BAD_COUNT_WIDTH];
@@ -210,6 +212,8 @@ module lcc_timeout_op #(
     slot_probing = {SLOT_MASK_WIDTH{1'b0}};
     for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
       row_rested[slot*SLOT_WIDTH+SLOT_DORMANT_BIT] = 1'b0;
+      row_rested[slot*SLOT_WIDTH+SLOT_EXPOSED_BIT] = 1'b0;
+      row_rested[slot*SLOT_WIDTH+SLOT_HEARD_BIT] = 1'b0;
       if (slot_timed_out[slot]) begin
         row_checked[slot*SLOT_WIDTH+SLOT_SCORE_LSB+:SCORE_WIDTH] = {SCORE_WIDTH{1'b0}};
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
@@ -228,6 +232,8 @@ module lcc_timeout_op #(
         row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT] = 1'b1;
       end
       row_checked[slot*SLOT_WIDTH+SLOT_DORMANT_BIT] = dormant_next[slot];
+      row_checked[slot*SLOT_WIDTH+SLOT_EXPOSED_BIT] = carried[slot] && used[slot];
+      row_checked[slot*SLOT_WIDTH+SLOT_HEARD_BIT] = 1'b0;
       slot_probing[slot] = used[slot] && row_checked[slot*SLOT_WIDTH+SLOT_PROBING_BIT];
     end
   end
@@ -285,10 +291,8 @@ module lcc_timeout_op #(
       timer_checked[TIMER_LINKED_LSB+s_node_incarnation] = 1'b0;
     end else begin
       timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
-      timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH]   = {SLOT_MASK_WIDTH{1'b0}};
       if (idle) begin
         timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = {FIRE_COUNT_WIDTH{1'b0}};
-        timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = {SLOT_MASK_WIDTH{1'b0}};
       end else begin
         timer_checked[TIMER_INFLIGHT_OLD_LSB+:CWND_WIDTH] = s_inflight;
         timer_checked[TIMER_BOUNDARY_OLD_LSB+:TIME32_WIDTH] = boundary;
@@ -296,7 +300,6 @@ module lcc_timeout_op #(
         if (fire_count != FIRE_COUNT_MAX) begin
           timer_checked[TIMER_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH] = fire_count + 1'b1;
         end
-        timer_checked[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH] = carried & used;
         timer_checked[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = backoff_next;
         timer_checked[TIMER_PROGRESS_BIT] = 1'b0;
       end

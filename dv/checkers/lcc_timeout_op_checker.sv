@@ -15,8 +15,7 @@ module lcc_timeout_op_checker #(
     input wire [NUM_PATHS*16-1:0] row_in,
     input wire [NUM_PATHS*16-1:0] row_out,
     input wire [NUM_PATHS*16-1:0] row_rested,
-    input wire [            15:0] carried_out,
-    input wire [            15:0] heard_out
+    input wire [            15:0] carried_out
 );
 
   logic [15:0] sent;
@@ -24,6 +23,10 @@ module lcc_timeout_op_checker #(
   logic [15:0] probing_out;
   logic [15:0] dormant_out;
   logic [15:0] dormant_rested;
+  logic [15:0] exposed_out;
+  logic [15:0] exposed_rested;
+  logic [15:0] heard_out;
+  logic [15:0] heard_rested;
   logic [15:0] state_kept;
   logic [15:0] accused;
   logic [15:0] open_in;
@@ -38,6 +41,10 @@ module lcc_timeout_op_checker #(
     probing_out = '0;
     dormant_out = '0;
     dormant_rested = '0;
+    exposed_out = '0;
+    exposed_rested = '0;
+    heard_out = '0;
+    heard_rested = '0;
     state_kept  = '0;
     for (int slot = 0; slot < NUM_PATHS; slot++) begin
       entry = row_in[16*slot+:16];
@@ -46,7 +53,11 @@ module lcc_timeout_op_checker #(
       probing_out[slot] = result[15];
       dormant_out[slot] = result[8];
       dormant_rested[slot] = row_rested[16*slot+8];
-      state_kept[slot] = {result[14:9], result[7:0]} == {entry[14:9], entry[7:0]};
+      exposed_out[slot] = result[9];
+      exposed_rested[slot] = row_rested[16*slot+9];
+      heard_out[slot] = result[10];
+      heard_rested[slot] = row_rested[16*slot+10];
+      state_kept[slot] = {result[14:11], result[7:0]} == {entry[14:11], entry[7:0]};
     end
     // evidence against a slot: an exposed grant or its own unanswered probe
     accused       = used & (exposed | (probed_mask & probing_in));
@@ -86,8 +97,14 @@ module lcc_timeout_op_checker #(
 
   marks_cleared :
   assert property (@(posedge clk) disable iff (rst)
-      op_valid && !stale |-> carried_out == 16'd0 && heard_out == 16'd0)
-  else $error("fire left carried %h or heard %h", carried_out, heard_out);
+      op_valid && !stale |-> carried_out == 16'd0
+          && (idle ? heard_rested | exposed_rested : heard_out) == 16'd0)
+  else $error("fire left carried %h, heard %h or exposed %h", carried_out,
+              idle ? heard_rested : heard_out, exposed_rested);
+
+  exposed_follows_carried :
+  assert property (@(posedge clk) disable iff (rst) fire |-> exposed_out == (carried & used))
+  else $error("fire exposed slots %h after carried %h", exposed_out, carried & used);
 
   idle_fire_clears_dormant :
   assert property (@(posedge clk) disable iff (rst) op_valid && !stale && idle |-> dormant_rested == 16'd0)
@@ -112,6 +129,5 @@ bind lcc_timeout_op lcc_timeout_op_checker #(
     .row_in     (s_row),
     .row_out    (row_checked),
     .row_rested (row_rested),
-    .carried_out(timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH]),
-    .heard_out  (timer_checked[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH])
+    .carried_out(timer_checked[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH])
 );

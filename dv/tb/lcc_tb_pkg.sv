@@ -92,10 +92,11 @@ package lcc_tb_pkg;
   // maintenance operation ahead of it, before the model applies it anyway.
   localparam int TIMER_LATE_CYCLES = TIMER_FIRE_CYCLES + 2 * MAINTENANCE_CYCLES;
   localparam int PROBE_OUTPUT_CYCLES = 300;
-  // The model's path slot layout, that of the connection state table:
-  // score 3:0, epoch 7:4, dormant 8, bits 11:9 zero, bad count 14:12 and
-  // probing 15. No register reads a slot, so the model keeps its own copy
-  // of the layout rather than the RTL's.
+  // The model's path slot layout: score 3:0, epoch 7:4, dormant 8, bad
+  // count 14:12 and probing 15, as in the connection state table. The model
+  // keeps the exposed and heard marks in the timer state with carried, and
+  // bits 11:9 of its slots stay 0. No register reads a slot, so the model
+  // keeps its own copy of the layout rather than the RTL's.
   localparam int MODEL_SCORE_LSB = 0;
   localparam int MODEL_EPOCH_LSB = 4;
   localparam int DORMANT_MARK_BIT = 8;
