@@ -61,7 +61,8 @@ module lcc_path_sel_checker #(
 
   recycled_waits_for_probe :
   assert property (@(posedge clk) disable iff (rst)
-      update_recycled |-> update_slot_out == {1'b1, 3'd0, 4'd0, 4'(update_slot_in[7:4] + 4'd1), 4'd0})
+      update_recycled |-> update_slot_out ==
+          {1'b1, 3'd0, 1'b0, update_slot_in[10:9], 1'b0, 4'(update_slot_in[7:4] + 4'd1), 4'd0})
   else
     $error(
         "recycled slot %h became %h, expected the next epoch probing at score 0",
