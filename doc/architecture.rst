@@ -159,7 +159,7 @@ whole block, which was not run.
 ===========================  ================  =======  ===============  =======
 Array                        Full size         Macros   Place and route  Macros
 ===========================  ================  =======  ===============  =======
-store records                8,192 x 318       320      1,024 x 318      40
+store records                8,192 x 308       320      1,024 x 308      40
 store queues                 8,192 x 50        64       1,024 x 50       8
 store pacing words           8,192 x 64        64       1,024 x 64       8
 store path rows              8,192 x 256       256      1,024 x 128      16
@@ -169,11 +169,11 @@ timer wheel, 5 arrays        1.73 Mbit         212      0.52 Mbit        65
 ===========================  ================  =======  ===============  =======
 
 The four store arrays of the banks come to 704 macros at full size and 72
-at 1,024 connections, 64 and 8 fewer than with the record of 350 bits that
-held the exposed and heard marks, which now sit in the path rows (connection
-store manual, Record layout). These counts are from a Yosys elaboration of
-``lcc_store_banks`` alone at each size with ``SYNTHESIS`` defined, which is
-not a make target. The record still takes five macro words against the
+at 1,024 connections. The record of 350 bits, which held the exposed and
+heard marks that now sit in the path rows and a last_decrease of 24 bits,
+took 64 and 8 more (connection store manual, Record layout). These counts
+are from a Yosys elaboration of ``lcc_store_banks`` alone at each size with
+``SYNTHESIS`` defined, which is not a make target. The record still takes five macro words against the
 budget of four.
 
 The calendar needs more RAM than the plan's single node array, because each

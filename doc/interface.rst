@@ -267,7 +267,8 @@ srtt            24     smoothed RTT, unsigned Q20.4 ns; 0 means no sample
 min_rtt         20     windowed minimum RTT in ns; 0 means no sample
 min_start       16     bits 25:10 of ``E`` when the minimum window started
 ecn_fraction    16     marked fraction, Q0.16
-last_decrease   24     bits 23:0 of ``E`` at the last decrease
+last_decrease   14     bits 23:10 of ``E`` at the last decrease, in ticks
+                       of 1,024 ns
 next_release    32     bits 31:0 of the earliest next release time, ns
 pace            32     pacing interval, unsigned Q16.16 ns per byte
 path slot i     16     score 4, epoch 4, dormant 1, exposed 1, heard 1,
@@ -356,8 +357,8 @@ Field               Age ``a``                        Stale when          Change
 ==================  ===============================  ==================  =============================
 next_release        ``(T[31:0] - next_release)``     ``2^30 <= a``       ``next_release =``
                     ``mod 2^32``                     ``< 2^31``          ``(T[31:0] - 2^30) mod 2^32``
-last_decrease       ``(T[23:0] - last_decrease)``    ``a >= 2^22``       ``last_decrease =``
-                    ``mod 2^24``                                         ``(T[23:0] - 2^22) mod 2^24``
+last_decrease       ``(T[23:10] - last_decrease)``   ``a >= 2^12``       ``last_decrease =``
+                    ``mod 2^14``                                         ``(T[23:10] - 2^12) mod 2^14``
 min_rtt             ``(T[25:10] - min_start)``       min_rtt above 0     ``min_rtt = 0``
                     ``mod 2^16``                     and ``2^15 <= a``
                                                      ``< 2^16 - 2^8``
@@ -365,19 +366,22 @@ min_rtt             ``(T[25:10] - min_start)``       min_rtt above 0     ``min_r
 
 Every other field, and every field not stale, keeps its value. A SCRUB that
 changes at least one field increments SCRUB_RAISED. Since OPEN sets
-last_decrease 2^23 ns in the past, the first visit after an OPEN raises it,
-and so does every visit to a connection that has not decreased its window
-in the last 2^22 ns.
+last_decrease 2^13 ticks in the past, the first visit after an OPEN raises
+it, and so does every visit to a connection that has not decreased its
+window in the last 2^12 ticks.
 
 No operation's result depends on the scrub while the limits below hold. A
 raised next_release still lies before the time of every later operation, so
 ``max(next_release, T)`` and ``max(next_release, T + 64)`` give ``T`` and
 ``T + 64`` as they would with the stale value. A raised last_decrease is
-still more than 2^20 ns old, which exceeds ``srtt_pre >> 4``, so the
-connection stays eligible for a decrease. A window of 2^15 units or more has
-expired for every MIN_WINDOW of at most 2^15, and min_rtt 0 expires it as
-well. A model can therefore keep next_release, last_decrease and min_start
-as untruncated times, compare them without wrap, and leave the scrub out.
+still at least 2^22 ns old by the age of the control law, which exceeds
+``(srtt_pre >> 4) + 1023``, so the connection stays eligible for a
+decrease. A
+window of 2^15 units or more has expired for every MIN_WINDOW of at most
+2^15, and min_rtt 0 expires it as well. A model can therefore keep
+next_release, last_decrease and min_start as untruncated times,
+last_decrease as a multiple of 1,024 ns, compare them without wrap, and
+leave the scrub out.
 
 A READ at time ``T`` applies the same rules to the values it returns,
 without storing them. With untruncated times, next_release therefore reads
@@ -493,13 +497,16 @@ from before the event, and ``T`` the event time.
    above 0, see ECN estimator), ``x = min(MD_MAX, x_d)`` for an unmarked
    one, and ``x = TRIM_MD`` for NACK. x is the cut in units of 1/256.
 4. ``eligible`` holds when srtt_pre is 0 or
-   ``(T[23:0] - last_decrease) mod 2^24 >= srtt_pre >> 4``.
+   ``(T[23:0] - 1024 * last_decrease) mod 2^24 >= (srtt_pre >> 4) + 1023``.
+   The stored tick starts up to 1,023 ns before the last decrease, so the
+   threshold is that much higher and two decreases lie at least
+   ``srtt_pre >> 4`` apart.
 5. ``credit = min(acked_bytes, inflight)`` and
    ``inflight = inflight - credit``. FB_ACKED_CLAMP counts acked bytes above
    inflight.
 6. Decrease, when eligible and x is above 0:
    ``cwnd = max(CWND_MIN, (cwnd_eff * (256 - x)) >> 8)``, ``ai_count = 0``
-   and ``last_decrease = T[23:0]``.
+   and ``last_decrease = T[23:10]``.
 7. Otherwise, increase, for an unmarked ACK or ECN event with x equal to 0
    and srtt_pre either 0 or with ``srtt_pre >> 4`` below RTT_TARGET:
    ``a = ai_count + credit``. If ``a >= cwnd_eff``, then
@@ -513,7 +520,8 @@ so an ECN mark below the delay target can only shrink the window. The ECN
 fraction scales the cut of a marked event but does not cut by itself, so
 after a marking episode unmarked acknowledgements grow the window again
 while the fraction decays, and every connection is cut only on its own
-marks, at most once per srtt.
+marks, at most once per srtt. A decrease may come up to 1,023 ns later
+than one srtt after the last, since last_decrease keeps only its tick.
 
 Reciprocal and pace
 -------------------
@@ -1106,15 +1114,16 @@ OPEN    Refused if the connection is out of range or open, or if the pacing
         Otherwise active = 1, generation + 1, class from CMD_CONN,
         incarnation flipped, state IDLE, cwnd = CWND_INIT clamped to the
         class bounds, inflight, ai_count, srtt, min_rtt, min_start and
-        ecn_fraction 0, last_decrease = ``T[23:0] - 2^23``,
+        ecn_fraction 0, last_decrease = ``(T[23:10] - 2^13) mod 2^14``,
         next_release = ``T[31:0]``, pace = PACE_MIN, every path slot score
-        SCORE_INIT with epoch, dormant, bad and probing 0. The timer fields
-        are all 0 except ``due = (tick(T) + RTO_MIN) mod 2^20``, the
-        linked flag of the new incarnation, which is set, and that of the
-        other incarnation, which is kept. The timer node of
-        the new incarnation is inserted with tick ``due`` if its linked
-        flag was clear. If the node is still held from an earlier open, it
-        stays where it is and its next fire acts on the new connection.
+        SCORE_INIT with epoch, dormant, exposed, heard, bad and probing 0.
+        The timer fields are all 0 except
+        ``due = (tick(T) + RTO_MIN) mod 2^20``, the linked flag of the new
+        incarnation, which is set, and that of the other incarnation,
+        which is kept. The timer node of the
+        new incarnation is inserted with tick ``due`` if its linked flag
+        was clear. If the node is still held from an earlier open, it stays
+        where it is and its next fire acts on the new connection.
 CLOSE   Refused if the connection is not open. Otherwise active = 0,
         generation + 1, state IDLE, and every pending request is rejected
         with CLOSED in request order. The command completes after the last
@@ -1425,8 +1434,8 @@ Limit                                 Value
 ====================================  ========================================
 stored next_release                   32 bits, kept by the scrub within 2^31
                                       ns of E
-stored last_decrease                  24 bits, kept by the scrub within 2^23
-                                      ns of E
+stored last_decrease                  14 bits of 1,024 ns, kept by the scrub
+                                      within 2^13 ticks of E
 stored min_start                      16 bits of 1,024 ns, min_rtt cleared
                                       by the scrub at 2^15 units
 MIN_WINDOW for the exact window rule  at most 2^15 units (see note)
@@ -1456,7 +1465,7 @@ calendar catch-up after a time step   ``18 * min(4096, N) + 3 * N + 4000``
                                       cycles for N held nodes
 calendar overflow node time           low 32 bits of its 16 ns slot, within
                                       2^32 slots of its list's earliest
-connection record                     318 bits with 135 of timer fields,
+connection record                     308 bits with 135 of timer fields,
                                       plus 50 queue, 64 pacing and 16 per
                                       path slot, against a budget of 256
 RAM macros (128 x 64), full size      736 store and pool, 212 timer wheel,

@@ -574,6 +574,23 @@ are its bank arrays (768 at full size), the timer wheel (608) and the pool
 links (32). At both sizes every one of the 32 RAM wrappers maps to
 ``fakeregfile_128x64`` macros, and none is left in flops.
 
+Since then the record has shrunk from 350 to 308 bits, still five macro
+words. The table below gives the macros of the store's bank arrays from a
+Yosys elaboration of ``lcc_store_banks`` alone with ``SYNTHESIS`` defined,
+on this tree and on the tree before the change. That elaboration is not a
+make target, and no synthesis of the whole block has run since.
+
+==============  =======  ==============  =======  ==============
+Array           Width    Macros, full    Width    Macros, pnr
+                full     before / now    pnr      before / now
+==============  =======  ==============  =======  ==============
+record          308      384 / 320       308      48 / 40
+queue           50       64 / 64         46       8 / 8
+pacing          64       64 / 64         64       8 / 8
+path            256      256 / 256       128      16 / 16
+four arrays              768 / 704                80 / 72
+==============  =======  ==============  =======  ==============
+
 Timing by unit
 --------------
 

@@ -121,7 +121,7 @@ Arrays
 ============  =====================================================  ======  ============
 Array         Fields                                                 Width   Write stage
 ============  =====================================================  ======  ============
-record        active, generation, class, incarnation, min_rtt,        318     10
+record        active, generation, class, incarnation, min_rtt,        308     10
               min_start, srtt, ecn_fraction, last_decrease, cwnd,
               inflight, ai_count, state, two linked flags, and the
               timer fields in two groups
@@ -153,7 +153,7 @@ min_rtt        20     min          RTT samples are below 2^20 ns
 min_start      16     min          1,024 ns units, a window expires at 2^15
 srtt           24     delay        Q20.4 ns
 ecn_fraction   16     delay        Q0.16
-last_decrease  24     decrease     kept by the scrub within 2^23 ns of ``E``
+last_decrease  14     decrease     1,024 ns ticks, kept by the scrub within 2^13
 cwnd           22     window       windows are below 2^22 bytes
 inflight       22     window       the new bucket, below 2^22 bytes
 ai_count       22     window       counts up to a window
@@ -172,7 +172,7 @@ timer linked   2      timer fixed  one flag per incarnation's timer node
 probed         1      timer fixed  one flag, its slot is ``probe_next - 1``
 =============  =====  ===========  =============================================
 
-The record is 318 bits, 183 outside the timer groups, 42 in the live timer
+The record is 308 bits, 173 outside the timer groups, 42 in the live timer
 group and 93 in the fixed one, and takes five 64-bit macro words. The
 ``dormant``, ``exposed`` and ``heard`` marks of each path slot sit in the
 path row, so they cost the record no bits. A path slot holds these fields,
@@ -201,7 +201,16 @@ READ gathers the two marks from the path row of its data stage. The
 stage 8, after their slot is chosen, and the path array is written at
 stage 5.
 
-The record still exceeds the budget of 256 bits, four macro words, by 62
+``last_decrease`` keeps bits 23:10 of engine time, the tick of the last
+decrease. The control law takes the start of that tick and raises its
+threshold ``srtt_pre >> 4`` by 1,023 ns (its DECREASE_ROUNDING parameter),
+so two decreases still lie at least ``srtt_pre >> 4`` apart. Testing the
+tick's start keeps the age of an event in the decrease's own tick from
+wrapping to a large value. The feedback pipeline stores bits 23:10 of the
+law's result and passes the event one stage ahead to the next in the same
+form, so the chained value is the stored one.
+
+The record still exceeds the budget of 256 bits, four macro words, by 52
 bits. These changes would reach it, each a change of the interface
 specification as well as of the design.
 
@@ -216,9 +225,6 @@ fire tick, due and the fire before    34     Period, Timer state, Feedback      
 it in ticks, in place of                     bucket, Path marks, Probe             lcc_store_maint.v, lcc_defs.vh,
 ``boundary``, ``boundary_old``,              acknowledgement, the probe            sw/lcc_regs.h, lcc_tb_pkg.sv,
 ``fire_count`` and ``due``                   record's release time, READ           tb_store.sv, lcc_tests_timeout.sv
-``last_decrease`` in 1,024 ns units   10     Control law (decrease spacing),       lcc_ctrl_law.v, lcc_store_window.v,
-                                             Scrub, OPEN                           lcc_store_maint.v, lcc_tb_pkg.sv,
-                                                                                   tb_store.sv
 ``active`` and ``incarnation`` from   2      Connection state (the two become      every reader of the ident group
 ``generation``                               functions of generation)
 ====================================  =====  ====================================  ======================================
@@ -236,11 +242,9 @@ the last to the last (16 bits, saturating, with two codes for a
 after the fire, so the echo tests and the probe acknowledgement compare
 tick-aligned times, a grant released in the rest of the fire's tick counts
 for the period before it, and a probe leaves up to 1,024 ns later than
-``T + 64``. The model keeps boundary ranges in ticks. The third makes the
-decrease spacing test ``srtt_pre >> 4`` against an age in whole ticks. The
-fourth rests on ``generation`` being odd exactly while the connection is
+``T + 64``. The model keeps boundary ranges in ticks. The third rests on ``generation`` being odd exactly while the connection is
 open, and on ``incarnation`` being bit 1 of it exclusive-or bit 0, since
-only OPEN and CLOSE change either. Together they give 256 bits.
+only OPEN and CLOSE change either. Together they save 52 bits and give 256.
 
 The record, queue, pacing and path arrays of every bank are built with both
 the write stage and the read stage of ``lcc_ram_1r1w`` (architecture manual,

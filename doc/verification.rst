@@ -122,9 +122,9 @@ produce and removes those that an output record or a READ contradicts.
   bounded. ``check_exact`` in a
   directed test fails when that happens.
 
-The model keeps last_decrease and min_start as untruncated times, and a
-READ shows min_rtt as 0 once its window started 2^15 units of 1,024 ns
-before the READ. This is what the scrub of stored times makes of them, so
+The model keeps last_decrease, as a multiple of 1,024 ns, and min_start as
+untruncated times, and a READ shows min_rtt as 0 once its window started
+2^15 units of 1,024 ns before the READ. This is what the scrub of stored times makes of them, so
 that an idle connection or a forward time step beyond a stored time's range
 is judged as if the time were never truncated. next_release is still kept
 in 32 bits and compared within 2^31 ns.

@@ -290,7 +290,7 @@ module lcc_conn_store #(
   wire [15:0] fb_min_start_out;
   wire [23:0] fb_srtt_raw_new;
   wire [15:0] fb_fraction_out;
-  wire [23:0] fb_last_decrease_out;
+  wire [DECREASE_WIDTH-1:0] fb_last_decrease_out;
   wire [21:0] fb_cwnd_out;
   wire [21:0] fb_ai_out;
   wire [CWND_WIDTH-1:0] fb_bucket_new_out;

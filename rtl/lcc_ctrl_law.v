@@ -1,4 +1,6 @@
-module lcc_ctrl_law (
+module lcc_ctrl_law #(
+    parameter DECREASE_ROUNDING = 0
+) (
     input  wire        clk,
     input  wire [23:0] srtt_pre,
     input  wire [19:0] rtt_target,
@@ -57,6 +59,7 @@ module lcc_ctrl_law (
   localparam SHRINK_WIDTH = CWND_WIDTH + FACTOR_WIDTH;
   localparam GROW_WIDTH = CWND_WIDTH + 2;
   localparam [CWND_WIDTH-1:0] AI_LIMIT = {CWND_WIDTH{1'b1}};
+  localparam [AGE_SUM_WIDTH-1:0] AGE_ROUNDING = DECREASE_ROUNDING[AGE_SUM_WIDTH-1:0];
 
   // step input registers
   // Each step starts from registers loaded with its operands in the stage
@@ -162,7 +165,10 @@ module lcc_ctrl_law (
   wire decide_srtt_absent = decide_srtt_pre_reg == {SRTT_WIDTH{1'b0}};
   // Same unwrapped-sum compare as the rtt window: T - last_decrease - srtt/16
   // decides the wrapped age against the threshold in one add.
-  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24_reg} - {2'b00, last_decrease_reg} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, decide_srtt_whole};
+  // A stored last_decrease that lies up to DECREASE_ROUNDING ns before the
+  // decrease it stands for raises the threshold by as much, so a decrease
+  // never follows the last one sooner than srtt/16.
+  wire [AGE_SUM_WIDTH-1:0] age_sum = {2'b00, now24_reg} - {2'b00, last_decrease_reg} - {{(AGE_SUM_WIDTH - RTT_WIDTH) {1'b0}}, decide_srtt_whole} - AGE_ROUNDING;
   wire age_wrapped = now24_reg < last_decrease_reg;
   wire age_done = age_wrapped ? age_sum[LAST_DECREASE_WIDTH] : !age_sum[LAST_DECREASE_WIDTH+1];
   wire eligible = decide_srtt_absent || age_done;

@@ -98,7 +98,7 @@ module lcc_store_feedback #(
   output wire [15:0] min_start_new;
   output wire [23:0] srtt_raw_new;
   output wire [15:0] fraction_new;
-  output wire [23:0] last_decrease_new;
+  output wire [DECREASE_WIDTH-1:0] last_decrease_new;
   output wire [21:0] cwnd_new;
   output wire [21:0] ai_new;
   output wire [CWND_WIDTH-1:0] inflight_new;
@@ -364,7 +364,7 @@ module lcc_store_feedback #(
       .srtt_pre_6       (fb_srtt_pre_reg[6]),
       .bank_6           (fb_bank_reg[6]),
       .addr_6           (fb_addr_reg[6]),
-      .decrease_value   (decrease_value[0+:24]),
+      .decrease_value   (decrease_value),
       .last_decrease_new(last_decrease_new),
       .event_7          (fb_event_reg[7]),
       .nack_7           (fb_record_reg[7][FB_TYPE_LSB+:FB_TYPE_WIDTH] == FB_TYPE_NACK),

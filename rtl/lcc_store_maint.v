@@ -161,7 +161,8 @@ module lcc_store_maint #(
   end
 
   localparam [31:0] RELEASE_SCRUB_AGE = 32'h4000_0000;
-  localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 24'h40_0000;
+  localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 14'h1000;
+  localparam [DECREASE_WIDTH-1:0] DECREASE_OPEN_AGE = 14'h2000;
   localparam WINDOW_AHEAD_BITS = 8;
 
   // stages
@@ -224,7 +225,8 @@ module lcc_store_maint #(
       cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile
   );
   wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
-  wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
+  wire [DECREASE_WIDTH-1:0] cmd_last_decrease =
+      cmd_time_reg[TIMER_TICK_SHIFT+:DECREASE_WIDTH] - DECREASE_OPEN_AGE;
   wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
       {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
       {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
@@ -258,7 +260,8 @@ module lcc_store_maint #(
   wire [RTT_WIDTH-1:0] stored_min_rtt = cmd_rec[MIN_LSB+:RTT_WIDTH];
   wire [MIN_START_WIDTH-1:0] stored_min_start = cmd_rec[MIN_LSB+RTT_WIDTH+:MIN_START_WIDTH];
   wire [31:0] release_age = scrub_time - stored_release;
-  wire [DECREASE_WIDTH-1:0] decrease_age = scrub_time[DECREASE_WIDTH-1:0] - stored_decrease;
+  wire [DECREASE_WIDTH-1:0] scrub_tick = scrub_time[TIMER_TICK_SHIFT+:DECREASE_WIDTH];
+  wire [DECREASE_WIDTH-1:0] decrease_age = scrub_tick - stored_decrease;
   wire [MIN_START_WIDTH-1:0] window_age =
       scrub_time[MIN_START_SHIFT+:MIN_START_WIDTH] - stored_min_start;
   wire release_stale = cmd_active && release_age >= RELEASE_SCRUB_AGE &&
@@ -273,7 +276,7 @@ module lcc_store_maint #(
 
   wire [31:0] scrub_release = release_stale ? scrub_time - RELEASE_SCRUB_AGE : stored_release;
   wire [DECREASE_WIDTH-1:0] scrub_decrease = decrease_stale ?
-      scrub_time[DECREASE_WIDTH-1:0] - DECREASE_SCRUB_AGE : stored_decrease;
+      scrub_tick - DECREASE_SCRUB_AGE : stored_decrease;
   wire [MIN_WIDTH-1:0] scrub_min = {
     stored_min_start, window_stale ? {RTT_WIDTH{1'b0}} : stored_min_rtt
   };

@@ -102,7 +102,7 @@ module lcc_store_record_fields #(
   input wire [15:0] fb_min_start_new;
   input wire [23:0] fb_srtt_raw_new;
   input wire [15:0] fb_fraction_new;
-  input wire [23:0] fb_last_decrease_new;
+  input wire [DECREASE_WIDTH-1:0] fb_last_decrease_new;
   input wire [21:0] fb_cwnd_new;
   input wire [21:0] fb_ai_new;
   input wire [CWND_WIDTH-1:0] fb_inflight_new;

@@ -79,8 +79,8 @@ module lcc_store_window #(
   input wire [SRTT_WIDTH-1:0] srtt_pre_6;
   input wire [BANK_WIDTH-1:0] bank_6;
   input wire [ADDR_WIDTH-1:0] addr_6;
-  input wire [LAST_DECREASE_WIDTH-1:0] decrease_value;
-  output wire [LAST_DECREASE_WIDTH-1:0] last_decrease_new;
+  input wire [DECREASE_WIDTH-1:0] decrease_value;
+  output wire [DECREASE_WIDTH-1:0] last_decrease_new;
   input wire event_7;
   input wire nack_7;
   input wire [ACKED_BYTES_WIDTH-1:0] acked_bytes_7;
@@ -158,12 +158,20 @@ module lcc_store_window #(
   // they read.
   wire decide_chain = event_7 && bank_7 == bank_6 &&
       addr_7 == addr_6;
+
+  // last_decrease keeps the tick of the decrease, whose start the law
+  // tests with the threshold raised by the rest of the tick
+  localparam DECREASE_ROUNDING = (1 << TIMER_TICK_SHIFT) - 1;
   wire [15:0] excess;
   wire [15:0] term_delay;
   wire [7:0] term_ecn;
   wire decrease;
   wire increase_allowed;
   wire [8:0] factor;
+  // only the tick of the law's last decrease is stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LAST_DECREASE_WIDTH-1:0] law_decrease;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [21:0] cwnd_operand;
   wire [21:0] inflight_operand;
   wire [21:0] ai_operand;
@@ -172,7 +180,11 @@ module lcc_store_window #(
   wire [21:0] ai_out;
   wire acked_clamp;
 
-  lcc_ctrl_law u_law (
+  assign last_decrease_new = law_decrease[TIMER_TICK_SHIFT+:DECREASE_WIDTH];
+
+  lcc_ctrl_law #(
+      .DECREASE_ROUNDING(DECREASE_ROUNDING)
+  ) u_law (
       .clk                (clk),
       .srtt_pre           (srtt_pre_4),
       .rtt_target         (profile_4[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
@@ -193,12 +205,12 @@ module lcc_store_window #(
       .md_max             (profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
       .trim_md            (profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
       .now24              (time_6),
-      .last_decrease_in   (decide_chain ? last_decrease_new : decrease_value),
+      .last_decrease_in   ({decide_chain ? last_decrease_new : decrease_value, {TIMER_TICK_SHIFT{1'b0}}}),
       .decide_srtt_pre    (srtt_pre_6),
       .decrease           (decrease),
       .increase_allowed   (increase_allowed),
       .factor             (factor),
-      .last_decrease_out  (last_decrease_new),
+      .last_decrease_out  (law_decrease),
       .apply_valid        (event_7),
       .apply_nack         (nack_7),
       .acked_bytes        (acked_bytes_7),

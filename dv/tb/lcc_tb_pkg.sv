@@ -1519,8 +1519,9 @@ package lcc_tb_pkg;
       if (!is_ack) x = profile.trim_md;
       else if (marked) x = min_u64(profile.md_max, x_d + x_e);
       else x = min_u64(profile.md_max, x_d);
+      // the stored tick starts up to 1,023 ns before the last decrease
       eligible = srtt_pre == 0 ||
-          longint'(event_item.event_time) - state.last_decrease >= longint'(srtt_pre >> 4);
+          longint'(event_item.event_time) - (state.last_decrease + 1023) >= longint'(srtt_pre >> 4);
       if (bucket == 2) begin
         state.timer.counts[COUNTER_FB_WRITTEN_OFF-COUNTER_TIMEOUT]++;
         credit = 0;
@@ -1536,7 +1537,7 @@ package lcc_tb_pkg;
         longint unsigned cut = (longint'(cwnd_pre) * (256 - x)) >> 8;
         cwnd_new = 22'(max_u64(profile.cwnd_min, cut));
         ai_new = 0;
-        last_decrease_new = longint'(event_item.event_time);
+        last_decrease_new = longint'(event_item.event_time) & ~longint'(1023);
         state.set_ai_count(0);
       end else if (is_ack && !marked && x == 0 &&
                    (srtt_pre == 0 || (srtt_pre >> 4) < profile.rtt_target)) begin
@@ -1657,7 +1658,7 @@ package lcc_tb_pkg;
       state.min_rtt = 0;
       state.min_start = 0;
       state.ecn_fraction = 0;
-      state.last_decrease = longint'(command_time) - (longint'(1) << 23);
+      state.last_decrease = (longint'(command_time) & ~longint'(1023)) - (longint'(1) << 23);
       state.next_release = command_time[31:0];
       state.pace = profile.pace_min;
       foreach (state.slot[i]) state.slot[i] = 16'(profile.score_init);

@@ -21,7 +21,7 @@ class store_model;
   bit [19:0] min_rtt[];
   bit [15:0] min_start[];
   bit [15:0] ecn_fraction[];
-  bit [23:0] last_decrease[];
+  bit [13:0] last_decrease[];
   bit [31:0] next_release[];
   bit [31:0] pace[];
   bit [15:0] slots[][];
@@ -548,7 +548,7 @@ class store_model;
         x = marked ? xd + xe : xd;
         if (x > field(132, 8)) x = field(132, 8);
       end
-      eligible = srtt_pre == 0 || 24'(now[23:0] - last_decrease[c]) >= (srtt_pre >> 4);
+      eligible = srtt_pre == 0 || 24'(now[23:0] - {last_decrease[c], 10'd0}) >= (srtt_pre >> 4) + 1023;
       ce = cwnd_eff(c);
       credit = acked < remainder ? acked : remainder;
       if (bucket == 2) counts[26]++;
@@ -565,7 +565,7 @@ class store_model;
         if (v < field(0, 22)) v = field(0, 22);
         cwnd[c] = 22'(v);
         ai_count[c] = 0;
-        last_decrease[c] = now[23:0];
+        last_decrease[c] = now[23:10];
       end else if (kind != 2 && !marked && x == 0 && below) begin
         longint unsigned a = longint'(ai_count[c]) + credit;
         if (a >= ce) begin
@@ -645,7 +645,7 @@ class store_model;
       min_rtt[c] = 0;
       min_start[c] = 0;
       ecn_fraction[c] = 0;
-      last_decrease[c] = now[23:0] - 24'h800000;
+      last_decrease[c] = now[23:10] - 14'h2000;
       next_release[c] = now;
       pace[c] = field(196, 32);
       foreach (slots[c][i]) slots[c][i] = {12'd0, 4'(field(285, 4))};

@@ -155,7 +155,7 @@ among the longest jobs.
 | Planted faults | weakness | The table has 141 rows over every RTL file with logic. Before the issue-stage, feedback and wheel changes 94 of the 100 rows then run were killed (94.0%, against 95%): M15 and M59 are waived on an equivalence miter, M46, M58 and M92 change only an order or a start-up cycle that the specification leaves free, and M94 (feedback's linked-flag update) survived its four store tests with no test written for it. Rows whose lines moved in the merges were moved with `dv/mutants/draw.py --repoint`, nine whose lines are gone were dropped, and 32 rows were drawn for the new files (M122 to M153); those 32 and 18 earlier rows have not been run, and only M44 and M65 have been run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
-| RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 318 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the four changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
+| RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
 | Proof depth | weakness | The calendar proofs are bounded at 64 and 88 cycles and the timer wheel's at 120, at reduced sizes. They show that nothing is released twice, early or out of order, and the release bound, for nodes due early in the run, but not a whole wheel turn, a cascade, the overflow rescan or the stale-incarnation drop, which happens in the store's timeout glue. A drain that drops the second sub-list of a slot was not caught within the depth. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
