@@ -28,6 +28,7 @@ module lcc_store_maint #(
     record_rd_data,
     queue_rd_data,
     pacing_rd_data,
+    path_rd_data,
     write_record,
     write_queue,
     write_pacing,
@@ -88,6 +89,7 @@ module lcc_store_maint #(
   input wire [NUM_BANKS*RECORD_WIDTH-1:0] record_rd_data;
   input wire [NUM_BANKS*QUEUE_WIDTH-1:0] queue_rd_data;
   input wire [NUM_BANKS*PACING_WIDTH-1:0] pacing_rd_data;
+  input wire [NUM_BANKS*ROW_WIDTH-1:0] path_rd_data;
   output wire write_record;
   output wire write_queue;
   output wire write_pacing;
@@ -159,7 +161,8 @@ module lcc_store_maint #(
   end
 
   localparam [31:0] RELEASE_SCRUB_AGE = 32'h4000_0000;
-  localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 24'h40_0000;
+  localparam [DECREASE_WIDTH-1:0] DECREASE_SCRUB_AGE = 14'h1000;
+  localparam [DECREASE_WIDTH-1:0] DECREASE_OPEN_AGE = 14'h2000;
   localparam WINDOW_AHEAD_BITS = 8;
 
   // stages
@@ -199,6 +202,7 @@ module lcc_store_maint #(
   wire [RECORD_WIDTH-1:0] cmd_rd_record = record_rd_data[cmd_stage_bank*RECORD_WIDTH+:RECORD_WIDTH];
   wire [QUEUE_WIDTH-1:0] cmd_rd_queue = queue_rd_data[cmd_stage_bank*QUEUE_WIDTH+:QUEUE_WIDTH];
   wire [PACING_WIDTH-1:0] cmd_rd_pacing = pacing_rd_data[cmd_stage_bank*PACING_WIDTH+:PACING_WIDTH];
+  wire [ROW_WIDTH-1:0] cmd_rd_row = path_rd_data[cmd_stage_bank*ROW_WIDTH+:ROW_WIDTH];
   wire [PW-1:0] cmd_profile = profile_of(
       cmd_class_reg, profile_select, profile_buffer0, profile_buffer1
   );
@@ -221,7 +225,8 @@ module lcc_store_maint #(
       cmd_profile[PROFILE_CWND_INIT_LSB+:CWND_WIDTH], cmd_profile
   );
   wire [31:0] cmd_pace_min = cmd_profile[PROFILE_PACE_MIN_LSB+:PACE_WIDTH];
-  wire [23:0] cmd_last_decrease = cmd_time_reg[23:0] - 24'h800000;
+  wire [DECREASE_WIDTH-1:0] cmd_last_decrease =
+      cmd_time_reg[TIMER_TICK_SHIFT+:DECREASE_WIDTH] - DECREASE_OPEN_AGE;
   wire [IDENT_WIDTH-1:0] cmd_ident_new = cmd_is_open ?
       {!cmd_incarnation, cmd_class_reg, cmd_generation + 8'd1, 1'b1} :
       {cmd_incarnation, cmd_rec[9+:3], cmd_generation + 8'd1, 1'b0};
@@ -255,7 +260,8 @@ module lcc_store_maint #(
   wire [RTT_WIDTH-1:0] stored_min_rtt = cmd_rec[MIN_LSB+:RTT_WIDTH];
   wire [MIN_START_WIDTH-1:0] stored_min_start = cmd_rec[MIN_LSB+RTT_WIDTH+:MIN_START_WIDTH];
   wire [31:0] release_age = scrub_time - stored_release;
-  wire [DECREASE_WIDTH-1:0] decrease_age = scrub_time[DECREASE_WIDTH-1:0] - stored_decrease;
+  wire [DECREASE_WIDTH-1:0] scrub_tick = scrub_time[TIMER_TICK_SHIFT+:DECREASE_WIDTH];
+  wire [DECREASE_WIDTH-1:0] decrease_age = scrub_tick - stored_decrease;
   wire [MIN_START_WIDTH-1:0] window_age =
       scrub_time[MIN_START_SHIFT+:MIN_START_WIDTH] - stored_min_start;
   wire release_stale = cmd_active && release_age >= RELEASE_SCRUB_AGE &&
@@ -270,7 +276,7 @@ module lcc_store_maint #(
 
   wire [31:0] scrub_release = release_stale ? scrub_time - RELEASE_SCRUB_AGE : stored_release;
   wire [DECREASE_WIDTH-1:0] scrub_decrease = decrease_stale ?
-      scrub_time[DECREASE_WIDTH-1:0] - DECREASE_SCRUB_AGE : stored_decrease;
+      scrub_tick - DECREASE_SCRUB_AGE : stored_decrease;
   wire [MIN_WIDTH-1:0] scrub_min = {
     stored_min_start, window_stale ? {RTT_WIDTH{1'b0}} : stored_min_rtt
   };
@@ -327,14 +333,28 @@ module lcc_store_maint #(
       cmd_rec[9+:3], profile_select, profile_buffer0, profile_buffer1
   );
   wire [TIMER_WIDTH-1:0] cmd_read_timer = cmd_rec[TIMER_LSB+:TIMER_WIDTH];
+  reg [SLOT_MASK_WIDTH-1:0] cmd_read_exposed;
+  reg [SLOT_MASK_WIDTH-1:0] cmd_read_heard;
+
+  // slot marks kept in the path row
+  always @* begin : l_read_marks
+    integer slot;
+    cmd_read_exposed = {SLOT_MASK_WIDTH{1'b0}};
+    cmd_read_heard   = {SLOT_MASK_WIDTH{1'b0}};
+    for (slot = 0; slot < NUM_PATHS; slot = slot + 1) begin
+      cmd_read_exposed[slot] = cmd_rd_row[slot*SLOT_WIDTH+SLOT_EXPOSED_BIT];
+      cmd_read_heard[slot]   = cmd_rd_row[slot*SLOT_WIDTH+SLOT_HEARD_BIT];
+    end
+  end
+
   wire [CONN_DATA_WORDS*32-1:0] cmd_read_value = {
     12'd0,
     cmd_read_timer[TIMER_DUE_LSB+:TIMER_TICK_WIDTH],
     cmd_read_timer[TIMER_BOUNDARY_OLD_LSB+:32],
     cmd_read_timer[TIMER_BOUNDARY_LSB+:32],
-    cmd_read_timer[TIMER_EXPOSED_LSB+:SLOT_MASK_WIDTH],
+    cmd_read_exposed,
     cmd_read_timer[TIMER_CARRIED_LSB+:SLOT_MASK_WIDTH],
-    cmd_read_timer[TIMER_HEARD_LSB+:SLOT_MASK_WIDTH],
+    cmd_read_heard,
     4'd0,
     cmd_read_timer[TIMER_LINKED_LSB+:2],
     cmd_read_timer[TIMER_PROBE_NEXT_LSB+:4],

@@ -8,6 +8,8 @@ module lcc_store_window #(
     marks_value,
     echo_3,
     probe_echo,
+    answers_period,
+    answers_exposed,
     srtt_pre_4,
     profile_4,
     below_target,
@@ -61,6 +63,8 @@ module lcc_store_window #(
   input wire [TIMER_MARKS_WIDTH-1:0] marks_value;
   input wire [31:0] echo_3;
   output reg probe_echo;
+  output reg answers_period;
+  output reg answers_exposed;
   input wire [SRTT_WIDTH-1:0] srtt_pre_4;
   input wire [PW-1:0] profile_4;
   output wire below_target;
@@ -75,8 +79,8 @@ module lcc_store_window #(
   input wire [SRTT_WIDTH-1:0] srtt_pre_6;
   input wire [BANK_WIDTH-1:0] bank_6;
   input wire [ADDR_WIDTH-1:0] addr_6;
-  input wire [LAST_DECREASE_WIDTH-1:0] decrease_value;
-  output wire [LAST_DECREASE_WIDTH-1:0] last_decrease_new;
+  input wire [DECREASE_WIDTH-1:0] decrease_value;
+  output wire [DECREASE_WIDTH-1:0] last_decrease_new;
   input wire event_7;
   input wire nack_7;
   input wire [ACKED_BYTES_WIDTH-1:0] acked_bytes_7;
@@ -119,7 +123,6 @@ module lcc_store_window #(
   reg [FIRE_COUNT_WIDTH-1:0] fire_count_3_reg;
   reg bucket_old_reg[4:APPLY_STAGE];
   reg written_off_reg[4:APPLY_STAGE];
-  reg exposed_answered_reg[4:APPLY_STAGE];
 
   wire [31:0] after_boundary = echo_3 - boundary_3_reg;
   // only the sign of the distance is used
@@ -137,12 +140,12 @@ module lcc_store_window #(
     fire_count_3_reg <= marks_value[MARKS_FIRE_COUNT_LSB+:FIRE_COUNT_WIDTH];
     bucket_old_reg[4] <= !echo_new && echo_old;
     written_off_reg[4] <= !echo_new && !echo_old;
-    exposed_answered_reg[4] <= exposed_answered;
+    answers_period <= echo_new;
+    answers_exposed <= exposed_answered;
     probe_echo <= after_boundary == 32'd0;
     for (s = 5; s <= APPLY_STAGE; s = s + 1) begin
       bucket_old_reg[s] <= bucket_old_reg[s-1];
       written_off_reg[s] <= written_off_reg[s-1];
-      exposed_answered_reg[s] <= exposed_answered_reg[s-1];
     end
   end
 
@@ -155,12 +158,20 @@ module lcc_store_window #(
   // they read.
   wire decide_chain = event_7 && bank_7 == bank_6 &&
       addr_7 == addr_6;
+
+  // last_decrease keeps the tick of the decrease, whose start the law
+  // tests with the threshold raised by the rest of the tick
+  localparam DECREASE_ROUNDING = (1 << TIMER_TICK_SHIFT) - 1;
   wire [15:0] excess;
   wire [15:0] term_delay;
   wire [7:0] term_ecn;
   wire decrease;
   wire increase_allowed;
   wire [8:0] factor;
+  // only the tick of the law's last decrease is stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LAST_DECREASE_WIDTH-1:0] law_decrease;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [21:0] cwnd_operand;
   wire [21:0] inflight_operand;
   wire [21:0] ai_operand;
@@ -169,7 +180,11 @@ module lcc_store_window #(
   wire [21:0] ai_out;
   wire acked_clamp;
 
-  lcc_ctrl_law u_law (
+  assign last_decrease_new = law_decrease[TIMER_TICK_SHIFT+:DECREASE_WIDTH];
+
+  lcc_ctrl_law #(
+      .DECREASE_ROUNDING(DECREASE_ROUNDING)
+  ) u_law (
       .clk                (clk),
       .srtt_pre           (srtt_pre_4),
       .rtt_target         (profile_4[PROFILE_RTT_TARGET_LSB+:RTT_WIDTH]),
@@ -190,12 +205,12 @@ module lcc_store_window #(
       .md_max             (profile_6[PROFILE_MD_MAX_LSB+:FACTOR_WIDTH]),
       .trim_md            (profile_6[PROFILE_TRIM_MD_LSB+:FACTOR_WIDTH]),
       .now24              (time_6),
-      .last_decrease_in   (decide_chain ? last_decrease_new : decrease_value),
+      .last_decrease_in   ({decide_chain ? last_decrease_new : decrease_value, {TIMER_TICK_SHIFT{1'b0}}}),
       .decide_srtt_pre    (srtt_pre_6),
       .decrease           (decrease),
       .increase_allowed   (increase_allowed),
       .factor             (factor),
-      .last_decrease_out  (last_decrease_new),
+      .last_decrease_out  (law_decrease),
       .apply_valid        (event_7),
       .apply_nack         (nack_7),
       .acked_bytes        (acked_bytes_7),
@@ -279,13 +294,9 @@ module lcc_store_window #(
       live_new[TIMER_BACKOFF_LSB+:BACKOFF_WIDTH] = {BACKOFF_WIDTH{1'b0}};
     end
 
-    // path marks, by the period of the answered grant
+    // carried mark, by the period of the answered grant
     if (carried_answered) begin
       live_new[TIMER_CARRIED_LSB+{28'd0, path_8}] = 1'b0;
-      live_new[TIMER_HEARD_LSB+{28'd0, path_8}]   = 1'b1;
-    end
-    if (exposed_answered_reg[APPLY_STAGE]) begin
-      live_new[TIMER_EXPOSED_LSB+{28'd0, path_8}] = 1'b0;
     end
   end
 
