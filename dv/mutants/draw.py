@@ -31,6 +31,10 @@ UNITS = {
     "rtl/lcc_admit.v": "txpath_admit",
     "rtl/lcc_out.v": "txpath_out",
     "rtl/lcc_csr.v": "csr_registers csr_counters csr_commands csr_apply",
+    "rtl/lcc_csr_commands.v": "csr_registers csr_counters csr_commands csr_apply",
+    "rtl/lcc_csr_counters.v": "csr_registers csr_counters csr_commands csr_apply",
+    "rtl/lcc_csr_port.v": "csr_registers csr_counters csr_commands csr_apply",
+    "rtl/lcc_csr_profiles.v": "csr_registers csr_counters csr_commands csr_apply",
     "rtl/lcc_skid.v": "skid",
     "rtl/lcc_fifo.v": "fifo",
     "rtl/lcc_ram_1r1w.v": "ram ram_macro",
@@ -93,6 +97,10 @@ TOP_TESTS = {
     "rtl/lcc_admit.v": "top_reject_intake top_reject_pending top_long_backpressure top_random_seed1",
     "rtl/lcc_out.v": "top_long_backpressure top_fb_grant_same_cycle top_random_seed1",
     "rtl/lcc_csr.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
+    "rtl/lcc_csr_commands.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
+    "rtl/lcc_csr_counters.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
+    "rtl/lcc_csr_port.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
+    "rtl/lcc_csr_profiles.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
     "rtl/lcc_skid.v": "top_long_backpressure top_back_to_back top_random_seed1",
     "rtl/lcc_fifo.v": "top_long_backpressure top_back_to_back top_random_seed1",
     "rtl/lcc_ram_1r1w.v": "top_random_seed1 top_random_seed2 top_open_close_read",
@@ -269,6 +277,11 @@ def fill(seed):
                 index += 1
 
 
+def lines_reading(path, text):
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
+    return [number for number, line in enumerate(lines, 1) if code(line) == text]
+
+
 def repoint():
     """Move each row whose line moved to the one line that reads as drawn, and
     drop a row whose line is gone or now reads the same in several places."""
@@ -281,14 +294,18 @@ def repoint():
         if os.path.exists(row[1]) and live(row):
             kept.append(line)
             continue
-        lines = open(row[1]).read().split("\n") if os.path.exists(row[1]) else []
-        places = [number for number, text in enumerate(lines, 1) if code(text) == row[4]]
+        places = [(row[1], number) for number in lines_reading(row[1], row[4])]
+        if not places:
+            # a module split moves the line to a file of its own
+            places = [(path, number) for path in sorted(UNITS) if path != row[1]
+                      for number in lines_reading(path, row[4])]
         if len(places) == 1:
-            row[2] = str(places[0])
+            row[1], row[2] = places[0][0], str(places[0][1])
             kept.append("\t".join(row) + "\n")
-            print(f"{row[0]} moved to {row[1]}:{places[0]}", file=sys.stderr)
+            print(f"{row[0]} moved to {row[1]}:{row[2]}", file=sys.stderr)
         elif places:
-            print(f"{row[0]} dropped, its line reads the same in {len(places)} places of {row[1]}", file=sys.stderr)
+            where = ", ".join(f"{path}:{number}" for path, number in places)
+            print(f"{row[0]} dropped, its line reads the same in {where}", file=sys.stderr)
         else:
             print(f"{row[0]} dropped, its line of {row[1]} is gone", file=sys.stderr)
     open("dv/mutants/table.tsv", "w").write("".join(kept))
