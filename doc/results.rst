@@ -519,6 +519,8 @@ Run                 Commit        Wall time    WNS (ps)        TNS (ps)
 full size           087efde       62 min       -8,205.8        -24,929,981.1
 1,024 connections   087efde       47 min       -1,091.8        -1,262,433.2
 full size           81cee36       88 min       -457.1          -487,837.6
+full size           e80ba5c       150 min      -35.1           -2,007.2
+1,024 connections   e80ba5c       129 min      -95.4           -7,314.0
 ==================  ============  ===========  ==============  =========
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
@@ -534,6 +536,41 @@ same register through the issue decisions into the timer wheel's fire list
 (logic depth 54). Later commits took the issue results into the fire list,
 the insert credits, the output merge and the scrub walker from registers,
 which only the whole-store run of Timing by unit measured.
+
+Commit e80ba5c has the pipelined issue stage, the feedback pipeline's
+group searches a stage early and the control law and ECN estimator on
+registered operands. Both of its runs fail on one path group alone. Every
+one of the ten worst paths starts at the release pipeline's stage-8 bank
+register (``u_store.u_release_pipeline/rel_stage_bank[14]``) and ends at
+the control law's registered inflight operand
+(``u_store.u_feedback_pipeline/u_window/u_law/inflight_reg``), at a logic
+depth of 47 to 50. The path takes the bank through a buffer tree of about
+500 ps into the window group's search for the release, through the grant
+decision of ``lcc_sched`` to the release's new window, and into the
+feedback event that takes the window of a release of its connection one
+stage ahead. The release pipeline's own paths, which failed when it was
+mapped alone, were fixed after this commit, and ``make synth
+SYNTH_TOP=lcc_conn_store`` of that fix still fails on this group by
+167.6 ps (Timing by unit).
+
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+Unit, e80ba5c   Area full   Flops    Macros  RAM bits    Area pnr    Flops    Macros
+                (um2)       full     full    full        (um2)       pnr      pnr
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+store           379,323.6   97,593   1,012   8,290,304   128,170.3   83,711   153
+calendar        115,489.9   24,847   320     2,621,440   56,709.7    20,791   119
+CSR             6,640.3     7,433    0       0           6,310.1     7,433    0
+intake          5,048.3     4,360    0       0           1,429.8     1,272    0
+output merge    3,145.8     4,249    0       0           3,130.3     4,249    0
+other units     504.3       781      0       0           498.8       766      0
+top level       257.6       2        0       0           299.6       2        0
+whole block     510,409.9   139,265  1,332   10,911,744  196,548.8   118,224  272
+==============  ==========  =======  ======  ==========  ==========  =======  ======
+
+The whole block is therefore 308 macros over its budget of 1,024 at full
+size and 16 over 256 at 1,024 connections, on the tree before the record
+was narrowed. The store's 1,012 full-size macros are its bank arrays (768),
+the timer wheel (212) and the pool links (32).
 
 ==============================================  ==========  =========
 Failing group of 81cee36, start to end          Endpoints   Worst (ps)
