@@ -40,14 +40,16 @@ calendar_bound        as calendar, release bound only        abc bmc3          b
                                                                                cycles
 timer_wheel           2 connections, 16 slots, time at the   abc bmc3          bounded, 120     no failure
                       clock                                                    cycles
-store_issue           8 connections, maintenance operation   abc bmc3          refuted          counterexample
-                      kept by feedback                                                          at step 8
-store_issue_command   as store_issue, command and timeout    abc bmc3          refuted          counterexample
-                      operation issue                                                           at step 8
+store_issue           8 connections, maintenance operation   abc bmc3          bounded, 30      no failure
+                      kept by feedback                                         cycles
+store_issue_command   as store_issue, command and timeout    abc bmc3          bounded, 30      no failure
+                      operation issue                                          cycles
 store_issue_feedback  as store_issue, feedback bound         abc bmc3          bounded, 30      no failure
                                                                                cycles
-store_issue_grant     as store_issue, grant work bound       abc bmc3          refuted          counterexample
-                                                                                                at step 7
+store_issue_grant     as store_issue, grant work bound       abc bmc3          bounded, 30      no failure
+                                                                               cycles
+store_issue_latency   as store_issue, 12-cycle feedback      abc bmc3          bounded, 30      no failure
+                      bound                                                    cycles
 ====================  =====================================  ================  ===============  ==========
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
@@ -362,10 +364,11 @@ urgent after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``.
 The credits, ``insert_free`` and the timeout operation's credit are free.
 
 The harness asserts the starvation bounds of the specification's Ordering
-section for feedback, grant work and the maintenance client. They are about
-decisions that the ports do not show, so the harness reads five of them
-inside the module. From ``u_pick`` it reads which feedback candidates could
-issue (``fb_ok``) and their numbers (``fb_sequence``), whether the chosen
+section for feedback, grant work and the maintenance client, and the
+12-cycle feedback bound. They are about decisions that the ports do not
+show, so the harness reads six of them inside the module. From ``u_pick``
+it reads which feedback candidates are valid (``fb_valid``) and could issue
+(``fb_ok``) and their numbers (``fb_sequence``), whether the chosen
 maintenance operation could take its bank (``m_ok``, with ``m_takes_fb`` of
 the issue stage), and which banks grant work needs and feedback wants
 (``grant_needs`` and ``fb_wants``). From ``u_maint`` it reads whether the
@@ -373,56 +376,82 @@ command and the timeout operation could issue (``cmd_ok`` and ``tmo_ok``).
 Whether an operation then issued is taken from the issue ports in the next
 cycle. The tracked feedback record is given by its number in
 ``s_axis_fb`` handshake order, which the module carries as
-``fb_issue_sequence``. Each claim is an immediate assertion of one
-expression. The timeout wait and SCRUB bounds of the harness for the
-earlier issue stage are not restated.
+``fb_issue_sequence``. A record is held when it is valid at issue and
+cannot issue, here for want of insert credit, since commands and timeout
+operations hold feedback only after 64 cycles. Each claim is an immediate
+assertion of one expression. The timeout wait and SCRUB bounds of the
+harness for the earlier issue stage are not restated.
 
 ==================  ==========================================================
 Claim               Assertion
 ==================  ==========================================================
 feedback            when the oldest record that could issue does not issue in
                     the next cycle, the tracked record has not lost its bank
-                    before, and no younger record past its handshake waited
-                    behind it
+                    before
+latency             the tracked record issues at most 4 cycles after its
+                    ``s_axis_fb`` handshake, so that its window update comes
+                    at most 12 cycles after it, unless a held record no
+                    younger than it issued since the handshake
 maintenance kept    a command, timeout operation or urgent SCRUB that could
                     take its bank is kept from it by feedback in at most 2
                     picks in a row
 command issue       a command, and a timeout operation while no command can,
                     could issue in at most 4 cycles in a row
 grant work          in a cycle in which grant work needs a bank that feedback
-                    wants, grant work gets it or has lost it fewer than 2 such
-                    cycles since it last got it
+                    wants, grant work gets it or the bank was contended in
+                    fewer than 2 cycles in a row before without grant work
+                    getting it
 ==================  ==========================================================
 
-``store_issue_feedback`` passed to 30 cycles in 113 s, 107 s of processor
-time. The other three bounds do not hold, and their proofs are listed as
-refuted. Each stopped within 20 s.
+Each of ``store_issue_feedback``, ``store_issue_latency``, ``store_issue``
+(maintenance kept), ``store_issue_command`` and ``store_issue_grant`` passed
+to 30 cycles, in 172 s, 174 s, 63 s, 64 s and 85 s, run side by side on a
+shared machine.
 
-* Maintenance kept. ``store_issue`` finds a command kept from bank 0 in
-  three picks in a row, at step 8. Feedback arrives every cycle for bank 0,
-  so each record in turn has a younger record behind it, in the feedback
-  queue, on ``s_fb`` or in the second entry of the intake skid, and keeps
-  its bank. With the bound raised to three picks the claim held to 30
-  cycles in a copy of the harness.
-* Command issue. ``store_issue_command`` finds the same stream holding a
-  command that could issue in five cycles in a row, at step 8.
-* Grant work. ``store_issue_grant`` finds grant work that loses bank 0 to
-  feedback in three conflicts in a row, at step 7. A feedback record does
-  not yield its bank when the head of the bank's arrival or release queue
-  has its entry. That check reads the head whether or not the queue holds an
-  entry, and in the second conflict the arrival queue is empty and its
-  stale head has the record's entry. In the third the queued arrival is of
-  the record's own connection. The specification states no exception for
-  either case. The bound checker stops the unit tests
-  ``formal_store_issue_refuted`` after 1,437 ns and
-  ``formal_store_issue_takes_refuted`` after 309 ns of simulated time with
-  the same claim.
+The three bounds other than the feedback bound were refuted on the earlier
+issue stage, with counterexamples at steps 8, 8 and 7.
 
-A copy of ``lcc_issue_pick`` in which a record that has lost its bank no
-longer keeps it failed ``store_issue_feedback`` at step 6, on the claim
-that a record loses its bank once at most. With the same copy the bound
-checker stopped ``formal_store_issue_takes`` after 897 ns, in a build
-without ``lcc_store_issue_checker``, which stops it 4 ns earlier.
+* Maintenance kept and command issue. A record held for want of insert
+  credit let a second one in, so that when the credit came back, feedback
+  for bank 0 came as a stream in which each record had a younger one
+  behind it, in the feedback queue, on ``s_fb`` or in the second entry of
+  the intake skid, and kept its bank. A command was kept from bank 0 in
+  three picks in a row, and could issue in five cycles in a row. Those
+  records had waited behind a held record, so the 12-cycle bound does not
+  hold for them, and now they are excused and no longer make a record
+  keep its bank. In a stream without held records the earlier argument
+  holds: the record that lost its bank keeps it once, the next one keeps
+  it while the one after it waits in the skid, and that one is alone.
+* Grant work. A feedback record did not yield its bank when the head of
+  the bank's arrival or release queue had the record's entry. That check
+  read the head whether or not the queue held an entry, and in the second
+  conflict the arrival queue was empty and its stale head had the record's
+  entry. In the third the queued arrival was of the record's own
+  connection. The check is gone: the order of feedback and grant work of
+  one connection is free within the window of the Ordering section, so
+  nothing needed it.
+
+The grant work claim counted the conflicts on a bank whether or not other
+cycles came between them. Counted that way it does not hold under these
+rules. A copy of the harness that counts so, with no command, no timeout
+operation, no SCRUB and insert credit always there, failed at step 12:
+grant work got bank 0 in cycle 5, lost it in cycle 6 to the record that had
+given it up and in cycle 7 to a record with another in the skid behind it,
+and after conflicts on bank 1 in cycles 8 to 10, where a record gave bank 1
+up, the next record for bank 0 again had one behind it in cycle 11. A loss
+on any bank leaves the records behind it bunched, and the conflicts on
+another bank can fall on such records. A rule that let such a record give
+its bank up would pass its wait on to the record behind it, which would
+then reach the 12-cycle bound and keep its bank in turn. The claim and the
+specification now count the cycles in a row in which grant work needs the
+bank and feedback wants it, and a cycle in which a maintenance operation
+takes the bank is not one of them.
+
+Two copies of ``lcc_issue_pick`` show the proofs to be sharp. In one a
+record that has waited at issue no longer keeps its bank, and
+``store_issue_feedback`` failed at step 6. In the other a record gives its
+bank up whatever record waits behind it, and ``store_issue_latency`` failed
+at step 10, on a record issued more than 4 cycles after its handshake.
 
 Simulation checkers
 -------------------
@@ -452,10 +481,10 @@ lcc_calendar_formal_checker         every calendar claim above but the node coun
                                     release bound only in steady operation
 lcc_timer_wheel_formal_checker      every timer wheel claim above, with the append
                                     bound only in steady operation
-lcc_store_issue_formal_checker      the feedback bound of the store issue proof,
-                                    and with LCC_STORE_ISSUE_REFUTED the
-                                    maintenance, command and grant work bounds
-                                    too
+lcc_store_issue_formal_checker      the feedback and latency bounds of the
+                                    store issue proof, and with
+                                    LCC_STORE_ISSUE_BOUNDS the maintenance,
+                                    command and grant work bounds instead
 ==================================  ===============================================
 
 The store forwarding checker is bound to every ``lcc_store_forward``
@@ -477,11 +506,15 @@ drain that drops the second direct sub-list of every slot in a copy of the
 calendar, it stopped ``calendar_random`` after 233 cycles.
 
 The timer wheel checker follows every node as the calendar checker does,
-with a queue of the fire list in append order. The store issue checker keeps
-the records that have passed the store's feedback handshake and those that
-have lost their bank by number, and reads the same decisions inside the
-module as the proof. It reports a feedback record's loss one cycle after
-the proof would.
+with a queue of the fire list in append order. The store issue formal
+checker keeps the records that have lost their bank, the handshake cycle of
+each record and the records held at issue by number, tells handshakes from
+the records that appear on ``s_fb`` and ``s_fb_behind``, and reads the same
+decisions inside the module as the proof. It reports a feedback record's
+loss one cycle after the proof would. Every claim of the store issue proof
+is also a concurrent assertion of ``lcc_store_issue_checker``, which every
+test that holds the store binds, the latency claim with the same
+bookkeeping.
 
 The tests ``formal_skid``, ``formal_fifo``, ``formal_out`` and
 ``formal_store_forward`` run the existing unit testbenches with these
@@ -491,6 +524,8 @@ wheel and store issue checkers are bound only where their define is set,
 in ``formal_timer_wheel_bound``, ``_random``, ``_overflow`` and ``_reopen``,
 which run the timer wheel unit tests, and in ``formal_store_issue``,
 ``_timers``, ``_scrub`` and ``_takes``, which run the store, SCRUB and
-maintenance take unit tests. ``formal_store_issue_refuted`` and
-``formal_store_issue_takes_refuted`` add the three refuted bounds and are
-listed as known failures.
+maintenance take unit tests, with the feedback and latency bounds.
+``formal_store_issue_bounds`` and ``formal_store_issue_takes_bounds``, which
+were ``formal_store_issue_refuted`` and ``formal_store_issue_takes_refuted``
+and keep their stimulus, check the maintenance, command and grant work
+bounds.

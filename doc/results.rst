@@ -604,7 +604,11 @@ lcc_store_banks     855.2       1,176.5     cd7db65  ``bank_rd_en`` to the row s
                                                      of a path array, depth 4
 lcc_store_issue     -1,223.3    234.6       01f0c57  ``cmd_conn`` through the issue decisions to
                                                      ``bank_rd_addr``, port to port
+lcc_store_issue     163.9       351.7       TBD0000  ``out_credit_ok`` through the grant picks
+                                                     to ``rel_issue_node``, port to register
 lcc_issue_pick      new         242.5       01f0c57  none, new module
+lcc_issue_pick      225.6       264.0       TBD0000  ``m_bank`` through the pick to
+                                                     ``rel_first_reg``, port to register
 lcc_issue_queues    new         353.7       01f0c57  none, new module
 lcc_issue_history   new         429.4       01f0c57  none, new module
 lcc_issue_maint     new         744.4       01f0c57  none, new module
@@ -629,9 +633,15 @@ lcc_store_window    new         156.2       689ff7b  none, new module
 lcc_store_release   not run     -135.4      none     not run
 ==================  ==========  ==========  =======  ==============================================
 
-The issue stage's figures are of a snapshot taken before the last two
-changes to its SCRUB rules, which add a few gates after the pick, and the
-final issue stage was not mapped again. The wheels' figures are with wide
+The first issue stage figures are of a snapshot taken before the last two
+changes to its SCRUB rules, which add a few gates after the pick. Mapped
+again at commit e80ba5c, before the fix of its starvation bounds on branch
+issuefix, ``lcc_store_issue`` gave 163.9 ps and ``lcc_issue_pick`` 225.6 ps.
+The fix takes the check of the arrival and release queue heads against the
+feedback record's entry out of the conflict decision and adds the excused
+and waited marks of the feedback records, and gave 351.7 ps and 264.0 ps.
+``lcc_issue_maint`` (744.4 ps), ``lcc_issue_queues`` and
+``lcc_issue_history`` are unchanged by it. The wheels' figures are with wide
 lanes (320 and 212 macros), and the timer wheel's worst path now runs from
 the walk state through the hold on the drain's rescan lanes to an address
 copy of the overflow links, at a logic depth of 40.

@@ -615,11 +615,11 @@ cycles does not stop the releases of other connections in its bank. ENQ
 keeps its order, since the requests of one connection are queued in arrival
 order. FB has a two-entry queue for all banks and is also picked straight
 from ``s_fb``. ``s_fb_ready`` is low while two records wait, and also while
-one waits that could issue but lost its bank for a cycle, so that the
-records behind it wait upstream rather than in the store. A record held
-behind a command, a TMO or insert credit lets one more record in, and
-records of other connections issue past it. The oldest record that can
-issue goes first.
+one waits that could issue but did not, because it lost its bank or an older
+record issued first, so that the records behind it wait upstream rather than
+in the store. A record held behind a command, a TMO or insert credit lets
+one more record in, and records of other connections issue past it. The
+oldest record that can issue goes first.
 
 The maintenance client starts at most one operation a cycle. ``u_maint``
 chooses it a cycle before the pick from the candidates that can issue: a
@@ -639,22 +639,51 @@ from the second, and kept from its bank in at most two picks.
 FB and grant work alternate priority on a bank. Grant work needs a bank when
 taking that bank away would issue fewer ENQ and REL operations in the cycle,
 so a bank that grant work could replace by another is never a conflict. When
-the oldest FB record that can issue wants a bank that grant work needs, the
-side that lost the last conflict on that bank wins it, and no FB issues in a
-cycle in which the record gives its bank up. A record loses its bank once
-at most, either to grant work in this way or to a maintenance operation, and
-never while a younger record that has passed its ``s_axis_fb`` handshake
-waits behind it, so that its wait does not pass on to that record. Such a
-record may be in the FB queue, on ``s_fb`` while the port is stopped, or in
-the second entry of the intake skid, which the store sees on
-``s_fb_behind``. Older held records in the queue do not count. A record
-that has lost its bank, or that has such a record behind it, keeps its bank
-against every client (``fb_cand_keeps``), and the maintenance operation
-waits. After a record loses its bank it keeps it in the next pick, the port
-stop lets the next two records pass the handshake, and the first of them
-keeps its bank as the second waits behind it, so a maintenance operation is
-kept from its bank in at most two picks in a row. A record never gives its
-bank to grant work of its own connection. REL and ENQ alternate the first
+the oldest FB record that can issue (the candidate) wants a bank that grant
+work needs, the side that lost the last conflict on that bank wins it, and
+no FB issues in a cycle in which the candidate gives its bank up. The
+candidate keeps its bank against every client (``fb_cand_keeps``), and the
+maintenance operation waits, in three cases.
+
+- It has waited at issue before: it lost its bank, or it could issue while
+  an older record issued first. A record therefore loses its bank once at
+  most, and never after it waited behind an older record, so it waits at
+  issue at most one cycle for grant work, maintenance operations and older
+  records together (``fb_queue_waited_reg``).
+- Another record in the store could issue, and would wait behind it
+  (``fb_cand_alone``).
+- A younger record that has passed its ``s_axis_fb`` handshake waits behind
+  it, so that its wait does not pass on to that record: in the FB queue, on
+  ``s_fb``, or in the second entry of the intake skid, which the store sees
+  on ``s_fb_behind``. While one such record waits behind the candidate and
+  the second entry of the skid is empty, a record whose handshake may fall
+  in the cycle counts too, since it would be picked third after the
+  candidate's loss (``fb_may_lose``).
+
+A younger record does not count in the last case when it is excused: when a
+record no younger than it that was held at issue, by a command, a TMO or
+insert credit, issued after its handshake or has yet to issue. Such records
+are outside the 12-cycle bound (see Latency). Each queued record carries a
+mark that it was held (``fb_queue_held_reg``) and one that it is excused
+(``fb_queue_excused_reg``), and registers keep the excuse of the record on
+``s_fb`` and of the one in the skid's second entry, which the held mark of
+any queued record or of the record issuing now gives to every record behind
+it and to one whose handshake falls in the cycle.
+
+Without held records the rules come to this: a record loses its bank only
+while it is alone, with no record behind it. After a record loses its bank
+it keeps it in the next pick, and ``s_fb_ready`` is low in that pick. The
+record whose handshake fell in the loss cycle waits on ``s_fb`` and the
+next one enters the skid's second entry, which stops the handshake for two
+cycles. The first of the two keeps its bank as the second waits behind it,
+and the second is alone when it is picked, so a maintenance operation is
+kept from its bank in at most two picks in a row and grant work loses at
+most two conflicts in a row. Records that waited behind a held record are
+excused, so they do not make the candidate keep its bank when the hold ends
+and the records that queued up behind it issue together. A record never
+keeps its bank from grant work because the grant work is of its own
+connection: the order of feedback and grant work of one connection is free
+within the window of the Ordering section. REL and ENQ alternate the first
 choice of the banks FB and the maintenance operation leave, rotate over
 banks, and the first one leaves the other its only free bank whenever it has
 another.
@@ -663,13 +692,17 @@ another.
 Side                Longest wait for the other side on one bank
 ==================  ===================================================
 FB                  1 cycle for each record
-grant work          2 cycles between two cycles in which it has the bank
-maintenance         2 cycles in a row
+grant work          2 cycles in a row in which it needs the bank
+maintenance         2 picks in a row
 ==================  ===================================================
 
 Under feedback that targets one bank in every cycle, grant work therefore
-still gets that bank in at least one cycle in three while no maintenance
-operation takes it.
+still gets that bank in at least one cycle in three, counting the cycles in
+a row in which it needs the bank and feedback wants it. A cycle in which a
+maintenance operation takes the bank is not one of them. Counted over the
+conflicts on one bank with other cycles between them, grant work has no
+such bound: a loss on another bank delays the records behind it, which
+then keep their banks (doc/formal.rst, Store issue).
 
 The walker offers one SCRUB every 16 cycles, so the scrub uses at most one
 cycle in 64 of each bank, and at the timer rate limit TMOs use at most one
@@ -698,10 +731,11 @@ record is accepted, 10 cycles after the ``s_axis_fb`` handshake. The pick
 costs one cycle against the earlier issue logic, which issued a record in
 the cycle it was accepted. A record waits at issue only for a bank given to
 grant work or taken by a maintenance operation, behind an older record that
-issues first, or behind a command or TMO of its connection that has waited
-64 cycles. An older record issues first only when it was held in the last
-way or came after one that was, and these are the held cases of the
-specification.
+issues first, behind a command or TMO of its connection that has waited 64
+cycles, or for insert credit. An older record issues first only when it was
+held in one of the last two ways or came after one that was. Such a record
+is excused from the bound when the held record issues after its handshake,
+and these are the held cases of the specification.
 
 Outside the held cases, a record loses its bank at most once and then is
 picked in the next cycle, so its window update comes at most 10 cycles after
@@ -718,20 +752,29 @@ handshake and is accepted there, and it loses its bank at most once. It is
 picked at most 3 cycles after its handshake, and its window update comes at
 most 12 cycles after the handshake. Without the rule that a record with
 another behind it keeps its bank, the record on ``s_fb`` could lose its bank
-to a maintenance operation and stop the port once more, for 13 cycles.
+to a maintenance operation and stop the port once more, for 13 cycles: a
+copy of ``lcc_issue_pick`` without it failed ``store_issue_latency`` at
+step 10. Excused records do not count in that rule, but a record whose
+handshake may fall in the cycle does when another waits behind the
+candidate, so that a loss never takes a record that is not excused to a
+fourth pick after its handshake.
 
 The store checker holds every record to 10 cycles from ``s_fb`` to the
 window update, plus one cycle for each older record that issues while it
 waits at issue and the cycles it spends held. It tells each record's
 handshake from the records that appear on ``s_fb`` and ``s_fb_behind``, and
 holds every record to 12 cycles from the handshake unless it was held or a
-held record issued after its handshake. ``make test T=store_fb_takes``
-crowds one bank with feedback and grant work while a command and a SCRUB
-wait to take it, and measured at most 12 cycles from the handshake, and a
-maintenance operation kept from its bank in at most 2 picks in a row, both
-bounds reached. ``make test T=store_fb_takes_timers`` runs the same with a
-timer period of about 1,300 cycles, so that timeout operations take the bank
-as well.
+held record issued after its handshake. The issue checker holds every
+record to 4 cycles from its handshake to its issue in the same way, unless
+it is excused. ``make test T=store_fb_takes`` crowds one bank with feedback
+and grant work while a command and a SCRUB wait to take it, and measured at
+most 12 cycles from the handshake, and a maintenance operation kept from
+its bank in at most 2 picks in a row, both bounds reached. ``make test
+T=store_fb_takes_timers`` runs the same with a timer period of about 1,300
+cycles, so that timeout operations take the bank as well, and
+``store_maint_takes`` and ``store_grant_share`` require the command and
+timeout operation runs of 4 cycles and the grant work run of 2 cycles to be
+reached (verification plan, Issue stage bounds).
 
 Reset
 -----

@@ -189,13 +189,22 @@ older record, and within 12 of the
 or one issued after that handshake was
 held
 a feedback record loses its bank once at    issue checker, every cycle
-most, never with a younger record behind
-it, and is picked in the next cycle
+most, never after it waited at issue nor
+with a younger record behind it that is
+not excused, and is picked in the next
+cycle
+a feedback record issues within 4 cycles    issue checker, each feedback
+of its ``s_axis_fb`` handshake unless a     record
+held record no younger than it issued
+since
 a maintenance operation is kept from its    issue checker, every cycle
 bank in at most two picks in a row, and a
 command, or a TMO while no command can,
 issues by the fourth cycle in a row in
 which it can
+grant work gets a bank that it needs and    issue checker, every cycle
+feedback wants in at least one of any
+three cycles in a row
 a SCRUB is offered for at most 61 cycles    scrub walker checker, every cycle
 and taken at most 3 cycles after its offer
 ==========================================  ==================================
@@ -491,6 +500,45 @@ head tables with the wrapper's read stage return the macros' data through
 the row multiplexer, which gives zero in any cycle that does not follow a
 read by two. A reader that took a head table's data in another cycle would
 see zero there in these two tests.
+
+Issue stage bounds
+------------------
+
+Each bound of the issue stage in the specification's Ordering section is
+asserted in every test by the issue checker and proven to 30 cycles
+(formal proofs manual, Store issue), and a store unit test reaches it
+exactly and fails unless it does.
+
+======================================  ============================  =======================
+Bound                                   Test                          Reached
+======================================  ============================  =======================
+window update 12 cycles after the       ``store_fb_takes``            12, 608 records that
+``s_axis_fb`` handshake, one wait at                                  lost their bank
+issue for each record
+maintenance op kept from its bank in    ``store_fb_takes``            2
+at most 2 picks in a row
+command, and TMO while no command can,  ``store_maint_takes``         4 and 4
+could issue in at most 4 cycles in a
+row
+grant work loses a bank it needs to     ``store_grant_share``         2
+feedback in at most 2 cycles in a row
+======================================  ============================  =======================
+
+Each of them ran on a copy of the tree under ``build/`` whose
+``lcc_issue_pick.v`` has the bound one less, and each failed. In the copy
+in which a record never loses its bank, ``store_fb_takes`` ran to its end
+with the issue checker left out and failed on a worst latency of 10 cycles
+and a maintenance operation kept from its bank in 81 picks in a row; with
+the checker the grant work bound stopped it. In the copy in which a
+maintenance operation takes its bank after one pick in which feedback kept
+it, ``store_fb_takes`` and ``store_maint_takes`` were stopped by the issue
+checker, on a record that lost its bank with another behind it, and without
+it by the store checker, on a record 13 cycles from its handshake to its
+window update. In the copy in which grant work wins every conflict in which
+it lost the one before, ``store_grant_share`` was stopped by the issue
+checker in the same way, and without it by the store checker, on a record
+11 cycles from ``s_fb`` to its window update. The bounds hold one another
+up: with one of them tightened a feedback record misses its own bound.
 
 Test runs
 ---------

@@ -2,4 +2,4 @@
 # The README's known issues give the reason for each.
 # system_noisy passes at its own seed, 3, but at SEED=4 and SEED=6 one
 # window after the recovery from the black hole falls below 0.9.
-KNOWN_FAIL := system_noisy formal_store_issue_refuted formal_store_issue_takes_refuted
+KNOWN_FAIL := system_noisy

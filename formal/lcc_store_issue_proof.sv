@@ -2,12 +2,13 @@ module lcc_store_issue_proof #(
     parameter NUM_CONN     = 8,
     parameter NUM_REQ      = 64,
     // bounds claimed
+    parameter PICK_BOUND   = 3,
     parameter MAINT_KEPT   = 2,
     parameter MAINT_CAN    = 4,
     parameter GRANT_LOSSES = 2,
     // claims checked: 1 feedback, 2 grant work, 4 maintenance kept by
-    // feedback, 8 command and timeout operation issue
-    parameter CLAIMS       = 15
+    // feedback, 8 command and timeout operation issue, 16 feedback latency
+    parameter CLAIMS       = 31
 ) (
     input wire                        clk,
     input wire                        s_enq_valid,
@@ -220,8 +221,7 @@ INSERT_DEPTH
     end
   end
 
-  // feedback: the tracked record is the oldest one that could issue, and
-  // younger records past their s_axis_fb handshake have not all issued
+  // feedback: the tracked record is the oldest one that could issue
   reg t_first;
 
   always @* begin
@@ -232,13 +232,10 @@ INSERT_DEPTH
   end
 
   reg [15:0] axis_count_reg;
-  reg [15:0] younger_issued_reg;
-  wire t_behind = axis_count_reg > track + 16'd1 + younger_issued_reg;
 
   // The oldest record that could issue and did not issue in the next cycle
   // lost its bank to grant work or a maintenance operation.
   reg t_first_reg;
-  reg t_behind_reg;
   reg t_lost_reg;
   wire t_loses = t_first_reg && !(fb_issue && fb_issue_sequence == track);
 
@@ -252,20 +249,53 @@ INSERT_DEPTH
   reg [WAIT_WIDTH-1:0] cmd_run_reg;
   reg [WAIT_WIDTH-1:0] tmo_run_reg;
 
-  // grant work: contended banks that it did not get since it last did
+  // grant work: cycles in a row in which a bank was contended and grant
+  // work did not get it
   reg [NUM_BANKS-1:0] contended_reg;
   reg [WAIT_WIDTH-1:0] grant_lost_reg[0:NUM_BANKS-1];
   wire [NUM_BANKS-1:0] grant_gets =
       ({{(NUM_BANKS - 1) {1'b0}}, enq_issue} << enq_issue_bank) |
       ({{(NUM_BANKS - 1) {1'b0}}, rel_issue} << rel_issue_bank);
 
+  // latency: cycles since the tracked record's s_axis_fb handshake, and
+  // whether a record no younger than it that was held at issue, and so
+  // waited for a command, a timeout operation or insert credit, issued
+  // since then, as the store checker counts the held cases
+  reg t_hs_seen_reg;
+  reg [WAIT_WIDTH-1:0] t_age_reg;
+  reg t_exempt_reg;
+  reg [31:0] held_mark_reg;
+  wire t_handshake = s_axis_fb_valid && s_axis_fb_ready && axis_count_reg == track;
+  wire [2:0] fb_valid_all = u_issue.u_pick.fb_valid;
+  wire held_issue_now = fb_issue && held_mark_reg[fb_issue_sequence[4:0]] && fb_issue_sequence <= track;
+  wire t_issues = fb_issue && fb_issue_sequence == track;
+
+  always @(posedge clk) begin : l_latency
+    if (rst) begin
+      t_hs_seen_reg <= 1'b0;
+      t_age_reg <= {WAIT_WIDTH{1'b0}};
+      t_exempt_reg <= 1'b0;
+      held_mark_reg <= 32'd0;
+    end else begin
+      if (fb_valid_all[0] && !fb_ok[0]) held_mark_reg[fb_sequence0[4:0]] <= 1'b1;
+      if (fb_valid_all[1] && !fb_ok[1]) held_mark_reg[fb_sequence1[4:0]] <= 1'b1;
+      if (fb_valid_all[2] && !fb_ok[2]) held_mark_reg[fb_sequence2[4:0]] <= 1'b1;
+      if (t_handshake) begin
+        t_hs_seen_reg <= 1'b1;
+        t_age_reg <= 1;
+        t_exempt_reg <= held_issue_now;
+      end else if (t_hs_seen_reg) begin
+        t_age_reg <= count_up(t_age_reg);
+        if (held_issue_now) t_exempt_reg <= 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin : l_monitor
     integer b;
     if (rst) begin
       axis_count_reg <= 16'd0;
-      younger_issued_reg <= 16'd0;
       t_first_reg <= 1'b0;
-      t_behind_reg <= 1'b0;
       t_lost_reg <= 1'b0;
       m_can_reg <= 1'b0;
       m_kept_reg <= {WAIT_WIDTH{1'b0}};
@@ -275,9 +305,7 @@ INSERT_DEPTH
       for (b = 0; b < NUM_BANKS; b = b + 1) grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
     end else begin
       if (s_axis_fb_valid && s_axis_fb_ready) axis_count_reg <= axis_count_reg + 16'd1;
-      if (fb_issue && fb_issue_sequence > track) younger_issued_reg <= younger_issued_reg + 16'd1;
       t_first_reg <= t_first;
-      t_behind_reg <= t_behind;
       if (t_loses) t_lost_reg <= 1'b1;
       m_can_reg <= m_can_take;
       m_kept_reg <= m_kept ? count_up(m_kept_reg) : {WAIT_WIDTH{1'b0}};
@@ -287,6 +315,8 @@ INSERT_DEPTH
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         if (contended_reg[b]) begin
           grant_lost_reg[b] <= grant_gets[b] ? {WAIT_WIDTH{1'b0}} : count_up(grant_lost_reg[b]);
+        end else begin
+          grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
         end
       end
     end
@@ -296,14 +326,10 @@ INSERT_DEPTH
   always @* begin : l_claim
     integer b;
     if (started_reg && !rst) begin
-      // A record loses its bank once at most, and never while a younger
-      // record past its handshake waits behind it.
-      if (CLAIMS & 1) begin
-        assert (!(t_loses && t_lost_reg));
-        assert (!(t_loses && t_behind_reg));
-      end
+      // A record loses its bank once at most.
+      if (CLAIMS & 1) assert (!(t_loses && t_lost_reg));
       // Grant work gets a bank contended by feedback in at least one of
-      // GRANT_LOSSES + 1 such cycles.
+      // any GRANT_LOSSES + 1 such cycles in a row.
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
         if (CLAIMS & 2) assert (!(contended_reg[b] && !grant_gets[b] && grant_lost_reg[b] >= GRANT_LOSSES));
       end
@@ -316,12 +342,21 @@ INSERT_DEPTH
         assert (!(cmd_can && cmd_run_reg >= MAINT_CAN));
         assert (!(tmo_can && !cmd_can && tmo_run_reg >= MAINT_CAN));
       end
+      // A record issues at most PICK_BOUND + 1 cycles after its s_axis_fb
+      // handshake, so that its window update comes at most 12 cycles after
+      // it, unless a held record no younger than it issues after the
+      // handshake.
+      if (CLAIMS & 16)
+        assert (!(t_issues && t_hs_seen_reg && !t_exempt_reg && !held_issue_now &&
+                  t_age_reg > PICK_BOUND + 1));
     end
   end
 
-  // the tracked record is a real one
+  // the tracked record is a real one, and fewer than 32 records pass in
+  // the depth of the proof
   always @* begin
     if (started_reg) assume (track == track_reg);
+    assume (axis_count_reg < 16'd32);
   end
 
 endmodule

@@ -15,10 +15,11 @@ FORMAL_PROOFS := \
   calendar:calendar.sby:steady:bounded_64 \
   calendar_bound:calendar.sby:bound:bounded_88 \
   timer_wheel:timer_wheel.sby:steady:bounded_120 \
-  store_issue:store_issue.sby:maintenance:refuted \
-  store_issue_command:store_issue.sby:issue:refuted \
+  store_issue:store_issue.sby:maintenance:bounded_30 \
+  store_issue_command:store_issue.sby:issue:bounded_30 \
   store_issue_feedback:store_issue.sby:feedback:bounded_30 \
-  store_issue_grant:store_issue.sby:grant:refuted
+  store_issue_grant:store_issue.sby:grant:bounded_30 \
+  store_issue_latency:store_issue.sby:latency:bounded_30
 
 # lcc_timer_wheel keeps its slot count in a localparam, so its proofs read a
 # copy with 16 slots, which formal/reduce_timer_wheel.py writes and checks.
@@ -37,7 +38,8 @@ $(FORMAL_REDUCED_WHEEL):
 # and fails if any proof did not pass.
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 FORMAL_ORDER := calendar calendar_bound timer_wheel store_forward out store_issue \
-  store_issue_command store_issue_feedback store_issue_grant store_forward_mixed fifo fifo_depth3 skid
+  store_issue_command store_issue_feedback store_issue_grant store_issue_latency store_forward_mixed \
+  fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
 

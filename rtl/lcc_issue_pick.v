@@ -149,12 +149,23 @@ module lcc_issue_pick #(
   // connection of the command or timeout operation candidate
   reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
   reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  reg [FB_QUEUE_DEPTH-1:0] fb_queue_lost_reg;
+  // records that waited at issue while they could issue, records held at
+  // issue behind a command, a timeout operation or insert credit, and
+  // records excused from the latency bound because a held record no
+  // younger than them issued after their handshake, or has yet to issue
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_waited_reg;
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_held_reg;
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_excused_reg;
+  reg fb_issue_held;
   reg [FB_QUEUE_DEPTH-1:0] fb_queue_cmd_reg;
   reg [FB_QUEUE_DEPTH-1:0] fb_queue_tmo_reg;
   reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
   reg [15:0] fb_accept_count_reg;
   reg fb_ready_reg;
+  // whether the record on s_fb and the one in the second entry of the
+  // intake skid are excused
+  reg fb_port_excused_reg;
+  reg fb_skid_excused_reg;
 
   reg [NUM_BANKS-1:0] grant_lost_reg;
   reg rel_first_reg;
@@ -164,7 +175,6 @@ module lcc_issue_pick #(
   assign s_fb_ready = fb_ready_reg;
 
   wire fb_accept_in = s_fb_valid && fb_ready_reg;
-  wire fb_waits_behind = (s_fb_valid && !fb_ready_reg) || s_fb_behind;
   wire insert_ok_fb = insert_free >= 3;
   wire insert_ok_grant = insert_free >= 3 + INSERT_FB_RESERVE;
   wire enq_credit = enq_credit_one && (!enq_issue || enq_credit_two);
@@ -260,7 +270,13 @@ module lcc_issue_pick #(
   reg [FB_CANDIDATES-1:0] fb_valid;
   reg [159:0] fb_data[0:FB_CANDIDATES-1];
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
-  reg [FB_CANDIDATES-1:0] fb_lost;
+  reg [FB_CANDIDATES-1:0] fb_waited;
+  reg [FB_CANDIDATES-1:0] fb_held;
+  reg [FB_CANDIDATES-1:0] fb_excused;
+  reg fb_port_excused;
+  reg fb_skid_excused;
+  reg fb_new_excused;
+  reg [FB_CANDIDATES-1:0] fb_may_lose;
   reg [FB_CANDIDATES-1:0] fb_cmd;
   reg [FB_CANDIDATES-1:0] fb_tmo;
   reg [FB_CANDIDATES-1:0] fb_ok;
@@ -268,17 +284,16 @@ module lcc_issue_pick #(
   reg [NUM_BANKS-1:0] fb_wants;
   reg [FB_PICK_WIDTH-1:0] fb_first;
   reg fb_cand_ok;
-  reg fb_cand_lost;
+  reg fb_cand_waited;
+  reg fb_cand_may_lose;
   reg fb_cand_alone;
   reg [BANK_WIDTH-1:0] fb_cand_bank;
   reg fb_cand_keeps;
-  reg fb_cand_same_grant;
   reg fb_cand_yields;
   reg fb_cand_loses;
   reg m_takes;
   reg m_issue;
   reg [FB_PICK_WIDTH-1:0] fb_pick;
-  reg fb_pick_found;
   reg fb_issue_next;
   reg [BANK_WIDTH-1:0] fb_bank_next;
   reg [NUM_BANKS-1:0] grant_free;
@@ -314,14 +329,26 @@ module lcc_issue_pick #(
       fb_valid[c] = c < fb_count_reg;
       fb_data[c] = fb_queue_reg[c];
       fb_sequence[c] = fb_queue_sequence_reg[c];
-      fb_lost[c] = fb_queue_lost_reg[c];
+      fb_waited[c] = fb_queue_waited_reg[c];
+      fb_held[c] = fb_queue_held_reg[c];
       fb_cmd[c] = fb_queue_cmd_reg[c];
       fb_tmo[c] = fb_queue_tmo_reg[c];
     end
     fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
     fb_data[FB_QUEUE_DEPTH] = s_fb_data;
     fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
-    fb_lost[FB_QUEUE_DEPTH] = 1'b0;
+    fb_waited[FB_QUEUE_DEPTH] = 1'b0;
+    fb_held[FB_QUEUE_DEPTH] = 1'b0;
+    // A record is excused once a held record no younger than it is queued
+    // or issues after its handshake. The record on s_fb, the one in the
+    // skid and one whose handshake falls now are younger than the queue.
+    fb_excused[0] = fb_queue_excused_reg[0] || fb_held[0] || fb_issue_held;
+    fb_excused[1] = fb_queue_excused_reg[1] || fb_held[1] || fb_issue_held ||
+        (fb_valid[0] && fb_held[0]);
+    fb_new_excused = fb_issue_held || (fb_valid[0] && fb_held[0]) || (fb_valid[1] && fb_held[1]);
+    fb_port_excused = fb_port_excused_reg || fb_new_excused;
+    fb_skid_excused = fb_skid_excused_reg || fb_new_excused;
+    fb_excused[FB_QUEUE_DEPTH] = fb_port_excused;
     // A record beyond NUM_CONN shares its low connection bits with an open
     // connection but is dropped at stage 1, so no command or timeout
     // operation holds it, and no operation waits for it.
@@ -340,23 +367,25 @@ module lcc_issue_pick #(
         fb_first = c[FB_PICK_WIDTH-1:0];
       end
     end
-    // The oldest record that can issue is the candidate. It keeps its bank
-    // against every client once it has lost it, and while a younger record
-    // that has passed its s_axis_fb handshake waits behind it: in the
-    // queue, on s_fb while the port is stopped, or in the second entry of
-    // the intake skid, which the store sees on s_fb_behind. Older records
-    // in the queue are held and do not count.
+    // The oldest record that can issue is the candidate. It may give its
+    // bank up only while every younger record that has passed its
+    // s_axis_fb handshake is excused: one in the queue, on s_fb, or in the
+    // second entry of the intake skid, which the store sees on s_fb_behind.
+    // While that entry is empty, a record whose handshake falls now counts
+    // too when another one waits behind the candidate, since it would be
+    // the third record picked after the candidate's loss.
+    fb_may_lose[0] = (!fb_valid[1] || fb_excused[1]) && (!s_fb_valid || fb_port_excused) &&
+        (s_fb_behind ? fb_skid_excused : fb_new_excused || (!fb_valid[1] && !s_fb_valid));
+    fb_may_lose[1] = (!s_fb_valid || fb_port_excused) &&
+        (s_fb_behind ? fb_skid_excused : fb_new_excused || !s_fb_valid);
+    fb_may_lose[2] = !s_fb_behind || fb_skid_excused;
     fb_cand_ok = |fb_ok;
-    fb_cand_lost = fb_lost[fb_first];
+    fb_cand_waited = fb_waited[fb_first];
+    fb_cand_may_lose = fb_may_lose[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
-    fb_cand_alone = (fb_valid & ({FB_CANDIDATES{1'b1}} << fb_first) &
-        ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) == {FB_CANDIDATES{1'b0}} &&
-        !fb_waits_behind;
-    fb_cand_keeps = fb_cand_ok && (fb_cand_lost || !fb_cand_alone);
     // A command, a timeout operation or an urgent SCRUB takes its bank from
     // grant work, and from feedback unless the candidate keeps it. Another
     // SCRUB takes its bank only when no other client does.
-    m_takes = m_ok && m_takes_fb && !(fb_cand_keeps && fb_cand_bank == m_bank);
     grant_free = m_ok && m_takes_fb ? ~({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << m_bank) :
         {NUM_BANKS{1'b1}};
     // grant work needs a bank that it cannot issue as many ops without
@@ -365,26 +394,22 @@ module lcc_issue_pick #(
       grant_needs[b] = grant_issues(enq_ok & grant_free & ~(1 << b),
                                     rel_ok & grant_free & ~(1 << b)) < grant_best;
     end
+    // The candidate keeps its bank against every client once it has waited
+    // at issue, while a younger record that is not excused waits behind it,
+    // and while another record could issue, which would otherwise wait
+    // behind it. It loses its bank at most once therefore.
+    fb_cand_alone = (fb_ok & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) ==
+        {FB_CANDIDATES{1'b0}};
+    fb_cand_keeps = fb_cand_ok && (fb_cand_waited || !fb_cand_may_lose || !fb_cand_alone);
+    m_takes = m_ok && m_takes_fb && !(fb_cand_keeps && fb_cand_bank == m_bank);
     // The candidate gives a needed bank to grant work when grant work lost
-    // the last conflict there, unless it lost its bank before, a record
-    // waits behind it or the grant work is of its own connection. No
-    // feedback issues then, so that the bank stays free for grant work.
-    fb_cand_same_grant =
-        enq_head[fb_cand_bank][0+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH] ||
-        rel_head[fb_cand_bank][BANK_WIDTH+:ADDR_WIDTH] == fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
-    fb_cand_yields = fb_cand_ok && !fb_cand_keeps && !fb_cand_same_grant &&
-        grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank];
+    // the last conflict there, unless it keeps its bank.
+    fb_cand_yields = fb_cand_ok && !fb_cand_keeps && grant_needs[fb_cand_bank] &&
+        grant_lost_reg[fb_cand_bank];
     fb_cand_loses = fb_cand_yields || (fb_cand_ok && m_takes && fb_cand_bank == m_bank);
-    // the oldest record that can issue on a bank not taken
-    fb_pick = {FB_PICK_WIDTH{1'b0}};
-    fb_pick_found = 1'b0;
-    for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
-      if (fb_ok[c] && !(m_takes && fb_data[c][BANK_WIDTH-1:0] == m_bank)) begin
-        fb_pick = c[FB_PICK_WIDTH-1:0];
-        fb_pick_found = 1'b1;
-      end
-    end
-    fb_issue_next = fb_pick_found && !fb_cand_yields;
+    // feedback issues the candidate unless it gives its bank up
+    fb_pick = fb_first;
+    fb_issue_next = fb_cand_ok && !fb_cand_loses;
     fb_bank_next = fb_data[fb_pick][BANK_WIDTH-1:0];
   end
 
@@ -468,6 +493,7 @@ module lcc_issue_pick #(
     fb_issue_bank <= fb_bank_next;
     fb_issue_data <= fb_data[fb_pick];
     fb_issue_sequence <= fb_sequence[fb_pick];
+    fb_issue_held <= fb_issue_next && fb_held[fb_pick];
     enq_issue <= enq_pick;
     enq_issue_bank <= enq_pick_bank;
     enq_issue_entry <= enq_head[enq_pick_bank];
@@ -512,6 +538,7 @@ module lcc_issue_pick #(
     end
     if (rst) begin
       fb_issue <= 1'b0;
+      fb_issue_held <= 1'b0;
       enq_issue <= 1'b0;
       rel_issue <= 1'b0;
       rel_rotate <= {NUM_BANKS{1'b0}};
@@ -551,8 +578,12 @@ module lcc_issue_pick #(
       if (fb_valid[c] && !(fb_issue_next && fb_pick == c[FB_PICK_WIDTH-1:0])) begin
         fb_queue_reg[fb_next[0]] <= fb_data[c];
         fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[c];
-        fb_queue_lost_reg[fb_next[0]] <=
-            fb_lost[c] || (fb_cand_loses && fb_first == c[FB_PICK_WIDTH-1:0]);
+        // A record that could issue and stays has waited at issue: it lost
+        // its bank, or an older record issued first. It keeps its bank from
+        // then on.
+        fb_queue_waited_reg[fb_next[0]] <= fb_waited[c] || fb_ok[c];
+        fb_queue_held_reg[fb_next[0]] <= fb_held[c] || !fb_ok[c];
+        fb_queue_excused_reg[fb_next[0]] <= fb_excused[c];
         // matched against the candidates of the next cycle
         fb_queue_cmd_reg[fb_next[0]] <= fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn;
         fb_queue_tmo_reg[fb_next[0]] <= fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn;
@@ -567,6 +598,14 @@ module lcc_issue_pick #(
     // command, a timeout operation or insert credit let another one in.
     fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH && !fb_kept_ok;
     if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
+    // The record on s_fb stays while the port is stopped, or is followed by
+    // the one in the skid's second entry, or by one whose handshake falls
+    // now. A record enters the second entry in its handshake cycle.
+    if (s_fb_valid && !fb_ready_reg) fb_port_excused_reg <= fb_port_excused;
+    else if (s_fb_behind) fb_port_excused_reg <= fb_skid_excused;
+    else fb_port_excused_reg <= fb_new_excused;
+    if (s_fb_behind && !fb_accept_in) fb_skid_excused_reg <= fb_skid_excused;
+    else fb_skid_excused_reg <= fb_new_excused;
     if ((enq_pick || rel_pick) && (|(enq_ok & ~(1 << enq_pick_bank))) && (|rel_ok)) begin
       rel_first_reg <= !rel_first_reg;
     end

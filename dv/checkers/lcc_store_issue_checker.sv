@@ -7,10 +7,22 @@ module lcc_store_issue_checker #(
     input wire                     rst,
     input wire [4*COUNT_WIDTH-1:0] enq_counts,
     input wire [4*COUNT_WIDTH-1:0] rel_counts,
-    // feedback candidate of the pick
+    // the feedback port and the intake skid's second entry
+    input wire                     s_fb_valid,
+    input wire                     s_fb_ready,
+    input wire                     s_fb_behind,
+    input wire [             15:0] fb_accept_sequence,
+    // feedback candidates of the pick, oldest first: the queue and s_fb
+    input wire [              2:0] fb_valid,
+    input wire [              2:0] fb_ok,
+    input wire [             15:0] fb_sequence0,
+    input wire [             15:0] fb_sequence1,
+    input wire [             15:0] fb_sequence2,
+    // the candidate of the pick
     input wire                     fb_cand_ok,
-    input wire                     fb_cand_lost,
-    input wire                     fb_cand_alone,
+    input wire                     fb_cand_waited,
+    input wire                     fb_cand_may_lose,
+    input wire                     fb_cand_keeps,
     input wire                     fb_cand_yields,
     input wire                     fb_cand_loses,
     input wire [              1:0] fb_cand_bank,
@@ -23,6 +35,8 @@ module lcc_store_issue_checker #(
     input wire                     rel_pick,
     input wire [              1:0] rel_pick_bank,
     input wire [    CONN_BITS-1:0] rel_pick_conn,
+    input wire [              3:0] grant_needs,
+    input wire [              3:0] fb_wants,
     input wire                     m_ok,
     input wire                     m_takes_fb,
     input wire [              1:0] m_bank,
@@ -31,6 +45,8 @@ module lcc_store_issue_checker #(
     input wire                     cmd_could,
     input wire                     tmo_could,
     // the ops issuing
+    input wire                     fb_issue,
+    input wire [             15:0] fb_issue_sequence,
     input wire                     cmd_issue,
     input wire                     tmo_issue,
     input wire                     scrub_issue,
@@ -39,6 +55,13 @@ module lcc_store_issue_checker #(
     input wire [    CONN_BITS-1:0] fb_queue_conn1
 );
 
+  // The bounds of the specification's Ordering section, as the store issue
+  // proofs state them (doc/formal.rst, Store issue).
+  localparam int PICK_BOUND = 3;
+  localparam int MAINT_KEPT = 2;
+  localparam int MAINT_ISSUE_CYCLES = 4;
+  localparam int GRANT_LOSSES = 2;
+
   genvar bank;
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
@@ -46,6 +69,15 @@ module lcc_store_issue_checker #(
           enq_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH &&
           rel_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH)
       else $error("bank %0d client queue overflow", bank);
+
+      // Grant work gets a bank that feedback wants in at least one of any
+      // GRANT_LOSSES + 1 cycles in a row in which it needs it.
+      grant_share :
+      assert property (@(posedge clk) disable iff (rst)
+          not (grant_needs[bank] && fb_wants[bank] &&
+               !(enq_pick && enq_pick_bank == bank) && !(rel_pick && rel_pick_bank == bank))
+              [* GRANT_LOSSES + 1])
+      else $error("grant work lost bank %0d to feedback %0d cycles in a row", bank, GRANT_LOSSES + 1);
     end
   endgenerate
 
@@ -57,25 +89,25 @@ module lcc_store_issue_checker #(
   else $error("feedback gave up bank %0d and no grant op took it", fb_cand_bank);
 
   // A record loses its bank once at most, to grant work or a maintenance op,
-  // and never while a younger record past its handshake waits behind it.
+  // and only before it has waited at issue and while no younger record that
+  // is not excused waits behind it. Once it has waited it issues.
   fb_lose_once :
-  assert property (@(posedge clk) disable iff (rst) !(fb_cand_loses && fb_cand_lost))
-  else $error("feedback record lost bank %0d a second time", fb_cand_bank);
+  assert property (@(posedge clk) disable iff (rst) !(fb_cand_loses && fb_cand_waited))
+  else $error("feedback record lost bank %0d after it had waited at issue", fb_cand_bank);
   fb_lose_alone :
-  assert property (@(posedge clk) disable iff (rst) fb_cand_loses |-> fb_cand_alone)
+  assert property (@(posedge clk) disable iff (rst) fb_cand_loses |-> fb_cand_may_lose)
   else $error("feedback record lost bank %0d with a record waiting behind it", fb_cand_bank);
-  fb_lost_issues :
+  fb_waited_issues :
   assert property (@(posedge clk) disable iff (rst)
-      fb_cand_ok && fb_cand_lost |-> fb_pick && fb_cand_is_first && !(m_issue && m_bank == fb_cand_bank))
-  else $error("feedback record left at issue after it lost bank %0d once", fb_cand_bank);
+      fb_cand_ok && fb_cand_waited |-> fb_pick && fb_cand_is_first && !(m_issue && m_bank == fb_cand_bank))
+  else $error("feedback record left at issue after it had waited at bank %0d", fb_cand_bank);
 
   // A command, a timeout operation or an urgent SCRUB takes its bank unless
-  // the feedback candidate keeps it, and is kept from it in at most two
-  // picks in a row. Another SCRUB leaves its bank to feedback.
+  // the feedback candidate keeps it, and is kept from it in at most
+  // MAINT_KEPT picks in a row. Another SCRUB leaves its bank to feedback.
   maint_takes :
   assert property (@(posedge clk) disable iff (rst)
-      m_ok && m_takes_fb &&
-      !(fb_cand_ok && fb_cand_bank == m_bank && (fb_cand_lost || !fb_cand_alone))
+      m_ok && m_takes_fb && !(fb_cand_keeps && fb_cand_bank == m_bank)
       |-> m_issue && !(fb_pick && fb_pick_bank == m_bank))
   else $error("maintenance op left bank %0d to feedback that does not keep it", m_bank);
   scrub_yields :
@@ -88,13 +120,12 @@ module lcc_store_issue_checker #(
   else $error("maintenance op issued that could not");
   maint_waits :
   assert property (@(posedge clk) disable iff (rst)
-      not (m_ok && m_takes_fb && !m_issue) [* 3])
-  else $error("maintenance op kept from bank %0d for three picks", m_bank);
+      not (m_ok && m_takes_fb && !m_issue) [* MAINT_KEPT + 1])
+  else $error("maintenance op kept from bank %0d for %0d picks", m_bank, MAINT_KEPT + 1);
   // A command, and a timeout operation while no command could issue,
   // issues at the latest in the fourth of the cycles in a row in which it
   // could: chosen in the first, picked from the second and kept out at most
   // twice.
-  localparam MAINT_ISSUE_CYCLES = 4;
   cmd_issues :
   assert property (@(posedge clk) disable iff (rst)
       not (cmd_could [* MAINT_ISSUE_CYCLES + 1]))
@@ -120,6 +151,86 @@ module lcc_store_issue_checker #(
       !(fb_queue_count > 1 && fb_queue_conn1 == rel_pick_conn))
   else $error("release of connection %0d picked past queued feedback", rel_pick_conn);
 
+  // Feedback latency. A record issues at most PICK_BOUND + 1 cycles after
+  // its s_axis_fb handshake, so that its window update comes at most 12
+  // cycles after it, unless a record no younger than it that waited at issue
+  // behind a command, a timeout operation or insert credit (a held record)
+  // issued since the handshake. Handshakes are told by the records that
+  // appear on s_fb and behind it, since the intake skid shows a record the
+  // cycle after its handshake, and records are numbered in that order.
+  longint cycle;
+  longint handshake_queue[$];
+  longint handshake_of[int];
+  bit held[int];
+  bit excused[int];
+  longint held_issue_last;
+  int visible_last;
+  int accepted_last;
+  int appeared;
+  logic issue_late;
+  logic [15:0] issue_late_sequence;
+  longint issue_latency;
+
+  always @(posedge clk) begin : l_latency
+    int number;
+    bit held_issue;
+    if (rst) begin
+      cycle <= 0;
+      handshake_queue.delete();
+      handshake_of.delete();
+      held.delete();
+      excused.delete();
+      held_issue_last <= -1;
+      visible_last <= 0;
+      accepted_last <= 0;
+      issue_late <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      appeared = int'(s_fb_valid) + int'(s_fb_behind) - visible_last + accepted_last;
+      visible_last <= int'(s_fb_valid) + int'(s_fb_behind);
+      accepted_last <= int'(s_fb_valid && s_fb_ready);
+      if (appeared == 1) handshake_queue.push_back(cycle - 1);
+      // records that wait at issue while they could not issue
+      if (fb_valid[0] && !fb_ok[0]) held[int'(fb_sequence0)] = 1'b1;
+      if (fb_valid[1] && !fb_ok[1]) held[int'(fb_sequence1)] = 1'b1;
+      if (fb_valid[2] && !fb_ok[2]) held[int'(fb_sequence2)] = 1'b1;
+      issue_late <= 1'b0;
+      held_issue = 1'b0;
+      if (fb_issue) begin
+        number = int'(fb_issue_sequence);
+        if (handshake_of.exists(number)) begin
+          issue_late <= !held.exists(number) && !excused.exists(number) &&
+              cycle - handshake_of[number] > PICK_BOUND + 1;
+          issue_late_sequence <= fb_issue_sequence;
+          issue_latency <= cycle - handshake_of[number];
+        end
+        // A held record that issues excuses itself and every younger record
+        // past its handshake: those accepted, and those accepted later.
+        if (held.exists(number)) begin
+          held_issue = 1'b1;
+          held_issue_last <= cycle;
+          foreach (handshake_of[other]) begin
+            if (16'(other - number) < 16'h8000) excused[other] = 1'b1;
+          end
+        end
+        handshake_of.delete(number);
+        held.delete(number);
+        excused.delete(number);
+      end
+      if (s_fb_valid && s_fb_ready) begin
+        number = int'(fb_accept_sequence);
+        if (handshake_queue.size() != 0) handshake_of[number] = handshake_queue.pop_front();
+        else handshake_of[number] = cycle - 1;
+        if (held_issue_last >= handshake_of[number] || held_issue) excused[number] = 1'b1;
+      end
+    end
+  end
+
+  fb_in_time :
+  assert property (@(posedge clk) disable iff (rst) !issue_late)
+  else $error("feedback record %0d issued %0d cycles after its handshake", issue_late_sequence,
+              issue_latency);
+
 endmodule
 
 bind lcc_store_issue lcc_store_issue_checker #(
@@ -141,9 +252,19 @@ bind lcc_store_issue lcc_store_issue_checker #(
       u_queues.rel_count_reg[1],
       u_queues.rel_count_reg[0]
     }),
+    .s_fb_valid(s_fb_valid),
+    .s_fb_ready(s_fb_ready),
+    .s_fb_behind(s_fb_behind),
+    .fb_accept_sequence(u_pick.fb_accept_count_reg),
+    .fb_valid(u_pick.fb_valid),
+    .fb_ok(u_pick.fb_ok),
+    .fb_sequence0(u_pick.fb_sequence[0]),
+    .fb_sequence1(u_pick.fb_sequence[1]),
+    .fb_sequence2(u_pick.fb_sequence[2]),
     .fb_cand_ok(u_pick.fb_cand_ok),
-    .fb_cand_lost(u_pick.fb_cand_lost),
-    .fb_cand_alone(u_pick.fb_cand_alone),
+    .fb_cand_waited(u_pick.fb_cand_waited),
+    .fb_cand_may_lose(u_pick.fb_cand_may_lose),
+    .fb_cand_keeps(u_pick.fb_cand_keeps),
     .fb_cand_yields(u_pick.fb_cand_yields),
     .fb_cand_loses(u_pick.fb_cand_loses),
     .fb_cand_bank(u_pick.fb_cand_bank),
@@ -155,12 +276,16 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .rel_pick(u_pick.rel_pick),
     .rel_pick_bank(u_pick.rel_pick_bank),
     .rel_pick_conn(u_pick.rel_head[u_pick.rel_pick_bank][$clog2(NUM_CONN)-1:0]),
+    .grant_needs(u_pick.grant_needs),
+    .fb_wants(u_pick.fb_wants),
     .m_ok(u_pick.m_ok),
     .m_takes_fb(u_pick.m_takes_fb),
     .m_bank(u_pick.m_bank),
     .m_issue(u_pick.m_issue),
     .cmd_could(u_maint.cmd_ok),
     .tmo_could(u_maint.tmo_ok),
+    .fb_issue(fb_issue),
+    .fb_issue_sequence(fb_issue_sequence),
     .cmd_issue(cmd_issue),
     .tmo_issue(tmo_issue),
     .scrub_issue(scrub_issue),

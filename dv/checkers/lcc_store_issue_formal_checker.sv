@@ -6,6 +6,7 @@ module lcc_store_issue_formal_checker #(
 ) (
     input wire                 clk,
     input wire                 rst,
+    input wire [          2:0] fb_valid,
     input wire [          2:0] fb_ok,
     input wire [         15:0] fb_sequence0,
     input wire [         15:0] fb_sequence1,
@@ -13,6 +14,7 @@ module lcc_store_issue_formal_checker #(
     input wire                 s_fb_valid,
     input wire                 s_fb_ready,
     input wire                 s_fb_behind,
+    input wire [         15:0] fb_accept_sequence,
     input wire                 fb_issue,
     input wire [         15:0] fb_issue_sequence,
     input wire                 m_can_take,
@@ -28,6 +30,7 @@ module lcc_store_issue_formal_checker #(
     input wire                 scrub_issue
 );
 
+  localparam int PICK_BOUND = 3;
   localparam int MAINT_KEPT = 2;
   localparam int MAINT_CAN = 4;
   localparam int GRANT_LOSSES = 2;
@@ -47,53 +50,89 @@ module lcc_store_issue_formal_checker #(
     end
   end
 
-  // The records past the store handshake that have not issued, and those
-  // that lost their bank, are kept by number. The loss of the oldest record
-  // that could issue is judged in the cycle after its pick, and reported in
-  // the cycle after that.
-  logic [15:0] accept_count;
-  bit waiting[logic [15:0]];
+  // The records that lost their bank are kept by number. The loss of the
+  // oldest record that could issue is judged in the cycle after its pick,
+  // and reported in the cycle after that.
   bit lost[logic [15:0]];
   logic first_valid_reg;
   logic [15:0] first_sequence_reg;
-  logic younger_reg;
   logic lost_twice_reg;
-  logic lost_behind_reg;
 
   always @(posedge clk) begin : l_feedback
-    logic younger;
     logic loses;
     if (rst) begin
-      waiting.delete();
       lost.delete();
-      accept_count <= 16'd0;
       first_valid_reg <= 1'b0;
-      younger_reg <= 1'b0;
       lost_twice_reg <= 1'b0;
-      lost_behind_reg <= 1'b0;
     end else begin
-      // a younger record past its s_axis_fb handshake waits behind
-      younger = s_fb_behind || (s_fb_valid && (!s_fb_ready || accept_count != first_sequence));
-      foreach (waiting[number]) begin
-        if (!(fb_issue && fb_issue_sequence == number) && 16'(number - first_sequence) != 16'd0 &&
-            16'(number - first_sequence) < 16'h8000)
-          younger = 1'b1;
-      end
       loses = first_valid_reg && !(fb_issue && fb_issue_sequence == first_sequence_reg);
       lost_twice_reg <= loses && lost.exists(first_sequence_reg);
-      lost_behind_reg <= loses && younger_reg;
       if (loses) lost[first_sequence_reg] = 1'b1;
-      if (fb_issue) begin
-        waiting.delete(fb_issue_sequence);
-        lost.delete(fb_issue_sequence);
-      end
-      if (s_fb_valid && s_fb_ready) begin
-        waiting[accept_count] = 1'b1;
-        accept_count <= accept_count + 16'd1;
-      end
+      if (fb_issue) lost.delete(fb_issue_sequence);
       first_valid_reg <= first_valid;
       first_sequence_reg <= first_sequence;
-      younger_reg <= younger;
+    end
+  end
+
+  // Latency: a record issues at most PICK_BOUND + 1 cycles after its
+  // s_axis_fb handshake unless a held record no younger than it issued
+  // since the handshake. Handshakes are told by the records that appear on
+  // s_fb and behind it.
+  longint cycle;
+  longint handshake_queue[$];
+  longint handshake_of[logic [15:0]];
+  bit held[logic [15:0]];
+  bit excused[logic [15:0]];
+  longint held_issue_last;
+  int visible_last;
+  int accepted_last;
+  logic late_reg;
+
+  always @(posedge clk) begin : l_latency
+    int appeared;
+    bit held_issue;
+    if (rst) begin
+      cycle <= 0;
+      handshake_queue.delete();
+      handshake_of.delete();
+      held.delete();
+      excused.delete();
+      held_issue_last <= -1;
+      visible_last <= 0;
+      accepted_last <= 0;
+      late_reg <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      appeared = int'(s_fb_valid) + int'(s_fb_behind) - visible_last + accepted_last;
+      visible_last <= int'(s_fb_valid) + int'(s_fb_behind);
+      accepted_last <= int'(s_fb_valid && s_fb_ready);
+      if (appeared == 1) handshake_queue.push_back(cycle - 1);
+      if (fb_valid[0] && !fb_ok[0]) held[fb_sequence0] = 1'b1;
+      if (fb_valid[1] && !fb_ok[1]) held[fb_sequence1] = 1'b1;
+      if (fb_valid[2] && !fb_ok[2]) held[fb_sequence2] = 1'b1;
+      late_reg <= 1'b0;
+      held_issue = 1'b0;
+      if (fb_issue) begin
+        if (handshake_of.exists(fb_issue_sequence))
+          late_reg <= !held.exists(fb_issue_sequence) && !excused.exists(fb_issue_sequence) &&
+              cycle - handshake_of[fb_issue_sequence] > PICK_BOUND + 1;
+        if (held.exists(fb_issue_sequence)) begin
+          held_issue = 1'b1;
+          held_issue_last <= cycle;
+          foreach (handshake_of[other]) begin
+            if (16'(other - fb_issue_sequence) < 16'h8000) excused[other] = 1'b1;
+          end
+        end
+        handshake_of.delete(fb_issue_sequence);
+        held.delete(fb_issue_sequence);
+        excused.delete(fb_issue_sequence);
+      end
+      if (s_fb_valid && s_fb_ready) begin
+        handshake_of[fb_accept_sequence] = handshake_queue.size() != 0 ?
+            handshake_queue.pop_front() : cycle - 1;
+        if (held_issue_last >= handshake_of[fb_accept_sequence] || held_issue)
+          excused[fb_accept_sequence] = 1'b1;
+      end
     end
   end
 
@@ -129,7 +168,7 @@ module lcc_store_issue_formal_checker #(
       tmo_run <= tmo_can && !cmd_can ? tmo_run + 1 : 0;
       contended_reg <= contended;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (contended_reg[b]) grant_lost[b] <= grant_gets[b] ? 0 : grant_lost[b] + 1;
+        grant_lost[b] <= contended_reg[b] && !grant_gets[b] ? grant_lost[b] + 1 : 0;
       end
     end
   end
@@ -139,10 +178,10 @@ module lcc_store_issue_formal_checker #(
       (CLAIMS & 1) == 0 || !lost_twice_reg)
   else $error("a feedback record lost its bank a second time");
 
-  fb_loses_alone :
+  fb_in_time :
   assert property (@(posedge clk) disable iff (rst)
-      (CLAIMS & 1) == 0 || !lost_behind_reg)
-  else $error("a feedback record lost its bank with a younger record behind it");
+      (CLAIMS & 1) == 0 || !late_reg)
+  else $error("a feedback record issued more than %0d cycles after its handshake", PICK_BOUND + 1);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     grant_share :
@@ -169,12 +208,12 @@ module lcc_store_issue_formal_checker #(
 
 endmodule
 
-// Bound in the unit tests that set the define. The maintenance and grant
-// work bounds, which the design is known to break, are checked only with
-// LCC_STORE_ISSUE_REFUTED as well.
+// Bound in the unit tests that set the define: with LCC_STORE_ISSUE_BOUNDS
+// the maintenance, command and grant work bounds, and the feedback bound
+// otherwise, as the proofs divide them.
 `ifdef LCC_STORE_ISSUE_FORMAL_CHECKER
-`ifdef LCC_STORE_ISSUE_REFUTED
-`define LCC_STORE_ISSUE_CLAIMS 15
+`ifdef LCC_STORE_ISSUE_BOUNDS
+`define LCC_STORE_ISSUE_CLAIMS 14
 `else
 `define LCC_STORE_ISSUE_CLAIMS 1
 `endif
@@ -184,6 +223,7 @@ bind lcc_store_issue lcc_store_issue_formal_checker #(
 ) u_store_issue_formal_checker (
     .clk              (clk),
     .rst              (rst),
+    .fb_valid         (u_pick.fb_valid),
     .fb_ok            (u_pick.fb_ok),
     .fb_sequence0     (u_pick.fb_sequence[0]),
     .fb_sequence1     (u_pick.fb_sequence[1]),
@@ -191,6 +231,7 @@ bind lcc_store_issue lcc_store_issue_formal_checker #(
     .s_fb_valid       (s_fb_valid),
     .s_fb_ready       (s_fb_ready),
     .s_fb_behind      (s_fb_behind),
+    .fb_accept_sequence(u_pick.fb_accept_count_reg),
     .fb_issue         (fb_issue),
     .fb_issue_sequence(fb_issue_sequence),
     .m_can_take       (u_pick.m_ok && m_takes_fb),

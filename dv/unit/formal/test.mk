@@ -39,5 +39,7 @@ $(eval $(call lcc_test,formal_store_issue,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/
 $(eval $(call lcc_test,formal_store_issue_timers,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,LCC_STORE_ISSUE_FORMAL_CHECKER))
 $(eval $(call lcc_test,formal_store_issue_scrub,tb_store_scrub,$(FORMAL_STORE_SCRUB_FILES),,LCC_STORE_ISSUE_FORMAL_CHECKER))
 $(eval $(call lcc_test,formal_store_issue_takes,tb_store_fb_takes,$(FORMAL_STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,LCC_STORE_ISSUE_FORMAL_CHECKER))
-$(eval $(call lcc_test,formal_store_issue_refuted,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=20000 +seed=1,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_REFUTED))
-$(eval $(call lcc_test,formal_store_issue_takes_refuted,tb_store_fb_takes,$(FORMAL_STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_REFUTED))
+# the maintenance, command and grant work bounds, on the stimulus of the two
+# tests above
+$(eval $(call lcc_test,formal_store_issue_bounds,tb_store,$(FORMAL_STORE_ISSUE_RTL) dv/unit/store/tb_store.sv,+cycles=20000 +seed=1,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_BOUNDS))
+$(eval $(call lcc_test,formal_store_issue_takes_bounds,tb_store_fb_takes,$(FORMAL_STORE_TAKES_FILES),+trials=400 +seed=2 +rto_min=20 +time_step=16,LCC_STORE_ISSUE_FORMAL_CHECKER LCC_STORE_ISSUE_BOUNDS))

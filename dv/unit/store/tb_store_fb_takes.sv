@@ -21,6 +21,9 @@ module tb_store_fb_takes;
   // cycles in a row in which a command, or a timeout operation while no
   // command can, may be able to issue without issuing
   localparam MAINT_RUN_CYCLES = 4;
+  // cycles in a row in which grant work may lose a bank it needs to
+  // feedback
+  localparam GRANT_LOSSES = 2;
   // longer than any hold behind a command or a timeout operation
   localparam LOST_CYCLES = 400;
   localparam TRIAL_CYCLES = 140;
@@ -161,6 +164,9 @@ module tb_store_fb_takes;
   int worst_cmd_run;
   int tmo_run;
   int worst_tmo_run;
+  int grant_run[NUM_BANKS];
+  int worst_grant_run;
+  int grant_losses;
   int latency_count[int];
   int commands_done;
   int scrubs_issued;
@@ -220,6 +226,20 @@ module tb_store_fb_takes;
     else tmo_run = 0;
     if (cmd_run > worst_cmd_run) worst_cmd_run = cmd_run;
     if (tmo_run > worst_tmo_run) worst_tmo_run = tmo_run;
+    // cycles in a row in which grant work needs a bank that feedback wants
+    // and does not get it, which the issue checker bounds at 2
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bit contended = dut.u_issue.u_pick.grant_needs[b] && dut.u_issue.u_pick.fb_wants[b];
+      bit gets = (dut.u_issue.u_pick.enq_pick && dut.u_issue.u_pick.enq_pick_bank == b) ||
+          (dut.u_issue.u_pick.rel_pick && dut.u_issue.u_pick.rel_pick_bank == b);
+      if (contended && !gets) begin
+        grant_losses++;
+        grant_run[b]++;
+        if (grant_run[b] > worst_grant_run) worst_grant_run = grant_run[b];
+      end else begin
+        grant_run[b] = 0;
+      end
+    end
     if (hit && dut.u_issue.u_pick.m_kind == 2'd2) timeout_hits++;
     if (hit) takes[int'(dut.u_issue.u_pick.fb_sequence[dut.u_issue.u_pick.fb_first])]++;
     if (dut.scrub_issue) scrubs_issued++;
@@ -410,6 +430,8 @@ module tb_store_fb_takes;
              kept_picks, worst_kept_run);
     $display("could issue in a row: command %0d cycles, timeout operation %0d cycles",
              worst_cmd_run, worst_tmo_run);
+    $display("grant work lost a bank it needed to feedback in %0d cycles, at most %0d in a row",
+             grant_losses, worst_grant_run);
     foreach (latency_count[l]) $display("latency %0d: %0d", l, latency_count[l]);
     // the worst cases of both bounds are reached
     if (worst != LIMIT_CYCLES)
@@ -421,6 +443,9 @@ module tb_store_fb_takes;
         (worst_cmd_run != MAINT_RUN_CYCLES || worst_tmo_run != MAINT_RUN_CYCLES))
       error($sformatf("command and timeout operation could issue %0d and %0d cycles in a row, not %0d",
                       worst_cmd_run, worst_tmo_run, MAINT_RUN_CYCLES));
+    if ($test$plusargs("require_grant_run") && worst_grant_run != GRANT_LOSSES)
+      error($sformatf("grant work lost a bank to feedback at most %0d cycles in a row, not %0d",
+                      worst_grant_run, GRANT_LOSSES));
     if (rto_min != 0 && timeout_hits == 0)
       error("no timeout operation took the bank of a waiting record");
     if (errors == 0) $display("TEST PASSED");

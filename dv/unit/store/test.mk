@@ -40,3 +40,5 @@ $(eval $(call lcc_test,store_fb_takes_timers,tb_store_fb_takes,$(STORE_TAKES_FIL
 # a command and a timeout operation that could issue in 4 cycles in a row,
 # and a maintenance op kept from its bank in 2 picks in a row
 $(eval $(call lcc_test,store_maint_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=3 +rto_min=20 +time_step=16 +require_runs,))
+# grant work that loses a bank it needs to feedback in 2 cycles in a row
+$(eval $(call lcc_test,store_grant_share,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=4 +rto_min=20 +time_step=16 +require_grant_run,))
