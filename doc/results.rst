@@ -604,10 +604,10 @@ lcc_store_banks     855.2       1,176.5     cd7db65  ``bank_rd_en`` to the row s
                                                      of a path array, depth 4
 lcc_store_issue     -1,223.3    234.6       01f0c57  ``cmd_conn`` through the issue decisions to
                                                      ``bank_rd_addr``, port to port
-lcc_store_issue     163.9       351.7       TBD0000  ``out_credit_ok`` through the grant picks
+lcc_store_issue     163.9       351.7       f1ae1ee  ``out_credit_ok`` through the grant picks
                                                      to ``rel_issue_node``, port to register
 lcc_issue_pick      new         242.5       01f0c57  none, new module
-lcc_issue_pick      225.6       264.0       TBD0000  ``m_bank`` through the pick to
+lcc_issue_pick      225.6       264.0       f1ae1ee  ``m_bank`` through the pick to
                                                      ``rel_first_reg``, port to register
 lcc_issue_queues    new         353.7       01f0c57  none, new module
 lcc_issue_history   new         429.4       01f0c57  none, new module
