@@ -2,7 +2,7 @@
 # The README's known issues give the reason for each.
 # system_noisy passes at its own seed, 3, but at SEED=4 and SEED=6 one
 # window after the recovery from the black hole falls below 0.9.
-KNOWN_FAIL := system_noisy formal_store_issue_refuted formal_store_issue_takes_refuted
+KNOWN_FAIL := system_noisy
 # top_bank_long_stalls holds the output low for up to 300 cycles. A probe
 # then leaves ahead of a grant of its connection that was decided before
 # the probe's fire, which the specification allows, but the scoreboard
