@@ -72,16 +72,15 @@ module lcc_store_forward #(
   end
 
   // youngest older value for each reader
-  // The slots are searched on their own and the stored value joins only at
-  // the last select, because a stage-2 reader's stored value comes straight
-  // from the macros late in the cycle. The reader's bank selects only the
-  // slots' valid flags and addresses, and the picked slot's data is taken
-  // from all banks by the pick and the bank decode, so that the bank does not
-  // fan out to every data bit of every slot.
-  reg hit[0:NUM_SEARCH-1][1:LAST_STAGE];
-  reg pick[0:NUM_SEARCH-1][1:LAST_STAGE];
+  // Each bank's slots are searched on their own and the reader's bank picks
+  // among the results only at the end, so that the bank, which comes from a
+  // register with a wide load, does not start the address compares. The
+  // stored value joins at the last select, because a stage-2 reader's stored
+  // value comes straight from the macros late in the cycle.
+  reg hit[0:NUM_SEARCH-1][0:NUM_BANKS-1][1:LAST_STAGE];
+  reg bank_found[0:NUM_SEARCH-1][0:NUM_BANKS-1];
+  reg [WIDTH-1:0] bank_value[0:NUM_SEARCH-1][0:NUM_BANKS-1];
   reg found[0:NUM_SEARCH-1];
-  reg [WIDTH-1:0] slot_value[0:NUM_SEARCH-1];
   reg [WIDTH-1:0] value[0:NUM_SEARCH-1];
 
   always @* begin : l_search
@@ -93,24 +92,25 @@ module lcc_store_forward #(
     for (index = 0; index < NUM_SEARCH; index = index + 1) begin
       first = SEARCH_STAGES[index*STAGE_WIDTH+:STAGE_WIDTH];
       bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
-      found[index] = 1'b0;
-      for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
-        hit[index][stage] = stage[STAGE_WIDTH-1:0] > first &&
-            stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
-            slot_valid_reg[bank][stage] &&
-            slot_addr_reg[bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
-        pick[index][stage] = hit[index][stage] && !found[index];
-        found[index] = found[index] || hit[index][stage];
-      end
-      slot_value[index] = {WIDTH{1'b0}};
       for (slot_bank = 0; slot_bank < NUM_BANKS; slot_bank = slot_bank + 1) begin
+        bank_found[index][slot_bank] = 1'b0;
+        bank_value[index][slot_bank] = {WIDTH{1'b0}};
         for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
-          if (pick[index][stage] && bank == slot_bank[BANK_WIDTH-1:0]) begin
-            slot_value[index] = slot_value[index] | slot_data_reg[slot_bank][stage];
+          hit[index][slot_bank][stage] = stage[STAGE_WIDTH-1:0] > first &&
+              stage[STAGE_WIDTH-1:0] <= first + WRITE_STAGE[STAGE_WIDTH-1:0] &&
+              slot_valid_reg[slot_bank][stage] &&
+              slot_addr_reg[slot_bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
+          if (hit[index][slot_bank][stage] && !bank_found[index][slot_bank]) begin
+            bank_value[index][slot_bank] = bank_value[index][slot_bank] |
+                slot_data_reg[slot_bank][stage];
           end
+          bank_found[index][slot_bank] = bank_found[index][slot_bank] ||
+              hit[index][slot_bank][stage];
         end
       end
-      value[index] = found[index] ? slot_value[index] : search_stored[index*STORED_WIDTH+:WIDTH];
+      found[index] = bank_found[index][bank];
+      value[index] = found[index] ? bank_value[index][bank] :
+          search_stored[index*STORED_WIDTH+:WIDTH];
     end
   end
 
@@ -132,12 +132,13 @@ module lcc_store_forward #(
 
       // Every candidate is bounded before the pick, so that the bound adds
       // no step after the forwarding multiplexer.
-      reg [VIEW_WIDTH-1:0] slot_view[0:NUM_SEARCH-1];
+      reg [VIEW_WIDTH-1:0] bank_view[0:NUM_SEARCH-1][0:NUM_BANKS-1];
       reg [VIEW_WIDTH-1:0] view[0:NUM_SEARCH-1];
 
       always @* begin : l_view
         integer index;
         integer stage;
+        integer slot_bank;
         reg [BANK_WIDTH-1:0] bank;
         reg [VIEW_WIDTH-1:0] low;
         reg [VIEW_WIDTH-1:0] high;
@@ -145,14 +146,16 @@ module lcc_store_forward #(
           bank = search_bank[index*BANK_WIDTH+:BANK_WIDTH];
           low = search_stored[index*STORED_WIDTH+WIDTH+:VIEW_WIDTH];
           high = search_stored[index*STORED_WIDTH+WIDTH+VIEW_WIDTH+:VIEW_WIDTH];
-          slot_view[index] = {VIEW_WIDTH{1'b0}};
-          for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
-            if (hit[index][stage]) begin
-              slot_view[index] =
-                  bounded(slot_data_reg[bank][stage][VIEW_LSB+:VIEW_WIDTH], low, high);
+          for (slot_bank = 0; slot_bank < NUM_BANKS; slot_bank = slot_bank + 1) begin
+            bank_view[index][slot_bank] = {VIEW_WIDTH{1'b0}};
+            for (stage = LAST_STAGE; stage >= 1; stage = stage - 1) begin
+              if (hit[index][slot_bank][stage]) begin
+                bank_view[index][slot_bank] =
+                    bounded(slot_data_reg[slot_bank][stage][VIEW_LSB+:VIEW_WIDTH], low, high);
+              end
             end
           end
-          view[index] = found[index] ? slot_view[index] :
+          view[index] = found[index] ? bank_view[index][bank] :
               bounded(search_stored[index*STORED_WIDTH+VIEW_LSB+:VIEW_WIDTH], low, high);
         end
       end
