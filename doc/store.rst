@@ -256,10 +256,13 @@ its data in stage 2, and a read sees every write of an earlier cycle. The
 stage-2 readers now take the data straight from the macros through the row
 multiplexer, 218 ps of clock-to-output plus the multiplexer into their
 cycle, and each forwarding group therefore joins the stored value only at
-the last select of its slot search. The reader's bank selects only the
-slots' valid flags and addresses, and the picked slot's data is gathered
-from all banks by the pick and a decode of the bank, so the bank register
-does not drive every data bit of every slot.
+the last select of its slot search. Each bank's slots are searched for the
+reader's connection on their own, and the reader's bank picks one bank's
+result just before that select. The bank register therefore drives only
+that last multiplexer and no address compare. In the whole-block synthesis
+of commit e80ba5c, where the bank still selected the slots' valid flags and
+addresses, the release's stage-8 bank went through a buffer tree of about
+500 ps before the window group's compares, on the block's worst path.
 
 ===========================================  =========  =========  ==========================
 Figure at 2.2 ns, full size                  Before     After      Measured by
