@@ -892,7 +892,17 @@ M122 to M153       ``draw.py --fill 7``, after the       the issue modules,
 =================  ====================================  ====================
 
 After ``--repoint`` dropped M65, M66, M68, M69, M75, M76, M95, M100 and
-M102 and the fill added 32 rows, the table holds 141 rows.
+M102 and the fill added 32 rows, the table held 141 rows. The changes to
+the issue pick, the release pipeline, the record and the forwarding search
+and the split of the CSR block then moved 32 rows. ``--repoint`` now
+follows a line into another unit file when a module is split, as it did
+M21 into ``lcc_csr_port.v``. M10's line reads the same twice in
+``lcc_csr_port.v`` and was set by hand to the first place, line 162,
+where the split put the line drawn. M83, M84, M98, M105 and M135 were
+dropped because their lines are gone, and ``draw.py --fill 8``, ``--fill
+9`` and ``--fill 10`` drew M154 to M169 for the four new CSR files, the
+release time, the maintenance stage, the path update, the issue pick and
+the forwarding search, none of which has run. The table holds 152 rows.
 ``lcc_conn_store``, ``lcc_store_record_fields``,
 ``lcc_store_queue_fields`` and ``lcc_release_product`` have fewer candidate
 lines than their quota and give all of them.
@@ -967,14 +977,12 @@ assertion at step 4.
 Results
 ^^^^^^^
 
-The rows ran on this branch against their unit tests, in batches of
-rows, with::
+The rows ran against their unit tests, in batches of rows, with::
 
     make mutants MUTANT_JOBS=2 MUTANTS="<rows>"
 
-from a clone of the branch under ``build/``, whose logs and verdicts stay
-there. The branch leaves the RTL as it was at commit e80ba5c, and the
-rows were run with the tests of the branch up to commit 8f0dc7b. The rows
+from a clone under ``build/``, whose logs and verdicts stay there. The
+clone had the RTL of commit e80ba5c and the tests up to commit 8f0dc7b. The rows
 never run before
 went first, then each survivor again with its new test. The machine was
 shared, at a load of about 22 on its 8 cores, and a store row took about
@@ -1105,8 +1113,8 @@ wanted, and 15 rows have never run. The proofs of M132 and M133 ran on this
 tree. Those of M15 and M59 did not, since ``make mutants`` runs a waived
 row's proof only with the row. A waived row counts as not killed, so the
 seven rows that cannot be killed (M15, M59, M46, M58, M92, M132 and M133)
-leave at most 134 of 141 rows (95.0%), which needs M135, M136 and every
-row not yet run killed.
+leave at most 145 of 152 rows (95.4%), which needs M136 and every row
+not yet run killed.
 
 Rows of files that other work changes
 """""""""""""""""""""""""""""""""""""

@@ -115,8 +115,8 @@ packages none of these.
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
-| planted faults killed by their unit tests | 95% | 30 of the 34 rows run on this branch (88.2%), RTL of e80ba5c and tests of 8f0dc7b; with the last result of the 92 rows not run again, 117 of 126 (92.9%); M132 and M133 waived on an equivalence miter, M135 and M136 survived with no test; 15 rows never run (known issues) | `make mutants` |
-| planted faults killed by the top-level suite alone | none | 3 of 4 rows (75.0%), every thirtieth row of the table (M33, M63, M101, M132), on this branch; M132 is waived as equivalent | `make mutants-top` |
+| planted faults killed by their unit tests | 95% | 30 of the 34 rows run (88.2%), RTL of e80ba5c and tests of 8f0dc7b; with the last result of the 92 rows not run again, 117 of 126 (92.9%); M132 and M133 waived on an equivalence miter, M135 and M136 survived with no test; 15 rows never run (known issues) | `make mutants` |
+| planted faults killed by the top-level suite alone | none | 3 of 4 rows (75.0%), every thirtieth row of the table (M33, M63, M101, M132), on the same tree; M132 is waived as equivalent | `make mutants-top` |
 | planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
@@ -125,8 +125,8 @@ packages none of these.
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 60 of 60 default-build tests passed at each seed on the tree before the issue-stage, feedback and wheel changes; the other seven not run | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.5% (469 of 486) and 94.1% (879 of 934) over 73 tests | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
-| WNS and TNS at 2.2 ns, full size, tree at commit 81cee36 | 0 | -457.1 ps, -487,837.6 ps | `make synth` |
-| macros of the two wheels with wide lanes, full size and 1,024 connections | none (block budget 1,024 and 256) | calendar 320 and 119, timer wheel 212 and 65; the full-size counts from the units' synthesis, the others computed from the wrapper's parameters | `make synth SYNTH_TOP=lcc_calendar`, `make synth SYNTH_TOP=lcc_timer_wheel` |
+| WNS and TNS of the whole block at 2.2 ns, tree at commit e80ba5c | 0 | full size -35.1 ps and -2,007.2 ps, 1,024 connections -95.4 ps and -7,314.0 ps, all on one path group (known issues) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,332 and 272 on e80ba5c (calendar 320 and 119, store 1,012 and 153); the record of this tree, 308 bits against 350, takes 64 and 8 off the store's bank arrays by elaboration, so about 1,268 and 264 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 351.7 ps (163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 264.0 ps (225.6 ps before), `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of the tree before
@@ -144,10 +144,11 @@ among the longest jobs.
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing and area | failing | The whole block has not been synthesized since the issue stage, the feedback pipeline and the wheels were changed. A run of `make synth SYNTH_VARIANT=pnr` on this tree was still in ABC after 40 minutes on a loaded machine and was stopped unfinished; the run of the tree before these changes took 129 minutes there. Mapped alone against 30% port delays, every module named in the results meets 2.2 ns. `lcc_store_release` gives 48.5 ps since commit 4bac20b, which moved the release time's candidates and the slot's carried mark a stage earlier. Before it gave -54.8 ps, with its timer marks, its next_release recurrence, its new head and its new inflight failing through the grant decision and the release time. The whole store alone (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b) gives WNS -167.6 ps and TNS -19,014.9 ps, against -836.7 ps before the issue-stage, feedback and wheel changes. Its ten worst paths run from the REL stage-8 bank register through the window search and the grant decision into the feedback apply step's take of a REL one stage ahead, in `lcc_store_window`. The last full-size run, of 81cee36, gave WNS -457.1 ps and TNS -487,837.6 ps. The results manual gives the figures by unit (Timing by unit). |
+| Timing and area | failing | The whole block misses 2.2 ns by 35.1 ps at full size and by 95.4 ps at 1,024 connections (`make synth` and `make synth SYNTH_VARIANT=pnr` of e80ba5c, 150 and 129 minutes on a loaded machine), on one path group. It starts at the release pipeline's stage-8 bank register, whose buffer tree takes about 500 ps before the window group's search for the release, goes through the grant decision of `lcc_sched` to the release's new window, and ends at the control law's inflight operand, through the feedback event that takes the window of a release of its connection one stage ahead in `lcc_store_window`. The release pipeline's own failing paths were fixed after that commit (`lcc_store_release` alone 48.5 ps, was -54.8 ps), and the whole store alone then still gave -167.6 ps and TNS -19,014.9 ps on the same group (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b). The forwarding search now takes the reader's bank only at its last select, so the bank register no longer starts the address compares. STORE_SYNTH_RESULT No whole-block synthesis of this tree has run. Every module mapped alone meets 2.2 ns (results manual, Timing by unit). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (237 of 199,313 events in `system_throughput`, 264 of 198,359 in `system_throughput_timers`). |
 | Store issue starvation bounds | weakness, specified | The bounds of the specification's Ordering section hold and are proven to 30 cycles: a maintenance operation is kept from its bank by feedback in at most two picks in a row (`store_issue`), a command, and a timeout operation while no command can issue, could issue in at most four cycles in a row (`store_issue_command`), grant work gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant`), and a record loses its bank at most once (`store_issue_feedback`). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
+| Bank contention with long output stalls | failing test | `top_bank_long_stalls` puts feedback, grant work, commands and timeout operations on one store bank and holds the output low for up to 300 cycles. A probe then leaves ahead of a grant of its connection that was decided before the probe's fire, which the specification allows, since probes are not ordered with grants. The scoreboard applies that release after the fire, credits the grant's bytes to the new bucket and expects their acknowledgements to be clamped, so it asks for an FB_ACKED_CLAMP count of at least 3 where the design counts 0. The fault is believed to be in the scoreboard, which is shared with every top-level test, but that is not shown. The three other contention tests pass, and none of them sees a loss of a few cycles at the issue stage, since their grant count per window of 2,048 cycles has only 14% to 16% margin over the one-in-three rule. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
@@ -157,7 +158,7 @@ among the longest jobs.
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
-| Planted faults | weakness | The table has 141 rows over every RTL file with logic. On this branch, whose RTL is that of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on this branch. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138 and M141 to M153 have never run, and the seven rows that cannot be killed leave the table at most 95.0%. Only four rows have run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
+| Planted faults | weakness | The table has 152 rows over every RTL file with logic. On the RTL of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on that tree. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. M135's line, the own-entry check, is gone from the issue pick since, and the row was dropped. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138, M141 to M153 and the 16 rows drawn after the merges (M154 to M169) have never run, and the seven rows that cannot be killed leave the table at most 95.4%. The rows of the files that the merges changed ran, if at all, on the RTL before those changes. Only four rows have run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. The waivers of M132 and M133 rest on a miter of the maintenance pick from a reset with free inputs (`formal/issue_maint_*_planted.sby`), which needs no assumption. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
