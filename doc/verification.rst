@@ -619,9 +619,15 @@ to 100 cycles neither came back.
 Results
 ^^^^^^^
 
-The four tests ran on this tree with ``make test T="top_bank_contention
+The four tests ran with ``make test T="top_bank_contention
 top_bank_stalls top_bank_one_conn top_bank_long_stalls"`` on the plain
-build. Processor times are those of the simulation alone.
+build, on the tree before the fix of the issue stage's starvation bounds.
+Processor times are those of the simulation alone. On the tree with that
+fix, in a run of ``.ci/run``, ``top_bank_one_conn`` fails: the issue
+checker's latency claim stops it on record 10401, issued 5 cycles after
+its handshake while neither it nor an older record was held at issue. The
+other three give the results below again. The failure has not been
+analysed (README, Known issues).
 
 =====================  ======  ===============================================
 Test                   Result  Figures
