@@ -626,8 +626,10 @@ Processor times are those of the simulation alone. On the tree with that
 fix, in a run of ``.ci/run``, ``top_bank_one_conn`` fails: the issue
 checker's latency claim stops it on record 10401, issued 5 cycles after
 its handshake while neither it nor an older record was held at issue. The
-other three give the results below again. The failure has not been
-analysed (README, Known issues).
+other three pass. The failure has not been
+analysed (README, Known issues). ``top_bank_long_stalls``, which failed
+before that fix, passes on this tree in the same run, on the coverage
+build.
 
 =====================  ======  ===============================================
 Test                   Result  Figures
@@ -1388,22 +1390,23 @@ their own.
 With the dormant slot checks, system_noisy passes at its own seed, 3, and
 at seeds 5 and 7, and fails at seeds 4 and 6, where the window of RTTs 55
 to 60 falls to 0.8752 and 0.8484 after a first window at 0.9360 and 0.9391
-had counted as the recovery. It is the only test in ``dv/known_fail.mk``.
+had counted as the recovery.
 system_dead_path passes at seeds 3 to 7 with no data packet on the dead
 path after three timer periods.
 
-top_bank_long_stalls fails on the scoreboard's counter check: the model
-requires an FB_ACKED_CLAMP count of 3 to 365 and the design counts 0. In
-the same run one grant left the output after the probe of a later fire of
-its connection, which the specification allows, since probe records are not
-ordered with grants. The scoreboard applies a probe's fire to every
-candidate when the probe appears, so it applies the release of that grant
-after the fire, gives its bytes to the new bucket and clamps the one to
-three acknowledgements that answer it. The required count of 3 fits that
-one grant, so the failure points to the scoreboard, which has not been
-changed here, since other tests share its checks. The test stays listed in
-``dv/known_fail.mk`` until the scoreboard keeps a release that a grant's
-release time places before a fire whose probe has already left.
+top_bank_long_stalls failed, on the issue stage before the fix of its
+starvation bounds, on the scoreboard's counter check: the model required an
+FB_ACKED_CLAMP count of 3 to 365 and the design counted 0. In that run one
+grant left the output after the probe of a later fire of its connection,
+which the specification allows, since probe records are not ordered with
+grants. The scoreboard applies a probe's fire to every candidate when the
+probe appears, so it applied the release of that grant after the fire, gave
+its bytes to the new bucket and clamped the one to three acknowledgements
+that answer it. The required count of 3 fits that one grant, so the failure
+points to the scoreboard, which has not been changed, since other tests
+share its checks. On the tree with the fix the test passes, and it left
+``dv/known_fail.mk``. top_bank_one_conn took its place there (Bank
+contention tests).
 
 Design review coverage
 ----------------------

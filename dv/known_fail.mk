@@ -3,13 +3,6 @@
 # system_noisy passes at its own seed, 3, but at SEED=4 and SEED=6 one
 # window after the recovery from the black hole falls below 0.9.
 KNOWN_FAIL := system_noisy
-# top_bank_long_stalls holds the output low for up to 300 cycles. A probe
-# then leaves ahead of a grant of its connection that was decided before
-# the probe's fire, which the specification allows, but the scoreboard
-# applies that release after the fire, gives the grant's bytes to the new
-# bucket and expects its acknowledgements to be clamped: it asks for an
-# FB_ACKED_CLAMP count of at least 3 where the design counts 0.
-KNOWN_FAIL += top_bank_long_stalls
 # top_bank_one_conn sends runs of feedback for connection 0 while its
 # timeout operations are due. On the tree with the starvation bound fix of
 # the issue stage, the issue checker's latency claim stops it: a record
