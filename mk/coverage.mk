@@ -14,6 +14,8 @@ COVERAGE_MODELS := $(foreach id,$(LCC_MODEL_IDS),$(if $(filter tb_top|%,$(firstw
 COVERAGE_SELECTED = $(filter $(LCC_SELECTED),$(COVERAGE_TESTS))
 # A test that passes on an expected error stops before the simulator writes
 # its coverage file. It shows that a check fires and is left out of the sum.
+# So is a test of KNOWN_FAIL that stops on an assertion, which the summary
+# names.
 COVERAGE_CHECKED = $(foreach test,$(COVERAGE_SELECTED),$(if $(LCC_EXPECT.$(test)),,$(test)))
 
 # The harness models and their tests use the coverage build only under the
@@ -43,6 +45,8 @@ coverage-summary:
 	for test in $(COVERAGE_CHECKED); do \
 	  if [ -s $(TEST_DIR)/$$test/coverage.dat ]; then \
 	    files="$$files $(TEST_DIR)/$$test/coverage.dat"; \
+	  elif echo " $(strip $(KNOWN_FAIL)) " | grep -q " $$test "; then \
+	    echo "coverage: no coverage data from $$test, a known failure, left out"; \
 	  else \
 	    missing="$$missing $$test"; \
 	  fi; \
