@@ -551,7 +551,11 @@ feedback event that takes the window of a release of its connection one
 stage ahead. The release pipeline's own paths, which failed when it was
 mapped alone, were fixed after this commit, and ``make synth
 SYNTH_TOP=lcc_conn_store`` of that fix still fails on this group by
-167.6 ps (Timing by unit).
+167.6 ps (Timing by unit). The forwarding search now takes the reader's
+bank only at its last select (store manual, Arrays). With that change, at
+commit 324a6b7, the whole store alone gives WNS 182.7 ps and TNS 0, and its
+worst path is the control law's loop from ``factor_reg`` to ``cwnd_reg``
+at a logic depth of 40. No whole-block synthesis has run since e80ba5c.
 
 ==============  ==========  =======  ======  ==========  ==========  =======  ======
 Unit, e80ba5c   Area full   Flops    Macros  RAM bits    Area pnr    Flops    Macros

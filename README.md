@@ -135,7 +135,7 @@ The system results manual defines each measurement. In the last local run of `.c
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing and area | failing | The whole block misses 2.2 ns by 35.1 ps at full size and by 95.4 ps at 1,024 connections (`make synth` and `make synth SYNTH_VARIANT=pnr` of e80ba5c, 150 and 129 minutes on a loaded machine), on one path group. It starts at the release pipeline's stage-8 bank register, whose buffer tree takes about 500 ps before the window group's search for the release, goes through the grant decision of `lcc_sched` to the release's new window, and ends at the control law's inflight operand, through the feedback event that takes the window of a release of its connection one stage ahead in `lcc_store_window`. The release pipeline's own failing paths were fixed after that commit (`lcc_store_release` alone 48.5 ps, was -54.8 ps), and the whole store alone then still gave -167.6 ps and TNS -19,014.9 ps on the same group (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b). The forwarding search now takes the reader's bank only at its last select, so the bank register no longer starts the address compares. Its effect on the block is not measured, since no synthesis with it has finished. No whole-block synthesis of this tree has run. Every module mapped alone meets 2.2 ns (results manual, Timing by unit). |
+| Timing and area | failing | At commit e80ba5c the whole block missed 2.2 ns by 35.1 ps at full size and by 95.4 ps at 1,024 connections (`make synth` and `make synth SYNTH_VARIANT=pnr` of e80ba5c, 150 and 129 minutes on a loaded machine), on one path group. It starts at the release pipeline's stage-8 bank register, whose buffer tree takes about 500 ps before the window group's search for the release, goes through the grant decision of `lcc_sched` to the release's new window, and ends at the control law's inflight operand, through the feedback event that takes the window of a release of its connection one stage ahead in `lcc_store_window`. The release pipeline's own failing paths were fixed after that commit (`lcc_store_release` alone 48.5 ps, was -54.8 ps), and the whole store alone then still gave -167.6 ps and TNS -19,014.9 ps on the same group (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b). The forwarding search now takes the reader's bank only at its last select, so the bank register no longer starts the address compares. With it the whole store alone meets 2.2 ns with 182.7 ps and TNS 0 (`make synth SYNTH_TOP=lcc_conn_store`, commit 324a6b7, before the issue stage fix was merged), its worst path now the control law's loop from `factor_reg` to `cwnd_reg`. No whole-block synthesis of this tree has run. Every module mapped alone meets 2.2 ns (results manual, Timing by unit). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (237 of 199,313 events in `system_throughput`, 264 of 198,359 in `system_throughput_timers`). |
 | Store issue starvation bounds | weakness, specified | The bounds of the specification's Ordering section hold and are proven to 30 cycles: a maintenance operation is kept from its bank by feedback in at most two picks in a row (`store_issue`), a command, and a timeout operation while no command can issue, could issue in at most four cycles in a row (`store_issue_command`), grant work gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant`), and a record loses its bank at most once (`store_issue_feedback`). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
