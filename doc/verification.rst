@@ -794,28 +794,27 @@ Random initial values
 so that each register without a reset and each RAM entry starts from a
 random value, and ``+verilator+seed+$(SEED)`` picks those values, 1 unless
 ``SEED`` is set. The test's own stimulus seed is its ``+SEED`` plusarg and
-does not change with it. The 60 top-level tests of the default build, the
-``top_`` tests but for the two long ones and those of the TRIM_EN 0, MP_EN 0
-and full-size builds, ran once more at each of two other seeds of the
-initial values, on the shared machine, in directories of their own whose
-``.obj`` links to that of ``build/test``, so that they share its model::
+does not change with it. All 68 top-level tests ran once more at each of
+two other seeds of the initial values, on the RTL of commit e80ba5c, on the
+shared machine at a load of about 20, in directories of their own::
 
-    make test T="<the 60 tests>" SEED=2 TEST_DIR=build/seed2
-    make test T="<the 60 tests>" SEED=3 TEST_DIR=build/seed3
+    make test T="<the 68 top_ tests>" SEED=2 TEST_DIR=build/seed2
+    make test T="<the 68 top_ tests>" SEED=3 TEST_DIR=build/seed3
 
-=====  ======  ======  =============================================
-Seed   Passed  Failed  Not run
-=====  ======  ======  =============================================
-2      60      0       the other seven
-3      60      0       the other seven
-=====  ======  ======  =============================================
+=====  ======  ======  ==================================================
+Seed   Passed  Failed  Not finished
+=====  ======  ======  ==================================================
+2      66      0       ``top_release_beyond_horizon`` and
+                       ``top_idle_stored_times``, stopped at their limit
+                       of 1,800 s of wall time
+3      66      0       ``top_release_beyond_horizon``, stopped at 1,800 s,
+                       and ``top_timer_lossless_rates``, stopped at 900 s
+=====  ======  ======  ==================================================
 
-The other seven are ``top_release_beyond_horizon``,
-``top_idle_stored_times``, ``top_trim_disabled``, ``top_random_trim_off``,
-``top_mp_disabled_fb_validation``, ``top_mp_disabled_trim_recycle`` and
-``top_full_size_open_close_read``. Their run at seed 2 was still building
-its three models when the time ran out. The runs were one job each, beside
-the planted-fault runs.
+A test stopped at its wall-clock limit gives no result. Those four ran
+again with ``TEST_TIMEOUT=5400`` and had not finished when this was
+written. Before this run, 60 default-build tests had passed at both seeds
+on an older tree.
 
 Planted faults
 --------------
