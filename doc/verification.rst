@@ -812,7 +812,9 @@ Seed   Passed  Failed  Not finished
 =====  ======  ======  ==================================================
 
 A test stopped at its wall-clock limit gives no result. Those four ran
-again with ``TEST_TIMEOUT=5400`` and had not finished when this was
+again with ``TEST_TIMEOUT=5400``. At seed 2 ``top_release_beyond_horizon``
+passed in 3,401 s and ``top_idle_stored_times`` in 3,325 s, so every test
+passed at that seed. The two runs of seed 3 had not finished when this was
 written. Before this run, 60 default-build tests had passed at both seeds
 on an older tree.
 
