@@ -1,3 +1,5 @@
+`include "dv/checkers/lcc_store_issue_latency.svh"
+
 module lcc_store_issue_checker #(
     parameter CLIENT_DEPTH = 8,
     parameter COUNT_WIDTH  = 4,
@@ -151,80 +153,31 @@ module lcc_store_issue_checker #(
       !(fb_queue_count > 1 && fb_queue_conn1 == rel_pick_conn))
   else $error("release of connection %0d picked past queued feedback", rel_pick_conn);
 
-  // Feedback latency. A record issues at most PICK_BOUND + 1 cycles after
-  // its s_axis_fb handshake, so that its window update comes at most 12
-  // cycles after it, unless a record no younger than it that waited at issue
-  // behind a command, a timeout operation or insert credit (a held record)
-  // issued since the handshake. Handshakes are told by the records that
-  // appear on s_fb and behind it, since the intake skid shows a record the
-  // cycle after its handshake, and records are numbered in that order.
-  longint cycle;
-  longint handshake_queue[$];
-  longint handshake_of[int];
-  bit held[int];
-  bit excused[int];
-  longint held_issue_last;
-  int visible_last;
-  int accepted_last;
-  int appeared;
+  // feedback latency
   logic issue_late;
   logic [15:0] issue_late_sequence;
   longint issue_latency;
 
-  always @(posedge clk) begin : l_latency
-    int number;
-    bit held_issue;
-    if (rst) begin
-      cycle <= 0;
-      handshake_queue.delete();
-      handshake_of.delete();
-      held.delete();
-      excused.delete();
-      held_issue_last <= -1;
-      visible_last <= 0;
-      accepted_last <= 0;
-      issue_late <= 1'b0;
-    end else begin
-      cycle <= cycle + 1;
-      appeared = int'(s_fb_valid) + int'(s_fb_behind) - visible_last + accepted_last;
-      visible_last <= int'(s_fb_valid) + int'(s_fb_behind);
-      accepted_last <= int'(s_fb_valid && s_fb_ready);
-      if (appeared == 1) handshake_queue.push_back(cycle - 1);
-      // records that wait at issue while they could not issue
-      if (fb_valid[0] && !fb_ok[0]) held[int'(fb_sequence0)] = 1'b1;
-      if (fb_valid[1] && !fb_ok[1]) held[int'(fb_sequence1)] = 1'b1;
-      if (fb_valid[2] && !fb_ok[2]) held[int'(fb_sequence2)] = 1'b1;
-      issue_late <= 1'b0;
-      held_issue = 1'b0;
-      if (fb_issue) begin
-        number = int'(fb_issue_sequence);
-        if (handshake_of.exists(number)) begin
-          issue_late <= !held.exists(number) && !excused.exists(number) &&
-              cycle - handshake_of[number] > PICK_BOUND + 1;
-          issue_late_sequence <= fb_issue_sequence;
-          issue_latency <= cycle - handshake_of[number];
-        end
-        // A held record that issues excuses itself and every younger record
-        // past its handshake: those accepted, and those accepted later.
-        if (held.exists(number)) begin
-          held_issue = 1'b1;
-          held_issue_last <= cycle;
-          foreach (handshake_of[other]) begin
-            if (16'(other - number) < 16'h8000) excused[other] = 1'b1;
-          end
-        end
-        handshake_of.delete(number);
-        held.delete(number);
-        excused.delete(number);
-      end
-      if (s_fb_valid && s_fb_ready) begin
-        number = int'(fb_accept_sequence);
-        if (handshake_queue.size() != 0) handshake_of[number] = handshake_queue.pop_front();
-        else handshake_of[number] = cycle - 1;
-        if (held_issue_last >= handshake_of[number] || held_issue) excused[number] = 1'b1;
-      end
-    end
-  end
+  lcc_store_issue_latency #(
+      .PICK_BOUND(PICK_BOUND)
+  ) u_latency (
+      .clk               (clk),
+      .rst               (rst),
+      .fb_valid          (fb_valid),
+      .fb_ok             (fb_ok),
+      .fb_sequence0      (fb_sequence0),
+      .fb_sequence1      (fb_sequence1),
+      .fb_sequence2      (fb_sequence2),
+      .s_fb_valid        (s_fb_valid),
+      .s_fb_ready        (s_fb_ready),
+      .s_fb_behind       (s_fb_behind),
+      .fb_accept_sequence(fb_accept_sequence),
+      .fb_issue          (fb_issue),
+      .fb_issue_sequence (fb_issue_sequence),
+      .late              (issue_late),
+      .late_sequence     (issue_late_sequence),
+      .latency           (issue_latency)
+  );
 
   fb_in_time :
   assert property (@(posedge clk) disable iff (rst) !issue_late)

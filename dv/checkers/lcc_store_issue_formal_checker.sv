@@ -1,3 +1,5 @@
+`include "dv/checkers/lcc_store_issue_latency.svh"
+
 module lcc_store_issue_formal_checker #(
     parameter NUM_BANKS = 4,
     // claims checked, as in the proof: 1 feedback, 2 grant work, 4
@@ -74,67 +76,29 @@ module lcc_store_issue_formal_checker #(
     end
   end
 
-  // Latency: a record issues at most PICK_BOUND + 1 cycles after its
-  // s_axis_fb handshake unless a held record no younger than it issued
-  // since the handshake. Handshakes are told by the records that appear on
-  // s_fb and behind it.
-  longint cycle;
-  longint handshake_queue[$];
-  longint handshake_of[logic [15:0]];
-  bit held[logic [15:0]];
-  bit excused[logic [15:0]];
-  longint held_issue_last;
-  int visible_last;
-  int accepted_last;
+  // feedback latency
   logic late_reg;
 
-  always @(posedge clk) begin : l_latency
-    int appeared;
-    bit held_issue;
-    if (rst) begin
-      cycle <= 0;
-      handshake_queue.delete();
-      handshake_of.delete();
-      held.delete();
-      excused.delete();
-      held_issue_last <= -1;
-      visible_last <= 0;
-      accepted_last <= 0;
-      late_reg <= 1'b0;
-    end else begin
-      cycle <= cycle + 1;
-      appeared = int'(s_fb_valid) + int'(s_fb_behind) - visible_last + accepted_last;
-      visible_last <= int'(s_fb_valid) + int'(s_fb_behind);
-      accepted_last <= int'(s_fb_valid && s_fb_ready);
-      if (appeared == 1) handshake_queue.push_back(cycle - 1);
-      if (fb_valid[0] && !fb_ok[0]) held[fb_sequence0] = 1'b1;
-      if (fb_valid[1] && !fb_ok[1]) held[fb_sequence1] = 1'b1;
-      if (fb_valid[2] && !fb_ok[2]) held[fb_sequence2] = 1'b1;
-      late_reg <= 1'b0;
-      held_issue = 1'b0;
-      if (fb_issue) begin
-        if (handshake_of.exists(fb_issue_sequence))
-          late_reg <= !held.exists(fb_issue_sequence) && !excused.exists(fb_issue_sequence) &&
-              cycle - handshake_of[fb_issue_sequence] > PICK_BOUND + 1;
-        if (held.exists(fb_issue_sequence)) begin
-          held_issue = 1'b1;
-          held_issue_last <= cycle;
-          foreach (handshake_of[other]) begin
-            if (16'(other - fb_issue_sequence) < 16'h8000) excused[other] = 1'b1;
-          end
-        end
-        handshake_of.delete(fb_issue_sequence);
-        held.delete(fb_issue_sequence);
-        excused.delete(fb_issue_sequence);
-      end
-      if (s_fb_valid && s_fb_ready) begin
-        handshake_of[fb_accept_sequence] = handshake_queue.size() != 0 ?
-            handshake_queue.pop_front() : cycle - 1;
-        if (held_issue_last >= handshake_of[fb_accept_sequence] || held_issue)
-          excused[fb_accept_sequence] = 1'b1;
-      end
-    end
-  end
+  lcc_store_issue_latency #(
+      .PICK_BOUND(PICK_BOUND)
+  ) u_latency (
+      .clk               (clk),
+      .rst               (rst),
+      .fb_valid          (fb_valid),
+      .fb_ok             (fb_ok),
+      .fb_sequence0      (fb_sequence0),
+      .fb_sequence1      (fb_sequence1),
+      .fb_sequence2      (fb_sequence2),
+      .s_fb_valid        (s_fb_valid),
+      .s_fb_ready        (s_fb_ready),
+      .s_fb_behind       (s_fb_behind),
+      .fb_accept_sequence(fb_accept_sequence),
+      .fb_issue          (fb_issue),
+      .fb_issue_sequence (fb_issue_sequence),
+      .late              (late_reg),
+      .late_sequence     (),
+      .latency           ()
+  );
 
   // maintenance, command, timeout operation and grant work counters
   logic m_can_reg;
