@@ -31,10 +31,6 @@ UNITS = {
     "rtl/lcc_admit.v": "txpath_admit",
     "rtl/lcc_out.v": "txpath_out",
     "rtl/lcc_csr.v": "csr_registers csr_counters csr_commands csr_apply",
-    "rtl/lcc_csr_commands.v": "csr_registers csr_counters csr_commands csr_apply",
-    "rtl/lcc_csr_counters.v": "csr_registers csr_counters csr_commands csr_apply",
-    "rtl/lcc_csr_port.v": "csr_registers csr_counters csr_commands csr_apply",
-    "rtl/lcc_csr_profiles.v": "csr_registers csr_counters csr_commands csr_apply",
     "rtl/lcc_skid.v": "skid",
     "rtl/lcc_fifo.v": "fifo",
     "rtl/lcc_ram_1r1w.v": "ram ram_macro",
@@ -75,6 +71,11 @@ UNITS = {
     "rtl/lcc_top.v": "reset_ready top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
 }
 
+# the CSR block's modules share its tests
+CSR_FILES = ["rtl/lcc_csr_commands.v", "rtl/lcc_csr_counters.v", "rtl/lcc_csr_port.v",
+             "rtl/lcc_csr_profiles.v"]
+UNITS.update({path: UNITS["rtl/lcc_csr.v"] for path in CSR_FILES})
+
 # top-level tests that reach each unit, broad ones first
 TOP_FEEDBACK = "top_random_seed1 top_random_seed2"
 TOP_STORE = "top_random_seed1 top_random_seed2 top_open_close_read top_close_reopen_stale top_fb_grant_same_cycle"
@@ -97,10 +98,6 @@ TOP_TESTS = {
     "rtl/lcc_admit.v": "top_reject_intake top_reject_pending top_long_backpressure top_random_seed1",
     "rtl/lcc_out.v": "top_long_backpressure top_fb_grant_same_cycle top_random_seed1",
     "rtl/lcc_csr.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
-    "rtl/lcc_csr_commands.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
-    "rtl/lcc_csr_counters.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
-    "rtl/lcc_csr_port.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
-    "rtl/lcc_csr_profiles.v": "top_reset_values top_open_close_read top_profile_swap top_apply_refused top_apply_latency",
     "rtl/lcc_skid.v": "top_long_backpressure top_back_to_back top_random_seed1",
     "rtl/lcc_fifo.v": "top_long_backpressure top_back_to_back top_random_seed1",
     "rtl/lcc_ram_1r1w.v": "top_random_seed1 top_random_seed2 top_open_close_read",
@@ -138,6 +135,7 @@ TOP_TESTS = {
     " top_forward_step_traffic",
     "rtl/lcc_top.v": "top_reset_values top_reset_traffic top_random_seed1 top_long_backpressure",
 }
+TOP_TESTS.update({path: TOP_TESTS["rtl/lcc_csr.v"] for path in CSR_FILES})
 
 # rows a file keeps: one control and one data line where it has both, four in the
 # store, calendar, timer and path units
