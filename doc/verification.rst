@@ -814,9 +814,12 @@ Seed   Passed  Failed  Not finished
 A test stopped at its wall-clock limit gives no result. Those four ran
 again with ``TEST_TIMEOUT=5400``. At seed 2 ``top_release_beyond_horizon``
 passed in 3,401 s and ``top_idle_stored_times`` in 3,325 s, so every test
-passed at that seed. The two runs of seed 3 had not finished when this was
-written. Before this run, 60 default-build tests had passed at both seeds
-on an older tree.
+passed at that seed. The two of seed 3 ran again with the same limit on
+the tree at f6a4cf0, whose issue stage, release pipeline, forwarding search
+and record differ from those of e80ba5c. ``top_release_beyond_horizon``
+passed in 3,304 s and ``top_timer_lossless_rates`` in 600 s, so every test
+passed at seed 3 as well, though not all on one tree. Before this run, 60
+default-build tests had passed at both seeds on an older tree.
 
 Planted faults
 --------------

@@ -122,7 +122,7 @@ packages none of these.
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
-| top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result, and their second runs had not finished | `make test T=... SEED=2 TEST_DIR=build/seed2` |
+| top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.6% (479 of 496) and 94.4% (878 of 930) over 76 tests | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS of the whole block at 2.2 ns, tree at commit e80ba5c | 0 | full size -35.1 ps and -2,007.2 ps, 1,024 connections -95.4 ps and -7,314.0 ps, all on one path group (known issues) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
