@@ -260,14 +260,17 @@ INSERT_DEPTH
   // latency: cycles since the tracked record's s_axis_fb handshake, and
   // whether a record no younger than it that was held at issue, and so
   // waited for a command, a timeout operation or insert credit, issued
-  // since then, as the store checker counts the held cases
+  // since then or has yet to issue, as the store checker counts the held
+  // cases
   reg t_hs_seen_reg;
   reg [WAIT_WIDTH-1:0] t_age_reg;
   reg t_exempt_reg;
   reg [31:0] held_mark_reg;
+  reg [31:0] issued_mark_reg;
   wire t_handshake = s_axis_fb_valid && s_axis_fb_ready && axis_count_reg == track;
   wire [2:0] fb_valid_all = u_issue.u_pick.fb_valid;
   wire held_issue_now = fb_issue && held_mark_reg[fb_issue_sequence[4:0]] && fb_issue_sequence <= track;
+  wire held_waiting = |(held_mark_reg & ~issued_mark_reg & (32'hffffffff >> (5'd31 - track[4:0])));
   wire t_issues = fb_issue && fb_issue_sequence == track;
 
   always @(posedge clk) begin : l_latency
@@ -276,7 +279,9 @@ INSERT_DEPTH
       t_age_reg <= {WAIT_WIDTH{1'b0}};
       t_exempt_reg <= 1'b0;
       held_mark_reg <= 32'd0;
+      issued_mark_reg <= 32'd0;
     end else begin
+      if (fb_issue) issued_mark_reg[fb_issue_sequence[4:0]] <= 1'b1;
       if (fb_valid_all[0] && !fb_ok[0]) held_mark_reg[fb_sequence0[4:0]] <= 1'b1;
       if (fb_valid_all[1] && !fb_ok[1]) held_mark_reg[fb_sequence1[4:0]] <= 1'b1;
       if (fb_valid_all[2] && !fb_ok[2]) held_mark_reg[fb_sequence2[4:0]] <= 1'b1;
@@ -347,7 +352,7 @@ INSERT_DEPTH
       // it, unless a held record no younger than it issues after the
       // handshake.
       if (CLAIMS & 16)
-        assert (!(t_issues && t_hs_seen_reg && !t_exempt_reg && !held_issue_now &&
+        assert (!(t_issues && t_hs_seen_reg && !t_exempt_reg && !held_issue_now && !held_waiting &&
                   t_age_reg > PICK_BOUND + 1));
     end
   end

@@ -244,7 +244,8 @@ module lcc_conn_store_checker #(
   // it, since the intake skid shows a record the cycle after its handshake.
   // Records that passed the handshake while a held record was queued, or
   // before one issued, wait behind the hold and are not held to the
-  // handshake bound.
+  // handshake bound. A held record that is still queued at a record's window
+  // update, or issues in that cycle, issues after that record's handshake.
   integer handshake_queue[$];
   integer handshake_of[0:65535];
   integer visible_last;
@@ -253,6 +254,7 @@ module lcc_conn_store_checker #(
   integer held_issue_last;
   reg record_held[0:65535];
   reg hold_conn_now;
+  reg held_queued;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -384,6 +386,13 @@ module lcc_conn_store_checker #(
         if (in_range_now(waiting[position]) && hold_conn_now) record_held[waiting[position]] = 1'b1;
       end
       if (fb_window_valid) begin
+        held_queued = fb_issue && record_held[issued_sequence] &&
+            16'(fb_window_sequence - issued_sequence) < 16'h8000;
+        foreach (waiting[position]) begin
+          if (record_held[waiting[position]] &&
+              16'(fb_window_sequence - waiting[position]) < 16'h8000)
+            held_queued = 1'b1;
+        end
         // a record beyond NUM_CONN belongs to no connection and is never held
         window_budget = FB_WINDOW_BUDGET + ahead[fb_window_sequence];
         if (accept_in_range[fb_window_sequence])
@@ -397,7 +406,7 @@ module lcc_conn_store_checker #(
               cycle - accept_cycle[fb_window_sequence]
           );
         if (held_issue_last < handshake_of[fb_window_sequence] && ahead[fb_window_sequence] == 0 &&
-            !record_held[fb_window_sequence]) begin
+            !record_held[fb_window_sequence] && !held_queued) begin
           assert (cycle - handshake_of[fb_window_sequence] <= FB_HANDSHAKE_BUDGET)
           else
             $error(

@@ -7,9 +7,9 @@
 // PICK_BOUND + 1 cycles after its s_axis_fb handshake, unless it, or a
 // record no younger than it that waited at issue behind a command, a
 // timeout operation or insert credit (a held record), issued since the
-// handshake. Handshakes are told by the records that appear on s_fb and
-// behind it, since the intake skid shows a record the cycle after its
-// handshake, and records are numbered in that order.
+// handshake or has yet to issue. Handshakes are told by the records that
+// appear on s_fb and behind it, since the intake skid shows a record the
+// cycle after its handshake, and records are numbered in that order.
 module lcc_store_issue_latency #(
     parameter int PICK_BOUND = 3
 ) (
@@ -44,6 +44,7 @@ module lcc_store_issue_latency #(
   always @(posedge clk) begin : l_latency
     int number;
     bit held_issue;
+    bit held_older;
     if (rst) begin
       cycle <= 0;
       handshake_queue.delete();
@@ -68,8 +69,15 @@ module lcc_store_issue_latency #(
       held_issue = 1'b0;
       if (fb_issue) begin
         number = int'(fb_issue_sequence);
+        // A held record still waiting issues after the handshake, since
+        // every record older than the one issuing that is still in the
+        // store was held in its pick.
+        held_older = 1'b0;
+        foreach (held[other]) begin
+          if (16'(number - other) < 16'h8000) held_older = 1'b1;
+        end
         if (handshake_of.exists(number)) begin
-          late <= !held.exists(number) && !excused.exists(number) &&
+          late <= !held_older && !excused.exists(number) &&
               cycle - handshake_of[number] > PICK_BOUND + 1;
           late_sequence <= fb_issue_sequence;
           latency <= cycle - handshake_of[number];
