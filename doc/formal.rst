@@ -571,7 +571,8 @@ feedback            when the oldest record that could issue does not issue in
 latency             the tracked record issues at most 4 cycles after its
                     ``s_axis_fb`` handshake, so that its window update comes
                     at most 12 cycles after it, unless a held record no
-                    younger than it issued since the handshake
+                    younger than it issued since the handshake or has yet
+                    to issue
 maintenance kept    a command, timeout operation or urgent SCRUB that could
                     take its bank is kept from it by feedback in at most 2
                     picks in a row
@@ -587,6 +588,20 @@ Each of ``store_issue_feedback``, ``store_issue_latency``, ``store_issue``
 (maintenance kept), ``store_issue_command`` and ``store_issue_grant`` passed
 to 30 cycles, in 172 s, 174 s, 63 s, 64 s and 85 s, run side by side on a
 shared machine.
+
+The latency claim first excused a record only once the held record had
+issued. A record that a command or timeout operation holds lets younger
+records of other connections issue past it, and these records are excused
+while it waits, so the issue checker stopped ``top_bank_one_conn`` on such a
+record (verification plan, Bank contention tests). The proof could not
+reach the case. In 30 cycles from reset no command or timeout operation
+waits the 64 cycles after which it holds feedback, and insert credit holds
+every record at once, so the record held for it is the oldest that can
+issue when the credit comes back and always issues first. The claim, the
+issue checker and the store checker now also excuse a record while a held
+record no younger than it has yet to issue. ``store_issue_latency`` passed
+to 30 cycles with it in 268 s, and on a copy of ``lcc_issue_pick`` that
+excuses every record on ``s_fb`` and in the skid it failed at step 10.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.

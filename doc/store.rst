@@ -821,8 +821,9 @@ The store checker holds every record to 10 cycles from ``s_fb`` to the
 window update, plus one cycle for each older record that issues while it
 waits at issue and the cycles it spends held. It tells each record's
 handshake from the records that appear on ``s_fb`` and ``s_fb_behind``, and
-holds every record to 12 cycles from the handshake unless it was held or a
-held record issued after its handshake. The issue checker holds every
+holds every record to 12 cycles from the handshake unless it was held, or a
+held record no younger than it issued after its handshake or has yet to
+issue at its window update. The issue checker holds every
 record to 4 cycles from its handshake to its issue in the same way, unless
 it is excused. ``make test T=store_fb_takes`` crowds one bank with feedback
 and grant work while a command and a SCRUB wait to take it, and measured at

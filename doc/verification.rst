@@ -186,8 +186,9 @@ window update within 10 cycles of ``s_fb``  connection store checker, each
 plus the cycles spent held or behind an     feedback event
 older record, and within 12 of the
 ``s_axis_fb`` handshake unless the record
-or one issued after that handshake was
-held
+was held, or a held record no younger
+than it issued after that handshake or
+has yet to issue
 a feedback record loses its bank once at    issue checker, every cycle
 most, never after it waited at issue nor
 with a younger record behind it that is
@@ -196,7 +197,7 @@ cycle
 a feedback record issues within 4 cycles    issue checker, each feedback
 of its ``s_axis_fb`` handshake unless a     record
 held record no younger than it issued
-since
+since or has yet to issue
 a maintenance operation is kept from its    issue checker, every cycle
 bank in at most two picks in a row, and a
 command, or a TMO while no command can,
@@ -619,47 +620,62 @@ to 100 cycles neither came back.
 Results
 ^^^^^^^
 
-The four tests ran with ``make test T="top_bank_contention
-top_bank_stalls top_bank_one_conn top_bank_long_stalls"`` on the plain
-build, on the tree before the fix of the issue stage's starvation bounds.
-Processor times are those of the simulation alone. On the tree with that
-fix, in a run of ``.ci/run``, ``top_bank_one_conn`` fails: the issue
-checker's latency claim stops it on record 10401, issued 5 cycles after
-its handshake while neither it nor an older record was held at issue. The
-other three pass. The failure has not been
-analysed (README, Known issues). ``top_bank_long_stalls``, which failed
-before that fix, passes on this tree in the same run, on the coverage
-build.
+The four tests ran with ``make -j1 test T="top_bank_contention
+top_bank_stalls top_bank_one_conn top_bank_long_stalls"`` among others on
+the plain build, on the tree with the fix of the issue stage's starvation
+bounds. Processor times are those of the simulation alone. All four pass.
 
 =====================  ======  ===============================================
 Test                   Result  Figures
 =====================  ======  ===============================================
-top_bank_contention    pass    0.139 grants and 0.673 feedback records a
-                               cycle, 19 windows with at least 566
-                               operations against 490 required, 195 commands
-                               done within 15 cycles, 818 fires placed with
-                               the latest 152 cycles after its due tick,
+top_bank_contention    pass    0.141 grants and 0.669 feedback records a
+                               cycle, 19 windows with at least 568
+                               operations against 488 required, 202 commands
+                               done within 15 cycles, 799 fires placed with
+                               the latest 169 cycles after its due tick,
                                every feedback record final within 12 cycles,
-                               12.9 s
-top_bank_stalls        pass    0.140 and 0.673 a cycle, 378 stall cycles, 6
-                               windows judged with at least 556 against 488,
-                               commands within 15 cycles, the latest of 512
-                               fires at 145 cycles, latency within 12, two
-                               connections left exact checking, 25.6 s
-top_bank_one_conn      pass    0.140 and 0.671 a cycle, 14 windows with at
-                               least 566 against 488, commands within 31
-                               cycles, the latest of 641 fires at 126 cycles,
-                               9 records of connection 0 final 30 or 31
-                               cycles after their handshake behind its timeout
-                               operation and 5 accepted behind them, every
-                               other record within 12, 9.0 s
-top_bank_long_stalls   fail    as top_bank_stalls, but FB_ACKED_CLAMP reads 0
-                               where the model requires 3 to 365 (Known
-                               failures), 13.8 s
+                               11.9 s
+top_bank_stalls        pass    0.141 and 0.670 a cycle, 274 stall cycles, 5
+                               windows judged with at least 560 against 488,
+                               commands within 19 cycles, the latest of 524
+                               fires at 189 cycles, latency within 12, 9.0 s
+top_bank_one_conn      pass    0.142 and 0.668 a cycle, 14 windows with at
+                               least 568 against 483, commands within 15
+                               cycles, the latest of 662 fires at 138 cycles,
+                               13 records of connection 0 held behind its
+                               timeout operation and 9 accepted behind them
+                               final 13 to 31 cycles after their handshake,
+                               every other record within 12, 6.0 s
+top_bank_long_stalls   pass    as top_bank_stalls, 451 stall cycles, 6
+                               windows with at least 562 against 480, the
+                               latest of 525 fires at 147 cycles, 10.5 s
 =====================  ======  ===============================================
 
-On the coverage build, with ``make coverage`` and the same ``T``, the four
-took 16.7, 26.4, 11.9 and 16.3 s of processor time with the same results.
+Before the latency checks excused a record behind a held record that has
+yet to issue, the issue checker stopped ``top_bank_one_conn`` after
+37,762 ns. Record 10397 of connection 0 lost its bank to grant work in the
+cycle before its timeout operation, which had waited 64 cycles, began to
+hold the connection's feedback, and it then waited 19 cycles at issue
+behind that operation. The records of other connections of bank 0 accepted
+meanwhile issued past it, as the Ordering section allows, and being
+excused, each of 10399 to 10406 gave its bank up once, to grant work or,
+for 10406, to the timeout operation. Record 10401 entered the second entry
+of the intake skid while 10400 waited on ``s_fb`` after such a loss. It was
+accepted 3 cycles after its handshake, gave its bank to grant work, issued
+5 cycles after the handshake and reached its window update after 13. The
+specification excuses it, since the held record 10397 issued 12 cycles
+after it. The issue checker excused a record only once such a held record had
+issued, and the store checker did the same at the window update, so each
+stopped the test in turn. Both now also excuse a record while a held record
+no younger than it has yet to issue, and the test's own latency check,
+which had never run, passes. The design did not change. A copy of
+``lcc_issue_pick`` that excuses every record on ``s_fb`` and in the skid
+was stopped by the issue checker at 3,490 ns in ``top_bank_contention`` and
+``top_bank_one_conn``, on record 5, 5 cycles after its handshake.
+
+On the tree before the fix of the starvation bounds, ``top_bank_long_stalls``
+failed (Known failures), and on the coverage build, with ``make coverage`` and the
+same ``T``, the four took 16.7, 26.4, 11.9 and 16.3 s of processor time.
 The coverage check of that selection alone fails, since four tests reach
 only part of the RTL.
 
@@ -1406,8 +1422,9 @@ its bytes to the new bucket and clamped the one to three acknowledgements
 that answer it. The required count of 3 fits that one grant, so the failure
 points to the scoreboard, which has not been changed, since other tests
 share its checks. On the tree with the fix the test passes, and it left
-``dv/known_fail.mk``. top_bank_one_conn took its place there (Bank
-contention tests).
+``dv/known_fail.mk``. top_bank_one_conn took its place there until the
+latency checks excused the records behind a held record that has yet to
+issue (Bank contention tests).
 
 Design review coverage
 ----------------------

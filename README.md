@@ -140,7 +140,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Store issue starvation bounds | weakness, specified | The bounds of the specification's Ordering section hold and are proven to 30 cycles: a maintenance operation is kept from its bank by feedback in at most two picks in a row (`store_issue`), a command, and a timeout operation while no command can issue, could issue in at most four cycles in a row (`store_issue_command`), grant work gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant`), and a record loses its bank at most once (`store_issue_feedback`). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
 | Bank contention with long output stalls | weakness | `top_bank_long_stalls` puts feedback, grant work, commands and timeout operations on one store bank and holds the output low for up to 300 cycles. On the issue stage before the fix of its starvation bounds it failed: a probe left ahead of a grant of its connection that was decided before the probe's fire, which the specification allows, since probes are not ordered with grants, and the scoreboard applied that release after the fire, credited the grant's bytes to the new bucket and asked for an FB_ACKED_CLAMP count of at least 3 where the design counted 0. On this tree it passes, in the CI run on the coverage build, but the scoreboard still orders such a release after the fire. None of the contention tests sees a loss of a few cycles at the issue stage, since their grant count per window of 2,048 cycles has only 14% to 16% margin over the one-in-three rule. |
-| Feedback of one connection behind its timeout operations | failing test | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. It passed on the issue stage before the fix of its starvation bounds. On this tree the issue checker stops it on its latency claim, which allows a record PICK_BOUND + 1 cycles from its `s_axis_fb` handshake to its issue unless the record, or a record no younger than it, was held at issue by a command, a timeout operation or insert credit: record 10401 issued 5 cycles after its handshake. `store_issue_latency` proves the claim to 30 cycles at 8 connections. Whether the design breaks the 12-cycle bound here or the checker misjudges a handshake or a hold has not been analysed. The test's own latency check, which allows the hold behind a timeout operation that the specification states, did not run, since the checker stops the simulation first. |
+| Feedback of one connection behind its timeout operations | weakness, specified | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. On the tree with the fix of the issue stage's starvation bounds the issue checker stopped it: record 10401 issued 5 cycles after its `s_axis_fb` handshake. The design was right. A record of connection 0 was held at issue behind its timeout operation, which had waited 64 cycles, and the records of other connections accepted behind it issued past it and, being excused, each gave its bank up once, as the specification's Ordering section allows. Record 10401 waited behind one such loss and made one of its own, and the held record issued 12 cycles after it. The issue checker and then the store checker excused a record only once the held record had issued, not while it had yet to issue, which the specification also excuses. Both checks and the proof's latency claim now count that case, the design is unchanged, and the test passes with its own latency check: 13 records held behind a timeout operation and 9 accepted behind them are final 13 to 31 cycles after their handshake, every other record within 12 (verification plan, Bank contention tests). `store_issue_latency` could not find the case, since in its 30 cycles no command or timeout operation waits the 64 cycles after which it holds feedback, and insert credit holds every record at once, so no record passes a held one. The issue stage and its checker also count a record that waits for insert credit as held, which the specification does not list among the held cases. The store checker does not, so such a record is still held to the 12-cycle bound from its handshake, and every test passes it. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
