@@ -438,9 +438,10 @@ Proof              Harness parameters                     Depth
 =================  =====================================  =====
 timer_wheel        clock line, offsets of 7 bits in       120
                    ticks
-timer_wheel_turn   2 nodes, 1,024 ns a cycle, offsets    115
-                   of 0 to 23 ticks, inserts in the
-                   first 2 cycles, every fire taken
+timer_wheel_turn   2 nodes, 1,024 ns a cycle,            115
+                   offsets of 0 to 23 ticks, inserts
+                   in the first 2 cycles, every fire
+                   taken
 =================  =====================================  =====
 
 In ``timer_wheel`` the nodes inserted in cycles 34 and 35 fall due in cycle

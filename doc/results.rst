@@ -521,6 +521,8 @@ full size           087efde       62 min       -8,205.8        -24,929,981.1
 full size           81cee36       88 min       -457.1          -487,837.6
 full size           e80ba5c       150 min      -35.1           -2,007.2
 1,024 connections   e80ba5c       129 min      -95.4           -7,314.0
+full size           f6a4cf0       122 min      2.7             0.0
+1,024 connections   f6a4cf0       106 min      190.4           0.0
 ==================  ============  ===========  ==============  =========
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
@@ -555,7 +557,60 @@ SYNTH_TOP=lcc_conn_store`` of that fix still fails on this group by
 bank only at its last select (store manual, Arrays). With that change, at
 commit 324a6b7, the whole store alone gives WNS 182.7 ps and TNS 0, and its
 worst path is the control law's loop from ``factor_reg`` to ``cwnd_reg``
-at a logic depth of 40. No whole-block synthesis has run since e80ba5c.
+at a logic depth of 40.
+
+Commit f6a4cf0 meets 2.2 ns at both sizes, with a TNS of 0. At full size
+the margin is 2.7 ps, and each of the ten worst paths starts at the ENQ
+stage address register of the release pipeline
+(``u_store/u_release_pipeline/enq_stage_addr[12]``), goes through the
+address compares of the tail group's forwarding select and ends at a write
+address pin (``waddr_in[6]``) of one macro row of the pool link array
+(``u_store/u_release_pipeline/u_link``), at a logic depth of 12, one row
+per path. The select's last gate, an AOI221x1, drives that pin on every row
+of the array and takes 1,527.8 ps, since no buffer tree exists before
+placement. The array's write address leaves this select rather than a
+register, so the margin depends on the buffering that placement adds. At
+1,024 connections the margin is 190.4 ps, on these paths.
+
+=======  =====  ==============================================================
+Slack    Depth  Start to end, 1,024 connections
+=======  =====  ==============================================================
+190.4    40     ``u_store.u_insert/issued_reg[2]`` to
+                ``u_store.u_issue.u_pick/op_valid[2]``
+195.7    39     the same start to ``u_pick/op_timeout[0]``
+195.8    39     the same start to ``u_pick/op_timeout[2]``
+203.6    40     the same start to ``u_pick/rel_first_reg``
+206.7    40     ``u_store.u_feedback_pipeline/u_window/u_law/cwnd_reg[1]`` to
+                ``cwnd_reg[17]``
+206.7    40     the same start to ``cwnd_reg[7]``
+209.2    40     ``u_store.u_insert/issued_reg[2]`` to ``u_pick/bank_rd_addr[9]``
+212.3    39     the same start to ``u_pick/op_timeout[1]``
+212.3    39     the same start to ``u_pick/op_timeout[3]``
+212.3    39     the same start to ``u_pick/tmo_issue``
+=======  =====  ==============================================================
+
+The first path starts at the insert credit count and runs through the
+credit check into the issue pick's decisions. The control law's loop from
+``cwnd_reg`` back to itself is the worst path of the whole store alone at
+commit 324a6b7 as well.
+
+============  ==========  ===========  ============  =========  ==========  ===========
+Unit          Area, full  Flops, full  Macros, full  Area, pnr  Flops, pnr  Macros, pnr
+============  ==========  ===========  ============  =========  ==========  ===========
+store         366,106.0   94,016       948           131,327.9  80,118      145
+calendar      115,734.0   24,847       320           56,869.6   20,791      119
+CSR           5,947.3     7,433        0             6,746.8    7,433       0
+intake        5,039.9     4,360        0             1,429.8    1,272       0
+output merge  3,130.8     4,249        0             3,128.3    4,249       0
+other units   504.3       781          0             498.8      766         0
+top level     257.6       2            0             294.7      2           0
+============  ==========  ===========  ============  =========  ==========  ===========
+
+Areas are in um2, from the unit table of each run at commit f6a4cf0. The
+other units are the engine time, the three skids, the scrub walker and the
+weighted round robin. The macros are 1,268 at full size and 264 at 1,024
+connections, against 1,024 and 256 (README, Known issues). Thirty RAM
+wrappers map to macros at each size and none is left in flops.
 
 ==============  ==========  =======  ======  ==========  ==========  =======  ======
 Unit, e80ba5c   Area full   Flops    Macros  RAM bits    Area pnr    Flops    Macros

@@ -125,8 +125,8 @@ packages none of these.
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.6% (479 of 496) and 94.4% (878 of 930) over 76 tests | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
-| WNS and TNS of the whole block at 2.2 ns, tree at commit e80ba5c | 0 | full size -35.1 ps and -2,007.2 ps, 1,024 connections -95.4 ps and -7,314.0 ps, all on one path group (known issues) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,332 and 272 on e80ba5c (calendar 320 and 119, store 1,012 and 153); the record of this tree, 308 bits against 350, takes 64 and 8 off the store's bank arrays by elaboration, so about 1,268 and 264 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| WNS and TNS of the whole block at 2.2 ns, tree at commit f6a4cf0 | 0 | full size 2.7 ps and 0, 1,024 connections 190.4 ps and 0 (e80ba5c gave -35.1 ps and -95.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 351.7 ps (163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 264.0 ps (225.6 ps before), `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of this tree before its last build fix, lint and elaboration were clean on every build, 169 tests passed and `top_bank_one_conn`, a known failure, failed, every proof of `make formal` held, and 39 planted faults were killed with M15 waived. The run used 166.3 processor-minutes in 26 minutes on an 8-core machine shared with a synthesis and two tests. Its coverage check failed only because `top_bank_one_conn` stops on an assertion before it writes coverage data. The check now leaves such a known failure out and names it, and on that run's data it passed with 96.6% of lines (479 of 496), 94.4% of branches (878 of 930) and 73 of 73 cover points.
@@ -135,7 +135,7 @@ The system results manual defines each measurement. In the last local run of `.c
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing and area | failing | At commit e80ba5c the whole block missed 2.2 ns by 35.1 ps at full size and by 95.4 ps at 1,024 connections (`make synth` and `make synth SYNTH_VARIANT=pnr` of e80ba5c, 150 and 129 minutes on a loaded machine), on one path group. It starts at the release pipeline's stage-8 bank register, whose buffer tree takes about 500 ps before the window group's search for the release, goes through the grant decision of `lcc_sched` to the release's new window, and ends at the control law's inflight operand, through the feedback event that takes the window of a release of its connection one stage ahead in `lcc_store_window`. The release pipeline's own failing paths were fixed after that commit (`lcc_store_release` alone 48.5 ps, was -54.8 ps), and the whole store alone then still gave -167.6 ps and TNS -19,014.9 ps on the same group (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b). The forwarding search now takes the reader's bank only at its last select, so the bank register no longer starts the address compares. With it the whole store alone meets 2.2 ns with 182.7 ps and TNS 0 (`make synth SYNTH_TOP=lcc_conn_store`, commit 324a6b7, before the issue stage fix was merged), its worst path now the control law's loop from `factor_reg` to `cwnd_reg`. No whole-block synthesis of this tree has run. Every module mapped alone meets 2.2 ns (results manual, Timing by unit). |
+| Timing margin | weakness | The whole block meets 2.2 ns at both sizes (`make synth` and `make synth SYNTH_VARIANT=pnr` of f6a4cf0, 122 and 106 minutes on a loaded machine): WNS 2.7 ps at full size and 190.4 ps at 1,024 connections, TNS 0 at both. At full size the ten worst paths all run from the release pipeline's ENQ stage address register through the tail group's forwarding select to the write address of the pool link array, whose last gate drives the write address pins of every macro row of the array with 1,527.8 ps before placement builds a buffer tree for it. The array's write address leaves a select, not a register, so the margin there rests on the layout's buffering. At 1,024 connections the worst paths run from the insert credit count through the issue pick to its registered operation, at a logic depth of 40. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (237 of 199,313 events in `system_throughput`, 264 of 198,359 in `system_throughput_timers`). |
 | Store issue starvation bounds | weakness, specified | The bounds of the specification's Ordering section hold and are proven to 30 cycles: a maintenance operation is kept from its bank by feedback in at most two picks in a row (`store_issue`), a command, and a timeout operation while no command can issue, could issue in at most four cycles in a row (`store_issue_command`), grant work gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant`), and a record loses its bank at most once (`store_issue_feedback`). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
