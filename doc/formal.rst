@@ -438,7 +438,7 @@ Proof              Harness parameters                     Depth
 =================  =====================================  =====
 timer_wheel        clock line, offsets of 7 bits in       120
                    ticks
-timer_wheel_turn   2 nodes, 1,024 ns a cycle,            115
+timer_wheel_turn   2 nodes, 1,024 ns a cycle,             115
                    offsets of 0 to 23 ticks, inserts
                    in the first 2 cycles, every fire
                    taken
