@@ -41,7 +41,7 @@ UNITS = {
     "rtl/lcc_store_window.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_profiles.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_path_update.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_issue.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_issue.v": "store_scrub store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_queues.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_history.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_pick.v": "store store_seed2 store_timers store_full_size",

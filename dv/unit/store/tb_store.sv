@@ -688,6 +688,10 @@ module tb_store;
   localparam NUM_CONN = 8192;
   localparam NUM_PATHS = 16;
   localparam NUM_REQ = 4096;
+`elsif STORE_MID_SIZE
+  localparam NUM_CONN = 1024;
+  localparam NUM_PATHS = 4;
+  localparam NUM_REQ = 512;
 `else
   localparam NUM_CONN = 64;
   localparam NUM_PATHS = 4;
@@ -841,6 +845,8 @@ module tb_store;
   int rto_min;
   int rto_multiple;
   int quiet_conns;
+  bit release_turns;
+  bit hold_calendar;
 
   function automatic void error(string text);
     errors++;
@@ -1117,6 +1123,7 @@ module tb_store;
     if (!s_rel_valid || s_rel_ready) begin
       s_rel_valid <= 0;
       foreach (calendar_due[i]) begin
+        if (hold_calendar) break;
         if (calendar_due[i] <= cycle && calendar_node[i] != hold_node && rnd(4) != 0) begin
           s_rel_valid <= 1;
           s_rel_node  <= NODE_WIDTH'(calendar_node[i]);
@@ -1311,6 +1318,116 @@ module tb_store;
     idle(100);
   endtask
 
+  // The reset LEAD of 256 ns covers the 64 ns decision latency and the time
+  // from a pacing node's drain to the issue of its release, with the output
+  // unstalled, so a release issues at most 192 ns after the store accepts it.
+  // Releases of one bank that follow each other in every cycle must not hold
+  // a release of another bank back beyond that. Each connection gets one
+  // request, so its grant carries the issue time plus 64 ns.
+  localparam RELEASE_TURN_CONNS = NUM_CONN / 4 - 8;
+  localparam RELEASE_ISSUE_BOUND_NS = 192;
+  localparam RELEASE_BACKLOG = 5;
+
+  task automatic release_turn_check();
+    int conns[$];
+    int nodes[$];
+    bit [63:0] accept_ns[int];
+    int granted;
+    int start;
+    int worst;
+    hold_calendar = 1;
+    out_credit_ok <= 3'b111;
+    out_credit_two <= 2'b11;
+    m_insert_ready <= 1;
+    s_fb_valid <= 0;
+    s_cmd_valid <= 0;
+    for (int k = 1; k <= RELEASE_TURN_CONNS; k++) conns.push_back(4 * k);
+    conns.insert(RELEASE_BACKLOG - 1, 2);
+    foreach (conns[i]) begin
+      s_enq_valid  <= 1;
+      s_enq_conn   <= 13'(conns[i]);
+      s_enq_length <= 14'd64;
+      s_enq_class  <= model.class_index[conns[i]];
+      s_enq_node   <= POOL_WIDTH'(node_pool.pop_front());
+      do @(posedge clk); while (!s_enq_ready);
+    end
+    s_enq_valid <= 0;
+    // wait for every pacing node
+    start = cycle;
+    while (nodes.size() < conns.size() && cycle < start + 2000) begin
+      @(posedge clk);
+      nodes.delete();
+      foreach (conns[i]) begin
+        foreach (calendar_node[j]) begin
+          if (calendar_node[j] % NUM_CONN == conns[i]) nodes.push_back(calendar_node[j]);
+        end
+      end
+    end
+    if (nodes.size() < conns.size()) begin
+      error($sformatf("%0d of %0d pacing nodes reached the calendar", nodes.size(), conns.size()));
+      hold_calendar = 0;
+      return;
+    end
+    foreach (nodes[i]) begin
+      foreach (calendar_node[j]) begin
+        if (calendar_node[j] == nodes[i]) begin
+          calendar_node.delete(j);
+          calendar_due.delete(j);
+          break;
+        end
+      end
+    end
+    // Four releases of bank 0 and then the one of bank 2 wait while the output
+    // has no credit for grants, so that bank 0 keeps a backlog when the
+    // output is unstalled and one release of bank 0 follows in every cycle.
+    // A release taken while the output was stalled counts from the first
+    // cycle in which it is not.
+    granted = 0;
+    worst   = 0;
+    fork
+      begin
+        out_credit_ok  <= 3'b101;
+        out_credit_two <= 2'b01;
+        foreach (nodes[i]) begin
+          if (i == RELEASE_BACKLOG) begin
+            s_rel_valid <= 0;
+            out_credit_ok <= 3'b111;
+            out_credit_two <= 2'b11;
+            @(posedge clk);
+            foreach (accept_ns[c]) accept_ns[c] = now_ns;
+          end
+          s_rel_valid <= 1;
+          s_rel_node  <= NODE_WIDTH'(nodes[i]);
+          do @(posedge clk); while (!s_rel_ready);
+          accept_ns[nodes[i]%NUM_CONN] = now_ns;
+        end
+        s_rel_valid <= 0;
+      end
+      begin
+        start = cycle;
+        while (granted < conns.size() && cycle < start + 4000) begin
+          int c;
+          @(posedge clk);
+          c = int'(out_push_data[78:66]);
+          if (out_push[1] && out_push_data[65:64] == 2'd0 && accept_ns.exists(c)) begin
+            bit [18:0] issue = out_push_data[127:109] - 19'd64;
+            bit [18:0] wait_ns = issue - accept_ns[c][18:0];
+            if (wait_ns > worst) worst = wait_ns;
+            if (wait_ns > RELEASE_ISSUE_BOUND_NS)
+              error($sformatf(
+                    "release of connection %0d issued %0d ns after it was accepted", c, wait_ns));
+            accept_ns.delete(c);
+            granted++;
+          end
+        end
+      end
+    join
+    if (granted < conns.size())
+      error($sformatf("%0d of %0d releases granted", granted, conns.size()));
+    $display("release turns: %0d releases, longest wait %0d ns", granted, worst);
+    hold_calendar = 0;
+  endtask
+
   initial begin
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
     // a short timer period, so that fires come every few thousand cycles
@@ -1323,6 +1440,8 @@ module tb_store;
     void'($urandom(seed));
     check_command_wait = $test$plusargs("check_command_wait");
     reopen_held = $test$plusargs("reopen_held");
+    release_turns = $test$plusargs("release_turns");
+    hold_calendar = 0;
     focus = -1;
     focus_feedback = 0;
     hold_node = -1;
@@ -1369,6 +1488,7 @@ module tb_store;
     @(posedge clk);
     s_cmd_valid <= 0;
     repeat (30) @(posedge clk);
+    if (release_turns) release_turn_check();
     // random traffic
     repeat (run_cycles) begin
       @(posedge clk);

@@ -17,6 +17,9 @@ STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_relea
 $(eval $(call lcc_test,store,tb_store,$(STORE_FILES),+cycles=20000 +seed=1,))
 $(eval $(call lcc_test,store_seed2,tb_store,$(STORE_FILES),+cycles=20000 +seed=2,))
 $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +seed=3,STORE_FULL_SIZE))
+# a release of bank 2 among releases of bank 0 that follow each other in
+# every cycle, each issued within 192 ns
+$(eval $(call lcc_test,store_release_turns,tb_store,$(STORE_FILES),+cycles=1000 +seed=5 +release_turns,STORE_MID_SIZE))
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
 # a close and open refused while the node it would use is held, after feedback
 $(eval $(call lcc_test,store_reopen_held,tb_store,$(STORE_FILES),+cycles=2000 +seed=4 +reopen_held,))
