@@ -847,6 +847,8 @@ module tb_store;
   int quiet_conns;
   bit release_turns;
   bit hold_calendar;
+  bit last_live;
+  bit feedback_held;
 
   function automatic void error(string text);
     errors++;
@@ -1096,7 +1098,7 @@ module tb_store;
       end
     end
     // feedback client
-    if (!s_fb_valid || s_fb_ready) begin
+    if (!feedback_held && (!s_fb_valid || s_fb_ready)) begin
       s_fb_valid <= 0;
       if ((traffic || focus_feedback) && rnd(10) < 6) begin
         int c = focus_feedback ? focus : pick_conn();
@@ -1318,6 +1320,58 @@ module tb_store;
     idle(100);
   endtask
 
+  // feedback records from the testbench, one a handshake, the other clients
+  // driven as usual
+  task automatic send_feedback(bit [127:0] records[$]);
+    bit taken;
+    feedback_held = 1;
+    foreach (records[i]) begin
+      s_fb_valid <= 1;
+      s_fb_data  <= {now_ns[31:0] + 32'd1, records[i]};
+      do begin
+        @(posedge clk);
+        taken = s_fb_ready;
+        drive(0, 0);
+      end while (!taken);
+    end
+    s_fb_valid <= 0;
+    feedback_held = 0;
+  endtask
+
+  // A NACK that would recycle the last used slot not probing leaves the slot
+  // as it is while two or more slots are used. NACKs send every other slot
+  // of the focus connection probing first, and a READ then shows each slot.
+  task automatic last_live_slot();
+    int accepted;
+    bit [127:0] nacks[$];
+    int bad_limit = model.field(301, 3);
+    focus = hot[3];
+    if (model.active[focus]) focus_command(2, 0, accepted);
+    open_focus();
+    focus = -1;
+    idle(20);
+    for (int p = model.used_paths() - 1; p >= 0; p--) begin
+      repeat (p == 0 ? bad_limit + 2 : bad_limit) begin
+        bit [127:0] r = '0;
+        r[12:0]  = 13'(hot[3]);
+        r[20:13] = model.generation[hot[3]];
+        r[24:21] = 4'(p);
+        r[27:25] = 3'd2;
+        r[47:28] = 20'd4000;
+        r[55:48] = 8'd1;
+        r[95:64] = now_ns[31:0] - 32'd2000;
+        nacks.push_back(r);
+      end
+    end
+    send_feedback(nacks);
+    idle(50);
+    $display("last live slot of connection %0d: %h", hot[3], model.slots[hot[3]][0]);
+    focus = hot[3];
+    focus_command(3, 0, accepted);
+    focus = -1;
+    idle(50);
+  endtask
+
   // The reset LEAD of 256 ns covers the 64 ns decision latency and the time
   // from a pacing node's drain to the issue of its release, with the output
   // unstalled, so a release issues at most 192 ns after the store accepts it.
@@ -1441,6 +1495,8 @@ module tb_store;
     check_command_wait = $test$plusargs("check_command_wait");
     reopen_held = $test$plusargs("reopen_held");
     release_turns = $test$plusargs("release_turns");
+    last_live = $test$plusargs("last_live");
+    feedback_held = 0;
     hold_calendar = 0;
     focus = -1;
     focus_feedback = 0;
@@ -1501,6 +1557,7 @@ module tb_store;
     end
     close_full_queue();
     if (reopen_held) reopen_held_node();
+    if (last_live) last_live_slot();
     repeat (3000) begin
       @(posedge clk);
       drive(0, 0);

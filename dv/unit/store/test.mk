@@ -23,6 +23,8 @@ $(eval $(call lcc_test,store_release_turns,tb_store,$(STORE_FILES),+cycles=1000 
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
 # a close and open refused while the node it would use is held, after feedback
 $(eval $(call lcc_test,store_reopen_held,tb_store,$(STORE_FILES),+cycles=2000 +seed=4 +reopen_held,))
+# NACKs that would recycle the last used slot not probing
+$(eval $(call lcc_test,store_last_live,tb_store,$(STORE_FILES),+cycles=2000 +seed=6 +last_live,))
 # The same store on the tiled arrays and the platform macro models, whose
 # read data is unknown in any cycle without a read.
 STORE_MACRO_FILES := $(STORE_FILES) dv/models/fakeregfile_32x46.v dv/models/fakeregfile_64x64.v \
