@@ -167,6 +167,8 @@ DECLARATION = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|integ
 # a net declared with its driver is logic, like an assign
 NET_ASSIGNMENT = re.compile(r"^\s*wire\b[^=;]*=(?!=)")
 LOOP = re.compile(r"\bfor\s*\(")
+# the header of a loop that Verible wrapped, whose "for (" sits on the line above
+LOOP_HEADER = re.compile(r"^[^;]*;[^;]*;[^;]*$")
 ARITHMETIC = re.compile(r"[+*]| - |>>|<<| < | > |>=")
 CONTROL = re.compile(r"\b(if|case|else)\b|\?|&&|\|\||valid|ready|state|hold|issue|grant|credit|busy|done")
 
@@ -197,7 +199,7 @@ def candidates(path):
                     continue
             if declaration:
                 continue
-            if LOOP.search(body):
+            if LOOP.search(body) or LOOP_HEADER.match(body.strip()):
                 continue
             change = mutation(body)
             if change is None:
