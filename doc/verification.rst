@@ -911,17 +911,23 @@ where the split put the line drawn. M83, M84, M98, M105 and M135 were
 dropped because their lines are gone, and ``draw.py --fill 8``, ``--fill
 9`` and ``--fill 10`` drew M154 to M169 for the four new CSR files, the
 release time, the maintenance stage, the path update, the issue pick and
-the forwarding search, none of which has run. The table holds 152 rows.
+the forwarding search. M159, one of the rows for ``lcc_csr_counters``,
+inverts the bound of a loop whose header Verible had wrapped onto a line of
+its own, so the copy has no counter registers and the CSR testbench, which
+presets them, does not build. It was dropped, and ``draw.py`` now skips such
+a header. The table holds 151 rows.
 ``lcc_conn_store``, ``lcc_store_record_fields``,
 ``lcc_store_queue_fields`` and ``lcc_release_product`` have fewer candidate
 lines than their quota and give all of them.
 
 A row's tests column may gain a test written for it after a run, placed
-first when it is the only test that can tell the fault. ``draw.py`` lists
-the tests of later rows in the same way: the scrub bench's
+first when it is the only test that can tell the fault, as
+``store_release_turns`` is for M136 and ``store_last_live`` for M145.
+``draw.py`` lists the tests of later rows in the same way: the scrub bench's
 ``store_scrub_decrease`` and ``store_scrub`` for ``lcc_store_maint``,
-``store_scrub_floor`` for ``lcc_store_record_fields`` and the block test
-``reset_ready`` for ``lcc_top``.
+``store_scrub_floor`` for ``lcc_store_record_fields``, ``store_scrub`` for
+``lcc_store_issue``, whose scrub port only the scrub bench drives, and the
+block test ``reset_ready`` for ``lcc_top``.
 
 Runs and kill rates
 ^^^^^^^^^^^^^^^^^^^
@@ -986,45 +992,98 @@ assertion at step 4.
 Results
 ^^^^^^^
 
-The rows ran against their unit tests, in batches of rows, with::
+Every row of the table ran against its unit tests on the RTL of commit
+f6a4cf0, which the commits after it leave unchanged. Each row ran by its
+verdict target, as ``make mutants`` runs it, two rows at a time, and the
+proof of each waived row ran after its row::
 
-    make mutants MUTANT_JOBS=2 MUTANTS="<rows>"
+    make build/mutants/<id>.verdict
+    make build/mutants/proof/<id>.verdict
 
-from a clone under ``build/``, whose logs and verdicts stay there. The
-clone had the RTL of commit e80ba5c and the tests up to commit 8f0dc7b. The rows
-never run before
-went first, then each survivor again with its new test. The machine was
-shared, at a load of about 22 on its 8 cores, and a store row took about
-four minutes, nearly all of it the build of its copy's model, so not
-every row ran in the time given.
+The rows never run before (M137, M138 and M141 to M169) went first, then
+the rows of the files changed since commit e80ba5c, then the rest. With ``OBJCACHE=ccache`` set, the
+compiler calls of Verilator's makefile go through ccache, so each copy
+reuses the objects of the modules it shares with the others. A store row
+then took about a minute instead of four, on a machine shared at a load of
+13 to 22 on its 8 cores. The tests were those of f6a4cf0 and the two store
+tests written for M136 and M145 (below), which change no other test. M145
+ran again once its test was written.
 
-=================================  =====  ======  =======  ===========
-Rows                               Rows   Run     Killed   Not killed
-=================================  =====  ======  =======  ===========
-never run before                   48     33      29       4
-run before, on an older tree       93     1       1        0
-=================================  =====  ======  =======  ===========
+=================================  =====  =======  ======  ===========
+Rows                               Rows   Killed   Waived  Not killed
+=================================  =====  =======  ======  ===========
+never run before                   31     30       0       1, dropped
+of files changed since e80ba5c     30     30       0       0
+run before, files unchanged        91     85       4       2
+all rows of the table              151    145      4       2
+=================================  =====  =======  ======  ===========
 
-The never run rows ran but for M137, M138 and M141 to M153, whose turn
-had not come when the time ran out. M135 and M136, in the issue stage's
-pick, ran last and survived the five store tests, and no test was written
-for them in the time. Of the rows run before, only M94
-ran again. M132 and M133, which count the waits of a timeout operation and
-of a command down instead of up, survived every store test. Both counters
-start at 0 and saturate at 64, the only value that any logic compares
-them with, and counting down from 0 in seven bits also reaches 64 after
-64 steps (0, 127, 126 and on to 64), so both copies hold feedback in the
-same cycles as the original. ``dv/mutants/run.sh --prove`` proves both
-equivalent (see Waivers), and they are waived. The runner's summary over
-every row of the table, ``dv/mutants/run.sh --summary`` with the ids of
-``dv/mutants/run.sh --ids`` in the clone, gave::
+The runner's summary over every row, ``make mutant-summary`` (with the
+verdicts of these runs under ``build/mutants``), gave::
 
-    mutants (unit tests): 30 killed, 2 waived, 109 not killed
-    kill rate, unit tests: 30 of 34 rows killed (88.2%), 107 not run, 0 not reached
+    mutants (unit tests): 145 killed, 4 waived, 2 not killed
+    kill rate, unit tests: 145 of 151 rows killed (96.0%), 0 not run, 0 not reached
 
-Five survivors and a time-out led to new tests and checks. Each new test
-takes its expected values from the interface specification, and each
-passes on the unplanted tree.
+which meets the 95% wanted. A waived row counts as not killed. The tests
+column of a row may hold top-level tests, and six kills came from them:
+M34 and M35 of ``lcc_engine_time`` and M119 of ``lcc_top``, which have no
+unit testbench, and M39, M41 and M116 of the timeout glue and the timeout
+operation, which survived the store unit tests of their columns and were
+killed by ``top_timer_backoff`` (M39) and ``top_timer_late_fire``.
+Without those six, 139 rows (92.1%) were killed by unit benches alone.
+M58, which the run on an older tree left alive as a change of order, is
+now killed by ``calendar_random``, whose checker finds a node released
+before its drain time.
+
+Three rows survived their first tests and a fourth did not build.
+
+=====  ==========================  ==============================================
+Row    Change                      Outcome
+=====  ==========================  ==============================================
+M143   scrub port's ready raised   survived the four store tests, none of which
+       on every bank but the one   drives the scrub port. Its column now lists
+       issued                      ``store_scrub`` first, as ``draw.py`` does for
+                                   ``lcc_store_issue``. Killed by it, whose
+                                   walker checker sees a ready without a pending
+                                   SCRUB
+M145   last-live test of the path  every NACK may recycle the last used slot
+       update inverted             that is not probing, which the
+                                   specification forbids while two or more
+                                   slots are used. No connection of the four
+                                   store tests got there. The new test
+                                   ``store_last_live`` sends the other slots of
+                                   one connection probing with NACKs, NACKs the
+                                   last one past BAD_LIMIT and reads the
+                                   connection back against the model. Killed
+                                   by it
+M136   release bank rotation of    the copy starts each release pick at bank
+       the issue pick turned       ``-pointer``, so after bank 0 it tries bank 3
+                                   and then bank 0 again, and a release of bank
+                                   1 or 2 waits while bank 0 or 3 has releases.
+                                   The reset LEAD of 256 ns covers the 64 ns
+                                   decision latency and the time from drain to
+                                   issue with the output unstalled, so the
+                                   store may take at most 192 ns of it. The new
+                                   test ``store_release_turns`` builds the store
+                                   at 1,024 connections, gives 248 connections
+                                   of bank 0 and one of bank 2 a request each,
+                                   takes four releases of bank 0 and then the
+                                   one of bank 2 behind an output stall and the
+                                   rest of bank 0 one a cycle, and checks each
+                                   grant's release time. The RTL's longest wait
+                                   was 19 ns, the copy's 487 ns. Killed by it
+M159   bound of the counter loop   the copy has no counter registers and the
+       inverted                    CSR testbench does not build. Dropped (see
+                                   Drawing the rows)
+=====  ==========================  ==============================================
+
+Each new test takes its expected values from the interface specification
+or the reference model, passes on the RTL (``make test
+T="store_release_turns store_last_live"``) and fails on the planted copy.
+``store_last_live`` runs 2,000 cycles of random traffic at seed 6 before
+its sequence, on the store of 64 connections.
+
+Earlier runs led to the tests below, which still kill their rows.
 
 =====  ==========================  ==============================================
 Row    Change                      Outcome
@@ -1032,59 +1091,51 @@ Row    Change                      Outcome
 M94    feedback's linked flags     an insert by feedback leaves its node's
        ANDed with the insert       linked flag clear, and any feedback clears
                                    both flags, which only an open can show.
-                                   The new test ``store_reopen_held`` holds the
+                                   The test ``store_reopen_held`` holds the
                                    focus connection's node in the testbench's
                                    calendar through feedback, a close and open,
                                    more feedback and a second close and open,
                                    which must be refused. Killed by it
-M111   arrival's linked flags      the same fault on the arrival path. It
-       ANDed with the insert       survived the four store tests and was
-                                   killed by ``store_reopen_held``
-M105   last_decrease age taken as  survived the store tests, which hold the
-       a sum in the SCRUB          scrub off, and ``store_scrub``, whose other
-                                   stale fields raise the same connections.
-                                   The new test ``store_scrub_decrease`` cuts
-                                   the window with a NACK 3 * 2^20 ns into the
-                                   range of last_decrease and checks that no
-                                   visit in the next two passes raises a field
-                                   and that a second NACK within srtt >> 4
-                                   leaves cwnd as cut. Killed by it
-M109   zero RTT_FLOOR test         survived the four store tests, whose
-       inverted in the readers'    profile never puts 16 * RTT_FLOOR above
-       srtt bounds                 srtt. The new test ``store_scrub_floor``
-                                   switches the class to a profile with
-                                   RTT_FLOOR 5,000 ns after a sample of
-                                   2,000 ns and checks srtt after the next
-                                   sample. Killed by it
-M120   block's init_done register  survived its four top-level tests. The
-       set at reset                stream readies rise for one cycle right
-                                   after reset. The new block test
+M111   arrival's linked flags      the same fault on the arrival path, killed
+       ANDed with the insert       by ``store_reopen_held``
+M109   zero RTT_FLOOR test         the test ``store_scrub_floor`` switches the
+       inverted in the readers'    class to a profile with RTT_FLOOR 5,000 ns
+       srtt bounds                 after a sample of 2,000 ns and checks srtt
+                                   after the next sample. Killed by it
+M120   block's init_done register  the stream readies rise for one cycle right
+       set at reset                after reset. The block test
                                    ``reset_ready`` reads STATUS from the first
                                    cycle after reset and checks that no ready
                                    was high before a read that still found
                                    init_done 0. Killed by it
-M103   CLOSE alone completes a     ran into the wall-clock limit in ``store``,
-       command                     whose wait for the maintenance port had no
-                                   bound. The store testbench now stops after
-                                   2,000 cycles of a busy port. Killed by
-                                   ``store`` with it
+M103   CLOSE alone completes a     the store testbench stops after 2,000
+       command                     cycles of a busy port, so the row no longer
+                                   runs into the wall-clock limit. Killed by
+                                   ``store``
 =====  ==========================  ==============================================
 
+``store_scrub_decrease`` was written for M105, whose line is gone.
 ``store_reopen_held`` runs 2,000 cycles of random traffic at seed 4 before
-its sequence. The other two new store tests are modes of the scrub bench,
-and ``reset_ready`` builds the block at 64 connections with no checkers
-(``dv/unit/reset``).
+its sequence, and ``reset_ready`` builds the block at 64 connections with
+no checkers (``dv/unit/reset``).
 
-The rows not killed in their last run stay in the table with their
-reasons.
+The rows not killed stay in the table with their reasons. Every proof of
+a waived row ran on this tree and held.
 
 =====  ==========================  ==============================================
 Row    Change                      Reason
 =====  ==========================  ==============================================
 M15    ready list fetch flag set   waived on the miter of ``formal/
-       at reset                    cal_ready_planted.sby``
-M59    the same for the first      waived on the same miter
+       at reset                    cal_ready_planted.sby``, proven
+M59    the same for the first      waived on the same miter, proven
        fetch stage
+M132   timeout operation's wait    survived the five store tests. Waived on
+       counted down                the miter of
+                                   ``formal/issue_maint_tmo_planted.sby``,
+                                   proven
+M133   command's wait counted      the same, for a command. Waived on
+       down                        ``formal/issue_maint_cmd_planted.sby``,
+                                   proven
 M46    drain's oldest bank moves   a due bank of a later slot can go before an
        backwards                   earlier one when the pointer meets the load
                                    pointer. The release bound counts every
@@ -1093,70 +1144,37 @@ M46    drain's oldest bank moves   a due bank of a later slot can go before an
                                    free, so no test from it can tell. The copy
                                    releases in another order, so no proof can
                                    waive it
-M58    slot head table turns       the same reason. The nodes of one slot fill
-       backwards                   their sub-lists in the other rotation and
-                                   leave in another order
 M92    bank sweep counts down      the sweep clears every entry in the other
                                    order and sets init_done two cycles later,
                                    within the specification's sweep bound of
                                    ``2 * NUM_CONN + 64`` cycles
-M132   timeout operation's wait    survived the five store tests. Waived on
-       counted down                the miter of
-                                   ``formal/issue_maint_tmo_planted.sby``
-M133   command's wait counted      the same, for a command. Waived on
-       down                        ``formal/issue_maint_cmd_planted.sby``
-M135   feedback's same-connection  survived the five store tests. The fault
-       test inverted in the issue  decides which of feedback and grant work
-       pick                        takes a contended bank, which the store
-                                   tests check only through the 12-cycle
-                                   window bound. Not analysed further, no test
-M136   release bank rotation of    survived the five store tests. Releases of
-       the issue pick turned       free banks issue in the other rotation. Not
-       backwards                   analysed further, no test
 =====  ==========================  ==============================================
-
-The 92 rows not run again keep their last result, from the older tree,
-where 87 were killed and M15, M59, M46, M58 and M92 were not. With those,
-117 of the 126 rows with a result are killed (92.9%), short of the 95%
-wanted, and 15 rows have never run. The proofs of M132 and M133 ran on this
-tree. Those of M15 and M59 did not, since ``make mutants`` runs a waived
-row's proof only with the row. A waived row counts as not killed, so the
-seven rows that cannot be killed (M15, M59, M46, M58, M92, M132 and M133)
-leave at most 145 of 152 rows (95.4%), which needs M136 and every row
-not yet run killed.
 
 Rows of files that other work changes
 """""""""""""""""""""""""""""""""""""
 
-The rows of the files below were run on this tree as well, or not, as the
-table gives. Their lines may move when that work is merged, and such rows
-are re-pointed and run again then.
+The connection store is being split, and the issue pick and the
+forwarding search tidied. The rows of those files were killed on this
+tree as the table below gives. Their lines may move when that work is
+merged, and such rows are re-pointed with ``draw.py --repoint`` and run
+again then.
 
-==============================  ===============================================
-Files                           Rows and results on this tree
-==============================  ===============================================
-``lcc_store_issue``,            M126 to M131 and M134 killed by ``store``,
-``lcc_issue_*``                 M132 and M133 survived and are waived on a
-                                miter, M135 and M136 survived, M06, M13,
-                                M23, M137, M138 and M143 not run
-``lcc_store_release*``,         M111 killed by ``store_reopen_held``, M112 by
-``lcc_release_*``               ``store``, M31, M33, M81 to M84 and M146 to
-                                M149 not run
-``lcc_store_record_fields``,    M109 killed by ``store_scrub_floor``, M110 by
-``lcc_store_timeout``,          ``store``, M115 by ``store_timers``, M116 by
-``lcc_timeout_op``,             ``top_timer_late_fire``, M38 to M41, M113,
-``lcc_store_path_update``       M114, M144 and M145 not run.
-                                ``lcc_store_defs.vh`` has no rows
-``lcc_csr``, ``lcc_ctrl_law``,  M122 and M123 killed by ``fbmath_law``, M140
-``lcc_ram_1r1w``                by ``ram_macro``, M10, M21 and M27 not run
-==============================  ===============================================
+==========================  ===================================================
+File                        Rows and results on this tree
+==========================  ===================================================
+``lcc_conn_store``          M62 killed by ``store_timers``, M63 and M64 by
+                            ``store``
+``lcc_issue_pick``          M06, M134 and M168 killed by ``store``, M136 by
+                            ``store_release_turns``
+``lcc_store_forward``       M03, M96, M97 and M169 killed by ``store``
+==========================  ===================================================
 
 Top-level suite
 """""""""""""""
 
 ``make mutants-top`` ran on the rows of a fixed rule, every thirtieth row
-of the table in table order (M33, M63, M101 and M132), after the unit
-runs, with::
+of the table in table order (M33, M63, M101 and M132), on the RTL of
+e80ba5c, with::
 
     make mutants-top MUTANT_JOBS=2 MUTANTS="M33 M63 M101 M132"
 
