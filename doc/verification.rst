@@ -1025,12 +1025,16 @@ verdicts of these runs under ``build/mutants``), gave::
     kill rate, unit tests: 145 of 151 rows killed (96.0%), 0 not run, 0 not reached
 
 which meets the 95% wanted. A waived row counts as not killed. The tests
-column of a row may hold top-level tests, and six kills came from them:
+column of a row may hold top-level tests, and five kills came from them:
 M34 and M35 of ``lcc_engine_time`` and M119 of ``lcc_top``, which have no
-unit testbench, and M39, M41 and M116 of the timeout glue and the timeout
-operation, which survived the store unit tests of their columns and were
-killed by ``top_timer_backoff`` (M39) and ``top_timer_late_fire``.
-Without those six, 139 rows (92.1%) were killed by unit benches alone.
+unit testbench, and M41 and M116 of the timeout operation, which survived
+``store`` and ``store_timers`` and were killed by ``top_timer_late_fire``.
+Both change the next due tick of a fire that comes more than a period
+late, which no unit test makes. Without those five, 140 rows (92.7%) were
+killed by unit benches alone. M38 to M41 were drawn before
+``store_timers`` existed, and their columns now list it where ``draw.py``
+does. M39, which had survived ``store`` and ``store_scrub`` and was killed
+by ``top_timer_backoff``, ran again and is killed by ``store_timers``.
 M58, which the run on an older tree left alive as a change of order, is
 now killed by ``calendar_random``, whose checker finds a node released
 before its drain time.
