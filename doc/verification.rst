@@ -1029,8 +1029,8 @@ column of a row may hold top-level tests, and five kills came from them:
 M34 and M35 of ``lcc_engine_time`` and M119 of ``lcc_top``, which have no
 unit testbench, and M41 and M116 of the timeout operation, which survived
 ``store`` and ``store_timers`` and were killed by ``top_timer_late_fire``.
-Both change the next due tick of a fire that comes more than a period
-late, which no unit test makes. Without those five, 140 rows (92.7%) were
+Both change the next due tick of a late fire, which the store tests do
+not tell apart. Without those five, 140 rows (92.7%) were
 killed by unit benches alone. M38 to M41 were drawn before
 ``store_timers`` existed, and their columns now list it where ``draw.py``
 does. M39, which had survived ``store`` and ``store_scrub`` and was killed
