@@ -41,7 +41,7 @@ UNITS = {
     "rtl/lcc_store_window.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_profiles.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_store_path_update.v": "store store_seed2 store_timers store_full_size",
-    "rtl/lcc_store_issue.v": "store store_seed2 store_timers store_full_size",
+    "rtl/lcc_store_issue.v": "store_scrub store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_queues.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_history.v": "store store_seed2 store_timers store_full_size",
     "rtl/lcc_issue_pick.v": "store store_seed2 store_timers store_full_size",
@@ -167,6 +167,8 @@ DECLARATION = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|integ
 # a net declared with its driver is logic, like an assign
 NET_ASSIGNMENT = re.compile(r"^\s*wire\b[^=;]*=(?!=)")
 LOOP = re.compile(r"\bfor\s*\(")
+# the header of a loop that Verible wrapped, whose "for (" sits on the line above
+LOOP_HEADER = re.compile(r"^[^;]*;[^;]*;[^;]*$")
 ARITHMETIC = re.compile(r"[+*]| - |>>|<<| < | > |>=")
 CONTROL = re.compile(r"\b(if|case|else)\b|\?|&&|\|\||valid|ready|state|hold|issue|grant|credit|busy|done")
 
@@ -197,7 +199,7 @@ def candidates(path):
                     continue
             if declaration:
                 continue
-            if LOOP.search(body):
+            if LOOP.search(body) or LOOP_HEADER.match(body.strip()):
                 continue
             change = mutation(body)
             if change is None:
