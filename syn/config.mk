@@ -61,6 +61,9 @@ export PLACE_DENSITY ?= 0.55
 export PRE_FLOORPLAN_TCL = $(LCC_ROOT)/syn/pnr_reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
 export POST_DETAIL_PLACE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
+# Once the tree is built the port delays are taken from its registers, as
+# the SDC explains, before the flow repairs hold.
+export PRE_CTS_TCL = $(LCC_ROOT)/syn/pnr_port_reference.tcl
 export POST_CTS_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
 export POST_GLOBAL_ROUTE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl
 export POST_DETAIL_ROUTE_TCL = $(LCC_ROOT)/syn/pnr_corners.tcl

@@ -3,6 +3,17 @@ set clock_period 2200
 # Ports are taken to face registers in the neighbouring blocks, which use
 # 30 percent of the cycle on each side. The small minimum delays keep hold
 # checked at the ports.
+#
+# Those registers hang on the same clock tree as this block's, so their
+# clock arrives no earlier than this block's earliest register and no later
+# than its latest, at the same corner. With the ideal clock of synthesis,
+# floorplan and placement that is the clock edge itself, so the delays below
+# are taken from it. Once the tree is built, pnr_port_reference.tcl moves
+# them onto the clock pin of a register of the tree and widens them to the
+# tree's earliest and latest register at each corner. An input then
+# launches at the earliest register for hold and at the latest for setup,
+# and an output is captured at the earliest for setup and at the latest for
+# hold, so no port check is easier than a register pair of the tree.
 set input_delay_max [expr {$clock_period * 0.3}]
 set input_delay_min 20
 set output_delay_max [expr {$clock_period * 0.3}]

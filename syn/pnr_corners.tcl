@@ -56,6 +56,25 @@ foreach lcc_corner $::env(CORNERS) {
       -fields {slew cap fanout} >> $::env(REPORTS_DIR)/lcc_${lcc_stage}_corners.rpt
 }
 
+# Once the tree is built, its spread and the clock arrival at the ports'
+# reference pin at each corner, which the layout report holds against the
+# margins that pnr_port_reference.tcl gave the port delays.
+set lcc_reference_file $::env(REPORTS_DIR)/lcc_port_reference.rpt
+if {[lsearch {floorplan place} $lcc_stage] < 0 && [file exists $lcc_reference_file]} {
+  source [file join [file dirname [info script]] pnr_clock_latency.tcl]
+  set lcc_file [open $lcc_reference_file]
+  regexp {reference (\S+)} [read $lcc_file] -> lcc_reference
+  close $lcc_file
+  set lcc_file [open $::env(REPORTS_DIR)/lcc_${lcc_stage}_corners.rpt a]
+  puts $lcc_file ""
+  foreach lcc_corner $::env(CORNERS) {
+    lassign [lcc_tree_latency $lcc_corner] lcc_early lcc_early_pin lcc_late lcc_late_pin
+    puts $lcc_file [format "latency corner %s tree %.2f %.2f reference %.2f %.2f" $lcc_corner \
+        $lcc_early $lcc_late {*}[lcc_pin_latency $lcc_reference $lcc_corner]]
+  }
+  close $lcc_file
+}
+
 # The reset net is timed from placement on.
 if {$lcc_stage == "floorplan" && [llength [get_ports -quiet rst]] > 0} {
   unset_path_exceptions -from [get_ports rst]

@@ -23,14 +23,19 @@ def number(value):
 
 
 def read_corners(path):
-    """Setup and hold figures by corner, and the worst path of each corner."""
+    """Setup and hold figures, worst path and clock latency by corner."""
     corners = {}
     paths = {}
+    latency = {}
     if not os.path.exists(path):
-        return corners, paths
+        return corners, paths, latency
     corner = None
     start = None
     for line in open(path):
+        match = re.match(r"latency corner (\S+) tree (\S+) (\S+) reference (\S+) (\S+)$", line.strip())
+        if match:
+            latency[match.group(1)] = [float(x) for x in match.groups()[1:]]
+            continue
         match = re.match(r"corner (\S+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)$",
                          line.strip())
         if match:
@@ -52,7 +57,20 @@ def read_corners(path):
         match = re.match(r"\s*(-?[0-9.]+)\s+slack \((VIOLATED|MET)\)", line)
         if match and corner in paths and paths[corner][2] is None:
             paths[corner][2] = float(match.group(1))
-    return corners, paths
+    return corners, paths, latency
+
+
+def read_reference(path):
+    """The ports' reference pin and the margins given to their delays."""
+    fields = {}
+    if os.path.exists(path):
+        for line in open(path):
+            parts = line.split()
+            if len(parts) == 2:
+                fields[parts[0]] = parts[1]
+    if not {"reference", "early_margin", "late_margin"} <= set(fields):
+        return None
+    return fields["reference"], float(fields["early_margin"]), float(fields["late_margin"])
 
 
 def step_usage(log_dir, pattern):
@@ -153,7 +171,7 @@ def main():
         out.append("{}: reached, {:.1f} min, peak {:.1f} GB".format(stage, seconds / 60, peak))
         missing = []
 
-        corners, paths = read_corners(os.path.join(reports, "lcc_{}_corners.rpt".format(stage)))
+        corners, paths, latency = read_corners(os.path.join(reports, "lcc_{}_corners.rpt".format(stage)))
         setup = []
         hold = []
         for corner in corner_names:
@@ -198,6 +216,31 @@ def main():
                        .format(number(area), int(count), number(core), 100 * util))
         if None not in (macros, macro_area):
             out.append("  macros                 {} ({} um2)".format(int(macros), number(macro_area)))
+
+        # From CTS on the port delays are taken from a register of the tree,
+        # widened to the tree's earliest and latest register. A stage whose
+        # tree has since moved past those bounds fails.
+        if stage not in ("floorplan", "place"):
+            reference = read_reference(os.path.join(reports, "lcc_port_reference.rpt"))
+            if reference is None:
+                missing.append("port reference")
+            else:
+                pin, early_margin, late_margin = reference
+                spans = []
+                for corner in corner_names:
+                    if corner not in latency:
+                        missing.append("clock latency at corner " + corner)
+                        continue
+                    tree_early, tree_late, pin_early, pin_late = latency[corner]
+                    port_early = pin_early - early_margin
+                    port_late = pin_late + late_margin
+                    spans.append("{} tree {} to {}, ports {} to {}".format(
+                        corner, number(tree_early), number(tree_late), number(port_early), number(port_late)))
+                    if port_early > tree_early + 0.01 or port_late < tree_late - 0.01:
+                        failed.append("{} ports' clock bounds inside the tree at {}".format(stage, corner))
+                out.append("  clock latency (ps)     " + ";  ".join(spans))
+                out.append("  ports referenced to    {}, early {} ps, late {} ps".format(
+                    pin, number(early_margin), number(late_margin)))
 
         drc, found = drc_count(stage, metrics, prefix, reports, logs)
         if found:
