@@ -154,8 +154,14 @@ def main():
                else "synthesis: no finished step logs")
     running = [os.path.basename(p)[:-len(".tmp.log")] for p in glob.glob(os.path.join(logs, "*.tmp.log"))]
 
+    # A result older than that of the stage before is left from an earlier
+    # run, since the flow does not remove the later stages' results.
+    previous = 0.0
     for stage, marks, metrics_file, prefix, step_prefix in STAGES:
-        reached = all(os.path.exists(os.path.join(results, m)) for m in marks)
+        paths = [os.path.join(results, m) for m in marks]
+        reached = all(os.path.exists(p) and os.path.getmtime(p) >= previous for p in paths)
+        if reached:
+            previous = max(os.path.getmtime(p) for p in paths)
         seconds, peak, steps = step_usage(logs, step_prefix)
         if not reached:
             note = ""
