@@ -53,6 +53,17 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.55
 
+# pin layers
+# A unit listed here has more port bits than its die's edge has pin
+# positions on M4 and M5, two tracks apart, at 30 percent utilization, so
+# it also places pins on M6 and M7. lcc_store_feedback has 8,242 port bits
+# for 6,192 positions, and the upper pair adds about 4,700.
+LCC_WIDE_PORT_UNITS = lcc_store_feedback
+ifneq ($(filter $(DESIGN_NAME),$(LCC_WIDE_PORT_UNITS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # layout
 # Before placement the reset input drives every synchronous reset without a
 # buffer tree, so the floorplan times data pins only, as synthesis does.
