@@ -4,9 +4,10 @@ set clock_period 2200
 # 30 percent of the cycle on each side. The small minimum delays keep hold
 # checked at the ports.
 #
-# Those registers hang on the same clock tree as this block's, so their
-# clock arrives no earlier than this block's earliest register and no later
-# than its latest, at the same corner. With the ideal clock of synthesis,
+# Those registers hang on the same clock tree as this block's, which is
+# taken to be balanced over the block and its neighbours, so their clock
+# arrives no earlier than this block's earliest register and no later than
+# its latest, at the same corner. With the ideal clock of synthesis,
 # floorplan and placement that is the clock edge itself, so the delays below
 # are taken from it. Once the tree is built, pnr_port_reference.tcl moves
 # them onto the clock pin of a register of the tree and widens them to the
