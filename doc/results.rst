@@ -1204,15 +1204,18 @@ alone at its default parameters, the full size, under the flow variant of
 the module's name, so it goes on from the netlist of ``make synth
 SYNTH_TOP=<module>`` if that was run. ``NUM_CORES=n`` sets the threads.
 
-The flow's own hooks run three scripts of ``syn/``. Before the floorplan
+The flow's own hooks run four scripts of ``syn/``. Before the floorplan
 ``pnr_reset_untimed.tcl`` takes the paths from ``rst`` out of timing, as
 ``synth_timing.tcl`` does, because the reset net has no buffer tree before
 placement. After the floorplan ``pnr_corners.tcl`` times them again, so
-the SDC of every later stage is the SDC given. After the floorplan,
-detailed placement, CTS, global route, detailed route and final report
-``pnr_corners.tcl`` writes ``lcc_<stage>_corners.rpt`` with setup WNS and
-TNS and hold WNS and TNS at each corner and the worst setup path of each
-corner, since the flow's reports and metrics give only the worst over both.
+the SDC of every later stage is the SDC given. Before CTS
+``pnr_port_reference.tcl`` prepares the port timing of the built tree,
+described below. After the floorplan, detailed placement, CTS, global
+route, detailed route and final report ``pnr_corners.tcl`` writes
+``lcc_<stage>_corners.rpt`` with setup WNS and TNS and hold WNS and TNS at
+each corner and the worst setup path of each corner, since the flow's
+reports and metrics give only the worst over both, and from CTS on the
+clock tree's earliest and latest register clock arrival at each corner.
 After detailed routing it extracts parasitics as the final report does and
 adds the timing and area metrics that the flow leaves out at that stage.
 
@@ -1221,19 +1224,174 @@ route and finish, whether the stage was reached and, if so, the stage's
 wall time and peak memory, setup WNS and TNS and hold WNS and TNS at each
 corner and the flow's worst over both, cell area, instance count, core area
 and utilization, macro count and area, a DRC count and the worst setup path
-of each corner. The DRC count is placement violations up to CTS, global
-route overflow and antenna violations at grt, the detailed router's
+of each corner. A stage counts as reached only if its result is newer than
+that of the stage before, since the flow leaves the later results of an
+earlier run in place. The DRC count is placement violations up to CTS,
+global route overflow and antenna violations at grt, the detailed router's
 violations at route, and the violations in the detailed router's DRC report
-of the final routing at finish. The flow's KLayout DRC of the final GDS is
-not run, as on ``lcc_ctrl_law`` it had not got past the front-end layer
-rules after 20 minutes. The target fails if a stage was not reached or a
-reached stage lacks one of the figures, and writes the report to
-``lcc_pnr.rpt`` among the flow's reports. ``make pnr_report`` prints the
-report of results already there, ``PNR_WORK=<dir>`` of another tree's
-``build/orfs``.
+of the final routing at finish. The flow's KLayout DRC of the final GDS
+(``make drc`` in the flow) is not part of the target, for the reason given
+under KLayout DRC below, and the report gives no figure from it. The target
+fails if a stage was not reached or a reached stage lacks one of the
+figures, and writes the report to ``lcc_pnr.rpt`` among the flow's reports.
+``make pnr_report`` prints the report of results already there,
+``PNR_WORK=<dir>`` of another tree's ``build/orfs``.
+
+Port timing after CTS
+~~~~~~~~~~~~~~~~~~~~~
+
+The SDC times every port from the ideal clock edge, which holds for
+synthesis, the floorplan and placement, where the clock is ideal. Once the
+tree is built, the registers see the clock up to the tree's insertion
+delay after that edge while the ports stay at it, so every register loaded
+straight from an input fails hold by about the insertion delay and every
+output loses it from its setup. The registers behind the ports hang on
+the same clock tree in the chip, so their clock arrives no earlier than
+this block's earliest register and no later than its latest, at the same
+corner.
+
+``pnr_port_reference.tcl`` wraps the flow's timing repair of the CTS step.
+Between the tree's build and the repair, it takes each port delay of the
+SDC onto the clock pin of one register of the tree as its reference pin,
+and widens it by an early and a late margin to the tree's earliest and
+latest register at both corners. The reference is the earliest register of
+one corner, whichever needs the smaller early margin at the other, and each
+margin is raised to the next multiple of 5 ps. The delays then stand as
+below, and the later stages read them from the flow's SDC of the CTS step.
+
+==============  ===============================  ============================
+Check           Clock arrival at the reference   Port delay
+==============  ===============================  ============================
+Input hold      early                            20 ps less the early margin
+Input setup     late                             660 ps plus the late margin
+Output setup    early                            660 ps plus the early margin
+Output hold     late                             0 ps less the late margin
+==============  ===============================  ============================
+
+An input thus launches at the tree's earliest register for hold and at its
+latest for setup, and an output is captured at the earliest for setup and
+at the latest for hold, so no port check is easier than a register pair of
+the tree. From CTS on the report prints the tree's earliest and latest
+clock arrival at each corner beside the span the ports are timed at, and
+fails a stage whose tree has moved outside that span. The clock period,
+the corners, the delays written in the SDC and the flow's hold repair
+limits are unchanged. Synthesis reads the SDC alone, whose commands did not
+change, and ``make synth SYNTH_TOP=lcc_ctrl_law NUM_CORES=2`` gives WNS
+320.4 ps with the same ten worst paths before and after.
 
 Units laid out alone
 ~~~~~~~~~~~~~~~~~~~~
+
+The runs below are of commit 6021204 (``lcc_ctrl_law``) and commit
+7457269 (``lcc_store_window``), whose RTL is that of f6a4cf0, each a
+``make pnr PNR_TOP=<module> NUM_CORES=2`` that ran every stage from
+synthesis on. They ran one at a time on the shared 8-core machine of
+24 GB at a load average of 15 to 25. Wall time and peak memory are those of
+the whole ``make pnr`` from ``/usr/bin/time -v``. Slacks are in ps and are
+those of the report's finish stage, after extraction of the routed design.
+
+==================  =========  ==========  ===========  =========  =========  =======  =======  ===  =======  =======
+Module              Instances  Area (um2)  Utilization  Setup WC   Setup BC   Hold WC  Hold BC  DRC  Wall     Peak
+                                                                                                     time     memory
+==================  =========  ==========  ===========  =========  =========  =======  =======  ===  =======  =======
+lcc_ctrl_law        9,033      1,041.9     33.2%        104.8      867.0      5.0      7.3      0    37 min   3.1 GB
+lcc_store_window    10,988     1,283.4     32.6%        70.1       745.2      2.1      7.3      0    30 min   3.7 GB
+==================  =========  ==========  ===========  =========  =========  =======  =======  ===  =======  =======
+
+TNS is 0.0 ps for setup and hold at both corners in both units, and the DRC
+column is the count of the detailed router's DRC report of the final
+routing. Neither unit has a macro. ``make pnr PNR_TOP=lcc_ctrl_law``
+passes: every stage is reached with every figure. The law's worst setup
+path at finish runs from ``cwnd_reg[2]`` through the apply step to
+``cwnd_out[19]`` at WC. With the ports taken from the tree, CTS found 339
+hold endpoints, worst at -33.4 ps with TNS -6,494.1 ps, and the resizer
+met hold with 637 buffers. The global route stage took 17.1 minutes, of
+which the pin access took 16.3 on a load average of 20, and detailed
+routing 18.3 minutes at 3.1 GB.
+
+The clock tree's register clock arrival and the span the ports were timed
+at, from the report's CTS and finish stages, in ps:
+
+==================  ======  ===============  ===============  ===============
+Module              Stage   Tree, WC         Ports, WC        Tree, BC
+==================  ======  ===============  ===============  ===============
+lcc_ctrl_law        CTS     130.3 to 178.6   125.3 to 181.5   77.8 to 121.8
+lcc_ctrl_law        finish  111.9 to 141.7   106.9 to 162.3   60.6 to 83.8
+lcc_store_window    CTS     130.2 to 169.4   125.2 to 171.1   79.6 to 115.3
+lcc_store_window    finish  111.4 to 134.8   106.4 to 150.8   62.0 to 80.3
+==================  ======  ===============  ===============  ===============
+
+The law's ports take ``ai_reg[5]`` as reference with margins of 5 ps early
+and 40 ps late, and at BC they span 72.8 to 123.8 ps at CTS and 55.6 to
+105.7 ps at finish. Those of ``lcc_store_window`` take
+``u_law/cwnd_min_reg[1]`` with 5 ps and 30 ps, and span 74.6 to 115.7 ps
+and 57.0 to 96.9 ps at BC. The tree's arrivals are lower at finish than at
+CTS, since CTS times the tree with estimated wires and finish with the
+extracted routing, and the margins fixed at CTS still cover them.
+
+``make pnr PNR_TOP=lcc_store_window`` passes as well. Its worst setup path
+at WC is the law's own loop, from ``u_law/cwnd_reg[2]`` through the apply
+step and the window's forwarding back to ``u_law/cwnd_reg[14]``, at -39.2
+ps with TNS -397.4 ps at place, where the clock is ideal, 5.5 ps after the
+repair of the CTS step and 70.1 ps at finish. At BC the worst path runs
+from the ``event_8`` input to the ``live_new[23]`` output. CTS found 231
+hold endpoints, worst at -24.0 ps, and met hold with 320 buffers. Global
+route took 3.4 minutes and detailed routing 17.9 minutes at 3.7 GB.
+
+KLayout DRC
+~~~~~~~~~~~
+
+The flow's ``make drc`` runs KLayout 0.30.8 with the platform's ASAP7 rule
+deck on the final GDS, which holds the standard cells' own layout as well
+as the routing. It was run by hand on the final GDS of ``lcc_ctrl_law``
+above, with the flow's command line held to two cores by ``taskset``. The
+deck's well and fin rules and its first gate rules took under 10 minutes.
+The next rule, GATE.ACTIVE.S.4, which spaces gates from the active regions
+inside the cells, had not finished 14 minutes later, when KLayout held 6.8
+GB and the machine had 2 GB left, so the run was stopped after 24 minutes
+without a result. The rules it had not reached include every metal and via
+rule, which the router's own check covers. A check that had not finished
+on the smallest unit after two thirds of the time of the unit's whole
+layout, at twice its memory, is not made a step of ``make pnr``. The report
+keeps the count of the detailed router's DRC report of the final routing,
+names it as such, and gives no KLayout figure.
+
+``syn/config.mk`` lists ``lcc_store_feedback`` among the units whose port
+bits outnumber the pin positions of their die on M4 and M5, and such a
+unit places pins on M6 and M7 as well, at the same 30 percent utilization.
+``make pnr PNR_TOP=lcc_store_feedback NUM_CORES=2`` on commit 7457269 then
+placed its 8,126 pins in 10,792 positions and went on through CTS and
+global route, meeting 2.2 ns at both corners with TNS 0. It was stopped in
+detailed routing, so route and finish were not reached and the target
+failed. Its figures by stage, with slacks in ps:
+
+=========  =========  ==========  ===========  ========  ========  =======  =======  ========  ===========
+Stage      Instances  Area (um2)  Utilization  Setup WC  Setup BC  Hold WC  Hold BC  Time      Peak memory
+=========  =========  ==========  ===========  ========  ========  =======  =======  ========  ===========
+floorplan  56,377     6,545.7     30.1%        154.0     535.4     2.6      12.1     0.9 min   0.6 GB
+place      60,637     6,766.9     31.1%        30.3      449.4     27.6     23.4     12.5 min  1.2 GB
+cts        61,495     6,973.1     32.0%        0.0       388.9     1.0      0.1      6.7 min   1.0 GB
+grt        61,510     6,975.0     32.0%        0.2       373.2     2.6      0.4      15.4 min  1.8 GB
+=========  =========  ==========  ===========  ========  ========  =======  =======  ========  ===========
+
+Synthesis took 2 minutes. The unit's tree is deeper than the law's, with
+register clock arrivals of 365.8 to 432.4 ps at WC and 246.9 to 304.8 ps
+at BC after CTS, so its ports take ``fb_class_reg[65]`` as reference with
+margins of 5 ps and 55 ps. The worst setup paths from CTS on run from an
+input straight to an output, ``path_value[240]`` to ``row_new[98]`` after
+CTS and ``min_value[23]`` to ``min_rtt_new[1]`` after global route. Such a
+path is launched at the tree's latest register and captured at its
+earliest, so it carries the tree's whole spread, and the resizer brought
+it from -31.4 ps to 0.0 ps in the CTS step. CTS met hold on 296 endpoints
+with 325 buffers, and global route ended with no overflow and no antenna
+violation. Detailed routing had reached 12.4 GB 12 minutes in, a fifth of
+the way through its first iteration with no violation so far, when the
+machine had 7 GB left, and the run was stopped there, since its memory
+was still growing and at that rate the routing would have taken well over
+the hour left for it.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The runs below are of the RTL of commit fca6981 with ``NUM_CORES=2``, on
 an 8-core machine of 24 GB that ran the whole-block layout below, a CI run
@@ -1320,7 +1478,7 @@ lcc_store_feedback  139.8      56,587     --            --            --        
 ==================  =========  =========  ============  ============  ==========  ==========
 
 ``lcc_ctrl_law`` and ``lcc_store_window``, which holds the law and the
-forwarding of its operands, both stop in CTS on the hold repair, in 0.4 and
+forwarding of its operands, both stopped in CTS on the hold repair, in 0.4 and
 4.4 minutes at under 0.5 GB. Once the clock tree is built, every register
 loaded straight from an input port fails hold, since the SDC's 20 ps
 minimum input delay is taken from the ideal clock edge. The flow's log
@@ -1344,9 +1502,10 @@ registers, which see the same clock tree. Registering the law's results
 instead of its operands would give the same cycle at its ports, but would
 put the group search of the window's stage 7 and the apply step in one
 cycle, which is the path the pipelining took apart. The law's registers
-therefore stay at its operands. The SDC, the clock and the flow's hold
-buffer limit were not changed, so no run of the law reaches the end of
-CTS.
+therefore stay at its operands. In those runs the port delays were
+still taken from the ideal clock edge after CTS. The port timing described
+above takes them from the tree, and with it both units pass CTS (Units
+laid out alone).
 
 In ``lcc_store_window`` the worst path at place is the law's own loop: from
 ``u_law/factor_reg[2]`` through the apply step's shrink product, the
@@ -1366,7 +1525,7 @@ CWND_MIN row, a factor register of its own. The copy holds the inverted
 factor so that synthesis keeps it apart from ``factor_reg``, and each of
 the two registers drives one product. On the RTL of commit aaf4c1e the same
 two runs of ``lcc_store_window`` give the figures below, against those of
-e80ba5c in the first table. The run stops in CTS as before, with 495 hold
+e80ba5c in the first table. The run stopped in CTS as before, with 495 hold
 endpoints, -151.2 ps before and -60.5 ps after 2,277 hold buffers. The
 ``lcc_ctrl_law`` figures of the first table are of e80ba5c, and the law
 alone was not laid out again. Its ``make synth SYNTH_TOP=lcc_ctrl_law`` on
@@ -1386,12 +1545,13 @@ itself, and hold is 27.6 ps at WC and 23.4 ps at BC. The CTS figure is that
 of the window's ``cwnd_new`` outputs, which carry the tree's insertion
 delay at the launch only.
 
-``lcc_store_feedback`` stops at the placement of its pins. Its 8,242 port
-bits, 5,488 of them the two buffers of the eight class profiles, need more
-positions than the 6,192 of a die at 30 percent utilization, and the
-flow's PPL-0024 asks for a perimeter of 791.2 um in place of 600.3 um.
-The limit is the pin count of the unit alone, not memory or time, since
-the floorplan took 3.1 minutes at 0.6 GB.
+``lcc_store_feedback`` stopped at the placement of its pins. Its 8,242
+port bits, 5,488 of them the two buffers of the eight class profiles,
+needed more positions than the 6,192 of a die at 30 percent utilization on
+M4 and M5, and the flow's PPL-0024 asked for a perimeter of 791.2 um in
+place of 600.3 um. The limit was the pin count of the unit alone, not
+memory or time, since the floorplan took 3.1 minutes at 0.6 GB. The unit
+now also places pins on M6 and M7 (Units laid out alone).
 
 Gate-level reset check
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -89,7 +89,7 @@ the end.
 | `make test-long` | the three tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, and `system_throughput_full_size` |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
-| `make pnr` | OpenROAD-flow-scripts floorplan, placement, CTS, global and detailed route and final report on ASAP7 from `syn/` at 1,024 connections with 8 paths, both corners (WC, BC) and 2.2 ns, then `syn/pnr_report.py`, which prints for each stage (floorplan, place, cts, grt, route, finish) whether it was reached and, if so, setup WNS and TNS and hold slack at each corner, area, utilization, macro count, the DRC count and the worst path of each corner, and fails on a stage not reached or a figure missing; `make pnr PNR_TOP=<module>` lays out one module alone at full size, sharing the synthesis of `make synth SYNTH_TOP=<module>`; `NUM_CORES=n` sets the threads; not run in CI, and the whole block does not fit a 24 GB machine (results manual, Layout) |
+| `make pnr` | OpenROAD-flow-scripts floorplan, placement, CTS, global and detailed route and final report on ASAP7 from `syn/` at 1,024 connections with 8 paths, both corners (WC, BC) and 2.2 ns, then `syn/pnr_report.py`, which prints for each stage (floorplan, place, cts, grt, route, finish) whether it was reached and, if so, setup WNS and TNS and hold slack at each corner, area, utilization, macro count, the DRC count of OpenROAD's own checks (the detailed router's at route and finish) and the worst path of each corner, and fails on a stage not reached or a figure missing; from CTS on the port delays are taken from a register of the clock tree and widened to its earliest and latest register at each corner (`syn/pnr_port_reference.tcl`), and the report fails a later stage whose tree leaves that span; `make pnr PNR_TOP=<module>` lays out one module alone at full size, sharing the synthesis of `make synth SYNTH_TOP=<module>`; `NUM_CORES=n` sets the threads; not run in CI, and the whole block does not fit a 24 GB machine (results manual, Layout) |
 | `make pnr_report` | the report of `make pnr` alone, from the results already there; `PNR_TOP=<module>` as for `make pnr`, `PNR_WORK=<dir>` reads another tree's `build/orfs` |
 | `make gate_reset` | the netlist of `make synth SYNTH_TOP=lcc_store_feedback` in Icarus Verilog with the platform's RVT cell models, from every flop at X: holds reset 16 cycles with the other inputs at 0, then fails if a control output (`GATE_CONTROL`) has an X or Z bit in any of the next 16 cycles; `GATE_TOP=<module> GATE_CONTROL="<outputs>"` checks another unit; not run in CI |
 
@@ -159,4 +159,4 @@ The system results manual defines each measurement. In the last local run of `.c
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
-| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before the law was pipelined. On the RTL of e80ba5c, `make pnr PNR_TOP=lcc_ctrl_law` and `make pnr PNR_TOP=lcc_store_window` stop in CTS. Once the clock tree is built, every register loaded straight from an input port fails hold, by up to 186.7 ps in the law, since the SDC takes the ports' 20 ps minimum delay from the ideal clock edge, and the resizer stops at its limit of hold buffers (RSZ-0060). At place the law alone met 2.2 ns at both corners (WC 131.0 ps), and `lcc_store_window` missed it by 20.5 ps at WC on the law's loop from `factor_reg` through the apply step and the window's forwarding back to `cwnd_reg`. A radix-4 recoding of the apply step's factor mapped 359.9 ps worse on that loop in synthesis and was not kept. With a second factor register for the clamp's product (aaf4c1e), `lcc_store_window` meets 2.2 ns at place (WC 25.2 ps, BC 750.9 ps) and stops in CTS on hold as before. `make pnr PNR_TOP=lcc_store_feedback` stops at pin placement, with 8,242 port bits for 6,192 positions. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
+| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size on the RTL of f6a4cf0, `make pnr PNR_TOP=lcc_ctrl_law NUM_CORES=2` (commit 6021204) and `make pnr PNR_TOP=lcc_store_window NUM_CORES=2` (7457269) pass through finish with no violation in the detailed router's DRC report and TNS 0 for setup and hold at both corners. The law has WC setup 104.8 ps, BC setup 867.0 ps and hold 5.0 ps at WC and 7.3 ps at BC, in 1,041.9 um2 at 33.2% utilization, and took 37 minutes and 3.1 GB. The window has WC setup 70.1 ps on the law's loop from `cwnd_reg` back to itself, BC setup 745.2 ps and hold 2.1 ps and 7.3 ps, in 1,283.4 um2 at 32.6%, and took 30 minutes and 3.7 GB. Earlier trees stopped in CTS because the ports were still timed from the ideal clock edge once the tree was built, which failed every register loaded from an input by up to 186.7 ps. From CTS on the port delays are now taken from a register of the tree and widened to its earliest and latest register at each corner, which the report checks at every later stage. With its pins now also on M6 and M7, `make pnr PNR_TOP=lcc_store_feedback NUM_CORES=2` (7457269) placed its 8,126 pins in 10,792 positions and met 2.2 ns at both corners through global route (WC setup 0.2 ps on a path from input to output, BC hold 0.4 ps, 6,975.0 um2 at 32.0%), but was stopped in detailed routing at 12.4 GB, a fifth of the way through the first iteration, so route and finish were not reached. `lcc_pace` routed clean and met 2.2 ns on fca6981 (WC 256.4 ps), and `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on the law's final GDS it was still in the gate rules, at 6.8 GB, when stopped after 24 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
