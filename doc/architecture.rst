@@ -42,6 +42,7 @@ lcc_admit                   request intake checks, pool free map with a two-leve
                             find-first, one node a cycle
 lcc_conn_store              top of the connection store, wiring of its sub-modules
                             and merge of their outputs
+lcc_store_datapath          bank arrays, FB, ENQ and REL pipelines and field groups
 lcc_store_feedback          FB pipeline from validation to pace and wheel insert
 lcc_store_window            FB control law and window update, with the window and
                             live timer operands taken from the operation one stage

@@ -541,10 +541,12 @@ Commit e80ba5c has the pipelined issue stage, the feedback pipeline's
 group searches a stage early and the control law and ECN estimator on
 registered operands. Both of its runs fail on one path group alone. Every
 one of the ten worst paths starts at the release pipeline's stage-8 bank
-register (``u_store.u_release_pipeline/rel_stage_bank[14]``) and ends at
-the control law's registered inflight operand
-(``u_store.u_feedback_pipeline/u_window/u_law/inflight_reg``), at a logic
-depth of 47 to 50. The path takes the bank through a buffer tree of about
+register (``u_store.u_datapath.u_release_pipeline/rel_stage_bank[14]``)
+and ends at the control law's registered inflight operand
+(``u_store.u_datapath.u_feedback_pipeline/u_window/u_law/inflight_reg``),
+at a logic depth of 47 to 50. These paths, like those below, are named by
+their place in the present hierarchy, in which the pipelines sit under
+``lcc_store_datapath``. The path takes the bank through a buffer tree of about
 500 ps into the window group's search for the release, through the grant
 decision of ``lcc_sched`` to the release's new window, and into the
 feedback event that takes the window of a release of its connection one
@@ -756,8 +758,8 @@ through the grant decision into the write data of the queue groups.
 =========  =====  ==============================================================
 Slack      Depth  Start to end
 =========  =====  ==============================================================
--167.6     52     ``u_release_pipeline/rel_stage_bank[14]`` to
-                  ``u_feedback_pipeline/u_window/u_law/inflight_reg[8]``
+-167.6     52     ``u_datapath.u_release_pipeline/rel_stage_bank[14]`` to
+                  ``u_datapath.u_feedback_pipeline/u_window/u_law/inflight_reg[8]``
 -167.6     52     the same start to ``inflight_reg[9]``
 -167.6     52     the same start to ``inflight_reg[5]``
 -167.6     52     the same start to ``inflight_reg[7]``

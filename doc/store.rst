@@ -21,11 +21,8 @@ Structure
 ---------
 
 ``lcc_conn_store`` is the top of the store and has the ports of the whole
-block. It connects nine sub-modules and gathers their output records, freed
-nodes and error counts onto its ports. Two of the sub-modules hold the field
-groups, each an ``lcc_store_forward``, with the stored values that each
-reader searches, the bounds that each reader's profile sets on the values it
-sees, and the write data of their arrays.
+block. It connects five sub-modules and gathers their output records, freed
+nodes and error counts onto its ports.
 
 =======================  ===================  ==========================================
 Module                   Instance             Contents
@@ -35,6 +32,28 @@ lcc_store_issue          u_issue              issue stage in four sub-modules (s
                                               issue history and holds, maintenance
                                               choice, bank arbitration, issue and bank
                                               read address registers
+lcc_store_datapath       u_datapath           bank arrays, FB, ENQ and REL pipelines and
+                                              the field groups between them
+lcc_store_maint          u_maint              command intake, CMD stages 1 to 3, SCRUB
+                                              stages 1 and 2, refusals, read result and
+                                              the close flush walker
+lcc_store_insert         u_insert             wheel insert queue, merge of the four
+                                              sources and the insert credit count
+lcc_store_timeout        u_timeout            timer wheel, fired node waiting for issue,
+                                              timeout operation stages 1 to 6
+=======================  ===================  ==========================================
+
+``lcc_store_datapath`` connects five modules of its own. The maintenance
+pipeline and timeout operations read the bank arrays through its read data
+ports and write the field groups through its ``cmd_`` and ``tmo_`` ports.
+Two of its sub-modules hold the field groups, each an
+``lcc_store_forward``, with the stored values that each reader searches,
+the bounds that each reader's profile sets on the values it sees, and the
+write data of their arrays.
+
+=======================  ===================  ==========================================
+Module                   Instance             Contents
+=======================  ===================  ==========================================
 lcc_store_banks          u_banks              reset sweep and the record, queue, pacing
                                               and path arrays of the four banks
 lcc_store_feedback       u_feedback_pipeline  FB stage registers, validation, ECN and
@@ -47,13 +66,6 @@ lcc_store_release        u_release_pipeline   ENQ and REL stage registers, queue
                                               time, pool link array, grant and reject
                                               records, freed nodes, their counters and
                                               wheel insert requests
-lcc_store_maint          u_maint              command intake, CMD stages 1 to 3, SCRUB
-                                              stages 1 and 2, refusals, read result and
-                                              the close flush walker
-lcc_store_insert         u_insert             wheel insert queue, merge of the four
-                                              sources and the insert credit count
-lcc_store_timeout        u_timeout            timer wheel, fired node waiting for issue,
-                                              timeout operation stages 1 to 6
 lcc_store_record_fields  u_record_fields      record groups and the timer marks group,
                                               stored record values by reader stage,
                                               bounded cwnd and srtt, record write data

@@ -13,6 +13,7 @@ rtl/lcc_csr_commands.v
 rtl/lcc_csr_profiles.v
 rtl/lcc_csr_counters.v
 rtl/lcc_conn_store.v
+rtl/lcc_store_datapath.v
 rtl/lcc_store_feedback.v
 rtl/lcc_store_window.v
 rtl/lcc_store_profiles.v

@@ -27,7 +27,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_window.v" -match "*'profile_*'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_path_update.v" -match "*'profile_4'*"
 
 // Some readers need only part of a group.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_conn_store.v" -match "*'head_value'[*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_datapath.v" -match "*'head_value'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_feedback.v" -match "*'*_value'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_in'[*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_release.v" -match "*'*_ident'[*"

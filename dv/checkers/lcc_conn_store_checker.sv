@@ -424,16 +424,20 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .issue_cmd(({4{cmd_issue}} & (4'b1 << cmd_conn[1:0])) |
                ({4{tmo_issue}} & (4'b1 << tmo_conn[1:0])) |
                ({4{scrub_issue}} & (4'b1 << scrub_issue_bank))),
-    .record_write(record_wr_valid),
-    .aux_write({u_queue_fields.aux_write_valid, u_record_fields.aux_write_valid}),
-    .queue_write(queue_wr_valid),
-    .pacing_write(pacing_wr_valid),
-    .pacing_aux_write(u_queue_fields.pacing_aux_valid),
-    .record_write_addr(record_wr_addr),
-    .aux_write_addr({u_queue_fields.aux_write_addr, u_record_fields.aux_write_addr}),
-    .queue_write_addr(queue_wr_addr),
-    .pacing_write_addr(pacing_wr_addr),
-    .pacing_aux_write_addr(u_queue_fields.pacing_aux_addr),
+    .record_write(u_datapath.record_wr_valid),
+    .aux_write({
+      u_datapath.u_queue_fields.aux_write_valid, u_datapath.u_record_fields.aux_write_valid
+    }),
+    .queue_write(u_datapath.queue_wr_valid),
+    .pacing_write(u_datapath.pacing_wr_valid),
+    .pacing_aux_write(u_datapath.u_queue_fields.pacing_aux_valid),
+    .record_write_addr(u_datapath.record_wr_addr),
+    .aux_write_addr({
+      u_datapath.u_queue_fields.aux_write_addr, u_datapath.u_record_fields.aux_write_addr
+    }),
+    .queue_write_addr(u_datapath.queue_wr_addr),
+    .pacing_write_addr(u_datapath.pacing_wr_addr),
+    .pacing_aux_write_addr(u_datapath.u_queue_fields.pacing_aux_addr),
     .insert_count(u_insert.insert_count_reg),
     .insert_free(u_insert.free_count),
     .insert_free_held(u_insert.insert_free_reg),
@@ -441,24 +445,30 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .timeout_pending(u_timeout.pending_reg),
     .timeout_next(u_timeout.next_reg),
     .timeout_issue(tmo_issue),
-    .window_push_valid(u_record_fields.u_window.push_valid),
-    .window_push_bank(u_record_fields.u_window.push_bank),
-    .window_push_addr(u_record_fields.u_window.push_addr),
-    .window_push_data(u_record_fields.u_window.push_data),
+    .window_push_valid(u_datapath.u_record_fields.u_window.push_valid),
+    .window_push_bank(u_datapath.u_record_fields.u_window.push_bank),
+    .window_push_addr(u_datapath.u_record_fields.u_window.push_addr),
+    .window_push_data(u_datapath.u_record_fields.u_window.push_data),
     // Feedback is checked on the window it applies at stage 8, which joins
     // its stage-7 search with the value of the operation one stage ahead.
     .window_search_valid({
-      u_record_fields.rel_valid[8],
-      u_record_fields.enq_valid[8],
-      u_feedback_pipeline.fb_valid_reg[8]
+      u_datapath.u_record_fields.rel_valid[8],
+      u_datapath.u_record_fields.enq_valid[8],
+      u_datapath.u_feedback_pipeline.fb_valid_reg[8]
     }),
     .window_search_bank({
-      u_record_fields.rel_bank[8], u_record_fields.enq_bank[8], u_record_fields.fb_bank[8]
+      u_datapath.u_record_fields.rel_bank[8],
+      u_datapath.u_record_fields.enq_bank[8],
+      u_datapath.u_record_fields.fb_bank[8]
     }),
     .window_search_addr({
-      u_record_fields.rel_addr[8], u_record_fields.enq_addr[8], u_record_fields.fb_addr[8]
+      u_datapath.u_record_fields.rel_addr[8],
+      u_datapath.u_record_fields.enq_addr[8],
+      u_datapath.u_record_fields.fb_addr[8]
     }),
-    .window_search_data({window_value[88+:176], 22'd0, u_feedback_pipeline.u_window.window_reg}),
+    .window_search_data({
+      u_datapath.window_value[88+:176], 22'd0, u_datapath.u_feedback_pipeline.u_window.window_reg
+    }),
     .fb_valid(s_fb_valid),
     .fb_behind(s_fb_behind),
     .fb_accept(u_issue.u_pick.fb_accept_in),

@@ -154,10 +154,10 @@ module tb_top;
   assign grant_probe.rel_can = dut.u_store.u_issue.u_pick.rel_ok;
   assign grant_probe.output_credit = dut.u_store.out_credit_ok[1];
   assign grant_probe.insert_credit = dut.u_store.u_issue.u_pick.insert_ok_grant;
-  assign grant_probe.rel_record = dut.u_store.u_release_pipeline.u_records.rel_at_record;
-  assign grant_probe.rel_granted = dut.u_store.u_release_pipeline.rel_grant_reg[10];
-  assign grant_probe.rel_parked = !dut.u_store.u_release_pipeline.rel_stale_reg[10] &&
-      !dut.u_store.u_release_pipeline.rel_pop_reg[10];
+  assign grant_probe.rel_record = dut.u_store.u_datapath.u_release_pipeline.u_records.rel_at_record;
+  assign grant_probe.rel_granted = dut.u_store.u_datapath.u_release_pipeline.rel_grant_reg[10];
+  assign grant_probe.rel_parked = !dut.u_store.u_datapath.u_release_pipeline.rel_stale_reg[10] &&
+      !dut.u_store.u_datapath.u_release_pipeline.rel_pop_reg[10];
   assign grant_probe.calendar_ready = |dut.ready_nonempty;
   assign grant_probe.release_ready = dut.release_ready;
   assign grant_probe.calendar_nodes = 32'(dut.u_calendar.node_count);

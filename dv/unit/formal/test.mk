@@ -1,5 +1,5 @@
-FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_feedback.v rtl/lcc_store_release.v \
-  rtl/lcc_store_window.v rtl/lcc_store_profiles.v rtl/lcc_store_path_update.v \
+FORMAL_STORE_FILES := rtl/lcc_conn_store.v rtl/lcc_store_datapath.v rtl/lcc_store_feedback.v \
+  rtl/lcc_store_release.v rtl/lcc_store_window.v rtl/lcc_store_profiles.v rtl/lcc_store_path_update.v \
   rtl/lcc_store_release_records.v \
   rtl/lcc_store_issue.v rtl/lcc_issue_queues.v rtl/lcc_issue_history.v \
   rtl/lcc_issue_maint.v rtl/lcc_issue_pick.v rtl/lcc_store_banks.v rtl/lcc_store_maint.v rtl/lcc_store_insert.v \

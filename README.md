@@ -156,7 +156,6 @@ The system results manual defines each measurement. In the last local run of `.c
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
 | Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal`, and it moved to `make formal-long`, where it passed in 601 s of processor time against 98 s before. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
 | Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size from the same config and SDC, on the RTL of fca6981, `lcc_pace` with `lcc_recip` (9,419 instances) routed with no DRC violation and met 2.2 ns at both corners (WC setup 256.4 ps, BC hold 20.4 ps), and `lcc_ctrl_law` routed but failed setup by 217.2 ps at the slow corner, port to port through the apply step, before the law was pipelined. On the RTL of e80ba5c, `make pnr PNR_TOP=lcc_ctrl_law` and `make pnr PNR_TOP=lcc_store_window` stop in CTS. Once the clock tree is built, every register loaded straight from an input port fails hold, by up to 186.7 ps in the law, since the SDC takes the ports' 20 ps minimum delay from the ideal clock edge, and the resizer stops at its limit of hold buffers (RSZ-0060). At place the law alone met 2.2 ns at both corners (WC 131.0 ps), and `lcc_store_window` missed it by 20.5 ps at WC on the law's loop from `factor_reg` through the apply step and the window's forwarding back to `cwnd_reg`. A radix-4 recoding of the apply step's factor mapped 359.9 ps worse on that loop in synthesis and was not kept. With a second factor register for the clamp's product (aaf4c1e), `lcc_store_window` meets 2.2 ns at place (WC 25.2 ps, BC 750.9 ps) and stops in CTS on hold as before. `make pnr PNR_TOP=lcc_store_feedback` stops at pin placement, with 8,242 port bits for 6,192 positions. `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on `lcc_ctrl_law` it had not finished after 20 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
