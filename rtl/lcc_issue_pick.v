@@ -137,6 +137,15 @@ module lcc_issue_pick #(
   localparam INSERT_FB_RESERVE = 12;
   localparam NO_BANK = NUM_BANKS;
 
+  // The excuse and loss rules of the feedback candidates and the queue's
+  // write index are written out for two queued records, so any other depth
+  // is refused.
+  generate
+    if (FB_QUEUE_DEPTH != 2) begin : g_fb_queue_depth_refused
+      $error("lcc_issue_pick: FB_QUEUE_DEPTH must be 2");
+    end
+  endgenerate
+
   // grant candidates: the two front entries of each queue
   reg [ENQ_ENTRY_WIDTH-1:0] enq_cand_reg[0:NUM_BANKS-1][0:1];
   reg [1:0] enq_cand_valid_reg[0:NUM_BANKS-1];
@@ -293,7 +302,6 @@ module lcc_issue_pick #(
   reg fb_cand_loses;
   reg m_takes;
   reg m_issue;
-  reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg fb_issue_next;
   reg [BANK_WIDTH-1:0] fb_bank_next;
   reg [NUM_BANKS-1:0] grant_free;
@@ -408,9 +416,8 @@ module lcc_issue_pick #(
         grant_lost_reg[fb_cand_bank];
     fb_cand_loses = fb_cand_yields || (fb_cand_ok && m_takes && fb_cand_bank == m_bank);
     // feedback issues the candidate unless it gives its bank up
-    fb_pick = fb_first;
     fb_issue_next = fb_cand_ok && !fb_cand_loses;
-    fb_bank_next = fb_data[fb_pick][BANK_WIDTH-1:0];
+    fb_bank_next = fb_data[fb_first][BANK_WIDTH-1:0];
   end
 
   // grant picks on the banks left by the maintenance op and feedback, made
@@ -491,9 +498,9 @@ module lcc_issue_pick #(
     integer b;
     fb_issue <= fb_issue_next;
     fb_issue_bank <= fb_bank_next;
-    fb_issue_data <= fb_data[fb_pick];
-    fb_issue_sequence <= fb_sequence[fb_pick];
-    fb_issue_held <= fb_issue_next && fb_held[fb_pick];
+    fb_issue_data <= fb_data[fb_first];
+    fb_issue_sequence <= fb_sequence[fb_first];
+    fb_issue_held <= fb_issue_next && fb_held[fb_first];
     enq_issue <= enq_pick;
     enq_issue_bank <= enq_pick_bank;
     enq_issue_entry <= enq_head[enq_pick_bank];
@@ -519,9 +526,9 @@ module lcc_issue_pick #(
       end
       if (fb_issue_next && fb_bank_next == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] <= 1'b1;
-        op_valid[b] <= fb_in_range[fb_pick];
+        op_valid[b] <= fb_in_range[fb_first];
         op_type[2*b+:2] <= TYPE_FB;
-        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] <= fb_data[fb_pick][BANK_WIDTH+:ADDR_WIDTH];
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] <= fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
       end
       if (enq_pick && enq_pick_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] <= 1'b1;
@@ -575,7 +582,7 @@ module lcc_issue_pick #(
     fb_next = 0;
     fb_kept_ok = 1'b0;
     for (c = 0; c < FB_CANDIDATES; c = c + 1) begin
-      if (fb_valid[c] && !(fb_issue_next && fb_pick == c[FB_PICK_WIDTH-1:0])) begin
+      if (fb_valid[c] && !(fb_issue_next && fb_first == c[FB_PICK_WIDTH-1:0])) begin
         fb_queue_reg[fb_next[0]] <= fb_data[c];
         fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[c];
         // A record that could issue and stays has waited at issue: it lost

@@ -28,7 +28,6 @@ module lcc_store_issue_checker #(
     input wire                     fb_cand_yields,
     input wire                     fb_cand_loses,
     input wire [              1:0] fb_cand_bank,
-    input wire                     fb_cand_is_first,
     // the pick
     input wire                     fb_pick,
     input wire [              1:0] fb_pick_bank,
@@ -101,7 +100,7 @@ module lcc_store_issue_checker #(
   else $error("feedback record lost bank %0d with a record waiting behind it", fb_cand_bank);
   fb_waited_issues :
   assert property (@(posedge clk) disable iff (rst)
-      fb_cand_ok && fb_cand_waited |-> fb_pick && fb_cand_is_first && !(m_issue && m_bank == fb_cand_bank))
+      fb_cand_ok && fb_cand_waited |-> fb_pick && !(m_issue && m_bank == fb_cand_bank))
   else $error("feedback record left at issue after it had waited at bank %0d", fb_cand_bank);
 
   // A command, a timeout operation or an urgent SCRUB takes its bank unless
@@ -221,7 +220,6 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .fb_cand_yields(u_pick.fb_cand_yields),
     .fb_cand_loses(u_pick.fb_cand_loses),
     .fb_cand_bank(u_pick.fb_cand_bank),
-    .fb_cand_is_first(u_pick.fb_pick == u_pick.fb_first),
     .fb_pick(u_pick.fb_issue_next),
     .fb_pick_bank(u_pick.fb_bank_next),
     .enq_pick(u_pick.enq_pick),
