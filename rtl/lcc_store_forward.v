@@ -101,8 +101,7 @@ module lcc_store_forward #(
               slot_valid_reg[slot_bank][stage] &&
               slot_addr_reg[slot_bank][stage] == search_addr[index*ADDR_WIDTH+:ADDR_WIDTH];
           if (hit[index][slot_bank][stage] && !bank_found[index][slot_bank]) begin
-            bank_value[index][slot_bank] = bank_value[index][slot_bank] |
-                slot_data_reg[slot_bank][stage];
+            bank_value[index][slot_bank] = slot_data_reg[slot_bank][stage];
           end
           bank_found[index][slot_bank] = bank_found[index][slot_bank] ||
               hit[index][slot_bank][stage];
