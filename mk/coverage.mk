@@ -15,8 +15,11 @@ COVERAGE_SELECTED = $(filter $(LCC_SELECTED),$(COVERAGE_TESTS))
 # A test that passes on an expected error stops before the simulator writes
 # its coverage file. It shows that a check fires and is left out of the sum.
 # So is a test of KNOWN_FAIL that stops on an assertion, which the summary
-# names.
-COVERAGE_CHECKED = $(foreach test,$(COVERAGE_SELECTED),$(if $(LCC_EXPECT.$(test)),,$(test)))
+# names. Both are judged when coverage-summary runs, after the tests.
+coverage_written = $(shell test -s $(TEST_DIR)/$(1)/coverage.dat && echo yes)
+COVERAGE_EXPECTED_ERROR = $(foreach test,$(COVERAGE_SELECTED),$(if $(LCC_EXPECT.$(test)),$(test)))
+COVERAGE_KNOWN_LEFT_OUT = $(foreach test,$(filter $(KNOWN_FAIL),$(filter-out $(COVERAGE_EXPECTED_ERROR),$(COVERAGE_SELECTED))),$(if $(call coverage_written,$(test)),,$(test)))
+COVERAGE_CHECKED = $(filter-out $(COVERAGE_EXPECTED_ERROR) $(COVERAGE_KNOWN_LEFT_OUT),$(COVERAGE_SELECTED))
 
 # The harness models and their tests use the coverage build only under the
 # goals below, so that the tests of make test and of the planted faults'
@@ -42,11 +45,12 @@ coverage-results: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(filter $(COVERA
 
 coverage-summary:
 	@files=; missing=; status=0; \
+	for test in $(COVERAGE_KNOWN_LEFT_OUT); do \
+	  echo "coverage: no coverage data from $$test, a known failure, left out"; \
+	done; \
 	for test in $(COVERAGE_CHECKED); do \
 	  if [ -s $(TEST_DIR)/$$test/coverage.dat ]; then \
 	    files="$$files $(TEST_DIR)/$$test/coverage.dat"; \
-	  elif echo " $(strip $(KNOWN_FAIL)) " | grep -q " $$test "; then \
-	    echo "coverage: no coverage data from $$test, a known failure, left out"; \
 	  else \
 	    missing="$$missing $$test"; \
 	  fi; \
