@@ -156,7 +156,6 @@ The system results manual defines each measurement. In the last local run of `.c
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
 | Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal`, and it moved to `make formal-long`, where it passed in 601 s of processor time against 98 s before. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
-| Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
 | Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size on the RTL of f6a4cf0, `make pnr PNR_TOP=lcc_ctrl_law NUM_CORES=2` (commit 6021204) and `make pnr PNR_TOP=lcc_store_window NUM_CORES=2` (7457269) pass through finish with no violation in the detailed router's DRC report and TNS 0 for setup and hold at both corners. The law has WC setup 104.8 ps, BC setup 867.0 ps and hold 5.0 ps at WC and 7.3 ps at BC, in 1,041.9 um2 at 33.2% utilization, and took 37 minutes and 3.1 GB. The window has WC setup 70.1 ps on the law's loop from `cwnd_reg` back to itself, BC setup 745.2 ps and hold 2.1 ps and 7.3 ps, in 1,283.4 um2 at 32.6%, and took 30 minutes and 3.7 GB. Earlier trees stopped in CTS because the ports were still timed from the ideal clock edge once the tree was built, which failed every register loaded from an input by up to 186.7 ps. From CTS on the port delays are now taken from a register of the tree and widened to its earliest and latest register at each corner, which the report checks at every later stage. With its pins now also on M6 and M7, `make pnr PNR_TOP=lcc_store_feedback NUM_CORES=2` (7457269) placed its 8,126 pins in 10,792 positions and met 2.2 ns at both corners through global route (WC setup 0.2 ps on a path from input to output, BC hold 0.4 ps, 6,975.0 um2 at 32.0%), but was stopped in detailed routing at 12.4 GB, a fifth of the way through the first iteration, so route and finish were not reached. `lcc_pace` routed clean and met 2.2 ns on fca6981 (WC 256.4 ps), and `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on the law's final GDS it was still in the gate rules, at 6.8 GB, when stopped after 24 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
