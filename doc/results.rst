@@ -543,12 +543,10 @@ Commit e80ba5c has the pipelined issue stage, the feedback pipeline's
 group searches a stage early and the control law and ECN estimator on
 registered operands. Both of its runs fail on one path group alone. Every
 one of the ten worst paths starts at the release pipeline's stage-8 bank
-register (``u_store.u_datapath.u_release_pipeline/rel_stage_bank[14]``)
-and ends at the control law's registered inflight operand
-(``u_store.u_datapath.u_feedback_pipeline/u_window/u_law/inflight_reg``),
-at a logic depth of 47 to 50. These paths, like those below, are named by
-their place in the present hierarchy, in which the pipelines sit under
-``lcc_store_datapath``. The path takes the bank through a buffer tree of about
+register (``u_store.u_release_pipeline/rel_stage_bank[14]``) and ends at
+the control law's registered inflight operand
+(``u_store.u_feedback_pipeline/u_window/u_law/inflight_reg``), at a logic
+depth of 47 to 50. The path takes the bank through a buffer tree of about
 500 ps into the window group's search for the release, through the grant
 decision of ``lcc_sched`` to the release's new window, and into the
 feedback event that takes the window of a release of its connection one
@@ -613,6 +611,16 @@ other units are the engine time, the three skids, the scrub walker and the
 weighted round robin. The macros are 1,268 at full size and 264 at 1,024
 connections, against 1,024 and 256 (README, Known issues). Thirty RAM
 wrappers map to macros at each size and none is left in flops.
+
+Paths in this section are named as the report of each run names them.
+After commit f6a4cf0 the bank arrays, the three pipelines and the two field
+groups moved, unchanged, into ``lcc_store_datapath``, so their registers
+are now found under ``u_store.u_datapath``. A Yosys equivalence check of
+``lcc_conn_store`` before and after the move, with the unchanged
+submodules as black boxes, proved all 16,032 of its equivalence cells, and
+eqy proved the two other changes of that tidy-up, in ``lcc_issue_pick``
+and ``lcc_store_forward``, equivalent to the logic of f6a4cf0. Neither
+check is a make target, and no synthesis has run on the tree after it.
 
 ==============  ==========  =======  ======  ==========  ==========  =======  ======
 Unit, e80ba5c   Area full   Flops    Macros  RAM bits    Area pnr    Flops    Macros
@@ -813,8 +821,8 @@ through the grant decision into the write data of the queue groups.
 =========  =====  ==============================================================
 Slack      Depth  Start to end
 =========  =====  ==============================================================
--167.6     52     ``u_datapath.u_release_pipeline/rel_stage_bank[14]`` to
-                  ``u_datapath.u_feedback_pipeline/u_window/u_law/inflight_reg[8]``
+-167.6     52     ``u_release_pipeline/rel_stage_bank[14]`` to
+                  ``u_feedback_pipeline/u_window/u_law/inflight_reg[8]``
 -167.6     52     the same start to ``inflight_reg[9]``
 -167.6     52     the same start to ``inflight_reg[5]``
 -167.6     52     the same start to ``inflight_reg[7]``
