@@ -1058,6 +1058,14 @@ M58, which the run on an older tree left alive as a change of order, is
 now killed by ``calendar_random``, whose checker finds a node released
 before its drain time.
 
+After these runs the store's bank arrays, pipelines and field groups moved
+into ``lcc_store_datapath``, the issue pick lost an alias and the
+forwarding search took its first hit by assignment. ``draw.py --repoint``
+moved M06, M62 to M64, M134, M136 and M168 to their new lines, and those
+rows with the four of ``lcc_store_forward.v`` (M03, M96, M97 and M169) ran
+again on commit fdc5df0 with ``make mutants MUTANTS="..."``. All eleven were
+killed.
+
 Three rows survived their first tests and a fourth did not build.
 
 =====  ==========================  ==============================================
