@@ -127,7 +127,7 @@ TOP_TESTS = {
     "rtl/lcc_cal_engine.v": TOP_CALENDAR,
     "rtl/lcc_cal_ready.v": TOP_CALENDAR,
     "rtl/lcc_slot_occupancy.v": "top_random_seed1 top_pace_spacing top_timer_backoff",
-    "rtl/lcc_timer_wheel.v": TOP_TIMER,
+    "rtl/lcc_timer_wheel.v": TOP_TIMER + " top_timer_far_due",
     "rtl/lcc_timeout_op.v": TOP_TIMER,
     "rtl/lcc_store_timeout.v": TOP_TIMER,
     "rtl/lcc_scrub_walk.v": "top_scrub_busy top_random_seed1",

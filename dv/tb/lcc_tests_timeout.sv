@@ -1228,6 +1228,84 @@ class test_timer_late_fire extends lcc_timeout_test;
   endtask
 endclass
 
+// A period longer than the timer wheel's 4,096 slots puts the node on the
+// wheel's overflow list at the open, and the rescans bring it back to its
+// slot. The fire must come in its own due tick, not before and not a turn
+// later. Engine time runs at 8 ns a cycle, the most that keeps the step
+// credit full, so the due tick comes after about 540,000 cycles.
+class test_timer_far_due extends lcc_timeout_test;
+  localparam int CONN = 54;
+  localparam int CLASS_ID = 5;
+  localparam int FAR_TICKS = 4200;
+  localparam int TIME_STEP_NS = 8;
+  localparam int READ_EVERY_TICKS = 256;
+  localparam int READ_MARGIN_TICKS = 8;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    bit [19:0] open_tick;
+    bit [19:0] first_due;
+    longint unsigned due_start;
+    longint unsigned fire_time;
+    longint unsigned fire_latest;
+    int reads = 0;
+    apply_checked(CLASS_ID, timer_profile(FAR_TICKS));
+    env.time_step_min = TIME_STEP_NS;
+    env.time_step_max = TIME_STEP_NS;
+    open_tick = lcc_timer_model::tick(env.engine_time);
+    open_checked(CONN, CLASS_ID);
+    void'(env.send_request(CONN, 1000, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, 1);
+    env.read_connection(CONN, record);
+    first_due = record.due();
+    check(20'(first_due - open_tick) >= FAR_TICKS && 20'(first_due - open_tick) <= FAR_TICKS + 1,
+          $sformatf("due tick %0d after an open in tick %0d, expected %0d ticks later", first_due,
+                    open_tick, FAR_TICKS));
+    env.check_connection(CONN);
+    due_start = lcc_timer_model::tick_start(first_due, env.engine_time);
+
+    // no fire while the node waits on the overflow list and in its slot
+    while (env.engine_time + (READ_EVERY_TICKS + READ_MARGIN_TICKS) * TICK_NS < due_start) begin
+      wait_until(env.engine_time + READ_EVERY_TICKS * TICK_NS);
+      env.read_connection(CONN, record);
+      check(record.fire_count() == 0 && record.due() == first_due, $sformatf(
+            "fire_count %0d and due %0d in tick %0d, before the due tick %0d",
+            record.fire_count(),
+            record.due(),
+            lcc_timer_model::tick(env.engine_time),
+            first_due
+            ));
+      env.check_connection(CONN);
+      reads++;
+    end
+
+    // one active fire in the due tick, within the fire bound
+    fire_latest = due_start + TIMER_FIRE_CYCLES * TIME_STEP_NS;
+    wait_until(fire_latest + READ_MARGIN_TICKS * TICK_NS);
+    env.read_connection(CONN, record);
+    fire_time = longint'(record.boundary() - 32'd64);
+    $display("far due: due tick %0d, %0d reads before it, fire at %0d ns, tick start %0d ns",
+             first_due, reads, record.fire_count() != 0 ? fire_time : 0, due_start);
+    check(record.fire_count() == 1, $sformatf(
+          "fire_count %0d after the due tick %0d", record.fire_count(), first_due));
+    check(record.fire_count() == 0 || (fire_time >= due_start && fire_time <= fire_latest),
+          $sformatf("fire at %0d ns, expected from %0d to %0d ns", fire_time, due_start,
+                    fire_latest));
+    check(record.due() == first_due + 20'(FAR_TICKS), $sformatf(
+          "due %0d after the fire, expected %0d", record.due(), first_due + 20'(FAR_TICKS)));
+    env.check_connection(CONN);
+    env.time_step_min = 2;
+    env.time_step_max = 2;
+    ack_record(last_grant[CONN]);
+    expect_counter(COUNTER_TIMEOUT, 0);
+    check_exact(CONN);
+  endtask
+endclass
+
 // While time_ns lies behind engine time the step credit grows to its
 // maximum, so a forward step within 2^17 ns right after is taken at once.
 class test_time_backward_credit extends lcc_directed_test;
@@ -2199,6 +2277,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "time_backward_credit": begin
       test_time_backward_credit item = new(env);
+      return item;
+    end
+    "timer_far_due": begin
+      test_timer_far_due item = new(env);
       return item;
     end
     default: return null;
