@@ -92,6 +92,8 @@ package lcc_tb_pkg;
   // maintenance operation ahead of it, before the model applies it anyway.
   localparam int TIMER_LATE_CYCLES = TIMER_FIRE_CYCLES + 2 * MAINTENANCE_CYCLES;
   localparam int PROBE_OUTPUT_CYCLES = 300;
+  // errors of the environment and the scoreboard that stop a run
+  localparam int ERROR_STOP_COUNT = 200;
   // The model's path slot layout: score 3:0, epoch 7:4, dormant 8, bad
   // count 14:12 and probing 15, as in the connection state table. The model
   // keeps the exposed and heard marks in the timer state with carried, and
@@ -4016,6 +4018,11 @@ package lcc_tb_pkg;
       if (ready_mode == READY_LOW || ready_mode == READY_WITH_FEEDBACK) last_progress_cycle = cycle;
       if (scoreboard.outstanding() == 0 && request_queue.size() == 0 && feedback_queue.size() == 0)
         last_progress_cycle = cycle;
+      // A scoreboard that has lost the design can repeat its error every
+      // cycle while the test waits out its limits, which may take longer
+      // than the wall-clock limit, so the run stops here.
+      if (total_errors() >= ERROR_STOP_COUNT)
+        $fatal(1, "TEST FAILED (stopped after %0d errors)", total_errors());
       if (cycle - last_progress_cycle > watchdog_cycles && !stopped) begin
         error($sformatf(
               "watchdog: no record moved for %0d cycles with %0d requests unanswered",
