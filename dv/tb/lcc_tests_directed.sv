@@ -103,6 +103,8 @@ endclass
 
 // reset values and register access through the top level
 class test_reset_values extends lcc_directed_test;
+  int reset_conns[] = '{0, 1, 2, 3, NUM_CONN - 4, NUM_CONN - 3, NUM_CONN - 2, NUM_CONN - 1};
+
   function new(lcc_env env);
     super.new(env);
   endfunction
@@ -112,6 +114,7 @@ class test_reset_values extends lcc_directed_test;
     bit [1:0] response;
     bit [31:0] words[PROFILE_WORDS];
     lcc_profile defaults = new();
+    lcc_conn_record record;
     env.read_register(REG_ID, value);
     check(value == ID_VALUE, $sformatf("ID reads %h", value));
     env.read_register(REG_CONFIG, value);
@@ -143,6 +146,16 @@ class test_reset_values extends lcc_directed_test;
       end
     end
     for (int i = 0; i < NUM_COUNTERS; i++) expect_counter(i, 0);
+
+    // the first and last record of each bank, as the sweep left them
+    foreach (reset_conns[i]) begin
+      env.read_connection(reset_conns[i], record);
+      check(record.data[0] == 0 && record.cwnd() == defaults.cwnd_min && record.inflight() == 0 &&
+                record.srtt() == 0 && record.pace() == defaults.pace_min &&
+                record.next_release() == 0,
+            $sformatf("conn %0d after reset reads %s", reset_conns[i], record.sprint()));
+      env.scoreboard.compare_record(reset_conns[i], record, env.engine_time);
+    end
 
     // read-write registers keep their field bits and honour strobes
     env.write_register(REG_LEAD, 32'hFFFF_FFFF);
@@ -1001,6 +1014,8 @@ class test_reset_traffic extends lcc_directed_test;
     env.ready_mode = READY_ALWAYS;
     env.read_connection(40, record);
     check(!record.active() && record.generation() == 0, "connection survived reset");
+    env.scoreboard.compare_record(40, record, env.engine_time);
+    for (int conn = 0; conn < 4; conn++) env.check_connection(conn);
     open_checked(40, 0);
     for (int i = 0; i < 5; i++) void'(env.send_request(40, 500, 0));
     env.wait_answered();
