@@ -88,7 +88,7 @@ TOP_TESTS = {
     "rtl/lcc_ecn_est.v": "top_ecn_decrease " + TOP_FEEDBACK,
     "rtl/lcc_ctrl_law.v": "top_ecn_decrease top_additive_increase " + TOP_FEEDBACK,
     "rtl/lcc_recip.v": "top_reciprocal_bound top_pace_spacing " + TOP_FEEDBACK,
-    "rtl/lcc_pace.v": "top_pace_spacing top_reciprocal_bound " + TOP_FEEDBACK,
+    "rtl/lcc_pace.v": "top_pace_spacing top_reciprocal_bound " + TOP_FEEDBACK + " top_pace_ceiling",
     "rtl/lcc_sched.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,
     "rtl/lcc_release_time.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,
     "rtl/lcc_release_product.v": "top_pace_spacing top_parked_wake top_back_to_back " + TOP_FEEDBACK,

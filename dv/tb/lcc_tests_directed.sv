@@ -1140,6 +1140,53 @@ class test_scrub_busy extends lcc_directed_test;
   endtask
 endclass
 
+// A window of a few bytes and an RTT sample of 400 us put srtt / cwnd above
+// 65,536 ns a byte, so the pace before its bounds passes 2^32 - 1 and
+// saturates there. The stored pace is then PACE_MAX, the reset value first
+// and then 2^32 - 1.
+class test_pace_ceiling extends lcc_directed_test;
+  localparam int CONN = 26;
+  localparam int CLASS_ID = 2;
+  localparam int WINDOW = 4;
+  localparam int RTT_NS = 400000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task one_sample(bit [31:0] pace_max);
+    lcc_conn_record record;
+    void'(env.send_request(CONN, WINDOW, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, count_outputs(CONN, KIND_GRANT) + 1);
+    send_ack(CONN, 0, WINDOW, RTT_NS);
+    env.wait_cycles(40);
+    env.read_connection(CONN, record);
+    $display("pace ceiling: srtt %0d ns, cwnd %0d, pace %0d, PACE_MAX %0d", record.srtt() >> 4,
+             record.cwnd(), record.pace(), pace_max);
+    check(record.srtt() >> 4 == RTT_NS && record.pace() == pace_max, $sformatf(
+          "srtt %0d ns and pace %0d after a %0d ns sample on a %0d-byte window, expected pace %0d",
+          record.srtt() >> 4,
+          record.pace(),
+          RTT_NS,
+          WINDOW,
+          pace_max
+          ));
+    env.check_connection(CONN);
+  endtask
+
+  task body();
+    lcc_profile profile = fixed_window(WINDOW);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    one_sample(profile.pace_max);
+    profile = profile.copy();
+    profile.pace_max = 32'hFFFF_FFFF;
+    apply_checked(CLASS_ID, profile);
+    one_sample(profile.pace_max);
+    check_exact(CONN);
+  endtask
+endclass
+
 // the reciprocal recipe against double precision over every window value
 class test_reciprocal_bound extends lcc_directed_test;
   function new(lcc_env env);
@@ -1717,6 +1764,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "scrub_busy": begin
       test_scrub_busy item = new(env);
+      return item;
+    end
+    "pace_ceiling": begin
+      test_pace_ceiling item = new(env);
       return item;
     end
     "reciprocal_bound": begin
