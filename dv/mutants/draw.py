@@ -129,7 +129,7 @@ TOP_TESTS = {
     "rtl/lcc_slot_occupancy.v": "top_random_seed1 top_pace_spacing top_timer_backoff",
     "rtl/lcc_timer_wheel.v": TOP_TIMER + " top_timer_far_due",
     "rtl/lcc_timeout_op.v": TOP_TIMER,
-    "rtl/lcc_store_timeout.v": TOP_TIMER,
+    "rtl/lcc_store_timeout.v": TOP_TIMER + " top_timer_held_fires",
     "rtl/lcc_scrub_walk.v": "top_scrub_busy top_random_seed1",
     "rtl/lcc_engine_time.v": "top_time_forward_step top_backward_step_traffic top_time_backward_credit"
     " top_forward_step_traffic",

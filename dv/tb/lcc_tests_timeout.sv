@@ -1306,6 +1306,77 @@ class test_timer_far_due extends lcc_timeout_test;
   endtask
 endclass
 
+// Eight idle connections opened within a few ticks fire in the same ticks
+// while the output is held low and full of INACTIVE rejects. Every timeout
+// operation waits for an output credit, so their nodes queue between the
+// wheel and the store. When the output is released each of them must fire,
+// and each due tick must lie within a period ahead of engine time three
+// periods later.
+class test_timer_held_fires extends lcc_timeout_test;
+  localparam int FIRST_CONN = 60;
+  localparam int CONNS = 8;
+  localparam int CLASS_ID = 6;
+  localparam int RTO_TICKS = 8;
+  localparam int HOLD_PERIODS = 3;
+  localparam int CLOSED_CONN = 100;
+  localparam int REJECTS = 256;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    bit [19:0] first_due[CONNS];
+    bit [19:0] now_tick;
+    bit [19:0] ahead;
+    longint unsigned hold_end;
+    apply_checked(CLASS_ID, timer_profile(RTO_TICKS));
+    for (int i = 0; i < CONNS; i++) open_checked(FIRST_CONN + i, CLASS_ID);
+    for (int i = 0; i < CONNS; i++) begin
+      env.read_connection(FIRST_CONN + i, record);
+      first_due[i] = record.due();
+    end
+
+    // hold the output from before the first due tick to well after the last
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < REJECTS; i++) void'(env.send_request(CLOSED_CONN, 100, 0));
+    check(env.engine_time < lcc_timer_model::tick_start(first_due[0], env.engine_time), $sformatf(
+          "output held in tick %0d, after the first due tick %0d",
+          lcc_timer_model::tick(env.engine_time),
+          first_due[0]
+          ));
+    hold_end = lcc_timer_model::tick_start(first_due[CONNS-1], env.engine_time) +
+        HOLD_PERIODS * RTO_TICKS * TICK_NS;
+    wait_until(hold_end);
+    env.ready_mode = READY_ALWAYS;
+
+    // three periods later every connection has fired again on its own
+    wait_until(env.engine_time + HOLD_PERIODS * RTO_TICKS * TICK_NS);
+    for (int i = 0; i < CONNS; i++) begin
+      env.read_connection(FIRST_CONN + i, record);
+      now_tick = lcc_timer_model::tick(env.engine_time);
+      ahead = record.due() - now_tick;
+      check(ahead != 0 && ahead <= RTO_TICKS + 1, $sformatf(
+            "conn %0d due tick %0d in tick %0d, first due %0d: a fire was lost",
+            FIRST_CONN + i,
+            record.due(),
+            now_tick,
+            first_due[i]
+            ));
+      env.scoreboard.compare_record(FIRST_CONN + i, record, env.engine_time);
+    end
+    for (int i = 0; i < CONNS; i++) check_exact(FIRST_CONN + i);
+    check(count_outputs(CLOSED_CONN, KIND_REJECT, REJECT_INACTIVE) == REJECTS, $sformatf(
+          "%0d INACTIVE rejects, expected %0d",
+          count_outputs(
+              CLOSED_CONN, KIND_REJECT, REJECT_INACTIVE
+          ),
+          REJECTS
+          ));
+  endtask
+endclass
+
 // While time_ns lies behind engine time the step credit grows to its
 // maximum, so a forward step within 2^17 ns right after is taken at once.
 class test_time_backward_credit extends lcc_directed_test;
@@ -2277,6 +2348,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "time_backward_credit": begin
       test_time_backward_credit item = new(env);
+      return item;
+    end
+    "timer_held_fires": begin
+      test_timer_held_fires item = new(env);
       return item;
     end
     "timer_far_due": begin

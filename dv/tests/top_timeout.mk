@@ -8,7 +8,8 @@ LCC_TIMEOUT_DIRECTED = timer_backoff timer_probe_format timer_lost_bytes timer_l
   timer_recycled_probe timer_close_reopen timer_parked_timeout \
   timer_timed_out_slot timer_nack_recycle timer_stale_ack timer_last_live_slot \
   timer_late_fire time_backward_credit timer_silent_slot timer_late_ack_marks \
-  timer_silent_probe timer_silent_late_ack timer_quiet_period timer_far_due
+  timer_silent_probe timer_silent_late_ack timer_quiet_period timer_far_due \
+  timer_held_fires
 
 $(foreach name,$(LCC_TIMEOUT_DIRECTED),$(eval $(call lcc_timeout_test,top_$(name),$(name),)))
 
