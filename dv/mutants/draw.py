@@ -108,7 +108,7 @@ TOP_TESTS = {
     "rtl/lcc_store_release_records.v": TOP_STORE,
     "rtl/lcc_store_window.v": TOP_STORE,
     "rtl/lcc_store_profiles.v": TOP_STORE,
-    "rtl/lcc_store_path_update.v": TOP_STORE,
+    "rtl/lcc_store_path_update.v": TOP_STORE + " top_timer_nack_recycle top_timer_last_live_slot",
     "rtl/lcc_store_issue.v": TOP_STORE,
     "rtl/lcc_issue_queues.v": TOP_STORE,
     "rtl/lcc_issue_history.v": TOP_STORE,
