@@ -36,7 +36,10 @@ Requests and feedback records wait in queues in the environment and are
 presented with a random gap. The grant output is always ready, randomly
 ready, held low, or ready only in the cycles that take a feedback record. A test selects itself with ``+TEST=<name>`` and the seed
 with ``+SEED=<n>``. Every simulation starts from a random initial state
-(``+verilator+rand+reset+2``) with assertions enabled.
+(``+verilator+rand+reset+2``) with assertions enabled. The environment stops
+a run with ``$fatal`` once it and the scoreboard have reported 200 errors,
+since a scoreboard that has lost the design can repeat an error every cycle
+while the test waits out its own limits.
 
 Ordering freedom in the model
 -----------------------------
@@ -220,9 +223,10 @@ named.
 Test                    Feature or corner case
 ======================  =====================================================
 reset_values            ID, CONFIG, STATUS, LEAD, RTT_HORIZON, staging and
-                        active profiles and counters after reset, field masks,
-                        byte strobes, read-only writes, SLVERR on unlisted
-                        addresses
+                        active profiles and counters after reset, READ of
+                        the first and last four connections against the
+                        model, field masks, byte strobes, read-only writes,
+                        SLVERR on unlisted addresses
 open_close_read         OPEN, CLOSE and READ results, READ of a closed
                         connection through the class bounds, refusals by the
                         store (open twice, close closed), at the write (op 0,
@@ -263,6 +267,7 @@ long_backpressure       output held low across a 300 us time step, records
 reset_traffic           command refused during the sweep, first request and
                         feedback accepted in the first ready cycle, ready
                         within two cycles of init_done, reset mid-traffic
+                        and READ of connections 0 to 3 and 40 after it
 reset_mid_traffic       reset asserted in full traffic on 32 connections of a
                         class with RTO_MIN 4, half of them acknowledged and
                         half timing out with probes, with requests and
@@ -277,6 +282,9 @@ reset_mid_traffic       reset asserted in full traffic on 32 connections of a
 trim_recycle            NACK penalties recycle a slot to the next epoch and
                         the grant entropy follows it
 reciprocal_bound        reciprocal recipe within 2^-12 of 1/c for every c
+pace_ceiling            a window fixed at 4 bytes and a 400 us sample, which
+                        takes the pace past 2^32 - 1 before its bounds: pace
+                        reads PACE_MAX, at its reset value and at 2^32 - 1
 apply_refused           applies refused for RTO_MIN 0, for OUTLIER 1 and
                         during the drain of the previous apply, each setting
                         STATUS.apply_refused and counting APPLY_REFUSED, the
@@ -421,6 +429,18 @@ timer_late_fire         output held while a CLOSE of another connection
                         comes more than a period after its due tick: fire
                         count 1, due set to the fire's own tick plus the
                         period, and the next probe not before that tick
+timer_held_fires        eight idle connections opened within a few ticks
+                        with RTO_MIN 8, their fires due while the output is
+                        held low for three periods behind 256 INACTIVE
+                        rejects, so that their timeout operations wait for
+                        an output credit: three periods after the release
+                        every due tick lies within a period ahead
+timer_far_due           RTO_MIN of 4,200 ticks, which puts the timer node
+                        on the wheel's overflow list at the open, with one
+                        grant unacknowledged and engine time at 8 ns a
+                        cycle: READs every 256 ticks show no fire before
+                        the due tick, and the one active fire comes within
+                        141 cycles of its start, with due a period later
 timer_lossless_rates    four connections on 16 used slots over the plant's
                         eight network paths, which lose nothing, making 1,
                         4, 16 and 64 grants a period of 16 ticks at random
@@ -1154,22 +1174,115 @@ Files                           Rows and results on this tree
 Top-level suite
 """""""""""""""
 
-``make mutants-top`` ran on the rows of a fixed rule, every thirtieth row
-of the table in table order (M33, M63, M101 and M132), after the unit
-runs, with::
+The top-level suite guards the integration of the units, so its kill rate
+is measured on its own, beside the unit tests' rate given above. ``make
+mutants-top`` first ran on every thirtieth row of the table in table order
+(M33, M63, M101 and M132), after the unit runs, and killed three of the
+four, with M132 waived as equivalent.
 
-    make mutants-top MUTANT_JOBS=2 MUTANTS="M33 M63 M101 M132"
+The second sample takes every fifth row of the table in table order,
+starting at the second, which gives 31 rows: M02, M07, M13, M19, M24, M29,
+M35, M40, M45, M50, M55, M60, M67, M74, M81, M88, M93, M101, M108, M113,
+M118, M123, M128, M133, M139, M144, M149, M154, M159, M164 and M169. Of
+the five offsets of that stride, this one reaches the most RTL files, 29
+of the 52. The every-tenth rows among them (M02, M13, M24 and so on) ran
+first, with two rows at a time, and the rest with one, from a clone of
+commit f6a4cf0 under ``build/``::
 
-M33 and M101 were killed by ``top_random_seed1`` and M63 by
-``top_open_close_read``. M132 survived all five of its top-level tests, as
-its proof says it must. The runner's summary gave::
+    make mutants-top MUTANT_JOBS=2 MUTANTS="<rows>"
 
-    mutants (top tests): 3 killed, 1 waived, 0 not killed
-    kill rate, top-level suite: 3 of 4 rows killed (75.0%), 0 not run, 0 not reached
+The 14 rows of the first batch took 51.7 minutes two at a time and the 13
+of the second 51.1 minutes one at a time, on the shared machine at a load
+of 13 to 20, most of it the builds of the whole block in the copies. A
+row that survives runs all of its four to seven tests. The runner's
+summary of the 31 rows gave::
 
-Four rows say little of the suite as a whole. Each top-level row builds the
-whole block in its copy, about five minutes on the shared machine, so no
-more rows fitted.
+    mutants (top tests): 23 killed, 1 waived, 7 not killed
+    kill rate, top-level suite: 23 of 31 rows killed (74.1%), 0 not run, 0 not reached
+
+M29 ran into the wall-clock limit of ``top_random_seed1``. The planted
+copy stops answering requests, and the environment's watchdog reported it
+at cycle 203,320 and the scoreboard at cycle 1,001,026, but the test went
+on waiting out its own limits until the simulation was stopped at 900 s.
+The environment now stops a run at 200 errors of its own and of the
+scoreboard, and ``top_random_seed1`` then fails in 154 s. The survivors
+were analysed from the specification, each new test passed on the
+unplanted tree, and the rows ran again through the runner on the tree
+with the tests.
+
+=====  ==========================  ==============================================
+Row    Change                      Outcome
+=====  ==========================  ==============================================
+M29    the insert credit of a      the copy hangs, see above. Killed by
+       cancel taken off the        ``top_random_seed1`` with the stop at 200
+       returns                     errors
+M74    pace that saturates above   the pace takes PACE_MIN in place of
+       2^32 - 1 set to 0           PACE_MAX once ``(srtt * y1) >> (4 + k)``
+                                   passes 2^32 - 1, which needs srtt / cwnd
+                                   above 65,536 ns a byte and so a window
+                                   below the reset CWND_MIN. The new test
+                                   ``top_pace_ceiling`` fixes the window at 4
+                                   bytes and gives a 400 us sample. Killed by
+                                   it, pace 328 against 6,553,600
+M113   the store's timer port      a fire is taken while the one before it
+       takes a fire while it       still waits to issue, and one of them is
+       holds one                   lost with its node, so that connection
+                                   never fires again. The timer tests have one
+                                   timed connection each. The new test
+                                   ``top_timer_held_fires`` lets the fires of
+                                   eight connections queue behind a held
+                                   output. Killed by it, with due ticks that
+                                   stayed 49 ticks behind engine time
+M118   timer wheel rescan places   only a node on the wheel's overflow list,
+       a node due later on the     4,096 ticks or more ahead, reaches the
+       due list                    rescan, and the timer tests use periods of
+                                   4 to 16 ticks. The new test
+                                   ``top_timer_far_due`` opens a connection
+                                   with RTO_MIN 4,200 ticks. Killed by it,
+                                   stopped by the timer wheel checker when
+                                   the first rescan appended the node, about
+                                   half way to its due tick
+M144   the last live slot test     grants and probes leave on slots and
+       of the path update          epochs that the model does not hold after
+       inverted                    NACKs. The table gave the path update only
+                                   the store's top-level tests. Killed by
+                                   ``top_timer_last_live_slot`` and by
+                                   ``top_timer_nack_recycle``, which now head
+                                   and end its top-level tests
+M50    calendar rescan count       not killed. The count belongs to the
+       takes its returns off       calendar's overflow list, which holds only
+                                   pacing nodes more than the coarse wheel's
+                                   67.1 ms ahead. Of the top-level tests only
+                                   ``top_release_beyond_horizon`` puts a node
+                                   there, and it runs under ``make
+                                   test-long``, not among the row's tests
+M81    release product's valid     not killed, and not visible at the ports.
+       bits set at reset           The product pipeline offers results of
+                                   nothing in the first cycles after reset,
+                                   while the sweep runs, no release is in
+                                   flight and the store takes no operation.
+                                   ``top_reset_values`` and
+                                   ``top_reset_traffic`` now read the first
+                                   connections of each bank back after a
+                                   reset, and pass on the copy
+M133   command's wait counted      waived, proven equivalent by
+       down                        ``formal/issue_maint_cmd_planted.sby``,
+                                   which ran with the row
+=====  ==========================  ==============================================
+
+M29 and M118 ran again on commit f6a3f95, and M74, M113 and M144 on commit
+6be052d, with ``make mutants-top MUTANT_JOBS=1 MUTANTS="<rows>"``. With the
+first results of the other rows, ``dv/mutants/run.sh --top --summary`` over
+the 31 rows gave::
+
+    mutants (top tests): 28 killed, 1 waived, 2 not killed
+    kill rate, top-level suite: 28 of 31 rows killed (90.3%), 0 not run, 0 not reached
+
+The 118 rows in neither sample have not run against the top-level suite.
+
+The top-level tests of a row now include the new test where it is the
+only one that tells the fault, and ``draw.py`` gives it to later rows of
+the same file.
 
 Coverage
 --------
