@@ -1282,7 +1282,15 @@ The 118 rows in neither sample have not run against the top-level suite.
 
 The top-level tests of a row now include the new test where it is the
 only one that tells the fault, and ``draw.py`` gives it to later rows of
-the same file.
+the same file. The three new tests run in CI. On the coverage build, on
+which CI runs them, ``top_timer_far_due``, ``top_timer_held_fires`` and
+``top_pace_ceiling`` took 76.4, 4.2 and 0.2 s of processor time (``make
+coverage T="top_timer_far_due top_timer_held_fires top_pace_ceiling"``),
+and on the plain build 44.0, 2.4 and 0.1 s (``make test T=...``), which
+adds about 1.4 processor-minutes to CI. ``top_timer_far_due`` needs
+about 540,000 cycles, since engine time can follow ``time_ns`` at no more
+than 8 ns a cycle for long and the wheel's overflow list starts 4,096
+ticks ahead.
 
 Coverage
 --------
