@@ -1249,13 +1249,17 @@ M144   the last live slot test     grants and probes leave on slots and
                                    ``top_timer_last_live_slot`` and by
                                    ``top_timer_nack_recycle``, which now head
                                    and end its top-level tests
-M50    calendar rescan count       not killed. The count belongs to the
-       takes its returns off       calendar's overflow list, which holds only
-                                   pacing nodes more than the coarse wheel's
-                                   67.1 ms ahead. Of the top-level tests only
+M50    calendar rescan count       the count belongs to the calendar's
+       takes its returns off       overflow list, which holds only pacing
+                                   nodes more than the coarse wheel's 67.1 ms
+                                   ahead. Of the top-level tests only
                                    ``top_release_beyond_horizon`` puts a node
                                    there, and it runs under ``make
-                                   test-long``, not among the row's tests
+                                   test-long``. Killed by it, stopped by the
+                                   calendar checker on a rescan queue that
+                                   counted 15 nodes with 1 pending, at
+                                   cycle 4.24 million, and it now heads the
+                                   row's tests
 M81    release product's valid     not killed, and not visible at the ports.
        bits set at reset           The product pipeline offers results of
                                    nothing in the first cycles after reset,
@@ -1270,13 +1274,13 @@ M133   command's wait counted      waived, proven equivalent by
                                    which ran with the row
 =====  ==========================  ==============================================
 
-M29 and M118 ran again on commit f6a3f95, and M74, M113 and M144 on commit
-6be052d, with ``make mutants-top MUTANT_JOBS=1 MUTANTS="<rows>"``. With the
-first results of the other rows, ``dv/mutants/run.sh --top --summary`` over
-the 31 rows gave::
+M29 and M118 ran again on commit f6a3f95, M74, M113 and M144 on commit
+6be052d and M50 on commit 8b953d9, with ``make mutants-top MUTANT_JOBS=1
+MUTANTS="<rows>"``. With the first results of the other rows,
+``dv/mutants/run.sh --top --summary`` over the 31 rows gave::
 
-    mutants (top tests): 28 killed, 1 waived, 2 not killed
-    kill rate, top-level suite: 28 of 31 rows killed (90.3%), 0 not run, 0 not reached
+    mutants (top tests): 29 killed, 1 waived, 1 not killed
+    kill rate, top-level suite: 29 of 31 rows killed (93.5%), 0 not run, 0 not reached
 
 The 118 rows in neither sample have not run against the top-level suite.
 

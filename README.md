@@ -116,7 +116,7 @@ packages none of these.
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 30 of the 34 rows run (88.2%), RTL of e80ba5c and tests of 8f0dc7b; with the last result of the 92 rows not run again, 117 of 126 (92.9%); M132 and M133 waived on an equivalence miter, M135 and M136 survived with no test; 15 rows never run (known issues) | `make mutants` |
-| planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 28 of 31 (90.3%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and two path tests added to M144's row; M133 waived as equivalent, M50 reached only by a test of `make test-long`, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
+| planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
 | planted faults of CI, the forty rows of `MUTANT_CI_ROWS` | every one killed or waived | 39 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
@@ -150,7 +150,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
-| Planted faults | weakness | The table has 152 rows over every RTL file with logic. On the RTL of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on that tree. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. M135's line, the own-entry check, is gone from the issue pick since, and the row was dropped. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138, M141 to M153 and the 16 rows drawn after the merges (M154 to M169) have never run, and the seven rows that cannot be killed leave the table at most 95.4%. The rows of the files that the merges changed ran, if at all, on the RTL before those changes. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it. M50 is reached only by `top_release_beyond_horizon`, which CI leaves out, M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
+| Planted faults | weakness | The table has 152 rows over every RTL file with logic. On the RTL of e80ba5c, 34 rows ran against their unit tests and 30 were killed (88.2%, against 95%). M94, M105, M109, M111 and M120 survived their first tests and are killed by new tests written for them (`store_reopen_held`, `store_scrub_decrease`, `store_scrub_floor`, `reset_ready`), and M103, which ran into the wall-clock limit, is killed since the store testbench bounds its wait for the maintenance port. M132 and M133 count a wait down instead of up and reach its only compared value, 64, in the same cycle, and are waived on a SymbiYosys miter (`formal/issue_maint_*_planted.sby`) that ran on that tree. M135 and M136 change the issue pick's choice of bank and survived the five store tests with no test written for them. M135's line, the own-entry check, is gone from the issue pick since, and the row was dropped. The 92 rows not run again keep their results from the older tree (87 killed, M15 and M59 waived on an equivalence miter that did not run here, M46, M58 and M92 changing only an order or a start-up cycle that the specification leaves free); with them 117 of 126 rows are killed (92.9%). M137, M138, M141 to M153 and the 16 rows drawn after the merges (M154 to M169) have never run, and the seven rows that cannot be killed leave the table at most 95.4%. The rows of the files that the merges changed ran, if at all, on the RTL before those changes. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the forty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. The waivers of M132 and M133 rest on a miter of the maintenance pick from a reset with free inputs (`formal/issue_maint_*_planted.sby`), which needs no assumption. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
