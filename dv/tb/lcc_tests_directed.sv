@@ -150,10 +150,11 @@ class test_reset_values extends lcc_directed_test;
     // the first and last record of each bank, as the sweep left them
     foreach (reset_conns[i]) begin
       env.read_connection(reset_conns[i], record);
-      check(record.data[0] == 0 && record.cwnd() == defaults.cwnd_min && record.inflight() == 0 &&
+      check(
+          record.data[0] == 0 && record.cwnd() == defaults.cwnd_min && record.inflight() == 0 &&
                 record.srtt() == 0 && record.pace() == defaults.pace_min &&
                 record.next_release() == 0,
-            $sformatf("conn %0d after reset reads %s", reset_conns[i], record.sprint()));
+          $sformatf("conn %0d after reset reads %s", reset_conns[i], record.sprint()));
       env.scoreboard.compare_record(reset_conns[i], record, env.engine_time);
     end
 

@@ -1263,8 +1263,12 @@ class test_timer_far_due extends lcc_timeout_test;
     env.read_connection(CONN, record);
     first_due = record.due();
     check(20'(first_due - open_tick) >= FAR_TICKS && 20'(first_due - open_tick) <= FAR_TICKS + 1,
-          $sformatf("due tick %0d after an open in tick %0d, expected %0d ticks later", first_due,
-                    open_tick, FAR_TICKS));
+          $sformatf(
+          "due tick %0d after an open in tick %0d, expected %0d ticks later",
+          first_due,
+          open_tick,
+          FAR_TICKS
+          ));
     env.check_connection(CONN);
     due_start = lcc_timer_model::tick_start(first_due, env.engine_time);
 
@@ -1276,7 +1280,9 @@ class test_timer_far_due extends lcc_timeout_test;
             "fire_count %0d and due %0d in tick %0d, before the due tick %0d",
             record.fire_count(),
             record.due(),
-            lcc_timer_model::tick(env.engine_time),
+            lcc_timer_model::tick(
+                env.engine_time
+            ),
             first_due
             ));
       env.check_connection(CONN);
@@ -1293,8 +1299,8 @@ class test_timer_far_due extends lcc_timeout_test;
     check(record.fire_count() == 1, $sformatf(
           "fire_count %0d after the due tick %0d", record.fire_count(), first_due));
     check(record.fire_count() == 0 || (fire_time >= due_start && fire_time <= fire_latest),
-          $sformatf("fire at %0d ns, expected from %0d to %0d ns", fire_time, due_start,
-                    fire_latest));
+          $sformatf("fire at %0d ns, expected from %0d to %0d ns", fire_time, due_start, fire_latest
+          ));
     check(record.due() == first_due + 20'(FAR_TICKS), $sformatf(
           "due %0d after the fire, expected %0d", record.due(), first_due + 20'(FAR_TICKS)));
     env.check_connection(CONN);
@@ -1343,7 +1349,9 @@ class test_timer_held_fires extends lcc_timeout_test;
     for (int i = 0; i < REJECTS; i++) void'(env.send_request(CLOSED_CONN, 100, 0));
     check(env.engine_time < lcc_timer_model::tick_start(first_due[0], env.engine_time), $sformatf(
           "output held in tick %0d, after the first due tick %0d",
-          lcc_timer_model::tick(env.engine_time),
+          lcc_timer_model::tick(
+              env.engine_time
+          ),
           first_due[0]
           ));
     hold_end = lcc_timer_model::tick_start(first_due[CONNS-1], env.engine_time) +
