@@ -103,6 +103,8 @@ endclass
 
 // reset values and register access through the top level
 class test_reset_values extends lcc_directed_test;
+  int reset_conns[] = '{0, 1, 2, 3, NUM_CONN - 4, NUM_CONN - 3, NUM_CONN - 2, NUM_CONN - 1};
+
   function new(lcc_env env);
     super.new(env);
   endfunction
@@ -112,6 +114,7 @@ class test_reset_values extends lcc_directed_test;
     bit [1:0] response;
     bit [31:0] words[PROFILE_WORDS];
     lcc_profile defaults = new();
+    lcc_conn_record record;
     env.read_register(REG_ID, value);
     check(value == ID_VALUE, $sformatf("ID reads %h", value));
     env.read_register(REG_CONFIG, value);
@@ -143,6 +146,17 @@ class test_reset_values extends lcc_directed_test;
       end
     end
     for (int i = 0; i < NUM_COUNTERS; i++) expect_counter(i, 0);
+
+    // the first and last record of each bank, as the sweep left them
+    foreach (reset_conns[i]) begin
+      env.read_connection(reset_conns[i], record);
+      check(
+          record.data[0] == 0 && record.cwnd() == defaults.cwnd_min && record.inflight() == 0 &&
+                record.srtt() == 0 && record.pace() == defaults.pace_min &&
+                record.next_release() == 0,
+          $sformatf("conn %0d after reset reads %s", reset_conns[i], record.sprint()));
+      env.scoreboard.compare_record(reset_conns[i], record, env.engine_time);
+    end
 
     // read-write registers keep their field bits and honour strobes
     env.write_register(REG_LEAD, 32'hFFFF_FFFF);
@@ -1001,6 +1015,8 @@ class test_reset_traffic extends lcc_directed_test;
     env.ready_mode = READY_ALWAYS;
     env.read_connection(40, record);
     check(!record.active() && record.generation() == 0, "connection survived reset");
+    env.scoreboard.compare_record(40, record, env.engine_time);
+    for (int conn = 0; conn < 4; conn++) env.check_connection(conn);
     open_checked(40, 0);
     for (int i = 0; i < 5; i++) void'(env.send_request(40, 500, 0));
     env.wait_answered();
@@ -1121,6 +1137,53 @@ class test_scrub_busy extends lcc_directed_test;
     env.read_counter(COUNT_SCRUB_SKIPPED, skipped);
     check(skipped >= 1, "no SCRUB dropped while feedback kept its connection in flight");
     env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A window of a few bytes and an RTT sample of 400 us put srtt / cwnd above
+// 65,536 ns a byte, so the pace before its bounds passes 2^32 - 1 and
+// saturates there. The stored pace is then PACE_MAX, the reset value first
+// and then 2^32 - 1.
+class test_pace_ceiling extends lcc_directed_test;
+  localparam int CONN = 26;
+  localparam int CLASS_ID = 2;
+  localparam int WINDOW = 4;
+  localparam int RTT_NS = 400000;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task one_sample(bit [31:0] pace_max);
+    lcc_conn_record record;
+    void'(env.send_request(CONN, WINDOW, CLASS_ID));
+    wait_outputs(CONN, KIND_GRANT, count_outputs(CONN, KIND_GRANT) + 1);
+    send_ack(CONN, 0, WINDOW, RTT_NS);
+    env.wait_cycles(40);
+    env.read_connection(CONN, record);
+    $display("pace ceiling: srtt %0d ns, cwnd %0d, pace %0d, PACE_MAX %0d", record.srtt() >> 4,
+             record.cwnd(), record.pace(), pace_max);
+    check(record.srtt() >> 4 == RTT_NS && record.pace() == pace_max, $sformatf(
+          "srtt %0d ns and pace %0d after a %0d ns sample on a %0d-byte window, expected pace %0d",
+          record.srtt() >> 4,
+          record.pace(),
+          RTT_NS,
+          WINDOW,
+          pace_max
+          ));
+    env.check_connection(CONN);
+  endtask
+
+  task body();
+    lcc_profile profile = fixed_window(WINDOW);
+    apply_checked(CLASS_ID, profile);
+    open_checked(CONN, CLASS_ID);
+    one_sample(profile.pace_max);
+    profile = profile.copy();
+    profile.pace_max = 32'hFFFF_FFFF;
+    apply_checked(CLASS_ID, profile);
+    one_sample(profile.pace_max);
     check_exact(CONN);
   endtask
 endclass
@@ -1702,6 +1765,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "scrub_busy": begin
       test_scrub_busy item = new(env);
+      return item;
+    end
+    "pace_ceiling": begin
+      test_pace_ceiling item = new(env);
       return item;
     end
     "reciprocal_bound": begin
