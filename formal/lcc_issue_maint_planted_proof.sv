@@ -28,89 +28,76 @@ module lcc_issue_maint_planted_proof #(
   localparam NUM_CONN = 64;
   localparam NUM_BANKS = 4;
   localparam OUT_WIDTH = 1 + 2 + 2 + 4 + 1 + 1 + 6 + 1 + 1 + 6 + 1;
+  localparam STATE_WIDTH = 1 + 6 + 1 + 1 + 6 + 1 + 3 * NUM_BANKS + 4 * NUM_BANKS;
 
-  wire [OUT_WIDTH-1:0] original_out;
-  wire [OUT_WIDTH-1:0] planted_out;
+  // The two copies differ only in the module, so each one is a branch of
+  // one loop body and takes its inputs by name.
+  wire [OUT_WIDTH-1:0] copy_out[0:1];
 
-  lcc_issue_maint #(
-      .NUM_CONN (NUM_CONN),
-      .NUM_PATHS(4),
-      .NUM_REQ  (64)
-  ) u_original (
-      .clk                (clk),
-      .rst                (rst),
-      .cmd_pending        (cmd_pending),
-      .cmd_conn           (cmd_conn),
-      .cmd_probe_hold     (cmd_probe_hold),
-      .tmo_pending        (tmo_pending),
-      .tmo_conn           (tmo_conn),
-      .tmo_probe_hold     (tmo_probe_hold),
-      .tmo_credit_ok      (tmo_credit_ok),
-      .s_scrub_valid      (s_scrub_valid),
-      .s_scrub_urgent     (s_scrub_urgent),
-      .s_scrub_addr       (s_scrub_addr),
-      .scrub_probe_hold   (scrub_probe_hold),
-      .cmd_enq_before     (cmd_enq_before),
-      .arrival_credit_ok  (arrival_credit_ok),
-      .cmd_head_behind_tmo(cmd_head_behind_tmo),
-      .op_valid           (op_valid),
-      .op_addr            (op_addr),
-      .cmd_issue          (cmd_issue),
-      .tmo_issue          (tmo_issue),
-      .scrub_issue        (scrub_issue),
-      .scrub_issue_bank   (scrub_issue_bank),
-      .m_valid            (original_out[0]),
-      .m_kind             (original_out[2:1]),
-      .m_bank             (original_out[4:3]),
-      .m_addr             (original_out[8:5]),
-      .m_takes_fb         (original_out[9]),
-      .cmd_cand_valid     (original_out[10]),
-      .cmd_cand_conn      (original_out[16:11]),
-      .cmd_holds_fb       (original_out[17]),
-      .tmo_cand_valid     (original_out[18]),
-      .tmo_cand_conn      (original_out[24:19]),
-      .tmo_holds_fb       (original_out[25])
-  );
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    wire m_valid;
+    wire [1:0] m_kind;
+    wire [1:0] m_bank;
+    wire [3:0] m_addr;
+    wire m_takes_fb;
+    wire cmd_cand_valid;
+    wire [5:0] cmd_cand_conn;
+    wire cmd_holds_fb;
+    wire tmo_cand_valid;
+    wire [5:0] tmo_cand_conn;
+    wire tmo_holds_fb;
 
-  lcc_issue_maint_planted #(
-      .NUM_CONN (NUM_CONN),
-      .NUM_PATHS(4),
-      .NUM_REQ  (64)
-  ) u_planted (
-      .clk                (clk),
-      .rst                (rst),
-      .cmd_pending        (cmd_pending),
-      .cmd_conn           (cmd_conn),
-      .cmd_probe_hold     (cmd_probe_hold),
-      .tmo_pending        (tmo_pending),
-      .tmo_conn           (tmo_conn),
-      .tmo_probe_hold     (tmo_probe_hold),
-      .tmo_credit_ok      (tmo_credit_ok),
-      .s_scrub_valid      (s_scrub_valid),
-      .s_scrub_urgent     (s_scrub_urgent),
-      .s_scrub_addr       (s_scrub_addr),
-      .scrub_probe_hold   (scrub_probe_hold),
-      .cmd_enq_before     (cmd_enq_before),
-      .arrival_credit_ok  (arrival_credit_ok),
-      .cmd_head_behind_tmo(cmd_head_behind_tmo),
-      .op_valid           (op_valid),
-      .op_addr            (op_addr),
-      .cmd_issue          (cmd_issue),
-      .tmo_issue          (tmo_issue),
-      .scrub_issue        (scrub_issue),
-      .scrub_issue_bank   (scrub_issue_bank),
-      .m_valid            (planted_out[0]),
-      .m_kind             (planted_out[2:1]),
-      .m_bank             (planted_out[4:3]),
-      .m_addr             (planted_out[8:5]),
-      .m_takes_fb         (planted_out[9]),
-      .cmd_cand_valid     (planted_out[10]),
-      .cmd_cand_conn      (planted_out[16:11]),
-      .cmd_holds_fb       (planted_out[17]),
-      .tmo_cand_valid     (planted_out[18]),
-      .tmo_cand_conn      (planted_out[24:19]),
-      .tmo_holds_fb       (planted_out[25])
-  );
+    if (copy == 0) begin : g_module
+      lcc_issue_maint #(
+          .NUM_CONN (NUM_CONN),
+          .NUM_PATHS(4),
+          .NUM_REQ  (64)
+      ) u_maint (
+          .*
+      );
+    end else begin : g_module
+      lcc_issue_maint_planted #(
+          .NUM_CONN (NUM_CONN),
+          .NUM_PATHS(4),
+          .NUM_REQ  (64)
+      ) u_maint (
+          .*
+      );
+    end
+
+    // registers of the copy that the miter compares
+    wire [6:0] cmd_wait = g_module.u_maint.cmd_wait_reg;
+    wire [6:0] tmo_wait = g_module.u_maint.tmo_wait_reg;
+    wire [STATE_WIDTH-1:0] state = {
+      g_module.u_maint.cmd_valid_reg,
+      g_module.u_maint.cmd_conn_reg,
+      g_module.u_maint.cmd_hold_reg,
+      g_module.u_maint.tmo_valid_reg,
+      g_module.u_maint.tmo_conn_reg,
+      g_module.u_maint.tmo_hold_reg,
+      g_module.u_maint.scrub_valid_reg,
+      g_module.u_maint.scrub_urgent_reg,
+      g_module.u_maint.scrub_hold_reg,
+      g_module.u_maint.scrub_addr_reg[0],
+      g_module.u_maint.scrub_addr_reg[1],
+      g_module.u_maint.scrub_addr_reg[2],
+      g_module.u_maint.scrub_addr_reg[3]
+    };
+
+    assign copy_out[copy] = {
+      tmo_holds_fb,
+      tmo_cand_conn,
+      tmo_cand_valid,
+      cmd_holds_fb,
+      cmd_cand_conn,
+      cmd_cand_valid,
+      m_takes_fb,
+      m_addr,
+      m_bank,
+      m_kind,
+      m_valid
+    };
+  end
 
   // cycles since the first reset, saturating
   reg [1:0] after_reset_reg = 2'd0;
@@ -136,33 +123,22 @@ module lcc_issue_maint_planted_proof #(
     end
   endfunction
 
-  integer bank;
   always @* begin
     if (after_reset_reg != 2'd0) begin
-      assert (u_original.cmd_wait_reg <= 7'd64);
-      assert (u_original.tmo_wait_reg <= 7'd64);
+      assert (g_copy[0].cmd_wait <= 7'd64);
+      assert (g_copy[0].tmo_wait <= 7'd64);
       if (PLANTED_TMO) begin
-        assert (u_planted.tmo_wait_reg == down_of(u_original.tmo_wait_reg));
-        assert (u_planted.cmd_wait_reg == u_original.cmd_wait_reg);
+        assert (g_copy[1].tmo_wait == down_of(g_copy[0].tmo_wait));
+        assert (g_copy[1].cmd_wait == g_copy[0].cmd_wait);
       end else begin
-        assert (u_planted.cmd_wait_reg == down_of(u_original.cmd_wait_reg));
-        assert (u_planted.tmo_wait_reg == u_original.tmo_wait_reg);
+        assert (g_copy[1].cmd_wait == down_of(g_copy[0].cmd_wait));
+        assert (g_copy[1].tmo_wait == g_copy[0].tmo_wait);
       end
     end
     // every other register is set from the inputs and those registers
     if (after_reset_reg == 2'd3) begin
-      assert (u_planted.cmd_valid_reg == u_original.cmd_valid_reg);
-      assert (u_planted.cmd_conn_reg == u_original.cmd_conn_reg);
-      assert (u_planted.cmd_hold_reg == u_original.cmd_hold_reg);
-      assert (u_planted.tmo_valid_reg == u_original.tmo_valid_reg);
-      assert (u_planted.tmo_conn_reg == u_original.tmo_conn_reg);
-      assert (u_planted.tmo_hold_reg == u_original.tmo_hold_reg);
-      assert (u_planted.scrub_valid_reg == u_original.scrub_valid_reg);
-      assert (u_planted.scrub_urgent_reg == u_original.scrub_urgent_reg);
-      assert (u_planted.scrub_hold_reg == u_original.scrub_hold_reg);
-      for (bank = 0; bank < NUM_BANKS; bank = bank + 1)
-        assert (u_planted.scrub_addr_reg[bank] == u_original.scrub_addr_reg[bank]);
-      assert (planted_out == original_out);
+      assert (g_copy[1].state == g_copy[0].state);
+      assert (copy_out[1] == copy_out[0]);
     end
   end
 endmodule
