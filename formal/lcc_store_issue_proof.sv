@@ -8,7 +8,9 @@ module lcc_store_issue_proof #(
     parameter GRANT_LOSSES = 2,
     // claims checked: 1 feedback, 2 grant work, 4 maintenance kept by
     // feedback, 8 command and timeout operation issue, 16 feedback latency
-    parameter CLAIMS       = 31
+    parameter CLAIMS       = 31,
+    // assert the invariants that the unbounded proofs need
+    parameter INVARIANTS   = 1
 ) (
     input wire                        clk,
     input wire                        s_enq_valid,
@@ -27,8 +29,9 @@ module lcc_store_issue_proof #(
     input wire [                 1:0] out_credit_ok,
     input wire [                 1:0] out_credit_two_in,
     input wire [                 6:0] insert_free_in,
-    // the tracked feedback record, by its number in handshake order
-    input wire [                15:0] track
+    // the tracked feedback record is the one whose s_axis_fb handshake
+    // falls in the first cycle with track_now high
+    input wire                        track_now
 );
 
   `include "lcc_defs.vh"
@@ -43,13 +46,11 @@ module lcc_store_issue_proof #(
   localparam WAIT_WIDTH = 8;
   localparam [WAIT_WIDTH-1:0] WAIT_MAX = {WAIT_WIDTH{1'b1}};
 
-  reg started_reg = 1'b0;
+  reg  started_reg = 1'b0;
   wire rst = !started_reg;
-  reg [15:0] track_reg;
 
   always @(posedge clk) begin
     started_reg <= 1'b1;
-    track_reg   <= track;
   end
 
   function automatic [WAIT_WIDTH-1:0] count_up(input [WAIT_WIDTH-1:0] count);
@@ -98,25 +99,33 @@ INSERT_DEPTH
       INSERT_DEPTH
   ):0] : insert_free_in;
   // Feedback reaches the store through the intake skid buffer of lcc_top,
-  // and s_fb_behind says that the skid holds a second record.
+  // and s_fb_behind says that the skid holds a second record. The top two
+  // bits of a record mark the tracked record and the records whose
+  // handshake came after its handshake, which the store carries unread.
+  localparam TRACKED_BIT = 158;
+  localparam LATER_BIT = 159;
+  reg t_hs_seen_reg;
+  wire track_tag = track_now && !t_hs_seen_reg;
   wire s_fb_valid;
-  wire [CONN_BITS-1:0] s_fb_conn;
+  wire [CONN_BITS+1:0] s_fb_tagged;
   wire s_axis_fb_ready;
-  wire [159:0] s_fb_data = {{(160 - CONN_BITS) {1'b0}}, s_fb_conn};
+  wire [159:0] s_fb_data = {
+    s_fb_tagged[CONN_BITS+1:CONN_BITS], {(158 - CONN_BITS) {1'b0}}, s_fb_tagged[CONN_BITS-1:0]
+  };
   wire s_fb_behind = s_fb_valid && !s_axis_fb_ready;
 
   lcc_skid #(
-      .WIDTH(CONN_BITS)
+      .WIDTH(CONN_BITS + 2)
   ) u_fb_skid (
       .clk    (clk),
       .rst    (rst),
       .enable (init_done_reg),
       .s_valid(s_axis_fb_valid),
       .s_ready(s_axis_fb_ready),
-      .s_data (s_axis_fb_conn),
+      .s_data ({t_hs_seen_reg, track_tag, s_axis_fb_conn}),
       .m_valid(s_fb_valid),
       .m_ready(s_fb_ready),
-      .m_data (s_fb_conn)
+      .m_data (s_fb_tagged)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -184,6 +193,11 @@ INSERT_DEPTH
   wire [15:0] fb_sequence0 = u_issue.u_pick.fb_sequence[0];
   wire [15:0] fb_sequence1 = u_issue.u_pick.fb_sequence[1];
   wire [15:0] fb_sequence2 = u_issue.u_pick.fb_sequence[2];
+  wire [2:0] fb_tracked = {
+    u_issue.u_pick.fb_data[2][TRACKED_BIT],
+    u_issue.u_pick.fb_data[1][TRACKED_BIT],
+    u_issue.u_pick.fb_data[0][TRACKED_BIT]
+  };
   wire m_can_take = u_issue.u_pick.m_ok && u_issue.m_takes_fb;
   wire cmd_can = u_issue.u_maint.cmd_ok;
   wire tmo_can = u_issue.u_maint.tmo_ok;
@@ -226,18 +240,17 @@ INSERT_DEPTH
 
   always @* begin
     t_first = 1'b0;
-    if (fb_ok[0]) t_first = fb_sequence0 == track;
-    else if (fb_ok[1]) t_first = fb_sequence1 == track;
-    else if (fb_ok[2]) t_first = fb_sequence2 == track;
+    if (fb_ok[0]) t_first = fb_tracked[0];
+    else if (fb_ok[1]) t_first = fb_tracked[1];
+    else if (fb_ok[2]) t_first = fb_tracked[2];
   end
-
-  reg [15:0] axis_count_reg;
 
   // The oldest record that could issue and did not issue in the next cycle
   // lost its bank to grant work or a maintenance operation.
   reg t_first_reg;
   reg t_lost_reg;
-  wire t_loses = t_first_reg && !(fb_issue && fb_issue_sequence == track);
+  wire t_issues = fb_issue && fb_issue_data[TRACKED_BIT];
+  wire t_loses = t_first_reg && !t_issues;
 
   // maintenance operation that could take its bank and did not issue
   reg m_can_reg;
@@ -261,14 +274,15 @@ INSERT_DEPTH
   // whether a record no younger than it that was held at issue, and so
   // waited for a command, a timeout operation or insert credit, issued
   // since then, as the store checker counts the held cases
-  reg t_hs_seen_reg;
   reg [WAIT_WIDTH-1:0] t_age_reg;
   reg t_exempt_reg;
+  // Held records are marked by the low five bits of their number, which
+  // tell them apart while no record waits at issue for 32 younger ones, so
+  // the mark is exact in the bounded proof but not beyond it.
   reg [31:0] held_mark_reg;
-  wire t_handshake = s_axis_fb_valid && s_axis_fb_ready && axis_count_reg == track;
+  wire t_handshake = s_axis_fb_valid && s_axis_fb_ready && track_tag;
   wire [2:0] fb_valid_all = u_issue.u_pick.fb_valid;
-  wire held_issue_now = fb_issue && held_mark_reg[fb_issue_sequence[4:0]] && fb_issue_sequence <= track;
-  wire t_issues = fb_issue && fb_issue_sequence == track;
+  wire held_issue_now = fb_issue && held_mark_reg[fb_issue_sequence[4:0]] && !fb_issue_data[LATER_BIT];
 
   always @(posedge clk) begin : l_latency
     if (rst) begin
@@ -277,6 +291,7 @@ INSERT_DEPTH
       t_exempt_reg <= 1'b0;
       held_mark_reg <= 32'd0;
     end else begin
+      if (fb_issue) held_mark_reg[fb_issue_sequence[4:0]] <= 1'b0;
       if (fb_valid_all[0] && !fb_ok[0]) held_mark_reg[fb_sequence0[4:0]] <= 1'b1;
       if (fb_valid_all[1] && !fb_ok[1]) held_mark_reg[fb_sequence1[4:0]] <= 1'b1;
       if (fb_valid_all[2] && !fb_ok[2]) held_mark_reg[fb_sequence2[4:0]] <= 1'b1;
@@ -294,7 +309,6 @@ INSERT_DEPTH
   always @(posedge clk) begin : l_monitor
     integer b;
     if (rst) begin
-      axis_count_reg <= 16'd0;
       t_first_reg <= 1'b0;
       t_lost_reg <= 1'b0;
       m_can_reg <= 1'b0;
@@ -304,9 +318,9 @@ INSERT_DEPTH
       contended_reg <= {NUM_BANKS{1'b0}};
       for (b = 0; b < NUM_BANKS; b = b + 1) grant_lost_reg[b] <= {WAIT_WIDTH{1'b0}};
     end else begin
-      if (s_axis_fb_valid && s_axis_fb_ready) axis_count_reg <= axis_count_reg + 16'd1;
       t_first_reg <= t_first;
-      if (t_loses) t_lost_reg <= 1'b1;
+      if (t_issues) t_lost_reg <= 1'b0;
+      else if (t_loses) t_lost_reg <= 1'b1;
       m_can_reg <= m_can_take;
       m_kept_reg <= m_kept ? count_up(m_kept_reg) : {WAIT_WIDTH{1'b0}};
       cmd_run_reg <= cmd_can ? count_up(cmd_run_reg) : {WAIT_WIDTH{1'b0}};
@@ -331,7 +345,8 @@ INSERT_DEPTH
       // Grant work gets a bank contended by feedback in at least one of
       // any GRANT_LOSSES + 1 such cycles in a row.
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        if (CLAIMS & 2) assert (!(contended_reg[b] && !grant_gets[b] && grant_lost_reg[b] >= GRANT_LOSSES));
+        if (CLAIMS & 2)
+          assert (!(contended_reg[b] && !grant_gets[b] && grant_lost_reg[b] >= GRANT_LOSSES));
       end
       // Feedback keeps a maintenance operation from its bank in at most
       // MAINT_KEPT picks in a row.
@@ -352,11 +367,98 @@ INSERT_DEPTH
     end
   end
 
-  // the tracked record is a real one, and fewer than 32 records pass in
-  // the depth of the proof
+  // Invariants of the issue stage. Each holds in every reachable state
+  // and is asserted beside the claims, so that the induction step of an
+  // unbounded proof may take it as given in the cycles before the one it
+  // checks.
+  localparam CLIENT_DEPTH = 8;
+  localparam CMD_FB_HOLD_WAIT = 64;
+
+  wire [ADDR_WIDTH-1:0] enq_entry_addr[0:NUM_BANKS*CLIENT_DEPTH-1];
+  wire [2:0] enq_read[0:NUM_BANKS-1];
+  wire [3:0] enq_count[0:NUM_BANKS-1];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
+    for (genvar index = 0; index < CLIENT_DEPTH; index++) begin : g_entry
+      assign enq_entry_addr[bank*CLIENT_DEPTH+index] =
+          u_issue.u_queues.enq_queue_reg[bank][index][ADDR_WIDTH-1:0];
+    end
+    assign enq_read[bank]  = u_issue.u_queues.enq_read_reg[bank];
+    assign enq_count[bank] = u_issue.u_queues.enq_count_reg[bank];
+    wire [2:0] enq_span = u_issue.u_queues.enq_write_reg[bank] - u_issue.u_queues.enq_read_reg[bank];
+    wire [3:0] rel_count = u_issue.u_queues.rel_count_reg[bank];
+    wire [2:0] rel_span = u_issue.u_queues.rel_write_reg[bank] - u_issue.u_queues.rel_read_reg[bank];
+
+    always @* begin
+      if (started_reg && INVARIANTS) begin
+        // queue occupancy within the depth and equal to the pointers' span
+        assert (enq_count[bank] <= CLIENT_DEPTH);
+        assert (enq_span == enq_count[bank][2:0]);
+        assert (rel_count <= CLIENT_DEPTH);
+        assert (rel_span == rel_count[2:0]);
+        // ready only with room in every queue
+        assert (!u_issue.u_queues.enq_ready_reg || enq_count[bank] < CLIENT_DEPTH);
+        assert (!u_issue.u_queues.rel_ready_reg || rel_count < CLIENT_DEPTH);
+      end
+    end
+  end
+
+  // an arrival of the command's connection among the arrivals it waits for
+  wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
+  wire [3:0] cmd_older = u_issue.u_queues.cmd_enq_older_reg;
+  reg cmd_enq_found;
+
+  always @* begin : l_cmd_enq
+    integer k;
+    reg [2:0] index;
+    cmd_enq_found = 1'b0;
+    for (k = 0; k < CLIENT_DEPTH; k = k + 1) begin
+      index = enq_read[cmd_bank] + k[2:0];
+      if (k < cmd_older && enq_entry_addr[{cmd_bank, index}] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH])
+        cmd_enq_found = 1'b1;
+    end
+  end
+
+  // the tracked record in the skid and the feedback queue
+  wire fb_skid_first_tracked = u_fb_skid.m_valid_reg && u_fb_skid.m_data_reg[CONN_BITS];
+  wire fb_skid_second_tracked = u_fb_skid.skid_valid_reg && u_fb_skid.skid_data_reg[CONN_BITS];
+  wire [1:0] fb_queue_tracked;
+  wire [1:0] fb_queue_waited = u_issue.u_pick.fb_queue_waited_reg;
+  wire [1:0] fb_count = u_issue.u_pick.fb_count_reg;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_fb_entry
+    assign fb_queue_tracked[entry] = entry < fb_count && u_issue.u_pick.fb_queue_reg[entry][TRACKED_BIT];
+  end
+
+  wire [2:0] tracked_count = fb_skid_first_tracked + fb_skid_second_tracked + fb_queue_tracked[0] +
+      fb_queue_tracked[1];
+
   always @* begin
-    if (started_reg) assume (track == track_reg);
-    assume (axis_count_reg < 16'd32);
+    if (started_reg && INVARIANTS) begin
+      // intake skid
+      assert (!u_fb_skid.skid_valid_reg || u_fb_skid.m_valid_reg);
+      assert (!u_fb_skid.s_ready_reg || !u_fb_skid.skid_valid_reg);
+      // feedback queue
+      assert (fb_count <= 2);
+      assert (!u_issue.u_pick.fb_ready_reg || fb_count < 2);
+      // the command and timeout operation candidates are the pending ones
+      assert (u_issue.u_maint.cmd_valid_reg == u_issue.u_queues.cmd_started_reg);
+      assert (!u_issue.u_maint.cmd_valid_reg || (cmd_pending_reg && u_issue.u_maint.cmd_conn_reg == cmd_conn_reg));
+      assert (!u_issue.u_maint.tmo_valid_reg || (tmo_pending_reg && u_issue.u_maint.tmo_conn_reg == tmo_conn_reg));
+      // the arrivals a command waits for
+      assert (!u_issue.u_queues.cmd_enq_before_reg || u_issue.u_queues.cmd_started_reg);
+      assert (!u_issue.u_queues.cmd_started_reg || cmd_older <= enq_count[cmd_bank]);
+      assert (!u_issue.u_queues.cmd_started_reg || u_issue.u_queues.cmd_enq_before_reg == cmd_enq_found);
+      // waits of the command and the timeout operation
+      assert (u_issue.u_maint.cmd_wait_reg <= CMD_FB_HOLD_WAIT);
+      assert (u_issue.u_maint.tmo_wait_reg <= CMD_FB_HOLD_WAIT);
+      assert (u_issue.u_maint.cmd_valid_reg || u_issue.u_maint.cmd_wait_reg == 0);
+      assert (u_issue.u_maint.tmo_valid_reg || u_issue.u_maint.tmo_wait_reg == 0);
+      // one tracked record, which has waited at issue once it lost its bank
+      assert (tracked_count <= 1);
+      assert (t_hs_seen_reg || tracked_count == 0);
+      assert (!t_lost_reg || t_issues || (fb_queue_tracked & fb_queue_waited) != 2'b00);
+    end
   end
 
 endmodule

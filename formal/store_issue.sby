@@ -6,22 +6,30 @@ grant
 latency
 
 [options]
-mode bmc
+maintenance: mode bmc
 maintenance: depth 30
-issue: depth 30
-feedback: depth 30
+issue: mode prove
+issue: depth 5
+feedback: mode prove
+feedback: depth 5
+grant: mode bmc
 grant: depth 30
+latency: mode bmc
 latency: depth 30
 
 [engines]
-abc bmc3
+maintenance: abc bmc3
+issue: smtbmc yices
+feedback: smtbmc yices
+grant: abc bmc3
+latency: abc bmc3
 
 [script]
-maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4
+maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4 -G INVARIANTS=0
 issue: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=8
 feedback: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
-latency: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=16
-grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2
+latency: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=16 -G INVARIANTS=0
+grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2 -G INVARIANTS=0
 prep -top lcc_store_issue_proof
 memory_map
 opt -fast

@@ -20,8 +20,8 @@ FORMAL_PROOFS := \
   calendar_lost:calendar.sby:lost:bounded_100 \
   calendar_planted:calendar.sby:lost_planted:planted \
   store_issue:store_issue.sby:maintenance:bounded_30 \
-  store_issue_command:store_issue.sby:issue:bounded_30 \
-  store_issue_feedback:store_issue.sby:feedback:bounded_30 \
+  store_issue_command:store_issue.sby:issue:unbounded \
+  store_issue_feedback:store_issue.sby:feedback:unbounded \
   store_issue_grant:store_issue.sby:grant:bounded_30 \
   store_issue_latency:store_issue.sby:latency:bounded_30
 
