@@ -31,7 +31,12 @@ time is the wall time that make reports, on a machine with a load of about
 20 from other work, and the processor time that SymbiYosys reports. The
 proofs of ``make formal`` took 689 s of processor time in all, of which the
 three added with the shared monitor, ``calendar_lost``, ``calendar_planted``
-and ``store_timeout_stale``, took 192 s.
+and ``store_timeout_stale``, took 192 s. The store issue rows come from a
+later run of the whole of ``make formal`` with one job at a load of about
+12, which took 331 s of processor time by ``/usr/bin/time`` and 480 s of
+wall time. In that run the five store issue proofs took 60 s of processor
+time, and the five bounded proofs that they replace took 128 s, run one
+after the other beside it.
 
 ====================  ====================================  =============  ==========  ==========  ========================  ====================
 Proof                 Size                                  Engine         Kind        Depth       Result                    Time
@@ -56,13 +61,14 @@ timer_wheel           4 nodes, 16 slots, time at the clock  abc bmc3       bound
                                                                                                                              processor
 store_timeout_stale   8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
                       slots                                                            induction
-store_issue           8 connections, maintenance operation  abc bmc3       bounded     30          no failure                63 s wall
+store_issue           8 connections, maintenance operation  abc bmc3       bounded     30          no failure                15 s, 9 s processor
                       kept by feedback
-store_issue_command   as store_issue, command and timeout   abc bmc3       bounded     30          no failure                64 s wall
-                      operation issue
-store_issue_feedback  as store_issue, feedback bound        abc bmc3       bounded     30          no failure                172 s wall
-store_issue_grant     as store_issue, grant work bound      abc bmc3       bounded     30          no failure                85 s wall
-store_issue_latency   as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                174 s wall
+store_issue_command   as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    16 s, 12 s
+                      operation issue                                                  induction                             processor
+store_issue_feedback  as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    17 s, 11 s
+                                                                                       induction                             processor
+store_issue_grant     as store_issue, grant work bound      abc bmc3       bounded     30          no failure                20 s, 14 s processor
+store_issue_latency   as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                18 s, 14 s processor
                       bound
 calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
                       make formal-long                                                                                       processor
@@ -181,8 +187,11 @@ Tracked nodes and bounds
 
 The proofs of the pacing calendar, the timer wheel and the store's issue
 logic claim that something happens within a bound. Each harness follows one
-tracked item, whose identity is a free input in the first cycle and held
-from then on, so that a proof holds for every item. Every claim is an
+tracked item chosen by a free input, so that a proof holds for every item.
+The calendar and timer wheel harnesses take its identity in the first cycle
+and hold it from then on, and the store issue harness takes the feedback
+record whose handshake falls in the first cycle in which its input is
+high. Every claim is an
 immediate assertion of one expression, so a bound is a comparison of a
 counter. Reset is the first cycle of the harness rather than an assumption
 on an input, and time follows a fixed line, so that every reset register
@@ -222,9 +231,16 @@ the bit-level model after ``flatten`` and ``techmap``, where ``setundef
 -anyseq`` turns the undefined values of out-of-range selects into free
 inputs, which can only add behaviours. Each proof states its depth, that is
 the number of cycles after reset it covers, and says nothing beyond it.
-Neither block was tried with k-induction or ``abc pdr``. Their 60-bit slot
-and 64-bit time registers would need invariants tying every pointer to the
-time, which the harnesses do not state.
+The calendar's claim that a node is released once, and only after its
+insert, was tried by k-induction with ``smtbmc yices`` at the size of
+``calendar_lost``. The induction step failed at depth 10, after 16 s of
+processor time, from a state in which the drain releases the tracked node
+while the harness holds it as never inserted, so the slot lists and the
+drain held a node that no insert put there. Excluding such states needs
+invariants over the slot heads, the link array and the drain's stages, and
+their 60-bit slot and 64-bit time registers would need invariants tying
+every pointer to the time. The harnesses do not state them, and the timer
+wheel was not tried.
 
 Pacing calendar
 ---------------
@@ -554,11 +570,17 @@ the issue stage), and which banks grant work needs and feedback wants
 (``grant_needs`` and ``fb_wants``). From ``u_maint`` it reads whether the
 command and the timeout operation could issue (``cmd_ok`` and ``tmo_ok``).
 Whether an operation then issued is taken from the issue ports in the next
-cycle. The tracked feedback record is given by its number in
-``s_axis_fb`` handshake order, which the module carries as
-``fb_issue_sequence``. A record is held when it is valid at issue and
-cannot issue, here for want of insert credit, since commands and timeout
-operations hold feedback only after 64 cycles. Each claim is an immediate
+cycle. The tracked feedback record is the one whose ``s_axis_fb``
+handshake falls in the first cycle in which the free input ``track_now`` is
+high. The harness sets one payload bit of that record and another of every
+record whose handshake comes after it. The store carries these bits without
+reading them, so the harness knows the tracked record and the records
+younger than it wherever they wait. A record is held when it is valid at
+issue and cannot issue, for want of insert credit or behind a command or
+timeout operation that has waited 64 cycles. The harness marks held records
+by the low five bits of their number, which tells them apart while no record
+waits at issue behind 32 younger ones, so the mark is exact within the depth
+of the bounded proofs but not beyond it. Each claim is an immediate
 assertion of one expression. The timeout wait and SCRUB bounds of the
 harness for the earlier issue stage are not restated.
 
@@ -583,10 +605,89 @@ grant work          in a cycle in which grant work needs a bank that feedback
                     getting it
 ==================  ==========================================================
 
-Each of ``store_issue_feedback``, ``store_issue_latency``, ``store_issue``
-(maintenance kept), ``store_issue_command`` and ``store_issue_grant`` passed
-to 30 cycles, in 172 s, 174 s, 63 s, 64 s and 85 s, run side by side on a
-shared machine.
+``store_issue_feedback`` and ``store_issue_command`` are proven in every
+reachable state, by k-induction with ``smtbmc yices`` at depth 5. The
+induction step starts from any state in which the assertions held for 5
+cycles in a row, and the claims alone allow states that no run reaches,
+such as a queue count that disagrees with its pointers. The harness
+therefore asserts the invariants below beside the claims, each as one
+expression over the registers of the module and the harness. The two proofs
+prove them with their claims, and the induction step takes them as given
+in the cycles before the one it checks. The bounded tasks set
+``INVARIANTS`` to 0 and leave them out, since they do not need them.
+
+==================  ==========================================================
+Invariant           Assertion
+==================  ==========================================================
+client queues       every arrival and release queue holds at most 8 entries,
+                    its write pointer leads its read pointer by its count,
+                    and ``s_enq_ready`` and ``s_rel_ready`` are high only
+                    while every queue has room
+candidates          the command and timeout operation candidates of
+                    ``u_maint`` are the pending ones, with their connections
+command arrivals    a command counts earlier arrivals only while it is the
+                    pending one, never more than its bank's queue holds, and
+                    ``cmd_enq_before`` says whether one of them is of its
+                    connection
+waits               the waits of the command and the timeout operation stay
+                    within 64, and are 0 without a candidate
+intake skid         the second entry holds a record only behind a first one,
+                    and ``s_ready`` is high only while it is empty
+feedback queue      it holds at most 2 records, and ``s_fb_ready`` is high
+                    only while it holds at most 1
+tracked record      at most one record in the skid and the feedback queue
+                    carries the tracked bit, none before the tracked
+                    handshake, and once the tracked record has lost its bank
+                    it either issues or waits in the feedback queue marked
+                    as having waited
+==================  ==========================================================
+
+The feedback claim rests on the last invariant: the record that lost its
+bank is marked as having waited, and a marked record keeps its bank. The
+command claim needs none of them at depth 5 but proves them all the same.
+Two copies of ``lcc_issue_pick`` show that the unbounded proofs still fail
+where they should. With a record that has waited no longer keeping its bank,
+``store_issue_feedback`` fails its induction step, and a bounded run of the
+same task fails at step 6. With feedback keeping its bank from every
+maintenance operation, ``store_issue_command`` fails its induction step,
+and a bounded run fails at step 7 on the timeout operation. The copy in
+which a record gives its bank up whatever record waits behind it still
+fails the bounded ``store_issue_latency`` at step 10 with the tracked record
+marked by its payload bit.
+
+The other three claims stay bounded to 30 cycles, since their induction
+step fails.
+
+* Maintenance kept fails at depth 8 and again at depth 14, where the step
+  took 50 s of processor time. Each counterexample is a chain of three picks
+  in which the candidate keeps its bank. A record that had waited is held
+  behind a command whose feedback hold toggles as arrival credit comes and
+  goes, another record that could issue reaches ``s_fb`` as the hold ends,
+  the released record keeps its bank because it is not alone, and the
+  record behind it has then waited and keeps its bank in turn. A command
+  holds feedback only after 64 counted cycles, so no bounded run of 30
+  cycles reaches such a state. Two bounded runs were made to see whether
+  one is reachable, with commands and timeout operations free but the
+  stretch from cycle 12 to 65 quiet. With arrivals and SCRUBs kept off after
+  it and insert credit fixed at 10, there was no failure to 95 cycles. With
+  arrivals allowed after it, the run was stopped at step 75, after about
+  four minutes a step. A copy with the hold after 8 cycles ran to step 28
+  without failure. Whether the chain is reachable is not settled.
+* Grant work fails at depth 8 on the same kind of chain: a record passes a
+  held one and wins the bank in its turn, the held record is released as
+  another record arrives and keeps the bank because it is not alone, and
+  that record has then waited. At 8 connections the grant work that needs
+  the bank in all three cycles must be an arrival or release of the bank's
+  other connection, which the feedback of that connection or the release
+  of the hold by arrival credit holds back, so the chain may need a larger
+  size. A copy with the hold after 8 cycles ran to step 25 without failure,
+  and a run with the quiet stretch above was stopped at step 72, so no run
+  settled it.
+* Latency fails at depth 8 from a state in which the tracked record is 119
+  cycles past its handshake, not excused, and still in the skid. Excluding
+  such states needs invariants that tie the record's age to its place and
+  to the held records ahead of it, with the harness's held marks made exact
+  beyond 32 records, and these were not written.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.
