@@ -4,6 +4,9 @@ issue
 feedback
 grant
 latency
+maintenance_chain
+issue_chain
+grant_chain
 
 [options]
 maintenance: mode bmc
@@ -16,6 +19,12 @@ grant: mode bmc
 grant: depth 30
 latency: mode bmc
 latency: depth 30
+maintenance_chain: mode bmc
+maintenance_chain: depth 84
+issue_chain: mode bmc
+issue_chain: depth 84
+grant_chain: mode bmc
+grant_chain: depth 80
 
 [engines]
 maintenance: abc bmc3
@@ -23,6 +32,9 @@ issue: smtbmc yices
 feedback: smtbmc yices
 grant: abc bmc3
 latency: abc bmc3
+maintenance_chain: abc bmc3
+issue_chain: abc bmc3
+grant_chain: abc bmc3
 
 [script]
 maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4 -G INVARIANTS=0
@@ -30,7 +42,10 @@ issue: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v 
 feedback: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
 latency: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=16 -G INVARIANTS=0
 grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2 -G INVARIANTS=0
-prep -top lcc_store_issue_proof
+maintenance_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=4
+issue_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=8
+grant_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=1 -G CLAIMS=2
+prep -auto-top
 memory_map
 opt -fast
 flatten
@@ -49,3 +64,4 @@ opt -fast
 ../rtl/lcc_store_defs.vh
 ../rtl/lcc_issue_defs.vh
 lcc_store_issue_proof.sv
+lcc_store_issue_chain.sv
