@@ -32,51 +32,59 @@ time is the wall time that make reports, on a machine with a load of about
 proofs of ``make formal`` took 689 s of processor time in all, of which the
 three added with the shared monitor, ``calendar_lost``, ``calendar_planted``
 and ``store_timeout_stale``, took 192 s. The store issue rows come from a
-later run of the whole of ``make formal`` with one job at a load of about
-12, which took 331 s of processor time by ``/usr/bin/time`` and 480 s of
-wall time. In that run the five store issue proofs took 60 s of processor
-time, and the five bounded proofs that they replace took 128 s, run one
-after the other beside it.
+later run of the whole of ``make formal`` with two jobs at a load of about
+12, which took 444 s of processor time by ``/usr/bin/time`` and 387 s of
+wall time. In that run the nine store issue proofs took 131 s of processor
+time. The five bounded proofs that the first five of them replace took
+128 s, run one after the other beside an earlier run.
 
-====================  ====================================  =============  ==========  ==========  ========================  ====================
-Proof                 Size                                  Engine         Kind        Depth       Result                    Time
-====================  ====================================  =============  ==========  ==========  ========================  ====================
-store_forward         2 banks, 2 connections a bank, write  abc pdr        unbounded               proven                    106 s, 49 s
-                      stage 3, 3 operation types, 1 bit,                                                                     processor
-                      1-bit bounds
-store_forward_mixed   2 banks, 2 connections a bank, write  smtbmc yices   bounded     20          no failure                12 s, 7 s processor
-                      stage 4, 4 operation types, 2 data
-                      bits, 2-bit bounds, zero kept
-skid                  3 data bits                           abc pdr        unbounded               proven                    1 s, 0 s processor
-fifo                  DEPTH 4, 4 data bits                  abc pdr        unbounded               proven                    3 s, 1 s processor
-fifo_depth3           DEPTH 3, 4 data bits                  abc pdr        unbounded               proven                    4 s, 1 s processor
-out                   DEPTH 2, 4 sources                    abc pdr        unbounded               proven                    52 s, 25 s processor
-calendar              4 nodes, 8 fine and 4 coarse slots,   abc bmc3       bounded     64          no failure                120 s, 68 s
-                      2 classes, time at the clock                                                                           processor
-calendar_lost         2 nodes, as calendar, inserts in 2    abc bmc3       bounded     100         no failure                192 s, 106 s
-                      cycles, no pops                                                                                        processor
-calendar_planted      as calendar_lost, drain dropping the  abc bmc3       planted     100         caught at step 90         150 s, 78 s
-                      second sub-list                                                                                        processor
-timer_wheel           4 nodes, 16 slots, time at the clock  abc bmc3       bounded     120         no failure                353 s, 174 s
-                                                                                                                             processor
-store_timeout_stale   8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
-                      slots                                                            induction
-store_issue           8 connections, maintenance operation  abc bmc3       bounded     30          no failure                15 s, 9 s processor
-                      kept by feedback
-store_issue_command   as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    16 s, 12 s
-                      operation issue                                                  induction                             processor
-store_issue_feedback  as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    17 s, 11 s
-                                                                                       induction                             processor
-store_issue_grant     as store_issue, grant work bound      abc bmc3       bounded     30          no failure                20 s, 14 s processor
-store_issue_latency   as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                18 s, 14 s processor
-                      bound
-calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
-                      make formal-long                                                                                       processor
-calendar_turn         2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
-                      formal-long                                                                                            processor
-timer_wheel_turn      2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
-                      make formal-long                                                                                       processor
-====================  ====================================  =============  ==========  ==========  ========================  ====================
+============================  ====================================  =============  ==========  ==========  ========================  ====================
+Proof                         Size                                  Engine         Kind        Depth       Result                    Time
+============================  ====================================  =============  ==========  ==========  ========================  ====================
+store_forward                 2 banks, 2 connections a bank, write  abc pdr        unbounded               proven                    106 s, 49 s
+                              stage 3, 3 operation types, 1 bit,                                                                     processor
+                              1-bit bounds
+store_forward_mixed           2 banks, 2 connections a bank, write  smtbmc yices   bounded     20          no failure                12 s, 7 s processor
+                              stage 4, 4 operation types, 2 data
+                              bits, 2-bit bounds, zero kept
+skid                          3 data bits                           abc pdr        unbounded               proven                    1 s, 0 s processor
+fifo                          DEPTH 4, 4 data bits                  abc pdr        unbounded               proven                    3 s, 1 s processor
+fifo_depth3                   DEPTH 3, 4 data bits                  abc pdr        unbounded               proven                    4 s, 1 s processor
+out                           DEPTH 2, 4 sources                    abc pdr        unbounded               proven                    52 s, 25 s processor
+calendar                      4 nodes, 8 fine and 4 coarse slots,   abc bmc3       bounded     64          no failure                120 s, 68 s
+                              2 classes, time at the clock                                                                           processor
+calendar_lost                 2 nodes, as calendar, inserts in 2    abc bmc3       bounded     100         no failure                192 s, 106 s
+                              cycles, no pops                                                                                        processor
+calendar_planted              as calendar_lost, drain dropping the  abc bmc3       planted     100         caught at step 90         150 s, 78 s
+                              second sub-list                                                                                        processor
+timer_wheel                   4 nodes, 16 slots, time at the clock  abc bmc3       bounded     120         no failure                353 s, 174 s
+                                                                                                                                     processor
+store_timeout_stale           8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
+                              slots                                                            induction
+store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                18 s, 10 s processor
+                              kept by feedback
+store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    22 s, 12 s
+                              operation issue                                                  induction                             processor
+store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    23 s, 12 s
+                                                                                               induction                             processor
+store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    23 s, 12 s
+                                                                                               induction                             processor
+store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                26 s, 13 s processor
+store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                30 s, 15 s processor
+                              bound
+store_issue_refuted           16 connections, fixed stimulus,       abc bmc3       refuted     84          counterexample at step    35 s, 18 s
+                              maintenance kept                                                             81                        processor
+store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3       refuted     84          counterexample at step    38 s, 20 s
+                              timeout operation issue                                                      81                        processor
+store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    35 s, 19 s
+                              grant work bound                                                             78                        processor
+calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
+                              make formal-long                                                                                       processor
+calendar_turn                 2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
+                              formal-long                                                                                            processor
+timer_wheel_turn              2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
+                              make formal-long                                                                                       processor
+============================  ====================================  =============  ==========  ==========  ========================  ====================
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
 part of ``make formal`` because of its time. The mixed forwarding
@@ -643,8 +651,10 @@ tracked record      at most one record in the skid and the feedback queue
 ==================  ==========================================================
 
 The feedback claim rests on the last invariant: the record that lost its
-bank is marked as having waited, and a marked record keeps its bank. The
-command claim needs none of them at depth 5 but proves them all the same.
+bank is marked as having waited, and a marked record keeps its bank.
+``store_issue_feedback_16`` proves it the same way at 16 connections. The
+command claim needs none of the invariants at depth 5 but proves them all
+the same.
 Two copies of ``lcc_issue_pick`` show that the unbounded proofs still fail
 where they should. With a record that has waited no longer keeping its bank,
 ``store_issue_feedback`` fails its induction step, and a bounded run of the
@@ -655,8 +665,8 @@ which a record gives its bank up whatever record waits behind it still
 fails the bounded ``store_issue_latency`` at step 10 with the tracked record
 marked by its payload bit.
 
-The other three claims stay bounded to 30 cycles, since their induction
-step fails.
+The other three claims stay bounded to 30 cycles at 8 connections, since
+their induction steps fail.
 
 * Maintenance kept fails at depth 8 and again at depth 14, where the step
   took 50 s of processor time. Each counterexample is a chain of three picks
@@ -666,28 +676,69 @@ step fails.
   the released record keeps its bank because it is not alone, and the
   record behind it has then waited and keeps its bank in turn. A command
   holds feedback only after 64 counted cycles, so no bounded run of 30
-  cycles reaches such a state. Two bounded runs were made to see whether
-  one is reachable, with commands and timeout operations free but the
-  stretch from cycle 12 to 65 quiet. With arrivals and SCRUBs kept off after
-  it and insert credit fixed at 10, there was no failure to 95 cycles. With
-  arrivals allowed after it, the run was stopped at step 75, after about
-  four minutes a step. A copy with the hold after 8 cycles ran to step 28
-  without failure. Whether the chain is reachable is not settled.
+  cycles reaches such a state.
 * Grant work fails at depth 8 on the same kind of chain: a record passes a
   held one and wins the bank in its turn, the held record is released as
   another record arrives and keeps the bank because it is not alone, and
-  that record has then waited. At 8 connections the grant work that needs
-  the bank in all three cycles must be an arrival or release of the bank's
-  other connection, which the feedback of that connection or the release
-  of the hold by arrival credit holds back, so the chain may need a larger
-  size. A copy with the hold after 8 cycles ran to step 25 without failure,
-  and a run with the quiet stretch above was stopped at step 72, so no run
-  settled it.
+  that record has then waited.
 * Latency fails at depth 8 from a state in which the tracked record is 119
   cycles past its handshake, not excused, and still in the skid. Excluding
   such states needs invariants that tie the record's age to its place and
   to the held records ahead of it, with the harness's held marks made exact
   beyond 32 records, and these were not written.
+
+The chains of the first two are reachable at 16 connections, where they
+break the maintenance, command and grant work bounds. At 8 connections each
+bank has two connections, and a chain needs four on one bank: the one whose
+record is held, the one whose records pass it, and those of the grant work
+and the maintenance operation that lose the bank, since each of the others
+would be held behind one of these. Bounded runs at 8 connections with a
+quiet stretch for the command's wait found no chain to 95 cycles, or were
+stopped undecided at steps 72 to 75, and copies with the hold after 8
+cycles ran to steps 25 and 28 without failure. The command claim is proven
+at 8 connections only.
+
+``lcc_store_issue_chain`` drives the harness at 16 connections with a fixed
+stimulus, so that the bounded engine only confirms one run. An arrival of
+connection 1 enters the queue of bank 1 in cycle 3, and a command of
+connection 1 becomes pending in cycle 5 and waits for it, since insert
+credit stays at 10, which keeps grant work from issuing and lets feedback
+issue. From cycle 70, after 64 counted cycles, the command holds the
+feedback of connection 1. A record of connection 1 then reaches the store
+and is held, records of connection 5 on the same bank pass it, insert
+credit rises to 20, and arrival credit goes for a cycle, which ends the
+command's hold in that cycle. A release of connection 9 waits on bank 1
+throughout.
+
+=============================  ==============  =========================  ============
+Proof                          Claim           Expected                   Seen
+=============================  ==============  =========================  ============
+store_issue_refuted            maintenance     kept in at most 2 picks    3 picks,
+                               kept            in a row                   step 81
+store_issue_command_refuted    command issue   could issue in at most 4   5 cycles,
+                                               cycles in a row            step 81
+store_issue_grant_refuted      grant work      gets the bank in 1 of any  0 of 3,
+                                               3 contended cycles         step 78
+=============================  ==============  =========================  ============
+
+In the grant work run the held record's handshake falls in cycle 73. In
+cycle 75 a record of connection 5 takes bank 1 from the release, since
+neither side has lost a conflict there yet and feedback goes first. In
+cycle 76 arrival credit is gone, the held record keeps bank 1 because the
+next record of connection 5 could issue too, and that record, which has
+then waited, keeps it in cycle 77. In the other run the held record's
+handshake falls in cycle 74 and a timeout operation of connection 13
+becomes pending in cycle 76. A record of connection 5 takes bank 1 from the
+release in cycle 76, the next one gives it up to the release in cycle 77
+and has then waited, and the timeout operation, which could take bank 1
+from cycle 78, is kept from it by that record in cycle 78, by the held
+record in cycle 79, as arrival credit is gone and the record behind it
+could issue, and by that record in cycle 80. The timeout operation could
+issue in five cycles in a row, from cycle 77. Each run follows the rules of
+the Ordering section, which let the released record keep its bank while
+another record can issue and let a record that has waited keep it, so the
+rules allow what the bounds stated there exclude. The design is unchanged,
+and the three proofs stay in ``make formal`` as refuted claims.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.

@@ -738,7 +738,13 @@ and the second is alone when it is picked, so a maintenance operation is
 kept from its bank in at most two picks in a row and grant work loses at
 most two conflicts in a row. Records that waited behind a held record are
 excused, so they do not make the candidate keep its bank when the hold ends
-and the records that queued up behind it issue together. A record never
+and the records that queued up behind it issue together. These bounds do
+not hold when a command's hold of feedback ends, as arrival credit goes
+for a cycle, while a record that passed the held one can issue. The
+released record then keeps its bank because it is not alone, and the
+record behind it has waited and keeps the bank in the next pick, which
+makes a third pick or conflict in a row (formal proofs manual, Store
+issue). A record never
 keeps its bank from grant work because the grant work is of its own
 connection: the order of feedback and grant work of one connection is free
 within the window of the Ordering section. REL and ENQ alternate the first

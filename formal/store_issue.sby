@@ -7,6 +7,7 @@ latency
 maintenance_chain
 issue_chain
 grant_chain
+feedback_16
 
 [options]
 maintenance: mode bmc
@@ -25,6 +26,8 @@ issue_chain: mode bmc
 issue_chain: depth 84
 grant_chain: mode bmc
 grant_chain: depth 80
+feedback_16: mode prove
+feedback_16: depth 5
 
 [engines]
 maintenance: abc bmc3
@@ -35,6 +38,7 @@ latency: abc bmc3
 maintenance_chain: abc bmc3
 issue_chain: abc bmc3
 grant_chain: abc bmc3
+feedback_16: smtbmc yices
 
 [script]
 maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4 -G INVARIANTS=0
@@ -45,6 +49,7 @@ grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v 
 maintenance_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=4
 issue_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=8
 grant_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=1 -G CLAIMS=2
+feedback_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1 -G NUM_CONN=16
 prep -auto-top
 memory_map
 opt -fast

@@ -22,6 +22,7 @@ FORMAL_PROOFS := \
   store_issue:store_issue.sby:maintenance:bounded_30 \
   store_issue_command:store_issue.sby:issue:unbounded \
   store_issue_feedback:store_issue.sby:feedback:unbounded \
+  store_issue_feedback_16:store_issue.sby:feedback_16:unbounded \
   store_issue_grant:store_issue.sby:grant:bounded_30 \
   store_issue_latency:store_issue.sby:latency:bounded_30 \
   store_issue_refuted:store_issue.sby:maintenance_chain:refuted \
@@ -67,7 +68,7 @@ proof_names = $(foreach proof,$(1),$(firstword $(subst :, ,$(proof))))
 FORMAL_NAMES := $(call proof_names,$(FORMAL_PROOFS))
 FORMAL_LONG_NAMES := $(call proof_names,$(FORMAL_LONG_PROOFS))
 FORMAL_ORDER := calendar calendar_lost calendar_planted timer_wheel store_timeout_stale store_forward out \
-  store_issue store_issue_command store_issue_feedback store_issue_grant store_issue_latency \
+  store_issue store_issue_command store_issue_feedback store_issue_feedback_16 store_issue_grant store_issue_latency \
   store_issue_refuted store_issue_command_refuted store_issue_grant_refuted store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
