@@ -655,6 +655,7 @@ bank is marked as having waited, and a marked record keeps its bank.
 ``store_issue_feedback_16`` proves it the same way at 16 connections. The
 command claim needs none of the invariants at depth 5 but proves them all
 the same.
+
 Two copies of ``lcc_issue_pick`` show that the unbounded proofs still fail
 where they should. With a record that has waited no longer keeping its bank,
 ``store_issue_feedback`` fails its induction step, and a bounded run of the
@@ -688,11 +689,13 @@ their induction steps fail.
   beyond 32 records, and these were not written.
 
 The chains of the first two are reachable at 16 connections, where they
-break the maintenance, command and grant work bounds. At 8 connections each
-bank has two connections, and a chain needs four on one bank: the one whose
-record is held, the one whose records pass it, and those of the grant work
-and the maintenance operation that lose the bank, since each of the others
-would be held behind one of these. Bounded runs at 8 connections with a
+break the maintenance, command and grant work bounds. The runs below use
+four connections of one bank: the one whose record is held, the one whose
+records pass it, and those of the grant work and the maintenance operation
+that lose the bank. At 8 connections a bank has two, and the grant work or
+timeout operation of either would wait behind the command or the passing
+records, so the chain as built here cannot form. Bounded runs at 8
+connections with a
 quiet stretch for the command's wait found no chain to 95 cycles, or were
 stopped undecided at steps 72 to 75, and copies with the hold after 8
 cycles ran to steps 25 and 28 without failure. The command claim is proven
@@ -706,8 +709,8 @@ credit stays at 10, which keeps grant work from issuing and lets feedback
 issue. From cycle 70, after 64 counted cycles, the command holds the
 feedback of connection 1. A record of connection 1 then reaches the store
 and is held, records of connection 5 on the same bank pass it, insert
-credit rises to 20, and arrival credit goes for a cycle, which ends the
-command's hold in that cycle. A release of connection 9 waits on bank 1
+credit rises to 20, and arrival credit goes for one or two cycles, which
+ends the command's hold while it is gone. A release of connection 9 waits on bank 1
 throughout.
 
 =============================  ==============  =========================  ============
