@@ -241,7 +241,7 @@ inputs, which can only add behaviours. Each proof states its depth, that is
 the number of cycles after reset it covers, and says nothing beyond it.
 The calendar's claim that a node is released once, and only after its
 insert, was tried by k-induction with ``smtbmc yices`` at the size of
-``calendar_lost``. The induction step failed at depth 10, after 16 s of
+``calendar_lost``. The induction step failed at depth 10, after 25 s of
 processor time, from a state in which the drain releases the tracked node
 while the harness holds it as never inserted, so the slot lists and the
 drain held a node that no insert put there. Excluding such states needs
