@@ -78,6 +78,8 @@ store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3    
                               timeout operation issue                                                      81                        processor
 store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    35 s, 19 s
                               grant work bound                                                             78                        processor
+store_issue_latency_refuted   8 connections, fixed start, free      abc bmc3       refuted     82          counterexample at step    23 s, 17 s
+                              from cycle 70, latency                                                       78                        processor
 calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
                               make formal-long                                                                                       processor
 calendar_turn                 2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
@@ -683,10 +685,9 @@ their induction steps fail.
   another record arrives and keeps the bank because it is not alone, and
   that record has then waited.
 * Latency fails at depth 8 from a state in which the tracked record is 119
-  cycles past its handshake, not excused, and still in the skid. Excluding
-  such states needs invariants that tie the record's age to its place and
-  to the held records ahead of it, with the harness's held marks made exact
-  beyond 32 records, and these were not written.
+  cycles past its handshake, not excused, and still in the skid. Such a
+  state is reachable in kind: the claim fails at 8 connections once a
+  command holds feedback, as ``store_issue_latency_refuted`` below shows.
 
 The chains of the first two are reachable at 16 connections, where they
 break the maintenance, command and grant work bounds. The runs below use
@@ -722,6 +723,9 @@ store_issue_command_refuted    command issue   could issue in at most 4   5 cycl
                                                cycles in a row            step 81
 store_issue_grant_refuted      grant work      gets the bank in 1 of any  0 of 3,
                                                3 contended cycles         step 78
+store_issue_latency_refuted    latency         issues at most 4 cycles    5 cycles,
+                                               after its handshake        step 78
+                                               unless excused
 =============================  ==============  =========================  ============
 
 In the grant work run the held record's handshake falls in cycle 73. In
@@ -737,11 +741,30 @@ and has then waited, and the timeout operation, which could take bank 1
 from cycle 78, is kept from it by that record in cycle 78, by the held
 record in cycle 79, as arrival credit is gone and the record behind it
 could issue, and by that record in cycle 80. The timeout operation could
-issue in five cycles in a row, from cycle 77. Each run follows the rules of
-the Ordering section, which let the released record keep its bank while
+issue in five cycles in a row, from cycle 77. Each of these runs follows the
+rules of the Ordering section, which let the released record keep its bank while
 another record can issue and let a record that has waited keep it, so the
-rules allow what the bounds stated there exclude. The design is unchanged,
-and the three proofs stay in ``make formal`` as refuted claims.
+rules allow what the bounds stated there exclude.
+
+``store_issue_latency_refuted`` breaks the latency claim at 8 connections.
+``lcc_store_issue_held_wait`` gives the harness the same start up to cycle
+70, an arrival and a command of connection 1 and insert credit at 10, and
+leaves its inputs free from then on. The engine found a run that fails at
+step 78. A record of connection 1 reaches the store and is held behind the
+command. The records behind it are excused by the issue stage, whose
+excuse covers a held record that has yet to issue, so they give their banks
+up to grant work, a timeout operation and a SCRUB although records wait
+behind them. The tracked record, whose handshake falls in cycle 73, issues
+in cycle 78, 5 cycles after it, while the held record has still not
+issued. The Ordering section excuses a record only once a held record no
+later than it issues after its handshake, so it holds this record to the
+12-cycle bound. The store issue checker makes the same judgement in
+simulation, and ``top_bank_one_conn``, which it stops on a record issued 5
+cycles after its handshake behind timeout operations that hold feedback,
+may be this case, which was not analysed.
+
+The design is unchanged, and the four proofs stay in ``make formal`` as
+refuted claims.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.

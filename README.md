@@ -137,10 +137,10 @@ The system results manual defines each measurement. In the last local run of `.c
 |---|---|---|
 | Timing and area | failing | At commit e80ba5c the whole block missed 2.2 ns by 35.1 ps at full size and by 95.4 ps at 1,024 connections (`make synth` and `make synth SYNTH_VARIANT=pnr` of e80ba5c, 150 and 129 minutes on a loaded machine), on one path group. It starts at the release pipeline's stage-8 bank register, whose buffer tree takes about 500 ps before the window group's search for the release, goes through the grant decision of `lcc_sched` to the release's new window, and ends at the control law's inflight operand, through the feedback event that takes the window of a release of its connection one stage ahead in `lcc_store_window`. The release pipeline's own failing paths were fixed after that commit (`lcc_store_release` alone 48.5 ps, was -54.8 ps), and the whole store alone then still gave -167.6 ps and TNS -19,014.9 ps on the same group (`make synth SYNTH_TOP=lcc_conn_store`, commit 4bac20b). The forwarding search now takes the reader's bank only at its last select, so the bank register no longer starts the address compares. With it the whole store alone meets 2.2 ns with 182.7 ps and TNS 0 (`make synth SYNTH_TOP=lcc_conn_store`, commit 324a6b7, before the issue stage fix was merged), its worst path now the control law's loop from `factor_reg` to `cwnd_reg`. No whole-block synthesis of this tree has run. Every module mapped alone meets 2.2 ns (results manual, Timing by unit). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (237 of 199,313 events in `system_throughput`, 264 of 198,359 in `system_throughput_timers`). |
-| Store issue starvation bounds | failing, specified | A record loses its bank at most once, proven in every reachable state by k-induction at depth 5 with invariants of the issue stage, at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`). The other three bounds of the specification's Ordering section fail at 16 connections, which `make formal` reports as known failures: a maintenance operation kept from its bank by feedback in at most two picks in a row (`store_issue_refuted`, three picks at step 81), a command, and a timeout operation while no command can issue, that could issue in at most four cycles in a row (`store_issue_command_refuted`, five cycles at step 81), and grant work that gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant_refuted`, none of three at step 78). In each run a command has waited 64 counted cycles behind an arrival of its connection and holds that connection's feedback; records of another connection of the bank pass the held record, arrival credit goes for a cycle, which ends the hold, the released record keeps its bank because the record behind it could issue, and that record has then waited and keeps the bank in turn. The rules of the Ordering section allow each of these steps, so the rules and the bounds disagree, and the design is unchanged. At 8 connections a bank has too few connections for the chain: the command bound is proven there in every reachable state (`store_issue_command`), and the maintenance and grant work bounds hold to 30 cycles (`store_issue`, `store_issue_grant`), a depth that never reaches a feedback hold, while their induction steps fail on this chain (formal proofs manual, Store issue). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
+| Store issue starvation bounds | failing, specified | A record loses its bank at most once, proven in every reachable state by k-induction at depth 5 with invariants of the issue stage, at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`). The other three bounds of the specification's Ordering section fail at 16 connections, which `make formal` reports as known failures: a maintenance operation kept from its bank by feedback in at most two picks in a row (`store_issue_refuted`, three picks at step 81), a command, and a timeout operation while no command can issue, that could issue in at most four cycles in a row (`store_issue_command_refuted`, five cycles at step 81), and grant work that gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant_refuted`, none of three at step 78). In each run a command has waited 64 counted cycles behind an arrival of its connection and holds that connection's feedback; records of another connection of the bank pass the held record, arrival credit goes for a cycle, which ends the hold, the released record keeps its bank because the record behind it could issue, and that record has then waited and keeps the bank in turn. The rules of the Ordering section allow each of these steps, so the rules and the bounds disagree, and the design is unchanged. At 8 connections a bank has too few connections for the chain: the command bound is proven there in every reachable state (`store_issue_command`), and the maintenance and grant work bounds hold to 30 cycles (`store_issue`, `store_issue_grant`), a depth that never reaches a feedback hold, while their induction steps fail on this chain. The 12-cycle feedback bound fails too, at 8 connections (`store_issue_latency_refuted`, step 78): records behind one held by a command that has not yet issued are excused by the issue stage and give their banks up, and a record whose handshake came after the held one's issues 5 cycles after its handshake, which the Ordering section excuses only once the held record has issued (formal proofs manual, Store issue). On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
 | Bank contention with long output stalls | weakness | `top_bank_long_stalls` puts feedback, grant work, commands and timeout operations on one store bank and holds the output low for up to 300 cycles. On the issue stage before the fix of its starvation bounds it failed: a probe left ahead of a grant of its connection that was decided before the probe's fire, which the specification allows, since probes are not ordered with grants, and the scoreboard applied that release after the fire, credited the grant's bytes to the new bucket and asked for an FB_ACKED_CLAMP count of at least 3 where the design counted 0. On this tree it passes, in the CI run on the coverage build, but the scoreboard still orders such a release after the fire. None of the contention tests sees a loss of a few cycles at the issue stage, since their grant count per window of 2,048 cycles has only 14% to 16% margin over the one-in-three rule. |
-| Feedback of one connection behind its timeout operations | failing test | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. It passed on the issue stage before the fix of its starvation bounds. On this tree the issue checker stops it on its latency claim, which allows a record PICK_BOUND + 1 cycles from its `s_axis_fb` handshake to its issue unless the record, or a record no younger than it, was held at issue by a command, a timeout operation or insert credit: record 10401 issued 5 cycles after its handshake. `store_issue_latency` proves the claim to 30 cycles at 8 connections. Whether the design breaks the 12-cycle bound here or the checker misjudges a handshake or a hold has not been analysed. The test's own latency check, which allows the hold behind a timeout operation that the specification states, did not run, since the checker stops the simulation first. |
+| Feedback of one connection behind its timeout operations | failing test | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. It passed on the issue stage before the fix of its starvation bounds. On this tree the issue checker stops it on its latency claim, which allows a record PICK_BOUND + 1 cycles from its `s_axis_fb` handshake to its issue unless the record, or a record no younger than it, was held at issue by a command, a timeout operation or insert credit: record 10401 issued 5 cycles after its handshake. `store_issue_latency` proves the claim to 30 cycles at 8 connections, a depth at which nothing holds feedback, and `store_issue_latency_refuted` breaks it in the same way behind a record held by a command that has not issued, so the design may break the 12-cycle bound here as it is stated, but this run has not been analysed. The test's own latency check, which allows the hold behind a timeout operation that the specification states, did not run, since the checker stops the simulation first. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
@@ -154,7 +154,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. CI does not run the waivers' proofs. The waivers of M132 and M133 rest on a miter of the maintenance pick from a reset with free inputs (`formal/issue_maint_*_planted.sby`), which needs no assumption. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
-| Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal`, and it moved to `make formal-long`, where it passed in 601 s of processor time against 98 s before. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. Of the store issue proofs, `store_issue_feedback` (8 connections), `store_issue_feedback_16` (16 connections) and `store_issue_command` (8 connections) are proven unbounded by k-induction at depth 5 with `smtbmc yices`, in 12 s of processor time each in `make formal`, with strengthening invariants of the issue stage asserted beside the claims. `store_issue`, `store_issue_grant` and `store_issue_latency` stay bounded to 30 cycles at 8 connections, since their induction steps fail at depths 14, 8 and 8 on states that no bounded run reaches. The first two of those states belong to a chain that breaks the maintenance, command and grant work bounds at 16 connections (Store issue starvation bounds), and the latency claim would need invariants that tie a record's age to its place (formal proofs manual, Store issue). The calendar's claim that a node is released once fails its induction step at depth 10 at the size of `calendar_lost`, and no calendar or timer wheel claim is proven unbounded. |
+| Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal`, and it moved to `make formal-long`, where it passed in 601 s of processor time against 98 s before. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. Of the store issue proofs, `store_issue_feedback` (8 connections), `store_issue_feedback_16` (16 connections) and `store_issue_command` (8 connections) are proven unbounded by k-induction at depth 5 with `smtbmc yices`, in 12 s of processor time each in `make formal`, with strengthening invariants of the issue stage asserted beside the claims. `store_issue`, `store_issue_grant` and `store_issue_latency` stay bounded to 30 cycles at 8 connections, since their induction steps fail at depths 14, 8 and 8 on states that need a command's feedback hold, which no run of 30 cycles reaches. Such states break the maintenance, command and grant work bounds at 16 connections and the latency bound at 8 (Store issue starvation bounds, formal proofs manual, Store issue). The calendar's claim that a node is released once fails its induction step at depth 10 at the size of `calendar_lost`, and no calendar or timer wheel claim is proven unbounded. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Connection store size | weakness | `rtl/lcc_conn_store.v` is 835 lines, above the house limit of about 600, although nearly all of them are port lists, wire declarations and the named port connections of its sub-modules. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
