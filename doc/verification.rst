@@ -720,7 +720,8 @@ it exactly and fails unless it does. The formal proofs hold the bound that a
 record loses its bank once in every reachable state, and refute the
 maintenance, command and grant work bounds at 16 connections, where a
 command's hold of feedback ends while a record that passed the held one can
-issue (formal proofs manual, Store issue). Whether a test makes that case
+issue, and the 12-cycle bound at 8 connections, behind a record held by a
+command that has not issued (formal proofs manual, Store issue). Whether a test makes that case
 has not been checked.
 
 ======================================  ============================  =======================
