@@ -802,10 +802,10 @@ is excused from the bound when the held record issues after its handshake,
 and these are the held cases of the specification. The issue stage also
 excuses the records behind a held record that has yet to issue, in
 ``fb_queue_excused_reg`` and the excuse registers of ``s_fb`` and the skid,
-and lets them give their banks up. A record behind them can then issue
-more than 4 cycles after its handshake while the held record still waits,
-which the specification does not excuse (formal proofs manual, Store
-issue).
+and lets them give their banks up although records wait behind them.
+Such a record can then issue more than 4 cycles after its handshake while
+the held record still waits, which the specification does not excuse
+(formal proofs manual, Store issue).
 
 Outside the held cases, a record loses its bank at most once and then is
 picked in the next cycle, so its window update comes at most 10 cycles after
