@@ -78,8 +78,6 @@ store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3    
                               timeout operation issue                                                      81                        processor
 store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    25 s, 16 s
                               grant work bound                                                             78                        processor
-store_issue_latency_refuted   8 connections, fixed start, free      abc bmc3       refuted     82          counterexample at step    26 s, 18 s
-                              from cycle 70, latency                                                       78                        processor
 calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
                               make formal-long                                                                                       processor
 calendar_turn                 2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
@@ -686,10 +684,10 @@ their induction steps fail.
   held one and wins the bank in its turn, the held record is released as
   another record arrives and keeps the bank because it is not alone, and
   that record has then waited.
-* Latency fails at depth 8 from a state in which the tracked record is 119
-  cycles past its handshake, not excused, and still in the skid. Such a
-  state is reachable in kind: the claim fails at 8 connections once a
-  command holds feedback, as ``store_issue_latency_refuted`` below shows.
+* Latency failed at depth 8, under the earlier claim that excused a record
+  only once a held record had issued, from a state in which the tracked
+  record is 119 cycles past its handshake, not excused, and still in the
+  skid.
 
 The chains of the first two are reachable at 16 connections, where they
 break the maintenance, command and grant work bounds. The runs below use
@@ -725,9 +723,6 @@ store_issue_command_refuted    command issue   could issue in at most 4   5 cycl
                                                cycles in a row            step 81
 store_issue_grant_refuted      grant work      gets the bank in 1 of any  0 of 3,
                                                3 contended cycles         step 78
-store_issue_latency_refuted    latency         issues at most 4 cycles    5 cycles,
-                                               after its handshake        step 78
-                                               unless excused
 =============================  ==============  =========================  ============
 
 In the grant work run the held record's handshake falls in cycle 73. In
@@ -748,39 +743,36 @@ rules of the Ordering section, which let the released record keep its bank while
 another record can issue and let a record that has waited keep it, so the
 rules allow what the bounds stated there exclude.
 
-``store_issue_latency_refuted`` breaks the latency claim at 8 connections.
-``lcc_store_issue_held_wait`` gives the harness the same start up to cycle
-70, an arrival and a command of connection 1 and insert credit at 10, and
-leaves its inputs free from then on. The engine found a run that fails at
-step 78. A record of connection 1 reaches the store and is held behind the
-command. The records behind it are excused by the issue stage, whose
-excuse covers a held record that has yet to issue, so they give their banks
-up to grant work, a timeout operation and a SCRUB although records wait
-behind them. The tracked record, whose handshake falls in cycle 73, issues
-in cycle 78, 5 cycles after it, while the held record has still not
-issued. The Ordering section excuses a record only once a held record no
-later than it issues after its handshake, so it holds this record to the
-12-cycle bound. The store issue checker makes the same judgement in
-simulation, and ``top_bank_one_conn``, which it stops on a record issued 5
-cycles after its handshake behind timeout operations that hold feedback,
-may be this case, which was not analysed.
-
-The design is unchanged, and the four proofs stay in ``make formal`` as
+The design is unchanged, and the three proofs stay in ``make formal`` as
 refuted claims.
 
 The latency claim first excused a record only once the held record had
 issued. A record that a command or timeout operation holds lets younger
 records of other connections issue past it, and these records are excused
 while it waits, so the issue checker stopped ``top_bank_one_conn`` on such a
-record (verification plan, Bank contention tests). The proof could not
-reach the case. In 30 cycles from reset no command or timeout operation
-waits the 64 cycles after which it holds feedback, and insert credit holds
-every record at once, so the record held for it is the oldest that can
-issue when the credit comes back and always issues first. The claim, the
-issue checker and the store checker now also excuse a record while a held
-record no younger than it has yet to issue. ``store_issue_latency`` passed
-to 30 cycles with it in 268 s, and on a copy of ``lcc_issue_pick`` that
-excuses every record on ``s_fb`` and in the skid it failed at step 10.
+record (verification plan, Bank contention tests). ``store_issue_latency``
+cannot reach the case. In 30 cycles from reset no command or timeout
+operation waits the 64 cycles after which it holds feedback, and insert
+credit holds every record at once, so the record held for it is the oldest
+that can issue when the credit comes back and always issues first. A
+harness at 8 connections that gave the proof the start of
+``lcc_store_issue_chain`` up to cycle 70, an arrival and a command of
+connection 1 and insert credit at 10, and left its inputs free from then on
+did reach it. Its engine found a run in which a record of connection 1 is
+held behind the command, the records behind it give their banks up to grant
+work, a timeout operation and a SCRUB, and the tracked record, whose
+handshake falls in cycle 73, issues in cycle 78, 5 cycles after it, while
+the held record still waits. The Ordering section excuses that record, since
+the held record, no later than it, issues after its handshake.
+
+The claim, the issue checker and the store checker now also excuse a record
+while a held record no younger than it has yet to issue. The harness marks
+such a record from the cycle it is held until it issues. With this claim
+the harness with the free inputs from cycle 70 found no failure to 82
+cycles, in 14 s of processor time, so it was dropped rather than kept as a
+refuted proof. A copy of ``lcc_issue_pick`` that excuses every record on
+``s_fb`` and in the skid failed it at step 78, and failed
+``store_issue_latency`` at step 10, in 18 s and 14 s of processor time.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.

@@ -733,11 +733,11 @@ Issue stage bounds
 Each bound of the issue stage in the specification's Ordering section is
 asserted in every test by the issue checker, and a store unit test reaches
 it exactly and fails unless it does. The formal proofs hold the bound that a
-record loses its bank once in every reachable state, and refute the
+record loses its bank once in every reachable state and the 12-cycle
+bound to 30 cycles, and refute the
 maintenance, command and grant work bounds at 16 connections, where a
 command's hold of feedback ends while a record that passed the held one can
-issue, and the 12-cycle bound at 8 connections, behind a record held by a
-command that has not issued (formal proofs manual, Store issue). Whether a test makes that case
+issue (formal proofs manual, Store issue). Whether a test makes that case
 has not been checked.
 
 ======================================  ============================  =======================

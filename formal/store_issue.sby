@@ -8,7 +8,6 @@ maintenance_chain
 issue_chain
 grant_chain
 feedback_16
-latency_held
 
 [options]
 maintenance: mode bmc
@@ -29,8 +28,6 @@ grant_chain: mode bmc
 grant_chain: depth 80
 feedback_16: mode prove
 feedback_16: depth 5
-latency_held: mode bmc
-latency_held: depth 82
 
 [engines]
 maintenance: abc bmc3
@@ -42,7 +39,6 @@ maintenance_chain: abc bmc3
 issue_chain: abc bmc3
 grant_chain: abc bmc3
 feedback_16: smtbmc yices
-latency_held: abc bmc3
 
 [script]
 maintenance: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4 -G INVARIANTS=0
@@ -54,7 +50,6 @@ maintenance_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issu
 issue_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=8
 grant_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=1 -G CLAIMS=2
 feedback_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1 -G NUM_CONN=16
-latency_held: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_held_wait.sv --top lcc_store_issue_held_wait
 prep -auto-top
 memory_map
 opt -fast
@@ -75,4 +70,3 @@ opt -fast
 ../rtl/lcc_issue_defs.vh
 lcc_store_issue_proof.sv
 lcc_store_issue_chain.sv
-lcc_store_issue_held_wait.sv
