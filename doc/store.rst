@@ -799,13 +799,14 @@ issues first, behind a command or TMO of its connection that has waited 64
 cycles, or for insert credit. An older record issues first only when it was
 held in one of the last two ways or came after one that was. Such a record
 is excused from the bound when the held record issues after its handshake,
-and these are the held cases of the specification. The issue stage also
-excuses the records behind a held record that has yet to issue, in
-``fb_queue_excused_reg`` and the excuse registers of ``s_fb`` and the skid,
-and lets them give their banks up although records wait behind them.
-Such a record can then issue more than 4 cycles after its handshake while
-the held record still waits, which the specification does not excuse
-(formal proofs manual, Store issue).
+which a held record that still waits when the record issues does too. The
+specification's held cases are those behind a command or TMO, and the issue
+stage counts a record held for insert credit as well. The issue stage
+excuses a record once a held record no younger than it is queued or issues
+after its handshake, in ``fb_queue_excused_reg`` and the excuse registers
+of ``s_fb`` and the skid, and lets it give its bank up although records
+wait behind it. Such a record can issue more than 4 cycles after its
+handshake while the held record still waits, as the specification allows.
 
 Outside the held cases, a record loses its bank at most once and then is
 picked in the next cycle, so its window update comes at most 10 cycles after
