@@ -586,10 +586,11 @@ record whose handshake comes after it. The store carries these bits without
 reading them, so the harness knows the tracked record and the records
 younger than it wherever they wait. A record is held when it is valid at
 issue and cannot issue, for want of insert credit or behind a command or
-timeout operation that has waited 64 cycles. The harness marks held records
-by the low five bits of their number, which tells them apart while no record
-waits at issue behind 32 younger ones, so the mark is exact within the depth
-of the bounded proofs but not beyond it. Each claim is an immediate
+timeout operation that has waited 64 cycles. The harness marks a held
+record no younger than the tracked one by the low five bits of its number
+from the cycle it is held until it issues. The bits tell records apart
+while no record waits at issue behind 32 younger ones, so the mark is exact
+within the depth of the bounded proofs but not beyond it. Each claim is an immediate
 assertion of one expression. The timeout wait and SCRUB bounds of the
 harness for the earlier issue stage are not restated.
 
@@ -766,8 +767,7 @@ the held record still waits. The Ordering section excuses that record, since
 the held record, no later than it, issues after its handshake.
 
 The claim, the issue checker and the store checker now also excuse a record
-while a held record no younger than it has yet to issue. The harness marks
-such a record from the cycle it is held until it issues. With this claim
+while a held record no younger than it has yet to issue. With this claim
 the harness with the free inputs from cycle 70 found no failure to 82
 cycles, in 14 s of processor time, so it was dropped rather than kept as a
 refuted proof. A copy of ``lcc_issue_pick`` that excuses every record on
