@@ -33,8 +33,8 @@ proofs of ``make formal`` took 689 s of processor time in all, of which the
 three added with the shared monitor, ``calendar_lost``, ``calendar_planted``
 and ``store_timeout_stale``, took 192 s. The store issue rows come from a
 later run of the whole of ``make formal`` with two jobs at a load of about
-11, which took 478 s of processor time by ``/usr/bin/time`` and 350 s of
-wall time. In that run the ten store issue proofs took 149 s of processor
+6, which took 426 s of processor time by ``/usr/bin/time`` and 241 s of
+wall time. In that run the nine store issue proofs took 134 s of processor
 time. The five bounded proofs that the first five of them replace took
 128 s, run one after the other beside an earlier run.
 
@@ -61,22 +61,22 @@ timer_wheel                   4 nodes, 16 slots, time at the clock  abc bmc3    
                                                                                                                                      processor
 store_timeout_stale           8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
                               slots                                                            induction
-store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                15 s, 10 s processor
+store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                11 s, 8 s processor
                               kept by feedback
-store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    23 s, 14 s
+store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    15 s, 13 s
                               operation issue                                                  induction                             processor
-store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    22 s, 12 s
+store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 12 s
                                                                                                induction                             processor
-store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    29 s, 14 s
+store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 14 s
                                                                                                induction                             processor
-store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                27 s, 14 s processor
-store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                27 s, 16 s processor
+store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                15 s, 14 s processor
+store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                30 s, 29 s processor
                               bound
-store_issue_refuted           16 connections, fixed stimulus,       abc bmc3       refuted     84          counterexample at step    29 s, 16 s
+store_issue_refuted           16 connections, fixed stimulus,       abc bmc3       refuted     84          counterexample at step    15 s, 16 s
                               maintenance kept                                                             81                        processor
-store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3       refuted     84          counterexample at step    28 s, 19 s
+store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3       refuted     84          counterexample at step    13 s, 14 s
                               timeout operation issue                                                      81                        processor
-store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    25 s, 16 s
+store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    13 s, 14 s
                               grant work bound                                                             78                        processor
 calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
                               make formal-long                                                                                       processor
