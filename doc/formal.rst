@@ -688,7 +688,10 @@ their induction steps fail.
 * Latency failed at depth 8, under the earlier claim that excused a record
   only once a held record had issued, from a state in which the tracked
   record is 119 cycles past its handshake, not excused, and still in the
-  skid.
+  skid. With the claim of the specification it fails at depth 8 too, in
+  14 s of processor time, from a state in which the tracked record is 5
+  cycles past its handshake, no held record is marked, and the record
+  issues 13 cycles after its handshake.
 
 The chains of the first two are reachable at 16 connections, where they
 break the maintenance, command and grant work bounds. The runs below use
