@@ -31,46 +31,60 @@ time is the wall time that make reports, on a machine with a load of about
 20 from other work, and the processor time that SymbiYosys reports. The
 proofs of ``make formal`` took 689 s of processor time in all, of which the
 three added with the shared monitor, ``calendar_lost``, ``calendar_planted``
-and ``store_timeout_stale``, took 192 s.
+and ``store_timeout_stale``, took 192 s. The store issue rows come from a
+later run of the whole of ``make formal`` with two jobs at a load of about
+6, which took 426 s of processor time by ``/usr/bin/time`` and 241 s of
+wall time. In that run the nine store issue proofs took 134 s of processor
+time. The five bounded proofs that the first five of them replace took
+128 s, run one after the other beside an earlier run.
 
-====================  ====================================  =============  ==========  ==========  ========================  ====================
-Proof                 Size                                  Engine         Kind        Depth       Result                    Time
-====================  ====================================  =============  ==========  ==========  ========================  ====================
-store_forward         2 banks, 2 connections a bank, write  abc pdr        unbounded               proven                    106 s, 49 s
-                      stage 3, 3 operation types, 1 bit,                                                                     processor
-                      1-bit bounds
-store_forward_mixed   2 banks, 2 connections a bank, write  smtbmc yices   bounded     20          no failure                12 s, 7 s processor
-                      stage 4, 4 operation types, 2 data
-                      bits, 2-bit bounds, zero kept
-skid                  3 data bits                           abc pdr        unbounded               proven                    1 s, 0 s processor
-fifo                  DEPTH 4, 4 data bits                  abc pdr        unbounded               proven                    3 s, 1 s processor
-fifo_depth3           DEPTH 3, 4 data bits                  abc pdr        unbounded               proven                    4 s, 1 s processor
-out                   DEPTH 2, 4 sources                    abc pdr        unbounded               proven                    52 s, 25 s processor
-calendar              4 nodes, 8 fine and 4 coarse slots,   abc bmc3       bounded     64          no failure                120 s, 68 s
-                      2 classes, time at the clock                                                                           processor
-calendar_lost         2 nodes, as calendar, inserts in 2    abc bmc3       bounded     100         no failure                192 s, 106 s
-                      cycles, no pops                                                                                        processor
-calendar_planted      as calendar_lost, drain dropping the  abc bmc3       planted     100         caught at step 90         150 s, 78 s
-                      second sub-list                                                                                        processor
-timer_wheel           4 nodes, 16 slots, time at the clock  abc bmc3       bounded     120         no failure                353 s, 174 s
-                                                                                                                             processor
-store_timeout_stale   8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
-                      slots                                                            induction
-store_issue           8 connections, maintenance operation  abc bmc3       bounded     30          no failure                63 s wall
-                      kept by feedback
-store_issue_command   as store_issue, command and timeout   abc bmc3       bounded     30          no failure                64 s wall
-                      operation issue
-store_issue_feedback  as store_issue, feedback bound        abc bmc3       bounded     30          no failure                172 s wall
-store_issue_grant     as store_issue, grant work bound      abc bmc3       bounded     30          no failure                85 s wall
-store_issue_latency   as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                174 s wall
-                      bound
-calendar_bound        as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
-                      make formal-long                                                                                       processor
-calendar_turn         2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
-                      formal-long                                                                                            processor
-timer_wheel_turn      2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
-                      make formal-long                                                                                       processor
-====================  ====================================  =============  ==========  ==========  ========================  ====================
+============================  ====================================  =============  ==========  ==========  ========================  ====================
+Proof                         Size                                  Engine         Kind        Depth       Result                    Time
+============================  ====================================  =============  ==========  ==========  ========================  ====================
+store_forward                 2 banks, 2 connections a bank, write  abc pdr        unbounded               proven                    106 s, 49 s
+                              stage 3, 3 operation types, 1 bit,                                                                     processor
+                              1-bit bounds
+store_forward_mixed           2 banks, 2 connections a bank, write  smtbmc yices   bounded     20          no failure                12 s, 7 s processor
+                              stage 4, 4 operation types, 2 data
+                              bits, 2-bit bounds, zero kept
+skid                          3 data bits                           abc pdr        unbounded               proven                    1 s, 0 s processor
+fifo                          DEPTH 4, 4 data bits                  abc pdr        unbounded               proven                    3 s, 1 s processor
+fifo_depth3                   DEPTH 3, 4 data bits                  abc pdr        unbounded               proven                    4 s, 1 s processor
+out                           DEPTH 2, 4 sources                    abc pdr        unbounded               proven                    52 s, 25 s processor
+calendar                      4 nodes, 8 fine and 4 coarse slots,   abc bmc3       bounded     64          no failure                120 s, 68 s
+                              2 classes, time at the clock                                                                           processor
+calendar_lost                 2 nodes, as calendar, inserts in 2    abc bmc3       bounded     100         no failure                192 s, 106 s
+                              cycles, no pops                                                                                        processor
+calendar_planted              as calendar_lost, drain dropping the  abc bmc3       planted     100         caught at step 90         150 s, 78 s
+                              second sub-list                                                                                        processor
+timer_wheel                   4 nodes, 16 slots, time at the clock  abc bmc3       bounded     120         no failure                353 s, 174 s
+                                                                                                                                     processor
+store_timeout_stale           8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
+                              slots                                                            induction
+store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                11 s, 8 s processor
+                              kept by feedback
+store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    15 s, 13 s
+                              operation issue                                                  induction                             processor
+store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 12 s
+                                                                                               induction                             processor
+store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 14 s
+                                                                                               induction                             processor
+store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                15 s, 14 s processor
+store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                30 s, 29 s processor
+                              bound
+store_issue_refuted           16 connections, fixed stimulus,       abc bmc3       refuted     84          counterexample at step    15 s, 16 s
+                              maintenance kept                                                             81                        processor
+store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3       refuted     84          counterexample at step    13 s, 14 s
+                              timeout operation issue                                                      81                        processor
+store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    13 s, 14 s
+                              grant work bound                                                             78                        processor
+calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
+                              make formal-long                                                                                       processor
+calendar_turn                 2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
+                              formal-long                                                                                            processor
+timer_wheel_turn              2 nodes, time at a tick a cycle,      abc bmc3       bounded     115         no failure                367 s, 263 s
+                              make formal-long                                                                                       processor
+============================  ====================================  =============  ==========  ==========  ========================  ====================
 
 The output merge was also proven once at DEPTH 4 in 145 s. That run is not
 part of ``make formal`` because of its time. The mixed forwarding
@@ -181,8 +195,11 @@ Tracked nodes and bounds
 
 The proofs of the pacing calendar, the timer wheel and the store's issue
 logic claim that something happens within a bound. Each harness follows one
-tracked item, whose identity is a free input in the first cycle and held
-from then on, so that a proof holds for every item. Every claim is an
+tracked item chosen by a free input, so that a proof holds for every item.
+The calendar and timer wheel harnesses take its identity in the first cycle
+and hold it from then on, and the store issue harness takes the feedback
+record whose handshake falls in the first cycle in which its input is
+high. Every claim is an
 immediate assertion of one expression, so a bound is a comparison of a
 counter. Reset is the first cycle of the harness rather than an assumption
 on an input, and time follows a fixed line, so that every reset register
@@ -222,9 +239,16 @@ the bit-level model after ``flatten`` and ``techmap``, where ``setundef
 -anyseq`` turns the undefined values of out-of-range selects into free
 inputs, which can only add behaviours. Each proof states its depth, that is
 the number of cycles after reset it covers, and says nothing beyond it.
-Neither block was tried with k-induction or ``abc pdr``. Their 60-bit slot
-and 64-bit time registers would need invariants tying every pointer to the
-time, which the harnesses do not state.
+The calendar's claim that a node is released once, and only after its
+insert, was tried by k-induction with ``smtbmc yices`` at the size of
+``calendar_lost``. The induction step failed at depth 10, after 25 s of
+processor time, from a state in which the drain releases the tracked node
+while the harness holds it as never inserted, so the slot lists and the
+drain held a node that no insert put there. Excluding such states needs
+invariants over the slot heads, the link array and the drain's stages, and
+their 60-bit slot and 64-bit time registers would need invariants tying
+every pointer to the time. The harnesses do not state them, and the timer
+wheel was not tried.
 
 Pacing calendar
 ---------------
@@ -555,11 +579,18 @@ the issue stage), and which banks grant work needs and feedback wants
 (``grant_needs`` and ``fb_wants``). From ``u_maint`` it reads whether the
 command and the timeout operation could issue (``cmd_ok`` and ``tmo_ok``).
 Whether an operation then issued is taken from the issue ports in the next
-cycle. The tracked feedback record is given by its number in
-``s_axis_fb`` handshake order, which the module carries as
-``fb_issue_sequence``. A record is held when it is valid at issue and
-cannot issue, here for want of insert credit, since commands and timeout
-operations hold feedback only after 64 cycles. Each claim is an immediate
+cycle. The tracked feedback record is the one whose ``s_axis_fb``
+handshake falls in the first cycle in which the free input ``track_now`` is
+high. The harness sets one payload bit of that record and another of every
+record whose handshake comes after it. The store carries these bits without
+reading them, so the harness knows the tracked record and the records
+younger than it wherever they wait. A record is held when it is valid at
+issue and cannot issue, for want of insert credit or behind a command or
+timeout operation that has waited 64 cycles. The harness marks a held
+record no younger than the tracked one by the low five bits of its number
+from the cycle it is held until it issues. The bits tell records apart
+while no record waits at issue behind 32 younger ones, so the mark is exact
+within the depth of the bounded proofs but not beyond it. Each claim is an immediate
 assertion of one expression. The timeout wait and SCRUB bounds of the
 harness for the earlier issue stage are not restated.
 
@@ -585,24 +616,166 @@ grant work          in a cycle in which grant work needs a bank that feedback
                     getting it
 ==================  ==========================================================
 
-Each of ``store_issue_feedback``, ``store_issue_latency``, ``store_issue``
-(maintenance kept), ``store_issue_command`` and ``store_issue_grant`` passed
-to 30 cycles, in 172 s, 174 s, 63 s, 64 s and 85 s, run side by side on a
-shared machine.
+``store_issue_feedback`` and ``store_issue_command`` are proven in every
+reachable state, by k-induction with ``smtbmc yices`` at depth 5. The
+induction step starts from any state in which the assertions held for 5
+cycles in a row, and the claims alone allow states that no run reaches,
+such as a queue count that disagrees with its pointers. The harness
+therefore asserts the invariants below beside the claims, each as one
+expression over the registers of the module and the harness. The two proofs
+prove them with their claims, and the induction step takes them as given
+in the cycles before the one it checks. The bounded tasks set
+``INVARIANTS`` to 0 and leave them out, since they do not need them.
+
+==================  ==========================================================
+Invariant           Assertion
+==================  ==========================================================
+client queues       every arrival and release queue holds at most 8 entries,
+                    its write pointer leads its read pointer by its count,
+                    and ``s_enq_ready`` and ``s_rel_ready`` are high only
+                    while every queue has room
+candidates          the command and timeout operation candidates of
+                    ``u_maint`` are the pending ones, with their connections
+command arrivals    a command counts earlier arrivals only while it is the
+                    pending one, never more than its bank's queue holds, and
+                    ``cmd_enq_before`` says whether one of them is of its
+                    connection
+waits               the waits of the command and the timeout operation stay
+                    within 64, and are 0 without a candidate
+intake skid         the second entry holds a record only behind a first one,
+                    and ``s_ready`` is high only while it is empty
+feedback queue      it holds at most 2 records, and ``s_fb_ready`` is high
+                    only while it holds at most 1
+tracked record      at most one record in the skid and the feedback queue
+                    carries the tracked bit, none before the tracked
+                    handshake, and once the tracked record has lost its bank
+                    it either issues or waits in the feedback queue marked
+                    as having waited
+==================  ==========================================================
+
+The feedback claim rests on the last invariant: the record that lost its
+bank is marked as having waited, and a marked record keeps its bank.
+``store_issue_feedback_16`` proves it the same way at 16 connections. The
+command claim needs none of the invariants at depth 5 but proves them all
+the same.
+
+Two copies of ``lcc_issue_pick`` show that the unbounded proofs still fail
+where they should. With a record that has waited no longer keeping its bank,
+``store_issue_feedback`` fails its induction step, and a bounded run of the
+same task fails at step 6. With feedback keeping its bank from every
+maintenance operation, ``store_issue_command`` fails its induction step,
+and a bounded run fails at step 7 on the timeout operation. The copy in
+which a record gives its bank up whatever record waits behind it still
+fails the bounded ``store_issue_latency`` at step 10 with the tracked record
+marked by its payload bit.
+
+The other three claims stay bounded to 30 cycles at 8 connections, since
+their induction steps fail.
+
+* Maintenance kept fails at depth 8 and again at depth 14, where the step
+  took 50 s of processor time. Each counterexample is a chain of three picks
+  in which the candidate keeps its bank. A record that had waited is held
+  behind a command whose feedback hold toggles as arrival credit comes and
+  goes, another record that could issue reaches ``s_fb`` as the hold ends,
+  the released record keeps its bank because it is not alone, and the
+  record behind it has then waited and keeps its bank in turn. A command
+  holds feedback only after 64 counted cycles, so no bounded run of 30
+  cycles reaches such a state.
+* Grant work fails at depth 8 on the same kind of chain: a record passes a
+  held one and wins the bank in its turn, the held record is released as
+  another record arrives and keeps the bank because it is not alone, and
+  that record has then waited.
+* Latency failed at depth 8, under the earlier claim that excused a record
+  only once a held record had issued, from a state in which the tracked
+  record is 119 cycles past its handshake, not excused, and still in the
+  skid. With the claim of the specification it fails at depth 8 too, in
+  14 s of processor time, from a state in which the tracked record is 5
+  cycles past its handshake, no held record is marked, and the record
+  issues 13 cycles after its handshake.
+
+The chains of the first two are reachable at 16 connections, where they
+break the maintenance, command and grant work bounds. The runs below use
+four connections of one bank: the one whose record is held, the one whose
+records pass it, and those of the grant work and the maintenance operation
+that lose the bank. At 8 connections a bank has two, and the grant work or
+timeout operation of either would wait behind the command or the passing
+records, so the chain as built here cannot form. Bounded runs at 8
+connections with a
+quiet stretch for the command's wait found no chain to 95 cycles, or were
+stopped undecided at steps 72 to 75, and copies with the hold after 8
+cycles ran to steps 25 and 28 without failure. The command claim is proven
+at 8 connections only.
+
+``lcc_store_issue_chain`` drives the harness at 16 connections with a fixed
+stimulus, so that the bounded engine only confirms one run. An arrival of
+connection 1 enters the queue of bank 1 in cycle 3, and a command of
+connection 1 becomes pending in cycle 5 and waits for it, since insert
+credit stays at 10, which keeps grant work from issuing and lets feedback
+issue. From cycle 70, after 64 counted cycles, the command holds the
+feedback of connection 1. A record of connection 1 then reaches the store
+and is held, records of connection 5 on the same bank pass it, insert
+credit rises to 20, and arrival credit goes for one or two cycles, which
+ends the command's hold while it is gone. A release of connection 9 waits on bank 1
+throughout.
+
+=============================  ==============  =========================  ============
+Proof                          Claim           Expected                   Seen
+=============================  ==============  =========================  ============
+store_issue_refuted            maintenance     kept in at most 2 picks    3 picks,
+                               kept            in a row                   step 81
+store_issue_command_refuted    command issue   could issue in at most 4   5 cycles,
+                                               cycles in a row            step 81
+store_issue_grant_refuted      grant work      gets the bank in 1 of any  0 of 3,
+                                               3 contended cycles         step 78
+=============================  ==============  =========================  ============
+
+In the grant work run the held record's handshake falls in cycle 73. In
+cycle 75 a record of connection 5 takes bank 1 from the release, since
+neither side has lost a conflict there yet and feedback goes first. In
+cycle 76 arrival credit is gone, the held record keeps bank 1 because the
+next record of connection 5 could issue too, and that record, which has
+then waited, keeps it in cycle 77. In the other run the held record's
+handshake falls in cycle 74 and a timeout operation of connection 13
+becomes pending in cycle 76. A record of connection 5 takes bank 1 from the
+release in cycle 76, the next one gives it up to the release in cycle 77
+and has then waited, and the timeout operation, which could take bank 1
+from cycle 78, is kept from it by that record in cycle 78, by the held
+record in cycle 79, as arrival credit is gone and the record behind it
+could issue, and by that record in cycle 80. The timeout operation could
+issue in five cycles in a row, from cycle 77. Each of these runs follows the
+rules of the Ordering section, which let the released record keep its bank while
+another record can issue and let a record that has waited keep it, so the
+rules allow what the bounds stated there exclude.
+
+The design is unchanged, and the three proofs stay in ``make formal`` as
+refuted claims.
 
 The latency claim first excused a record only once the held record had
 issued. A record that a command or timeout operation holds lets younger
 records of other connections issue past it, and these records are excused
 while it waits, so the issue checker stopped ``top_bank_one_conn`` on such a
-record (verification plan, Bank contention tests). The proof could not
-reach the case. In 30 cycles from reset no command or timeout operation
-waits the 64 cycles after which it holds feedback, and insert credit holds
-every record at once, so the record held for it is the oldest that can
-issue when the credit comes back and always issues first. The claim, the
-issue checker and the store checker now also excuse a record while a held
-record no younger than it has yet to issue. ``store_issue_latency`` passed
-to 30 cycles with it in 268 s, and on a copy of ``lcc_issue_pick`` that
-excuses every record on ``s_fb`` and in the skid it failed at step 10.
+record (verification plan, Bank contention tests). ``store_issue_latency``
+cannot reach the case. In 30 cycles from reset no command or timeout
+operation waits the 64 cycles after which it holds feedback, and insert
+credit holds every record at once, so the record held for it is the oldest
+that can issue when the credit comes back and always issues first. A
+harness at 8 connections that gave the proof the start of
+``lcc_store_issue_chain`` up to cycle 70, an arrival and a command of
+connection 1 and insert credit at 10, and left its inputs free from then on
+did reach it. Its engine found a run in which a record of connection 1 is
+held behind the command, the records behind it give their banks up to grant
+work, a timeout operation and a SCRUB, and the tracked record, whose
+handshake falls in cycle 73, issues in cycle 78, 5 cycles after it, while
+the held record still waits. The Ordering section excuses that record, since
+the held record, no later than it, issues after its handshake.
+
+The claim, the issue checker and the store checker now also excuse a record
+while a held record no younger than it has yet to issue. With this claim
+the harness with the free inputs from cycle 70 found no failure to 82
+cycles, in 14 s of processor time, so it was dropped rather than kept as a
+refuted proof. A copy of ``lcc_issue_pick`` that excuses every record on
+``s_fb`` and in the skid failed it at step 78, and failed
+``store_issue_latency`` at step 10, in 18 s and 14 s of processor time.
 
 The three bounds other than the feedback bound were refuted on the earlier
 issue stage, with counterexamples at steps 8, 8 and 7.

@@ -750,7 +750,13 @@ and the second is alone when it is picked, so a maintenance operation is
 kept from its bank in at most two picks in a row and grant work loses at
 most two conflicts in a row. Records that waited behind a held record are
 excused, so they do not make the candidate keep its bank when the hold ends
-and the records that queued up behind it issue together. A record never
+and the records that queued up behind it issue together. These bounds do
+not hold when a command's hold of feedback ends, as arrival credit goes
+for a cycle, while a record that passed the held one can issue. The
+released record then keeps its bank because it is not alone, and the
+record behind it has waited and keeps the bank in the next pick, which
+makes a third pick or conflict in a row (formal proofs manual, Store
+issue). A record never
 keeps its bank from grant work because the grant work is of its own
 connection: the order of feedback and grant work of one connection is free
 within the window of the Ordering section. REL and ENQ alternate the first
@@ -805,7 +811,14 @@ issues first, behind a command or TMO of its connection that has waited 64
 cycles, or for insert credit. An older record issues first only when it was
 held in one of the last two ways or came after one that was. Such a record
 is excused from the bound when the held record issues after its handshake,
-and these are the held cases of the specification.
+which a held record that still waits when the record issues does too. The
+specification's held cases are those behind a command or TMO, and the issue
+stage counts a record held for insert credit as well. The issue stage
+excuses a record once a held record no younger than it is queued or issues
+after its handshake, in ``fb_queue_excused_reg`` and the excuse registers
+of ``s_fb`` and the skid, and lets it give its bank up although records
+wait behind it. Such a record can issue more than 4 cycles after its
+handshake while the held record still waits, as the specification allows.
 
 Outside the held cases, a record loses its bank at most once and then is
 picked in the next cycle, so its window update comes at most 10 cycles after
