@@ -1655,3 +1655,20 @@ Memory had not been reached in the floorplan, but at the 8.4 GB that the
 detailed routing of 25,026 instances took here, routing 786,422 instances
 would need far more than the machine's 24 GB, so the whole block is not
 expected to route on it.
+
+The tree of commit f6a4cf0, which meets 2.2 ns in synthesis, went through
+``make synth SYNTH_VARIANT=pnr`` and then ``make pnr`` on a clean clone,
+started before the hook that moves the port delays onto the clock tree was
+merged. Synthesis took 106 minutes at a peak of 3.7 GB. The floorplan was
+reached after 31.8 minutes at a peak of 4.7 GB, with 836,042 instances of
+184,647.0 um2 in a core of 614,400.0 um2 at 30.1% utilization and 264
+macros. ``make pnr_report`` of that run gives a floorplan setup WNS of
+190.4 ps at WC and 1,048.7 ps at BC with TNS 0, worst from the insert
+credit count into the issue pick as in synthesis, and a hold WNS of
+-2.3 ps (TNS -64.7 ps) at BC on the ideal clock, which CTS repairs. Macro
+placement took 8.6 minutes. Global placement without the pins took 11.4
+minutes at 3.3 GB, and global placement itself was still running after 55
+minutes at 12.1 GB, in its routability passes, when this was written. So
+place is the last stage started, and the report shows place and every
+later stage as not reached. Without the hook, CTS of this run would stop
+on input hold as the units did before it.

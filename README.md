@@ -158,4 +158,4 @@ The system results manual defines each measurement. In the last local run of `.c
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
 | Calendar engine checker | weakness | The engine checker's queue overrun check reported one overrun in `calendar_all_pnr` when bound to an expression, which a check of the same values found to be false. Bound to plain registers it passes, which points to a Verilator evaluation order effect, not a design fault. |
 | Timer wheel overflow walk | weakness | No top-level test runs the walk of the timer wheel's overflow list, so `lcc_timer_wheel.v` has the lowest line and branch coverage of the top-level tests. The unit test `timer_wheel_overflow` runs it. |
-| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. Laid out alone at full size on the RTL of f6a4cf0, `make pnr PNR_TOP=lcc_ctrl_law NUM_CORES=2` (commit 6021204) and `make pnr PNR_TOP=lcc_store_window NUM_CORES=2` (7457269) pass through finish with no violation in the detailed router's DRC report and TNS 0 for setup and hold at both corners. The law has WC setup 104.8 ps, BC setup 867.0 ps and hold 5.0 ps at WC and 7.3 ps at BC, in 1,041.9 um2 at 33.2% utilization, and took 37 minutes and 3.1 GB. The window has WC setup 70.1 ps on the law's loop from `cwnd_reg` back to itself, BC setup 745.2 ps and hold 2.1 ps and 7.3 ps, in 1,283.4 um2 at 32.6%, and took 30 minutes and 3.7 GB. Earlier trees stopped in CTS because the ports were still timed from the ideal clock edge once the tree was built, which failed every register loaded from an input by up to 186.7 ps. From CTS on the port delays are now taken from a register of the tree and widened to its earliest and latest register at each corner, which the report checks at every later stage. With its pins now also on M6 and M7, `make pnr PNR_TOP=lcc_store_feedback NUM_CORES=2` (7457269) placed its 8,126 pins in 10,792 positions and met 2.2 ns at both corners through global route (WC setup 0.2 ps on a path from input to output, BC hold 0.4 ps, 6,975.0 um2 at 32.0%), but was stopped in detailed routing at 12.4 GB, a fifth of the way through the first iteration, so route and finish were not reached. `lcc_pace` routed clean and met 2.2 ns on fca6981 (WC 256.4 ps), and `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on the law's final GDS it was still in the gate rules, at 6.8 GB, when stopped after 24 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
+| Layout | failing | `make pnr` of the whole block at 1,024 connections and 8 paths has not completed on this 24 GB machine. A run of the tree at fca6981 spent 129 minutes in synthesis, on a loaded machine, for 879,954 cells with 116,036 flops and 368 macros, then more than an hour in the floorplan's timing repair at 4.3 GB, from WNS -342.8 ps to -275.4 ps, and was stopped there, so no stage after synthesis was reached. The tree of f6a4cf0, which meets 2.2 ns in synthesis, reached the floorplan after 106 minutes of synthesis and 31.8 minutes at 4.7 GB (`make pnr`, before the port-delay hook below was merged), with WC setup 190.4 ps, TNS 0, 836,042 instances at 30.1% utilization and 264 macros, and was still in global placement after 55 minutes at 12.1 GB when this was written, so place and the later stages were not reached. Laid out alone at full size on the RTL of f6a4cf0, `make pnr PNR_TOP=lcc_ctrl_law NUM_CORES=2` (commit 6021204) and `make pnr PNR_TOP=lcc_store_window NUM_CORES=2` (7457269) pass through finish with no violation in the detailed router's DRC report and TNS 0 for setup and hold at both corners. The law has WC setup 104.8 ps, BC setup 867.0 ps and hold 5.0 ps at WC and 7.3 ps at BC, in 1,041.9 um2 at 33.2% utilization, and took 37 minutes and 3.1 GB. The window has WC setup 70.1 ps on the law's loop from `cwnd_reg` back to itself, BC setup 745.2 ps and hold 2.1 ps and 7.3 ps, in 1,283.4 um2 at 32.6%, and took 30 minutes and 3.7 GB. Earlier trees stopped in CTS because the ports were still timed from the ideal clock edge once the tree was built, which failed every register loaded from an input by up to 186.7 ps. From CTS on the port delays are now taken from a register of the tree and widened to its earliest and latest register at each corner, which the report checks at every later stage. With its pins now also on M6 and M7, `make pnr PNR_TOP=lcc_store_feedback NUM_CORES=2` (7457269) placed its 8,126 pins in 10,792 positions and met 2.2 ns at both corners through global route (WC setup 0.2 ps on a path from input to output, BC hold 0.4 ps, 6,975.0 um2 at 32.0%), but was stopped in detailed routing at 12.4 GB, a fifth of the way through the first iteration, so route and finish were not reached. `lcc_pace` routed clean and met 2.2 ns on fca6981 (WC 256.4 ps), and `lcc_out` was stopped in detailed routing at 8.4 GB. The flow's KLayout DRC is not in the report, since on the law's final GDS it was still in the gate rules, at 6.8 GB, when stopped after 24 minutes. `make gate_reset` passes on the netlist of `lcc_store_feedback`, and no top-level test has run on a netlist (results manual, Layout). |
