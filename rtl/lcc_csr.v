@@ -7,6 +7,7 @@ module lcc_csr #(
 ) (
     clk,
     rst,
+    port_rst,
     s_axil_awvalid,
     s_axil_awready,
     s_axil_awaddr,
@@ -76,6 +77,7 @@ module lcc_csr #(
 
   input wire clk;
   input wire rst;
+  input wire port_rst;
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [ADDR_WIDTH-1:0] s_axil_awaddr;
@@ -184,7 +186,7 @@ module lcc_csr #(
 
   lcc_csr_port u_port (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (port_rst),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr (s_axil_awaddr),

@@ -128,11 +128,13 @@ module lcc_csr_port (
     s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot, s_axil_arprot
   };
 
-  assign s_axil_awready = write_address_ready_reg;
-  assign s_axil_wready = write_data_ready_reg;
+  // Gating with reset keeps a ready left high by the last cycle before reset
+  // from taking a transfer that the reset then drops.
+  assign s_axil_awready = write_address_ready_reg && !rst;
+  assign s_axil_wready = write_data_ready_reg && !rst;
   assign s_axil_bvalid = bvalid_reg;
   assign s_axil_bresp = bresp_reg;
-  assign s_axil_arready = read_address_ready_reg;
+  assign s_axil_arready = read_address_ready_reg && !rst;
   assign s_axil_rvalid = rvalid_reg;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = rresp_reg;

@@ -40,6 +40,18 @@ module lcc_top #(
 
   `include "lcc_defs.vh"
 
+  // reset register
+  // Every unit is reset from this register, so that the reset fan-out starts
+  // at a flop. The stream skids see rst as well, so that no stream transfer is
+  // taken while rst is high, and the AXI4-Lite port sees rst alone, since a
+  // transfer it takes in the first cycle after rst falls acts a cycle later.
+  reg  reset_reg;
+  wire skid_reset = rst || reset_reg;
+
+  always @(posedge clk) begin
+    reset_reg <= rst;
+  end
+
   localparam NODE_WIDTH = $clog2(NUM_CONN) + 1;
   localparam POOL_WIDTH = $clog2(NUM_REQ);
   localparam FB_ENTRY_WIDTH = TIME32_WIDTH + FB_WIDTH;
@@ -54,7 +66,7 @@ module lcc_top #(
 
   lcc_engine_time u_engine_time (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (reset_reg),
       .bounded             (time_bound_reg),
       .time_ns             (time_ns),
       .engine_time         (engine_time),
@@ -72,7 +84,7 @@ module lcc_top #(
   // The step bound starts with the first cycle in which the stream inputs
   // are ready, which is one cycle after init_done_reg rises.
   always @(posedge clk) begin
-    if (rst) begin
+    if (reset_reg) begin
       init_done_reg  <= 1'b0;
       time_bound_reg <= 1'b0;
     end else begin
@@ -97,7 +109,7 @@ module lcc_top #(
       .ADDR_WIDTH(BANK_ADDR_WIDTH)
   ) u_scrub_walk (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (reset_reg),
       .enable        (init_done_reg),
       .m_scrub_valid (scrub_valid),
       .m_scrub_ready (scrub_ready),
@@ -142,7 +154,8 @@ module lcc_top #(
       .TRIM_EN  (TRIM_EN)
   ) u_csr (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (reset_reg),
+      .port_rst          (rst),
       .s_axil_awvalid    (s_axil_awvalid),
       .s_axil_awready    (s_axil_awready),
       .s_axil_awaddr     (s_axil_awaddr),
@@ -190,7 +203,7 @@ module lcc_top #(
       .WIDTH(TXREQ_WIDTH)
   ) u_txreq_skid (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (skid_reset),
       .enable (init_done_reg),
       .s_valid(s_axis_txreq_tvalid),
       .s_ready(s_axis_txreq_tready),
@@ -217,7 +230,7 @@ module lcc_top #(
       .NUM_REQ (NUM_REQ)
   ) u_admit (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (reset_reg),
       .init_done     (admit_init_done),
       .s_req_valid   (request_valid),
       .s_req_ready   (request_ready),
@@ -248,7 +261,7 @@ module lcc_top #(
       .WIDTH(FB_ENTRY_WIDTH)
   ) u_fb_skid (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (skid_reset),
       .enable (init_done_reg),
       .s_valid(s_axis_fb_tvalid),
       .s_ready(s_axis_fb_tready),
@@ -271,7 +284,7 @@ module lcc_top #(
 
   lcc_wrr u_wrr (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (reset_reg),
       .ready_nonempty(ready_nonempty),
       .weights       (class_weights),
       .enable        (release_ready),
@@ -290,7 +303,7 @@ module lcc_top #(
       .NUM_CONN(NUM_CONN)
   ) u_calendar (
       .clk           (clk),
-      .rst           (rst),
+      .rst           (reset_reg),
       .init_done     (calendar_init_done),
       .now_ns        (engine_time),
       .lead_ns       (lead_ns),
@@ -322,7 +335,7 @@ module lcc_top #(
       .TRIM_EN  (TRIM_EN)
   ) u_store (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (reset_reg),
       .init_done         (store_init_done),
       .now_ns            (engine_time),
       .rtt_horizon       (rtt_horizon),
@@ -385,7 +398,7 @@ module lcc_top #(
       .DEPTH(16)
   ) u_out (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (reset_reg),
       .s0_valid (intake_reject_valid),
       .s0_ready (intake_reject_ready),
       .s0_data  (intake_reject_data),
@@ -404,7 +417,7 @@ module lcc_top #(
       .WIDTH(TXGNT_WIDTH)
   ) u_txgnt_skid (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (skid_reset),
       .enable (1'b1),
       .s_valid(output_valid),
       .s_ready(output_ready),

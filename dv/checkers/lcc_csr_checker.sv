@@ -11,6 +11,7 @@ module lcc_csr_checker #(
 ) (
     input wire                                 clk,
     input wire                                 rst,
+    input wire                                 port_rst,
     input wire                                 s_axil_awvalid,
     input wire                                 s_axil_awready,
     input wire [                         11:0] s_axil_awaddr,
@@ -69,7 +70,7 @@ module lcc_csr_checker #(
       .DATA_WIDTH(32)
   ) u_axil (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (port_rst),
       .awvalid(s_axil_awvalid),
       .awready(s_axil_awready),
       .awaddr (s_axil_awaddr),
@@ -88,6 +89,11 @@ module lcc_csr_checker #(
       .rdata  (s_axil_rdata),
       .rresp  (s_axil_rresp)
   );
+
+  // no transfer taken in reset
+  axil_idle_in_reset :
+  assert property (@(posedge clk) port_rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("AXI4-Lite ready high while rst is high");
 
   // command handshake
   command_valid_known :
@@ -251,6 +257,7 @@ bind lcc_csr lcc_csr_checker #(
 ) u_lcc_csr_checker (
     .clk               (clk),
     .rst               (rst),
+    .port_rst          (port_rst),
     .s_axil_awvalid    (s_axil_awvalid),
     .s_axil_awready    (s_axil_awready),
     .s_axil_awaddr     (s_axil_awaddr),

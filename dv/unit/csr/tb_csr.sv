@@ -42,6 +42,7 @@ module tb_csr;
   ) dut (
       .clk               (clk),
       .rst               (bus.rst),
+      .port_rst          (bus.rst),
       .s_axil_awvalid    (bus.awvalid),
       .s_axil_awready    (bus.awready),
       .s_axil_awaddr     (bus.awaddr),
