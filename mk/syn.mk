@@ -30,6 +30,7 @@ synth:
 	test $$(grep -Ec '^ +-?[0-9.]+ +[0-9]+ +\S+ -> \S+$$' $(SYNTH_TIMING)) -eq 10
 	grep -Eq '^$(SYNTH_TOP) +[0-9.]+ +[0-9]+ +[0-9]+ +[0-9]+$$' $(SYNTH_TIMING)
 	grep -Eq '^RAM wrappers [0-9]+, in macros [0-9]+$$' $(SYNTH_TIMING)
+	test $(SYNTH_TOP) != lcc_top || grep -Eq '^reset tree nets [1-9][0-9]*, loads [0-9]+$$' $(SYNTH_TIMING)
 	sed -n '/^WNS/,/^Startpoint/p' $(SYNTH_TIMING) | sed '$$d'
 
 # Layout. The whole block is laid out at 1,024 connections and 8 paths; a

@@ -75,7 +75,11 @@ if {[lsearch {floorplan place} $lcc_stage] < 0 && [file exists $lcc_reference_fi
   close $lcc_file
 }
 
-# The reset net is timed from placement on.
-if {$lcc_stage == "floorplan" && [llength [get_ports -quiet rst]] > 0} {
-  unset_path_exceptions -from [get_ports rst]
+# The reset nets are timed from placement on.
+if {$lcc_stage == "floorplan"} {
+  if {[llength [get_nets -quiet reset_reg]] == 1} {
+    unset_path_exceptions -through [get_nets reset_reg]
+  } elseif {[llength [get_ports -quiet rst]] > 0} {
+    unset_path_exceptions -from [get_ports rst]
+  }
 }

@@ -5,9 +5,65 @@ read_verilog $::env(LCC_NETLIST)
 link_design $::env(LCC_TOP)
 read_sdc $::env(LCC_SDC)
 
-# The reset net has no buffer tree before placement, so its paths are not
-# timed here. Every other input, output and register pin is.
-set_false_path -from [get_ports rst]
+# reset tree estimate
+# Every unit is reset from reset_reg, and before placement its nets have no
+# buffer tree. Each net that the register drives, directly or through
+# inverters and buffers, is timed as if its driver fed a tree of eight-way
+# buffers, 60 ps for the driver and for each level, with a 40 ps slew at the
+# loads. That is an unloaded tree's figure at the slow corner with a margin
+# for wire. In lcc_top the rst port drives only the register, the skid resets
+# and the AXI4-Lite port, and is timed as it is.
+set reset_tree_level 60.0
+set reset_tree_slew 40.0
+set reset_tree_nets 0
+set reset_tree_loads 0
+
+proc reset_tree_net {net} {
+  global reset_tree_level reset_tree_slew reset_tree_nets reset_tree_loads
+  set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+  if {[llength $driver] != 1} {
+    error "reset net [get_full_name $net] has [llength $driver] drivers"
+  }
+  set loads {}
+  foreach pin [get_fanout -from $driver -pin_levels 1 -flat] {
+    if {[get_full_name $pin] != [get_full_name $driver]} {
+      lappend loads $pin
+    }
+  }
+  set count [llength $loads]
+  if {$count > 8} {
+    set levels [expr {int(ceil(log($count) / log(8)))}]
+    set cell [get_cells -of_objects $driver]
+    foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+      if {[llength [get_timing_edges -from $input -to $driver]] > 0} {
+        set_assigned_delay -cell -from $input -to $driver [expr {($levels + 1) * $reset_tree_level}]
+      }
+    }
+    set_assigned_transition $reset_tree_slew $driver
+    incr reset_tree_nets
+    incr reset_tree_loads $count
+  }
+  # through inverters and buffers
+  foreach pin $loads {
+    set cell [get_cells -of_objects $pin]
+    set reference [get_property $cell ref_name]
+    if {[regexp {^(INV|BUF)} $reference]} {
+      foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+        reset_tree_net [get_nets -of_objects $output]
+      }
+    }
+  }
+}
+
+# A unit mapped alone has its reset at the rst port, which like every input
+# port has an ideal driver here, so only lcc_top has a tree to estimate.
+if {$::env(LCC_TOP) == "lcc_top"} {
+  set reset_net [get_nets -quiet reset_reg]
+  if {[llength $reset_net] != 1} {
+    error "no net reset_reg in lcc_top"
+  }
+  reset_tree_net $reset_net
+}
 
 proc logic_depth {path_end} {
   set depth 0
@@ -23,6 +79,7 @@ proc logic_depth {path_end} {
   return $depth
 }
 
+puts [format "reset tree nets %d, loads %d" $reset_tree_nets $reset_tree_loads]
 puts [format "WNS %.1f ps" [sta::worst_slack -max]]
 puts [format "TNS %.1f ps" [sta::total_negative_slack -max]]
 set paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
