@@ -124,7 +124,9 @@ Operation   Time ``T``
 ==========  ==========================================================
 FB          ``E`` in the cycle after the ``s_axis_fb`` handshake
 ENQ         ``E`` in the cycle in which the arrival operation issues,
-            at or after the ``s_axis_txreq`` handshake
+            at the earliest in the fourth cycle after the
+            ``s_axis_txreq`` handshake, with no upper bound (see Request
+            arrival)
 REL         ``E`` in the cycle in which the release operation issues,
             which lies between the moment its pacing node became due and
             the grant's handshake on ``m_axis_txgnt``
@@ -334,19 +336,19 @@ The scrub starts at connection 0 when the reset sweep ends. The SCRUB of
 connection ``c`` becomes pending ``16 * c`` cycles after the start of a
 pass, and a pass lasts ``16 * NUM_CONN`` cycles, after which the next pass
 starts at connection 0. A pending SCRUB issues when no operation of its
-connection is in flight, in the same sense as a connection command, and
-when the maintenance client is free, which commands and timeout operations
-take first (see Timer rate and RTO_MIN floor). It holds no other operation.
-It takes its bank when no other operation does, and once it has been
-pending for 32 cycles it takes it from grant work and feedback, except that
-a feedback record can keep the bank from it in at most two cycles in a row
-(see Ordering). It can start to issue until 61 cycles after it became
-pending,
-and then issues at most 3 cycles later. A SCRUB that has not issued 64
-cycles after it became pending is dropped, SCRUB_SKIPPED counts it, and the
-connection is next visited one pass later. A SCRUB whose connection has no
-operation in flight during its 64 cycles is never dropped while the timer
-rate is within its limit.
+connection is in flight, in the same sense as a connection command, and when
+the maintenance client is free, which commands and timeout operations take
+first (see Timer rate and RTO_MIN floor). A CLOSE that has closed its
+connection does not hold the SCRUB while it flushes its rejects. A pending
+SCRUB holds no other operation. It takes its bank when no other operation
+does, and once it has been pending for 32 cycles it takes it from grant work
+and feedback, except that a feedback record can keep the bank from it in at
+most two cycles in a row (see Ordering). It can start to issue until 61
+cycles after it became pending, and then issues at most 3 cycles later. A
+SCRUB that has not issued 64 cycles after it became pending is dropped,
+SCRUB_SKIPPED counts it, and the connection is next visited one pass later.
+A SCRUB whose connection has no operation in flight during its 64 cycles is
+never dropped while the timer rate is within its limit.
 
 A SCRUB runs at time ``T`` and changes nothing in a closed connection. In
 an open connection it applies these rules, each to the stored value before
@@ -383,15 +385,16 @@ next_release, last_decrease and min_start as untruncated times,
 last_decrease as a multiple of 1,024 ns, compare them without wrap, and
 leave the scrub out.
 
-A READ at time ``T`` applies the same rules to the values it returns,
-without storing them. With untruncated times, next_release therefore reads
-as ``(T[31:0] - 2^30) mod 2^32`` when it lies 2^30 ns or more before ``T``,
-and min_rtt reads as 0 when its window started 2^15 units or more before
-``T``, whether or not the scrub has visited the connection since. A window
-that started after ``T`` reads as current. This happens when feedback whose
-handshake follows the CMD_CTRL write of a READ is applied before the READ,
-and its window then starts at most 2^8 units after ``T`` within the limits
-below.
+A READ at time ``T`` of an open connection applies the same rules to the
+values it returns, without storing them. A READ of a closed connection
+returns its stored next_release and min_rtt. With untruncated times,
+next_release therefore reads as ``(T[31:0] - 2^30) mod 2^32`` when it lies
+2^30 ns or more before ``T``, and min_rtt reads as 0 when its window started
+2^15 units or more before ``T``, whether or not the scrub has visited the
+connection since. A window that started after ``T`` reads as current. This
+happens when feedback whose handshake follows the CMD_CTRL write of a READ
+is applied before the READ, and its window then starts at most 2^8 units
+after ``T`` within the limits below.
 
 The scrub issues one SCRUB every 16 cycles, which is one cycle in 64 of each
 bank (1.6%). Two visits of one connection lie at most
@@ -420,6 +423,14 @@ A request that passes intake is checked against the connection (INACTIVE,
 CLASS, OVERSIZE, PENDING) and otherwise appended to the queue. If the
 connection was IDLE, it becomes SCHEDULED with its pacing node due at
 ``max(next_release, T)`` when ``wake`` holds, and PARKED otherwise.
+
+No bound limits the time from a request's handshake to its arrival
+operation, even while the output has places and the pool has free nodes. A
+request waits at the intake while the queue of any bank is full, and in its
+bank's queue behind every earlier request of that bank (see Connection
+commands). A request at the head of that queue can wait behind a command or
+a timeout operation of its own connection, and for the bank cycles that
+feedback and maintenance operations take (see Ordering).
 
 Release (REL)
 ^^^^^^^^^^^^^
@@ -468,11 +479,14 @@ event is an ACK or ECN and the sample was not dropped. With a sample:
 2. If expired, ``min_rtt = r`` and ``min_start = w``. Otherwise
    ``min_rtt = min(min_rtt, r)``.
 3. The sample is an outlier when ``r > OUTLIER * min_rtt`` (with the
-   min_rtt of step 2). An outlier increments RTT_OUTLIER and leaves srtt.
+   min_rtt of step 2). An outlier increments RTT_OUTLIER.
 4. Otherwise, if srtt is 0, ``srtt = r << 4``. Else
    ``srtt = srtt_eff - (srtt_eff >> SRTT_SHIFT) + ((r << 4) >> SRTT_SHIFT)``.
 
-A sample below the floor changes neither min_rtt nor srtt.
+A sample below the floor changes neither min_rtt nor srtt. An event
+without a kept sample, because it has none, its sample was dropped or it is
+an outlier, leaves the stored srtt unchanged, and its new srtt for the pace
+is srtt_eff.
 
 ECN estimator
 -------------
@@ -557,14 +571,15 @@ Selection
 ^^^^^^^^^
 
 A grant picks a slot by weighted random selection. The weight of slot i is
-its score. If every used slot has score 0, every used slot has weight 1. With
-total weight ``W`` and a 16-bit value ``L`` from the selection LFSR, the draw
-is ``r = (L * W) >> 16`` and the slot is the first whose running weight sum
-exceeds r. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13 and 11,
-seeded 0xACE1 by reset and stepped once per release operation, whether or
-not it grants. A draw uses the LFSR value before its step, so the first draw
-after reset uses 0xACE1. A model may check only that the slot is in use and has a
-nonzero score unless all are 0.
+its score. If every used slot has score 0, every used slot has weight 1.
+With total weight ``W`` and a 16-bit value ``L`` from the selection LFSR,
+the draw is ``r = (L * W) >> 16`` and the slot is the first whose running
+weight sum exceeds r. The LFSR is a 16-bit Galois LFSR with taps 16, 14, 13
+and 11, seeded 0xACE1 by reset and stepped once per release operation,
+whether or not it grants, and by the drop of a stale pacing node. A draw
+uses the LFSR value before its step, so the first draw after reset uses
+0xACE1. A model may check only that the slot is in use and has a nonzero
+score unless all are 0.
 
 Score update
 ^^^^^^^^^^^^
@@ -1075,36 +1090,51 @@ W is NODE_WIDTH and N is ``2 * NUM_CONN``.
 Connection commands
 -------------------
 
-Software writes CMD_CONN and then CMD_CTRL. The command runs as a
-maintenance operation on the connection and sets CMD_STATUS.busy until it
-completes. A write to CMD_CTRL while busy, or before the reset sweep ends, is
-refused.
+Software writes CMD_CONN and then CMD_CTRL. A command takes the
+connection and class that CMD_CONN holds at its CMD_CTRL write. The command
+runs as a maintenance operation on the connection and sets CMD_STATUS.busy
+until it completes. A write to CMD_CTRL while busy, or before the reset
+sweep ends, is refused.
 
 A command waits until the operations of its connection that are already in
 flight have finished, and until the earlier requests of its connection have
 been applied (see Ordering). Requests and releases of the connection that
-arrive meanwhile wait behind it. The arrival operation of a request needs an
-output place, since it may produce a reject, so while ``m_axis_txgnt`` is
-stalled a command can wait for an earlier request for as long as the stall
-lasts.
+arrive meanwhile wait behind it.
 
-A command starts within 100 cycles of the CMD_CTRL write, not counting the
-cycles in which an earlier request that it waits for is held back. Requests
-of connections with the same ``conn[1:0]`` share one queue and are applied
-in their order. A cycle does not count when the command waits for a request
-of its connection that came before it, and either arrival operations have no
-output place, or the request at the head of that queue, of whichever
-connection, waits behind a timeout operation of its own connection (see
-Timer fires in Ordering).
+Requests pass the intake one at a time in their order, and each request that
+the intake does not reject takes a free request pool node there. Requests of
+connections with the same ``conn[1:0]`` then share the queue of one bank,
+which holds eight requests, and are applied in their order. The store takes
+no request from the intake while the queue of any bank is full. A command
+waits for the earlier requests of its connection wherever they are between
+``s_axis_txreq`` and the connection store, whether at the intake, waiting
+for a free pool node, or in the queue of their bank. The arrival operation
+of a request needs an output place, since it may produce a reject, so while
+``m_axis_txgnt`` is stalled, or while the pool has no free node, a command
+can wait for an earlier request for as long as that lasts.
+
+A command starts when its operation issues on the connection store, within
+100 cycles of the CMD_CTRL write, not counting the cycles in which an
+earlier request that it waits for is held back. A cycle does not count when
+the command waits for a request of its connection that came before it, and
+in that cycle
+
+- the request waits for a free request pool node,
+- the request waits at the intake while the queue of any bank is full,
+- arrival operations have no output place, or
+- the request at the head of the queue of its bank, of whichever
+  connection, waits behind a timeout operation of its own connection (see
+  Timer fires in Ordering).
 
 Feedback of the connection keeps flowing until the command has waited 64
 counted cycles. From then on it waits too, except in the cycles that do not
-count. Such feedback could neither free an output place nor speed a timeout
-operation, and a hold through a stalled output would stop ``s_axis_fb`` for
-every connection. Feedback held this way is the one case in which a window
-update can take longer than 12 cycles. While it is held, feedback records of
-other connections can wait at ``s_axis_fb`` behind it for the rest of the
-command's start bound, up to 34 counted cycles.
+count. Such feedback could neither free an output place, a pool node or a
+queue place nor speed a timeout operation, and a hold through a stalled
+output would stop ``s_axis_fb`` for every connection. Feedback held this way
+is the one case in which a window update can take longer than 12 cycles.
+While it is held, feedback records of other connections can wait at
+``s_axis_fb`` behind it for the rest of the command's start bound, up to 34
+counted cycles.
 
 ======  ===================================================================
 Op      Effect
@@ -1130,49 +1160,61 @@ CLOSE   Refused if the connection is not open. Otherwise active = 0,
         reject is queued for the output. The timer fields are unchanged,
         and the timer node is dropped when it fires.
 READ    Copies the connection's state into CONN_DATA0 to CONN_DATA13.
+        These registers change only on a READ and read 0 after reset.
 ======  ===================================================================
 
 A command refused by the connection store (the conditions in the table)
 completes with CMD_STATUS.done and CMD_STATUS.refused both set and
 increments CMD_REFUSED. A write to CMD_CTRL while a command is busy
 increments CMD_REFUSED and changes nothing else, whatever its op or
-connection, so CMD_STATUS keeps describing the running command. A write before the reset sweep ends, with
-op 0, or with a connection at or above NUM_CONN sets done and refused and
-increments CMD_REFUSED.
+connection, so CMD_STATUS keeps describing the running command. A write
+before the reset sweep ends, with op 0, or with a connection at or above
+NUM_CONN sets done and refused in the cycle after the write and increments
+CMD_REFUSED.
+
+An OPEN, a READ and a command refused by the connection store complete in
+the fourth cycle after they start, when CMD_STATUS.done is set and busy
+clears. A CLOSE that rejects ``n`` pending requests queues one CLOSED reject
+every three cycles and completes ``4 + 3 * n`` cycles after its start. Its
+flush takes one cycle more for each cycle in which the output has no place
+for its next reject, at most one more for each release operation of any
+connection that issues meanwhile, and up to three more when a timeout
+operation started in one of the three cycles before the CLOSE.
 
 READ returns the values as an operation of the connection reads them:
 cwnd_eff, srtt_eff and pace_eff with the connection's class profile, and
 the other fields as stored. The bounds apply to a closed connection too, so
 a connection never opened reads cwnd CWND_MIN and pace PACE_MIN of class 0
-with the reset profile. A feedback event stores the cwnd, srtt and pace
-it computed, which are within the bounds. Other operations leave cwnd, srtt
-and pace as they found them.
+with the reset profile.
 
 Profiles
 --------
 
 Each of the eight classes has an active profile. Software writes the staging
 profile and then writes APPLY with a class. The apply is refused, with
-STATUS.apply_refused set and APPLY_REFUSED incremented, when an earlier apply
-is still draining or when the staging profile is invalid: WEIGHT 0, CWND_MIN
-0, CWND_MIN above CWND_MAX, PATH_COUNT 0 or above NUM_PATHS, PENDING_LIMIT
-0, PACE_MIN above PACE_MAX, OUTLIER below 2, or SRTT_SHIFT or ECN_SHIFT 0.
-An accepted apply makes the staging copy the class's active profile before
-the APPLY write's response, for every operation that issues from then on.
-Operations already in flight finish with the old profile. STATUS.apply_busy
-is set for the 64 cycles starting with the first cycle in which the new
-profile is active, and another apply is accepted after that.
+STATUS.apply_refused set and APPLY_REFUSED incremented, when an earlier
+apply is still draining or when the staging profile is invalid: WEIGHT 0,
+CWND_MIN 0, CWND_MIN above CWND_MAX, PATH_COUNT 0 or above NUM_PATHS,
+PENDING_LIMIT 0, PACE_MIN above PACE_MAX, OUTLIER below 2, or SRTT_SHIFT or
+ECN_SHIFT 0. An apply is accepted during the reset sweep. An accepted apply
+makes the staging copy the class's active profile before the APPLY write's
+response, for every operation that issues from then on. Operations already
+in flight finish with the old profile. STATUS.apply_busy is set for the 64
+cycles starting with the first cycle in which the new profile is active, and
+another apply is accepted after that.
 
 Register map
 ------------
 
-Addresses are byte offsets, and bits 1:0 of an address are ignored. Every
+Addresses are byte offsets, and bits 1:0 of an address are ignored. A
+write is made in the cycle after the latest of its address handshake, its
+data handshake and the response handshake of the write before it. Every
 effect of a register write, counters and STATUS included, is visible to a
 read whose address is accepted after the write's response. Unlisted
-addresses answer SLVERR, and reads of
-them return 0. Writes to read-only registers are ignored with OKAY. Write
-strobes are honoured byte by byte on read-write registers; a write to a
-counter or a command register acts whatever the strobes.
+addresses answer SLVERR, and reads of them return 0. Writes to read-only
+registers are ignored with OKAY. Write strobes are honoured byte by byte on
+read-write registers, and a write to a counter or a command register
+(CMD_CTRL and APPLY) acts whatever the strobes.
 
 =======  ===============  ====  ===============================================
 Offset   Name             Type  Fields
@@ -1188,7 +1230,8 @@ Offset   Name             Type  Fields
 0x020    CMD_CONN         RW    [12:0] connection, [18:16] class for OPEN
 0x024    CMD_CTRL         WO    [1:0] op: 1 OPEN, 2 CLOSE, 3 READ; reads 0
 0x028    CMD_STATUS       RO    [0] busy, [1] done, [2] refused; done and
-                                refused clear when a command starts
+                                refused clear at a CMD_CTRL write that is
+                                not refused
 0x040    CONN_DATA0       RO    [0] active, [8:1] generation, [11:9] class,
                                 [12] incarnation, [14:13] state,
                                 [27:16] pending
@@ -1320,7 +1363,9 @@ The block has one clock domain and one synchronous reset. Reset clears every
 control register, the error counters, the engine time and the output, and
 restores the profiles and registers to their reset values. No stream
 transfer is accepted while ``rst`` is high. The AXI4-Lite port accepts
-transfers from the first cycle after ``rst`` falls.
+transfers from the first cycle after ``rst`` falls. A reset drops an
+AXI4-Lite access that has been accepted and not answered, and gives no
+response for it.
 
 After reset the engine clears its RAMs with a sweep. While it runs,
 ``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done
@@ -1334,18 +1379,20 @@ the first cycle in which ``tready`` is high is accepted.
 Ordering
 --------
 
-Grants of one connection leave in request order, and so do the rejects
-decided in its queue (WINDOW and CLOSED). A reject decided when the request
-arrives (RANGE, LENGTH, INACTIVE, CLASS, OVERSIZE, PENDING) is answered at
-once and may overtake requests of the same connection that are still queued.
-The rejects of one connection decided in its queue on arrival (INACTIVE,
-CLASS, OVERSIZE and PENDING) leave in request order among themselves. A
-request of the connection that is still unanswered when such a reject of a
-later request leaves was therefore queued, unless intake rejected it.
-Records of different connections are not ordered. Each connection's
-operations are applied atomically in the order in which they reach the
-connection store. Where two operations of one connection can reach it
-together, the outcome is stated here.
+Grants and WINDOW rejects of one connection leave in request order, and so
+do its CLOSED rejects among themselves. A CLOSED reject can leave before the
+grant or WINDOW reject of an earlier request. A record carries no request
+tag, so the transport pairs records with its requests by these rules. A
+reject decided when the request arrives (RANGE, LENGTH, INACTIVE, CLASS,
+OVERSIZE, PENDING) is answered at once and may overtake requests of the same
+connection that are still queued. The rejects of one connection decided in
+its queue on arrival (INACTIVE, CLASS, OVERSIZE and PENDING) leave in
+request order among themselves. A request of the connection that is still
+unanswered when such a reject of a later request leaves was therefore
+queued, unless intake rejected it. Records of different connections are not
+ordered. Each connection's operations are applied atomically in the order in
+which they reach the connection store. Where two operations of one
+connection can reach it together, the outcome is stated here.
 
 - Feedback and a release of one connection. The feedback event is applied
   before any release operation that issues 12 or more cycles after the
@@ -1398,7 +1445,8 @@ together, the outcome is stated here.
   CMD_CTRL write that starts a command on that connection may be applied
   before or after the command. A request whose handshake precedes the write
   by more than 16 cycles is applied before the command, however long the
-  output holds its arrival operation back, and the command waits for it.
+  output, the pool or a full bank queue holds it back, and the command
+  waits for it.
   Feedback of the connection whose handshake falls between that write and
   the command's completion may be applied before or after the command.
 - Feedback, grant work and maintenance on one bank. Feedback records, the
@@ -1435,7 +1483,8 @@ together, the outcome is stated here.
   64 ns plus the time from the drain to the issue of the release, which
   the reset value of 256 does with the output unstalled and the calendar
   within its release bound, so a paced grant's release time then equals
-  its next_release.
+  its next_release. A node drained before a LEAD write is released as
+  drained, and the new LEAD applies to slots not yet drained.
 
 Limits
 ------
