@@ -34,7 +34,7 @@ Units
 ==========================  =========================================================
 Module                      Role
 ==========================  =========================================================
-lcc_top                     skid buffers, sweep completion, wiring
+lcc_top                     reset register, skid buffers, sweep completion, wiring
 lcc_engine_time             engine time with its step credit
 lcc_scrub_walk              scrub walker, one SCRUB offered every 16 cycles
 lcc_skid                    two-entry skid buffer with registered ready and valid
@@ -102,21 +102,36 @@ lcc_fifo                    flop FIFO
 Clock, reset and start-up
 -------------------------
 
-There is one clock of 2.2 ns and one synchronous reset. The engine time
-register follows ``time_ns`` forward by at most its step credit in a cycle,
-which grows by 8 ns a cycle up to 2^17 ns, and without that bound until the
-reset sweep has ended. A backward step pulses the TIME_BACKWARD counter and a
-step held back by the credit pulses TIME_STEP_LIMITED. The feedback skid stores each
-record with the low 32 bits of the engine time of the next cycle, which is
-the event time the specification gives.
+There is one clock of 2.2 ns and one synchronous reset. The top level
+registers ``rst`` once in ``reset_reg`` and resets every unit from that
+register, so the reset fan-out starts at a flop and the units leave reset
+one cycle after ``rst`` falls. A reset of one cycle is enough.
+
+The engine time register follows ``time_ns`` forward by at most its step
+credit in a cycle, which grows by 8 ns a cycle up to 2^17 ns, and without
+that bound until the reset sweep has ended. A backward step pulses the
+TIME_BACKWARD counter and a step held back by the credit pulses
+TIME_STEP_LIMITED. The feedback skid stores each record with the low 32 bits
+of the engine time of the next cycle, which is the event time the
+specification gives.
 
 After reset the store writes zeros over its four bank arrays, all banks in
 parallel, in NUM_CONN / 4 cycles. The calendar qualifies every RAM entry by
 reset flops and is ready after 32 cycles, and the pool free map resets to
 all free in flops. The top level ANDs the three done signals into one
 registered init_done, which opens the request and feedback skids and is
-STATUS.init_done. The skids also gate their ready with reset, so no transfer
-is taken while reset is high.
+STATUS.init_done. With the cycle of the reset register, the stream readies
+rise ``NUM_CONN / 4 + 3`` cycles after ``rst`` falls from 256 connections
+up, and 36 cycles after it below, where the calendar's 32 cycles take
+longer.
+
+The three stream skids are reset by ``rst || reset_reg`` and gate their
+ready with that reset, so no stream transfer is taken while ``rst`` is high.
+The AXI4-Lite port, ``lcc_csr_port``, is reset by ``rst`` itself and gates
+its three readies with ``!rst`` like the stream skids. It therefore takes no
+transfer while ``rst`` is high and takes transfers from the first cycle
+after ``rst`` falls. The register write or read of such a transfer acts in
+the cycle after, when the rest of the block has left reset.
 
 Operation flow
 --------------

@@ -1359,21 +1359,21 @@ n   Name                Counts
 Reset
 -----
 
-The block has one clock domain and one synchronous reset. Reset clears every
-control register, the error counters, the engine time and the output, and
-restores the profiles and registers to their reset values. No stream
-transfer is accepted while ``rst`` is high. The AXI4-Lite port accepts
-transfers from the first cycle after ``rst`` falls. A reset drops an
-AXI4-Lite access that has been accepted and not answered, and gives no
-response for it.
+The block has one clock domain and one synchronous reset, and a reset of one
+cycle is enough. Reset clears every control register, the error counters,
+the engine time and the output, and restores the profiles and registers to
+their reset values. No stream transfer is accepted while ``rst`` is high.
+The AXI4-Lite port accepts transfers from the first cycle after ``rst``
+falls. A reset drops an AXI4-Lite access that has been accepted and not
+answered, and gives no response for it.
 
 After reset the engine clears its RAMs with a sweep. While it runs,
 ``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done
-is 0 and connection commands are refused. The sweep takes at most
-``2 * NUM_CONN + 64`` cycles. ``s_axis_txreq_tready`` and
-``s_axis_fb_tready`` stay low until the sweep ends and rise within two cycles
-of the first cycle in which STATUS.init_done reads 1. A transfer presented in
-the first cycle in which ``tready`` is high is accepted.
+is 0 and connection commands are refused. The sweep ends at most
+``2 * NUM_CONN + 64`` cycles after ``rst`` falls. ``s_axis_txreq_tready``
+and ``s_axis_fb_tready`` stay low until the sweep ends and rise within two
+cycles of the first cycle in which STATUS.init_done reads 1. A transfer
+presented in the first cycle in which ``tready`` is high is accepted.
 ``m_axis_txgnt_tvalid`` is low from reset until the first record.
 
 Ordering
