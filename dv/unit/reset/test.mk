@@ -2,3 +2,8 @@
 RESET_FILES := $(sort $(wildcard rtl/*.v)) dv/unit/reset/tb_reset_ready.sv
 
 $(eval $(call lcc_test,reset_ready,tb_reset_ready,$(RESET_FILES)))
+
+# AXI4-Lite transfers presented while the block alone is in reset.
+RESET_AXIL_FILES := $(sort $(wildcard rtl/*.v)) dv/unit/reset/tb_reset_axil.sv
+
+$(eval $(call lcc_test,reset_axil,tb_reset_axil,$(RESET_AXIL_FILES)))
