@@ -2276,6 +2276,96 @@ class test_timer_lossless_rates extends lcc_timeout_test;
   endtask
 endclass
 
+// An apply that lowers BACKOFF_MAX below a stored backoff takes effect at
+// the next fire that times the connection out, which leaves the new maximum
+// and sets the next fire one period at that backoff later. Each case climbs
+// to backoff 3 on its own connection of class 0 with a grant every 300
+// cycles and no feedback, and then lowers BACKOFF_MAX to 0 or 1.
+class test_timer_backoff_lowered extends lcc_timeout_test;
+  localparam int FIRST_CONN = 70;
+  localparam int CLASS_ID = 0;
+  localparam int RTO_TICKS = 4;
+  localparam int CLIMB_MAX = 5;
+  localparam int CLIMB_TIMEOUTS = 3;
+  // 300 cycles apart, the grants of the two periods before a fire stay below
+  // CWND_MIN, so the window never parks the connection and its inflight
+  // never falls to 0, which would let the next grant set progress
+  localparam int LENGTH = 100;
+  localparam int GRANT_CYCLES = 300;
+  localparam int FIRE_LIMIT_CYCLES = 60000;
+
+  int lowered_max[] = '{0, 1};
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  // A grant every GRANT_CYCLES until TIMEOUT reaches `total`. The last grant
+  // is out before it returns, so a READ then meets no release in flight.
+  task grant_until_timeouts(int conn, int total);
+    bit [31:0] timeouts;
+    int start = env.cycle;
+    do begin
+      void'(env.send_request(conn, LENGTH, CLASS_ID));
+      env.wait_cycles(GRANT_CYCLES);
+      env.read_counter(COUNTER_TIMEOUT, timeouts);
+    end while (timeouts < total && env.cycle - start < FIRE_LIMIT_CYCLES);
+    check(timeouts == total, $sformatf(
+          "conn %0d: TIMEOUT reads %0d, expected %0d", conn, timeouts, total));
+  endtask
+
+  task lower_backoff(int conn, int backoff_max);
+    lcc_profile profile = timer_profile(RTO_TICKS, 1, CLIMB_MAX);
+    lcc_conn_record record;
+    bit [31:0] timeouts;
+    bit [19:0] climbed_due;
+    int expected_backoff = (backoff_max < CLIMB_TIMEOUTS + 1) ? backoff_max : CLIMB_TIMEOUTS + 1;
+    bit [19:0] expected_due;
+    apply_checked(CLASS_ID, profile);
+    env.read_counter(COUNTER_TIMEOUT, timeouts);
+    open_checked(conn, CLASS_ID);
+
+    // the first fire finds progress from the first grant, the next three
+    // time out
+    grant_until_timeouts(conn, timeouts + CLIMB_TIMEOUTS);
+    env.read_connection(conn, record);
+    climbed_due = record.due();
+    check(record.backoff() == CLIMB_TIMEOUTS, $sformatf(
+          "conn %0d: backoff %0d after %0d timeouts", conn, record.backoff(), CLIMB_TIMEOUTS));
+    env.scoreboard.compare_record(conn, record, env.engine_time);
+
+    profile.backoff_max = 3'(backoff_max);
+    apply_checked(CLASS_ID, profile);
+    grant_until_timeouts(conn, timeouts + CLIMB_TIMEOUTS + 1);
+    env.read_connection(conn, record);
+    expected_due = climbed_due + 20'(RTO_TICKS << expected_backoff);
+    $display("BACKOFF_MAX %0d: due %0d before the fire, backoff %0d and due %0d after it",
+             backoff_max, climbed_due, record.backoff(), record.due());
+    check(record.backoff() == expected_backoff, $sformatf(
+          "conn %0d: backoff %0d after a timeout with BACKOFF_MAX %0d, expected %0d",
+          conn,
+          record.backoff(),
+          backoff_max,
+          expected_backoff
+          ));
+    check(record.due() == expected_due, $sformatf(
+          "conn %0d: due %0d after the fire due in tick %0d, expected %0d",
+          conn,
+          record.due(),
+          climbed_due,
+          expected_due
+          ));
+    env.scoreboard.compare_record(conn, record, env.engine_time);
+    env.wait_answered();
+    close_checked(conn);
+    check_exact(conn);
+  endtask
+
+  task body();
+    foreach (lowered_max[i]) lower_backoff(FIRST_CONN + i, lowered_max[i]);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env env);
   case (name)
     "timer_backoff": begin
@@ -2364,6 +2454,10 @@ function automatic lcc_base_test lcc_create_timeout_test(string name, lcc_env en
     end
     "timer_far_due": begin
       test_timer_far_due item = new(env);
+      return item;
+    end
+    "timer_backoff_lowered": begin
+      test_timer_backoff_lowered item = new(env);
       return item;
     end
     default: return null;
