@@ -164,7 +164,8 @@ package lcc_tb_pkg;
     READY_ALWAYS,
     READY_RANDOM,
     READY_LOW,
-    READY_WITH_FEEDBACK
+    READY_WITH_FEEDBACK,
+    READY_PERIODIC
   } ready_mode_e;
 
   function automatic int log2_of(int value);
@@ -3690,6 +3691,8 @@ package lcc_tb_pkg;
     int                         feedback_gap_percent      = 0;
     ready_mode_e                ready_mode                = READY_ALWAYS;
     int                         ready_percent             = 100;
+    // READY_PERIODIC holds tready low in one cycle of every ready_period
+    int                         ready_period              = 8;
     int                         time_step_min             = 2;
     int                         time_step_max             = 3;
     longint unsigned            time_jump;
@@ -4088,6 +4091,7 @@ package lcc_tb_pkg;
         // is read after the rising edge, so this holds while it does not
         // depend on tvalid in the same cycle
         READY_WITH_FEEDBACK: txgnt_vif.tready = fb_vif.tvalid && fb_vif.tready;
+        READY_PERIODIC: txgnt_vif.tready = cycle % ready_period != 0;
         default: txgnt_vif.tready = 1'b0;
       endcase
 

@@ -1664,6 +1664,146 @@ class test_latency_probe extends lcc_directed_test;
   endtask
 endclass
 
+// LEAD written under paced traffic. Sixteen connections paced at 1 ns a
+// byte keep requests queued while LEAD moves between values of 2,000 to
+// 10,000 ns and 0 or 256, with the output ready in 7 cycles of 8. A node
+// drained under the larger LEAD may be released after a write that lowers
+// it. Every grant must match the model and keep its connection's pace. A
+// grant whose node went in well before its next_release, within one phase of
+// a large LEAD, must carry that next_release exactly.
+class test_lead_lowered extends lcc_directed_test;
+  localparam int FIRST_CONN = 80;
+  localparam int CONNS = 16;
+  localparam int CLASS_ID = 1;
+  localparam bit [31:0] PACE_ONE_NS_PER_BYTE = 32'h0001_0000;
+  localparam int REQUESTS = 24;
+  localparam int SHORTEST = 500;
+  localparam int LONGEST = 1500;
+  localparam int LARGE_LEAD_MIN = 2000;
+  localparam int LARGE_LEAD_MAX = 10000;
+  localparam int PHASE_CYCLES_MIN = 200;
+  localparam int PHASE_CYCLES_MAX = 800;
+  // A written LEAD is taken to hold from this long after the write's
+  // response, and the one before it up to the start of the write.
+  localparam int WRITE_SETTLE_NS = 200;
+  // Room from a grant's handshake, which follows the insert of the next
+  // node, to that node's next_release. Under a large LEAD it leaves far more
+  // than the drain to issue latency, so the release is exact.
+  localparam int EXACT_ROOM_NS = 1000;
+
+  int low_leads[] = '{0, 256};
+  longint unsigned phase_start[$];
+  longint unsigned phase_end[$];
+  int phase_lead[$];
+  lcc_output_record conn_grants[int][$];
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_output(lcc_output_record record);
+    super.on_output(record);
+    if (record.kind == KIND_GRANT) conn_grants[record.conn].push_back(record);
+  endfunction
+
+  task write_lead(int value);
+    if (phase_end.size() < phase_start.size()) phase_end.push_back(env.engine_time);
+    env.write_register(REG_LEAD, 32'(value));
+    phase_start.push_back(env.engine_time + WRITE_SETTLE_NS);
+    phase_lead.push_back(value);
+  endtask
+
+  // the phase of one LEAD value that holds `time_ns`, or -1 around a write
+  function int phase_of(longint unsigned time_ns);
+    foreach (phase_start[i])
+    if (time_ns >= phase_start[i] && (i >= phase_end.size() || time_ns < phase_end[i])) return i;
+    return -1;
+  endfunction
+
+  // full release time of a grant, from the low bits next to its handshake
+  function longint unsigned release_of(lcc_output_record record);
+    bit [18:0] difference = record.release_time - record.engine_time[18:0];
+    longint signed offset = longint'(difference);
+    if (difference[18]) offset -= longint'(1) << RELEASE_FIELD_WIDTH;
+    return longint'(record.engine_time) + offset;
+  endfunction
+
+  task check_grants(int conn);
+    lcc_output_record grants[$] = conn_grants[conn];
+    int exact = 0;
+    int expected_exact = 0;
+    check(grants.size() == REQUESTS, $sformatf(
+          "conn %0d: %0d grants, expected %0d", conn, grants.size(), REQUESTS));
+    for (int i = 1; i < grants.size(); i++) begin
+      lcc_output_record earlier = grants[i-1];
+      lcc_output_record later = grants[i];
+      longint unsigned next_release = release_of(earlier) + earlier.length;
+      longint signed step = longint'(release_of(later)) - longint'(release_of(earlier));
+      int phase = phase_of(earlier.engine_time);
+      bit under_large = phase >= 0 && phase_lead[phase] >= LARGE_LEAD_MIN;
+      check(step >= earlier.length, $sformatf(
+            "conn %0d: grant %0d released %0d ns after one of %0d bytes",
+            conn,
+            i,
+            step,
+            earlier.length
+            ));
+      if (step == earlier.length) exact++;
+      if (under_large && phase_of(later.engine_time) == phase &&
+          next_release >= earlier.engine_time + EXACT_ROOM_NS) begin
+        expected_exact++;
+        check(step == earlier.length, $sformatf(
+              "conn %0d: grant %0d released %0d ns after one of %0d bytes under LEAD %0d",
+              conn,
+              i,
+              step,
+              earlier.length,
+              phase_lead[phase]
+              ));
+      end
+    end
+    $display("conn %0d: %0d grants, %0d of %0d steps exact, %0d of them expected", conn,
+             grants.size(), exact, grants.size() - 1, expected_exact);
+    check(expected_exact > 0, $sformatf("conn %0d: no grant expected exact", conn));
+  endtask
+
+  function int large_lead();
+    return $urandom_range(LARGE_LEAD_MAX, LARGE_LEAD_MIN);
+  endfunction
+
+  task body();
+    lcc_profile profile = new();
+    profile.pace_min = PACE_ONE_NS_PER_BYTE;
+    profile.pace_max = PACE_ONE_NS_PER_BYTE;
+    apply_checked(CLASS_ID, profile);
+    write_lead(large_lead());
+    for (int i = 0; i < CONNS; i++) open_checked(FIRST_CONN + i, CLASS_ID);
+    env.ready_mode   = READY_PERIODIC;
+    env.ready_period = 8;
+    for (int r = 0; r < REQUESTS; r++) begin
+      for (int i = 0; i < CONNS; i++)
+        void'(env.send_request(FIRST_CONN + i, $urandom_range(LONGEST, SHORTEST), CLASS_ID));
+    end
+
+    // lower LEAD while nodes wait, and raise it again
+    for (int k = 0; env.scoreboard.outstanding() != 0 || env.request_queue.size() != 0; k++) begin
+      env.wait_cycles($urandom_range(PHASE_CYCLES_MAX, PHASE_CYCLES_MIN));
+      write_lead(low_leads[k%2]);
+      env.wait_cycles($urandom_range(PHASE_CYCLES_MAX, PHASE_CYCLES_MIN));
+      write_lead(large_lead());
+    end
+    env.wait_answered();
+    phase_end.push_back(env.engine_time);
+    foreach (phase_lead[i])
+      $display("LEAD %0d from %0d ns to %0d ns", phase_lead[i], phase_start[i], phase_end[i]);
+    for (int i = 0; i < CONNS; i++) begin
+      check_grants(FIRST_CONN + i);
+      env.check_connection(FIRST_CONN + i);
+      check_exact(FIRST_CONN + i);
+    end
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env env);
   lcc_directed_test test;
   case (name)
@@ -1785,6 +1925,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "latency_probe": begin
       test_latency_probe item = new(env);
+      return item;
+    end
+    "lead_lowered": begin
+      test_lead_lowered item = new(env);
       return item;
     end
     default: return null;

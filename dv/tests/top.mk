@@ -10,7 +10,8 @@ LCC_TOP_DIRECTED = reset_values open_close_read reject_intake reject_pending \
   reject_window reject_closed fb_validation fb_timestamp_wrap rtt_floor rtt_outlier \
   ecn_decrease additive_increase pace_spacing parked_wake back_to_back \
   fb_grant_same_cycle close_reopen_stale profile_swap long_backpressure reset_traffic \
-  trim_recycle reciprocal_bound time_forward_step apply_refused scrub_busy pace_ceiling
+  trim_recycle reciprocal_bound time_forward_step apply_refused scrub_busy pace_ceiling \
+  lead_lowered
 
 $(foreach name,$(LCC_TOP_DIRECTED),$(eval $(call lcc_top_test,top_$(name),$(name),,)))
 
