@@ -294,9 +294,17 @@ apply_refused           applies refused for RTO_MIN 0, for OUTLIER 1 and
 scrub_busy              feedback of one connection in every cycle for two
                         scrub passes, so that its SCRUB is dropped and
                         SCRUB_SKIPPED is above 0
+lead_lowered            16 connections paced at 1 ns a byte with 24 requests
+                        queued on each, the output ready in 7 cycles of 8,
+                        and LEAD written every 200 to 800 cycles, between
+                        2,000 to 10,000 ns and 0 or 256, under the bound
+                        checkers: every grant, each release at least the
+                        earlier grant's length after the one before, and
+                        exact under a large LEAD when the node went in at
+                        least 1,000 ns before its next_release
 trim_disabled           NACK dropped by check 3 (build TRIM_EN = 0)
-mp_disabled_*           fb_validation and trim_recycle with MP_EN = 0 and one
-                        path
+mp_disabled_*           fb_validation, trim_recycle and
+                        timer_backoff_lowered with MP_EN = 0 and one path
 full_size_*             open_close_read at NUM_CONN 8192, NUM_PATHS 16,
                         NUM_REQ 4096
 random_*                3,000 random requests over 64 connections of four
@@ -362,6 +370,13 @@ bank_stalls             bank_contention with the output held low for up to
 bank_one_conn           bank_contention with runs of 8 to 64 feedback
                         records for one connection back to back
 ======================  =====================================================
+
+The block test ``reset_axil`` (``dv/unit/reset``) resets the block alone
+for 1 to 6 cycles while its AXI4-Lite master keeps running. The master
+presents a read of ID and a write of 300 to LEAD in reset, or first in the
+cycle after it. Every AXI4-Lite and stream ready must be low while rst is
+high, and both transfers must be taken in the first cycle after rst falls
+and answered, with ID read right and LEAD then reading 300.
 
 Timeout tracker tests
 ---------------------
@@ -475,6 +490,12 @@ timer_quiet_period      a period with bytes in flight but no grant and no
                         answer: no slot dormant or checked, the held slot
                         timed out, and the connection timeout's probe on the
                         best live slot
+timer_backoff_lowered   a grant every 300 cycles without any ACK on a class
+                        with BACKOFF_MAX 5: READ backoff 3 after three
+                        timeouts, then an apply with BACKOFF_MAX 0, and on a
+                        second connection 1, after which the next timeout
+                        leaves backoff 0 and due 4 ticks on (1 and 8 ticks);
+                        also on the MP_EN = 0 build
 time_backward_credit    ``time_ns`` held 8,000 cycles behind engine time,
                         then a forward step of 120 us: taken at once with
                         the full credit, TIME_STEP_LIMITED 0, TIME_BACKWARD
