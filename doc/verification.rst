@@ -33,13 +33,14 @@ lcc_base_test       reset, sweep, body, drain and end-of-test checks, with
 ==================  ==========================================================
 
 Requests and feedback records wait in queues in the environment and are
-presented with a random gap. The grant output is always ready, randomly
-ready, held low, or ready only in the cycles that take a feedback record. A test selects itself with ``+TEST=<name>`` and the seed
+presented with a random gap. The grant output is always ready, randomly ready,
+held low, low in one cycle of every few, or ready only in the cycles that take
+a feedback record. A test selects itself with ``+TEST=<name>`` and the seed
 with ``+SEED=<n>``. Every simulation starts from a random initial state
-(``+verilator+rand+reset+2``) with assertions enabled. The environment stops
-a run with ``$fatal`` once it and the scoreboard have reported 200 errors,
-since a scoreboard that has lost the design can repeat an error every cycle
-while the test waits out its own limits.
+(``+verilator+rand+reset+2``) with assertions enabled. The environment stops a
+run with ``$fatal`` once it and the scoreboard have reported 200 errors, since
+a scoreboard that has lost the design can repeat an error every cycle while
+the test waits out its own limits.
 
 Ordering freedom in the model
 -----------------------------
