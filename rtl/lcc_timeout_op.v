@@ -281,8 +281,10 @@ module lcc_timeout_op #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SRTT_WIDTH-1:0] srtt_eff = srtt_bounded(s_srtt, rtt_floor);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [BACKOFF_WIDTH-1:0] backoff_next = (timed_out && backoff < backoff_max) ?
-      backoff + 1'b1 : backoff;
+  // A time-out also brings a stored backoff above a lowered BACKOFF_MAX down
+  // to it, while a fire with progress keeps it.
+  wire [BACKOFF_WIDTH-1:0] backoff_next = !timed_out ? backoff
+      : (backoff < backoff_max) ? backoff + 1'b1 : backoff_max;
   reg [TIMER_WIDTH-1:0] timer_checked;
 
   always @* begin

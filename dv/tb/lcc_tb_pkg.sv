@@ -1254,6 +1254,7 @@ package lcc_tb_pkg;
           state.cwnd = profile.cwnd_min;
           state.set_ai_count(0);
           if (timer.backoff < profile.backoff_max) timer.backoff++;
+          else timer.backoff = profile.backoff_max;
           timer.counts[0]++;
         end
         timer.progress = 0;

@@ -42,6 +42,8 @@ class store_model;
   bit probed[];
   bit [1:0] timer_linked[];
   int counts[30];
+  // timed-out fires that found the stored backoff above BACKOFF_MAX
+  int backoff_capped;
 
   // Grants set their slot's carried mark once the grant record shows the slot.
   // A feedback event applied after the grant and before the record clears the
@@ -262,7 +264,9 @@ class store_model;
         timed_out = 1;
         cwnd[c] = field(0, 22);
         ai_count[c] = 0;
+        if (backoff[c] > field(324, 3)) backoff_capped++;
         if (backoff[c] < field(324, 3)) backoff[c]++;
+        else backoff[c] = 3'(field(324, 3));
         counts[23]++;
       end
       progress[c] = 0;
@@ -749,6 +753,9 @@ module tb_store;
   wire [15:0] fb_window_sequence;
   wire init_done;
   bit [342:0] profile;
+  // the profile of every class after BACKOFF_MAX is lowered
+  bit [342:0] profile_lowered;
+  logic [7:0] profile_select;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -760,9 +767,9 @@ module tb_store;
       .init_done         (init_done),
       .now_ns            (now_ns),
       .rtt_horizon       (HORIZON),
-      .profile_select    (8'd0),
+      .profile_select    (profile_select),
       .profile_buffer0   ({8{profile}}),
-      .profile_buffer1   ({8{profile}}),
+      .profile_buffer1   ({8{profile_lowered}}),
       .s_enq_valid       (s_enq_valid),
       .s_enq_ready       (s_enq_ready),
       .s_enq_conn        (s_enq_conn),
@@ -844,6 +851,9 @@ module tb_store;
   bit check_command_wait;
   int rto_min;
   int rto_multiple;
+  int rto_max;
+  int backoff_low;
+  int lower_cycle;
   int quiet_conns;
   bit release_turns;
   bit hold_calendar;
@@ -887,6 +897,19 @@ module tb_store;
               ));
     end
   endfunction
+
+  // Every class switches to the profile with the lower BACKOFF_MAX. An
+  // operation takes the profile selection of its issue cycle, so the model
+  // changes its profile after the operations issued in this cycle.
+  task automatic lower_backoff_max();
+    int above = 0;
+    for (int c = 0; c < NUM_CONN; c++)
+      if (model.active[c] && model.backoff[c] > backoff_low) above++;
+    $display("BACKOFF_MAX lowered to %0d in cycle %0d, %0d connections above it", backoff_low,
+             cycle, above);
+    profile_select <= 8'hff;
+    model.profile = profile_lowered;
+  endtask
 
   task automatic step_checks();
     bit [447:0] data;
@@ -1052,6 +1075,7 @@ module tb_store;
     end
     for (int i = 0; i < 30; i++) dut_counts[i] += count_increment[i];
     dut_counts[24] += path_timeout_count;
+    if (cycle == lower_cycle) lower_backoff_max();
     // feedback latency from the handshake on s_fb
     if (s_fb_valid && s_fb_ready) begin
       fb_accept_cycle[dut.u_issue.u_pick.fb_accept_count_reg] = cycle;
@@ -1487,6 +1511,13 @@ module tb_store;
     // a short timer period, so that fires come every few thousand cycles
     if ($value$plusargs("rto_min=%d", rto_min)) profile[304+:16] = 16'(rto_min);
     if ($value$plusargs("rto_multiple=%d", rto_multiple)) profile[320+:4] = 4'(rto_multiple);
+    if ($value$plusargs("rto_max=%d", rto_max)) profile[327+:16] = 16'(rto_max);
+    // BACKOFF_MAX lowered in the given cycle of the random traffic
+    if (!$value$plusargs("lower_cycle=%d", lower_cycle)) lower_cycle = -1;
+    if (!$value$plusargs("backoff_low=%d", backoff_low)) backoff_low = 0;
+    profile_lowered = profile;
+    profile_lowered[324+:3] = 3'(backoff_low);
+    profile_select = 8'd0;
     if (!$value$plusargs("quiet_conns=%d", quiet_conns)) quiet_conns = 0;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     seed = 1;
@@ -1585,6 +1616,10 @@ module tb_store;
     for (int i = 2; i < 27; i++) if (i < 20 || i >= 23) $write(" %0d", dut_counts[i]);
     $display("");
     foreach (fb_latency_hist[l]) $display("fb latency %0d: %0d", l, fb_latency_hist[l]);
+    if (lower_cycle >= 0) begin
+      $display("%0d timed-out fires found the backoff above BACKOFF_MAX", model.backoff_capped);
+      if (model.backoff_capped == 0) error("no timed-out fire found the backoff above BACKOFF_MAX");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

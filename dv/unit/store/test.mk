@@ -32,6 +32,9 @@ STORE_MACRO_FILES := $(STORE_FILES) dv/models/fakeregfile_32x46.v dv/models/fake
 $(eval $(call lcc_test,store_macro,tb_store,$(STORE_MACRO_FILES),+cycles=20000 +seed=1,LCC_RAM_MACRO))
 $(eval $(call lcc_test,store_long,tb_store,$(STORE_FILES),+cycles=1000000 +seed=1,))
 $(eval $(call lcc_test,store_timers,tb_store,$(STORE_FILES),+cycles=200000 +seed=1 +rto_min=20 +rto_multiple=1 +quiet_conns=16,))
+# BACKOFF_MAX lowered to 1 under connections that time out with a higher
+# stored backoff
+$(eval $(call lcc_test,store_backoff_lowered,tb_store,$(STORE_FILES),+cycles=120000 +seed=1 +rto_min=4 +rto_max=16 +rto_multiple=1 +quiet_conns=16 +lower_cycle=60000 +backoff_low=1,))
 
 STORE_SCRUB_FILES := $(filter-out dv/unit/store/tb_store.sv,$(STORE_FILES)) rtl/lcc_scrub_walk.v \
   dv/checkers/lcc_scrub_walk_checker.sv dv/unit/store/tb_store_scrub.sv
