@@ -393,3 +393,5 @@ Notes
 ``node_count`` is ``NODE_WIDTH + 1`` bits wide, since both nodes of every
 connection can be held at once. Lowering ``lead_ns`` takes effect once time
 has passed the slots already made due, since the due slot never moves back.
+The nodes of those slots are still released, and a node inserted meanwhile to
+one of those slots goes to the first future slot and waits for it.

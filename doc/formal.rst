@@ -878,6 +878,20 @@ release bound. With a
 drain that drops the second direct sub-list of every slot in a copy of the
 calendar, it stopped ``calendar_random`` after 233 cycles.
 
+LEAD may be written at any time, and a node drained under a higher LEAD is
+released after LEAD is lowered. The checker therefore counts a node as due,
+for its claim that no node is released early, from the first cycle since
+its insert in which ``now_ns`` plus the LEAD of that cycle reaches the start
+of its slot, and the tracked node's claim takes the monitor's ``waiting``
+register in the same way. With a constant LEAD, as in the proofs, this is
+the proofs' claim. The release bound still counts from that first cycle.
+The unit tests ``calendar_lead_lowered`` and ``calendar_lead_lowered_256``
+lower LEAD from between 2,000 and 10,000 ns to 0 and 256 ns while the node
+that the monitor follows is due and not yet released, among sixteen paced
+connections whose ready lists are popped in about 7 cycles of 8. With the
+claims measured from the present LEAD alone, both stopped at that node's
+release.
+
 Each of the two checkers also follows one node at a time with the
 proofs' monitor, ``lcc_tracked_node``, and restates the proofs' claims on
 its registers as concurrent assertions. Its bound is waived, as the

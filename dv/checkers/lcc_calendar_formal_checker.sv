@@ -40,9 +40,11 @@ module lcc_calendar_formal_checker #(
   longint release_number[NUM_NODES];
   longint class_released[NUM_CLASSES];
   longint class_popped[NUM_CLASSES];
-  // A node is waiting from the later of its insert and its drain time. Its
-  // key is its start cycle less six times the releases before it, so that
-  // the node with the least key is the one closest to its bound.
+  // A node is waiting from the later of its insert and its drain time, the
+  // first cycle in which now_ns plus the LEAD of that cycle reaches its slot,
+  // and stays waiting when LEAD is lowered. Its key is its start cycle less
+  // six times the releases before it, so that the node with the least key is
+  // the one closest to its bound.
   logic [NUM_NODES-1:0] waiting;
   logic [NUM_NODES-1:0] bounded;
   longint wait_key[NUM_NODES];
@@ -182,6 +184,7 @@ module lcc_calendar_formal_checker #(
   longint quiet_reg;
   wire track_held;
   wire track_released;
+  wire track_waiting;
   wire [2:0] track_class;
   wire [NODE_WIDTH:0] track_ahead;
   wire track_due;
@@ -233,7 +236,7 @@ module lcc_calendar_formal_checker #(
       .take         (track_pop),
       .held         (track_held),
       .released     (track_released),
-      .waiting      (),
+      .waiting      (track_waiting),
       .bounded      (),
       .due_time     (),
       .tag          (track_class),
@@ -252,8 +255,9 @@ module lcc_calendar_formal_checker #(
   assert property (@(posedge clk) disable iff (rst) track_release |-> release_class == track_class)
   else $error("calendar released tracked node %0d in class %0d", track_reg, release_class);
 
+  // A node drained under a higher LEAD may be released after LEAD is lowered.
   tracked_release_not_early :
-  assert property (@(posedge clk) disable iff (rst) track_release |-> track_due)
+  assert property (@(posedge clk) disable iff (rst) track_release |-> track_due || track_waiting)
   else $error("calendar released tracked node %0d before its drain time", track_reg);
 
   tracked_within_bound :
@@ -277,7 +281,7 @@ module lcc_calendar_formal_checker #(
 
   release_not_early :
   assert property (@(posedge clk) disable iff (rst)
-      release_valid |-> node_slot[release_node] <= horizon_slot)
+      release_valid |-> waiting[release_node] || node_slot[release_node] <= horizon_slot)
   else $error("calendar released node %0d before its drain time", release_node);
 
   release_within_bound :

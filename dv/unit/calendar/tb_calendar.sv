@@ -28,13 +28,16 @@ interface calendar_bus (
   logic [             59:0] drain_slot;
   logic [             59:0] drain_limit;
   logic [             49:0] cascade_slot;
+  logic                     tracked_held;
+  logic [TB_NODE_WIDTH-1:0] tracked_node;
 endinterface
 
 // Reference model and scoreboard. A node is held from its insert to its pop.
 // Its slot start is its absolute time rounded down to 16 ns, and it is due in
-// the first cycle in which now + lead reaches that start. Releases are seen
-// where the drain appends to the ready lists, and each class's ready list is
-// modelled as a queue in release order.
+// the first cycle since its insert in which now + lead reaches that start,
+// with the lead of that cycle, so that a lower lead leaves it due. Releases
+// are seen where the drain appends to the ready lists, and each class's ready
+// list is modelled as a queue in release order.
 class calendar_model;
   longint time_abs[TB_NODES];
   int node_class[TB_NODES];
@@ -45,6 +48,9 @@ class calendar_model;
   bit relaxed[TB_NODES];
   int ready_queue[8][$];
   longint now_at[$];
+  longint horizon_at[$];
+  // cycles whose now + lead lies below that of the cycle before
+  longint drops[$];
   longint releases_at[$];
   longint lead;
   int held_count;
@@ -67,6 +73,8 @@ class calendar_model;
   longint worst_relaxed;
   longint inserts;
   longint pops;
+  // releases of nodes that only a higher LEAD of an earlier cycle made due
+  longint released_under_higher_lead;
 
   function void fail(string what);
     errors++;
@@ -80,6 +88,8 @@ class calendar_model;
     end
     foreach (ready_queue[index]) ready_queue[index].delete();
     now_at.delete();
+    horizon_at.delete();
+    drops.delete();
     releases_at.delete();
     held_count = 0;
     release_total = 0;
@@ -89,22 +99,35 @@ class calendar_model;
     return time_abs[node] & ~longint'(15);
   endfunction
 
-  // first cycle at or after from whose now + lead reaches the slot start
-  function longint due_cycle(int node, longint from);
-    longint low = from;
-    longint high = longint'(now_at.size()) - 1;
-    longint start = slot_start(node);
-    if (now_at[high] + lead < start) return -1;
+  // first cycle from low to high whose now + lead reaches start, where
+  // now + lead does not drop
+  function longint first_reaching(longint low, longint high, longint start);
     while (low < high) begin
       longint middle = (low + high) / 2;
-      if (now_at[middle] + lead >= start) high = middle;
+      if (horizon_at[middle] >= start) high = middle;
       else low = middle + 1;
     end
     return low;
   endfunction
 
+  // first cycle at or after from whose now + lead reaches the slot start
+  function longint due_cycle(int node, longint from);
+    longint low = from;
+    longint start = slot_start(node);
+    foreach (drops[index]) begin
+      if (drops[index] <= low) continue;
+      if (horizon_at[drops[index]-1] >= start) return first_reaching(low, drops[index] - 1, start);
+      low = drops[index];
+    end
+    if (horizon_at[cycle()] < start) return -1;
+    return first_reaching(low, cycle(), start);
+  endfunction
+
   function void new_cycle(longint now);
+    if (horizon_at.size() != 0 && now + lead < horizon_at[horizon_at.size()-1])
+      drops.push_back(horizon_at.size());
     now_at.push_back(now);
+    horizon_at.push_back(now + lead);
     releases_at.push_back(release_total);
   endfunction
 
@@ -137,7 +160,7 @@ class calendar_model;
     if (klass != node_class[node])
       fail($sformatf(
            "node %0d released in class %0d, inserted in %0d", node, klass, node_class[node]));
-    if (now + lead < slot_start(node))
+    if (due_cycle(node, insert_cycle[node]) < 0)
       fail($sformatf(
            "node %0d released at %0d ns, slot starts at %0d ns with lead %0d",
            node,
@@ -147,6 +170,7 @@ class calendar_model;
            ),
            lead
            ));
+    else if (horizon_at[cycle()] < slot_start(node)) released_under_higher_lead++;
     released[node] = 1;
     release_cycle[node] = cycle();
     ready_queue[klass].push_back(node);
@@ -182,6 +206,10 @@ class calendar_model;
     end
   endfunction
 
+  function bit due_unreleased(int node);
+    return held[node] && !released[node] && due_cycle(node, insert_cycle[node]) >= 0;
+  endfunction
+
   function void pop(int klass, int node);
     if (ready_queue[klass].size() == 0) begin
       fail($sformatf("pop of class %0d with nothing released", klass));
@@ -192,7 +220,7 @@ class calendar_model;
            ));
     void'(ready_queue[klass].pop_front());
     if (!held[node]) fail($sformatf("node %0d popped while not held", node));
-    else if (now_at[cycle()] + lead < slot_start(node))
+    else if (due_cycle(node, insert_cycle[node]) < 0)
       fail($sformatf("node %0d popped before its slot start minus lead", node));
     held[node] = 0;
     held_count--;
@@ -229,6 +257,9 @@ class calendar_test;
   int watchdog;
   bit released_now;
   bit popped_now;
+  int popped_node;
+  // lead written at the start of the next cycle, none while negative
+  int lead_next = -1;
   bit fault_pop_empty = $test$plusargs("fault_pop_empty");
 
   function new(virtual calendar_bus vif);
@@ -310,6 +341,11 @@ class calendar_test;
     @(negedge vif.clk);
     advance();
     vif.now_ns = now;
+    if (lead_next >= 0) begin
+      vif.lead_ns = 16'(lead_next);
+      model.lead  = longint'(lead_next);
+      lead_next   = -1;
+    end
     model.new_cycle(now);
     if (int'(vif.node_count) != model.held_count)
       model.fail($sformatf("node_count %0d, model holds %0d", vif.node_count, model.held_count));
@@ -332,6 +368,7 @@ class calendar_test;
     #1;
     released_now = release_seen;
     popped_now   = pop_choice >= 0;
+    popped_node  = int'(vif.pop_node);
     if (pop_choice >= 0) begin
       model.pop(pop_choice, int'(vif.pop_node));
       free_nodes.push_back(int'(vif.pop_node));
@@ -584,6 +621,66 @@ class calendar_test;
     report("pops");
   endtask
 
+  // Sixteen paced connections keep one pacing node each on the calendar, as
+  // the store does for a connection with requests queued. A popped node
+  // comes back at the connection's next release time, at 1 ns a byte. Pops
+  // are offered in about 7 cycles of 8. LEAD starts between 2,000 and
+  // 10,000 ns and is lowered in a cycle in which the node that the checker's
+  // tracked node monitor follows is due and not yet released, so that it is
+  // released after the write under the lower LEAD.
+  task lead_lowered(int lead_low, int cycles);
+    int nodes[16];
+    longint next_release[16];
+    int connection_of[int];
+    int returning[$];
+    bit lowered = 0;
+    reset(2000 + $urandom_range(8000));
+    watchdog = 3000000;
+    pop_percent = 87;
+    foreach (nodes[index]) begin
+      nodes[index] = random_node();
+      connection_of[nodes[index]] = index;
+      next_release[index] = now + longint'($urandom_range(2000));
+      returning.push_back(index);
+    end
+    for (int phase = 0; phase < 2; phase++) begin
+      int left = cycles;
+      while (left > 0) begin
+        bit tracked_due = vif.tracked_held && model.due_unreleased(int'(vif.tracked_node));
+        if (phase == 1 && !lowered && tracked_due) begin
+          $display("lead_lowered: lead %0d lowered to %0d in cycle %0d", model.lead, lead_low,
+                   model.cycle() + 1);
+          lead_next = lead_low;
+          model.relaxed_mode = 1;
+          lowered = 1;
+        end
+        if (phase == 0 || lowered) left--;
+        if (returning.size() != 0) begin
+          int connection = returning.pop_front();
+          foreach (free_nodes[index]) begin
+            if (free_nodes[index] == nodes[connection]) begin
+              free_nodes.delete(index);
+              break;
+            end
+          end
+          cycle(nodes[connection], next_release[connection], connection % 8);
+        end else cycle();
+        if (popped_now) begin
+          int connection = connection_of[popped_node];
+          if (next_release[connection] < now + 64) next_release[connection] = now + 64;
+          next_release[connection] += 64 + longint'($urandom_range(8936));
+          returning.push_back(connection);
+        end
+      end
+    end
+    drain_all("lead_lowered");
+    $display("lead_lowered: %0d nodes released beyond the lower LEAD",
+             model.released_under_higher_lead);
+    if (model.released_under_higher_lead == 0)
+      model.fail("no node drained under the higher LEAD was released after the write");
+    report("lead_lowered");
+  endtask
+
   // one insert a cycle at 0.95 load over the mixed time profile
   task random_load(int cycles);
     reset(256);
@@ -626,6 +723,8 @@ module tb_calendar;
   assign bus.drain_slot    = u_dut.drain_slot_reg;
   assign bus.drain_limit   = u_dut.drain_limit;
   assign bus.cascade_slot  = u_dut.cascade_slot_reg;
+  assign bus.tracked_held  = u_dut.u_lcc_calendar_formal_checker.track_held;
+  assign bus.tracked_node  = u_dut.u_lcc_calendar_formal_checker.track_reg;
 
   initial begin
     calendar_test test;
@@ -642,6 +741,11 @@ module tb_calendar;
     if (name == "past" || name == "all") test.past(40000 * scale);
     if (name == "pops" || name == "all") test.pops(60000 * scale);
     if (name == "random" || name == "all") test.random_load(200000 * scale);
+    if (name == "lead_lowered" || name == "all") begin
+      int lead_low;
+      if (!$value$plusargs("lead_low=%d", lead_low)) lead_low = 0;
+      test.lead_lowered(lead_low, 20000);
+    end
     $display("calendar %s: %0d errors", name, test.model.errors);
     if (test.model.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -11,6 +11,9 @@ $(eval $(call lcc_test,calendar_jump_far,tb_calendar,$(CALENDAR_FILES),+calendar
 $(eval $(call lcc_test,calendar_past,tb_calendar,$(CALENDAR_FILES),+calendar_test=past))
 $(eval $(call lcc_test,calendar_pops,tb_calendar,$(CALENDAR_FILES),+calendar_test=pops))
 $(eval $(call lcc_test,calendar_random,tb_calendar,$(CALENDAR_FILES),+calendar_test=random))
+# LEAD lowered to 0 and to 256 ns under paced nodes drained with a higher LEAD
+$(eval $(call lcc_test,calendar_lead_lowered,tb_calendar,$(CALENDAR_FILES),+calendar_test=lead_lowered +lead_low=0))
+$(eval $(call lcc_test,calendar_lead_lowered_256,tb_calendar,$(CALENDAR_FILES),+calendar_test=lead_lowered +lead_low=256 +verilator+seed+7))
 $(eval $(call lcc_test,calendar_all_pnr,tb_calendar,$(CALENDAR_FILES),+calendar_test=all,TB_NUM_CONN=1024))
 $(eval $(call lcc_test,calendar_pop_empty,tb_calendar,$(CALENDAR_FILES),+calendar_test=random +fault_pop_empty,,popped empty class))
 $(eval $(call lcc_test,calendar_find,tb_cal_find,rtl/lcc_cal_find.v dv/unit/calendar/tb_cal_find.sv))
