@@ -1283,22 +1283,30 @@ reports and metrics give only the worst over both, and from CTS on the
 clock tree's earliest and latest register clock arrival at each corner.
 After detailed routing it extracts parasitics as the final report does and
 adds the timing and area metrics that the flow leaves out at that stage.
+After detailed routing and at the final report it also writes the count of
+unrouted nets, those with two or more pins and no wire, which the flow's
+own ``design_is_routed`` check looks for.
 
 ``syn/pnr_report.py`` then prints, for each of floorplan, place, cts, grt,
 route and finish, whether the stage was reached and, if so, the stage's
 wall time and peak memory, setup WNS and TNS and hold WNS and TNS at each
 corner and the flow's worst over both, cell area, instance count, core area
-and utilization, macro count and area, a DRC count and the worst setup path
-of each corner. A stage counts as reached only if its result is newer than
-that of the stage before, since the flow leaves the later results of an
-earlier run in place. The DRC count is placement violations up to CTS,
+and utilization, macro count and area, a DRC count, the unrouted nets at
+route and finish and the worst setup path of each corner. A stage counts
+as reached only if its result is newer than that of the stage before,
+since the flow leaves the later results of an earlier run in place. The DRC count is placement violations up to CTS,
 global route overflow and antenna violations at grt, the detailed router's
 violations at route, and the violations in the detailed router's DRC report
 of the final routing at finish. The flow's KLayout DRC of the final GDS
 (``make drc`` in the flow) is not part of the target, for the reason given
 under KLayout DRC below, and the report gives no figure from it. The target
 fails if a stage was not reached or a reached stage lacks one of the
-figures, and writes the report to ``lcc_pnr.rpt`` among the flow's reports.
+figures. It also fails when the last stage reached has a negative setup or
+hold WNS or TNS at either corner, global route overflow when that stage is
+grt, detailed routing violations when it is route or finish, or an unrouted
+net. The figures of earlier stages do not decide, since later stages repair
+timing and route what global routing left congested. The target writes the
+report to ``lcc_pnr.rpt`` among the flow's reports.
 ``make pnr_report`` prints the report of results already there,
 ``PNR_WORK=<dir>`` of another tree's ``build/orfs``.
 

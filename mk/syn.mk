@@ -31,12 +31,15 @@ synth:
 	grep -Eq '^$(SYNTH_TOP) +[0-9.]+ +[0-9]+ +[0-9]+ +[0-9]+$$' $(SYNTH_TIMING)
 	grep -Eq '^RAM wrappers [0-9]+, in macros [0-9]+$$' $(SYNTH_TIMING)
 	sed -n '/^WNS/,/^Startpoint/p' $(SYNTH_TIMING) | sed '$$d'
+	! grep -E '^WNS -' $(SYNTH_TIMING)
 
 # Layout. The whole block is laid out at 1,024 connections and 8 paths; a
 # unit other than lcc_top at its default parameters, the full size, under
 # the flow variant of its own name, so it shares the synthesis of
 # make synth SYNTH_TOP=<module>. The report is printed whether or not the
-# flow got through, and fails on a stage not reached.
+# flow got through. It fails on a stage not reached or a figure missing, and
+# on negative slack, DRC violations, global route overflow or unrouted nets
+# in the last stage reached.
 PNR_TOP ?= lcc_top
 ifeq ($(PNR_TOP),lcc_top)
 PNR_FLOW_VARIANT = pnr

@@ -45,6 +45,22 @@ foreach lcc_corner $::env(CORNERS) {
       [sta::worst_slack -min -corner $lcc_corner] \
       [sta::total_negative_slack -min -corner $lcc_corner]]
 }
+# Once detailed routing has run, the nets with two or more pins and no wire,
+# which the flow's own design_is_routed finds, are counted. At least one is
+# counted whenever that check fails.
+if {[lsearch {route finish} $lcc_stage] >= 0} {
+  set lcc_unrouted 0
+  if {![design_is_routed]} {
+    foreach lcc_net [[ord::get_db_block] getNets] {
+      if {![$lcc_net isSpecial] && [$lcc_net getWire] == "NULL"
+          && [llength [$lcc_net getITerms]] + [llength [$lcc_net getBTerms]] > 1} {
+        incr lcc_unrouted
+      }
+    }
+    set lcc_unrouted [expr {max($lcc_unrouted, 1)}]
+  }
+  puts $lcc_file "unrouted_nets $lcc_unrouted"
+}
 close $lcc_file
 
 # The worst setup path of each corner, in full.

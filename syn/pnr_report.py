@@ -3,6 +3,7 @@
 import argparse
 import glob
 import json
+import math
 import os
 import re
 import sys
@@ -22,16 +23,27 @@ def number(value):
     return "{:,.1f}".format(value)
 
 
+def negative(value):
+    """Below zero, including a slack that the hook rounded to -0.0."""
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
 def read_corners(path):
-    """Setup and hold figures, worst path and clock latency by corner."""
+    """Setup and hold figures, worst path and clock latency by corner, and
+    the unrouted net count of the routed stages."""
     corners = {}
     paths = {}
     latency = {}
+    unrouted = None
     if not os.path.exists(path):
-        return corners, paths, latency
+        return corners, paths, latency, unrouted
     corner = None
     start = None
     for line in open(path):
+        match = re.match(r"unrouted_nets (\d+)$", line.strip())
+        if match:
+            unrouted = int(match.group(1))
+            continue
         match = re.match(r"latency corner (\S+) tree (\S+) (\S+) reference (\S+) (\S+)$", line.strip())
         if match:
             latency[match.group(1)] = [float(x) for x in match.groups()[1:]]
@@ -57,7 +69,7 @@ def read_corners(path):
         match = re.match(r"\s*(-?[0-9.]+)\s+slack \((VIOLATED|MET)\)", line)
         if match and corner in paths and paths[corner][2] is None:
             paths[corner][2] = float(match.group(1))
-    return corners, paths, latency
+    return corners, paths, latency, unrouted
 
 
 def read_reference(path):
@@ -93,14 +105,16 @@ def step_usage(log_dir, pattern):
 
 
 def drc_count(stage, metrics, prefix, reports, logs):
-    """The DRC figure of a stage as (text, found)."""
+    """The DRC figure of a stage as (text, found, violations), where
+    violations is the global route overflow at grt, the DRC violations at
+    route and finish, and None before grt."""
     if stage in ("floorplan", "place", "cts"):
         if stage == "floorplan":
-            return "not routed", True
+            return "not routed", True, None
         key = prefix + "__design__violations"
         if key not in metrics:
-            return None, False
-        return "not routed; {} placement violations".format(int(metrics[key])), True
+            return None, False, None
+        return "not routed; {} placement violations".format(int(metrics[key])), True, None
     if stage == "grt":
         # The last congestion report of the global router's log, and the
         # antenna check after it.
@@ -113,22 +127,23 @@ def drc_count(stage, metrics, prefix, reports, logs):
                     overflow = int(match.group(1))
         key = prefix + "__antenna__violating__nets"
         if overflow is None or key not in metrics:
-            return None, False
+            return None, False, None
         return "not detail routed; global route overflow {}, {} nets with antenna violations".format(
-            overflow, int(metrics[key])), True
+            overflow, int(metrics[key])), True, overflow
     if stage == "route":
         key = prefix + "__route__drc_errors"
         if key not in metrics:
-            return None, False
-        return "{} detailed routing violations".format(int(metrics[key])), True
+            return None, False, None
+        count = int(metrics[key])
+        return "{} detailed routing violations".format(count), True, count
     # finish: the flow's DRC report, the detailed router's of the final
     # routing. The flow's KLayout DRC (make drc in the flow) is not run: it
     # had not finished after 20 minutes on a design of 1,000 um2.
     path = os.path.join(reports, "5_route_drc.rpt")
     if not os.path.exists(path):
-        return None, False
+        return None, False, None
     count = sum(1 for line in open(path, errors="replace") if line.startswith("violation type"))
-    return "{} in the detailed router's DRC report of the final routing".format(count), True
+    return "{} in the detailed router's DRC report of the final routing".format(count), True, count
 
 
 def main():
@@ -157,6 +172,8 @@ def main():
     # A result older than that of the stage before is left from an earlier
     # run, since the flow does not remove the later stages' results.
     previous = 0.0
+    last_stage = None
+    last_faults = []
     for stage, marks, metrics_file, prefix, step_prefix in STAGES:
         paths = [os.path.join(results, m) for m in marks]
         reached = all(os.path.exists(p) and os.path.getmtime(p) >= previous for p in paths)
@@ -176,8 +193,11 @@ def main():
             continue
         out.append("{}: reached, {:.1f} min, peak {:.1f} GB".format(stage, seconds / 60, peak))
         missing = []
+        # what fails the layout when this stage is the last one reached
+        faults = []
 
-        corners, paths, latency = read_corners(os.path.join(reports, "lcc_{}_corners.rpt".format(stage)))
+        corners, paths, latency, unrouted = read_corners(
+            os.path.join(reports, "lcc_{}_corners.rpt".format(stage)))
         setup = []
         hold = []
         for corner in corner_names:
@@ -187,6 +207,10 @@ def main():
             setup_ws, setup_tns, hold_ws, hold_tns = corners[corner]
             setup.append("{} {} / {}".format(corner, number(setup_ws), number(setup_tns)))
             hold.append("{} {} / {}".format(corner, number(hold_ws), number(hold_tns)))
+            if negative(setup_ws) or negative(setup_tns):
+                faults.append("setup WNS {} ps at {}".format(number(setup_ws), corner))
+            if negative(hold_ws) or negative(hold_tns):
+                faults.append("hold WNS {} ps at {}".format(number(hold_ws), corner))
 
         metrics = {}
         metrics_path = os.path.join(logs, metrics_file)
@@ -248,11 +272,23 @@ def main():
                 out.append("  ports referenced to    {}, early {} ps, late {} ps".format(
                     pin, number(early_margin), number(late_margin)))
 
-        drc, found = drc_count(stage, metrics, prefix, reports, logs)
+        drc, found, violations = drc_count(stage, metrics, prefix, reports, logs)
         if found:
             out.append("  DRC                    " + drc)
+            if stage == "grt" and violations:
+                faults.append("global route overflow {}".format(violations))
+            elif violations:
+                faults.append("{} DRC violations".format(violations))
         else:
             missing.append("DRC count")
+
+        if stage in ("route", "finish"):
+            if unrouted is None:
+                missing.append("unrouted net count")
+            else:
+                out.append("  unrouted nets          {}".format(unrouted))
+                if unrouted:
+                    faults.append("{} unrouted nets".format(unrouted))
 
         for corner in corner_names:
             if corner in paths and None not in paths[corner]:
@@ -265,8 +301,17 @@ def main():
         if missing:
             out.append("  missing: " + ", ".join(missing))
             failed.append(stage + " lacks " + ", ".join(missing))
+        last_stage = stage
+        last_faults = faults
 
-    out.append("FAIL: " + "; ".join(failed) if failed else "PASS: every stage reached with every figure")
+    # The slack, DRC, overflow and routing figures of the last stage reached
+    # decide, since later stages repair what earlier ones leave.
+    if last_faults:
+        failed.append("{}, the last stage reached, has {}".format(last_stage, ", ".join(last_faults)))
+
+    out.append("FAIL: " + "; ".join(failed) if failed else
+               "PASS: every stage reached with every figure, and finish has no negative slack at any corner, "
+               "DRC violation or unrouted net")
     text = "\n".join(out) + "\n"
     sys.stdout.write(text)
     if args.out:
