@@ -888,8 +888,9 @@ the proofs' claim. The release bound still counts from that first cycle.
 The unit tests ``calendar_lead_lowered`` and ``calendar_lead_lowered_256``
 lower LEAD from between 2,000 and 10,000 ns to 0 and 256 ns while the node
 that the monitor follows is due and not yet released, among sixteen paced
-connections whose ready lists are popped in about 7 cycles of 8. With the claims
-measured from the present LEAD alone, both stopped at that node's release.
+connections whose ready lists are popped in about 7 cycles of 8. With the
+claims measured from the present LEAD alone, both stopped at that node's
+release.
 
 Each of the two checkers also follows one node at a time with the
 proofs' monitor, ``lcc_tracked_node``, and restates the proofs' claims on
