@@ -396,9 +396,15 @@ Synthesis
 ``make synth`` runs the stock OpenROAD-flow-scripts synthesis of
 ``lcc_top`` for ASAP7 from ``syn/config.mk`` and then times the netlist
 with OpenSTA through ``syn/synth_timing.tcl``. The timing uses the slow
-corner libraries and the 2.2 ns clock of ``syn/constraint.sdc``. The reset
-input is not timed, because its net has no buffer tree before placement.
-The report ``build/orfs/reports/asap7/lcc/full/lcc_timing.rpt`` gives WNS,
+corner libraries and the 2.2 ns clock of ``syn/constraint.sdc``. Every
+path is timed, the reset among them. The ``rst`` input drives only the
+reset register, the skid resets and the AXI4-Lite port, and is timed like
+any input. The nets of the reset register (``reset_reg``), and the nets
+that it drives through inverters and buffers, have no buffer tree before
+placement, so each is timed as if its driver fed a tree of eight-way
+buffers, 60 ps for the driver and for each level, with a 40 ps slew at its
+loads, in place of its unbuffered load. The report's first line counts
+those nets and their loads. The report ``build/orfs/reports/asap7/lcc/full/lcc_timing.rpt`` gives WNS,
 TNS, the ten worst endpoints with their start points and logic depth, the
 cell area, flop count, macro count and macro RAM bits of each top-level
 instance, every RAM wrapper left in flops with its flop count, and the ten
@@ -523,7 +529,26 @@ full size           e80ba5c       150 min      -35.1           -2,007.2
 1,024 connections   e80ba5c       129 min      -95.4           -7,314.0
 full size           f6a4cf0       122 min      2.7             0.0
 1,024 connections   f6a4cf0       106 min      190.4           0.0
+full size           ab9588e       66 min       177.3           0.0
+1,024 connections   ab9588e       54 min       194.6           0.0
 ==================  ============  ===========  ==============  =========
+
+The runs before commit ab9588e left every path from ``rst`` untimed, by a
+false path, and ``rst`` then reached every unit's reset unregistered from
+the port. Commit ab9588e resets the units from ``reset_reg`` and is the
+first tree whose runs time the reset. Its worst reset paths start at
+``reset_reg`` and end at the bank read address of the issue pick
+(``u_store/u_issue.u_pick/bank_rd_addr``), with 771.9 ps of slack at full
+size and 776.3 ps at 1,024 connections, and from the ``rst`` port, whose
+skid reset reaches the same registers through the feedback skid's ready and
+the store's feedback-behind flag, 544.8 ps and 549.3 ps. At full size the
+estimate covers 4,191 nets with 41,988 loads, and 3,828 nets with 38,362
+loads at 1,024 connections. The ten worst paths of both runs start at a
+stage address register of the release pipeline
+(``u_store/u_datapath.u_release_pipeline/rel_stage_addr``) and end at the
+control law's registered inflight operand, at a logic depth of 39 to 43.
+The pool link array's write address, the worst path of f6a4cf0 at full
+size, is no longer among them.
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
 both of its runs the worst paths ran from the maintenance operation's
