@@ -129,7 +129,8 @@ module lcc_admit #(
       .s_data (arrival),
       .m_valid(m_enq_valid),
       .m_ready(m_enq_ready),
-      .m_data (enq_data)
+      .m_data (enq_data),
+      .behind ()
   );
 
   lcc_skid #(
@@ -143,7 +144,8 @@ module lcc_admit #(
       .s_data (reject_record),
       .m_valid(m_reject_valid),
       .m_ready(m_reject_ready),
-      .m_data (m_reject_data)
+      .m_data (m_reject_data),
+      .behind ()
   );
 
   // Both buffers keep their ready in a flop, so the intake ready stays an AND

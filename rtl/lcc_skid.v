@@ -9,7 +9,8 @@ module lcc_skid #(
     input  wire [WIDTH-1:0] s_data,
     output wire             m_valid,
     input  wire             m_ready,
-    output wire [WIDTH-1:0] m_data
+    output wire [WIDTH-1:0] m_data,
+    output wire             behind
 );
 
   reg              s_ready_reg;
@@ -30,6 +31,7 @@ module lcc_skid #(
   assign s_ready = s_ready_reg && !rst;
   assign m_valid = m_valid_reg;
   assign m_data  = m_data_reg;
+  assign behind  = skid_valid_reg;
 
   always @* begin
     m_valid_next    = m_valid_reg;

@@ -210,7 +210,8 @@ module lcc_top #(
       .s_data (s_axis_txreq_tdata),
       .m_valid(request_valid),
       .m_ready(request_ready),
-      .m_data (request_data)
+      .m_data (request_data),
+      .behind ()
   );
 
   wire                    enq_valid;
@@ -268,12 +269,9 @@ module lcc_top #(
       .s_data ({engine_time_next_low, s_axis_fb_tdata}),
       .m_valid(feedback_valid),
       .m_ready(feedback_ready),
-      .m_data (feedback_data)
+      .m_data (feedback_data),
+      .behind (feedback_behind)
   );
-
-  // The skid's ready falls exactly while its second entry is full, so a
-  // valid output with ready low means two records past the handshake.
-  assign feedback_behind = feedback_valid && !s_axis_fb_tready;
 
   // release selection
   wire [           7:0] ready_nonempty;
@@ -424,7 +422,8 @@ module lcc_top #(
       .s_data (output_data),
       .m_valid(m_axis_txgnt_tvalid),
       .m_ready(m_axis_txgnt_tready),
-      .m_data (m_axis_txgnt_tdata)
+      .m_data (m_axis_txgnt_tdata),
+      .behind ()
   );
 
 endmodule

@@ -44,3 +44,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_queue_fields.v" -match "*'paci
 // The maintenance pipeline reads a class profile whole, like the store.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_maint.v" -match "*'*profile*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_defs.vh" -match "*'profile'*"
+
+// The intake's reject buffer never needs to know whether a second record
+// waits in it.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lcc_admit.v" -match "*'behind'*"

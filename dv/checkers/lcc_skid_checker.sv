@@ -9,7 +9,8 @@ module lcc_skid_checker #(
     input wire [WIDTH-1:0] s_data,
     input wire             m_valid,
     input wire             m_ready,
-    input wire [WIDTH-1:0] m_data
+    input wire [WIDTH-1:0] m_data,
+    input wire             behind
 );
 
   localparam ENTRIES = 2;
@@ -46,6 +47,10 @@ module lcc_skid_checker #(
   assert property (@(posedge clk) disable iff (rst) held_q.size() <= ENTRIES)
   else $error("skid holds more than two entries");
 
+  behind_counts_held :
+  assert property (@(posedge clk) disable iff (rst) behind == (held_q.size() == ENTRIES))
+  else $error("skid behind flag disagrees with %0d records held", held_q.size());
+
   // order scoreboard
   always @(posedge clk) begin
     if (rst) begin
@@ -78,5 +83,6 @@ bind lcc_skid lcc_skid_checker #(
     .s_data (s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
-    .m_data (m_data)
+    .m_data (m_data),
+    .behind (behind)
 );

@@ -691,6 +691,7 @@ class test_bank_stalls extends lcc_contention_test;
     stall_bursts = 1;
     run_cycles   = 24000;
     void'($value$plusargs("stall_longest=%d", stall_longest));
+    void'($value$plusargs("run_cycles=%d", run_cycles));
   endfunction
 
   virtual task start();
