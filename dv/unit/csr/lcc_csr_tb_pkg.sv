@@ -334,13 +334,17 @@ package lcc_csr_tb_pkg;
       return $urandom_range(0, 99) >= stall_percent;
     endfunction
 
+    // Each channel waits only for its own ready, as a master must not wait
+    // for AWREADY before WVALID or for WREADY before AWVALID. The readies
+    // follow the valids and rst within the cycle, so they are sampled at the
+    // rising edge, before the edge updates the port.
     task automatic send_address(bit [11:0] address);
       bit handshake;
-      idle_gap();
       vif.awvalid = 1;
       vif.awaddr  = address;
       vif.awprot  = 3'($urandom);
       do begin
+        @(posedge vif.clk);
         handshake = vif.awready;
         @(negedge vif.clk);
       end while (!handshake);
@@ -351,11 +355,11 @@ package lcc_csr_tb_pkg;
 
     task automatic send_data(bit [31:0] data, bit [3:0] strobe);
       bit handshake;
-      idle_gap();
       vif.wvalid = 1;
       vif.wdata  = data;
       vif.wstrb  = strobe;
       do begin
+        @(posedge vif.clk);
         handshake = vif.wready;
         @(negedge vif.clk);
       end while (!handshake);
@@ -367,28 +371,22 @@ package lcc_csr_tb_pkg;
 
     // Handshake cycles are counted in rising edges: after the edge a task
     // waits for the next falling edge, where vif.cycle already names it.
+    // The address and the data each follow their own random gap, so either
+    // may arrive first or both together.
     task automatic write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
                          output bit [1:0] response);
       bit handshake;
       last_write_handshake = 0;
-      case ($urandom_range(
-          0, 2
-      ))
-        0: begin
-          send_address(address);
-          send_data(data, strobe);
-        end
-        1: begin
-          send_data(data, strobe);
+      fork
+        begin
+          idle_gap();
           send_address(address);
         end
-        default: begin
-          fork
-            send_address(address);
-            send_data(data, strobe);
-          join
+        begin
+          idle_gap();
+          send_data(data, strobe);
         end
-      endcase
+      join
       do begin
         vif.bready = ready_now(write_stall_percent);
         handshake  = vif.bready && vif.bvalid;
@@ -399,19 +397,25 @@ package lcc_csr_tb_pkg;
       last_b_handshake = vif.cycle;
     endtask
 
-    task automatic read(bit [11:0] address, output bit [31:0] data, output bit [1:0] response);
+    task automatic send_read_address(bit [11:0] address);
       bit handshake;
-      idle_gap();
       vif.arvalid = 1;
       vif.araddr  = address;
       vif.arprot  = 3'($urandom);
       do begin
+        @(posedge vif.clk);
         handshake = vif.arready;
         @(negedge vif.clk);
       end while (!handshake);
       vif.arvalid = 0;
       vif.araddr = 12'($urandom);
       last_ar_handshake = vif.cycle;
+    endtask
+
+    task automatic read(bit [11:0] address, output bit [31:0] data, output bit [1:0] response);
+      bit handshake;
+      idle_gap();
+      send_read_address(address);
       do begin
         vif.rready = ready_now(read_stall_percent);
         handshake  = vif.rready && vif.rvalid;
