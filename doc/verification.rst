@@ -971,13 +971,13 @@ M102 and the fill added 32 rows, the table held 141 rows. The changes to
 the issue pick, the release pipeline, the record and the forwarding search
 and the split of the CSR block then moved 32 rows. ``--repoint`` now
 follows a line into another unit file when a module is split, as it did
-M21 into ``lcc_csr_port.v``. M10's line reads the same twice in
-``lcc_csr_port.v`` and was set by hand to the first place, line 162,
-where the split put the line drawn. M83, M84, M98, M105 and M135 were
-dropped because their lines are gone, and ``draw.py --fill 8``, ``--fill
-9`` and ``--fill 10`` drew M154 to M169 for the four new CSR files, the
-release time, the maintenance stage, the path update, the issue pick and
-the forwarding search. M159, one of the rows for ``lcc_csr_counters``,
+M21 into ``lcc_csr_port.v``. M10 was moved by hand to ``write_accept``
+in ``lcc_csr_port.v``, the handshake that takes the address and data of a
+write together, and still turns the AND of the data valid into an OR.
+M83, M84, M98, M105 and M135 were dropped because their lines are gone,
+and ``draw.py --fill 8``, ``--fill 9`` and ``--fill 10`` drew M154 to
+M169 for the four new CSR files, the release time, the maintenance stage,
+the path update, the issue pick and the forwarding search. M159, one of the rows for ``lcc_csr_counters``,
 inverts the bound of a loop whose header Verible had wrapped onto a line of
 its own, so the copy has no counter registers and the CSR testbench, which
 presets them, does not build. It was dropped, and ``draw.py`` now skips such

@@ -103,9 +103,8 @@ module lcc_csr_port (
   endfunction
 
   // write channel state
-  reg write_address_ready_reg;
+  reg write_ready_reg;
   reg [WORD_ADDR_WIDTH-1:0] write_word_reg;
-  reg write_data_ready_reg;
   reg [DATA_WIDTH-1:0] write_data_reg;
   reg [STRB_WIDTH-1:0] write_strobe_reg;
   reg write_stage_reg;
@@ -120,6 +119,7 @@ module lcc_csr_port (
   reg [DATA_WIDTH-1:0] rdata_reg;
   reg [RESP_WIDTH-1:0] rresp_reg;
 
+  wire write_accept = s_axil_awvalid && s_axil_wvalid && write_ready_reg && !rst;
   wire read_issue = !read_address_ready_reg && !rvalid_reg;
 
   // Byte offsets inside a word are ignored, and the protection attributes
@@ -128,19 +128,20 @@ module lcc_csr_port (
     s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot, s_axil_arprot
   };
 
-  // Gating with reset keeps a ready left high by the last cycle before reset
-  // from taking a transfer that the reset then drops.
-  assign s_axil_awready = write_address_ready_reg && !rst;
-  assign s_axil_wready = write_data_ready_reg && !rst;
-  assign s_axil_bvalid = bvalid_reg;
+  // Gating with rst keeps a ready or a response valid left high by the last
+  // cycle before reset from completing a transfer that the reset drops. The
+  // address and data of a write are taken in one handshake, so that a reset
+  // never splits a write.
+  assign s_axil_awready = write_accept;
+  assign s_axil_wready = write_accept;
+  assign s_axil_bvalid = bvalid_reg && !rst;
   assign s_axil_bresp = bresp_reg;
   assign s_axil_arready = read_address_ready_reg && !rst;
-  assign s_axil_rvalid = rvalid_reg;
+  assign s_axil_rvalid = rvalid_reg && !rst;
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = rresp_reg;
 
-  assign write_commit = !write_address_ready_reg && !write_data_ready_reg && !write_stage_reg
-      && !bvalid_reg;
+  assign write_commit = !write_ready_reg && !write_stage_reg && !bvalid_reg;
   assign write_word = write_word_reg;
   assign write_data = write_data_reg;
   assign write_strobe = write_strobe_reg;
@@ -151,20 +152,14 @@ module lcc_csr_port (
   // write channels
   always @(posedge clk) begin
     if (rst) begin
-      write_address_ready_reg <= 1'b1;
-      write_data_ready_reg    <= 1'b1;
-      write_stage_reg         <= 1'b0;
-      bvalid_reg              <= 1'b0;
+      write_ready_reg <= 1'b1;
+      write_stage_reg <= 1'b0;
+      bvalid_reg      <= 1'b0;
     end else begin
-      if (s_axil_awvalid && write_address_ready_reg) begin
-        write_address_ready_reg <= 1'b0;
+      if (write_accept) begin
+        write_ready_reg <= 1'b0;
       end else if (write_commit) begin
-        write_address_ready_reg <= 1'b1;
-      end
-      if (s_axil_wvalid && write_data_ready_reg) begin
-        write_data_ready_reg <= 1'b0;
-      end else if (write_commit) begin
-        write_data_ready_reg <= 1'b1;
+        write_ready_reg <= 1'b1;
       end
       write_stage_reg <= write_commit;
       if (write_stage_reg) begin
@@ -176,10 +171,8 @@ module lcc_csr_port (
   end
 
   always @(posedge clk) begin
-    if (s_axil_awvalid && write_address_ready_reg) begin
-      write_word_reg <= s_axil_awaddr[ADDR_WIDTH-1:2];
-    end
-    if (s_axil_wvalid && write_data_ready_reg) begin
+    if (write_accept) begin
+      write_word_reg   <= s_axil_awaddr[ADDR_WIDTH-1:2];
       write_data_reg   <= s_axil_wdata;
       write_strobe_reg <= s_axil_wstrb;
     end

@@ -95,6 +95,20 @@ module lcc_csr_checker #(
   assert property (@(posedge clk) port_rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("AXI4-Lite ready high while rst is high");
 
+  axil_no_response_in_reset :
+  assert property (@(posedge clk) port_rst |-> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("AXI4-Lite response valid high while rst is high");
+
+  // write address and data taken together
+  write_readies_equal :
+  assert property (@(posedge clk) s_axil_awready == s_axil_wready)
+  else $error("AWREADY and WREADY differ");
+
+  write_handshakes_together :
+  assert property (@(posedge clk)
+      (s_axil_awvalid && s_axil_awready) == (s_axil_wvalid && s_axil_wready))
+  else $error("write address and data taken in different cycles");
+
   // command handshake
   command_valid_known :
   assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(cmd_valid))

@@ -296,30 +296,59 @@ module tb_csr;
     join
     read_check(RTT_HORIZON);
 
-    // write data long before its address
-    fork
-      begin
-        bit [1:0] response;
-        master.max_gap = 0;
-        master.send_data(32'h55AA, 4'h3);
-        wait_cycles(40);
-        master.send_address(LEAD);
-        while (!bus.bvalid) wait_cycles(1);
-        check(bus.bresp == RESP_OKAY, "late address write response");
-        bus.bready = 1;
-        wait_cycles(1);
-        bus.bready = 0;
-        model.write(LEAD, 32'h55AA, 4'h3);
-      end
-      begin
-        wait_cycles(10);
-        read_check(LEAD);
-      end
-    join
-    read_check(LEAD);
+    // write data long before its address, and an address long before its data
+    for (int order = 0; order < 2; order++) begin
+      bit data_first = order == 0;
+      bit [31:0] data = data_first ? 32'h55AA : 32'hA55A;
+      fork
+        if (data_first) master.send_data(data, 4'h3);
+        else master.send_address(LEAD);
+        begin
+          for (int cycle = 0; cycle < 40; cycle++) begin
+            wait_cycles(1);
+            check(!bus.awready && !bus.wready, "half of a write taken");
+          end
+          if (data_first) master.send_address(LEAD);
+          else master.send_data(data, 4'h3);
+        end
+        begin
+          wait_cycles(10);
+          read_check(LEAD);
+        end
+      join
+      while (!bus.bvalid) wait_cycles(1);
+      check(bus.bresp == RESP_OKAY, "late write response");
+      bus.bready = 1;
+      wait_cycles(1);
+      bus.bready = 0;
+      model.write(LEAD, data, 4'h3);
+      read_check(LEAD);
+    end
     master.write_stall_percent = 30;
     master.read_stall_percent = 30;
     master.max_gap = 3;
+  endtask
+
+  // a reset while a write response and a read response wait for their readies
+  task automatic test_reset_with_responses();
+    fork
+      master.send_address(LEAD);
+      master.send_data($urandom, 4'hF);
+      master.send_read_address(ID);
+    join
+    while (!bus.bvalid || !bus.rvalid) wait_cycles(1);
+    bus.bready = 1;
+    bus.rready = 1;
+    fork
+      reset_dut();
+      repeat (4) begin
+        @(posedge clk);
+        check(!bus.bvalid && !bus.rvalid, $sformatf(
+              "response valid while rst is high, b %0d r %0d", bus.bvalid, bus.rvalid));
+      end
+    join
+    bus.bready = 0;
+    bus.rready = 0;
   endtask
 
   // error counters
@@ -868,6 +897,8 @@ module tb_csr;
         bus.init_done = 1;
         test_register_access();
         test_concurrent_channels();
+        test_reset_with_responses();
+        test_reset_values();
       end
       "counters": begin
         bus.init_done = 1;
@@ -888,7 +919,7 @@ module tb_csr;
         test_counters();
         test_apply();
         test_atomicity(150);
-        reset_dut();
+        test_reset_with_responses();
         test_reset_values();
       end
       "fault_command_drop": fault_command_drop();
