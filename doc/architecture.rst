@@ -128,10 +128,20 @@ longer.
 The three stream skids are reset by ``rst || reset_reg`` and gate their
 ready with that reset, so no stream transfer is taken while ``rst`` is high.
 The AXI4-Lite port, ``lcc_csr_port``, is reset by ``rst`` itself and gates
-its three readies with ``!rst`` like the stream skids. It therefore takes no
-transfer while ``rst`` is high and takes transfers from the first cycle
-after ``rst`` falls. The register write or read of such a transfer acts in
-the cycle after, when the rest of the block has left reset.
+its three readies and its two response valids with ``!rst``. It therefore
+takes no transfer and completes no response while ``rst`` is high, and
+takes transfers from the first cycle after ``rst`` falls. The register
+write or read of such a transfer acts in the cycle after, when the rest of
+the block has left reset.
+
+The port drives AWREADY and WREADY from one signal, which is high only in a
+cycle in which ``rst`` is low, AWVALID and WVALID are both high and no
+accepted write still waits to be made. A write is therefore taken whole or
+not at all, and a write that the master holds across a reset is taken whole
+in the first cycle after ``rst`` falls. The readies follow the valids
+through logic alone, which AXI allows. Like the gating with ``rst``, this
+is a path from input ports to output ports, and the port delays of the
+constraints leave it 40 percent of the cycle.
 
 Operation flow
 --------------

@@ -1206,9 +1206,12 @@ another apply is accepted after that.
 Register map
 ------------
 
-Addresses are byte offsets, and bits 1:0 of an address are ignored. A
-write is made in the cycle after the latest of its address handshake, its
-data handshake and the response handshake of the write before it. Every
+Addresses are byte offsets, and bits 1:0 of an address are ignored. The
+address and data handshakes of a write happen in the same cycle. The port
+raises AWREADY and WREADY together, and only in a cycle in which AWVALID
+and WVALID are both high, so a master must not wait for either ready
+before it raises both valids. A write is made in the cycle after the later
+of its handshake and the response handshake of the write before it. Every
 effect of a register write, counters and STATUS included, is visible to a
 read whose address is accepted after the write's response. Unlisted
 addresses answer SLVERR, and reads of them return 0. Writes to read-only
@@ -1363,9 +1366,13 @@ The block has one clock domain and one synchronous reset, and a reset of one
 cycle is enough. Reset clears every control register, the error counters,
 the engine time and the output, and restores the profiles and registers to
 their reset values. No stream transfer is accepted while ``rst`` is high.
-The AXI4-Lite port accepts transfers from the first cycle after ``rst``
-falls. A reset drops an AXI4-Lite access that has been accepted and not
-answered, and gives no response for it.
+The AXI4-Lite port accepts no transfer and gives no response while ``rst``
+is high, with its readies, ``s_axil_bvalid`` and ``s_axil_rvalid`` low. It
+accepts transfers from the first cycle after ``rst`` falls. A write whose
+address and data are not both presented is not taken, so a write that the
+master holds across a reset is taken whole in the first cycle after
+``rst`` falls. A reset drops an AXI4-Lite access that has been accepted and
+not answered, and gives no response for it.
 
 After reset the engine clears its RAMs with a sweep. While it runs,
 ``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done
