@@ -389,9 +389,9 @@ before it or never, and both registers must then read their reset values.
 Then the master presents the address of a write to LEAD two cycles before a
 reset of one or three cycles and its data from each reset cycle or from the
 first cycle after the reset, and the same with the data of a write to
-RTT_HORIZON first. The write must be taken whole after the reset and answered
-once, the register must read its data, and a following write of the other
-register must be made with its own data. In every cycle AWREADY must equal
+RTT_HORIZON first. The write must be taken whole in the first cycle after
+the reset and answered once, the register must read its data, and a
+following write of the other register must be made with its own data. In every cycle AWREADY must equal
 WREADY and be high only while AWVALID and WVALID both are, and while rst is
 high every AXI4-Lite ready and both BVALID and RVALID must be low.
 

@@ -302,7 +302,8 @@ module tb_reset_axil_split;
   // One half of a write to `target` is presented FIRST_HALF_LEAD cycles
   // before rst rises, the other one from reset cycle `second_at`, counted
   // from 0, or from the first cycle after the reset when that equals
-  // `length`. Then a write of the other register follows.
+  // `length`. The write must be taken whole in the first cycle after the
+  // reset. Then a write of the other register follows.
   task automatic split_round(bit address_first, int length, int second_at);
     logic [11:0] target = address_first ? LEAD : RTT_HORIZON;
     logic [11:0] other = address_first ? RTT_HORIZON : LEAD;
@@ -344,6 +345,8 @@ module tb_reset_axil_split;
     $display("%s: rst low from cycle %0d, taken aw %0d w %0d, answered b %0d", round, first,
              address_taken, data_taken, write_answered);
     check_write($sformatf("write of %0d to %s", value, target_name), first);
+    if (address_taken == data_taken && address_taken > first)
+      error($sformatf("write taken in cycle %0d, rst low from cycle %0d", address_taken, first));
     idle();
     expect_register(target, value);
     write_register(other, other_value);
