@@ -15,6 +15,7 @@ module lcc_issue_maint_planted_proof #(
     input wire [15:0] s_scrub_addr,
     input wire [ 3:0] scrub_probe_hold,
     input wire        cmd_enq_before,
+    input wire        intake_earlier,
     input wire        arrival_credit_ok,
     input wire        cmd_head_behind_tmo,
     input wire [ 3:0] op_valid,

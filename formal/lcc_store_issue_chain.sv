@@ -48,6 +48,8 @@ module lcc_store_issue_chain #(
       .clk              (clk),
       .s_enq_valid      (cycle_reg == 8'd3),
       .s_enq_conn_in    (HELD_CONN),
+      .s_enq_earlier    (1'b0),
+      .intake_earlier   (1'b0),
       .s_axis_fb_valid  (fb_valid),
       .s_axis_fb_conn   (fb_conn),
       .s_rel_valid      (cycle_reg == 8'd3 || (CHAIN == 2 && cycle_reg == 8'd4)),

@@ -15,6 +15,10 @@ module lcc_store_issue_proof #(
     input wire                        clk,
     input wire                        s_enq_valid,
     input wire [$clog2(NUM_CONN)-1:0] s_enq_conn_in,
+    // the arrival was taken before the pending command started, and the
+    // intake still holds a request of its connection taken before it
+    input wire                        s_enq_earlier,
+    input wire                        intake_earlier,
     input wire                        s_axis_fb_valid,
     input wire [$clog2(NUM_CONN)-1:0] s_axis_fb_conn,
     input wire                        s_rel_valid,
@@ -144,6 +148,8 @@ INSERT_DEPTH
       .s_enq_length     ({LENGTH_WIDTH{1'b0}}),
       .s_enq_class      ({CLASS_WIDTH{1'b0}}),
       .s_enq_node       ({POOL_WIDTH{1'b0}}),
+      .s_enq_earlier    (s_enq_earlier),
+      .intake_earlier   (intake_earlier),
       .s_fb_valid       (s_fb_valid),
       .s_fb_ready       (s_fb_ready),
       .s_fb_data        (s_fb_data),
@@ -202,6 +208,19 @@ INSERT_DEPTH
   wire cmd_can = u_issue.u_maint.cmd_ok;
   wire tmo_can = u_issue.u_maint.tmo_ok;
   wire [NUM_BANKS-1:0] contended = u_issue.u_pick.grant_needs & u_issue.u_pick.fb_wants;
+
+  // The intake is one queue, so the requests it held when the command
+  // started reach the store before any that it took later.
+  reg enq_later_reg;
+
+  always @(posedge clk) begin
+    if (rst || !cmd_pending_reg || cmd_issue) enq_later_reg <= 1'b0;
+    else if (s_enq_valid && s_enq_ready && !s_enq_earlier) enq_later_reg <= 1'b1;
+  end
+
+  always @* begin
+    if (!rst) assume (!(s_enq_valid && s_enq_earlier && enq_later_reg));
+  end
 
   // client protocols
   always @(posedge clk) begin : l_clients
@@ -456,6 +475,8 @@ INSERT_DEPTH
       // the arrivals a command waits for
       assert (!u_issue.u_queues.cmd_enq_before_reg || u_issue.u_queues.cmd_started_reg);
       assert (!u_issue.u_queues.cmd_started_reg || cmd_older <= enq_count[cmd_bank]);
+      assert (!u_issue.u_queues.cmd_started_reg || enq_later_reg ||
+              cmd_older == enq_count[cmd_bank]);
       assert (!u_issue.u_queues.cmd_started_reg || u_issue.u_queues.cmd_enq_before_reg == cmd_enq_found);
       // waits of the command and the timeout operation
       assert (u_issue.u_maint.cmd_wait_reg <= CMD_FB_HOLD_WAIT);

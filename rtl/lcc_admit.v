@@ -13,6 +13,10 @@ module lcc_admit #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [            63:0] s_req_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    // the request skid holds a second request, of this connection, behind
+    // the one offered
+    input  wire                    s_req_behind,
+    input  wire [            12:0] s_behind_conn,
     // arrivals for the store
     output wire                    m_enq_valid,
     input  wire                    m_enq_ready,
@@ -20,6 +24,13 @@ module lcc_admit #(
     output wire [            13:0] m_enq_length,
     output wire [             2:0] m_enq_class,
     output wire [  POOL_WIDTH-1:0] m_enq_node,
+    // requests taken before the last command started: the arrival offered
+    // is one of them, and one of the command's connection is still in the
+    // intake
+    input  wire                    cmd_start,
+    input  wire [            12:0] cmd_conn,
+    output wire                    m_enq_earlier,
+    output wire                    intake_earlier,
     // intake rejects
     output wire                    m_reject_valid,
     input  wire                    m_reject_ready,
@@ -145,6 +156,80 @@ module lcc_admit #(
       .m_ready(m_reject_ready),
       .m_data (m_reject_data)
   );
+
+  // requests taken before the last command start
+  // Those in the request skid and those in the ENQ buffer are counted apart,
+  // since a reject leaves the skid ahead of arrivals still in the buffer.
+  // Each part is a queue, so they stay at its front, and a flag for each,
+  // front first, says whether it is of the command's connection. An arrival
+  // that leaves in the cycle of the start is not counted, since it is in its
+  // client queue when the store first sees the command.
+  reg [1:0] earlier_skid_reg;
+  reg [1:0] earlier_enq_reg;
+  reg [1:0] own_skid_reg;
+  reg [1:0] own_enq_reg;
+  reg [1:0] earlier_skid_next;
+  reg [1:0] earlier_enq_next;
+  reg [1:0] own_skid_next;
+  reg [1:0] own_enq_next;
+  reg [CONN_FIELD_WIDTH-1:0] enq_last_conn_reg;
+  wire enq_leave = m_enq_valid && m_enq_ready;
+  // The buffer's ready falls exactly while its second entry is full, and
+  // that entry holds the last arrival put in.
+  wire enq_behind = m_enq_valid && !enq_room;
+  wire [1:0] own_skid_now = {
+    s_req_behind && s_behind_conn == cmd_conn, s_req_valid && req_conn == cmd_conn
+  };
+  wire [1:0] own_enq_now = {
+    enq_behind && enq_last_conn_reg == cmd_conn, m_enq_valid && m_enq_conn == cmd_conn
+  };
+
+  always @(posedge clk) begin
+    if (to_enq) enq_last_conn_reg <= req_conn;
+  end
+
+  always @* begin
+    earlier_skid_next = earlier_skid_reg;
+    earlier_enq_next  = earlier_enq_reg;
+    own_skid_next     = own_skid_reg;
+    own_enq_next      = own_enq_reg;
+    if (cmd_start) begin
+      earlier_skid_next = {1'b0, s_req_valid} + {1'b0, s_req_behind};
+      earlier_enq_next  = {1'b0, m_enq_valid} + {1'b0, enq_behind};
+      own_skid_next     = own_skid_now;
+      own_enq_next      = own_enq_now;
+    end
+    // the buffer's front leaves first, and the checked request joins it
+    if (enq_leave && earlier_enq_next != 2'd0) begin
+      earlier_enq_next = earlier_enq_next - 2'd1;
+      own_enq_next     = own_enq_next >> 1;
+    end
+    if (req_fire && earlier_skid_next != 2'd0) begin
+      if (!req_reject) begin
+        own_enq_next[earlier_enq_next[0]] = own_skid_next[0];
+        earlier_enq_next = earlier_enq_next + 2'd1;
+      end
+      earlier_skid_next = earlier_skid_next - 2'd1;
+      own_skid_next     = own_skid_next >> 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      earlier_skid_reg <= 2'd0;
+      earlier_enq_reg  <= 2'd0;
+      own_skid_reg     <= 2'd0;
+      own_enq_reg      <= 2'd0;
+    end else begin
+      earlier_skid_reg <= earlier_skid_next;
+      earlier_enq_reg  <= earlier_enq_next;
+      own_skid_reg     <= own_skid_next;
+      own_enq_reg      <= own_enq_next;
+    end
+  end
+
+  assign m_enq_earlier  = earlier_enq_reg != 2'd0;
+  assign intake_earlier = own_skid_reg != 2'd0 || own_enq_reg != 2'd0;
 
   // Both buffers keep their ready in a flop, so the intake ready stays an AND
   // of flops.

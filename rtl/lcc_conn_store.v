@@ -19,6 +19,8 @@ module lcc_conn_store #(
     s_enq_length,
     s_enq_class,
     s_enq_node,
+    s_enq_earlier,
+    intake_earlier,
     s_fb_valid,
     s_fb_ready,
     s_fb_data,
@@ -73,6 +75,10 @@ module lcc_conn_store #(
   input wire [LENGTH_WIDTH-1:0] s_enq_length;
   input wire [CLASS_WIDTH-1:0] s_enq_class;
   input wire [$clog2(NUM_REQ)-1:0] s_enq_node;
+  // the arrival was taken before the pending command started, and a request
+  // of its connection taken before it is still in the intake
+  input wire s_enq_earlier;
+  input wire intake_earlier;
   input wire s_fb_valid;
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
@@ -173,6 +179,8 @@ module lcc_conn_store #(
       .s_enq_length     (s_enq_length),
       .s_enq_class      (s_enq_class),
       .s_enq_node       (s_enq_node),
+      .s_enq_earlier    (s_enq_earlier),
+      .intake_earlier   (intake_earlier),
       .s_fb_valid       (s_fb_valid),
       .s_fb_ready       (s_fb_ready),
       .s_fb_data        (s_fb_data),

@@ -17,6 +17,7 @@ module lcc_issue_maint #(
     s_scrub_addr,
     scrub_probe_hold,
     cmd_enq_before,
+    intake_earlier,
     arrival_credit_ok,
     cmd_head_behind_tmo,
     op_valid,
@@ -57,6 +58,9 @@ module lcc_issue_maint #(
   input wire [NUM_BANKS*ADDR_WIDTH-1:0] s_scrub_addr;
   input wire [NUM_BANKS-1:0] scrub_probe_hold;
   input wire cmd_enq_before;
+  // a request of the command's connection taken before it is still in the
+  // intake
+  input wire intake_earlier;
   input wire arrival_credit_ok;
   input wire cmd_head_behind_tmo;
   // the ops issuing in this cycle
@@ -119,15 +123,18 @@ module lcc_issue_maint #(
 
   // Cycles in which an earlier ENQ of the command's connection is held back
   // by the output or behind a timeout operation neither count towards the
-  // command's wait nor hold its feedback.
-  wire cmd_arrival_held = cmd_enq_before && (!arrival_credit_ok || cmd_head_behind_tmo);
+  // command's wait nor hold its feedback. Nor do the cycles in which the
+  // intake still holds a request of its connection taken before it, which a
+  // stalled output or an empty request pool can keep there.
+  wire cmd_arrival_held = (cmd_enq_before && (!arrival_credit_ok || cmd_head_behind_tmo)) ||
+      intake_earlier;
   assign cmd_holds_fb = cmd_valid_reg && !cmd_issue && cmd_wait_reg == CMD_FB_HOLD_WAIT[6:0] &&
       !cmd_arrival_held;
   assign tmo_holds_fb = tmo_valid_reg && !tmo_issue && tmo_wait_reg == CMD_FB_HOLD_WAIT[6:0];
 
   // ops that could issue two cycles on
   wire cmd_ok = cmd_valid_reg && !cmd_issue && !cmd_hold_reg && !cmd_enq_before &&
-      !behind_issue(cmd_bank, cmd_addr);
+      !intake_earlier && !behind_issue(cmd_bank, cmd_addr);
   // A timeout operation never issues two cycles after a command, whose
   // close flush could then start while it is in flight.
   wire tmo_ok = tmo_valid_reg && !tmo_issue && !cmd_issue && !tmo_hold_reg && tmo_credit_ok &&

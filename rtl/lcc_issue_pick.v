@@ -24,6 +24,7 @@ module lcc_issue_pick #(
     rel_next_valid,
     rel_next_hold,
     cmd_enq_older,
+    intake_earlier,
     cmd_conn,
     tmo_pending,
     tmo_conn,
@@ -90,6 +91,9 @@ module lcc_issue_pick #(
   input wire [2*NUM_BANKS-1:0] rel_next_valid;
   input wire [2*NUM_BANKS-1:0] rel_next_hold;
   input wire [CLIENT_COUNT_WIDTH-1:0] cmd_enq_older;
+  // a request of the command's connection taken before it is still in the
+  // intake
+  input wire intake_earlier;
   input wire [CONN_BITS-1:0] cmd_conn;
   input wire tmo_pending;
   input wire [CONN_BITS-1:0] tmo_conn;
@@ -237,9 +241,12 @@ module lcc_issue_pick #(
       skip = (rel_issue && rel_issue_bank == b[BANK_WIDTH-1:0]) || rel_rotate[b];
       rel_head[b] = rel_cand_reg[b][skip];
       valid = rel_cand_valid_reg[b][skip];
+      // Releases wait for a command of their connection only once the
+      // intake holds no earlier request of it, since such a request may wait
+      // for the pool node that one of them frees.
       rel_held[b] = rel_cand_hold_reg[b][skip] ||
           behind_issue(TYPE_REL, b[BANK_WIDTH-1:0], rel_head[b][BANK_WIDTH+:ADDR_WIDTH]) ||
-          (cmd_cand_valid && cmd_cand_conn == rel_head[b][CONN_BITS-1:0]) ||
+          (cmd_cand_valid && !intake_earlier && cmd_cand_conn == rel_head[b][CONN_BITS-1:0]) ||
           (tmo_cand_valid && tmo_cand_conn == rel_head[b][CONN_BITS-1:0]);
       // A queued feedback record may have waited past the point from which
       // a release of its connection must see it applied, so the release

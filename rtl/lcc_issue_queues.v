@@ -12,6 +12,7 @@ module lcc_issue_queues #(
     s_enq_length,
     s_enq_class,
     s_enq_node,
+    s_enq_earlier,
     s_rel_valid,
     s_rel_ready,
     s_rel_node,
@@ -44,6 +45,8 @@ module lcc_issue_queues #(
   input wire [LENGTH_WIDTH-1:0] s_enq_length;
   input wire [CLASS_WIDTH-1:0] s_enq_class;
   input wire [POOL_WIDTH-1:0] s_enq_node;
+  // the arrival was taken before the pending command started
+  input wire s_enq_earlier;
   input wire s_rel_valid;
   output wire s_rel_ready;
   input wire [NODE_WIDTH-1:0] s_rel_node;
@@ -188,23 +191,28 @@ module lcc_issue_queues #(
 
   // A command waits for the ENQs that were in its bank's queue in the first
   // cycle it was pending, since they may be older than the CMD_CTRL write
-  // by more than the reordering window. They stay at the front, and the
-  // count falls as they issue. The flag of the next cycle is made from the
-  // entries that stay.
+  // by more than the reordering window, and for those that the intake still
+  // held then, which arrive marked as earlier. Every entry ahead of an
+  // earlier arrival is older, so they stay at the front, and the count
+  // falls as they issue. The flag of the next cycle is made from the
+  // entries that stay and the arrival.
   wire cmd_fresh = cmd_pending && !cmd_started_reg;
   wire [CLIENT_COUNT_WIDTH-1:0] older_now = cmd_fresh ? enq_count_reg[cmd_bank] : cmd_enq_older_reg;
   wire older_pop = enq_pop_in[cmd_bank] && older_now != 0;
-  wire [CLIENT_COUNT_WIDTH-1:0] older_next = older_now - {{CLIENT_INDEX_WIDTH{1'b0}}, older_pop};
+  wire older_arrive = cmd_pending && s_enq_earlier && enq_arrive[cmd_bank];
+  wire [CLIENT_COUNT_WIDTH-1:0] older_kept = older_now - {{CLIENT_INDEX_WIDTH{1'b0}}, older_pop};
+  wire [CLIENT_COUNT_WIDTH-1:0] older_next = older_kept +
+      {{CLIENT_INDEX_WIDTH{1'b0}}, older_arrive};
   reg before_next;
 
   always @* begin : l_before
     integer k;
     reg [CLIENT_INDEX_WIDTH-1:0] index;
-    before_next = 1'b0;
+    before_next = older_arrive && enq_in[0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH];
     for (k = 0; k < CLIENT_DEPTH; k = k + 1) begin
       index = enq_read_reg[cmd_bank] + {{(CLIENT_INDEX_WIDTH - 1) {1'b0}}, older_pop} +
           k[CLIENT_INDEX_WIDTH-1:0];
-      if (k < older_next &&
+      if (k < older_kept &&
           enq_queue_reg[cmd_bank][index][0+:ADDR_WIDTH] == cmd_conn[CONN_BITS-1:BANK_WIDTH]) begin
         before_next = 1'b1;
       end

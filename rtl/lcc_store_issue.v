@@ -13,6 +13,8 @@ module lcc_store_issue #(
     s_enq_length,
     s_enq_class,
     s_enq_node,
+    s_enq_earlier,
+    intake_earlier,
     s_fb_valid,
     s_fb_ready,
     s_fb_data,
@@ -64,6 +66,8 @@ module lcc_store_issue #(
   input wire [LENGTH_WIDTH-1:0] s_enq_length;
   input wire [CLASS_WIDTH-1:0] s_enq_class;
   input wire [POOL_WIDTH-1:0] s_enq_node;
+  input wire s_enq_earlier;
+  input wire intake_earlier;
   input wire s_fb_valid;
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
@@ -152,6 +156,7 @@ module lcc_store_issue #(
       .s_enq_length  (s_enq_length),
       .s_enq_class   (s_enq_class),
       .s_enq_node    (s_enq_node),
+      .s_enq_earlier (s_enq_earlier),
       .s_rel_valid   (s_rel_valid),
       .s_rel_ready   (s_rel_ready),
       .s_rel_node    (s_rel_node),
@@ -225,6 +230,7 @@ module lcc_store_issue #(
       .s_scrub_addr       (s_scrub_addr),
       .scrub_probe_hold   (scrub_probe_hold),
       .cmd_enq_before     (cmd_enq_before),
+      .intake_earlier     (intake_earlier),
       .arrival_credit_ok  (out_credit_ok[0]),
       .cmd_head_behind_tmo(cmd_head_behind_tmo),
       .op_valid           (op_valid),
@@ -272,6 +278,7 @@ module lcc_store_issue #(
       .rel_next_valid     (rel_next_valid),
       .rel_next_hold      (rel_next_hold),
       .cmd_enq_older      (cmd_enq_older),
+      .intake_earlier     (intake_earlier),
       .cmd_conn           (cmd_conn),
       .tmo_pending        (tmo_pending),
       .tmo_conn           (tmo_conn),

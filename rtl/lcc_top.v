@@ -213,17 +213,32 @@ module lcc_top #(
       .m_data (request_data)
   );
 
+  // The skid's ready falls exactly while its second entry is full, and that
+  // entry holds the last request taken.
+  wire                        request_behind = request_valid && !s_axis_txreq_tready;
+  reg  [CONN_FIELD_WIDTH-1:0] request_last_conn_reg;
+
+  always @(posedge clk) begin
+    if (s_axis_txreq_tvalid && s_axis_txreq_tready)
+      request_last_conn_reg <= s_axis_txreq_tdata[TXREQ_CONN_LSB+:CONN_FIELD_WIDTH];
+  end
+
+  wire                    cmd_start;
   wire                    enq_valid;
   wire                    enq_ready;
   wire [            12:0] enq_conn;
   wire [LENGTH_WIDTH-1:0] enq_length;
   wire [ CLASS_WIDTH-1:0] enq_class;
   wire [  POOL_WIDTH-1:0] enq_node;
+  wire                    enq_earlier;
+  wire                    intake_earlier;
   wire                    intake_reject_valid;
   wire                    intake_reject_ready;
   wire [ TXGNT_WIDTH-1:0] intake_reject_data;
   wire [             2:0] free_valid;
   wire [3*POOL_WIDTH-1:0] free_node;
+
+  assign cmd_start = cmd_valid && cmd_ready;
 
   lcc_admit #(
       .NUM_CONN(NUM_CONN),
@@ -235,12 +250,18 @@ module lcc_top #(
       .s_req_valid   (request_valid),
       .s_req_ready   (request_ready),
       .s_req_data    (request_data),
+      .s_req_behind  (request_behind),
+      .s_behind_conn (request_last_conn_reg),
       .m_enq_valid   (enq_valid),
       .m_enq_ready   (enq_ready),
       .m_enq_conn    (enq_conn),
       .m_enq_length  (enq_length),
       .m_enq_class   (enq_class),
       .m_enq_node    (enq_node),
+      .cmd_start     (cmd_start),
+      .cmd_conn      (cmd_conn),
+      .m_enq_earlier (enq_earlier),
+      .intake_earlier(intake_earlier),
       .m_reject_valid(intake_reject_valid),
       .m_reject_ready(intake_reject_ready),
       .m_reject_data (intake_reject_data),
@@ -348,6 +369,8 @@ module lcc_top #(
       .s_enq_length      (enq_length),
       .s_enq_class       (enq_class),
       .s_enq_node        (enq_node),
+      .s_enq_earlier     (enq_earlier),
+      .intake_earlier    (intake_earlier),
       .s_fb_valid        (feedback_valid),
       .s_fb_ready        (feedback_ready),
       .s_fb_data         (feedback_data),

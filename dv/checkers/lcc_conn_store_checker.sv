@@ -52,6 +52,8 @@ module lcc_conn_store_checker #(
     input wire                               tmo_pending,
     input wire                               enq_accept,
     input wire [       $clog2(NUM_CONN)-1:0] enq_accept_conn,
+    input wire                               enq_accept_earlier,
+    input wire                               intake_earlier,
     input wire [       $clog2(NUM_CONN)-1:0] enq_issue_conn,
     input wire                               arrival_credit_ok,
     input wire                               fb_window_valid,
@@ -179,7 +181,11 @@ module lcc_conn_store_checker #(
   // the 100 cycles for the start. A cycle does not count while the command
   // waits for an arrival of its connection queued before it and either
   // arrival operations have no output place or the head arrival of its bank
-  // waits behind a timeout operation.
+  // waits behind a timeout operation. Nor does a cycle in which the intake
+  // still holds a request of its connection taken before the command's
+  // handshake. The requests taken before it that reach s_enq while it waits
+  // come marked as earlier, and it waits for those of its connection as for
+  // the ones queued before it.
   integer accept_cycle[0:65535];
   integer accept_held[0:65535];
   reg [CONN_BITS-1:0] accept_conn[0:65535];
@@ -204,9 +210,9 @@ module lcc_conn_store_checker #(
   reg [CONN_BITS-1:0] tmo_seen_conn;
   wire cmd_seen = cmd_waiting && cycle - cmd_accept_cycle >= CMD_SEEN_CYCLES;
   always @* begin
-    cmd_held_back = 1'b0;
+    cmd_held_back = cmd_seen && intake_earlier;
     if (cmd_seen && cmd_older != 0) begin
-      cmd_held_back = !arrival_credit_ok;
+      if (!arrival_credit_ok) cmd_held_back = 1'b1;
       if (tmo_seen && tmo_seen_conn[1:0] == cmd_conn_reg[1:0] &&
           arrival_queue[cmd_conn_reg[1:0]].size() != 0 &&
           arrival_queue[cmd_conn_reg[1:0]][0] == tmo_seen_conn)
@@ -308,8 +314,14 @@ module lcc_conn_store_checker #(
                 issued_conn
             );
         end
-        if (cmd_waiting && enq_issue_conn == cmd_conn_reg && cmd_older != 0)
-          cmd_older <= cmd_older - 1;
+      end
+      if (cmd_waiting && !cmd_accept) begin
+        older_count = cmd_older;
+        if (issue_enq != 4'd0 && enq_issue_conn == cmd_conn_reg && older_count != 0)
+          older_count = older_count - 1;
+        if (enq_accept && enq_accept_earlier && enq_accept_conn == cmd_conn_reg)
+          older_count = older_count + 1;
+        cmd_older <= older_count;
       end
       if (enq_accept) arrival_queue[enq_accept_conn[1:0]].push_back(enq_accept_conn);
       if (cmd_accept) begin
@@ -497,6 +509,8 @@ bind lcc_conn_store lcc_conn_store_checker #(
     .tmo_pending(tmo_pending),
     .enq_accept(s_enq_valid && s_enq_ready),
     .enq_accept_conn(s_enq_conn[CONN_BITS-1:0]),
+    .enq_accept_earlier(s_enq_earlier),
+    .intake_earlier(intake_earlier),
     .enq_issue_conn({enq_issue_entry[CONN_BITS-3:0], enq_issue_bank}),
     .arrival_credit_ok(out_credit_ok[0]),
     .fb_window_valid(fb_window_valid),

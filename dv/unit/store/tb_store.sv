@@ -749,6 +749,22 @@ module tb_store;
   wire [15:0] fb_window_sequence;
   wire init_done;
   bit [342:0] profile;
+  // With +intake_earlier an intake stands in front of s_enq during the random
+  // traffic: a command's handshake marks the next zero to three arrivals as
+  // taken before it, and the intake reports a request of the command's
+  // connection among them until they have all arrived, whichever connection
+  // they turn out to be of. Outside that traffic it drops them, as intake
+  // rejects would leave.
+  bit intake_emulated;
+  bit intake_traffic;
+  logic [1:0] earlier_left;
+  wire intake_earlier = earlier_left != 2'd0;
+
+  always @(posedge clk) begin
+    if (rst || !intake_traffic) earlier_left <= 2'd0;
+    else if (s_cmd_valid && s_cmd_ready) earlier_left <= 2'($urandom_range(3));
+    else if (s_enq_valid && s_enq_ready && intake_earlier) earlier_left <= earlier_left - 2'd1;
+  end
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -769,6 +785,8 @@ module tb_store;
       .s_enq_length      (s_enq_length),
       .s_enq_class       (s_enq_class),
       .s_enq_node        (s_enq_node),
+      .s_enq_earlier     (intake_earlier),
+      .intake_earlier    (intake_earlier),
       .s_fb_valid        (s_fb_valid),
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),
@@ -1493,6 +1511,8 @@ module tb_store;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     check_command_wait = $test$plusargs("check_command_wait");
+    intake_emulated = $test$plusargs("intake_earlier");
+    intake_traffic = 0;
     reopen_held = $test$plusargs("reopen_held");
     release_turns = $test$plusargs("release_turns");
     last_live = $test$plusargs("last_live");
@@ -1546,10 +1566,12 @@ module tb_store;
     repeat (30) @(posedge clk);
     if (release_turns) release_turn_check();
     // random traffic
+    intake_traffic = intake_emulated;
     repeat (run_cycles) begin
       @(posedge clk);
       drive(1, 1);
     end
+    intake_traffic = 0;
     // drain: stop arrivals and feedback, keep releasing
     repeat (3000) begin
       @(posedge clk);

@@ -108,6 +108,8 @@ module tb_store_fb_takes;
       .s_enq_length      (s_enq_length),
       .s_enq_class       (3'd0),
       .s_enq_node        (s_enq_node),
+      .s_enq_earlier     (1'b0),
+      .intake_earlier    (1'b0),
       .s_fb_valid        (fb_valid),
       .s_fb_ready        (fb_ready),
       .s_fb_data         (fb_data),

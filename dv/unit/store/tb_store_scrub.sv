@@ -103,6 +103,8 @@ module tb_store_scrub;
       .s_enq_length      ('0),
       .s_enq_class       ('0),
       .s_enq_node        ('0),
+      .s_enq_earlier     (1'b0),
+      .intake_earlier    (1'b0),
       .s_fb_valid        (s_fb_valid),
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),

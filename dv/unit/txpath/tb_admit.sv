@@ -7,6 +7,8 @@ interface admit_bus #(
   logic                    init_done;
   logic                    s_req_valid;
   logic                    s_req_ready;
+  logic                    s_req_behind;
+  logic [            63:0] s_req_behind_data;
   logic [            63:0] s_req_data;
   logic                    m_enq_valid;
   logic                    m_enq_ready;
@@ -14,6 +16,10 @@ interface admit_bus #(
   logic [            13:0] m_enq_length;
   logic [             2:0] m_enq_class;
   logic [  POOL_WIDTH-1:0] m_enq_node;
+  logic                    cmd_start;
+  logic [            12:0] cmd_conn;
+  logic                    m_enq_earlier;
+  logic                    intake_earlier;
   logic                    m_reject_valid;
   logic                    m_reject_ready;
   logic [            63:0] m_reject_data;
@@ -65,6 +71,15 @@ class admit_test #(
   int arrivals;
   int frees;
   int ready_low_cycles;
+  // Requests taken before the last command start that are still offered
+  // or in the ENQ buffer, front first, each marked when it is of the
+  // command's connection. The offer may stand for a skid holding a second
+  // request behind it, which is offered next once the first is taken.
+  bit earlier_offered[$];
+  bit earlier_buffered[$];
+  int command_starts;
+  int earlier_arrivals;
+  int own_cycles;
 
   function new(virtual admit_bus #(POOL_WIDTH) vif, string name);
     this.vif = vif;
@@ -112,14 +127,41 @@ class admit_test #(
         fail($sformatf("count_length %0b", vif.count_length));
       if (!vif.s_req_ready) ready_low_cycles++;
       if (vif.s_req_ready && !vif.init_done) fail("ready before init_done");
+      if (vif.m_enq_earlier != (earlier_buffered.size() > 0) ||
+          vif.intake_earlier != (1'b1 inside {earlier_offered, earlier_buffered}))
+        fail($sformatf(
+             "earlier flags %0b/%0b with %p offered and %p buffered",
+             vif.m_enq_earlier,
+             vif.intake_earlier,
+             earlier_offered,
+             earlier_buffered
+             ));
+      if (vif.intake_earlier) own_cycles++;
     end
     range_pulses_due  = 0;
     length_pulses_due = 0;
 
     if (rst || !vif.s_req_valid || offer_taken) begin
-      vif.s_req_valid = !rst && $urandom_range(99) < request_percent;
-      vif.s_req_data  = random_request(bad_percent);
+      if (!rst && offer_taken && vif.s_req_behind) begin
+        vif.s_req_valid = 1'b1;
+        vif.s_req_data  = vif.s_req_behind_data;
+      end else begin
+        vif.s_req_valid = !rst && $urandom_range(99) < request_percent;
+        vif.s_req_data  = random_request(bad_percent);
+      end
+      vif.s_req_behind = vif.s_req_valid && $urandom_range(99) < 30;
+      vif.s_req_behind_data = random_request(bad_percent);
     end
+    // commands mostly of a connection the intake holds
+    vif.cmd_start = !rst && $urandom_range(99) < 3;
+    case ($urandom_range(
+        3
+    ))
+      0: vif.cmd_conn = vif.s_req_data[12:0];
+      1: vif.cmd_conn = vif.s_req_behind_data[12:0];
+      2: vif.cmd_conn = arrival_q.size() != 0 ? arrival_q[$][12:0] : 13'd0;
+      default: vif.cmd_conn = 13'($urandom_range(NUM_CONN - 1));
+    endcase
     vif.m_enq_ready = $urandom_range(99) < enq_ready_percent;
     vif.m_reject_ready = $urandom_range(99) < reject_ready_percent;
 
@@ -150,7 +192,17 @@ class admit_test #(
       held.delete();
       arrival_q.delete();
       reject_q.delete();
+      earlier_offered.delete();
+      earlier_buffered.delete();
     end else begin
+      if (vif.m_enq_valid && vif.m_enq_ready && earlier_buffered.size() > 0) begin
+        void'(earlier_buffered.pop_front());
+        earlier_arrivals++;
+      end
+      if (vif.s_req_valid && vif.s_req_ready && earlier_offered.size() > 0) begin
+        bit own = earlier_offered.pop_front();
+        if (admit_model::reason(NUM_CONN, vif.s_req_data) == 0) earlier_buffered.push_back(own);
+      end
       if (vif.m_enq_valid && vif.m_enq_ready) begin
         bit [63:0] expected;
         int node = vif.m_enq_node;
@@ -197,12 +249,25 @@ class admit_test #(
       end
     end
     offer_taken = vif.s_req_valid && vif.s_req_ready;
+    if (!rst && vif.cmd_start) begin
+      command_starts++;
+      earlier_offered.delete();
+      earlier_buffered.delete();
+      if (vif.s_req_valid && !offer_taken)
+        earlier_offered.push_back(vif.s_req_data[12:0] == vif.cmd_conn);
+      if (vif.s_req_behind) earlier_offered.push_back(vif.s_req_behind_data[12:0] == vif.cmd_conn);
+      foreach (arrival_q[i]) earlier_buffered.push_back(arrival_q[i][12:0] == vif.cmd_conn);
+    end
     last_rst = rst;
   endtask
 
   task run();
     int start;
     vif.s_req_valid = 0;
+    vif.s_req_behind = 0;
+    vif.s_req_behind_data = 0;
+    vif.cmd_start = 0;
+    vif.cmd_conn = 0;
     vif.m_enq_ready = 0;
     vif.m_reject_ready = 0;
     vif.free_valid = 0;
@@ -267,8 +332,15 @@ class admit_test #(
            ));
     if (vif.free_count != NUM_REQ)
       fail($sformatf("free_count %0d after all frees", vif.free_count));
-    $display("%s: %0d accepted, %0d rejected, %0d frees, errors %0d", name, accepted, rejected,
-             frees, errors);
+    if (earlier_arrivals < command_starts / 4 || own_cycles < command_starts / 8)
+      fail($sformatf(
+           "%0d earlier arrivals and %0d cycles with one of the command's connection after %0d command starts",
+           earlier_arrivals,
+           own_cycles,
+           command_starts
+           ));
+    $display("%s: %0d accepted, %0d rejected, %0d frees, %0d earlier arrivals, errors %0d", name,
+             accepted, rejected, frees, earlier_arrivals, errors);
   endtask
 endclass
 
@@ -289,12 +361,18 @@ module tb_admit;
       .s_req_valid   (small_bus.s_req_valid),
       .s_req_ready   (small_bus.s_req_ready),
       .s_req_data    (small_bus.s_req_data),
+      .s_req_behind  (small_bus.s_req_behind),
+      .s_behind_conn (small_bus.s_req_behind_data[12:0]),
       .m_enq_valid   (small_bus.m_enq_valid),
       .m_enq_ready   (small_bus.m_enq_ready),
       .m_enq_conn    (small_bus.m_enq_conn),
       .m_enq_length  (small_bus.m_enq_length),
       .m_enq_class   (small_bus.m_enq_class),
       .m_enq_node    (small_bus.m_enq_node),
+      .cmd_start     (small_bus.cmd_start),
+      .cmd_conn      (small_bus.cmd_conn),
+      .m_enq_earlier (small_bus.m_enq_earlier),
+      .intake_earlier(small_bus.intake_earlier),
       .m_reject_valid(small_bus.m_reject_valid),
       .m_reject_ready(small_bus.m_reject_ready),
       .m_reject_data (small_bus.m_reject_data),
@@ -315,12 +393,18 @@ module tb_admit;
       .s_req_valid   (full_bus.s_req_valid),
       .s_req_ready   (full_bus.s_req_ready),
       .s_req_data    (full_bus.s_req_data),
+      .s_req_behind  (full_bus.s_req_behind),
+      .s_behind_conn (full_bus.s_req_behind_data[12:0]),
       .m_enq_valid   (full_bus.m_enq_valid),
       .m_enq_ready   (full_bus.m_enq_ready),
       .m_enq_conn    (full_bus.m_enq_conn),
       .m_enq_length  (full_bus.m_enq_length),
       .m_enq_class   (full_bus.m_enq_class),
       .m_enq_node    (full_bus.m_enq_node),
+      .cmd_start     (full_bus.cmd_start),
+      .cmd_conn      (full_bus.cmd_conn),
+      .m_enq_earlier (full_bus.m_enq_earlier),
+      .intake_earlier(full_bus.intake_earlier),
       .m_reject_valid(full_bus.m_reject_valid),
       .m_reject_ready(full_bus.m_reject_ready),
       .m_reject_data (full_bus.m_reject_data),
