@@ -23,7 +23,15 @@ module lcc_admit_checker #(
     input wire [    POOL_WIDTH:0] free_count,
     input wire                    prefetch_push,
     input wire [  POOL_WIDTH-1:0] prefetch_node,
-    input wire [     NUM_REQ-1:0] free_map
+    input wire [     NUM_REQ-1:0] free_map,
+    // requests from before the last command start, in the request skid and
+    // in the ENQ buffer, and which of them are of its connection
+    input wire                    s_req_behind,
+    input wire                    enq_behind,
+    input wire [             1:0] earlier_skid,
+    input wire [             1:0] earlier_enq,
+    input wire [             1:0] own_skid,
+    input wire [             1:0] own_enq
 );
 
   localparam int LENGTH_MAX = 9216;
@@ -83,6 +91,22 @@ module lcc_admit_checker #(
   assert property (@(posedge clk) disable iff (rst) prefetch_push |-> free_map[prefetch_node])
   else $error("node %0d prefetched while not free", prefetch_node);
 
+  // The requests from before a command start are among those held, front
+  // first, so the intake counts none of them once it is empty.
+  earlier_held :
+  assert property (@(posedge clk) disable iff (rst)
+      earlier_skid <= s_req_valid + s_req_behind && earlier_enq <= m_enq_valid + enq_behind)
+  else
+    $error(
+        "%0d and %0d requests from before the command counted with fewer held",
+        earlier_skid,
+        earlier_enq
+    );
+  own_among_earlier :
+  assert property (@(posedge clk) disable iff (rst)
+      (own_skid >> earlier_skid) == 2'd0 && (own_enq >> earlier_enq) == 2'd0)
+  else $error("request of the command's connection flagged beyond those counted");
+
   // shadow of the nodes held by requests
   always @(posedge clk) begin
     if (rst) begin
@@ -140,5 +164,11 @@ bind lcc_admit lcc_admit_checker #(
     .free_count    (free_count),
     .prefetch_push (prefetch_push),
     .prefetch_node (prefetch_in_node),
-    .free_map      (free_map_reg)
+    .free_map      (free_map_reg),
+    .s_req_behind  (s_req_behind),
+    .enq_behind    (enq_behind),
+    .earlier_skid  (earlier_skid_reg),
+    .earlier_enq   (earlier_enq_reg),
+    .own_skid      (own_skid_reg),
+    .own_enq       (own_enq_reg)
 );

@@ -221,6 +221,14 @@ module lcc_conn_store_checker #(
   end
   wire fb_held_now = cmd_seen && !cmd_issue && !cmd_held_back &&
       cycle - cmd_accept_cycle - CMD_SEEN_CYCLES - cmd_held_back_cycles >= CMD_FB_HOLD_WAIT;
+
+  // A command starts only once the intake holds no request of its connection
+  // taken before it.
+  cmd_after_intake :
+  assert property (@(posedge clk) disable iff (rst) cmd_issue |-> !intake_earlier)
+  else
+    $error("command of connection %0d started with an earlier request in the intake", cmd_conn_reg);
+
   integer window_budget;
 
   // a record accepted this cycle is not yet in accept_conn

@@ -36,6 +36,11 @@ module lcc_store_issue_checker #(
     input wire                     rel_pick,
     input wire [              1:0] rel_pick_bank,
     input wire [    CONN_BITS-1:0] rel_pick_conn,
+    // the command candidate, and whether the intake still holds a request of
+    // its connection taken before it
+    input wire                     cmd_cand_valid,
+    input wire [    CONN_BITS-1:0] cmd_cand_conn,
+    input wire                     intake_earlier,
     input wire [              3:0] grant_needs,
     input wire [              3:0] fb_wants,
     input wire                     m_ok,
@@ -145,6 +150,14 @@ module lcc_store_issue_checker #(
   assert property (@(posedge clk) disable iff (rst) $onehot0({cmd_issue, tmo_issue, scrub_issue}))
   else $error("more than one maintenance op issued");
 
+  // A release passes a waiting command of its connection only while the
+  // intake holds an earlier request of that connection, which may wait for
+  // the pool node that the release frees.
+  rel_behind_cmd :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_pick && cmd_cand_valid && rel_pick_conn == cmd_cand_conn |-> intake_earlier)
+  else $error("release of connection %0d picked past its waiting command", rel_pick_conn);
+
   // a release never passes queued feedback of its connection
   assert property (@(posedge clk) disable iff (rst)
       rel_pick |->
@@ -227,6 +240,9 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .rel_pick(u_pick.rel_pick),
     .rel_pick_bank(u_pick.rel_pick_bank),
     .rel_pick_conn(u_pick.rel_head[u_pick.rel_pick_bank][$clog2(NUM_CONN)-1:0]),
+    .cmd_cand_valid(u_pick.cmd_cand_valid),
+    .cmd_cand_conn(u_pick.cmd_cand_conn),
+    .intake_earlier(intake_earlier),
     .grant_needs(u_pick.grant_needs),
     .fb_wants(u_pick.fb_wants),
     .m_ok(u_pick.m_ok),
