@@ -944,6 +944,276 @@ class test_long_backpressure extends lcc_directed_test;
   endtask
 endclass
 
+// Connection commands against earlier requests of their connection that
+// still wait in the intake: behind arrival operations stopped by a stalled
+// output, for a free node of the request pool, and behind arrival
+// operations that feedback on their bank slows down. A request taken more
+// than 16 cycles before the CMD_CTRL write must be applied before the
+// command, so a READ counts it, an OPEN follows its INACTIVE reject and a
+// CLOSE rejects it CLOSED. READs taken while operations of the connection
+// are in flight are judged here, and the scoreboard compares each
+// connection once it is quiet.
+class test_command_intake extends lcc_directed_test;
+  localparam int OPEN_CLASS = 1;
+  localparam int PACED_CLASS = 2;
+  // Connections of bank 2, the paced one of bank 3, and a closed one of
+  // bank 1 whose INACTIVE rejects fill the output merge.
+  localparam int OTHER_CONN = 178;
+  localparam int READ_CONN = 810;
+  localparam int OPEN_CONN = 814;
+  localparam int CLOSE_CONN = 818;
+  localparam int POOL_CONN = 822;
+  localparam int FEEDBACK_CONN = 826;
+  localparam int STREAM_CONN = 830;
+  localparam int IDLE_CONN = 834;
+  localparam int PACED_CONN = 827;
+  localparam int HOLDING_CONN = 831;
+  localparam int FILL_CONN = 405;
+  localparam int FILL_REQUESTS = 24;
+  localparam int OTHER_REQUESTS = 6;
+  localparam int CONN_REQUESTS = 3;
+  localparam int FILL_SETTLE = 120;
+  localparam int COMMAND_DELAY = 40;
+  localparam int STALL_AFTER_WRITE = 40;
+  // 100 bytes at this pace are 12,800 ns apart, so the paced connection
+  // frees one node in about 6,400 cycles
+  localparam int PACE_SLOW = 1 << 23;
+  localparam int STREAM_REQUESTS = 400;
+  localparam int PACED_CYCLES = 6400;
+  localparam int CLIENT_DEPTH = 8;
+  // the start bound and 32 cycles for the command's own run and the
+  // polling read that sees it done
+  localparam int COMMAND_CYCLES = 132;
+  localparam int STREAM_LENGTH = 100;
+
+  int request_cycles[int][$];
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    request_cycles[request.conn].push_back(request.cycle);
+  endfunction
+
+  function lcc_profile open_window(int pace, int pending_limit);
+    lcc_profile profile = new();
+    profile.cwnd_min = 9216;
+    profile.cwnd_max = 1048576;
+    profile.cwnd_init = 1048576;
+    profile.pace_min = 32'(pace);
+    profile.pace_max = 32'(pace);
+    profile.pending_limit = 12'(pending_limit);
+    return profile;
+  endfunction
+
+  // the command's write cycle, as the scoreboard took it
+  function int write_cycle(int conn, int op);
+    lcc_conn_entry item = env.scoreboard.entry(conn);
+    return op == CMD_READ ? item.read_cycle : item.command_cycle;
+  endfunction
+
+  // requests of the connection taken before the given cycle
+  function int taken_before(int conn, int cycle);
+    int total = 0;
+    foreach (request_cycles[conn][i]) if (request_cycles[conn][i] < cycle) total++;
+    return total;
+  endfunction
+
+  function int last_taken(int conn);
+    return request_cycles[conn][$];
+  endfunction
+
+  // The last request of the connection waits in the intake behind eight
+  // arrival operations of its bank, which wait for the output.
+  task stalled_case(int conn, int op);
+    lcc_conn_record record;
+    int ready_cycle;
+    int gap;
+    int inactive;
+    int closed;
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 100, OPEN_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(FILL_SETTLE);
+    for (int i = 0; i < OTHER_REQUESTS; i++)
+      void'(env.send_request(OTHER_CONN, 100 + i, OPEN_CLASS));
+    for (int i = 0; i < CONN_REQUESTS; i++) void'(env.send_request(conn, 120 + i, OPEN_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(COMMAND_DELAY);
+    fork
+      case (op)
+        CMD_READ: env.read_connection(conn, record);
+        CMD_OPEN: open_checked(conn, OPEN_CLASS);
+        default:  close_checked(conn);
+      endcase
+      begin
+        env.wait_cycles(COMMAND_DELAY + STALL_AFTER_WRITE);
+        ready_cycle = env.cycle;
+        env.ready_mode = READY_ALWAYS;
+      end
+    join
+    gap = write_cycle(conn, op) - last_taken(conn);
+    check(gap > 16 && write_cycle(conn, op) < ready_cycle, $sformatf(
+          "command %0d case not reached: request %0d cycles before the write", op, gap));
+    env.wait_answered();
+    inactive = count_outputs(conn, KIND_REJECT, REJECT_INACTIVE);
+    closed   = count_outputs(conn, KIND_REJECT, REJECT_CLOSED);
+    case (op)
+      CMD_READ:
+      check(record.pending() == CONN_REQUESTS, $sformatf(
+            "READ after %0d requests reads pending %0d", CONN_REQUESTS, record.pending()));
+      CMD_OPEN:
+      check(inactive == CONN_REQUESTS, $sformatf(
+            "%0d of %0d requests before the OPEN rejected INACTIVE", inactive, CONN_REQUESTS));
+      default:
+      check(closed == CONN_REQUESTS, $sformatf(
+            "%0d of %0d requests before the CLOSE rejected CLOSED", closed, CONN_REQUESTS));
+    endcase
+    env.check_connection(conn);
+    env.check_connection(OTHER_CONN);
+  endtask
+
+  // Every node of the pool is held by requests of the paced connection, so
+  // the request of the READ's connection waits for the node that the next
+  // paced release frees, some 6,400 cycles on. A request with a node would
+  // be granted long before the write.
+  task pool_case();
+    lcc_conn_record record;
+    int written;
+    int gap;
+    int answered = -1;
+    for (int i = 0; i <= NUM_REQ; i++) void'(env.send_request(PACED_CONN, 100, PACED_CLASS));
+    env.wait_inputs_sent();
+    void'(env.send_request(POOL_CONN, 110, OPEN_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(COMMAND_DELAY);
+    env.read_connection(POOL_CONN, record);
+    close_checked(PACED_CONN);
+    env.wait_answered();
+    foreach (outputs[i]) if (outputs[i].conn == POOL_CONN) answered = outputs[i].cycle;
+    written = write_cycle(POOL_CONN, CMD_READ);
+    gap = written - last_taken(POOL_CONN);
+    check(gap > 16 && answered > written, $sformatf(
+          "pool case not reached: request %0d cycles before the write, answered %0d after it",
+          gap,
+          answered - written
+          ));
+    check(record.pending() == 1, $sformatf(
+          "READ after a request waiting for a node reads pending %0d", record.pending()));
+    env.check_connection(POOL_CONN);
+    env.check_connection(PACED_CONN);
+  endtask
+
+  // A request of the READ's connection and a feedback record of another
+  // connection of its bank come in every cycle, so the bank's arrival
+  // operations fall behind the requests while the output is always ready.
+  // Each request is granted, with no feedback of its own, so inflight and
+  // pending count the requests applied before the READ.
+  task feedback_case();
+    lcc_conn_record record;
+    int written;
+    int applied;
+    int low;
+    int high;
+    for (int i = 0; i < STREAM_REQUESTS; i++) begin
+      env.send_feedback(env.make_feedback(FEEDBACK_CONN, 0, FB_TYPE_ACK, 0, 1, 0, 0));
+      void'(env.send_request(STREAM_CONN, STREAM_LENGTH, OPEN_CLASS));
+    end
+    env.wait_cycles(STREAM_REQUESTS / 2);
+    env.read_connection(STREAM_CONN, record);
+    written = write_cycle(STREAM_CONN, CMD_READ);
+    applied = record.inflight() / STREAM_LENGTH + record.pending();
+    low = taken_before(STREAM_CONN, written - 16);
+    high = taken_before(STREAM_CONN, written + 17);
+    $display("command intake: READ counts %0d of %0d requests, %0d to %0d allowed", applied,
+             request_cycles[STREAM_CONN].size(), low, high);
+    check(applied >= low && applied <= high, $sformatf(
+          "READ counts %0d requests, %0d taken more than 16 cycles before its write, %0d up to 16 after",
+          applied,
+          low,
+          high
+          ));
+    env.wait_answered();
+    env.check_connection(STREAM_CONN);
+    env.check_connection(FEEDBACK_CONN);
+  endtask
+
+  // +intake_case=read, open, close, pool or stream runs one case alone
+  // The connection holds every node of the pool, and a request of its own
+  // waits for one. A READ and then a CLOSE wait for that request, which the
+  // next paced release of the connection lets in, and both complete.
+  task holding_case();
+    lcc_conn_record record;
+    int written;
+    int waited;
+    for (int i = 0; i <= NUM_REQ; i++) void'(env.send_request(HOLDING_CONN, 100, PACED_CLASS));
+    env.wait_inputs_sent();
+    void'(env.send_request(HOLDING_CONN, 110, PACED_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(COMMAND_DELAY);
+    env.read_connection(HOLDING_CONN, record);
+    written = write_cycle(HOLDING_CONN, CMD_READ);
+    waited  = env.cycle - written;
+    check(written - last_taken(HOLDING_CONN) > 16 && waited > PACED_CYCLES / 2, $sformatf(
+          "holding case not reached: READ done %0d cycles after its write", waited));
+    void'(env.send_request(HOLDING_CONN, 120, PACED_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(COMMAND_DELAY);
+    close_checked(HOLDING_CONN);
+    env.wait_answered();
+    check(count_outputs(HOLDING_CONN, KIND_REJECT, REJECT_CLOSED) >= NUM_REQ - 2, $sformatf(
+          "%0d requests rejected CLOSED", count_outputs(HOLDING_CONN, KIND_REJECT, REJECT_CLOSED)));
+    env.check_connection(HOLDING_CONN);
+  endtask
+
+  // With the output held, requests of another connection fill its bank's
+  // queue and the intake. A READ and a CLOSE of idle connections wait for
+  // none of them and finish while the output is still held.
+  task idle_case();
+    int written;
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 100, OPEN_CLASS));
+    env.wait_inputs_sent();
+    env.wait_cycles(FILL_SETTLE);
+    for (int i = 0; i < 2 * CLIENT_DEPTH; i++) void'(env.send_request(OTHER_CONN, 100, OPEN_CLASS));
+    env.wait_cycles(COMMAND_DELAY);
+    env.check_connection(FEEDBACK_CONN);
+    written = write_cycle(FEEDBACK_CONN, CMD_READ);
+    check(env.cycle - written <= COMMAND_CYCLES, $sformatf(
+          "READ of an idle connection done %0d cycles after its write", env.cycle - written));
+    close_checked(IDLE_CONN);
+    written = write_cycle(IDLE_CONN, CMD_CLOSE);
+    check(env.cycle - written <= COMMAND_CYCLES, $sformatf(
+          "CLOSE of an idle connection done %0d cycles after its write", env.cycle - written));
+    check(env.txreq_vif.tvalid && !env.txreq_vif.tready && env.txgnt_vif.tvalid,
+          "idle case not reached: intake not full behind the held output");
+    env.ready_mode = READY_ALWAYS;
+    env.wait_answered();
+    env.check_connection(OTHER_CONN);
+  endtask
+
+  task body();
+    int opened[] = '{OTHER_CONN, READ_CONN, CLOSE_CONN, POOL_CONN, FEEDBACK_CONN};
+    string only = "";
+    void'($value$plusargs("intake_case=%s", only));
+    apply_checked(OPEN_CLASS, open_window(0, 4095));
+    apply_checked(PACED_CLASS, open_window(PACE_SLOW, 4095));
+    foreach (opened[i]) open_checked(opened[i], OPEN_CLASS);
+    open_checked(STREAM_CONN, OPEN_CLASS);
+    open_checked(IDLE_CONN, OPEN_CLASS);
+    open_checked(PACED_CONN, PACED_CLASS);
+    open_checked(HOLDING_CONN, PACED_CLASS);
+    if (only == "" || only == "read") stalled_case(READ_CONN, CMD_READ);
+    if (only == "" || only == "open") stalled_case(OPEN_CONN, CMD_OPEN);
+    if (only == "" || only == "close") stalled_case(CLOSE_CONN, CMD_CLOSE);
+    if (only == "" || only == "pool") pool_case();
+    if (only == "" || only == "stream") feedback_case();
+    if (only == "" || only == "holding") holding_case();
+    if (only == "" || only == "idle") idle_case();
+  endtask
+endclass
+
 // transfers in the first accepted cycle after reset, and reset mid-traffic
 class test_reset_traffic extends lcc_directed_test;
   function new(lcc_env env);
@@ -1785,6 +2055,10 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "latency_probe": begin
       test_latency_probe item = new(env);
+      return item;
+    end
+    "command_intake": begin
+      test_command_intake item = new(env);
       return item;
     end
     default: return null;

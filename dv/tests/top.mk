@@ -14,6 +14,9 @@ LCC_TOP_DIRECTED = reset_values open_close_read reject_intake reject_pending \
 
 $(foreach name,$(LCC_TOP_DIRECTED),$(eval $(call lcc_top_test,top_$(name),$(name),,)))
 
+# connection commands against earlier requests still in the intake
+$(eval $(call lcc_top_test,top_command_intake,command_intake,,))
+
 # random traffic and the feedback latency probe, default build
 $(eval $(call lcc_top_test,top_random_seed1,random,+SEED=1,))
 $(eval $(call lcc_top_test,top_random_seed2,random,+SEED=2,))

@@ -21,6 +21,8 @@ $(eval $(call lcc_test,store_full_size,tb_store,$(STORE_FILES),+cycles=4000 +see
 # every cycle, each issued within 192 ns
 $(eval $(call lcc_test,store_release_turns,tb_store,$(STORE_FILES),+cycles=1000 +seed=5 +release_turns,STORE_MID_SIZE))
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
+# commands behind arrivals that an intake in front of the store took before them
+$(eval $(call lcc_test,store_command_intake,tb_store,$(STORE_FILES),+cycles=20000 +seed=7 +check_command_wait +intake_earlier,))
 # a close and open refused while the node it would use is held, after feedback
 $(eval $(call lcc_test,store_reopen_held,tb_store,$(STORE_FILES),+cycles=2000 +seed=4 +reopen_held,))
 # NACKs that would recycle the last used slot not probing
