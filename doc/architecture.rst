@@ -39,7 +39,8 @@ lcc_engine_time             engine time with its step credit
 lcc_scrub_walk              scrub walker, one SCRUB offered every 16 cycles
 lcc_skid                    two-entry skid buffer with registered ready and valid
 lcc_admit                   request intake checks, pool free map with a two-level
-                            find-first, one node a cycle
+                            find-first, one node a cycle, and the requests still
+                            in the intake from before a command's start
 lcc_conn_store              top of the connection store, wiring of its sub-modules
                             and merge of their outputs
 lcc_store_datapath          bank arrays, FB, ENQ and REL pipelines and field groups

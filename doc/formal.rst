@@ -564,7 +564,10 @@ clients that keep the protocols of the blocks that drive it in
 Feedback comes through a copy of the intake skid buffer of ``lcc_top``,
 which gives ``s_fb_behind``. A command and a timeout operation stay pending
 with their connection until they issue, as in ``lcc_store_maint`` and
-``lcc_store_timeout``. A SCRUB of each bank keeps its connection, turns
+``lcc_store_timeout``. The marks of the intake (``s_enq_earlier`` and
+``intake_earlier``) are free, except that a marked arrival never comes
+after an unmarked one while the same command is pending, since the intake
+is one queue. A SCRUB of each bank keeps its connection, turns
 urgent after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``.
 The credits, ``insert_free`` and the timeout operation's credit are free.
 
@@ -637,9 +640,10 @@ client queues       every arrival and release queue holds at most 8 entries,
 candidates          the command and timeout operation candidates of
                     ``u_maint`` are the pending ones, with their connections
 command arrivals    a command counts earlier arrivals only while it is the
-                    pending one, never more than its bank's queue holds, and
-                    ``cmd_enq_before`` says whether one of them is of its
-                    connection
+                    pending one, never more than its bank's queue holds,
+                    and every entry of that queue until an unmarked arrival
+                    has come, and ``cmd_enq_before`` says whether one of
+                    them is of its connection
 waits               the waits of the command and the timeout operation stay
                     within 64, and are 0 without a candidate
 intake skid         the second entry holds a record only behind a first one,

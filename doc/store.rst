@@ -555,7 +555,8 @@ Module             Instance     Contents
 =================  ===========  ============================================
 lcc_issue_queues   u_queues     ENQ and REL queues of each bank, their two
                                 front entries of the next cycle, the ENQs
-                                that a command waits for
+                                that a command waits for, with those that
+                                arrive marked as earlier
 lcc_issue_history  u_history    issue history of each bank, and the holds
                                 of the next cycle's candidates
 lcc_issue_maint    u_maint      command, TMO and SCRUB candidates, the waits
@@ -625,30 +626,62 @@ A command first waits for the ENQs of its connection that were already in
 its bank's queue in the first cycle it was pending, because such a request
 can precede the CMD_CTRL write by more than the 16 cycles in which the two
 may pass each other. It waits for every one of them, however long they wait
-for an output credit. While a command waits at issue, later ENQs and every
-REL of its connection wait too, so that a steady stream of requests cannot
-hold the command back. Feedback of the connection keeps issuing, to keep its
-latency, until the command has waited 64 counted cycles, counted from the
-second cycle after its handshake on ``s_cmd``, when the issue logic first
-sees it. A cycle does not count while an earlier ENQ holds the command and
-either ENQs have no output credit or the ENQ at the head of the bank's queue
-waits behind the TMO candidate of its connection. From the 64th counted
-cycle FB of the connection waits at issue as well, except in cycles that do
-not count, until the command issues.
-A held record could not free an output credit or speed the TMO, and two of
-them would stop ``s_fb`` for every connection for as long as the output
-stalls, so no hold lasts through such a cycle.
+for an output credit. Requests taken at ``s_axis_txreq`` before the
+command's handshake on ``s_cmd`` may not have reached the queue yet. Up to
+four of them wait in the request skid, for a pool node, and in the ENQ
+buffer of ``lcc_admit``, for as long as the pool has no free node or a full
+queue of any bank keeps every arrival out of the store. ``lcc_admit`` takes
+them at the handshake, those in the skid and those in the buffer apart, each
+with a flag that says whether it is of the command's connection, which it
+compares with every entry of the skid and the buffer. It drops them as they
+are rejected at intake or reach the store, marks each arrival that is one of
+them (``s_enq_earlier``), and shows while one of the command's connection is
+left (``intake_earlier``). The command waits until none is left, and counts
+a marked arrival in its bank as one of the ENQs ahead of it, of whichever
+connection. Every entry ahead of a marked arrival came before the command,
+so the ENQs it counts stay at the front of the queue, and a later ENQ of its
+connection, which waits behind it, is never among them.
 
-Nothing that a command waits for waits for the command. An earlier ENQ
-waits for credits, a bank, the holds of the table and a TMO of its
-connection, and a TMO waits for its credits and the holds. A command is
-chosen only once it can issue, which is after its earlier ENQs, and a TMO
-never waits for a command that has not issued. The CSR block adds 2 cycles
-from the CMD_CTRL write to ``s_cmd``, and the store checker holds every
-command to the remaining 98 counted cycles of the 100 in the specification.
-It also keeps its own copy of each bank's ENQ queue, and checks that ENQs
-issue in queue order and that no command issues while an ENQ of its
-connection that reached ``s_enq`` before it is still queued.
+While a command waits at issue, later ENQs and every REL of its connection
+wait too, so that a steady stream of requests cannot hold the command back.
+The RELs wait only from the first cycle in which ``intake_earlier`` is low.
+Until then they issue, since the request that the command waits for may wait
+for a pool node that only a release of the command's connection frees, and
+holding them could leave it waiting for good. Feedback of the connection
+keeps issuing, to keep its latency, until the command has waited 64 counted
+cycles, counted from the second cycle after its handshake on ``s_cmd``, when
+the issue logic first sees it. A cycle does not count while an earlier ENQ
+holds the command and either ENQs have no output credit or the ENQ at the
+head of the bank's queue waits behind the TMO candidate of its connection.
+Nor does a cycle in which ``intake_earlier`` is high. From the 64th counted
+cycle FB of the connection waits at issue as well, except in cycles that do
+not count, until the command issues. A held record could not free an output
+credit, a pool node or speed the TMO, and two of them would stop ``s_fb``
+for every connection for as long as the output stalls, so no hold lasts
+through such a cycle.
+
+Nothing that a command waits for waits for the command. An earlier ENQ waits
+for credits, a bank, the holds of the table and a TMO of its connection, and
+a TMO waits for its credits and the holds. An earlier request in the intake
+waits for a pool node, which a release frees, and the releases of the
+command's connection do not wait for the command while such a request is in
+the intake. When every node is held by parked connections, one comes free
+once feedback, which the command does not hold in those cycles, or a timer
+fire wakes one of them. A command is chosen only once it can issue, which is
+after its earlier ENQs, and a TMO never waits for a command that has not
+issued. The CSR block adds 2 cycles from the CMD_CTRL write to ``s_cmd``,
+and the store checker holds every command to the remaining 98 counted cycles
+of the 100 in the specification. It also keeps its own copy of each bank's
+ENQ queue, and checks that ENQs issue in queue order, that no command issues
+while an ENQ of its connection that reached ``s_enq`` before it, or arrived
+marked, is still queued, and that none issues while ``intake_earlier`` is
+high. The issue checker checks that a REL passes a waiting command of its
+connection only while ``intake_earlier`` is high.
+``lcc_intake_order_checker``, bound to ``lcc_top``, follows every request
+from ``s_axis_txreq`` to its intake reject or its ENQ, checks the marks and
+``intake_earlier`` against that, and checks that no command issues while a
+request of its connection taken more than 16 cycles before its CMD_CTRL
+write is still in the intake or in its bank's queue.
 
 A waiting SCRUB holds no other operation. The scrub walker
 (``lcc_scrub_walk``, outside the store) offers one SCRUB per bank on

@@ -184,7 +184,17 @@ and refused as the model predicts
 command start within 98 counted cycles of   connection store checker
 ``s_cmd``, after every arrival of its
 connection that reached the store before
-it, with arrivals issued in queue order
+it or arrived marked as earlier, with
+arrivals issued in queue order
+no command start while a request of its     intake order checker
+connection taken more than 16 cycles
+before its write is in the intake or in
+its bank's queue, and the intake's marks
+of the requests it held at each command
+handshake
+a release passes a waiting command of its   issue checker, every cycle
+connection only while the intake holds an
+earlier request of that connection
 window update within 10 cycles of ``s_fb``  connection store checker, each
 plus the cycles spent held or behind an     feedback event
 older record, and within 12 of the
@@ -265,6 +275,21 @@ close_reopen_stale      close with a scheduled node, reopen without delay on
 profile_swap            apply that lowers the window of open connections
 long_backpressure       output held low across a 300 us time step, records
                         intact, release field low bits
+command_intake          READ, OPEN and CLOSE written more than 16 cycles
+                        after the last request of their connection, which
+                        waits in the intake behind eight arrival operations
+                        of its bank stopped by a stalled output: READ counts
+                        it pending, the OPEN follows its INACTIVE reject,
+                        the CLOSE rejects it CLOSED; a READ whose request
+                        waits for a pool node held by a paced connection;
+                        a READ counted by its grants and pending requests
+                        while feedback of another connection of its bank
+                        comes in every cycle; a READ and a CLOSE of a paced
+                        connection that holds every pool node while its own
+                        request waits for one, both done; a READ and a CLOSE
+                        of idle connections done within 132 cycles while the
+                        held output keeps another connection's requests in
+                        the intake; ``+intake_case`` runs one case alone
 reset_traffic           command refused during the sweep, first request and
                         feedback accepted in the first ready cycle, ready
                         within two cycles of init_done, reset mid-traffic
