@@ -63,11 +63,15 @@ produce and removes those that an output record or a READ contradicts.
   and to the states without it, which then take the command.
 - A READ is compared with the current states and with the states before
   each feedback event between its write and its completion.
-- A request within 16 cycles of an OPEN or CLOSE write may be rejected
-  INACTIVE or be queued, and a request queued within 16 cycles before a
-  CLOSE may be rejected INACTIVE or CLOSED. A request rejected on arrival
-  (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may instead be
-  rejected INACTIVE.
+- A command's write is made in the cycle after the later of its AXI4-Lite
+  address and data handshakes, and its windows count from that cycle. A
+  request whose handshake precedes the write by more than 16 cycles is
+  decided on the states before the command, however long its arrival
+  operation waits. A request within 16 cycles of an OPEN or CLOSE write may
+  be rejected INACTIVE or be queued, and a request queued within 16 cycles
+  before a CLOSE may be rejected INACTIVE or CLOSED. A request rejected on
+  arrival (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may
+  instead be rejected INACTIVE.
 - A request that meets a full queue while releases of the connection may be
   in flight may be rejected PENDING or queued.
 - Rejects decided on arrival leave in request order, so such a reject shows
@@ -320,7 +324,7 @@ apply_held_arrivals     two arrival operations held behind a stalled output
                         and raises PENDING_LIMIT, so the first is rejected
                         OVERSIZE and the second is queued
 close_held_arrival      an arrival operation held behind a stalled output
-                        when a CLOSE of its connection is written 47 cycles
+                        when a CLOSE of its connection is written 48 cycles
                         after the request, with the output back 150 cycles
                         later, answered CLOSED or granted
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE

@@ -3203,6 +3203,8 @@ package lcc_tb_pkg;
     function void start_command(bit [1:0] op);
       int conn = command_conn_register[12:0];
       int class_id = command_conn_register[18:16];
+      // the write is made in the cycle after its handshakes
+      int write_cycle = cycle + 1;
       lcc_conn_entry item;
       lcc_history_item command_item;
       lcc_conn_state next[$];
@@ -3231,7 +3233,7 @@ package lcc_tb_pkg;
       if (op == CMD_READ) begin
         // the READ may come before feedback that follows its write
         item.read_open  = 1;
-        item.read_cycle = cycle;
+        item.read_cycle = write_cycle;
         item.read_time  = engine_time;
         item.read_alternatives.delete();
         // and before a fire that the model applies while it runs
@@ -3251,7 +3253,7 @@ package lcc_tb_pkg;
         command_predicted_refused = 1;
         return;
       end
-      item.command_cycle = cycle;
+      item.command_cycle = write_cycle;
       command_item = new();
       command_item.kind = HISTORY_COMMAND;
       command_item.cycle = cycle;
@@ -3274,7 +3276,7 @@ package lcc_tb_pkg;
         foreach (item.immediate[i]) begin
           lcc_expected expected = item.immediate[i];
           if (expected.reject_mask[REJECT_INACTIVE] &&
-              cycle - expected.request.cycle <= COMMAND_WINDOW_CYCLES) begin
+              write_cycle - expected.request.cycle <= COMMAND_WINDOW_CYCLES) begin
             expected.may_queue = 1;
             item.queue.push_back(expected);
           end else begin
@@ -3287,15 +3289,15 @@ package lcc_tb_pkg;
         if (item.queue.size() != 0) count_high[COUNT_STALE_NODE]++;
         // queued requests of the window may follow the close
         foreach (item.queue[i])
-        if (cycle - item.queue[i].request.cycle <= COMMAND_WINDOW_CYCLES)
+        if (write_cycle - item.queue[i].request.cycle <= COMMAND_WINDOW_CYCLES)
           item.queue[i].reject_mask[REJECT_INACTIVE] = 1;
         // and so may requests of the window rejected at arrival
         foreach (item.immediate[i])
-        if (cycle - item.immediate[i].request.cycle <= COMMAND_WINDOW_CYCLES &&
+        if (write_cycle - item.immediate[i].request.cycle <= COMMAND_WINDOW_CYCLES &&
             (item.immediate[i].reject_mask & ARRIVAL_REJECTS) != 0)
           item.immediate[i].reject_mask[REJECT_INACTIVE] = 1;
         item.closing = 1;
-        item.close_cycle = cycle;
+        item.close_cycle = write_cycle;
       end
     endfunction
 
