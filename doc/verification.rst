@@ -333,6 +333,28 @@ close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
                         requests under feedback load, and an OPEN as soon as
                         the close is done; none from more than 16 cycles
                         before the OPEN write may join the new connection
+read_behind_stall       a READ written 48 cycles after three requests of its
+                        connection, which wait for an output place with the
+                        output held, behind eight requests of another
+                        connection of the bank, and the output back 40
+                        cycles after the write; the READ shows all three
+                        pending and the rest of CONN_DATA as the model does
+open_behind_stall       an OPEN of a closed connection in the same place;
+                        the three requests are rejected INACTIVE and none is
+                        granted
+close_behind_stall      a CLOSE of a connection with a full window in the
+                        same place; the three requests are queued and then
+                        flushed CLOSED
+read_behind_feedback    a READ written 28 cycles after ten requests of its
+                        connection, with the output always ready, which wait
+                        behind a request of another connection of the bank
+                        whose first timer fire waits 64 cycles for its
+                        feedback in nearly every cycle; the READ shows all
+                        ten pending
+read_behind_pool        a READ written 48 cycles after a request of its
+                        connection taken while the request pool has no free
+                        node, and an acknowledgement after the write that
+                        frees one; the READ shows the request pending
 random_classes_*        closed-loop traffic on 24 connections of all eight
                         classes, each class on a random profile, a random
                         class given a new random profile every 300 to 1,500

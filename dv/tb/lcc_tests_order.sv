@@ -840,6 +840,354 @@ class test_close_flush_reopen extends lcc_directed_test;
   endtask
 endclass
 
+// Connection commands behind earlier requests of their connection that
+// have not reached the store. CONN and OTHER share bank 2, and class 1 has
+// a window fixed at one largest request, so CONN keeps the requests after a
+// grant of the whole window parked and its pending count exact. A READ then
+// shows every request taken more than 16 cycles before its write.
+class lcc_command_order_test extends lcc_directed_test;
+  localparam int CLASS_ID = 1;
+  localparam int WINDOW = 9216;
+  localparam int CONN = 810;
+  localparam int OTHER = 202;
+  localparam int CLOSED_CONN = 405;
+  localparam int FILL_REQUESTS = 24;
+  localparam int OTHER_REQUESTS = 8;
+  localparam int CONN_REQUESTS = 3;
+  localparam int CONN_LENGTH = 100;
+  localparam int OTHER_LENGTH = 200;
+  localparam int HOLD_CYCLES = 120;
+  localparam int WRITE_DELAY = 40;
+  localparam int RELEASE_DELAY = 40;
+  localparam int SEND_CYCLES = 2000;
+  localparam int ANSWER_CYCLES = 5000;
+  localparam int RTT_NS = 5000;
+
+  int other_class = CLASS_ID;
+  int last_request_cycle;
+  int write_cycle;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void on_request(lcc_request request);
+    if (request.conn == CONN && request.length >= CONN_LENGTH && request.length < CONN_LENGTH + 64)
+      last_request_cycle = request.cycle;
+  endfunction
+
+  // A scoreboard that has lost the design waits here only briefly for the
+  // answers it expects, so that a failing run ends in seconds.
+  virtual task finish();
+    env.ready_mode = READY_ALWAYS;
+    env.wait_answered(ANSWER_CYCLES);
+    env.finish_checks();
+  endtask
+
+  // a grant of the whole window, which parks the requests after it
+  task fill_window(int conn, int class_id);
+    int granted = count_outputs(conn, KIND_GRANT);
+    void'(env.send_request(conn, WINDOW, class_id));
+    wait_outputs(conn, KIND_GRANT, granted + 1);
+  endtask
+
+  task open_bank(bit open_conn, bit park_conn);
+    apply_checked(CLASS_ID, fixed_window(WINDOW));
+    open_checked(OTHER, other_class);
+    if (open_conn) open_checked(CONN, CLASS_ID);
+    if (park_conn) fill_window(CONN, CLASS_ID);
+  endtask
+
+  task send_conn_requests(int count);
+    for (int i = 0; i < count; i++) void'(env.send_request(CONN, CONN_LENGTH + i, CLASS_ID));
+  endtask
+
+  // The INACTIVE rejects of CLOSED_CONN, in bank 1, fill the places that
+  // arrival rejects have behind the held output, so that the arrival
+  // operations of every bank then wait for an output place. Requests of
+  // OTHER and then of CONN wait behind them in the queue of bank 2.
+  task queue_behind_held_output();
+    env.ready_mode = READY_LOW;
+    for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(CLOSED_CONN, 1000, 0));
+    env.wait_inputs_sent(SEND_CYCLES);
+    env.wait_cycles(HOLD_CYCLES);
+    for (int i = 0; i < OTHER_REQUESTS; i++)
+      void'(env.send_request(OTHER, OTHER_LENGTH + i, CLASS_ID));
+    send_conn_requests(CONN_REQUESTS);
+    env.wait_inputs_sent(SEND_CYCLES);
+    env.wait_cycles(WRITE_DELAY);
+  endtask
+
+  // The command on CONN, with the output let go RELEASE_DELAY cycles after
+  // its write, while the command waits for the held requests. A READ also
+  // reads CONN_DATA into `record`.
+  task held_command(int op, output lcc_conn_record record);
+    bit [31:0] status;
+    record = new();
+    fork
+      if (op == CMD_READ) env.read_connection(CONN, record);
+      else env.command(CONN, op, CLASS_ID, status);
+      begin
+        for (int i = 0; i < SEND_CYCLES && !env.scoreboard.command_busy; i++) env.wait_cycles(1);
+        env.wait_cycles(RELEASE_DELAY);
+        env.ready_mode = READY_ALWAYS;
+      end
+    join
+    check(op == CMD_READ || !status[2], $sformatf("command %0d on conn %0d refused", op, CONN));
+    note_write(op);
+  endtask
+
+  function void note_write(int op);
+    lcc_conn_entry item = env.scoreboard.entry(CONN);
+    int gap;
+    write_cycle = (op == CMD_READ) ? item.read_cycle : item.command_cycle;
+    gap = write_cycle - last_request_cycle;
+    $display("%s: last request of conn %0d taken %0d cycles before the write of op %0d", name,
+             CONN, gap, op);
+    check(gap > COMMAND_WINDOW_CYCLES, $sformatf(
+          "case not reached: last request only %0d cycles before the write", gap));
+  endfunction
+
+  // CONN_DATA against the model, with the pending count named apart
+  function void check_read(lcc_conn_record record, int pending);
+    $display("%s: READ shows pending %0d, expected %0d", name, record.pending(), pending);
+    check(record.pending() == pending, $sformatf(
+          "READ of conn %0d shows pending %0d, expected %0d", CONN, record.pending(), pending));
+    env.scoreboard.compare_record(CONN, record, env.engine_time);
+  endfunction
+
+  // An acknowledgement of the whole window, which lets the parked requests
+  // go. It does not wait for requests held at the port.
+  function void release_window(int conn);
+    env.send_feedback(env.make_feedback(conn, 0, FB_TYPE_ACK, WINDOW, 1, 0, env.echo_for_rtt(RTT_NS)
+                      ));
+  endfunction
+
+  function int answer_cycle(int conn, int kind, int reason = 0);
+    foreach (outputs[i])
+    if (outputs[i].conn == conn && outputs[i].kind == kind &&
+        (kind != KIND_REJECT || outputs[i].reason == reason))
+      return outputs[i].cycle;
+    return -1;
+  endfunction
+endclass
+
+// A READ behind requests of its connection held by a stalled output shows
+// every one of them pending.
+class test_read_behind_stall extends lcc_command_order_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    open_bank(1, 1);
+    queue_behind_held_output();
+    held_command(CMD_READ, record);
+    check_read(record, CONN_REQUESTS);
+    release_window(CONN);
+    env.wait_answered(ANSWER_CYCLES);
+    check(count_outputs(CONN, KIND_GRANT) == CONN_REQUESTS + 1, $sformatf(
+          "conn %0d: %0d grants, expected %0d",
+          CONN,
+          count_outputs(
+              CONN, KIND_GRANT
+          ),
+          CONN_REQUESTS + 1
+          ));
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// An OPEN of a closed connection behind its requests held by a stalled
+// output. They reach the connection before the open, so they are rejected
+// INACTIVE and none is granted.
+class test_open_behind_stall extends lcc_command_order_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    int inactive;
+    int granted;
+    open_bank(0, 0);
+    queue_behind_held_output();
+    held_command(CMD_OPEN, record);
+    env.wait_answered(ANSWER_CYCLES);
+    inactive = count_outputs(CONN, KIND_REJECT, REJECT_INACTIVE);
+    granted  = count_outputs(CONN, KIND_GRANT);
+    $display("%s: conn %0d has %0d INACTIVE rejects and %0d grants", name, CONN, inactive, granted);
+    check(inactive == CONN_REQUESTS, $sformatf(
+          "conn %0d: %0d INACTIVE rejects, expected %0d", CONN, inactive, CONN_REQUESTS));
+    check(granted == 0, $sformatf(
+          "conn %0d: %0d requests from before the OPEN granted", CONN, granted));
+    expect_counter(COUNT_TX_INACTIVE, FILL_REQUESTS + CONN_REQUESTS);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A CLOSE of a connection behind its requests held by a stalled output.
+// They reach the connection before the close and are queued behind its full
+// window, so the close flushes them CLOSED.
+class test_close_behind_stall extends lcc_command_order_test;
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    int closed;
+    int inactive;
+    open_bank(1, 1);
+    queue_behind_held_output();
+    held_command(CMD_CLOSE, record);
+    env.wait_answered(ANSWER_CYCLES);
+    closed   = count_outputs(CONN, KIND_REJECT, REJECT_CLOSED);
+    inactive = count_outputs(CONN, KIND_REJECT, REJECT_INACTIVE);
+    $display("%s: conn %0d has %0d CLOSED and %0d INACTIVE rejects", name, CONN, closed, inactive);
+    check(closed == CONN_REQUESTS, $sformatf(
+          "conn %0d: %0d CLOSED rejects, expected %0d", CONN, closed, CONN_REQUESTS));
+    check(inactive == 0, $sformatf("conn %0d: %0d INACTIVE rejects", CONN, inactive));
+    expect_counter(COUNT_TX_CLOSED, CONN_REQUESTS);
+    expect_counter(COUNT_TX_INACTIVE, FILL_REQUESTS);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A READ behind requests of its connection whose arrival operations fall
+// behind with the output always ready. OTHER, of class 3, gets feedback in
+// nearly every cycle, so its first timer fire waits 64 cycles for that
+// feedback, and a request of OTHER waits behind the fire at the head of the
+// queue of bank 2. The requests of CONN that follow it wait behind it, the
+// last of them outside the bank's queue. The request of OTHER is of the
+// wrong class, so that it is rejected at arrival and the model of OTHER
+// stays small under the stream of feedback.
+class test_read_behind_feedback extends lcc_command_order_test;
+  localparam int FEEDBACK_CLASS = 3;
+  localparam int FIRE_TICKS = 4;
+  localparam int BURST = 10;
+  // The request of OTHER follows the start of the fire's due tick by this
+  // many cycles, so that it reaches the store while the fire waits.
+  localparam int FIRE_DELAY = 40;
+  localparam int READ_DELAY = 20;
+
+  bit streaming;
+
+  function new(lcc_env env);
+    super.new(env);
+    other_class = FEEDBACK_CLASS;
+  endfunction
+
+  task stream_feedback();
+    while (streaming) begin
+      while (env.feedback_queue.size() < 4)
+      env.send_feedback(env.make_feedback(OTHER, 0, FB_TYPE_ACK, 0, 1, 0, env.echo_for_rtt(RTT_NS)
+                        ));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task body();
+    lcc_conn_record record;
+    lcc_profile profile = fixed_window(WINDOW);
+    longint signed fire_start;
+    int rejected;
+    profile.rto_min = FIRE_TICKS;
+    apply_checked(FEEDBACK_CLASS, profile);
+    open_bank(1, 1);
+    env.read_connection(OTHER, record);
+    env.scoreboard.compare_record(OTHER, record, env.engine_time);
+    fire_start = lcc_timer_model::tick_start(record.due(), env.engine_time);
+    streaming  = 1;
+    fork
+      stream_feedback();
+      begin
+        while (env.engine_time < fire_start) env.wait_cycles(1);
+        env.wait_cycles(FIRE_DELAY);
+        void'(env.send_request(OTHER, OTHER_LENGTH, CLASS_ID));
+        send_conn_requests(BURST);
+        while (env.request_queue.size() != 0 || env.txreq_vif.tvalid) env.wait_cycles(1);
+        env.wait_cycles(READ_DELAY);
+        env.read_connection(CONN, record);
+        streaming = 0;
+      end
+    join
+    note_write(CMD_READ);
+    rejected = answer_cycle(OTHER, KIND_REJECT, REJECT_CLASS);
+    $display("%s: request of conn %0d rejected %0d cycles after the write", name, OTHER,
+             rejected - write_cycle);
+    check(rejected > write_cycle, $sformatf(
+          "case not reached: request of conn %0d rejected %0d cycles before the write",
+          OTHER,
+          write_cycle - rejected
+          ));
+    check_read(record, BURST);
+    env.wait_inputs_sent(SEND_CYCLES);
+    release_window(CONN);
+    env.wait_answered(ANSWER_CYCLES);
+    check(count_outputs(CONN, KIND_GRANT) == BURST + 1, $sformatf(
+          "conn %0d: %0d grants, expected %0d", CONN, count_outputs(CONN, KIND_GRANT), BURST + 1));
+    expect_counter(COUNT_TX_CLASS, 1);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
+// A READ behind a request of its connection that waits for a free node of
+// the request pool. POOL_CONN, in bank 3 and class 2, holds every node with
+// requests parked behind its full window, so the request of CONN is taken
+// and then waits at intake, and requests of OTHER after it stay at the
+// port. An acknowledgement of POOL_CONN after the READ's write lets one of
+// its requests go, which frees a node.
+class test_read_behind_pool extends lcc_command_order_test;
+  localparam int POOL_CONN = 607;
+  localparam int POOL_CLASS = 2;
+  localparam int POOL_PENDING_LIMIT = 2 * NUM_REQ;
+  localparam int ACK_DELAY = 8;
+
+  function new(lcc_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    lcc_conn_record record;
+    int waiting;
+    open_bank(1, 1);
+    apply_checked(POOL_CLASS, fixed_window(WINDOW, POOL_PENDING_LIMIT));
+    open_checked(POOL_CONN, POOL_CLASS);
+    fill_window(POOL_CONN, POOL_CLASS);
+    for (int i = 0; i < NUM_REQ; i++) void'(env.send_request(POOL_CONN, WINDOW, POOL_CLASS));
+    send_conn_requests(1);
+    for (int i = 0; i < OTHER_REQUESTS; i++)
+      void'(env.send_request(OTHER, OTHER_LENGTH + i, CLASS_ID));
+    for (int i = 0; i < 4 * NUM_REQ && last_request_cycle == 0; i++) env.wait_cycles(1);
+    env.wait_cycles(WRITE_DELAY);
+    waiting = env.request_queue.size();
+    $display("%s: %0d requests of conn %0d wait at the port", name, waiting, OTHER);
+    check(last_request_cycle != 0, "case not reached: the request of CONN was not taken");
+    check(waiting > 0, "case not reached: every request after the one of CONN was taken");
+    fork
+      env.read_connection(CONN, record);
+      begin
+        for (int i = 0; i < SEND_CYCLES && !env.scoreboard.command_busy; i++) env.wait_cycles(1);
+        env.wait_cycles(ACK_DELAY);
+        release_window(POOL_CONN);
+      end
+    join
+    note_write(CMD_READ);
+    check_read(record, 1);
+    close_checked(POOL_CONN);
+    release_window(CONN);
+    env.wait_answered(ANSWER_CYCLES);
+    env.check_connection(CONN);
+    check_exact(CONN);
+  endtask
+endclass
+
 function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env);
   case (name)
     "pending_same_length": begin
@@ -888,6 +1236,26 @@ function automatic lcc_base_test lcc_create_order_test(string name, lcc_env env)
     end
     "close_flush_reopen": begin
       test_close_flush_reopen item = new(env);
+      return item;
+    end
+    "read_behind_stall": begin
+      test_read_behind_stall item = new(env);
+      return item;
+    end
+    "open_behind_stall": begin
+      test_open_behind_stall item = new(env);
+      return item;
+    end
+    "close_behind_stall": begin
+      test_close_behind_stall item = new(env);
+      return item;
+    end
+    "read_behind_feedback": begin
+      test_read_behind_feedback item = new(env);
+      return item;
+    end
+    "read_behind_pool": begin
+      test_read_behind_pool item = new(env);
       return item;
     end
     default: return null;

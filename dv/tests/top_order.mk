@@ -24,3 +24,11 @@ $(eval $(call lcc_order_test,top_idle_stored_times,idle_stored_times,,))
 $(TEST_DIR)/top_idle_stored_times/result: TEST_TIMEOUT = 1800
 $(eval $(call lcc_order_test,top_forward_step_traffic,forward_step_traffic,+SEED=41,))
 $(eval $(call lcc_order_test,top_backward_step_traffic,backward_step_traffic,+SEED=42,))
+# Connection commands behind earlier requests of their connection that have
+# not reached the store, held back by a stalled output, by a timer fire that
+# waits for feedback on their bank, or by a full request pool.
+$(eval $(call lcc_order_test,top_read_behind_stall,read_behind_stall,,))
+$(eval $(call lcc_order_test,top_open_behind_stall,open_behind_stall,,))
+$(eval $(call lcc_order_test,top_close_behind_stall,close_behind_stall,,))
+$(eval $(call lcc_order_test,top_read_behind_feedback,read_behind_feedback,,))
+$(eval $(call lcc_order_test,top_read_behind_pool,read_behind_pool,,))
