@@ -63,11 +63,15 @@ produce and removes those that an output record or a READ contradicts.
   and to the states without it, which then take the command.
 - A READ is compared with the current states and with the states before
   each feedback event between its write and its completion.
-- A request within 16 cycles of an OPEN or CLOSE write may be rejected
-  INACTIVE or be queued, and a request queued within 16 cycles before a
-  CLOSE may be rejected INACTIVE or CLOSED. A request rejected on arrival
-  (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may instead be
-  rejected INACTIVE.
+- A command's write is made in the cycle after the later of its AXI4-Lite
+  address and data handshakes, and its windows count from that cycle. A
+  request whose handshake precedes the write by more than 16 cycles is
+  decided on the states before the command, however long its arrival
+  operation waits. A request within 16 cycles of an OPEN or CLOSE write may
+  be rejected INACTIVE or be queued, and a request queued within 16 cycles
+  before a CLOSE may be rejected INACTIVE or CLOSED. A request rejected on
+  arrival (CLASS, OVERSIZE, PENDING) within 16 cycles before a CLOSE may
+  instead be rejected INACTIVE.
 - A request that meets a full queue while releases of the connection may be
   in flight may be rejected PENDING or queued.
 - Rejects decided on arrival leave in request order, so such a reject shows
@@ -345,7 +349,7 @@ apply_held_arrivals     two arrival operations held behind a stalled output
                         and raises PENDING_LIMIT, so the first is rejected
                         OVERSIZE and the second is queued
 close_held_arrival      an arrival operation held behind a stalled output
-                        when a CLOSE of its connection is written 47 cycles
+                        when a CLOSE of its connection is written 48 cycles
                         after the request, with the output back 150 cycles
                         later, answered CLOSED or granted
 close_arrival_race      a CLASS reject offered at 16 offsets around a CLOSE
@@ -354,6 +358,28 @@ close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
                         requests under feedback load, and an OPEN as soon as
                         the close is done; none from more than 16 cycles
                         before the OPEN write may join the new connection
+read_behind_stall       a READ written 48 cycles after three requests of its
+                        connection, which wait for an output place with the
+                        output held, behind eight requests of another
+                        connection of the bank, and the output back 40
+                        cycles after the write; the READ shows all three
+                        pending and the rest of CONN_DATA as the model does
+open_behind_stall       an OPEN of a closed connection in the same place;
+                        the three requests are rejected INACTIVE and none is
+                        granted
+close_behind_stall      a CLOSE of a connection with a full window in the
+                        same place; the three requests are queued and then
+                        flushed CLOSED
+read_behind_feedback    a READ written 28 cycles after ten requests of its
+                        connection, with the output always ready, which wait
+                        behind a request of another connection of the bank
+                        whose first timer fire waits 64 cycles for its
+                        feedback in nearly every cycle; the READ shows all
+                        ten pending
+read_behind_pool        a READ written 48 cycles after a request of its
+                        connection taken while the request pool has no free
+                        node, and an acknowledgement after the write that
+                        frees one; the READ shows the request pending
 random_classes_*        closed-loop traffic on 24 connections of all eight
                         classes, each class on a random profile, a random
                         class given a new random profile every 300 to 1,500
