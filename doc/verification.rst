@@ -1038,9 +1038,11 @@ M102 and the fill added 32 rows, the table held 141 rows. The changes to
 the issue pick, the release pipeline, the record and the forwarding search
 and the split of the CSR block then moved 32 rows. ``--repoint`` now
 follows a line into another unit file when a module is split, as it did
-M21 into ``lcc_csr_port.v``. M10 was moved by hand to ``write_accept``
-in ``lcc_csr_port.v``, the handshake that takes the address and data of a
-write together, and still turns the AND of the data valid into an OR.
+M21 into ``lcc_csr_port.v``. M10 and M119 left the table when their lines
+went, with the AXI4-Lite port's separate data handshake and the feedback
+skid's second-entry flag at the top level. ``draw.py --add 2026-12-23 8``
+then drew M170 to M177 from the files that the reset register, the
+AXI4-Lite port, the command's intake wait and the backoff rule changed.
 M83, M84, M98, M105 and M135 were dropped because their lines are gone,
 and ``draw.py --fill 8``, ``--fill 9`` and ``--fill 10`` drew M154 to
 M169 for the four new CSR files, the release time, the maintenance stage,
