@@ -2199,6 +2199,8 @@ function automatic lcc_base_test lcc_create_directed_test(string name, lcc_env e
     end
     "lead_lowered": begin
       test_lead_lowered item = new(env);
+      return item;
+    end
     "command_intake": begin
       test_command_intake item = new(env);
       return item;
