@@ -5,7 +5,10 @@ The plan of the block was reviewed before design work by reviewers who had
 no part in it and who were given only the requirements and the plan. They
 worked concrete cases through it and reported faults that they could show.
 A second reading of the plan and the requirements added rows R14 to R19.
-Nothing was run for either review; the cases were worked by hand.
+Two later changes, the reset register at the top level and the wait of a
+connection command for earlier requests still in the intake, were given
+in the same way to a reviewer who had no part in them, which added rows
+R20 to R25. Nothing was run for any review; the cases were worked by hand.
 
 Each row gives the failing case, its severity, the fix (or why there is
 none yet) and the test or run that covers it. A row whose test does not
@@ -115,3 +118,33 @@ exist yet says so.
      - high
      - No same-connection hold for feedback: every field that feedback updates is a one-cycle recurrence forwarded stage to stage, and feedback is accepted only while at most one record waits for its bank.
      - system_throughput (maximum latency over every event)
+   * - R20
+     - A connection holds every request pool node, and a further request of its own waits in the intake for one. A READ or CLOSE of that connection waits for the request, and the command held every release of its connection, so no node was ever freed and the intake stayed blocked for every connection.
+     - high
+     - Releases of the command's connection wait behind it only once no earlier request of its connection is left in the intake, so its releases free the node that the request waits for.
+     - top_command_intake (holding case)
+   * - R21
+     - A counted request that moves from the request skid into the ENQ buffer, for instance once a pool node is freed, must stay counted, or an OPEN issues ahead of a request sent while its connection was closed.
+     - high
+     - The intake counts the skid and the ENQ buffer apart, with a flag per entry for the command's connection, and moves a counted request with its flag from the skid to the buffer. Only an intake reject or an arrival in a client queue leaves the count.
+     - top_read_behind_pool, top_command_intake (pool case), txpath_admit
+   * - R22
+     - With the output held, another connection's requests fill the intake. A READ of an idle connection waited for them, far past the 100-cycle start bound that excuses only its own connection's held requests.
+     - medium
+     - The command waits only while a request of its own connection, compared on every connection bit, is still in the intake.
+     - top_command_intake (idle case)
+   * - R23
+     - A request leaves the skid or the ENQ buffer, or leaves as an intake reject, in the cycle of the command's handshake. Counted from the occupancy before that cycle, the count stays at one with the intake empty, and the command never issues.
+     - medium
+     - The count is loaded from the entries that remain after the moves of the handshake cycle, and an arrival that enters its client queue in that cycle is counted by the store itself.
+     - txpath_admit (counts against the bench's model), store_command_intake
+   * - R24
+     - An AXI4-Lite write whose address is taken in the cycle before rst rises and whose data comes after it. The reset dropped the address, the port took the data alone and paired it with the next write's address, and the master waited for a response that never came.
+     - medium
+     - The port takes a write's address and data only together, in a cycle in which both valids are high and rst is low, so a write is never half taken.
+     - reset_axil_split, csr_registers
+   * - R25
+     - BVALID and RVALID are registers, so a response stayed valid in the cycle in which rst rose, and a master could complete it while the block was in reset.
+     - low
+     - Both valids are gated with rst like the readies.
+     - reset_axil_split, csr_registers (reset with responses waiting)
