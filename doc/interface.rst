@@ -1098,8 +1098,12 @@ sweep ends, is refused.
 
 A command waits until the operations of its connection that are already in
 flight have finished, and until the earlier requests of its connection have
-been applied (see Ordering). Requests and releases of the connection that
-arrive meanwhile wait behind it.
+been applied (see Ordering). Requests of the connection that arrive
+meanwhile wait behind it. Releases of the connection that arrive meanwhile
+wait behind it once no earlier request of the connection is left between
+``s_axis_txreq`` and the store's queue of its bank. Until then they may be
+applied before the command, since a release can free the pool node that
+such a request waits for.
 
 Requests pass the intake one at a time in their order, and each request that
 the intake does not reject takes a free request pool node there. Requests of
@@ -1108,7 +1112,9 @@ which holds eight requests, and are applied in their order. The store takes
 no request from the intake while the queue of any bank is full. A command
 waits for the earlier requests of its connection wherever they are between
 ``s_axis_txreq`` and the connection store, whether at the intake, waiting
-for a free pool node, or in the queue of their bank. The arrival operation
+for a free pool node, or in the queue of their bank. It also waits for an
+earlier request of its connection that the intake then rejects (RANGE or
+LENGTH), until that request has left the intake. The arrival operation
 of a request needs an output place, since it may produce a reject, so while
 ``m_axis_txgnt`` is stalled, or while the pool has no free node, a command
 can wait for an earlier request for as long as that lasts.
