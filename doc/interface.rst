@@ -1113,8 +1113,8 @@ no request from the intake while the queue of any bank is full. A command
 waits for the earlier requests of its connection wherever they are between
 ``s_axis_txreq`` and the connection store, whether at the intake, waiting
 for a free pool node, or in the queue of their bank. It also waits for an
-earlier request of its connection that the intake then rejects (RANGE or
-LENGTH), until that request has left the intake. The arrival operation
+earlier request of its connection that the intake then rejects for its
+length (LENGTH), until that request has left the intake. The arrival operation
 of a request needs an output place, since it may produce a reject, so while
 ``m_axis_txgnt`` is stalled, or while the pool has no free node, a command
 can wait for an earlier request for as long as that lasts.
