@@ -11,6 +11,10 @@ TEST_DIR ?= build/test
 
 export VERILATOR SEED TEST_TIMEOUT TEST_DIR
 
+# one compiler cache for the tree and the planted faults' copies (mk/run_test)
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_DIR
+
 include mk/test.mk
 include dv/known_fail.mk
 include $(sort $(wildcard dv/unit/*/test.mk))
@@ -27,4 +31,4 @@ include mk/ci.mk
 all: lint elab test
 
 clean:
-	rm -rf $(TEST_DIR) build/lint build/elab build/orfs build/coverage
+	rm -rf $(TEST_DIR) build/lint build/elab build/orfs build/coverage build/ccache
