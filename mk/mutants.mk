@@ -5,14 +5,17 @@
 #
 # make mutants runs every row against its unit tests, and make mutants-top
 # runs the same rows against the top-level tests that reach their units
-# (the table's last column). CI runs only the rows of MUTANT_CI_ROWS, the
-# first forty of the table, against their unit tests (mk/ci.mk). The rows
-# drawn after them and the top-level runs are left out of CI for its time.
+# (the table's last column). CI runs only the thirty rows of MUTANT_CI_ROWS
+# against their unit tests (mk/ci.mk), at least one in each of the 26 files
+# that the table's first forty rows reach. The other rows and the top-level
+# runs are left out of CI for its time, among them M19, M22, M23, M25, M28,
+# M30, M35, M37, M39 and M41, a second row of a file already in CI. M39 and
+# M41 build the store's timer bench or the whole harness, and M35 the harness.
 MUTANTS ?=
 MUTANT_JOBS ?= 4
 MUTANT_DIR := build/mutants
-MUTANT_CI_ROWS := M01 M02 M03 M04 M05 M06 M07 M08 M09 M11 M13 M15 M16 M17 M18 M19 M20 \
-  M21 M22 M23 M24 M25 M26 M27 M28 M29 M30 M31 M33 M34 M35 M36 M37 M38 M39 M40 M41 M42 M43 M44
+MUTANT_CI_ROWS := M01 M02 M03 M04 M05 M06 M07 M08 M09 M11 M13 M15 M16 M17 M18 M20 M21 M24 \
+  M26 M27 M29 M31 M33 M34 M36 M38 M40 M42 M43 M44
 MUTANT_IDS := $(if $(MUTANTS),$(MUTANTS),$(shell dv/mutants/run.sh --ids))
 MUTANT_VERDICTS := $(addprefix $(MUTANT_DIR)/,$(addsuffix .verdict,$(MUTANT_IDS)))
 MUTANT_TOP_VERDICTS := $(addprefix $(MUTANT_DIR)/top/,$(addsuffix .verdict,$(MUTANT_IDS)))
