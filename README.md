@@ -117,7 +117,7 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 145 of 151 rows (96.0%), every row run on the RTL of f6a4cf0; M15, M59, M132 and M133 waived on equivalence miters that held on that tree, M46 and M92 change only an order or a start-up cycle; five kills came from top-level tests of the rows' tests columns, without which 140 (92.7%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
-| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | on ab9588e, before the rows were re-pointed, 28 of the 29 rows other than M44 killed and M15 waived; its equivalence miter runs under `make mutants`, not in CI; M44 not yet run in CI | `make ci` |
+| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived, each row run on the tree of 95c8ce6 outside a CI run; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
@@ -129,7 +129,7 @@ packages none of these.
 | macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 351.7 ps (163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 264.0 ps (225.6 ps before), `lcc_issue_queues` 353.7 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 744.4 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 207d4ed, lint and elaboration were clean on every build, 175 tests passed (`system_noisy` among them, at its own seed), every proof of `make formal` held, 39 of the forty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (484 of 496), 95.4% of branches (887 of 930) and 73 of 73 cover points. The run used 115.9 processor-minutes in 19 minutes on an 8-core machine shared with a layout run. The later commits change the store issue proofs of `make formal` and the docs, and `make formal` passed on the final tree. A run on ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes on a machine that counts about 1.9 times as many as this one. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once in a run and lets a planted fault's copy reuse the compiled files that its change leaves alone. On this machine a fresh build of the store bench takes 87 processor-seconds with the cache as without it, and a planted fault's copy of it then takes 25 to 32 in place of about 90. No full run of `.ci/run` has been measured with these changes.
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 207d4ed, lint and elaboration were clean on every build, 175 tests passed (`system_noisy` among them, at its own seed), every proof of `make formal` held, 39 of the forty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (484 of 496), 95.4% of branches (887 of 930) and 73 of 73 cover points. The run used 115.9 processor-minutes in 19 minutes on an 8-core machine shared with a layout run. The later commits change the store issue proofs of `make formal` and the docs, and `make formal` passed on the final tree. A run on ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes on a machine that counts about 1.9 times as many as this one. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once in a run and lets a planted fault's copy reuse the compiled files that its change leaves alone. On this machine a fresh build of the store bench takes 87 processor-seconds with the cache as without it, and a planted fault's copy of it then takes 25 to 32 in place of about 90. Run alone with a cold cache, the thirty rows took 14.0 processor-minutes on 95c8ce6. No full run of `.ci/run` has been measured with these changes.
 
 ## Known issues
 
