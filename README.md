@@ -123,7 +123,7 @@ packages none of these.
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, the top-level tests of the CI check | 90% | 96.6% (479 of 496) and 94.4% (878 of 930) over 76 tests | `make ci` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.0% (895 of 942) over 89 tests, tree of 9d93402 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree, tree at commit ab9588e | 0 | full size 177.3 ps and 0, 1,024 connections 194.6 ps and 0; worst reset paths 544.8 ps and 549.3 ps (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
