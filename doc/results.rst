@@ -531,6 +531,7 @@ full size           f6a4cf0       122 min      2.7             0.0
 1,024 connections   f6a4cf0       106 min      190.4           0.0
 full size           ab9588e       66 min       177.3           0.0
 1,024 connections   ab9588e       54 min       194.6           0.0
+full size           96fbfae       58 min       115.1           0.0
 ==================  ============  ===========  ==============  =========
 
 The runs before commit ab9588e left every path from ``rst`` untimed, by a
@@ -549,6 +550,15 @@ stage address register of the release pipeline
 control law's registered inflight operand, at a logic depth of 39 to 43.
 The pool link array's write address, the worst path of f6a4cf0 at full
 size, is no longer among them.
+
+Commit 96fbfae adds the command's wait for the intake, the AXI4-Lite port
+that takes a write whole and gates its response valids, and the backoff
+rule, and its RTL is that of the current tree. At full size its ten worst
+paths run from the control law's ``cwnd_reg[2]`` back to ``cwnd_reg``, at a
+logic depth of 45, with 115.1 to 119.2 ps of slack. Its worst reset paths
+have 793.9 ps from ``reset_reg`` and 672.2 ps from ``rst``, which now
+reaches ``s_axil_wready`` through the write handshake. The estimate covers
+4,253 nets with 42,618 loads. No 1,024-connection run was made of it.
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
 both of its runs the worst paths ran from the maintenance operation's
