@@ -117,7 +117,7 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 150 of 157 rows (95.5%): every row run on the RTL of f6a4cf0, and 29 rows of the files changed since, the moved rows and M170 to M177, run again on the RTL of 96fbfae, where 28 were killed and M173 survived its unit and top-level tests; M15, M59, M132 and M133 waived on equivalence miters that held on f6a4cf0, M46 and M92 change only an order or a start-up cycle; four kills came from top-level tests of the rows' tests columns, without which 146 (93.0%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
-| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived, each row run on the tree of 95c8ce6 outside a CI run; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
+| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of 9d93402; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
