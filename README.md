@@ -126,7 +126,7 @@ packages none of these.
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.0% (895 of 942) over 89 tests, tree of 9d93402 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 115.1 ps and 0 on 96fbfae, whose RTL is this tree's, worst reset paths 793.9 ps from `reset_reg` and 672.2 ps from `rst`; on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, full size 177.3 ps and 1,024 connections 194.6 ps, TNS 0 (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145), 1,268 at full size on 96fbfae and 264 at 1,024 connections on ab9588e | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 259.6 ps (264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 9d93402 with an empty HOME, whose RTL, tests and CI rows are those of this tree, lint and elaboration were clean on every build, 190 tests passed (`system_noisy` among them, at its own seed), every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.0% of branches (895 of 942) and 73 of 73 cover points. The run used 78.5 processor-minutes (4,414 s user and 294 s system) in 14 minutes on an 8-core machine shared with a synthesis run. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone.
