@@ -129,36 +129,39 @@ module lcc_admit #(
 
   assign {m_enq_conn, m_enq_length, m_enq_class, m_enq_node} = enq_data;
 
-  wire enq_behind;
+  wire                     enq_behind;
+  wire [ARRIVAL_WIDTH-1:0] enq_behind_data;
 
   lcc_skid #(
       .WIDTH(ARRIVAL_WIDTH)
   ) u_enq_buffer (
-      .clk    (clk),
-      .rst    (rst),
-      .enable (1'b1),
-      .s_valid(to_enq),
-      .s_ready(enq_room),
-      .s_data (arrival),
-      .m_valid(m_enq_valid),
-      .m_ready(m_enq_ready),
-      .m_data (enq_data),
-      .behind (enq_behind)
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (1'b1),
+      .s_valid    (to_enq),
+      .s_ready    (enq_room),
+      .s_data     (arrival),
+      .m_valid    (m_enq_valid),
+      .m_ready    (m_enq_ready),
+      .m_data     (enq_data),
+      .behind     (enq_behind),
+      .behind_data(enq_behind_data)
   );
 
   lcc_skid #(
       .WIDTH(TXGNT_WIDTH)
   ) u_reject_buffer (
-      .clk    (clk),
-      .rst    (rst),
-      .enable (1'b1),
-      .s_valid(to_reject),
-      .s_ready(reject_room),
-      .s_data (reject_record),
-      .m_valid(m_reject_valid),
-      .m_ready(m_reject_ready),
-      .m_data (m_reject_data),
-      .behind ()
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (1'b1),
+      .s_valid    (to_reject),
+      .s_ready    (reject_room),
+      .s_data     (reject_record),
+      .m_valid    (m_reject_valid),
+      .m_ready    (m_reject_ready),
+      .m_data     (m_reject_data),
+      .behind     (),
+      .behind_data()
   );
 
   // requests taken before the last command start
@@ -176,19 +179,14 @@ module lcc_admit #(
   reg [1:0] earlier_enq_next;
   reg [1:0] own_skid_next;
   reg [1:0] own_enq_next;
-  reg [CONN_FIELD_WIDTH-1:0] enq_last_conn_reg;
+  wire [CONN_FIELD_WIDTH-1:0] enq_behind_conn = enq_behind_data[ARRIVAL_WIDTH-1-:CONN_FIELD_WIDTH];
   wire enq_leave = m_enq_valid && m_enq_ready;
-  // the buffer's second entry holds the last arrival put in
   wire [1:0] own_skid_now = {
     s_req_behind && s_behind_conn == cmd_conn, s_req_valid && req_conn == cmd_conn
   };
   wire [1:0] own_enq_now = {
-    enq_behind && enq_last_conn_reg == cmd_conn, m_enq_valid && m_enq_conn == cmd_conn
+    enq_behind && enq_behind_conn == cmd_conn, m_enq_valid && m_enq_conn == cmd_conn
   };
-
-  always @(posedge clk) begin
-    if (to_enq) enq_last_conn_reg <= req_conn;
-  end
 
   always @* begin
     earlier_skid_next = earlier_skid_reg;

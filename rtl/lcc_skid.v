@@ -10,7 +10,8 @@ module lcc_skid #(
     output wire             m_valid,
     input  wire             m_ready,
     output wire [WIDTH-1:0] m_data,
-    output wire             behind
+    output wire             behind,
+    output wire [WIDTH-1:0] behind_data
 );
 
   reg              s_ready_reg;
@@ -30,8 +31,9 @@ module lcc_skid #(
   // taking a transfer that the reset then drops.
   assign s_ready = s_ready_reg && !rst;
   assign m_valid = m_valid_reg;
-  assign m_data  = m_data_reg;
-  assign behind  = skid_valid_reg;
+  assign m_data = m_data_reg;
+  assign behind = skid_valid_reg;
+  assign behind_data = skid_data_reg;
 
   always @* begin
     m_valid_next    = m_valid_reg;

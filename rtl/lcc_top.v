@@ -199,29 +199,23 @@ module lcc_top #(
   wire                   request_ready;
   wire [TXREQ_WIDTH-1:0] request_data;
   wire                   request_behind;
+  wire [TXREQ_WIDTH-1:0] request_behind_data;
 
   lcc_skid #(
       .WIDTH(TXREQ_WIDTH)
   ) u_txreq_skid (
-      .clk    (clk),
-      .rst    (skid_reset),
-      .enable (init_done_reg),
-      .s_valid(s_axis_txreq_tvalid),
-      .s_ready(s_axis_txreq_tready),
-      .s_data (s_axis_txreq_tdata),
-      .m_valid(request_valid),
-      .m_ready(request_ready),
-      .m_data (request_data),
-      .behind (request_behind)
+      .clk        (clk),
+      .rst        (skid_reset),
+      .enable     (init_done_reg),
+      .s_valid    (s_axis_txreq_tvalid),
+      .s_ready    (s_axis_txreq_tready),
+      .s_data     (s_axis_txreq_tdata),
+      .m_valid    (request_valid),
+      .m_ready    (request_ready),
+      .m_data     (request_data),
+      .behind     (request_behind),
+      .behind_data(request_behind_data)
   );
-
-  // the connection of the request in the skid's second entry, the last taken
-  reg [CONN_FIELD_WIDTH-1:0] request_last_conn_reg;
-
-  always @(posedge clk) begin
-    if (s_axis_txreq_tvalid && s_axis_txreq_tready)
-      request_last_conn_reg <= s_axis_txreq_tdata[TXREQ_CONN_LSB+:CONN_FIELD_WIDTH];
-  end
 
   wire                    cmd_start;
   wire                    enq_valid;
@@ -251,7 +245,7 @@ module lcc_top #(
       .s_req_ready   (request_ready),
       .s_req_data    (request_data),
       .s_req_behind  (request_behind),
-      .s_behind_conn (request_last_conn_reg),
+      .s_behind_conn (request_behind_data[TXREQ_CONN_LSB+:CONN_FIELD_WIDTH]),
       .m_enq_valid   (enq_valid),
       .m_enq_ready   (enq_ready),
       .m_enq_conn    (enq_conn),
@@ -281,16 +275,17 @@ module lcc_top #(
   lcc_skid #(
       .WIDTH(FB_ENTRY_WIDTH)
   ) u_fb_skid (
-      .clk    (clk),
-      .rst    (skid_reset),
-      .enable (init_done_reg),
-      .s_valid(s_axis_fb_tvalid),
-      .s_ready(s_axis_fb_tready),
-      .s_data ({engine_time_next_low, s_axis_fb_tdata}),
-      .m_valid(feedback_valid),
-      .m_ready(feedback_ready),
-      .m_data (feedback_data),
-      .behind (feedback_behind)
+      .clk        (clk),
+      .rst        (skid_reset),
+      .enable     (init_done_reg),
+      .s_valid    (s_axis_fb_tvalid),
+      .s_ready    (s_axis_fb_tready),
+      .s_data     ({engine_time_next_low, s_axis_fb_tdata}),
+      .m_valid    (feedback_valid),
+      .m_ready    (feedback_ready),
+      .m_data     (feedback_data),
+      .behind     (feedback_behind),
+      .behind_data()
   );
 
   // release selection
@@ -417,35 +412,36 @@ module lcc_top #(
   lcc_out #(
       .DEPTH(16)
   ) u_out (
-      .clk      (clk),
-      .rst      (reset_reg),
-      .s0_valid (intake_reject_valid),
-      .s0_ready (intake_reject_ready),
-      .s0_data  (intake_reject_data),
-      .reserve  (store_reserve),
-      .cancel   (store_cancel),
-      .push     (store_push),
-      .push_data(store_push_data),
-      .credit_ok(source_credit_ok),
+      .clk       (clk),
+      .rst       (reset_reg),
+      .s0_valid  (intake_reject_valid),
+      .s0_ready  (intake_reject_ready),
+      .s0_data   (intake_reject_data),
+      .reserve   (store_reserve),
+      .cancel    (store_cancel),
+      .push      (store_push),
+      .push_data (store_push_data),
+      .credit_ok (source_credit_ok),
       .credit_two(store_credit_two),
-      .m_valid  (output_valid),
-      .m_ready  (output_ready),
-      .m_data   (output_data)
+      .m_valid   (output_valid),
+      .m_ready   (output_ready),
+      .m_data    (output_data)
   );
 
   lcc_skid #(
       .WIDTH(TXGNT_WIDTH)
   ) u_txgnt_skid (
-      .clk    (clk),
-      .rst    (skid_reset),
-      .enable (1'b1),
-      .s_valid(output_valid),
-      .s_ready(output_ready),
-      .s_data (output_data),
-      .m_valid(m_axis_txgnt_tvalid),
-      .m_ready(m_axis_txgnt_tready),
-      .m_data (m_axis_txgnt_tdata),
-      .behind ()
+      .clk        (clk),
+      .rst        (skid_reset),
+      .enable     (1'b1),
+      .s_valid    (output_valid),
+      .s_ready    (output_ready),
+      .s_data     (output_data),
+      .m_valid    (m_axis_txgnt_tvalid),
+      .m_ready    (m_axis_txgnt_tready),
+      .m_data     (m_axis_txgnt_tdata),
+      .behind     (),
+      .behind_data()
   );
 
 endmodule

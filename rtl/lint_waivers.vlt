@@ -46,5 +46,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_maint.v" -match "*'*profile*'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_store_defs.vh" -match "*'profile'*"
 
 // The intake's reject buffer never needs to know whether a second record
-// waits in it.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lcc_admit.v" -match "*'behind'*"
+// waits in it, or what it holds, and of the ENQ buffer's second entry only
+// its connection is read.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lcc_admit.v" -match "*'behind*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_admit.v" -match "*'enq_behind_data'*"
+
+// Of the request skid's second entry only the connection field is read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lcc_top.v" -match "*'request_behind_data'*"

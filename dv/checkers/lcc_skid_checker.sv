@@ -10,7 +10,8 @@ module lcc_skid_checker #(
     input wire             m_valid,
     input wire             m_ready,
     input wire [WIDTH-1:0] m_data,
-    input wire             behind
+    input wire             behind,
+    input wire [WIDTH-1:0] behind_data
 );
 
   localparam ENTRIES = 2;
@@ -51,6 +52,10 @@ module lcc_skid_checker #(
   assert property (@(posedge clk) disable iff (rst) behind == (held_q.size() == ENTRIES))
   else $error("skid behind flag disagrees with %0d records held", held_q.size());
 
+  behind_data_second :
+  assert property (@(posedge clk) disable iff (rst) behind |-> behind_data == held_q[ENTRIES-1])
+  else $error("skid second entry does not hold the second record");
+
   // order scoreboard
   always @(posedge clk) begin
     if (rst) begin
@@ -75,14 +80,15 @@ endmodule
 bind lcc_skid lcc_skid_checker #(
     .WIDTH(WIDTH)
 ) u_lcc_skid_checker (
-    .clk    (clk),
-    .rst    (rst),
-    .enable (enable),
-    .s_valid(s_valid),
-    .s_ready(s_ready),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_ready(m_ready),
-    .m_data (m_data),
-    .behind (behind)
+    .clk        (clk),
+    .rst        (rst),
+    .enable     (enable),
+    .s_valid    (s_valid),
+    .s_ready    (s_ready),
+    .s_data     (s_data),
+    .m_valid    (m_valid),
+    .m_ready    (m_ready),
+    .m_data     (m_data),
+    .behind     (behind),
+    .behind_data(behind_data)
 );
