@@ -553,7 +553,9 @@ size, is no longer among them.
 
 Commit 96fbfae adds the command's wait for the intake, the AXI4-Lite port
 that takes a write whole and gates its response valids, and the backoff
-rule, and its RTL is that of the current tree. At full size its ten worst
+rule. The next commit, ac07d0d, reads the connection of a skid's second
+entry from the skid in place of two shadow registers, and this run is not
+of it. At full size its ten worst
 paths run from the control law's ``cwnd_reg[2]`` back to ``cwnd_reg``, at a
 logic depth of 45, with 115.1 to 119.2 ps of slack. Its worst reset paths
 have 793.9 ps from ``reset_reg`` and 672.2 ps from ``rst``, which now

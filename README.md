@@ -144,7 +144,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
-| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank or an empty request pool keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
+| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times` and `system_throughput_full_size`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
@@ -155,7 +155,6 @@ The system results manual defines each measurement. In the last local run of `.c
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
 | Proof depth | weakness | No calendar or timer wheel proof is unbounded, and all run at reduced sizes. `make formal` holds the calendar to 64 cycles with 4 nodes (`calendar`) and to 100 cycles with 2 nodes inserted in the first two cycles after `init_done` and no pops (`calendar_lost`), which catches a drain that drops the second sub-list of a slot at step 90 (`calendar_planted`), and the timer wheel to 120 cycles at the clock, which covers only the nodes due in cycle 36. Whole wheel turns, the cascade and the overflow rescan are reached only in `make formal-long`, by `calendar_turn` and `timer_wheel_turn` (no failure to 115 cycles each), which insert only in the first two cycles, do not pop or take every fire, and run time at 5 ns and 1,024 ns a cycle, faster than steady operation, while claiming the steady bound. With the shared tracked-node monitor `calendar_bound` no longer closes within the ten minutes of `make formal`, and it moved to `make formal-long`, where it passed in 601 s of processor time against 98 s before. The stale-incarnation drop is proven unbounded in `lcc_store_timeout` (`store_timeout_stale`), but no engine run showed that a stale operation is reached within the proof, and the harness reads the issued node's incarnation inside the module. Of the store issue proofs, `store_issue_feedback` (8 connections), `store_issue_feedback_16` (16 connections) and `store_issue_command` (8 connections) are proven unbounded by k-induction at depth 5 with `smtbmc yices`, in 12 s to 14 s of processor time each in `make formal`, with strengthening invariants of the issue stage asserted beside the claims. `store_issue`, `store_issue_grant` and `store_issue_latency` stay bounded to 30 cycles at 8 connections, since their induction steps fail at depths 14, 8 and 8 on states that need a command's feedback hold, which no run of 30 cycles reaches. Such states break the maintenance, command and grant work bounds at 16 connections (Store issue starvation bounds, formal proofs manual, Store issue). The calendar's claim that a node is released once fails its induction step at depth 10 at the size of `calendar_lost`, and no calendar or timer wheel claim is proven unbounded. |
-| Intake wait of a command | weakness | No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks it in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. A command whose earlier request waits for a pool node that parked connections hold waits until feedback or a timer fire lets one of them release. The reported case of a command behind feedback contention alone, with the output ready, was not reproduced at the ports, and `top_read_behind_feedback` reaches it through a timeout operation's hold of its bank queue. |
 | Lowered LEAD tests | weakness | `top_lead_lowered` reaches a node drained under the earlier LEAD and released after the write only through the calendar's timing, which the ports do not show, and `calendar_lead_lowered` and `calendar_lead_lowered_256` release one or two such nodes each. Its exact-release check assumes a latency that the specification does not bound while the output stalls one cycle in eight. |
 | Layout report checks | weakness | `syn/pnr_report.py` now fails on negative slack, DRC violations, global route overflow at grt and unrouted nets, but these checks have run only on hand-made stage results, not on a layout. Results written before the unrouted count was added fail as missing a figure. An overflow at global route passes once a later stage is reached without one. |
 | Close flush | weakness | A close rejects its pending requests at one every three cycles. |
