@@ -761,16 +761,20 @@ module tb_store;
   // taken before it, and the intake reports a request of the command's
   // connection among them until they have all arrived, whichever connection
   // they turn out to be of. Outside that traffic it drops them, as intake
-  // rejects would leave.
+  // rejects would leave. With +intake_own as well, the arrivals it marks are
+  // of the command's connection.
   bit intake_emulated;
+  bit intake_own;
   bit intake_traffic;
   logic [1:0] earlier_left;
+  logic [CONN_BITS-1:0] intake_conn;
   wire intake_earlier = earlier_left != 2'd0;
 
   always @(posedge clk) begin
     if (rst || !intake_traffic) earlier_left <= 2'd0;
     else if (s_cmd_valid && s_cmd_ready) earlier_left <= 2'($urandom_range(3));
     else if (s_enq_valid && s_enq_ready && intake_earlier) earlier_left <= earlier_left - 2'd1;
+    if (s_cmd_valid && s_cmd_ready) intake_conn <= s_cmd_conn[CONN_BITS-1:0];
   end
 
   lcc_conn_store #(
@@ -1075,6 +1079,8 @@ module tb_store;
       cmd_held_conn = s_cmd_conn;
     end
     if (s_enq_valid && s_enq_ready && s_enq_conn == focus) focus_arrival.push_back(cycle);
+    if (s_enq_valid && s_enq_ready && intake_earlier && s_enq_conn == 13'(intake_conn))
+      checked["own earlier arrival"]++;
     if (cmd_done) begin
       cmd_done_cycle   = cycle;
       cmd_done_refused = cmd_refused;
@@ -1123,6 +1129,11 @@ module tb_store;
       if ((traffic || focus >= 0) && rnd(10) < 5 && node_pool.size() > 0) begin
         int c = focus >= 0 ? focus : pick_conn();
         int idx = rnd(node_pool.size());
+        // the next arrival of an intake that held the command's connection
+        if (intake_own && focus < 0) begin
+          if (s_cmd_valid && s_cmd_ready) c = int'(s_cmd_conn);
+          else if (intake_earlier) c = int'(intake_conn);
+        end
         s_enq_valid <= 1;
         s_enq_conn <= 13'(c);
         s_enq_length <= 14'(focus >= 0 ? 4096 + rnd(
@@ -1543,6 +1554,7 @@ module tb_store;
     void'($urandom(seed));
     check_command_wait = $test$plusargs("check_command_wait");
     intake_emulated = $test$plusargs("intake_earlier");
+    intake_own = $test$plusargs("intake_own");
     intake_traffic = 0;
     reopen_held = $test$plusargs("reopen_held");
     release_turns = $test$plusargs("release_turns");
@@ -1638,6 +1650,12 @@ module tb_store;
     for (int i = 2; i < 27; i++) if (i < 20 || i >= 23) $write(" %0d", dut_counts[i]);
     $display("");
     foreach (fb_latency_hist[l]) $display("fb latency %0d: %0d", l, fb_latency_hist[l]);
+    if (intake_own) begin
+      $display("%0d arrivals taken before a command of their connection",
+               checked["own earlier arrival"]);
+      if (checked["own earlier arrival"] == 0)
+        error("no arrival taken before a command of its connection");
+    end
     if (lower_cycle >= 0) begin
       $display("%0d timed-out fires found the backoff above BACKOFF_MAX", model.backoff_capped);
       if (model.backoff_capped == 0) error("no timed-out fire found the backoff above BACKOFF_MAX");

@@ -23,6 +23,8 @@ $(eval $(call lcc_test,store_release_turns,tb_store,$(STORE_FILES),+cycles=1000 
 $(eval $(call lcc_test,store_command_wait,tb_store,$(STORE_FILES),+cycles=20000 +seed=1 +check_command_wait,))
 # commands behind arrivals that an intake in front of the store took before them
 $(eval $(call lcc_test,store_command_intake,tb_store,$(STORE_FILES),+cycles=20000 +seed=7 +check_command_wait +intake_earlier,))
+# the same, with the arrivals taken before a command of its own connection
+$(eval $(call lcc_test,store_command_intake_own,tb_store,$(STORE_FILES),+cycles=20000 +seed=7 +check_command_wait +intake_earlier +intake_own,))
 # a close and open refused while the node it would use is held, after feedback
 $(eval $(call lcc_test,store_reopen_held,tb_store,$(STORE_FILES),+cycles=2000 +seed=4 +reopen_held,))
 # NACKs that would recycle the last used slot not probing
