@@ -1266,29 +1266,20 @@ M103   CLOSE alone completes a     the store testbench stops after 2,000
 its sequence, and ``reset_ready`` builds the block at 64 connections with
 no checkers (``dv/unit/reset``).
 
-M173, drawn later from the issue queues, survived its store tests and the
-top-level intake tests. It inverts the connection match of an arrival
-marked as earlier in the cycle in which the arrival joins the queue of the
-command's bank. For that one cycle the command's flag misses an arrival of
-its own connection and is set by an arrival of another connection. The
-queue's search sets the flag again from the next cycle, but by then the
-maintenance pick may have chosen the command, which can issue two cycles
-later, before the arrival. The intake bench of
+M173 inverts the connection match of an arrival marked as earlier in the
+cycle in which the arrival joins the queue of the command's bank. For that
+one cycle the command's flag misses an arrival of its own connection and is
+set by an arrival of another connection. The queue's search sets the flag
+again from the next cycle, but by then the maintenance pick may have chosen
+the command, which can then issue before the arrival. The intake bench of
 ``store_command_intake`` marks the arrivals that follow a command's
-handshake whatever their connection. The new test
-``store_command_intake_own`` runs the same bench at seed 7 with
+handshake whatever their connection, so few of them are of the command's
+own. ``store_command_intake_own`` runs the same bench at seed 7 with
 ``+intake_own``, which draws the marked arrivals from the command's
-connection, and fails if none arrives. In its run 286 such arrivals reach
-the store, and the test passes on the RTL. On the planted copy a marked
-arrival of connection 1 joins its queue behind an arrival of another
-connection, which issues first, and then loses the grant to an arrival of
-bank 2. The command issues ahead of it in cycle 963, and the store
-checker's order check stops the run. ``make mutants MUTANTS=M173`` reports
-the row killed by this test. Run at seeds 1 to 24, the planted copy fails
-at every seed with ``+intake_own`` and at 8 seeds without it, and the RTL
-passes at all of them. The planted copy also holds a command for a cycle
-after a marked arrival of another connection, which the new test does not
-check.
+connection, and fails if none arrives (286 do). On the planted copy the
+store checker's order check stops it when a command issues ahead of such an
+arrival. No test checks the other half of the fault, a command held for a
+cycle after a marked arrival of another connection.
 
 The rows not killed stay in the table with their reasons. Every proof of
 a waived row ran on this tree and held.
