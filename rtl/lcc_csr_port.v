@@ -104,6 +104,7 @@ module lcc_csr_port (
 
   // write channel state
   reg write_ready_reg;
+  reg write_waiting_reg;
   reg [WORD_ADDR_WIDTH-1:0] write_word_reg;
   reg [DATA_WIDTH-1:0] write_data_reg;
   reg [STRB_WIDTH-1:0] write_strobe_reg;
@@ -119,7 +120,8 @@ module lcc_csr_port (
   reg [DATA_WIDTH-1:0] rdata_reg;
   reg [RESP_WIDTH-1:0] rresp_reg;
 
-  wire write_accept = s_axil_awvalid && s_axil_wvalid && write_ready_reg && !rst;
+  wire write_accept = write_ready_reg && !rst;
+  wire write_slot_free = !write_waiting_reg || write_commit;
   wire read_issue = !read_address_ready_reg && !rvalid_reg;
 
   // Byte offsets inside a word are ignored, and the protection attributes
@@ -128,8 +130,8 @@ module lcc_csr_port (
     s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot, s_axil_arprot
   };
 
-  // Gating with rst keeps a ready or a response valid left high by the last
-  // cycle before reset from completing a transfer that the reset drops. The
+  // Gating with rst keeps a ready or a response valid register that is high
+  // in a reset cycle from completing a transfer that the reset drops. The
   // address and data of a write are taken in one handshake, so that a reset
   // never splits a write.
   assign s_axil_awready = write_accept;
@@ -141,7 +143,7 @@ module lcc_csr_port (
   assign s_axil_rdata = rdata_reg;
   assign s_axil_rresp = rresp_reg;
 
-  assign write_commit = !write_ready_reg && !write_stage_reg && !bvalid_reg;
+  assign write_commit = write_waiting_reg && !write_stage_reg && !bvalid_reg;
   assign write_word = write_word_reg;
   assign write_data = write_data_reg;
   assign write_strobe = write_strobe_reg;
@@ -149,17 +151,23 @@ module lcc_csr_port (
   assign read_word = read_word_reg;
   assign read_decode = word_decode(read_word_reg);
 
-  // write channels
+  // The write readies rise for one cycle after a cycle in which both valids
+  // are high, and a master holds each valid until its handshake, so both are
+  // still high when the readies are. The register samples the valids in
+  // reset as well, so that a write held across a reset is taken whole in the
+  // first cycle after it.
   always @(posedge clk) begin
     if (rst) begin
-      write_ready_reg <= 1'b1;
-      write_stage_reg <= 1'b0;
-      bvalid_reg      <= 1'b0;
+      write_ready_reg   <= s_axil_awvalid && s_axil_wvalid;
+      write_waiting_reg <= 1'b0;
+      write_stage_reg   <= 1'b0;
+      bvalid_reg        <= 1'b0;
     end else begin
+      write_ready_reg <= s_axil_awvalid && s_axil_wvalid && !write_ready_reg && write_slot_free;
       if (write_accept) begin
-        write_ready_reg <= 1'b0;
+        write_waiting_reg <= 1'b1;
       end else if (write_commit) begin
-        write_ready_reg <= 1'b1;
+        write_waiting_reg <= 1'b0;
       end
       write_stage_reg <= write_commit;
       if (write_stage_reg) begin

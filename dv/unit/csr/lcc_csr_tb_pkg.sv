@@ -336,8 +336,8 @@ package lcc_csr_tb_pkg;
 
     // Each channel waits only for its own ready, as a master must not wait
     // for AWREADY before WVALID or for WREADY before AWVALID. The readies
-    // follow the valids and rst within the cycle, so they are sampled at the
-    // rising edge, before the edge updates the port.
+    // follow rst within the cycle, so they are sampled at the rising edge,
+    // before the edge updates the port.
     task automatic send_address(bit [11:0] address);
       bit handshake;
       vif.awvalid = 1;

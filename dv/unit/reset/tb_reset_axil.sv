@@ -146,19 +146,20 @@ module tb_reset_axil;
     s_axil_wdata = LEAD_WRITTEN;
   endtask
 
-  // A read of ID and a write of LEAD, presented together, must both be taken
-  // in cycle `first`, the first one after reset, and answered.
-  task automatic expect_answers(int first);
+  // A read of ID and a write of LEAD, presented together, must be taken in
+  // cycles `read_first` and `write_first` and answered.
+  task automatic expect_answers(int read_first, int write_first);
     for (int k = 0; k < RESPONSE_LIMIT && (read_answered < 0 || write_answered < 0); k++) clock();
     $display("%s: rst low from cycle %0d, taken ar %0d aw %0d w %0d, answered r %0d b %0d", round,
-             first, read_taken, address_taken, data_taken, read_answered, write_answered);
-    if (read_taken != first || address_taken != first || data_taken != first)
+             read_first, read_taken, address_taken, data_taken, read_answered, write_answered);
+    if (read_taken != read_first || address_taken != write_first || data_taken != write_first)
       error($sformatf(
-            "taken in cycles ar %0d aw %0d w %0d, rst low from cycle %0d",
+            "taken in cycles ar %0d aw %0d w %0d, expected ar %0d and aw, w %0d",
             read_taken,
             address_taken,
             data_taken,
-            first
+            read_first,
+            write_first
             ));
     if (read_answered < 0)
       error($sformatf("no read data %0d cycles after rst fell", RESPONSE_LIMIT));
@@ -180,7 +181,9 @@ module tb_reset_axil;
   endtask
 
   // rst high for `length` cycles, with the read and write presented in reset
-  // cycle `present_at`, or in the first cycle after it when that is negative
+  // cycle `present_at`, or in the first cycle after it when that is negative.
+  // Both are taken in the first cycle after the reset, except a write first
+  // presented in that cycle, whose readies rise in the cycle after.
   task automatic reset_round(int length, int present_at);
     int first;
     if (present_at < 0) round = $sformatf("reset length %0d, access after it", length);
@@ -193,7 +196,7 @@ module tb_reset_axil;
     rst   = 1'b0;
     first = cycle;
     if (present_at < 0) present(1'b1, 1'b1);
-    expect_answers(first);
+    expect_answers(first, (present_at < 0) ? first + 1 : first);
     expect_lead(LEAD_WRITTEN);
     s_axil_arvalid = 1'b0;
     s_axil_awvalid = 1'b0;

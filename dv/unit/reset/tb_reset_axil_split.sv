@@ -80,6 +80,7 @@ module tb_reset_axil_split;
   typedef enum int {
     READIES_DIFFER,
     READY_WITHOUT_VALIDS,
+    READY_BEFORE_VALIDS,
     READY_IN_RESET,
     VALID_IN_RESET,
     INVARIANTS
@@ -91,6 +92,8 @@ module tb_reset_axil_split;
   int serial;
   string round;
   bit reported[INVARIANTS];
+  // both write valids high at the last rising edge
+  bit write_valids_before;
   // cycles of the handshakes of the access in flight, -1 until seen
   int read_taken;
   int address_taken;
@@ -158,6 +161,13 @@ module tb_reset_axil_split;
                 s_axil_awvalid,
                 s_axil_wvalid
                 ));
+    if ((s_axil_awready || s_axil_wready) && !write_valids_before)
+      violation(READY_BEFORE_VALIDS, $sformatf(
+                "awready %0d wready %0d after a cycle without both write valids",
+                s_axil_awready,
+                s_axil_wready
+                ));
+    write_valids_before = s_axil_awvalid && s_axil_wvalid;
     if (rst) begin
       if (s_axil_arready || s_axil_awready || s_axil_wready)
         violation(READY_IN_RESET, $sformatf(
@@ -303,13 +313,15 @@ module tb_reset_axil_split;
   // before rst rises, the other one from reset cycle `second_at`, counted
   // from 0, or from the first cycle after the reset when that equals
   // `length`. The write must be taken whole in the first cycle after the
-  // reset. Then a write of the other register follows.
+  // reset, or in the cycle after that when its second half is first
+  // presented after the reset. Then a write of the other register follows.
   task automatic split_round(bit address_first, int length, int second_at);
     logic [11:0] target = address_first ? LEAD : RTT_HORIZON;
     logic [11:0] other = address_first ? RTT_HORIZON : LEAD;
     logic [31:0] value = fresh_value(target);
     logic [31:0] other_value = fresh_value(other);
     int first;
+    int taken_expected;
     string first_half = address_first ? "address" : "data";
     string second_half = address_first ? "data" : "address";
     string target_name = register_name(target);
@@ -335,8 +347,9 @@ module tb_reset_axil_split;
       end
       clock();
     end
-    rst   = 1'b0;
+    rst = 1'b0;
     first = cycle;
+    taken_expected = (second_at >= length) ? first + 1 : first;
     if (second_at >= length) begin
       if (address_first) present_data(value);
       else present_address(target);
@@ -345,8 +358,13 @@ module tb_reset_axil_split;
     $display("%s: rst low from cycle %0d, taken aw %0d w %0d, answered b %0d", round, first,
              address_taken, data_taken, write_answered);
     check_write($sformatf("write of %0d to %s", value, target_name), first);
-    if (address_taken == data_taken && address_taken > first)
-      error($sformatf("write taken in cycle %0d, rst low from cycle %0d", address_taken, first));
+    if (address_taken == data_taken && address_taken != taken_expected)
+      error($sformatf(
+            "write taken in cycle %0d, expected %0d, rst low from cycle %0d",
+            address_taken,
+            taken_expected,
+            first
+            ));
     idle();
     expect_register(target, value);
     write_register(other, other_value);
