@@ -109,6 +109,18 @@ module lcc_csr_checker #(
       (s_axil_awvalid && s_axil_awready) == (s_axil_wvalid && s_axil_wready))
   else $error("write address and data taken in different cycles");
 
+  // write readies registered from the valids
+  write_readies_after_valids :
+  assert property (@(posedge clk) disable iff (port_rst) reset_seen && s_axil_awready |-> $past(
+      s_axil_awvalid && s_axil_wvalid
+  ))
+  else $error("write readies high after a cycle without both write valids");
+
+  write_readies_single :
+  assert property (@(posedge clk) disable iff (port_rst)
+      s_axil_awvalid && s_axil_awready |=> !s_axil_awready)
+  else $error("write readies high in the cycle after a write handshake");
+
   // command handshake
   command_valid_known :
   assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(cmd_valid))

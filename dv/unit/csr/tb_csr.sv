@@ -106,6 +106,48 @@ module tb_csr;
     end
   end
 
+  // The register map's write timing, sampled at the rising edge. The readies
+  // rise in the cycle after one in which both valids are high, no handshake
+  // takes place and the previous write has been made, in that cycle or
+  // before. A write is made in the cycle after the later of its handshake
+  // and the response handshake of the write before it. A reset drops the
+  // write in flight, and the readies follow the valids through it.
+  bit write_ready_expected = 0;
+  bit write_waiting = 0;
+  bit write_response_owed = 0;
+
+  always @(posedge clk) begin
+    bit handshake;
+    bit made;
+    if (bus.rst) begin
+      write_ready_expected = bus.awvalid && bus.wvalid;
+      write_waiting = 0;
+      write_response_owed = 0;
+    end else begin
+      handshake = bus.awvalid && bus.awready && bus.wvalid && bus.wready;
+      made = write_waiting && !write_response_owed;
+      if (bus.awvalid || bus.wvalid || bus.awready || bus.wready || write_ready_expected
+          || write_waiting || bus.write_commit_probe) begin
+        check(bus.awready == write_ready_expected && bus.wready == write_ready_expected, $sformatf(
+              "cycle %0d: awready %0d wready %0d, expected %0d",
+              bus.cycle,
+              bus.awready,
+              bus.wready,
+              write_ready_expected
+              ));
+        check(bus.write_commit_probe == made, $sformatf(
+              "cycle %0d: write made %0d, expected %0d", bus.cycle, bus.write_commit_probe, made));
+      end
+      write_ready_expected = bus.awvalid && bus.wvalid && !handshake && (!write_waiting || made);
+      if (made) begin
+        write_waiting = 0;
+        write_response_owed = 1;
+      end
+      if (handshake) write_waiting = 1;
+      if (bus.bvalid && bus.bready) write_response_owed = 0;
+    end
+  end
+
   // helpers
   task automatic write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
     bit [1:0] response;
