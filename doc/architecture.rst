@@ -135,14 +135,16 @@ takes transfers from the first cycle after ``rst`` falls. The register
 write or read of such a transfer acts in the cycle after, when the rest of
 the block has left reset.
 
-The port drives AWREADY and WREADY from one signal, which is high only in a
-cycle in which ``rst`` is low, AWVALID and WVALID are both high and no
-accepted write still waits to be made. A write is therefore taken whole or
-not at all, and a write that the master holds across a reset is taken whole
-in the first cycle after ``rst`` falls. The readies follow the valids
-through logic alone, which AXI allows. Like the gating with ``rst``, this
-is a path from input ports to output ports, and the port delays of the
-constraints leave it 40 percent of the cycle.
+The port drives AWREADY and WREADY from one register, gated with ``!rst``.
+The register is set after a cycle in which AWVALID and WVALID are both high,
+no write is taken and any accepted write is made by the end of that cycle,
+and it clears after the handshake. It samples the valids in reset as well. A
+master holds each valid until its handshake, so both valids are high
+whenever the readies are, and a write is taken whole or not at all. A write
+that the master holds across a reset is taken whole in the first cycle after
+``rst`` falls. Every AXI4-Lite output comes from a register of the port, and
+the gating with ``rst`` is the only path from an input port to one of them.
+The port delays of the constraints leave that path 40 percent of the cycle.
 
 Operation flow
 --------------

@@ -1214,16 +1214,20 @@ Register map
 
 Addresses are byte offsets, and bits 1:0 of an address are ignored. The
 address and data handshakes of a write happen in the same cycle. The port
-raises AWREADY and WREADY together, and only in a cycle in which AWVALID
-and WVALID are both high, so a master must not wait for either ready
-before it raises both valids. A write is made in the cycle after the later
-of its handshake and the response handshake of the write before it. Every
-effect of a register write, counters and STATUS included, is visible to a
-read whose address is accepted after the write's response. Unlisted
-addresses answer SLVERR, and reads of them return 0. Writes to read-only
-registers are ignored with OKAY. Write strobes are honoured byte by byte on
-read-write registers, and a write to a counter or a command register
-(CMD_CTRL and APPLY) acts whatever the strobes.
+raises AWREADY and WREADY together for one cycle, in the cycle after one in
+which AWVALID and WVALID are both high, no write handshake takes place and
+the write before has been made or dropped by a reset, in that cycle or
+earlier. A master must therefore raise both valids without waiting for
+either ready. A write is made in the cycle after the later of its handshake
+and the response handshake of the write before it. When the write before has
+been made and answered, a write is thus made two cycles after the first
+cycle in which both its valids are high. Every effect of a register write,
+counters and STATUS included, is visible to a read whose address is accepted
+after the write's response. Unlisted addresses answer SLVERR, and reads of
+them return 0. Writes to read-only registers are ignored with OKAY. Write
+strobes are honoured byte by byte on read-write registers, and a write to a
+counter or a command register (CMD_CTRL and APPLY) acts whatever the
+strobes.
 
 =======  ===============  ====  ===============================================
 Offset   Name             Type  Fields
@@ -1374,11 +1378,12 @@ the engine time and the output, and restores the profiles and registers to
 their reset values. No stream transfer is accepted while ``rst`` is high.
 The AXI4-Lite port accepts no transfer and gives no response while ``rst``
 is high, with its readies, ``s_axil_bvalid`` and ``s_axil_rvalid`` low. It
-accepts transfers from the first cycle after ``rst`` falls. A write whose
-address and data are not both presented is not taken, so a write that the
-master holds across a reset is taken whole in the first cycle after
-``rst`` falls. A reset drops an AXI4-Lite access that has been accepted and
-not answered, and gives no response for it.
+accepts a read address from the first cycle after ``rst`` falls. The write
+readies follow the write valids through a reset as at any other time, so a
+write whose address and data are both presented in the last cycle of a
+reset is taken whole in the first cycle after ``rst`` falls. A reset drops
+an AXI4-Lite access that has been accepted and not answered, and gives no
+response for it.
 
 After reset the engine clears its RAMs with a sweep. While it runs,
 ``s_axis_txreq_tready`` and ``s_axis_fb_tready`` are low, STATUS.init_done

@@ -423,28 +423,31 @@ bank_one_conn           bank_contention with runs of 8 to 64 feedback
                         records for one connection back to back
 ======================  =====================================================
 
-The block test ``reset_axil`` (``dv/unit/reset``) resets the block alone
-for 1 to 6 cycles while its AXI4-Lite master keeps running. The master
-presents a read of ID and a write of 300 to LEAD in reset, or first in the
-cycle after it. Every AXI4-Lite and stream ready must be low while rst is
-high, and both transfers must be taken in the first cycle after rst falls
-and answered, with ID read right and LEAD then reading 300.
+The block test ``reset_axil`` (``dv/unit/reset``) resets the block alone for
+1 to 6 cycles while its AXI4-Lite master keeps running. The master presents
+a read of ID and a write of 300 to LEAD in reset, or first in the cycle
+after it. Every AXI4-Lite and stream ready must be low while rst is high.
+Both transfers must be taken in the first cycle after rst falls, except a
+write first presented in that cycle, which must be taken in the cycle after.
+Both must be answered, with ID read right and LEAD then reading 300.
 
 The block test ``reset_axil_split`` (``dv/unit/reset``) resets the block
 alone across AXI4-Lite accesses of its running master. First a read of LEAD
 and a write of RTT_HORIZON are presented together, and rst rises for one or
 three cycles at every cycle from the one after them to the one after the
 later response is due, so that it rises in the cycle of the read data and in
-that of the write response. An access taken before the reset must be answered
-before it or never, and both registers must then read their reset values.
-Then the master presents the address of a write to LEAD two cycles before a
-reset of one or three cycles and its data from each reset cycle or from the
-first cycle after the reset, and the same with the data of a write to
-RTT_HORIZON first. The write must be taken whole in the first cycle after
-the reset and answered once, the register must read its data, and a
-following write of the other register must be made with its own data. In every cycle AWREADY must equal
-WREADY and be high only while AWVALID and WVALID both are, and while rst is
-high every AXI4-Lite ready and both BVALID and RVALID must be low.
+that of the write response. An access taken before the reset must be
+answered before it or never, and both registers must then read their reset
+values. Then the master presents the address of a write to LEAD two cycles
+before a reset of one or three cycles and its data from each reset cycle or
+from the first cycle after the reset, and the same with the data of a write
+to RTT_HORIZON first. The write must be taken whole in the first cycle after
+the reset, or in the second when its second half comes after the reset, and
+answered once. The register must read its data, and a following write of the
+other register must be made with its own data. In every cycle AWREADY must
+equal WREADY and be high only while AWVALID and WVALID both are and after a
+cycle in which both were. While rst is high every AXI4-Lite ready and both
+BVALID and RVALID must be low.
 
 Timeout tracker tests
 ---------------------
