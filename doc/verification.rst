@@ -446,6 +446,13 @@ following write of the other register must be made with its own data. In every c
 WREADY and be high only while AWVALID and WVALID both are, and while rst is
 high every AXI4-Lite ready and both BVALID and RVALID must be low.
 
+The block test ``axil_no_comb_path`` (``dv/unit/axil``) takes the AXI4-Lite
+port through fifteen idle, half-presented, waiting, held-response,
+back-to-back and reset states, and in every cycle inverts each AXI4-Lite
+input alone between the clock edges and restores it before the rising edge.
+Every AXI4-Lite output must keep its value through each flip, and every one
+of the fifteen states must be reached.
+
 Timeout tracker tests
 ---------------------
 
