@@ -485,8 +485,6 @@ endclass
 // and the latency of every feedback event to its final window. The class
 // pins the window and the pace, so that only the engine limits the grants.
 class test_system_throughput extends lcc_system_test;
-  localparam int CONNECTIONS = NUM_CONN / 2;
-  localparam int WARMUP_CYCLES = 2000;
   localparam int MEASURE_CYCLES = 200000;
   localparam int SAME_CONN_PERCENT = 10;
   localparam int ACK_PACKETS_MAX = 32;
@@ -500,6 +498,8 @@ class test_system_throughput extends lcc_system_test;
   localparam longint unsigned SPLIT_LAG_LIMIT_NS = 500;
   lcc_latency_meter meter;
   lcc_grant_cause_meter causes;
+  int connections;
+  int warmup_cycles;
   int last_request_conn;
   int split_percent;
   lcc_open_ack acks_of[int][$];
@@ -522,6 +522,8 @@ class test_system_throughput extends lcc_system_test;
     env.add_observer(meter);
     causes = new(env, grant_probe);
     env.add_observer(causes);
+    connections = NUM_CONN / 2;
+    warmup_cycles = 2000;
     closed_loop = 0;
     harmless_fill = 1;
     request_depth = 4;
@@ -610,7 +612,7 @@ class test_system_throughput extends lcc_system_test;
     while (env.request_queue.size() < request_depth) begin
       int conn;
       if ($urandom_range(99) < SAME_CONN_PERCENT) conn = last_request_conn;
-      else conn = open_conns[$urandom_range(CONNECTIONS-1)];
+      else conn = open_conns[$urandom_range(connections-1)];
       void'(env.send_request(conn, $urandom_range(LENGTH_MAX, 64), 0));
       last_request_conn = conn;
     end
@@ -636,6 +638,11 @@ class test_system_throughput extends lcc_system_test;
   virtual function void shape_profile(lcc_profile profile);
   endfunction
 
+  // the connection opened in the given place of the open order
+  virtual function int opened_conn(int index);
+    return index;
+  endfunction
+
   task body();
     lcc_profile profile = new();
     profile.cwnd_min  = WINDOW;
@@ -645,11 +652,11 @@ class test_system_throughput extends lcc_system_test;
     profile.pace_max  = 0;
     shape_profile(profile);
     apply_checked(0, profile);
-    for (int conn = 0; conn < CONNECTIONS; conn++) open_checked(conn, 0);
+    for (int index = 0; index < connections; index++) open_checked(opened_conn(index), 0);
     last_request_conn = 0;
     meter.reset();
     traffic = 1;
-    env.wait_cycles(WARMUP_CYCLES);
+    env.wait_cycles(warmup_cycles);
     window_first = env.cycle + 1;
     window_last = window_first + MEASURE_CYCLES - 1;
     causes.window_first = window_first;
@@ -704,7 +711,7 @@ class test_system_throughput_timers extends test_system_throughput;
   endfunction
 
   virtual function void shape_profile(lcc_profile profile);
-    floor_ticks = (CONNECTIONS * FIRE_SPACING_CYCLES * 25 + 10 * TICK_NS - 1) / (10 * TICK_NS);
+    floor_ticks = (connections * FIRE_SPACING_CYCLES * 25 + 10 * TICK_NS - 1) / (10 * TICK_NS);
     profile.rto_min = 16'(floor_ticks);
   endfunction
 
@@ -714,12 +721,12 @@ class test_system_throughput_timers extends test_system_throughput;
     super.body();
     period_ns = longint'(floor_ticks) * TICK_NS;
     $display("throughput: RTO_MIN %0d ticks over %0d connections, one fire in %.1f cycles",
-             floor_ticks, CONNECTIONS, real'(period_ns) / (2.5 * CONNECTIONS));
+             floor_ticks, connections, real'(period_ns) / (2.5 * connections));
     check(TIMERS_EN, "this build has no timeout tracker, so no timer fired");
     if (!TIMERS_EN) return;
     // sampled timers kept firing at their period through the run
     for (int i = 0; i < SAMPLES; i++) begin
-      int conn = i * (CONNECTIONS / SAMPLES);
+      int conn = open_conns[i*(connections/SAMPLES)];
       lcc_conn_record record;
       longint unsigned advanced;
       env.read_connection(conn, record);
@@ -737,7 +744,7 @@ class test_system_throughput_timers extends test_system_throughput;
 
   virtual function void on_cycle(int cycle);
     super.on_cycle(cycle);
-    if (open_due.size() == 0 && open_conns.size() == CONNECTIONS)
+    if (open_due.size() == 0 && open_conns.size() == connections)
       foreach (open_conns[i]) begin
         lcc_conn_entry item = env.scoreboard.entry(open_conns[i]);
         open_due[open_conns[i]] = item.candidates[0].timer.due_low;
