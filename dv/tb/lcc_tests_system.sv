@@ -752,6 +752,56 @@ class test_system_throughput_timers extends test_system_throughput;
   endfunction
 endclass
 
+// The measurement with every timer at the floor and the open connections
+// crowded onto two store banks. Banks 0 and 2 open every connection they
+// hold, and banks 1 and 3 an even spread of 21 for every 29 of those, so
+// that banks 0 and 2 each carry 29% of the requests and the feedback.
+class test_system_throughput_banks extends test_system_throughput_timers;
+  localparam int BANKS = 4;
+  localparam int BANK_CONNS = NUM_CONN / BANKS;
+  localparam int LIGHT_BANK_CONNS = BANK_CONNS * 21 / 29;
+  int chosen[$];
+  longint unsigned window_fb_idle;
+  longint unsigned window_fb_refused;
+
+  function new(lcc_env env);
+    super.new(env);
+    warmup_cycles = 10000;
+    for (int conn = 0; conn < NUM_CONN; conn++) begin
+      int rank = conn / BANKS;
+      if (conn % 2 == 0 || (rank + 1) * LIGHT_BANK_CONNS / BANK_CONNS !=
+          rank * LIGHT_BANK_CONNS / BANK_CONNS)
+        chosen.push_back(conn);
+    end
+    connections = chosen.size();
+  endfunction
+
+  virtual function int opened_conn(int index);
+    return chosen[index];
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    super.on_cycle(cycle);
+    if (!in_window(cycle)) return;
+    if (!env.fb_vif.tvalid) window_fb_idle++;
+    else if (!env.fb_vif.tready) window_fb_refused++;
+  endfunction
+
+  task body();
+    int per_bank[BANKS] = '{default: 0};
+    foreach (chosen[i]) per_bank[chosen[i]%BANKS]++;
+    super.body();
+    $display("throughput: open connections by bank %0d, %0d, %0d and %0d", per_bank[0],
+             per_bank[1], per_bank[2], per_bank[3]);
+    $display(
+        "throughput: s_axis_fb_tvalid low in %0d and s_axis_fb_tready low in %0d of %0d cycles",
+        window_fb_idle, window_fb_refused, MEASURE_CYCLES);
+    // an idle source would measure the test, not the port
+    check(window_fb_idle == 0, $sformatf(
+          "s_axis_fb_tvalid low in %0d measured cycles", window_fb_idle));
+  endtask
+endclass
+
 // Pacing accuracy of backlogged connections at 80% grant load.
 class test_system_pacing extends lcc_system_test;
   localparam int CONNECTIONS = 64;
@@ -1279,6 +1329,10 @@ function automatic lcc_base_test lcc_create_system_test(string name, lcc_env env
     end
     "system_throughput_timers": begin
       test_system_throughput_timers item = new(env);
+      return item;
+    end
+    "system_throughput_banks": begin
+      test_system_throughput_banks item = new(env);
       return item;
     end
     "system_pacing": begin

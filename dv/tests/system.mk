@@ -7,6 +7,7 @@ endef
 
 $(eval $(call lcc_system_test,system_throughput,system_throughput,+SEED=1,))
 $(eval $(call lcc_system_test,system_throughput_timers,system_throughput_timers,+SEED=1,))
+$(eval $(call lcc_system_test,system_throughput_banks,system_throughput_banks,+SEED=1,))
 $(eval $(call lcc_system_test,system_throughput_full_size,system_throughput,+SEED=1,LCC_NUM_CONN=8192 LCC_NUM_PATHS=16 LCC_NUM_REQ=4096))
 $(eval $(call lcc_system_test,system_pacing,system_pacing,+SEED=2,))
 # The network tests take SEED from the make command line in place of their
