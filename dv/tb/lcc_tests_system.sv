@@ -789,8 +789,8 @@ class test_system_throughput_banks extends test_system_throughput_timers;
 
   task body();
     int per_bank[BANKS] = '{default: 0};
-    foreach (chosen[i]) per_bank[chosen[i]%BANKS]++;
     super.body();
+    foreach (open_conns[i]) per_bank[open_conns[i]%BANKS]++;
     $display("throughput: open connections by bank %0d, %0d, %0d and %0d", per_bank[0],
              per_bank[1], per_bank[2], per_bank[3]);
     $display(
