@@ -243,6 +243,26 @@ source then split few acknowledgements and kept the lag near 500 ns, and
 at most 649 ns, to the end of the run. The debug counts are not part of
 the tree.
 
+Throughput with the connections on two banks
+--------------------------------------------
+
+``system_throughput_banks`` runs the measurement of
+``system_throughput_timers`` on a set of open connections that loads two
+store banks more than the other two. The store bank of a connection is
+bits 1:0 of its number. The test opens all 256 connections of banks 0 and
+2 and 185 of the 256 of banks 1 and 3, spread evenly over their numbers,
+so 29% of the 882 open connections sit on each of banks 0 and 2 and 21% on
+each of the others. Requests and the 0-byte ACKs that fill the feedback
+stream go to random open connections, so each bank carries its share of
+grant work and feedback. RTO_MIN is 69 ticks, the floor for 882
+connections at 2.5 ns a cycle, which gives one fire in 32.04 cycles. The
+test warms up for 10,000 cycles before the 200,000 counted cycles and has
+the targets of ``system_throughput``: 0.95 grants and 0.95 feedback events
+a cycle, and at most 12 cycles from each feedback handshake to its final
+window. It also requires ``s_axis_fb_tvalid`` high in every counted cycle,
+and it reports the cycles in which ``s_axis_fb_tready`` was low and the
+open connections of each bank.
+
 Pacing accuracy
 ---------------
 

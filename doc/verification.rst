@@ -577,7 +577,19 @@ engine time a cycle, which makes one fire in 32 cycles. It also reads 16
 connections back and requires their stored due tick to have advanced by
 the run's length within two periods.
 
-Both throughput tests acknowledge every grant 3 us after its release. One
+``system_throughput_banks`` repeats ``system_throughput_timers`` with the
+open connections crowded onto two of the four store banks, which bits 1:0
+of the connection number select. It opens every connection of banks 0 and
+2 and an even spread of 185 of the 256 connections of banks 1 and 3, 882
+in all, so that banks 0 and 2 each hold 29% of the open connections and
+carry that share of the requests and the feedback. RTO_MIN is 69 ticks,
+the floor for 882 connections at the harness's 2.5 ns a cycle, which makes
+one fire in 32.04 cycles. The test warms up for 10,000 cycles and has the
+targets of the other throughput tests. It also requires
+``s_axis_fb_tvalid`` high in every measured cycle, so that the feedback
+figure measures the port and not the test's source.
+
+The throughput tests acknowledge every grant 3 us after its release. One
 record acknowledges every due grant of a connection, with the newest
 release time as its echo, and one acknowledgement in nine is split into two
 records back to back on the connection. An acknowledgement that goes out
