@@ -254,8 +254,8 @@ bits 1:0 of its number. The test opens all 256 connections of banks 0 and
 so 29% of the 882 open connections sit on each of banks 0 and 2 and 21% on
 each of the others. Requests and the 0-byte ACKs that fill the feedback
 stream go to random open connections, so each bank carries its share of
-grant work and feedback. RTO_MIN is 69 ticks, the floor for 882
-connections at 2.5 ns a cycle, which gives one fire in 32.04 cycles. The
+grant work and feedback. RTO_MIN is 69 ticks, so that the 882
+connections at 2.5 ns a cycle give one fire in 32.04 cycles. The
 test warms up for 10,000 cycles before the 200,000 counted cycles and has
 the targets of ``system_throughput``: 0.95 grants and 0.95 feedback events
 a cycle, and at most 12 cycles from each feedback handshake to its final

@@ -593,8 +593,8 @@ of the connection number select. It opens every connection of banks 0 and
 2 and an even spread of 185 of the 256 connections of banks 1 and 3, 882
 in all, so that banks 0 and 2 each hold 29% of the open connections and
 carry that share of the requests and the feedback. RTO_MIN is 69 ticks,
-the floor for 882 connections at the harness's 2.5 ns a cycle, which makes
-one fire in 32.04 cycles. The test warms up for 10,000 cycles and has the
+so that the 882 connections at the harness's 2.5 ns a cycle make one fire
+in 32.04 cycles. The test warms up for 10,000 cycles and has the
 targets of the other throughput tests. It also requires
 ``s_axis_fb_tvalid`` high in every measured cycle, so that the feedback
 figure measures the port and not the test's source.
