@@ -552,6 +552,9 @@ full size           f6a4cf0       122 min      2.7             0.0
 full size           ab9588e       66 min       177.3           0.0
 1,024 connections   ab9588e       54 min       194.6           0.0
 full size           96fbfae       58 min       115.1           0.0
+full size           544d7e7       58 min       79.6            0.0
+full size           296a94d       62 min       79.6            0.0
+1,024 connections   296a94d       54 min       160.2           0.0
 ==================  ============  ===========  ==============  =========
 
 The runs before commit ab9588e left every path from ``rst`` untimed, by a
@@ -581,6 +584,24 @@ logic depth of 45, with 115.1 to 119.2 ps of slack. Its worst reset paths
 have 793.9 ps from ``reset_reg`` and 672.2 ps from ``rst``, which now
 reaches ``s_axil_wready`` through the write handshake. The estimate covers
 4,253 nets with 42,618 loads. No 1,024-connection run was made of it.
+
+Commit 296a94d drives the AXI4-Lite write readies from a register, and its
+RTL is that of the current tree. Its RTL differs from that of 544d7e7 (the
+RTL of ac07d0d) only in that port, and both full-size runs give the same
+ten worst paths, from the control law's ``cwnd_reg[1]`` back to
+``cwnd_reg``, at a logic depth of 44, with 79.6 to 82.6 ps of slack. The
+run of 96fbfae had 35.5 ps more slack on the same loop, although the law
+is the same in the three trees, so the loop's margin moves by that much
+from one run to another. At 1,024 connections the worst paths of 296a94d
+start at the release pipeline's stage address register
+(``u_store.u_datapath.u_release_pipeline/rel_stage_addr[58]``) and end at
+the window's ``live_reg`` and the control law's inflight operand, at a
+logic depth of 41, with 160.2 to 167.7 ps. The estimate of the reset tree
+covers 4,189 nets with 41,973 loads at full size and 3,808 nets with 38,165
+loads at 1,024 connections. The block takes 1,268 macros at full size
+(calendar 320, store 948) and 264 at 1,024 connections (calendar 119,
+store 145). The full-size runs of 544d7e7 and 296a94d overlapped, and
+both runs of 296a94d ran beside the tests of other work.
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
 both of its runs the worst paths ran from the maintenance operation's

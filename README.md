@@ -125,8 +125,8 @@ packages none of these.
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.0% (895 of 942) over 89 tests, tree of 9d93402 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
-| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 115.1 ps and 0 on 96fbfae, whose RTL differs from this tree's only by ac07d0d (the skids' second entry read in place of two shadow registers) and 54a36f9 (the AXI4-Lite write readies from a register), neither synthesized, worst reset paths 793.9 ps from `reset_reg` and 672.2 ps from `rst`; on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, full size 177.3 ps and 1,024 connections 194.6 ps, TNS 0 (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on f6a4cf0 (calendar 320 and 119, store 948 and 145), 1,268 at full size on 96fbfae and 264 at 1,024 connections on ab9588e | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 79.6 ps and 1,024 connections 160.2 ps, TNS 0, on 296a94d, whose RTL is this tree's; full size 79.6 ps on 544d7e7, before the registered AXI4-Lite write readies, and 115.1 ps on 96fbfae, before the skids gave their second entry, on the same control law loop; on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, full size 177.3 ps and 1,024 connections 194.6 ps (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on 296a94d (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 259.6 ps (264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 9d93402 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed (`system_noisy` among them, at its own seed), every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.0% of branches (895 of 942) and 73 of 73 cover points. The run used 78.5 processor-minutes (4,414 s user and 294 s system) in 14 minutes on an 8-core machine shared with a synthesis run. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone. After that run ac07d0d changed the skid and the intake's shadow registers; lint, elaboration, 18 affected unit and top-level tests and the 8 planted faults of the two files passed on it, and no full CI run was made of it. Then 54a36f9 drove the AXI4-Lite write readies from a register. Lint and elaboration were clean on it, and the ten csr unit tests, `reset_axil`, `reset_axil_split`, `reset_ready` and five top-level tests that write registers passed. Neither the planted faults nor a full CI run have been run on it.
@@ -135,7 +135,7 @@ The system results manual defines each measurement. In the last local run of `.c
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of 96fbfae, whose RTL differs from this tree's only by ac07d0d (the skids' second entry read in place of two shadow registers) and 54a36f9 (the AXI4-Lite write readies from a register), neither synthesized, gives WNS 115.1 ps and TNS 0 at full size, on the control law's loop from `cwnd_reg` back to itself at a logic depth of 45. The 1,024-connection run (`make synth SYNTH_VARIANT=pnr`) last ran on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, with WNS 194.6 ps and TNS 0, and has not run on this RTL. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
+| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of 296a94d, whose RTL is this tree's, gives WNS 79.6 ps and TNS 0 at full size, on the control law's loop from `cwnd_reg` back to itself at a logic depth of 44, and `make synth SYNTH_VARIANT=pnr` gives 160.2 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The same loop had 115.1 ps in the run of 96fbfae, whose law is the same, so its margin moves by about 35 ps between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (237 of 199,313 events in `system_throughput`, 264 of 198,359 in `system_throughput_timers`). |
 | Store issue starvation bounds | failing, specified | A record loses its bank at most once, proven in every reachable state by k-induction at depth 5 with invariants of the issue stage, at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`). The other three bounds of the specification's Ordering section fail at 16 connections, which `make formal` reports as known failures: a maintenance operation kept from its bank by feedback in at most two picks in a row (`store_issue_refuted`, three picks at step 81), a command, and a timeout operation while no command can issue, that could issue in at most four cycles in a row (`store_issue_command_refuted`, five cycles at step 81), and grant work that gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant_refuted`, none of three at step 78). In each run a command has waited 64 counted cycles behind an arrival of its connection and holds that connection's feedback; records of another connection of the bank pass the held record, arrival credit goes for a cycle, which ends the hold, the released record keeps its bank because the record behind it could issue, and that record has then waited and keeps the bank in turn. The rules of the Ordering section allow each of these steps, so the rules and the bounds disagree, and the design is unchanged. Two changes of rule were tried on a copy and not kept: a record that was itself held keeps its bank only if it has waited or may not lose it, and a record that waited only behind a held record's issue is not marked as waited. Each makes the three chain runs pass, at depths 84, 84 and 80, with the other store issue proofs unchanged, but each fails `store`, whose feedback check allows 11 cycles from `s_fb` plus only the cycles in which the record's own connection was held, and so no cycle for a record behind another connection's held record, which the specification excuses (records of 20 and 14 cycles). The first form also mapped deeper in `lcc_issue_pick` (195.2 ps against 264.0 ps alone). At 8 connections a bank has too few connections for the chain: the command bound is proven there in every reachable state (`store_issue_command`), and the maintenance and grant work bounds hold to 30 cycles (`store_issue`, `store_issue_grant`), a depth that never reaches a feedback hold, while their induction steps fail on this chain. On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
