@@ -7,7 +7,7 @@
 # job is done. Of the planted faults CI runs only the rows of MUTANT_CI_ROWS
 # against their unit tests (mk/mutants.mk).
 CI_TESTS := $(filter-out $(LCC_CI_LEFT_OUT),$(LCC_TESTS))
-CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers system_throughput_banks store_long \
+CI_LONG_TESTS := $(foreach test,$(LCC_LONG_TESTS) system_throughput_timers store_long \
   fbmath_recip_exhaustive,$(filter $(test),$(CI_TESTS)))
 CI_MUTANTS = $(if $(MUTANTS),$(MUTANTS),$(MUTANT_CI_ROWS))
 CI_LONG_MUTANTS = $(if $(MUTANTS),,$(filter $(MUTANT_CI_ROWS),$(shell dv/mutants/run.sh --ids long)))
