@@ -48,6 +48,12 @@ floor (maximum)
 acknowledgement lag,    1 us, the    229 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
+grants a cycle, two     0.95         0.965 (193,031 in 200,000)      yes   ``system_throughput_banks``
+heavy banks
+feedback events a       0.95         0.945 (188,935 in 200,000)      no    ``system_throughput_banks``
+cycle, two heavy banks
+feedback latency, two   12 cycles    12 cycles over 199,815 events   yes   ``system_throughput_banks``
+heavy banks (maximum)
 paced releases within   99%          100% (47,970 of 47,970), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 47,970             yes   ``system_pacing``
