@@ -118,19 +118,19 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 151 of 157 rows (96.2%): every row run on the RTL of f6a4cf0, and 29 rows of the files changed since, the moved rows and M170 to M177, run again on the RTL of 96fbfae, where 28 were killed, M173 is killed by `store_command_intake_own` on this tree, and the two rows of the AXI4-Lite port ran again on this tree and were killed; M15, M59, M132 and M133 waived on equivalence miters that held on f6a4cf0, M46 and M92 change only an order or a start-up cycle; four kills came from top-level tests of the rows' tests columns, without which 147 (93.6%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
-| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of 9d93402; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
+| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of bfb8711; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.0% (895 of 942) over 89 tests, tree of 9d93402 | `make ci` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (486 of 498) and 95.6% (897 of 938) over 89 tests, tree of bfb8711 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 79.6 ps and 1,024 connections 160.2 ps, TNS 0, on 296a94d, whose RTL is this tree's; full size 79.6 ps on 544d7e7, before the registered AXI4-Lite write readies, and 115.1 ps on 96fbfae, before the skids gave their second entry, on the same control law loop; on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, full size 177.3 ps and 1,024 connections 194.6 ps (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on 296a94d (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 259.6 ps (264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 9d93402 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed (`system_noisy` among them, at its own seed), every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.0% of branches (895 of 942) and 73 of 73 cover points. The run used 78.5 processor-minutes (4,414 s user and 294 s system) in 14 minutes on an 8-core machine shared with a synthesis run. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone. After that run ac07d0d changed the skid and the intake's shadow registers; lint, elaboration, 18 affected unit and top-level tests and the 8 planted faults of the two files passed on it, and no full CI run was made of it. Then 54a36f9 drove the AXI4-Lite write readies from a register. Lint and elaboration were clean on it, and the ten csr unit tests, `reset_axil`, `reset_axil_split`, `reset_ready` and five top-level tests that write registers passed. Neither the planted faults nor a full CI run have been run on it.
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of bfb8711 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed and the known failures `system_noisy` and `top_bank_long_stalls` ran and failed as listed, every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (486 of 498), 95.6% of branches (897 of 938) and 73 of 73 cover points. The run used 94.9 processor-minutes (5,352 s user and 343 s system) in 17 minutes on an 8-core machine shared with the tests of other work. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone. Later commits change only the README and the results manual.
 
 ## Known issues
 
