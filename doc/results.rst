@@ -26,10 +26,10 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.988 (197,608 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.981 (196,273 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.989 (197,718 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.982 (196,422 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,559 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 199,732 events   yes   ``system_throughput``
 (maximum)
 grants a cycle, full    0.95         0.991 (198,134 in 200,000)      yes   ``system_throughput_full_size``
 size
@@ -37,15 +37,15 @@ feedback events a       0.95         0.984 (196,828 in 200,000)      yes   ``sys
 cycle, full size
 feedback latency, full  12 cycles    12 cycles over 200,165 events   yes   ``system_throughput_full_size``
 size (maximum)
-grants a cycle, every   0.95         0.985 (196,969 in 200,000)      yes   ``system_throughput_timers``
+grants a cycle, every   0.95         0.986 (197,264 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
-feedback events a       0.95         0.972 (194,298 in 200,000)      yes   ``system_throughput_timers``
+feedback events a       0.95         0.973 (194,568 in 200,000)      yes   ``system_throughput_timers``
 cycle, every timer at
 the floor
-feedback latency,       12 cycles    12 cycles over 197,563 events   yes   ``system_throughput_timers``
+feedback latency,       12 cycles    12 cycles over 197,850 events   yes   ``system_throughput_timers``
 every timer at the
 floor (maximum)
-acknowledgement lag,    1 us, the    229 ns                          yes   ``system_throughput_timers``
+acknowledgement lag,    1 us, the    246 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
 grants a cycle, two     0.95         0.965 (193,031 in 200,000)      yes   ``system_throughput_banks``
@@ -54,9 +54,9 @@ feedback events a       0.95         0.945 (188,935 in 200,000)      no    ``sys
 cycle, two heavy banks
 feedback latency, two   12 cycles    12 cycles over 199,815 events   yes   ``system_throughput_banks``
 heavy banks (maximum)
-paced releases within   99%          100% (47,970 of 47,970), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (48,041 of 48,041), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 47,970             yes   ``system_pacing``
+paced release time      every one    every one of 48,041             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9718 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs of the start
