@@ -139,7 +139,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of 296a94d, whose RTL is this tree's, gives WNS 79.6 ps and TNS 0 at full size, on the control law's loop from `cwnd_reg` back to itself at a logic depth of 44, and `make synth SYNTH_VARIANT=pnr` gives 160.2 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The same loop had 115.1 ps in the run of 96fbfae, whose law is the same, so its margin moves by about 35 ps between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (194 of 199,732 events in `system_throughput`, 303 of 197,850 in `system_throughput_timers`). |
 | Store issue starvation bounds | failing, specified | A record loses its bank at most once, proven in every reachable state by k-induction at depth 5 with invariants of the issue stage, at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`). The other three bounds of the specification's Ordering section fail at 16 connections, which `make formal` reports as known failures: a maintenance operation kept from its bank by feedback in at most two picks in a row (`store_issue_refuted`, three picks at step 81), a command, and a timeout operation while no command can issue, that could issue in at most four cycles in a row (`store_issue_command_refuted`, five cycles at step 81), and grant work that gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant_refuted`, none of three at step 78). In each run a command has waited 64 counted cycles behind an arrival of its connection and holds that connection's feedback; records of another connection of the bank pass the held record, arrival credit goes for a cycle, which ends the hold, the released record keeps its bank because the record behind it could issue, and that record has then waited and keeps the bank in turn. The rules of the Ordering section allow each of these steps, so the rules and the bounds disagree, and the design is unchanged. Two changes of rule were tried on a copy and not kept: a record that was itself held keeps its bank only if it has waited or may not lose it, and a record that waited only behind a held record's issue is not marked as waited. Each makes the three chain runs pass, at depths 84, 84 and 80, with the other store issue proofs unchanged, but each fails `store`, whose feedback check allows 11 cycles from `s_fb` plus only the cycles in which the record's own connection was held, and so no cycle for a record behind another connection's held record, which the specification excuses (records of 20 and 14 cycles). The first form also mapped deeper in `lcc_issue_pick` (195.2 ps against 264.0 ps alone). At 8 connections a bank has too few connections for the chain: the command bound is proven there in every reachable state (`store_issue_command`), and the maintenance and grant work bounds hold to 30 cycles (`store_issue`, `store_issue_grant`), a depth that never reaches a feedback hold, while their induction steps fail on this chain. On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
-| Feedback throughput on two heavy banks | failing test | `system_throughput_banks` opens 882 connections, 29% of them on each of store banks 0 and 2, runs the timers at one fire in 32 cycles and offers a request and a feedback record in every cycle. The port takes 0.945 feedback events a cycle against 0.95, with `s_axis_fb_tready` low in 11,065 of the 200,000 cycles, while grants reach 0.965 and every window update comes within 12 cycles. In runs on the tree before the registered AXI4-Lite write readies, the same number of connections spread evenly over the banks gave 0.974, and the skewed set with no timer fires 0.953. A feedback record has one cycle to spare against the 12-cycle bound, so the oldest record gives its bank up, to grant work that lost the last conflict there or to a maintenance operation, only when no other record can issue, and the port then stops for a cycle so that the wait stays ahead of the handshake. Each such loss is a cycle without a feedback issue, and two heavy banks make the conflicts frequent. A change of the issue stage was tried on a copy and not kept: it counted each record's cycles from its handshake, let a younger record issue in place of one that gives its bank up, and stopped the port only when a record kept a bank that another client should have had. It took 0.985 feedback events a cycle on this test but only 0.949 grants. The target is not met for such sets of open connections. |
+| Feedback throughput on two heavy banks | failing test | `system_throughput_banks` opens 882 connections, 29% of them on each of store banks 0 and 2, runs the timers at one fire in 32 cycles and offers a request and a feedback record in every cycle. The port takes 0.945 feedback events a cycle against 0.95, with `s_axis_fb_tready` low in 11,065 of the 200,000 cycles, while grants reach 0.965 and every window update comes within 12 cycles. In runs on the tree before the registered AXI4-Lite write readies, the same number of connections spread evenly over the banks gave 0.974, and the skewed set with no timer fires 0.953. A feedback record has one cycle to spare against the 12-cycle bound, so the oldest record gives its bank up, to grant work that lost the last conflict there or to a maintenance operation, only when no other record can issue, and the port then stops for a cycle so that the wait stays ahead of the handshake. Each such loss is a cycle without a feedback issue, and two heavy banks make the conflicts frequent. The target is not met for such sets of open connections. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
 | Bank contention with long output stalls | failing test | `top_bank_long_stalls` puts feedback, grant work, commands and timeout operations on one store bank and holds the output low for up to 300 cycles. Its scoreboard fails on this tree. A probe leaves ahead of a grant of its connection that was decided before the probe's fire, which the specification allows, since probes are not ordered with grants. The scoreboard applies that grant after the fire, so it finds the grant's path slot no longer in the draw ("entropy matches no used slot with a score") and asks for an FB_ACKED_CLAMP count of 7 where the design counted 0, since the design credits the grant's bytes to the old bucket. The registered AXI4-Lite write readies take each register write a cycle later, which moves the test's traffic onto this case. On the tree before that change the test passed and no grant left after the probe of a later fire of its connection. On this tree four do, and the scoreboard reports an error at the first of them and a counter mismatch when it reads the counters. The fault is in the scoreboard's order of a release and a fire, not in the design, and the test stays in `dv/known_fail.mk` until the scoreboard applies such a release before the fire. None of the contention tests sees a loss of a few cycles at the issue stage, since their grant count per window of 2,048 cycles has only 14% to 16% margin over the one-in-three rule. |
 | Feedback of one connection behind its timeout operations | weakness, specified | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. On the tree with the fix of the issue stage's starvation bounds the issue checker stopped it: record 10401 issued 5 cycles after its `s_axis_fb` handshake. The design was right. A record of connection 0 was held at issue behind its timeout operation, which had waited 64 cycles, and the records of other connections accepted behind it issued past it and, being excused, each gave its bank up once, as the specification's Ordering section allows. Record 10401 waited behind one such loss and made one of its own, and the held record issued 12 cycles after it. The issue checker and then the store checker excused a record only once the held record had issued, not while it had yet to issue, which the specification also excuses. Both checks and the proof's latency claim now count that case, the design is unchanged, and the test passes with its own latency check: 13 records held behind a timeout operation and 9 accepted behind them are final 13 to 31 cycles after their handshake, every other record within 12 (verification plan, Bank contention tests). `store_issue_latency` could not find the case, since in its 30 cycles no command or timeout operation waits the 64 cycles after which it holds feedback, and insert credit holds every record at once, so no record passes a held one. A harness at 8 connections that starts as the refuted chains do, with a command holding feedback from cycle 70, and leaves its inputs free from then on found the case under the earlier claim at step 78, and with the claim of the specification found no failure to 82 cycles, so it is not kept (formal proofs manual, Store issue). The issue stage and its checker also count a record that waits for insert credit as held, which the specification does not list among the held cases. The store checker does not, so such a record is still held to the 12-cycle bound from its handshake, and every test passes it. |
