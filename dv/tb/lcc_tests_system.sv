@@ -549,9 +549,15 @@ class test_system_throughput extends lcc_system_test;
     return acks_of[ack.conn].size() == 0 || acks_of[ack.conn][0].order > ack.order;
   endfunction
 
-  // One record acknowledges every due grant of the connection, up to
-  // ACK_PACKETS_MAX packets. Some records are split in two back to back,
-  // unless the acknowledgement is late.
+  // whether a due grant joins the record of an older due grant
+  virtual function bit joins(lcc_open_ack older, lcc_open_ack newer);
+    return 1;
+  endfunction
+
+  // One record acknowledges the due grants of the connection in order, up to
+  // ACK_PACKETS_MAX packets and while each joins the one before. Some
+  // records are split in two back to back, unless the acknowledgement is
+  // late.
   function void acknowledge(int conn);
     lcc_open_ack newest;
     int bytes = 0;
@@ -560,6 +566,7 @@ class test_system_throughput extends lcc_system_test;
     bit split;
     while (acks_of[conn].size() != 0 && acks_of[conn][0].due <= env.engine_time &&
            packets < ACK_PACKETS_MAX) begin
+      if (packets != 0 && !joins(newest, acks_of[conn][0])) break;
       newest = acks_of[conn].pop_front();
       if (in_window(env.cycle) && env.engine_time - newest.due > ack_lag_max_ns)
         ack_lag_max_ns = env.engine_time - newest.due;
@@ -799,6 +806,49 @@ class test_system_throughput_banks extends test_system_throughput_timers;
     // an idle source would measure the test, not the port
     check(window_fb_idle == 0, $sformatf(
           "s_axis_fb_tvalid low in %0d measured cycles", window_fb_idle));
+  endtask
+endclass
+
+// The bank measurement on 256 open connections, 75, 54, 74 and 53 of them
+// on banks 0 to 3, with RTO_MIN at 20 ticks for one fire in 32 cycles.
+// About one random draw of 256 connections in a hundred is this uneven.
+// Connection 80 * j + 12 + b is the j-th one opened on bank b, so the set
+// needs NUM_CONN above 5,934.
+class test_system_throughput_skew extends test_system_throughput_banks;
+  localparam int RTO_MIN_TICKS = 20;
+  localparam int BANK_STRIDE = 80;
+  localparam int BANK_OFFSET = 12;
+  localparam int OPEN_BY_BANK[BANKS] = '{75, 54, 74, 53};
+
+  function new(lcc_env env);
+    super.new(env);
+    chosen.delete();
+    // bank 0 opens the most
+    for (int j = 0; j < OPEN_BY_BANK[0]; j++)
+      for (int bank = 0; bank < BANKS; bank++)
+        if (j < OPEN_BY_BANK[bank]) chosen.push_back(BANK_STRIDE * j + BANK_OFFSET + bank);
+    connections = chosen.size();
+  endfunction
+
+  virtual function void shape_profile(lcc_profile profile);
+    floor_ticks = RTO_MIN_TICKS;
+    profile.rto_min = 16'(RTO_MIN_TICKS);
+    profile.rto_multiple = 4'd4;
+    profile.backoff_max = 3'd6;
+    profile.rto_max = 16'd65535;
+  endfunction
+
+  // one record for the due grants of one connection and slot
+  virtual function bit joins(lcc_open_ack older, lcc_open_ack newer);
+    return newer.slot == older.slot;
+  endfunction
+
+  task body();
+    if (chosen[$] >= NUM_CONN) begin
+      error($sformatf("connection %0d of the set is beyond NUM_CONN %0d", chosen[$], NUM_CONN));
+      return;
+    end
+    super.body();
   endtask
 endclass
 
@@ -1333,6 +1383,10 @@ function automatic lcc_base_test lcc_create_system_test(string name, lcc_env env
     end
     "system_throughput_banks": begin
       test_system_throughput_banks item = new(env);
+      return item;
+    end
+    "system_throughput_skew": begin
+      test_system_throughput_skew item = new(env);
       return item;
     end
     "system_pacing": begin
