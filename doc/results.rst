@@ -269,6 +269,18 @@ window. It also requires ``s_axis_fb_tvalid`` high in every counted cycle,
 and it reports the cycles in which ``s_axis_fb_tready`` was low and the
 open connections of each bank.
 
+``system_throughput_skew`` makes the same measurement at the default
+parameters, NUM_CONN = 8192, NUM_PATHS = 16 and NUM_REQ = 4096, on 256
+open connections, 75, 54, 74 and 53 of them on banks 0 to 3. The j-th
+connection of bank b is ``80 * j + 12 + b``, so 29% of the open connections
+sit on each of banks 0 and 2. About one random set of 256 connections in a
+hundred is this uneven. RTO_MIN is 20 ticks, which gives one fire in 32
+cycles, and a record acknowledges the due grants of one connection and one
+slot. The test has the targets and the checks of
+``system_throughput_banks`` and prints the same figures. ``SEED`` on the
+make command line, 1 by default, sets its stimulus seed as well as the
+random initial values.
+
 Pacing accuracy
 ---------------
 
