@@ -275,8 +275,10 @@ open connections, 75, 54, 74 and 53 of them on banks 0 to 3. The j-th
 connection of bank b is ``80 * j + 12 + b``, so 29% of the open connections
 sit on each of banks 0 and 2. About one random set of 256 connections in a
 hundred is this uneven. RTO_MIN is 20 ticks, which gives one fire in 32
-cycles, and a record acknowledges the due grants of one connection and one
-slot. The test has the targets and the checks of
+cycles, a record acknowledges the due grants of one connection and one
+slot, and one record in nine is split in two however late it is, so the
+acknowledgements fall behind and their lag is reported, not bounded. The
+test otherwise has the targets and the checks of
 ``system_throughput_banks`` and prints the same figures. ``SEED`` on the
 make command line, 1 by default, sets its stimulus seed as well as the
 random initial values.

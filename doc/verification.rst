@@ -606,9 +606,12 @@ connection of bank b is ``80 * j + 12 + b``. About one random set of 256
 connections in a hundred puts this many on each of two banks. RTO_MIN is
 20 ticks, one fire in 32 cycles at 2.5 ns a cycle, and RTO_MULTIPLE,
 BACKOFF_MAX and RTO_MAX keep their reset values of 4, 6 and 65,535. A
-record acknowledges due grants of one connection and one slot. The test
-offers a request and a feedback record in every cycle and has the targets
-and checks of ``system_throughput_banks``. ``SEED`` on the make command
+record acknowledges due grants of one connection and one slot, and one
+record in nine is split in two however late it is. The acknowledging
+records then outnumber what the port takes, so they fall behind the grants
+by design, and the test reports their lag without bounding it. The test
+offers a request and a feedback record in every cycle and otherwise has the
+targets and checks of ``system_throughput_banks``. ``SEED`` on the make command
 line sets its stimulus seed as well as the random initial values.
 
 The throughput tests acknowledge every grant 3 us after its release. One

@@ -502,6 +502,10 @@ class test_system_throughput extends lcc_system_test;
   int warmup_cycles;
   int last_request_conn;
   int split_percent;
+  // The skew test offers every split and more acknowledging records than
+  // the port takes, so its acknowledgements fall behind by design, and
+  // their lag is reported, not bounded.
+  bit split_when_late;
   lcc_open_ack acks_of[int][$];
   lcc_open_ack due_order[$];
   int unsigned next_sequence;
@@ -530,6 +534,7 @@ class test_system_throughput extends lcc_system_test;
     feedback_depth = 4;
     // a split record pair makes one record in ten repeat its connection
     split_percent = 100 * SAME_CONN_PERCENT / (100 - SAME_CONN_PERCENT);
+    split_when_late = 0;
     previous_fb_conn = -1;
   endfunction
 
@@ -576,10 +581,10 @@ class test_system_throughput extends lcc_system_test;
     end
     split = $urandom_range(99) < split_percent;
     if (split && in_window(env.cycle)) begin
-      if (lag_ns > SPLIT_LAG_LIMIT_NS) window_splits_refused++;
+      if (lag_ns > SPLIT_LAG_LIMIT_NS && !split_when_late) window_splits_refused++;
       else window_splits++;
     end
-    if (split && lag_ns <= SPLIT_LAG_LIMIT_NS) begin
+    if (split && (lag_ns <= SPLIT_LAG_LIMIT_NS || split_when_late)) begin
       int first_bytes = bytes / 2;
       int first_packets = packets / 2;
       offer_feedback(plant.make(
@@ -688,10 +693,11 @@ class test_system_throughput extends lcc_system_test;
     check(real'(window_feedback) / MEASURE_CYCLES >= 0.95, $sformatf(
           "%0d feedback events in %0d cycles, below 0.95 a cycle", window_feedback, MEASURE_CYCLES
           ));
-    check(ack_lag_max_ns <= ACK_LAG_LIMIT_NS, $sformatf(
-          "an acknowledgement went out %0d ns after it fell due, the feedback stream fell behind",
-          ack_lag_max_ns
-          ));
+    if (!split_when_late)
+      check(ack_lag_max_ns <= ACK_LAG_LIMIT_NS, $sformatf(
+            "an acknowledgement went out %0d ns after it fell due, the feedback stream fell behind",
+            ack_lag_max_ns
+            ));
     check(meter.latency.samples != 0, "no feedback event reached the store probe");
     check(meter.latency.maximum <= 12, $sformatf(
           "feedback latency reaches %0d cycles, above 12", meter.latency.maximum));
@@ -828,6 +834,7 @@ class test_system_throughput_skew extends test_system_throughput_banks;
       for (int bank = 0; bank < BANKS; bank++)
         if (j < OPEN_BY_BANK[bank]) chosen.push_back(BANK_STRIDE * j + BANK_OFFSET + bank);
     connections = chosen.size();
+    split_when_late = 1;
   endfunction
 
   virtual function void shape_profile(lcc_profile profile);
