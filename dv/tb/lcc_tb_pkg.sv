@@ -617,6 +617,8 @@ package lcc_tb_pkg;
     bit            [15:0] heard;
     // the last active fire probed slot probe_next - 1 by rule 5b
     bit                   probed;
+    // node of the fire a held state has not applied yet
+    int                   hold_node;
     bit            [ 1:0] linked;
     bit            [19:0] node_low          [             2];
     bit            [19:0] node_high         [             2];
@@ -654,6 +656,7 @@ package lcc_tb_pkg;
       other.exposed = exposed;
       other.heard = heard;
       other.probed = probed;
+      other.hold_node = hold_node;
       other.linked = linked;
       other.node_low = node_low;
       other.node_high = node_high;
@@ -686,7 +689,7 @@ package lcc_tb_pkg;
           due_low != other.due_low || due_high != other.due_high || backoff != other.backoff ||
           progress != other.progress || probe_next != other.probe_next ||
           carried != other.carried || exposed != other.exposed || heard != other.heard ||
-          probed != other.probed || linked != other.linked ||
+          probed != other.probed || hold_node != other.hold_node || linked != other.linked ||
           node_low != other.node_low || node_high != other.node_high ||
           open_cycle != other.open_cycle || owed.size() != other.owed.size())
         return 0;
@@ -1728,6 +1731,16 @@ package lcc_tb_pkg;
     int               read_cycle;
     longint unsigned  read_time;
     lcc_conn_state    read_alternatives      [$];
+    // States from before the fire whose probe left last, while a grant
+    // decided before that fire can still follow the probe, and the
+    // feedback seen since, which the store applies after the fire.
+    bit               hold_open;
+    int               hold_node;
+    bit        [15:0] hold_entropy;
+    bit        [31:0] hold_boundary;
+    longint unsigned  hold_fire_time;
+    lcc_conn_state    hold_states            [$];
+    lcc_fb_event      hold_events            [$];
   endclass
 
   function automatic void copy_states(lcc_conn_state from[$], output lcc_conn_state to[$]);
@@ -1950,10 +1963,16 @@ package lcc_tb_pkg;
     endfunction
 
     function void prune_duplicates(lcc_conn_entry item);
+      prune_states(item, item.candidates);
+      // the next timer scan opens and times its fire windows
+      if (TIMERS_EN) timer_watch[item.conn] = 1;
+    endfunction
+
+    function void prune_states(lcc_conn_entry item, ref lcc_conn_state states[$]);
       lcc_conn_state kept[$];
       int by_digest[longint unsigned][$];
-      foreach (item.candidates[i]) begin
-        lcc_conn_state state = item.candidates[i];
+      foreach (states[i]) begin
+        lcc_conn_state state = states[i];
         longint unsigned key = state.digest();
         bit duplicate = 0;
         if (by_digest.exists(key))
@@ -1983,9 +2002,7 @@ package lcc_tb_pkg;
         while (kept.size() > MAX_CANDIDATES) void'(kept.pop_back());
       end
       if (kept.size() > max_candidates) max_candidates = kept.size();
-      item.candidates = kept;
-      // the next timer scan opens and times its fire windows
-      if (TIMERS_EN) timer_watch[item.conn] = 1;
+      states = kept;
     endfunction
 
     // A deferred feedback event can only stay deferred while a release
@@ -2309,6 +2326,7 @@ package lcc_tb_pkg;
         item.command_pre = pre_next;
       end
       item.history.push_back(history);
+      if (item.hold_open) item.hold_events.push_back(event_item);
       item.last_feedback_cycle = cycle;
       item.last_feedback_time = event_item.event_time;
       item.candidates = next;
@@ -2589,7 +2607,8 @@ package lcc_tb_pkg;
       if (item.loose) return;
       trim_history(item);
       timer_branch(item, record.conn);
-      release_states(item.candidates, record, head, next, reasons);
+      if (item.hold_open) hold_release(item, record, head, next, reasons);
+      else release_states(item.candidates, record, head, next, reasons);
       if (item.command_item != null) begin
         lcc_conn_state pre_next[$];
         string pre_reasons[$];
@@ -2929,6 +2948,7 @@ package lcc_tb_pkg;
         error($sformatf("probe with length %0d: %s", record.length, record.sprint()));
       if (item.loose) return;
       timer_branch(item, record.conn);
+      close_hold(item);
       foreach (item.candidates[i]) begin
         lcc_timer_state timer = item.candidates[i].timer;
         foreach (timer.owed[k]) begin
@@ -2940,6 +2960,12 @@ package lcc_tb_pkg;
             pin_fire_time(state.timer, probe, value);
             state.timer.owed.delete(k);
             kept.push_back(state);
+            if (!item.hold_open) begin
+              item.hold_open = 1;
+              item.hold_entropy = record.entropy;
+              item.hold_boundary = value;
+              item.hold_fire_time = engine_time - longint'(32'(engine_time[31:0] - (value - 32'd64)));
+            end
             break;
           end
         end
@@ -2952,8 +2978,101 @@ package lcc_tb_pkg;
               ));
         return;
       end
+      open_hold(item);
       item.candidates = kept;
       prune_duplicates(item);
+    endfunction
+
+    // Keeps the candidates that have not applied the fire of the probe just
+    // seen, when a grant of the connection may still be on its way out.
+    // Such a grant may have been decided before the fire.
+    function void open_hold(lcc_conn_entry item);
+      bit [19:0] fire_tick = lcc_timer_model::tick(item.hold_fire_time);
+      if (!item.hold_open) return;
+      if (item.queue.size() != 0) begin
+        foreach (item.candidates[i]) begin
+          lcc_timer_state timer = item.candidates[i].timer;
+          if (timer.owed.size() != 0) continue;
+          for (int node = 0; node < 2; node++)
+          if (timer.linked[node] && timer.open_cycle[node] >= 0 &&
+              lcc_timer_model::tick_reached(timer.node_low[node], fire_tick)) begin
+            lcc_conn_state state = item.candidates[i].copy();
+            state.timer.hold_node = node;
+            item.hold_states.push_back(state);
+          end
+        end
+      end
+      if (item.hold_states.size() == 0) close_hold(item);
+      else prune_states(item, item.hold_states);
+    endfunction
+
+    function void close_hold(lcc_conn_entry item);
+      item.hold_open = 0;
+      item.hold_states.delete();
+      item.hold_events.delete();
+    endfunction
+
+    // Applies the held fire to a state from before it, at the time its
+    // probe showed. The fire must send that probe again.
+    function bit refire(lcc_conn_entry item, lcc_conn_state state);
+      lcc_timer_state timer = state.timer;
+      lcc_profile profile = active_profile[state.class_id];
+      lcc_timer_model::fire(item.conn, state, profile, timer.hold_node, item.hold_fire_time,
+                            item.hold_fire_time, cycle - stall_cycles);
+      check_bounds(state, profile, "timeout");
+      if (timer.owed.size() != 1 || timer.owed[0].entropy != item.hold_entropy ||
+          timer.owed[0].time_low != item.hold_boundary)
+        return 0;
+      timer.owed.delete();
+      return 1;
+    endfunction
+
+    // A grant or WINDOW reject while a hold is open. The store applies a
+    // release before a fire when its operation issued first, at a smaller
+    // engine time. A release field below the probe's T + 64 therefore puts
+    // the release before the fire, and only the held states may take it.
+    // A paced grant's field is its next_release and shows only that the
+    // release issued by next_release - 64, and an unpaced one with the
+    // field equal to T + 64 issued at the fire's engine time. Either is
+    // tried on both sides of the fire, as long as the earliest time it can
+    // have issued is not after the fire. A WINDOW reject shows no time and
+    // is tried on both sides too.
+    function void hold_release(lcc_conn_entry item, lcc_output_record record, lcc_expected head,
+                               output lcc_conn_state next[$], output string reasons[$]);
+      lcc_conn_state earlier[$];
+      lcc_conn_state held[$];
+      string earlier_reasons[$];
+      bit [18:0] distance = record.release_time - item.hold_boundary[18:0];
+      bit ahead = record.kind != KIND_REJECT && distance[18];
+      next.delete();
+      reasons.delete();
+      if (!ahead) release_states(item.candidates, record, head, next, reasons);
+      release_states(item.hold_states, record, head, earlier, earlier_reasons, ahead);
+      foreach (earlier[i])
+      if (record.kind == KIND_REJECT || earlier[i].release_lower <= item.hold_fire_time)
+        held.push_back(earlier[i]);
+      foreach (held[i]) begin
+        lcc_conn_state state = held[i].copy();
+        lcc_conn_state states[$];
+        if (!refire(item, state)) continue;
+        states.push_back(state);
+        foreach (item.hold_events[k]) begin
+          lcc_conn_state after[$];
+          feedback_states(states, item.hold_events[k], after);
+          states = after;
+        end
+        foreach (states[k]) next.push_back(states[k]);
+      end
+      if (ahead) reasons = earlier_reasons;
+      if (next.size() == 0)
+        reasons.push_back($sformatf(
+                          "no state from before the fire at %0d takes it and sends probe %h",
+                          item.hold_fire_time,
+                          item.hold_entropy
+                          ));
+      item.hold_states = held;
+      if (held.size() == 0 || item.queue.size() == 0) close_hold(item);
+      else prune_states(item, item.hold_states);
     endfunction
 
     // The probe shows T + 64 of its fire, which is the boundary it set.
@@ -3229,6 +3348,7 @@ package lcc_tb_pkg;
       end
       command_busy = 1;
       item = entry(conn);
+      close_hold(item);
       expire_deferred(item, 0);
       trim_history(item);
       timer_branch(item, conn);
