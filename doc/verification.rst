@@ -113,6 +113,25 @@ produce and removes those that an output record or a READ contradicts.
 - A fire that sends a probe leaves the candidate owing that probe. A
   candidate whose probe has not appeared 300 cycles after the fire, not
   counting stalls, is dropped.
+- Probe records are not ordered with grants, so a grant whose release
+  operation issued before a fire can leave after that fire's probe. The
+  store applies a release and a fire in the order of their issue, and
+  their records show the issue time ``T`` of each as ``T + 64``, the
+  grant's only when it is not paced. When a probe appears while requests
+  of its connection are unanswered, the connection keeps the candidates
+  that had not applied its fire, together with the feedback events seen
+  after the probe, which the store applies after the fire. A grant whose
+  release field lies before the probe's is decided before the fire. It is
+  applied to those kept states only, the fire is applied after it at the
+  time that the probe shows and must send the same probe, and the feedback
+  is replayed on the result. A paced grant, whose field shows only that its
+  release issued by ``next_release - 64``, an unpaced grant whose field
+  equals the probe's, issued at the fire's engine time, and a WINDOW
+  reject, which shows no time, are tried on both sides of the fire. The
+  side before it needs a decision time not later than the fire. Any other
+  grant is applied after the fire, and the kept states are dropped at the
+  first grant that the side before the fire cannot take, when the queue
+  empties or at a command on the connection.
 - Candidates that differ only in the error counts they charged or in
   ai_count are merged. The counts are kept as a range and the ai_count
   values as a list, since only a READ and an increase below CWND_MAX show
@@ -777,10 +796,18 @@ top_bank_one_conn      pass    0.142 and 0.668 a cycle, 14 windows with at
                                timeout operation and 9 accepted behind them
                                final 13 to 31 cycles after their handshake,
                                every other record within 12, 6.0 s
-top_bank_long_stalls   pass    as top_bank_stalls, 451 stall cycles, 6
-                               windows with at least 562 against 480, the
-                               latest of 525 fires at 147 cycles, 10.5 s
+top_bank_long_stalls   pass    as top_bank_stalls, 1,166 stall cycles, 10
+                               windows with at least 574 against 490, the
+                               latest of 719 fires at 173 cycles, 4 grants
+                               after the probe of a later fire of their
+                               connection, 56.5 s
 =====================  ======  ===============================================
+
+The row of ``top_bank_long_stalls`` is from ``make test
+T=top_bank_long_stalls`` on the tree with the registered AXI4-Lite write
+readies and the scoreboard's rule for grants that leave after a probe
+(Ordering freedom in the model). Its processor time was taken on a machine
+shared with other simulations.
 
 Before the latency checks excused a record behind a held record that has
 yet to issue, the issue checker stopped ``top_bank_one_conn`` after
@@ -804,9 +831,8 @@ which had never run, passes. The design did not change. A copy of
 was stopped by the issue checker at 3,490 ns in ``top_bank_contention`` and
 ``top_bank_one_conn``, on record 5, 5 cycles after its handshake.
 
-On the tree before the fix of the starvation bounds, ``top_bank_long_stalls``
-failed (Known failures), and on the coverage build, with ``make coverage`` and the
-same ``T``, the four took 16.7, 26.4, 11.9 and 16.3 s of processor time.
+On the coverage build, with ``make coverage`` and the same ``T``, the four
+took 16.7, 26.4, 11.9 and 16.3 s of processor time.
 The coverage check of that selection alone fails, since four tests reach
 only part of the RTL.
 
@@ -1701,21 +1727,6 @@ to 60 falls to 0.8752 and 0.8484 after a first window at 0.9360 and 0.9391
 had counted as the recovery.
 system_dead_path passes at seeds 3 to 7 with no data packet on the dead
 path after three timer periods.
-
-top_bank_long_stalls failed, on the issue stage before the fix of its
-starvation bounds, on the scoreboard's counter check: the model required an
-FB_ACKED_CLAMP count of 3 to 365 and the design counted 0. In that run one
-grant left the output after the probe of a later fire of its connection,
-which the specification allows, since probe records are not ordered with
-grants. The scoreboard applies a probe's fire to every candidate when the
-probe appears, so it applied the release of that grant after the fire, gave
-its bytes to the new bucket and clamped the one to three acknowledgements
-that answer it. The required count of 3 fits that one grant, so the failure
-points to the scoreboard, which has not been changed, since other tests
-share its checks. On the tree with the fix the test passes, and it left
-``dv/known_fail.mk``. top_bank_one_conn took its place there until the
-latency checks excused the records behind a held record that has yet to
-issue (Bank contention tests).
 
 Design review coverage
 ----------------------

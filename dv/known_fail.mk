@@ -4,6 +4,4 @@
 # window after the recovery from the black hole falls below 0.9.
 # system_throughput_banks takes fewer than 0.95 feedback events a cycle
 # with the open connections crowded onto two store banks.
-# top_bank_long_stalls: its scoreboard applies a grant decided before a fire
-# of its connection after that fire when the fire's probe leaves first.
-KNOWN_FAIL := system_noisy system_throughput_banks top_bank_long_stalls
+KNOWN_FAIL := system_noisy system_throughput_banks
