@@ -1735,9 +1735,8 @@ package lcc_tb_pkg;
     // decided before that fire can still follow the probe, and the
     // feedback seen since, which the store applies after the fire.
     bit               hold_open;
-    int               hold_node;
-    bit        [15:0] hold_entropy;
-    bit        [31:0] hold_boundary;
+    int unsigned      hold_entropy;
+    int unsigned      hold_boundary;
     longint unsigned  hold_fire_time;
     lcc_conn_state    hold_states            [$];
     lcc_fb_event      hold_events            [$];
@@ -2994,8 +2993,9 @@ package lcc_tb_pkg;
           lcc_timer_state timer = item.candidates[i].timer;
           if (timer.owed.size() != 0) continue;
           for (int node = 0; node < 2; node++)
-          if (timer.linked[node] && timer.open_cycle[node] >= 0 &&
-              lcc_timer_model::tick_reached(timer.node_low[node], fire_tick)) begin
+          if (timer.linked[node] && timer.open_cycle[node] >= 0 && lcc_timer_model::tick_reached(
+                  timer.node_low[node], fire_tick
+              )) begin
             lcc_conn_state state = item.candidates[i].copy();
             state.timer.hold_node = node;
             item.hold_states.push_back(state);
