@@ -3032,7 +3032,8 @@ package lcc_tb_pkg;
     // engine time. A release field below the probe's T + 64 therefore puts
     // the release before the fire, and only the held states may take it.
     // A paced grant's field is its next_release and shows only that the
-    // release issued by next_release - 64, and an unpaced one with the
+    // release issued between its node's drain, LEAD ns before the start of
+    // its 16 ns slot, and next_release - 64, and an unpaced one with the
     // field equal to T + 64 issued at the fire's engine time. Either is
     // tried on both sides of the fire, as long as the earliest time it can
     // have issued is not after the fire. A WINDOW reject shows no time and
@@ -3048,9 +3049,16 @@ package lcc_tb_pkg;
       reasons.delete();
       if (!ahead) release_states(item.candidates, record, head, next, reasons);
       release_states(item.hold_states, record, head, earlier, earlier_reasons, ahead);
-      foreach (earlier[i])
-      if (record.kind == KIND_REJECT || earlier[i].release_lower <= item.hold_fire_time)
-        held.push_back(earlier[i]);
+      foreach (earlier[i]) begin
+        bit [31:0] release_time = item.hold_boundary + {{13{distance[18]}}, distance};
+        bit [31:0] drain_time = {release_time[31:4], 4'd0} - lead;
+        bit paced = 32'(earlier[i].release_lower) + 32'd64 != release_time;
+        bit issued_before = earlier[i].release_lower <= item.hold_fire_time;
+        // a paced release issues after its node's drain
+        if (paced && lcc_timer_model::at_or_after(drain_time, item.hold_boundary - 32'd63))
+          issued_before = 0;
+        if (record.kind == KIND_REJECT || issued_before) held.push_back(earlier[i]);
+      end
       foreach (held[i]) begin
         lcc_conn_state state = held[i].copy();
         lcc_conn_state states[$];
