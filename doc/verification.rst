@@ -125,10 +125,12 @@ produce and removes those that an output record or a READ contradicts.
   applied to those kept states only, the fire is applied after it at the
   time that the probe shows and must send the same probe, and the feedback
   is replayed on the result. A paced grant, whose field shows only that its
-  release issued by ``next_release - 64``, an unpaced grant whose field
+  release issued between its node's drain, LEAD ns before the start of its
+  16 ns slot, and ``next_release - 64``, an unpaced grant whose field
   equals the probe's, issued at the fire's engine time, and a WINDOW
   reject, which shows no time, are tried on both sides of the fire. The
-  side before it needs a decision time not later than the fire. Any other
+  side before it needs a decision time and a drain not later than the
+  fire. Any other
   grant is applied after the fire, and the kept states are dropped at the
   first grant that the side before the fire cannot take, when the queue
   empties or at a command on the connection.
@@ -800,14 +802,13 @@ top_bank_long_stalls   pass    as top_bank_stalls, 1,166 stall cycles, 10
                                windows with at least 574 against 490, the
                                latest of 719 fires at 173 cycles, 4 grants
                                after the probe of a later fire of their
-                               connection, 56.5 s
+                               connection, 29.6 s
 =====================  ======  ===============================================
 
 The row of ``top_bank_long_stalls`` is from ``make test
 T=top_bank_long_stalls`` on the tree with the registered AXI4-Lite write
 readies and the scoreboard's rule for grants that leave after a probe
-(Ordering freedom in the model). Its processor time was taken on a machine
-shared with other simulations.
+(Ordering freedom in the model).
 
 Before the latency checks excused a record behind a held record that has
 yet to issue, the issue checker stopped ``top_bank_one_conn`` after
