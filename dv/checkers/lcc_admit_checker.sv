@@ -80,21 +80,21 @@ module lcc_admit_checker #(
   else $error("intake not quiet after reset");
 
   ready_after_init :
-  assert property (@(posedge clk) disable iff (rst) s_req_ready |-> init_done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_req_ready |-> init_done)
   else $error("intake ready before init_done");
 
   ready_needs_node :
-  assert property (@(posedge clk) disable iff (rst) s_req_ready |-> free_count != 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_req_ready |-> free_count != 0)
   else $error("intake ready with no free node");
 
   prefetch_takes_free_node :
-  assert property (@(posedge clk) disable iff (rst) prefetch_push |-> free_map[prefetch_node])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) prefetch_push |-> free_map[prefetch_node])
   else $error("node %0d prefetched while not free", prefetch_node);
 
   // The requests from before a command start are among those held, front
   // first, so the intake counts none of them once it is empty.
   earlier_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       earlier_skid <= s_req_valid + s_req_behind && earlier_enq <= m_enq_valid + enq_behind)
   else
     $error(
@@ -103,7 +103,7 @@ module lcc_admit_checker #(
         earlier_enq
     );
   own_among_earlier :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (own_skid >> earlier_skid) == 2'd0 && (own_enq >> earlier_enq) == 2'd0)
   else $error("request of the command's connection flagged beyond those counted");
 
@@ -135,6 +135,12 @@ module lcc_admit_checker #(
       expected_free = expected_free + frees_last_cycle - int'(s_req_valid && s_req_ready && request_kept);
       frees_last_cycle = $countones(free_valid);
     end
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
   end
 
 endmodule

@@ -23,6 +23,19 @@ module lcc_axil_checker #(
     input wire [               1:0] rresp
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam STRB_WIDTH = DATA_WIDTH / 8;
 
   int unsigned write_address_pending;
@@ -95,15 +108,15 @@ module lcc_axil_checker #(
   end
 
   response_after_write_address :
-  assert property (@(posedge clk) disable iff (rst) bvalid |-> write_address_pending != 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) bvalid |-> write_address_pending != 0)
   else $error("write response without an accepted write address");
 
   response_after_write_data :
-  assert property (@(posedge clk) disable iff (rst) bvalid |-> write_data_pending != 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) bvalid |-> write_data_pending != 0)
   else $error("write response without accepted write data");
 
   read_data_after_read_address :
-  assert property (@(posedge clk) disable iff (rst) rvalid |-> read_address_pending != 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rvalid |-> read_address_pending != 0)
   else $error("read data without an accepted read address");
 
 endmodule

@@ -40,6 +40,19 @@ module lcc_calendar_checker #(
     input wire                             engine_link_write
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   // nodes held, counted from the ports
   logic [NODE_WIDTH:0] held;
 
@@ -50,32 +63,32 @@ module lcc_calendar_checker #(
   end
 
   insert_ready_follows_init :
-  assert property (@(posedge clk) disable iff (rst) s_insert_ready == init_done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_insert_ready == init_done)
   else $error("calendar insert ready %0b with init_done %0b", s_insert_ready, init_done);
 
   node_count_conserved :
-  assert property (@(posedge clk) disable iff (rst) node_count == held)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_count == held)
   else $error("calendar node_count %0d, inserts minus pops %0d", node_count, held);
 
   pop_from_nonempty :
-  assert property (@(posedge clk) disable iff (rst) pop_valid |-> ready_nonempty[pop_class])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) pop_valid |-> ready_nonempty[pop_class])
   else $error("calendar popped empty class %0d", pop_class);
 
   no_pop_beyond_held :
-  assert property (@(posedge clk) disable iff (rst) pop_valid |-> held != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) pop_valid |-> held != '0)
   else $error("calendar pop with no node held");
 
   // wheel pointers
   drain_not_ahead_of_time :
-  assert property (@(posedge clk) disable iff (rst) drain_slot <= drain_limit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_slot <= drain_limit)
   else $error("calendar drain slot %0d beyond the limit %0d", drain_slot, drain_limit);
 
   drain_below_cascade :
-  assert property (@(posedge clk) disable iff (rst) drain_slot <= {cascade_slot, {OFFSET_WIDTH{1'b0}}})
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_slot <= {cascade_slot, {OFFSET_WIDTH{1'b0}}})
   else $error("calendar drain slot %0d beyond cascade slot %0d", drain_slot, cascade_slot);
 
   cascade_within_fine_wheel :
-  assert property (@(posedge clk) disable iff (rst) cascade_slot <= drain_slot[59:OFFSET_WIDTH] + 3)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cascade_slot <= drain_slot[59:OFFSET_WIDTH] + 3)
   else
     $error(
         "calendar cascade slot %0d more than three ahead of drain slot %0d",
@@ -84,7 +97,7 @@ module lcc_calendar_checker #(
     );
 
   cascade_not_past_overflow :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       overflow_any |-> cascade_slot <= overflow_min || cascade_slot <= drain_limit[59:OFFSET_WIDTH])
   else
     $error(
@@ -94,36 +107,36 @@ module lcc_calendar_checker #(
     );
 
   load_only_due :
-  assert property (@(posedge clk) disable iff (rst) drain_load |-> drain_slot < drain_limit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_load |-> drain_slot < drain_limit)
   else $error("calendar loaded slot %0d not below the limit %0d", drain_slot, drain_limit);
 
   // shared head table read ports
   fine_cascade_heads_one_read :
-  assert property (@(posedge clk) disable iff (rst) !(drain_load_cascade && engine_place_fine && engine_fine_occupied))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(drain_load_cascade && engine_place_fine && engine_fine_occupied))
   else $error("calendar cascade fine heads read twice in a cycle");
 
   coarse_heads_one_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !(cascade_load && (insert_coarse_read || (engine_place_coarse && engine_coarse_occupied))))
   else $error("calendar coarse heads read twice in a cycle");
 
   coarse_heads_one_update :
-  assert property (@(posedge clk) disable iff (rst) !(insert_coarse_rmw && engine_place_coarse))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(insert_coarse_rmw && engine_place_coarse))
   else $error("calendar coarse heads updated twice in a cycle");
 
   coarse_links_one_write :
-  assert property (@(posedge clk) disable iff (rst) !(insert_link_write && engine_link_write))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(insert_link_write && engine_link_write))
   else $error("calendar coarse and overflow links written twice in a cycle");
 
   // a slot is never placed into while it is loaded
   fine_set_not_loaded :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       drain_load |-> !(insert_fine_set && insert_fine_position == drain_position)
                      && !(engine_place_fine && engine_fine_position == drain_position))
   else $error("calendar fine slot %0d placed into while loaded", drain_position);
 
   coarse_set_not_loaded :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cascade_load |-> !(insert_coarse_set && insert_coarse_position == cascade_position)
                        && !(engine_place_coarse && engine_coarse_position == cascade_position))
   else $error("calendar coarse slot %0d placed into while loaded", cascade_position);
@@ -189,15 +202,28 @@ module lcc_cal_heads_checker #(
     input wire [POSITION_WIDTH-1:0] load_slot
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   // a load must see every insert to its slot and must not race a new one
   load_after_inserts :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       load_valid |-> !(rmw_valid && rmw_slot == load_slot) && !(stage1_valid && stage1_slot == load_slot)
                      && !(stage2_valid && stage2_slot == load_slot))
   else $error("calendar head table slot %0d loaded with an insert in flight", load_slot);
 
   one_read_a_cycle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       COPIES == 1 |-> !(load_valid && rmw_valid && rmw_occupied))
   else $error("calendar head table read twice in a cycle");
 
@@ -237,33 +263,46 @@ module lcc_cal_engine_checker #(
     input wire       cascade_head_near
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   wire cascade_return = read_return && !read_scan;
   wire rescan_return = read_return && read_scan;
 
   // placement queues
   cascade_queue_bounded :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cascade_queued <= cascade_pending && cascade_pending <= DEPTH)
   else $error("calendar cascade queue holds %0d of %0d pending", cascade_queued, cascade_pending);
 
   rescan_queue_bounded :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       rescan_queued <= rescan_pending && rescan_pending <= DEPTH)
   else $error("calendar rescan queue holds %0d of %0d pending", rescan_queued, rescan_pending);
 
   cascade_queue_no_overrun :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cascade_return && !commit_cascade |-> cascade_queued < DEPTH)
   else $error("calendar cascade queue written while full");
 
   rescan_queue_no_overrun :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       rescan_return && !commit_rescan |-> rescan_queued < DEPTH)
   else $error("calendar rescan queue written while full");
 
   // a cascaded node belongs to the fine wheel
   cascade_stays_fine :
-  assert property (@(posedge clk) disable iff (rst) cascade_waiting |-> cascade_head_near)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cascade_waiting |-> cascade_head_near)
   else $error("calendar cascaded node beyond the fine wheel");
 
 endmodule

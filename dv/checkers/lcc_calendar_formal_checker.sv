@@ -21,6 +21,19 @@ module lcc_calendar_formal_checker #(
     input wire [NODE_WIDTH-1:0] pop_node
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int NUM_NODES = 1 << NODE_WIDTH;
   localparam int NUM_CLASSES = 8;
   localparam longint RELEASE_FIXED = 48;
@@ -248,50 +261,50 @@ module lcc_calendar_formal_checker #(
   );
 
   tracked_release_once :
-  assert property (@(posedge clk) disable iff (rst) track_release |-> track_held && !track_released)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_release |-> track_held && !track_released)
   else $error("calendar released tracked node %0d that is not held or already released", track_reg);
 
   tracked_release_in_class :
-  assert property (@(posedge clk) disable iff (rst) track_release |-> release_class == track_class)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_release |-> release_class == track_class)
   else $error("calendar released tracked node %0d in class %0d", track_reg, release_class);
 
   // A node drained under a higher LEAD may be released after LEAD is lowered.
   tracked_release_not_early :
-  assert property (@(posedge clk) disable iff (rst) track_release |-> track_due || track_waiting)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_release |-> track_due || track_waiting)
   else $error("calendar released tracked node %0d before its drain time", track_reg);
 
   tracked_within_bound :
-  assert property (@(posedge clk) disable iff (rst) track_within_bound)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_within_bound)
   else $error("calendar holds tracked node %0d beyond its release bound", track_reg);
 
   tracked_pop_in_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       track_pop |-> track_released && track_class == pop_class && track_ahead == 0)
   else $error("calendar popped tracked node %0d out of its class order", track_reg);
 
   release_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid |-> held[release_node] && !released[release_node])
   else $error("calendar released node %0d that is not held or already released", release_node);
 
   release_in_class :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid |-> release_class == node_class[release_node])
   else $error("calendar released node %0d in class %0d", release_node, release_class);
 
   release_not_early :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid |-> waiting[release_node] || node_slot[release_node] <= horizon_slot)
   else $error("calendar released node %0d before its drain time", release_node);
 
   release_within_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid && waiting[release_node] && bounded[release_node] |->
       progress - wait_key[release_node] <= RELEASE_FIXED)
   else $error("calendar released node %0d after its bound", release_node);
 
   waiting_within_bound :
-  assert property (@(posedge clk) disable iff (rst) progress - worst_key <= RELEASE_FIXED)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) progress - worst_key <= RELEASE_FIXED)
   else
     $error(
         "calendar holds a due node %0d cycles beyond its bound",
@@ -299,13 +312,13 @@ module lcc_calendar_formal_checker #(
     );
 
   pop_once_in_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       pop_valid |-> released[pop_node] && node_class[pop_node] == pop_class &&
       release_number[pop_node] == class_popped[pop_class])
   else $error("calendar popped node %0d out of its class %0d order", pop_node, pop_class);
 
   ready_exact :
-  assert property (@(posedge clk) disable iff (rst) ready_nonempty == class_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ready_nonempty == class_ready)
   else $error("calendar ready_nonempty %b, released classes %b", ready_nonempty, class_ready);
 
 endmodule

@@ -60,6 +60,19 @@ module lcc_conn_store_checker #(
     input wire [                       15:0] fb_window_sequence
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam ADDR_WIDTH = $clog2(NUM_CONN) - 2;
   localparam CONN_BITS = $clog2(NUM_CONN);
   // The record is picked in the cycle it reaches s_fb, or in the next cycle
@@ -79,29 +92,29 @@ module lcc_conn_store_checker #(
   genvar group;
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      assert property (@(posedge clk) disable iff (rst) $onehot0(
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(
           {issue_fb[bank], issue_enq[bank], issue_rel[bank], issue_cmd[bank]}
       ))
       else $error("bank %0d issued two ops in one cycle", bank);
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           aux_write[bank] == record_write[bank] && aux_write[4+bank] == record_write[bank] &&
           aux_write[8+bank] == record_write[bank] && aux_write[12+bank] == record_write[bank] &&
           aux_write[16+bank] == record_write[bank])
       else $error("bank %0d record fields not final together at the write stage", bank);
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           aux_write[20+bank] == queue_write[bank] && aux_write[24+bank] == queue_write[bank])
       else $error("bank %0d queue fields not final together at the write stage", bank);
-      assert property (@(posedge clk) disable iff (rst) pacing_aux_write[bank] == pacing_write[bank])
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) pacing_aux_write[bank] == pacing_write[bank])
       else $error("bank %0d pacing fields not final together at the write stage", bank);
       for (group = 0; group < 7; group = group + 1) begin : g_group
-        assert property (@(posedge clk) disable iff (rst)
+        assert property (@(posedge clk) disable iff (rst || !reset_seen)
             aux_write[4*group+bank] |->
             aux_write_addr[(4*group+bank)*ADDR_WIDTH+:ADDR_WIDTH] ==
             (group < 5 ? record_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] :
                          queue_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH]))
         else $error("bank %0d field group %0d writes another entry than its array", bank, group);
       end
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           pacing_aux_write[bank] |->
           pacing_aux_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH] ==
           pacing_write_addr[bank*ADDR_WIDTH+:ADDR_WIDTH])
@@ -110,11 +123,11 @@ module lcc_conn_store_checker #(
   endgenerate
 
   // credits
-  assert property (@(posedge clk) disable iff (rst) insert_count + insert_free <= INSERT_DEPTH)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) insert_count + insert_free <= INSERT_DEPTH)
   else $error("insert credits negative: %0d queued, %0d free", insert_count, insert_free);
   // The held free count still includes the last cycle's issues, which it
   // subtracts a cycle later.
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       insert_issued <= insert_free_held && insert_free == insert_free_held - insert_issued)
   else
     $error(
@@ -123,11 +136,11 @@ module lcc_conn_store_checker #(
         insert_issued,
         insert_free
     );
-  assert property (@(posedge clk) disable iff (rst) timeout_next |-> timeout_pending)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) timeout_next |-> timeout_pending)
   else $error("fired node waits in the next place with none pending");
-  assert property (@(posedge clk) disable iff (rst) timeout_issue |-> timeout_pending)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) timeout_issue |-> timeout_pending)
   else $error("timeout operation issued with no fired node pending");
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       timeout_pending && !timeout_issue |=> timeout_pending)
   else $error("fired node dropped before its timeout operation issued");
 
@@ -144,7 +157,7 @@ module lcc_conn_store_checker #(
   always @(posedge clk) begin
     if (rst) begin
       for (index = 0; index < NUM_CONN; index = index + 1) window_shadow[index] <= 66'd0;
-    end else begin
+    end else if (reset_seen) begin
       for (port = 0; port < 3; port = port + 1) begin
         if (window_search_valid[port] &&
             !(port == 0 && fb_window_valid && !accept_in_range[fb_window_sequence])) begin
@@ -225,7 +238,7 @@ module lcc_conn_store_checker #(
   // A command starts only once the intake holds no request of its connection
   // taken before it.
   cmd_after_intake :
-  assert property (@(posedge clk) disable iff (rst) cmd_issue |-> !intake_earlier)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_issue |-> !intake_earlier)
   else
     $error("command of connection %0d started with an earlier request in the intake", cmd_conn_reg);
 
@@ -289,7 +302,7 @@ module lcc_conn_store_checker #(
       for (conn_index = 0; conn_index < 4; conn_index = conn_index + 1) begin
         arrival_queue[conn_index].delete();
       end
-    end else begin
+    end else if (reset_seen) begin
       // sampled before the arrival queues below change
       fb_held_sampled = fb_held_now;
       fb_held_picked <= fb_held_now;

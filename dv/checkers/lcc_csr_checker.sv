@@ -123,25 +123,25 @@ module lcc_csr_checker #(
 
   // command handshake
   command_valid_known :
-  assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(cmd_valid))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$isunknown(cmd_valid))
   else $error("cmd_valid is unknown after reset");
 
   command_valid_held :
-  assert property (@(posedge clk) disable iff (rst) cmd_valid && !cmd_ready |=> cmd_valid)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid && !cmd_ready |=> cmd_valid)
   else $error("cmd_valid dropped before cmd_ready");
 
   command_payload_stable :
-  assert property (@(posedge clk) disable iff (rst) cmd_valid && !cmd_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid && !cmd_ready |=> $stable(
       {cmd_op, cmd_conn, cmd_class}
   ))
   else $error("command payload changed while stalled");
 
   command_op_known :
-  assert property (@(posedge clk) disable iff (rst) cmd_valid |-> cmd_op != 2'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid |-> cmd_op != 2'd0)
   else $error("command issued with op 0");
 
   command_valid_only_when_busy :
-  assert property (@(posedge clk) disable iff (rst) cmd_valid |-> cmd_busy)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_valid |-> cmd_busy)
   else $error("cmd_valid while no command is running");
 
   always @(posedge clk) begin
@@ -156,12 +156,12 @@ module lcc_csr_checker #(
 
   // store side of the command contract
   command_done_after_accept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       cmd_done |-> cmd_busy && (command_accepted || (cmd_valid && cmd_ready)))
   else $error("cmd_done without an accepted command");
 
   command_refused_with_done :
-  assert property (@(posedge clk) disable iff (rst) cmd_refused |-> cmd_done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_refused |-> cmd_done)
   else $error("cmd_refused without cmd_done");
 
   // apply drain
@@ -182,20 +182,20 @@ module lcc_csr_checker #(
   assign flipped = previous_rst ? '0 : profile_select ^ previous_select;
 
   drain_bound :
-  assert property (@(posedge clk) disable iff (rst) apply_drain <= DRAIN_CYCLES)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) apply_drain <= DRAIN_CYCLES)
   else $error("apply drain count %0d out of range", apply_drain);
 
   one_class_flips :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(flipped))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(flipped))
   else $error("classes %b flipped in one cycle", flipped);
 
   flip_after_drain :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       flipped != 0 |-> cycles_since_flip >= DRAIN_CYCLES)
   else $error("profile flipped %0d cycles after the previous flip", cycles_since_flip + 1);
 
   busy_after_flip :
-  assert property (@(posedge clk) disable iff (rst) flipped != 0 |-> apply_drain == DRAIN_CYCLES)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) flipped != 0 |-> apply_drain == DRAIN_CYCLES)
   else $error("apply drain not started by a flip");
 
   // double buffers
@@ -206,21 +206,21 @@ module lcc_csr_checker #(
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index++) begin : class_check
       active_buffer0_stable :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           !previous_rst && !previous_select[class_index]
           |-> profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
           == previous_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH])
       else $error("class %0d buffer 0 changed while active", class_index);
 
       active_buffer1_stable :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           !previous_rst && previous_select[class_index]
           |-> profile_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
           == previous_buffer1[PROFILE_WIDTH*class_index+:PROFILE_WIDTH])
       else $error("class %0d buffer 1 changed while active", class_index);
 
       inactive_written_at_flip :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           !previous_rst
           && (profile_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
           != previous_buffer0[PROFILE_WIDTH*class_index+:PROFILE_WIDTH]
@@ -246,19 +246,19 @@ module lcc_csr_checker #(
       always @(posedge clk) expected_reg <= expected;
 
       clear_wins :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           counter_clear[counter_index] |=> counter_values[32*counter_index+:32] == 0)
       else $error("counter %0d not zero after a clear", counter_index);
 
       increments_by_amount :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           !counter_clear[counter_index] && amount != 0
           && counter_values[32*counter_index+:32] != COUNTER_MAX
           |=> counter_values[32*counter_index+:32] == expected_reg)
       else $error("counter %0d missed an increment", counter_index);
 
       holds_without_event :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           !counter_clear[counter_index]
           && (amount == 0 || counter_values[32*counter_index+:32] == COUNTER_MAX)
           |=> $stable(
@@ -267,6 +267,12 @@ module lcc_csr_checker #(
       else $error("counter %0d changed without an event", counter_index);
     end
   endgenerate
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
 
 endmodule
 

@@ -8,29 +8,42 @@ module lcc_engine_time_checker (
     input wire [17:0] credit_reg
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam longint unsigned CREDIT_MAX = 64'h2_0000;
 
   never_backward :
-  assert property (@(posedge clk) disable iff (rst) engine_time_next >= engine_time)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) engine_time_next >= engine_time)
   else $error("engine time moves backward");
 
   never_ahead_of_input :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       engine_time_next == engine_time || engine_time_next <= time_ns)
   else $error("engine time %0d passes time_ns %0d", engine_time_next, time_ns);
 
   credit_bound :
-  assert property (@(posedge clk) disable iff (rst) 64'(credit_reg) <= CREDIT_MAX)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) 64'(credit_reg) <= CREDIT_MAX)
   else $error("step credit %0d above its maximum", credit_reg);
 
   advance_within_credit :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !bounded || engine_time_next - engine_time <= 64'(credit_reg))
   else
     $error("engine time advances %0d with credit %0d", engine_time_next - engine_time, credit_reg);
 
   follows_small_steps :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       time_ns < engine_time || time_ns - engine_time > 64'(credit_reg) ||
       engine_time_next == time_ns)
   else $error("engine time does not take up a step within its credit");

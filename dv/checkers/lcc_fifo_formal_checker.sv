@@ -10,6 +10,19 @@ module lcc_fifo_formal_checker #(
     input wire [$clog2(DEPTH+1)-1:0] count
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   int held = 0;
   bit rst_past = 1'b1;
 
@@ -20,19 +33,19 @@ module lcc_fifo_formal_checker #(
   end
 
   held_within_depth :
-  assert property (@(posedge clk) disable iff (rst) held >= 0 && held <= DEPTH)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) held >= 0 && held <= DEPTH)
   else $error("fifo holds %0d records", held);
 
   count_is_held :
-  assert property (@(posedge clk) disable iff (rst) int'(count) == held)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) int'(count) == held)
   else $error("fifo count %0d with %0d records held", count, held);
 
   valid_when_held :
-  assert property (@(posedge clk) disable iff (rst) m_valid == (held != 0))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid == (held != 0))
   else $error("fifo output valid %b with %0d records held", m_valid, held);
 
   ready_when_room :
-  assert property (@(posedge clk) disable iff (rst) rst_past || s_ready == (held != DEPTH))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rst_past || s_ready == (held != DEPTH))
   else $error("fifo ready %b with %0d records held", s_ready, held);
 
 endmodule

@@ -22,6 +22,19 @@ module lcc_intake_order_checker #(
     input wire                  cmd_issue
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   // The s_cmd handshake falls in the cycle after the CMD_CTRL write, and a
   // request taken up to 16 cycles before the write may go either way.
   localparam int WRITE_TO_HANDSHAKE = 1;
@@ -53,7 +66,7 @@ module lcc_intake_order_checker #(
       intake.delete();
       foreach (queued[b]) queued[b].delete();
       cycle <= 0;
-    end else begin
+    end else if (reset_seen) begin
       cycle <= cycle + 1;
       // The intake is a queue in which the checks drop rejects, and a bank's
       // client queue is one too.
@@ -142,7 +155,7 @@ module lcc_intake_order_checker #(
   // than 16 cycles before its CMD_CTRL write is still in the intake or in
   // its bank's client queue.
   cmd_after_intake :
-  assert property (@(posedge clk) disable iff (rst) cmd_issue |-> earlier_in_intake == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_issue |-> earlier_in_intake == 0)
   else
     $error(
         "command of connection %0d started with %0d earlier requests in the intake",
@@ -150,7 +163,7 @@ module lcc_intake_order_checker #(
         earlier_in_intake
     );
   cmd_after_queue :
-  assert property (@(posedge clk) disable iff (rst) cmd_issue |-> earlier_in_queues == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cmd_issue |-> earlier_in_queues == 0)
   else
     $error(
         "command of connection %0d started with %0d earlier requests queued",
@@ -160,7 +173,7 @@ module lcc_intake_order_checker #(
 
   // the intake's own account of the requests it held at the last handshake
   intake_earlier_own :
-  assert property (@(posedge clk) disable iff (rst) intake_earlier == (own_in_intake != 0))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) intake_earlier == (own_in_intake != 0))
   else
     $error(
         "intake says %0b with %0d requests of connection %0d from before its command",

@@ -55,12 +55,12 @@ module lcc_out_checker #(
   else $error("output merge not empty after reset");
 
   one_pop_a_cycle :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(pop))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(pop))
   else $error("output merge took %b sources in one cycle", pop);
 
   for (genvar source = 1; source < NUM_SOURCES; source++) begin : g_store_source
     reserve_with_credit :
-    assert property (@(posedge clk) disable iff (rst) reserve[source-1] |-> credit_ok[source])
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) reserve[source-1] |-> credit_ok[source])
     else $error("source %0d reserved without a credit", source);
   end
 
@@ -120,6 +120,12 @@ module lcc_out_checker #(
           );
       end
     end
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
   end
 
 endmodule

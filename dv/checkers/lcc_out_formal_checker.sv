@@ -11,6 +11,19 @@ module lcc_out_formal_checker #(
     input wire [3:0] pop
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int NUM_SOURCES = 4;
 
   int reserved[NUM_SOURCES];
@@ -36,7 +49,7 @@ module lcc_out_formal_checker #(
 
   for (genvar source = 0; source < NUM_SOURCES; source++) begin : g_source
     credits_within_depth :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         reserved[source] >= 0 && held[source] >= 0 && reserved[source] + held[source] <= DEPTH)
     else
       $error(

@@ -11,6 +11,19 @@ module lcc_pace_checker #(
     input wire [31:0] pace
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   int settled_count;
 
   // cycles since reset, up to the latency
@@ -20,13 +33,13 @@ module lcc_pace_checker #(
   end
 
   fixed_latency :
-  assert property (@(posedge clk) disable iff (rst) settled_count >= LATENCY |-> out_valid == $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) settled_count >= LATENCY |-> out_valid == $past(
       in_valid, LATENCY
   ))
   else $error("pace: out_valid %b does not follow in_valid %0d cycles earlier", out_valid, LATENCY);
 
   zero_srtt_gives_min :
-  assert property (@(posedge clk) disable iff (rst) out_valid && $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) out_valid && $past(
       srtt, LATENCY
   ) == 0 |-> pace == $past(
       pace_min, LATENCY
@@ -34,7 +47,7 @@ module lcc_pace_checker #(
   else $error("pace: %0d for srtt 0", pace);
 
   pace_within_bounds :
-  assert property (@(posedge clk) disable iff (rst) out_valid && $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) out_valid && $past(
       pace_min, LATENCY
   ) <= $past(
       pace_max, LATENCY

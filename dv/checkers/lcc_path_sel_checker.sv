@@ -14,6 +14,19 @@ module lcc_path_sel_checker #(
     input wire                    update_recycled
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int LATENCY = 3;
 
   logic [NUM_PATHS*16-1:0] row_q[LATENCY];
@@ -46,21 +59,21 @@ module lcc_path_sel_checker #(
   end
 
   fixed_latency :
-  assert property (@(posedge clk) disable iff (rst) out_valid == valid_q[LATENCY-1])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) out_valid == valid_q[LATENCY-1])
   else $error("path selection out of step with its requests");
 
   slot_in_use :
-  assert property (@(posedge clk) disable iff (rst) out_valid && used != 0 |-> int'(out_slot) < used)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) out_valid && used != 0 |-> int'(out_slot) < used)
   else $error("path selection chose slot %0d of %0d", out_slot, used);
 
   slot_scored :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       out_valid && any_scored && int'(out_slot) < NUM_PATHS |->
       row_q[LATENCY-1][16*out_slot+:4] != 4'd0 && !row_q[LATENCY-1][16*out_slot+15])
   else $error("path selection chose slot %0d with score 0 or probing", out_slot);
 
   recycled_waits_for_probe :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       update_recycled |-> update_slot_out ==
           {1'b1, 3'd0, 1'b0, update_slot_in[10:9], 1'b0, 4'(update_slot_in[7:4] + 4'd1), 4'd0})
   else

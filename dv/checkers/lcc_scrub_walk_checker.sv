@@ -14,6 +14,19 @@ module lcc_scrub_walk_checker #(
     input wire                            count_skipped
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam WINDOW_CYCLES = 64;
   // The store takes a SCRUB up to three cycles after it last saw it offered,
   // so the offer ends three cycles before the window does.
@@ -27,23 +40,23 @@ module lcc_scrub_walk_checker #(
   else $error("scrub pending after reset");
 
   ready_needs_pending :
-  assert property (@(posedge clk) disable iff (rst) (m_scrub_ready & ~pending) == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (m_scrub_ready & ~pending) == '0)
   else $error("SCRUB issued in a bank without a pending SCRUB");
 
   one_issue_a_cycle :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(m_scrub_ready))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(m_scrub_ready))
   else $error("more than one SCRUB issued in a cycle");
 
   one_start_a_cycle :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(start_mask))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(start_mask))
   else $error("more than one SCRUB started in a cycle");
 
   urgent_needs_valid :
-  assert property (@(posedge clk) disable iff (rst) (m_scrub_urgent & ~m_scrub_valid) == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (m_scrub_urgent & ~m_scrub_valid) == '0)
   else $error("urgent without a pending SCRUB");
 
   idle_until_enabled :
-  assert property (@(posedge clk) disable iff (rst) !enable |-> start_mask == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !enable |-> start_mask == '0)
   else $error("scrub started before the reset sweep ended");
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -68,29 +81,29 @@ module lcc_scrub_walk_checker #(
     end
 
     held_until_issued :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         held_last |-> m_scrub_valid[b] && addr == addr_last)
     else $error("bank %0d SCRUB withdrawn or changed before it issued", b);
 
     offer_window :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_scrub_valid[b] |-> pending_cycles[b] < OFFER_CYCLES)
     else $error("bank %0d SCRUB offered for more than %0d cycles", b, OFFER_CYCLES);
 
     // a SCRUB is taken at most three cycles after it was last offered, at
     // the latest in the cycle that starts the bank's next one
     take_after_offer :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_scrub_ready[b] |-> since_offer <= TAKE_DELAY)
     else $error("bank %0d SCRUB taken %0d cycles after its offer ended", b, since_offer);
 
     urgent_after_half_window :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         m_scrub_valid[b] |-> m_scrub_urgent[b] == (pending_cycles[b] >= WINDOW_CYCLES / 2))
     else $error("bank %0d urgent after %0d pending cycles", b, pending_cycles[b]);
 
     within_window :
-    assert property (@(posedge clk) disable iff (rst) pending_cycles[b] < WINDOW_CYCLES)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) pending_cycles[b] < WINDOW_CYCLES)
     else $error("bank %0d SCRUB pending beyond its window", b);
 
     always @(posedge clk) begin
@@ -100,7 +113,7 @@ module lcc_scrub_walk_checker #(
   end
 
   skip_only_at_window_end :
-  assert property (@(posedge clk) disable iff (rst) count_skipped |-> $past(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) count_skipped |-> $past(
       |(start_mask & pending & ~m_scrub_ready)
   ))
   else $error("SCRUB counted as skipped outside the end of its window");

@@ -14,6 +14,19 @@ module lcc_skid_checker #(
     input wire [WIDTH-1:0] behind_data
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam ENTRIES = 2;
 
   logic [WIDTH-1:0] held_q[$];
@@ -37,30 +50,30 @@ module lcc_skid_checker #(
   else $error("skid ready while disabled");
 
   full_throughput :
-  assert property (@(posedge clk) disable iff (rst) enable && m_ready |=> s_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) enable && m_ready |=> s_ready)
   else $error("skid not ready although the output drained");
 
   output_valid_when_holding :
-  assert property (@(posedge clk) disable iff (rst) m_valid == (held_q.size() != 0))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid == (held_q.size() != 0))
   else $error("skid output valid does not match its occupancy");
 
   occupancy_bound :
-  assert property (@(posedge clk) disable iff (rst) held_q.size() <= ENTRIES)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) held_q.size() <= ENTRIES)
   else $error("skid holds more than two entries");
 
   behind_counts_held :
-  assert property (@(posedge clk) disable iff (rst) behind == (held_q.size() == ENTRIES))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) behind == (held_q.size() == ENTRIES))
   else $error("skid behind flag disagrees with %0d records held", held_q.size());
 
   behind_data_second :
-  assert property (@(posedge clk) disable iff (rst) behind |-> behind_data == held_q[ENTRIES-1])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) behind |-> behind_data == held_q[ENTRIES-1])
   else $error("skid second entry does not hold the second record");
 
   // order scoreboard
   always @(posedge clk) begin
     if (rst) begin
       held_q.delete();
-    end else begin
+    end else if (reset_seen) begin
       if (m_valid && m_ready) begin
         data_in_order :
         assert (held_q.size() != 0 && m_data == held_q[0])

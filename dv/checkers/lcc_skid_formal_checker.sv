@@ -7,6 +7,19 @@ module lcc_skid_formal_checker (
     input wire m_ready
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int CAPACITY = 2;
 
   int held = 0;
@@ -17,15 +30,15 @@ module lcc_skid_formal_checker (
   end
 
   held_within_capacity :
-  assert property (@(posedge clk) disable iff (rst) held >= 0 && held <= CAPACITY)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) held >= 0 && held <= CAPACITY)
   else $error("skid holds %0d records", held);
 
   valid_when_held :
-  assert property (@(posedge clk) disable iff (rst) m_valid == (held != 0))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid == (held != 0))
   else $error("skid output valid %b with %0d records held", m_valid, held);
 
   no_overrun :
-  assert property (@(posedge clk) disable iff (rst) !s_ready || held < CAPACITY || m_ready)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !s_ready || held < CAPACITY || m_ready)
   else $error("skid ready while full and not draining");
 
 endmodule

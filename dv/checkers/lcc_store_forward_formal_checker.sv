@@ -23,6 +23,19 @@ module lcc_store_forward_formal_checker #(
     input wire [  NUM_SEARCH*(WIDTH+VIEW_WIDTH)-1:0] search_data
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int BANK_WIDTH = $clog2(NUM_BANKS);
   localparam int STAGE_WIDTH = 8;
   localparam int KEEP_CYCLES = 64;
@@ -97,7 +110,7 @@ module lcc_store_forward_formal_checker #(
 
   for (genvar reader = 0; reader < NUM_SEARCH; reader++) begin : g_reader
     youngest_older_writer :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         search_data[reader*DATA_WIDTH+:WIDTH] == expected[reader*WIDTH+:WIDTH])
     else
       $error(
@@ -125,7 +138,7 @@ module lcc_store_forward_formal_checker #(
         end
       end
       bounded_by_reader :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           search_data[reader*DATA_WIDTH+WIDTH+:VIEW_WIDTH] == bounded)
       else
         $error(

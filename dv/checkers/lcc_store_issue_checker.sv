@@ -61,6 +61,19 @@ module lcc_store_issue_checker #(
     input wire [    CONN_BITS-1:0] fb_queue_conn1
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   // The bounds of the specification's Ordering section, as the store issue
   // proofs state them (doc/formal.rst, Store issue).
   localparam int PICK_BOUND = 3;
@@ -71,7 +84,7 @@ module lcc_store_issue_checker #(
   genvar bank;
   generate
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           enq_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH &&
           rel_counts[COUNT_WIDTH*bank+:COUNT_WIDTH] <= CLIENT_DEPTH)
       else $error("bank %0d client queue overflow", bank);
@@ -79,7 +92,7 @@ module lcc_store_issue_checker #(
       // Grant work gets a bank that feedback wants in at least one of any
       // GRANT_LOSSES + 1 cycles in a row in which it needs it.
       grant_share :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           not (grant_needs[bank] && fb_wants[bank] &&
                !(enq_pick && enq_pick_bank == bank) && !(rel_pick && rel_pick_bank == bank))
               [* GRANT_LOSSES + 1])
@@ -89,7 +102,7 @@ module lcc_store_issue_checker #(
 
   // a bank that feedback gives up goes to grant work in the same pick
   fb_yield_to_grant :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fb_cand_yields |->
       (enq_pick && enq_pick_bank == fb_cand_bank) || (rel_pick && rel_pick_bank == fb_cand_bank))
   else $error("feedback gave up bank %0d and no grant op took it", fb_cand_bank);
@@ -98,13 +111,13 @@ module lcc_store_issue_checker #(
   // and only before it has waited at issue and while no younger record that
   // is not excused waits behind it. Once it has waited it issues.
   fb_lose_once :
-  assert property (@(posedge clk) disable iff (rst) !(fb_cand_loses && fb_cand_waited))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(fb_cand_loses && fb_cand_waited))
   else $error("feedback record lost bank %0d after it had waited at issue", fb_cand_bank);
   fb_lose_alone :
-  assert property (@(posedge clk) disable iff (rst) fb_cand_loses |-> fb_cand_may_lose)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fb_cand_loses |-> fb_cand_may_lose)
   else $error("feedback record lost bank %0d with a record waiting behind it", fb_cand_bank);
   fb_waited_issues :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fb_cand_ok && fb_cand_waited |-> fb_pick && !(m_issue && m_bank == fb_cand_bank))
   else $error("feedback record left at issue after it had waited at bank %0d", fb_cand_bank);
 
@@ -112,20 +125,20 @@ module lcc_store_issue_checker #(
   // the feedback candidate keeps it, and is kept from it in at most
   // MAINT_KEPT picks in a row. Another SCRUB leaves its bank to feedback.
   maint_takes :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_ok && m_takes_fb && !(fb_cand_keeps && fb_cand_bank == m_bank)
       |-> m_issue && !(fb_pick && fb_pick_bank == m_bank))
   else $error("maintenance op left bank %0d to feedback that does not keep it", m_bank);
   scrub_yields :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_ok && !m_takes_fb |-> m_issue == (!(fb_pick && fb_pick_bank == m_bank) &&
       !(enq_pick && enq_pick_bank == m_bank) && !(rel_pick && rel_pick_bank == m_bank)))
   else $error("SCRUB took bank %0d before it was urgent, or left it idle", m_bank);
   maint_kept :
-  assert property (@(posedge clk) disable iff (rst) m_issue |-> m_ok)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_issue |-> m_ok)
   else $error("maintenance op issued that could not");
   maint_waits :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       not (m_ok && m_takes_fb && !m_issue) [* MAINT_KEPT + 1])
   else $error("maintenance op kept from bank %0d for %0d picks", m_bank, MAINT_KEPT + 1);
   // A command, and a timeout operation while no command could issue,
@@ -133,33 +146,35 @@ module lcc_store_issue_checker #(
   // could: chosen in the first, picked from the second and kept out at most
   // twice.
   cmd_issues :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       not (cmd_could [* MAINT_ISSUE_CYCLES + 1]))
   else $error("command could issue for %0d cycles in a row", MAINT_ISSUE_CYCLES + 1);
   tmo_issues :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       not ((tmo_could && !cmd_could) [* MAINT_ISSUE_CYCLES + 1]))
   else $error("timeout operation could issue for %0d cycles in a row", MAINT_ISSUE_CYCLES + 1);
   no_grant_on_maint :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_ok && m_takes_fb |->
       !(enq_pick && enq_pick_bank == m_bank) && !(rel_pick && rel_pick_bank == m_bank))
   else $error("grant work picked the maintenance op's bank %0d", m_bank);
 
   // one maintenance op a cycle
-  assert property (@(posedge clk) disable iff (rst) $onehot0({cmd_issue, tmo_issue, scrub_issue}))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(
+      {cmd_issue, tmo_issue, scrub_issue}
+  ))
   else $error("more than one maintenance op issued");
 
   // A release passes a waiting command of its connection only while the
   // intake holds an earlier request of that connection, which may wait for
   // the pool node that the release frees.
   rel_behind_cmd :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       rel_pick && cmd_cand_valid && rel_pick_conn == cmd_cand_conn |-> intake_earlier)
   else $error("release of connection %0d picked past its waiting command", rel_pick_conn);
 
   // a release never passes queued feedback of its connection
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       rel_pick |->
       !(fb_queue_count > 0 && fb_queue_conn0 == rel_pick_conn) &&
       !(fb_queue_count > 1 && fb_queue_conn1 == rel_pick_conn))
@@ -192,7 +207,7 @@ module lcc_store_issue_checker #(
   );
 
   fb_in_time :
-  assert property (@(posedge clk) disable iff (rst) !issue_late)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !issue_late)
   else $error("feedback record %0d issued %0d cycles after its handshake", issue_late_sequence,
               issue_latency);
 

@@ -32,6 +32,19 @@ module lcc_store_issue_formal_checker #(
     input wire                 scrub_issue
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int PICK_BOUND = 3;
   localparam int MAINT_KEPT = 2;
   localparam int MAINT_CAN = 4;
@@ -138,35 +151,35 @@ module lcc_store_issue_formal_checker #(
   end
 
   fb_loses_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (CLAIMS & 1) == 0 || !lost_twice_reg)
   else $error("a feedback record lost its bank a second time");
 
   fb_in_time :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (CLAIMS & 1) == 0 || !late_reg)
   else $error("a feedback record issued more than %0d cycles after its handshake", PICK_BOUND + 1);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     grant_share :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         (CLAIMS & 2) == 0 ||
         !(contended_reg[bank] && !grant_gets[bank] && grant_lost[bank] >= GRANT_LOSSES))
     else $error("grant work lost bank %0d to feedback %0d times in a row", bank, grant_lost[bank] + 1);
   end
 
   maint_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (CLAIMS & 4) == 0 || !(m_kept && m_kept_count >= MAINT_KEPT))
   else $error("feedback kept a maintenance operation from its bank %0d picks in a row", m_kept_count + 1);
 
   cmd_issues :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (CLAIMS & 8) == 0 || !(cmd_can && cmd_run >= MAINT_CAN))
   else $error("command could issue for %0d cycles in a row", cmd_run + 1);
 
   tmo_issues :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       (CLAIMS & 8) == 0 || !(tmo_can && !cmd_can && tmo_run >= MAINT_CAN))
   else $error("timeout operation could issue for %0d cycles in a row", tmo_run + 1);
 

@@ -26,6 +26,19 @@ module lcc_store_timeout_formal_checker #(
     path_timeouts
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   `include "lcc_defs.vh"
   `include "lcc_store_defs.vh"
 
@@ -111,32 +124,32 @@ module lcc_store_timeout_formal_checker #(
       stale_timer & ~({{(TIMER_WIDTH - 1) {1'b0}}, 1'b1} << (TIMER_LINKED_LSB + stale_node[CONN_BITS]));
 
   stale_written :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stale |-> record_push && {record_addr, record_bank} == stale_node[CONN_BITS-1:0])
   else $error("stale timeout operation of node %0d wrote no record or another one", stale_node);
 
   stale_not_reinserted :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stale |-> wheel_insert_valid == open_valid_reg[LATENCY] &&
       (!wheel_insert_valid || wheel_insert_node == open_node_reg[LATENCY]))
   else $error("stale timeout operation of node %0d put a node back in the wheel", stale_node);
 
   stale_unlinked :
-  assert property (@(posedge clk) disable iff (rst) stale |-> timer_new == unlinked_timer)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) stale |-> timer_new == unlinked_timer)
   else
     $error(
         "stale timeout operation of node %0d changed its timer beyond the linked flag", stale_node
     );
 
   stale_unchanged :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stale |-> window_new == stale_record[WINDOW_LSB+:WINDOW_WIDTH] &&
       sched_new == stale_record[SCHED_LSB+:SCHED_WIDTH] &&
       ident_new == stale_record[IDENT_LSB+:IDENT_WIDTH])
   else $error("stale timeout operation of node %0d changed its record", stale_node);
 
   stale_silent :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       stale |-> !probe_push && !schedule_push && !count_timeout && !count_probe &&
       path_timeouts == '0)
   else $error("stale timeout operation of node %0d probed, scheduled or counted", stale_node);

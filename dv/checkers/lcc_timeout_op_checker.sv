@@ -18,6 +18,19 @@ module lcc_timeout_op_checker #(
     input wire [            15:0] carried_out
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   logic [15:0] sent;
   logic [15:0] probing_in;
   logic [15:0] probing_out;
@@ -68,46 +81,46 @@ module lcc_timeout_op_checker #(
   wire fire = op_valid && !stale && !idle;
 
   unaccused_slot_keeps_state :
-  assert property (@(posedge clk) disable iff (rst) fire |-> (used & ~accused & ~state_kept) == 16'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fire |-> (used & ~accused & ~state_kept) == 16'd0)
   else $error("path check changed score, epoch, trim or bad count of unaccused slots %h", used & ~accused & ~state_kept);
 
   heard_slot_stays_open :
-  assert property (@(posedge clk) disable iff (rst) fire |-> (open_in & heard & probing_out) == 16'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fire |-> (open_in & heard & probing_out) == 16'd0)
   else $error("path check took heard slots %h out of the draw", open_in & heard & probing_out);
 
   checked_slot_was_dormant :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fire |-> (newly_probing & ~exposed & ~dormant) == 16'd0)
   else $error("path check took slots %h out of the draw without a dormant period", newly_probing & ~exposed & ~dormant);
 
   quiet_connection_keeps_draw :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fire && sent == 16'd0 |-> (newly_probing & ~exposed) == 16'd0)
   else $error("path check took slots out of the draw of a connection that sent nothing");
 
   last_open_slot_kept :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fire && open_in != 16'd0 |-> (open_in & ~probing_out) != 16'd0)
   else $error("path check took the last open slots %h out of the draw", open_in);
 
   dormant_only_idle :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fire |-> (dormant_out & ~(open_in & ~carried & ~heard & ~probing_out)) == 16'd0)
   else $error("dormant marks %h on slots that were not idle in the draw", dormant_out);
 
   marks_cleared :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       op_valid && !stale |-> carried_out == 16'd0
           && (idle ? heard_rested | exposed_rested : heard_out) == 16'd0)
   else $error("fire left carried %h, heard %h or exposed %h", carried_out,
               idle ? heard_rested : heard_out, exposed_rested);
 
   exposed_follows_carried :
-  assert property (@(posedge clk) disable iff (rst) fire |-> exposed_out == (carried & used))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) fire |-> exposed_out == (carried & used))
   else $error("fire exposed slots %h after carried %h", exposed_out, carried & used);
 
   idle_fire_clears_dormant :
-  assert property (@(posedge clk) disable iff (rst) op_valid && !stale && idle |-> dormant_rested == 16'd0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) op_valid && !stale && idle |-> dormant_rested == 16'd0)
   else $error("idle fire left dormant marks %h", dormant_rested);
 
 endmodule

@@ -32,6 +32,19 @@ module lcc_timer_wheel_checker #(
     input wire                  links_drain_write
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam NUM_NODES = 1 << NODE_WIDTH;
 
   wire insert = s_insert_valid && s_insert_ready;
@@ -46,55 +59,55 @@ module lcc_timer_wheel_checker #(
   end
 
   insert_ready_follows_init :
-  assert property (@(posedge clk) disable iff (rst) s_insert_ready == init_done)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_insert_ready == init_done)
   else $error("timer wheel insert ready %0b with init_done %0b", s_insert_ready, init_done);
 
   node_count_conserved :
-  assert property (@(posedge clk) disable iff (rst) node_count == held)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_count == held)
   else $error("timer wheel node_count %0d, inserts minus fires %0d", node_count, held);
 
   fire_held_until_taken :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_fire_valid && !m_fire_ready |=> m_fire_valid && $stable(m_fire_node))
   else $error("timer wheel dropped or changed a fire before it was taken");
 
   no_fire_beyond_held :
-  assert property (@(posedge clk) disable iff (rst) m_fire_valid |-> held != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_fire_valid |-> held != '0)
   else $error("timer wheel offers a fire with no node held");
 
   // wheel pointer and shared ports
   drain_not_ahead_of_time :
-  assert property (@(posedge clk) disable iff (rst) drain_slot <= drain_limit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_slot <= drain_limit)
   else $error("timer wheel drain slot %0d beyond the limit %0d", drain_slot, drain_limit);
 
   load_only_due :
-  assert property (@(posedge clk) disable iff (rst) drain_load |-> drain_slot < drain_limit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_load |-> drain_slot < drain_limit)
   else $error("timer wheel loaded slot %0d not below the limit %0d", drain_slot, drain_limit);
 
   rescan_heads_one_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       !(rescan_heads_loaded && place_wheel && place_occupied))
   else $error("timer wheel rescan heads read twice in a cycle");
 
   drain_loads_one_table :
-  assert property (@(posedge clk) disable iff (rst) !(insert_heads_loaded && rescan_heads_loaded))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(insert_heads_loaded && rescan_heads_loaded))
   else $error("timer wheel drain loaded both head tables in one cycle");
 
   rescan_links_one_write :
-  assert property (@(posedge clk) disable iff (rst) !(insert_divert_write && place_write))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(insert_divert_write && place_write))
   else $error("timer wheel rescan links written by a diverted insert and a placement");
 
   // the overflow links serve the walk and the drain's rescan lanes
   overflow_links_one_read :
-  assert property (@(posedge clk) disable iff (rst) !(links_walk_read && links_drain_read))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(links_walk_read && links_drain_read))
   else $error("timer wheel overflow links read by the walk and the drain in one cycle");
 
   overflow_links_one_write :
-  assert property (@(posedge clk) disable iff (rst) !(links_push && links_drain_write))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(links_push && links_drain_write))
   else $error("timer wheel overflow links written by a push and a rescan link in one cycle");
 
   slot_set_not_loaded :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       drain_load |-> !(insert_set && insert_position == drain_position)
                      && !(place_wheel && place_position == drain_position))
   else $error("timer wheel slot %0d placed into while loaded", drain_position);
@@ -107,7 +120,7 @@ module lcc_timer_wheel_checker #(
   always @(posedge clk) begin
     if (rst) begin
       foreach (held_node[node]) held_node[node] = 1'b0;
-    end else begin
+    end else if (reset_seen) begin
       if (fire) begin
         if (!held_node[m_fire_node]) $error("timer wheel fired node %0d, which it does not hold", m_fire_node);
         else if ((now_ns >> 10) < due_tick[m_fire_node])

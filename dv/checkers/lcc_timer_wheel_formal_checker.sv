@@ -18,6 +18,19 @@ module lcc_timer_wheel_formal_checker #(
     input wire [  NODE_WIDTH:0] node_count
 );
 
+  // nothing is checked before the first reset
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
+  final begin
+    reset_seen_by_end :
+    assert (reset_seen)
+    else $error("no reset seen, so nothing was checked");
+  end
+
   localparam int NUM_NODES = 1 << NODE_WIDTH;
   localparam longint APPEND_FIXED = 48;
   localparam longint APPEND_PER_NODE = 6;
@@ -214,39 +227,39 @@ module lcc_timer_wheel_formal_checker #(
   );
 
   tracked_append_once :
-  assert property (@(posedge clk) disable iff (rst) track_append |-> track_held && !track_listed)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_append |-> track_held && !track_listed)
   else
     $error("timer wheel appended tracked node %0d that is not held or already listed", track_reg);
 
   tracked_append_not_early :
-  assert property (@(posedge clk) disable iff (rst) track_append |-> track_due)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_append |-> track_due)
   else $error("timer wheel appended tracked node %0d before its due tick", track_reg);
 
   tracked_within_bound :
-  assert property (@(posedge clk) disable iff (rst) track_within_bound)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_within_bound)
   else $error("timer wheel holds tracked node %0d beyond its append bound", track_reg);
 
   tracked_fire_in_order :
-  assert property (@(posedge clk) disable iff (rst) track_fire |-> track_listed && track_ahead == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_fire |-> track_listed && track_ahead == 0)
   else $error("timer wheel fired tracked node %0d out of the order of its fire list", track_reg);
 
   append_once :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       append_valid |-> held[append_node] && !listed[append_node])
   else $error("timer wheel appended node %0d that is not held or already listed", append_node);
 
   append_not_early :
-  assert property (@(posedge clk) disable iff (rst) append_valid |-> now_tick >= due_tick[append_node])
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) append_valid |-> now_tick >= due_tick[append_node])
   else $error("timer wheel appended node %0d before the start of its due tick", append_node);
 
   append_within_bound :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       append_valid && waiting[append_node] && bounded[append_node] |->
       progress - wait_key[append_node] <= APPEND_FIXED)
   else $error("timer wheel appended node %0d after its bound", append_node);
 
   waiting_within_bound :
-  assert property (@(posedge clk) disable iff (rst) progress - worst_key <= APPEND_FIXED)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) progress - worst_key <= APPEND_FIXED)
   else
     $error(
         "timer wheel holds a due node %0d cycles beyond its bound",
@@ -254,23 +267,23 @@ module lcc_timer_wheel_formal_checker #(
     );
 
   fire_in_order :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       fire |-> listed[m_fire_node] && fire_list.size() != 0 && fire_list[0] == m_fire_node)
   else $error("timer wheel fired node %0d out of the order of its fire list", m_fire_node);
 
   fire_held_until_taken :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_fire_valid && !m_fire_ready |=> m_fire_valid && $stable(
       m_fire_node
   ))
   else $error("timer wheel dropped or changed a fire before it was taken");
 
   fire_valid_exact :
-  assert property (@(posedge clk) disable iff (rst) m_fire_valid == (fire_list.size() != 0))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_fire_valid == (fire_list.size() != 0))
   else $error("timer wheel m_fire_valid %0b with %0d nodes listed", m_fire_valid, fire_list.size());
 
   node_count_exact :
-  assert property (@(posedge clk) disable iff (rst) node_count == held_count)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) node_count == held_count)
   else $error("timer wheel node_count %0d, inserts less fires %0d", node_count, held_count);
 
 endmodule
