@@ -25,6 +25,7 @@ module lcc_conn_store #(
     s_fb_ready,
     s_fb_data,
     s_fb_behind,
+    s_fb_hold,
     s_rel_valid,
     s_rel_ready,
     s_rel_node,
@@ -83,6 +84,7 @@ module lcc_conn_store #(
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
   input wire s_fb_behind;
+  output wire s_fb_hold;
   input wire s_rel_valid;
   output wire s_rel_ready;
   input wire [$clog2(NUM_CONN):0] s_rel_node;
@@ -185,6 +187,7 @@ module lcc_conn_store #(
       .s_fb_ready       (s_fb_ready),
       .s_fb_data        (s_fb_data),
       .s_fb_behind      (s_fb_behind),
+      .s_fb_hold        (s_fb_hold),
       .s_rel_valid      (s_rel_valid),
       .s_rel_ready      (s_rel_ready),
       .s_rel_node       (s_rel_node),

@@ -11,6 +11,7 @@ module lcc_issue_pick #(
     s_fb_ready,
     s_fb_data,
     s_fb_behind,
+    s_fb_hold,
     enq_credit_one,
     enq_credit_two,
     rel_credit_one,
@@ -74,6 +75,8 @@ module lcc_issue_pick #(
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
   input wire s_fb_behind;
+  // stops the s_axis_fb handshake in front of the intake skid for a cycle
+  output wire s_fb_hold;
   // Output credits for an op picked now, which reserves in the next cycle:
   // room for one, and for two when the op issuing now reserves as well.
   input wire enq_credit_one;
@@ -139,6 +142,8 @@ module lcc_issue_pick #(
   localparam FB_CANDIDATES = FB_QUEUE_DEPTH + 1;
   localparam FB_PICK_WIDTH = $clog2(FB_CANDIDATES);
   localparam INSERT_FB_RESERVE = 12;
+  localparam AGE_WIDTH = 2;
+  localparam [AGE_WIDTH-1:0] AGE_LAST = {AGE_WIDTH{1'b1}};
   localparam NO_BANK = NUM_BANKS;
 
   // The excuse and loss rules of the feedback candidates and the queue's
@@ -162,11 +167,16 @@ module lcc_issue_pick #(
   // connection of the command or timeout operation candidate
   reg [159:0] fb_queue_reg[0:FB_QUEUE_DEPTH-1];
   reg [15:0] fb_queue_sequence_reg[0:FB_QUEUE_DEPTH-1];
-  // records that waited at issue while they could issue, records held at
-  // issue behind a command, a timeout operation or insert credit, and
-  // records excused from the latency bound because a held record no
-  // younger than them issued after their handshake, or has yet to issue
-  reg [FB_QUEUE_DEPTH-1:0] fb_queue_waited_reg;
+  // Cycles since the s_axis_fb handshake, at most AGE_LAST, of each queued
+  // record and of the records on s_fb and in the skid's second entry.
+  reg [AGE_WIDTH-1:0] fb_queue_age_reg[0:FB_QUEUE_DEPTH-1];
+  reg [AGE_WIDTH-1:0] fb_port_age_reg;
+  reg [AGE_WIDTH-1:0] fb_skid_age_reg;
+  // records that lost their bank, records held at issue behind a command,
+  // a timeout operation or insert credit, and records excused from the
+  // latency bound because a held record no younger than them issued after
+  // their handshake, or has yet to issue
+  reg [FB_QUEUE_DEPTH-1:0] fb_queue_lost_reg;
   reg [FB_QUEUE_DEPTH-1:0] fb_queue_held_reg;
   reg [FB_QUEUE_DEPTH-1:0] fb_queue_excused_reg;
   reg fb_issue_held;
@@ -175,6 +185,7 @@ module lcc_issue_pick #(
   reg [$clog2(FB_QUEUE_DEPTH):0] fb_count_reg;
   reg [15:0] fb_accept_count_reg;
   reg fb_ready_reg;
+  reg fb_hold_reg;
   // whether the record on s_fb and the one in the second entry of the
   // intake skid are excused
   reg fb_port_excused_reg;
@@ -186,6 +197,7 @@ module lcc_issue_pick #(
   reg [1:0] rel_pointer_reg;
 
   assign s_fb_ready = fb_ready_reg;
+  assign s_fb_hold  = fb_hold_reg;
 
   wire fb_accept_in = s_fb_valid && fb_ready_reg;
   wire insert_ok_fb = insert_free >= 3;
@@ -286,33 +298,41 @@ module lcc_issue_pick #(
   reg [FB_CANDIDATES-1:0] fb_valid;
   reg [159:0] fb_data[0:FB_CANDIDATES-1];
   reg [15:0] fb_sequence[0:FB_CANDIDATES-1];
-  reg [FB_CANDIDATES-1:0] fb_waited;
+  reg [AGE_WIDTH-1:0] fb_age[0:FB_CANDIDATES-1];
+  reg [FB_CANDIDATES-1:0] fb_lost;
   reg [FB_CANDIDATES-1:0] fb_held;
+  reg [FB_CANDIDATES-1:0] fb_unable;
   reg [FB_CANDIDATES-1:0] fb_excused;
   reg fb_port_excused;
   reg fb_skid_excused;
   reg fb_new_excused;
-  reg [FB_CANDIDATES-1:0] fb_may_lose;
   reg [FB_CANDIDATES-1:0] fb_cmd;
   reg [FB_CANDIDATES-1:0] fb_tmo;
   reg [FB_CANDIDATES-1:0] fb_ok;
   reg [FB_CANDIDATES-1:0] fb_in_range;
-  reg [NUM_BANKS-1:0] fb_wants;
   reg [FB_PICK_WIDTH-1:0] fb_first;
+  reg [FB_QUEUE_DEPTH+1:0] fb_late;
+  reg fb_arrival_third;
+  reg fb_stand_in_found;
+  reg [FB_PICK_WIDTH-1:0] fb_stand_in;
   reg fb_cand_ok;
-  reg fb_cand_waited;
-  reg fb_cand_may_lose;
-  reg fb_cand_alone;
+  reg fb_cand_lost;
+  reg fb_cand_late;
+  reg [FB_CANDIDATES-1:0] fb_others;
   reg [BANK_WIDTH-1:0] fb_cand_bank;
+  reg fb_cand_owed;
   reg fb_cand_keeps;
   reg fb_cand_yields;
   reg fb_cand_loses;
   reg m_takes;
   reg m_issue;
   reg fb_issue_next;
+  reg [FB_PICK_WIDTH-1:0] fb_pick;
   reg [BANK_WIDTH-1:0] fb_bank_next;
+  reg fb_hold_next;
   reg [NUM_BANKS-1:0] grant_free;
   reg [NUM_BANKS-1:0] grant_needs;
+  reg [NUM_BANKS-1:0] maint_bank;
 
   function automatic one_bank;
     input [NUM_BANKS-1:0] banks;
@@ -336,15 +356,27 @@ module lcc_issue_pick #(
     end
   endfunction
 
+  // whether a record of the given age and place behind older records would
+  // miss its last pick after one more cycle without its turn
+  function automatic late_after_wait;
+    input [AGE_WIDTH-1:0] age;
+    input [FB_PICK_WIDTH:0] place;
+    begin
+      late_after_wait = {1'b0, age} + place >= 3'd4;
+    end
+  endfunction
+
   always @* begin : l_feedback
     integer b;
     integer c;
     reg [1:0] grant_best;
+    reg [FB_PICK_WIDTH:0] fb_visible;
     for (c = 0; c < FB_QUEUE_DEPTH; c = c + 1) begin
       fb_valid[c] = c < fb_count_reg;
       fb_data[c] = fb_queue_reg[c];
       fb_sequence[c] = fb_queue_sequence_reg[c];
-      fb_waited[c] = fb_queue_waited_reg[c];
+      fb_age[c] = fb_queue_age_reg[c];
+      fb_lost[c] = fb_queue_lost_reg[c];
       fb_held[c] = fb_queue_held_reg[c];
       fb_cmd[c] = fb_queue_cmd_reg[c];
       fb_tmo[c] = fb_queue_tmo_reg[c];
@@ -352,18 +384,9 @@ module lcc_issue_pick #(
     fb_valid[FB_QUEUE_DEPTH] = fb_accept_in;
     fb_data[FB_QUEUE_DEPTH] = s_fb_data;
     fb_sequence[FB_QUEUE_DEPTH] = fb_accept_count_reg;
-    fb_waited[FB_QUEUE_DEPTH] = 1'b0;
+    fb_age[FB_QUEUE_DEPTH] = fb_port_age_reg;
+    fb_lost[FB_QUEUE_DEPTH] = 1'b0;
     fb_held[FB_QUEUE_DEPTH] = 1'b0;
-    // A record is excused once a held record no younger than it is queued
-    // or issues after its handshake. The record on s_fb, the one in the
-    // skid and one whose handshake falls now are younger than the queue.
-    fb_excused[0] = fb_queue_excused_reg[0] || fb_held[0] || fb_issue_held;
-    fb_excused[1] = fb_queue_excused_reg[1] || fb_held[1] || fb_issue_held ||
-        (fb_valid[0] && fb_held[0]);
-    fb_new_excused = fb_issue_held || (fb_valid[0] && fb_held[0]) || (fb_valid[1] && fb_held[1]);
-    fb_port_excused = fb_port_excused_reg || fb_new_excused;
-    fb_skid_excused = fb_skid_excused_reg || fb_new_excused;
-    fb_excused[FB_QUEUE_DEPTH] = fb_port_excused;
     // A record beyond NUM_CONN shares its low connection bits with an open
     // connection but is dropped at stage 1, so no command or timeout
     // operation holds it, and no operation waits for it.
@@ -371,60 +394,96 @@ module lcc_issue_pick #(
         s_fb_data[CONN_BITS-1:0] == cmd_cand_conn;
     fb_tmo[FB_QUEUE_DEPTH] = in_range(s_fb_data[CONN_FIELD_WIDTH-1:0]) &&
         s_fb_data[CONN_BITS-1:0] == tmo_cand_conn;
-    fb_wants = {NUM_BANKS{1'b0}};
     fb_first = {FB_PICK_WIDTH{1'b0}};
     for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
       fb_in_range[c] = in_range(fb_data[c][CONN_FIELD_WIDTH-1:0]);
       fb_ok[c] = fb_valid[c] && insert_ok_fb && !(cmd_holds_fb && fb_cmd[c]) &&
           !(tmo_holds_fb && fb_tmo[c]);
-      if (fb_ok[c]) begin
-        fb_wants[fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
-        fb_first = c[FB_PICK_WIDTH-1:0];
-      end
+      fb_unable[c] = fb_valid[c] && !fb_ok[c];
+      if (fb_ok[c]) fb_first = c[FB_PICK_WIDTH-1:0];
     end
-    // The oldest record that can issue is the candidate. It may give its
-    // bank up only while every younger record that has passed its
-    // s_axis_fb handshake is excused: one in the queue, on s_fb, or in the
-    // second entry of the intake skid, which the store sees on s_fb_behind.
-    // While that entry is empty, a record whose handshake falls now counts
-    // too when another one waits behind the candidate, since it would be
-    // the third record picked after the candidate's loss.
-    fb_may_lose[0] = (!fb_valid[1] || fb_excused[1]) && (!s_fb_valid || fb_port_excused) &&
-        (s_fb_behind ? fb_skid_excused : fb_new_excused || (!fb_valid[1] && !s_fb_valid));
-    fb_may_lose[1] = (!s_fb_valid || fb_port_excused) &&
-        (s_fb_behind ? fb_skid_excused : fb_new_excused || !s_fb_valid);
-    fb_may_lose[2] = !s_fb_behind || fb_skid_excused;
+    // A record is excused once a held record no younger than it is queued
+    // or issues after its handshake. A record that cannot issue now is held
+    // from this cycle on. The record on s_fb, the one in the skid and one
+    // whose handshake falls now are younger than the queue.
+    fb_excused[0] = fb_queue_excused_reg[0] || fb_held[0] || fb_unable[0] || fb_issue_held;
+    fb_excused[1] = fb_queue_excused_reg[1] || fb_held[1] || fb_unable[1] || fb_issue_held ||
+        (fb_valid[0] && (fb_held[0] || fb_unable[0]));
+    fb_new_excused = fb_issue_held || (fb_valid[0] && (fb_held[0] || fb_unable[0])) ||
+        (fb_valid[1] && (fb_held[1] || fb_unable[1])) || fb_unable[FB_QUEUE_DEPTH];
+    fb_port_excused = fb_port_excused_reg || fb_new_excused;
+    fb_skid_excused = fb_skid_excused_reg || fb_new_excused;
+    fb_excused[FB_QUEUE_DEPTH] = fb_port_excused;
+    // A record that is not excused is picked at the latest 3 cycles after
+    // its handshake. Records wait in handshake order, the queue, s_fb and
+    // the skid's second entry, and each waiting cycle without a pick ahead
+    // of a record moves its own pick on by a cycle.
+    fb_visible = fb_count_reg + s_fb_valid + s_fb_behind;
+    fb_late[0] = fb_valid[0] && !fb_excused[0] && late_after_wait(fb_age[0], 3'd1);
+    fb_late[1] = fb_valid[1] && !fb_excused[1] && late_after_wait(fb_age[1], 3'd2);
+    fb_late[2] = s_fb_valid && !fb_port_excused &&
+        late_after_wait(fb_port_age_reg, fb_count_reg + 3'd1);
+    fb_late[3] = s_fb_behind && !fb_skid_excused &&
+        late_after_wait(fb_skid_age_reg, fb_count_reg + 3'd2);
+    // A record whose handshake may fall now must not come third behind two
+    // records left at issue, excused or not, since neither of them could
+    // then give its bank up in the next two picks.
+    fb_arrival_third = !fb_hold_reg && !s_fb_behind && fb_visible >= 3'd2;
     fb_cand_ok = |fb_ok;
-    fb_cand_waited = fb_waited[fb_first];
-    fb_cand_may_lose = fb_may_lose[fb_first];
+    fb_cand_lost = fb_lost[fb_first];
     fb_cand_bank = fb_data[fb_first][BANK_WIDTH-1:0];
     // A command, a timeout operation or an urgent SCRUB takes its bank from
     // grant work, and from feedback unless the candidate keeps it. Another
     // SCRUB takes its bank only when no other client does.
-    grant_free = m_ok && m_takes_fb ? ~({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << m_bank) :
-        {NUM_BANKS{1'b1}};
+    maint_bank = {{(NUM_BANKS - 1) {1'b0}}, m_ok && m_takes_fb} << m_bank;
+    grant_free = ~maint_bank;
     // grant work needs a bank that it cannot issue as many ops without
     grant_best = grant_issues(enq_ok & grant_free, rel_ok & grant_free);
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       grant_needs[b] = grant_issues(enq_ok & grant_free & ~(1 << b),
                                     rel_ok & grant_free & ~(1 << b)) < grant_best;
     end
-    // The candidate keeps its bank against every client once it has waited
-    // at issue, while a younger record that is not excused waits behind it,
-    // and while another record could issue, which would otherwise wait
-    // behind it. It loses its bank at most once therefore.
-    fb_cand_alone = (fb_ok & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first)) ==
-        {FB_CANDIDATES{1'b0}};
-    fb_cand_keeps = fb_cand_ok && (fb_cand_waited || !fb_cand_may_lose || !fb_cand_alone);
+    // The stand-in is the oldest other record that can issue on a bank that
+    // grant work does not need and the maintenance op does not take. It is
+    // never of the candidate's bank, which the candidate gives up.
+    fb_others = fb_ok & ~({{(FB_CANDIDATES - 1) {1'b0}}, 1'b1} << fb_first);
+    fb_stand_in_found = 1'b0;
+    fb_stand_in = {FB_PICK_WIDTH{1'b0}};
+    for (c = FB_CANDIDATES - 1; c >= 0; c = c - 1) begin
+      if (fb_others[c] && !grant_needs[fb_data[c][BANK_WIDTH-1:0]] &&
+          !maint_bank[fb_data[c][BANK_WIDTH-1:0]]) begin
+        fb_stand_in_found = 1'b1;
+        fb_stand_in = c[FB_PICK_WIDTH-1:0];
+      end
+    end
+    // A loss with a stand-in delays the records older than the stand-in,
+    // and one without delays every record, which must not be one that has
+    // lost a cycle before.
+    if (fb_stand_in_found) begin
+      fb_cand_late = (fb_late[0] && fb_stand_in != 0) || (fb_late[1] && fb_stand_in == 2);
+    end else begin
+      fb_cand_late = |fb_late || fb_arrival_third || |(fb_others & fb_lost);
+    end
+    // The candidate keeps its bank against every client once it has lost a
+    // cycle, and when a loss would make a record late. It loses its bank at
+    // most once therefore.
+    fb_cand_keeps = fb_cand_ok && (fb_cand_lost || fb_cand_late);
     m_takes = m_ok && m_takes_fb && !(fb_cand_keeps && fb_cand_bank == m_bank);
     // The candidate gives a needed bank to grant work when grant work lost
     // the last conflict there, unless it keeps its bank.
     fb_cand_yields = fb_cand_ok && !fb_cand_keeps && grant_needs[fb_cand_bank] &&
         grant_lost_reg[fb_cand_bank];
     fb_cand_loses = fb_cand_yields || (fb_cand_ok && m_takes && fb_cand_bank == m_bank);
-    // feedback issues the candidate unless it gives its bank up
-    fb_issue_next = fb_cand_ok && !fb_cand_loses;
-    fb_bank_next = fb_data[fb_first][BANK_WIDTH-1:0];
+    // feedback issues the candidate, or the stand-in when it gives its bank up
+    fb_issue_next = fb_cand_ok && (!fb_cand_loses || fb_stand_in_found);
+    fb_pick = fb_cand_loses ? fb_stand_in : fb_first;
+    fb_bank_next = fb_data[fb_pick][BANK_WIDTH-1:0];
+    // A candidate that keeps a bank that grant work or the maintenance op
+    // would otherwise have taken stops the s_axis_fb handshake in the next
+    // cycle, so that no record behind it keeps that bank in a third pick.
+    fb_cand_owed = (grant_needs[fb_cand_bank] && grant_lost_reg[fb_cand_bank]) ||
+        maint_bank[fb_cand_bank];
+    fb_hold_next = fb_cand_keeps && fb_cand_owed;
   end
 
   // grant picks on the banks left by the maintenance op and feedback, made
@@ -505,9 +564,9 @@ module lcc_issue_pick #(
     integer b;
     fb_issue <= fb_issue_next;
     fb_issue_bank <= fb_bank_next;
-    fb_issue_data <= fb_data[fb_first];
-    fb_issue_sequence <= fb_sequence[fb_first];
-    fb_issue_held <= fb_issue_next && fb_held[fb_first];
+    fb_issue_data <= fb_data[fb_pick];
+    fb_issue_sequence <= fb_sequence[fb_pick];
+    fb_issue_held <= fb_issue_next && fb_held[fb_pick];
     enq_issue <= enq_pick;
     enq_issue_bank <= enq_pick_bank;
     enq_issue_entry <= enq_head[enq_pick_bank];
@@ -533,9 +592,9 @@ module lcc_issue_pick #(
       end
       if (fb_issue_next && fb_bank_next == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] <= 1'b1;
-        op_valid[b] <= fb_in_range[fb_first];
+        op_valid[b] <= fb_in_range[fb_pick];
         op_type[2*b+:2] <= TYPE_FB;
-        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] <= fb_data[fb_first][BANK_WIDTH+:ADDR_WIDTH];
+        bank_rd_addr[b*ADDR_WIDTH+:ADDR_WIDTH] <= fb_data[fb_pick][BANK_WIDTH+:ADDR_WIDTH];
       end
       if (enq_pick && enq_pick_bank == b[BANK_WIDTH-1:0]) begin
         bank_rd_en[b] <= 1'b1;
@@ -569,7 +628,6 @@ module lcc_issue_pick #(
     integer b;
     integer c;
     reg [$clog2(FB_QUEUE_DEPTH):0] fb_next;
-    reg fb_kept_ok;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (c = 0; c < 2; c = c + 1) begin
         enq_cand_reg[b][c] <= enq_next[(2*b+c)*ENQ_ENTRY_WIDTH+:ENQ_ENTRY_WIDTH];
@@ -581,45 +639,56 @@ module lcc_issue_pick #(
       rel_cand_hold_reg[b] <= rel_next_hold[2*b+:2];
       if (grant_needs[b] && fb_issue_next && fb_bank_next == b[BANK_WIDTH-1:0]) begin
         grant_lost_reg[b] <= 1'b1;
-      end else if (grant_needs[b] && fb_wants[b]) begin
+      end else if (grant_needs[b] && fb_cand_ok && fb_cand_bank == b[BANK_WIDTH-1:0]) begin
         grant_lost_reg[b] <= 1'b0;
       end
     end
     // records that did not issue stay queued, oldest first
     fb_next = 0;
-    fb_kept_ok = 1'b0;
     for (c = 0; c < FB_CANDIDATES; c = c + 1) begin
-      if (fb_valid[c] && !(fb_issue_next && fb_first == c[FB_PICK_WIDTH-1:0])) begin
+      if (fb_valid[c] && !(fb_issue_next && fb_pick == c[FB_PICK_WIDTH-1:0])) begin
         fb_queue_reg[fb_next[0]] <= fb_data[c];
         fb_queue_sequence_reg[fb_next[0]] <= fb_sequence[c];
-        // A record that could issue and stays has waited at issue: it lost
-        // its bank, or an older record issued first. It keeps its bank from
-        // then on.
-        fb_queue_waited_reg[fb_next[0]] <= fb_waited[c] || fb_ok[c];
+        fb_queue_age_reg[fb_next[0]] <= fb_age[c] == AGE_LAST ? AGE_LAST : fb_age[c] + 1'b1;
+        // A record that was held, one that could issue and stays in a cycle
+        // without a pick, and the candidate that gives its bank up, have
+        // lost a cycle.
+        fb_queue_lost_reg[fb_next[0]] <= fb_lost[c] || !fb_ok[c] || !fb_issue_next ||
+            (fb_cand_loses && fb_first == c[FB_PICK_WIDTH-1:0]);
         fb_queue_held_reg[fb_next[0]] <= fb_held[c] || !fb_ok[c];
         fb_queue_excused_reg[fb_next[0]] <= fb_excused[c];
         // matched against the candidates of the next cycle
         fb_queue_cmd_reg[fb_next[0]] <= fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == cmd_conn;
         fb_queue_tmo_reg[fb_next[0]] <= fb_in_range[c] && fb_data[c][CONN_BITS-1:0] == tmo_conn;
         fb_next = fb_next + 1'b1;
-        if (fb_ok[c]) fb_kept_ok = 1'b1;
       end
     end
     fb_count_reg <= fb_next;
     cmd_head_behind_tmo <= head_behind_tmo_next;
-    // A record that lost its bank for a cycle stops s_fb, so that the wait
-    // stays ahead of the s_axis_fb handshake. Only records held behind a
-    // command, a timeout operation or insert credit let another one in.
-    fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH && !fb_kept_ok;
+    fb_ready_reg <= init_done && fb_next < FB_QUEUE_DEPTH;
+    fb_hold_reg <= fb_hold_next;
     if (fb_accept_in) fb_accept_count_reg <= fb_accept_count_reg + 1'b1;
-    // The record on s_fb stays while the port is stopped, or is followed by
-    // the one in the skid's second entry, or by one whose handshake falls
-    // now. A record enters the second entry in its handshake cycle.
-    if (s_fb_valid && !fb_ready_reg) fb_port_excused_reg <= fb_port_excused;
-    else if (s_fb_behind) fb_port_excused_reg <= fb_skid_excused;
-    else fb_port_excused_reg <= fb_new_excused;
-    if (s_fb_behind && !fb_accept_in) fb_skid_excused_reg <= fb_skid_excused;
-    else fb_skid_excused_reg <= fb_new_excused;
+    // The record on s_fb stays while the store does not take it, or is
+    // followed by the one in the skid's second entry, or by one whose
+    // handshake falls now. A record enters the second entry in its
+    // handshake cycle.
+    if (s_fb_valid && !fb_ready_reg) begin
+      fb_port_excused_reg <= fb_port_excused;
+      fb_port_age_reg <= fb_port_age_reg == AGE_LAST ? AGE_LAST : fb_port_age_reg + 1'b1;
+    end else if (s_fb_behind) begin
+      fb_port_excused_reg <= fb_skid_excused;
+      fb_port_age_reg <= fb_skid_age_reg == AGE_LAST ? AGE_LAST : fb_skid_age_reg + 1'b1;
+    end else begin
+      fb_port_excused_reg <= fb_new_excused;
+      fb_port_age_reg <= {{(AGE_WIDTH - 1) {1'b0}}, 1'b1};
+    end
+    if (s_fb_behind && !fb_accept_in) begin
+      fb_skid_excused_reg <= fb_skid_excused;
+      fb_skid_age_reg <= fb_skid_age_reg == AGE_LAST ? AGE_LAST : fb_skid_age_reg + 1'b1;
+    end else begin
+      fb_skid_excused_reg <= fb_new_excused;
+      fb_skid_age_reg <= {{(AGE_WIDTH - 1) {1'b0}}, 1'b1};
+    end
     if ((enq_pick || rel_pick) && (|(enq_ok & ~(1 << enq_pick_bank))) && (|rel_ok)) begin
       rel_first_reg <= !rel_first_reg;
     end
@@ -633,6 +702,7 @@ module lcc_issue_pick #(
       fb_count_reg        <= 0;
       fb_accept_count_reg <= 16'd0;
       fb_ready_reg        <= 1'b0;
+      fb_hold_reg         <= 1'b0;
       grant_lost_reg      <= {NUM_BANKS{1'b0}};
       rel_first_reg       <= 1'b1;
       enq_pointer_reg     <= 2'd0;

@@ -19,6 +19,7 @@ module lcc_store_issue #(
     s_fb_ready,
     s_fb_data,
     s_fb_behind,
+    s_fb_hold,
     s_rel_valid,
     s_rel_ready,
     s_rel_node,
@@ -72,6 +73,7 @@ module lcc_store_issue #(
   output wire s_fb_ready;
   input wire [159:0] s_fb_data;
   input wire s_fb_behind;
+  output wire s_fb_hold;
   input wire s_rel_valid;
   output wire s_rel_ready;
   input wire [NODE_WIDTH-1:0] s_rel_node;
@@ -265,6 +267,7 @@ module lcc_store_issue #(
       .s_fb_ready         (s_fb_ready),
       .s_fb_data          (s_fb_data),
       .s_fb_behind        (s_fb_behind),
+      .s_fb_hold          (s_fb_hold),
       .enq_credit_one     (out_credit_ok[0]),
       .enq_credit_two     (out_credit_two[0]),
       .rel_credit_one     (out_credit_ok[1]),

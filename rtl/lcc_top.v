@@ -271,6 +271,12 @@ module lcc_top #(
   wire                      feedback_ready;
   wire [FB_ENTRY_WIDTH-1:0] feedback_data;
   wire                      feedback_behind;
+  wire                      feedback_hold;
+  wire                      feedback_skid_ready;
+
+  // The store stops the handshake itself for a cycle, from a register, so
+  // that no record passes it and then waits in the skid.
+  assign s_axis_fb_tready = feedback_skid_ready && !feedback_hold;
 
   lcc_skid #(
       .WIDTH(FB_ENTRY_WIDTH)
@@ -278,8 +284,8 @@ module lcc_top #(
       .clk        (clk),
       .rst        (skid_reset),
       .enable     (init_done_reg),
-      .s_valid    (s_axis_fb_tvalid),
-      .s_ready    (s_axis_fb_tready),
+      .s_valid    (s_axis_fb_tvalid && !feedback_hold),
+      .s_ready    (feedback_skid_ready),
       .s_data     ({engine_time_next_low, s_axis_fb_tdata}),
       .m_valid    (feedback_valid),
       .m_ready    (feedback_ready),
@@ -367,6 +373,7 @@ module lcc_top #(
       .s_fb_ready        (feedback_ready),
       .s_fb_data         (feedback_data),
       .s_fb_behind       (feedback_behind),
+      .s_fb_hold         (feedback_hold),
       .s_rel_valid       (pop_valid),
       .s_rel_ready       (release_ready),
       .s_rel_node        (pop_node),
