@@ -245,11 +245,14 @@ module lcc_conn_store_checker #(
   // after it. Feedback does not wait behind a timeout operation in flight.
   integer timeout_hold_left;
   reg [CONN_BITS-1:0] timeout_hold_conn;
-  // A record issues within a cycle of s_fb unless an older record goes
-  // first, which only one that was held, or that waited behind a held one,
-  // does. Each cycle in which an older record issues while the record waits
-  // at issue is credited to it.
+  // A record issues within a cycle of s_fb unless another record goes
+  // first: an older one, or a younger one that stands in for an older one
+  // that gave its bank up. Each cycle in which an older record issues while
+  // the record waits at issue is credited to it, and so is each cycle in
+  // which a younger one issues while its connection is not held.
   integer ahead[0:65535];
+  integer passed[0:65535];
+  reg waiting_held;
   integer waiting[$];
   integer waiting_index;
   integer issued_sequence;
@@ -378,9 +381,14 @@ module lcc_conn_store_checker #(
             waiting_index = waiting_index - 1
         ) begin
           waiting_age = 16'(waiting[waiting_index] - issued_sequence);
+          waiting_held = (fb_held_sampled &&
+                          accept_conn_now(waiting[waiting_index]) == cmd_conn_reg) ||
+              (tmo_holds_fb && accept_conn_now(waiting[waiting_index]) == tmo_conn);
           if (waiting_age == 0) waiting.delete(waiting_index);
           else if (waiting_age < 32768)
             ahead[waiting[waiting_index]] = ahead[waiting[waiting_index]] + 1;
+          else if (!waiting_held)
+            passed[waiting[waiting_index]] = passed[waiting[waiting_index]] + 1;
         end
       end
       if (fb_accept) begin
@@ -389,6 +397,7 @@ module lcc_conn_store_checker #(
         accept_conn[fb_accept_sequence] <= fb_accept_conn;
         accept_in_range[fb_accept_sequence] <= fb_accept_in_range;
         ahead[fb_accept_sequence] = 0;
+        passed[fb_accept_sequence] = 0;
         record_held[fb_accept_sequence] = 1'b0;
         if (handshake_queue.size() == 0) begin
           $error("feedback %0d accepted on s_fb with no handshake before it", fb_accept_sequence);
@@ -414,7 +423,7 @@ module lcc_conn_store_checker #(
             held_queued = 1'b1;
         end
         // a record beyond NUM_CONN belongs to no connection and is never held
-        window_budget = FB_WINDOW_BUDGET + ahead[fb_window_sequence];
+        window_budget = FB_WINDOW_BUDGET + ahead[fb_window_sequence] + passed[fb_window_sequence];
         if (accept_in_range[fb_window_sequence])
           window_budget = window_budget + held_cycles[accept_conn[fb_window_sequence]] -
               accept_held[fb_window_sequence];

@@ -20,17 +20,23 @@ module lcc_store_issue_checker #(
     input wire [             15:0] fb_sequence0,
     input wire [             15:0] fb_sequence1,
     input wire [             15:0] fb_sequence2,
+    input wire [              1:0] fb_bank0,
+    input wire [              1:0] fb_bank1,
+    input wire [              1:0] fb_bank2,
     // the candidate of the pick
     input wire                     fb_cand_ok,
-    input wire                     fb_cand_waited,
-    input wire                     fb_cand_may_lose,
+    input wire                     fb_cand_lost,
+    input wire                     fb_cand_late,
     input wire                     fb_cand_keeps,
     input wire                     fb_cand_yields,
     input wire                     fb_cand_loses,
     input wire [              1:0] fb_cand_bank,
+    input wire [             15:0] fb_cand_sequence,
+    input wire                     fb_stand_in_found,
     // the pick
     input wire                     fb_pick,
     input wire [              1:0] fb_pick_bank,
+    input wire [             15:0] fb_pick_sequence,
     input wire                     enq_pick,
     input wire [              1:0] enq_pick_bank,
     input wire                     rel_pick,
@@ -42,7 +48,7 @@ module lcc_store_issue_checker #(
     input wire [    CONN_BITS-1:0] cmd_cand_conn,
     input wire                     intake_earlier,
     input wire [              3:0] grant_needs,
-    input wire [              3:0] fb_wants,
+    input wire [              3:0] grant_lost,
     input wire                     m_ok,
     input wire                     m_takes_fb,
     input wire [              1:0] m_bank,
@@ -58,7 +64,8 @@ module lcc_store_issue_checker #(
     input wire                     scrub_issue,
     input wire [              1:0] fb_queue_count,
     input wire [    CONN_BITS-1:0] fb_queue_conn0,
-    input wire [    CONN_BITS-1:0] fb_queue_conn1
+    input wire [    CONN_BITS-1:0] fb_queue_conn1,
+    input wire                     fb_hold
 );
 
   // The bounds of the specification's Ordering section, as the store issue
@@ -67,6 +74,12 @@ module lcc_store_issue_checker #(
   localparam int MAINT_KEPT = 2;
   localparam int MAINT_ISSUE_CYCLES = 4;
   localparam int GRANT_LOSSES = 2;
+
+  // banks that a feedback record that could issue wants
+  wire [3:0] fb_wants = ({4{fb_ok[0]}} & (4'b1 << fb_bank0)) |
+      ({4{fb_ok[1]}} & (4'b1 << fb_bank1)) | ({4{fb_ok[2]}} & (4'b1 << fb_bank2));
+  wire maint_takes_cand = m_ok && m_takes_fb && m_bank == fb_cand_bank;
+  wire stand_in = fb_pick && fb_pick_sequence != fb_cand_sequence;
 
   genvar bank;
   generate
@@ -95,18 +108,45 @@ module lcc_store_issue_checker #(
   else $error("feedback gave up bank %0d and no grant op took it", fb_cand_bank);
 
   // A record loses its bank once at most, to grant work or a maintenance op,
-  // and only before it has waited at issue and while no younger record that
-  // is not excused waits behind it. Once it has waited it issues.
+  // and only when the wait makes no record late. Once it has lost a cycle
+  // it issues.
   fb_lose_once :
-  assert property (@(posedge clk) disable iff (rst) !(fb_cand_loses && fb_cand_waited))
-  else $error("feedback record lost bank %0d after it had waited at issue", fb_cand_bank);
-  fb_lose_alone :
-  assert property (@(posedge clk) disable iff (rst) fb_cand_loses |-> fb_cand_may_lose)
-  else $error("feedback record lost bank %0d with a record waiting behind it", fb_cand_bank);
-  fb_waited_issues :
+  assert property (@(posedge clk) disable iff (rst) !(fb_cand_loses && fb_cand_lost))
+  else $error("feedback record lost bank %0d a second time", fb_cand_bank);
+  fb_lose_in_time :
+  assert property (@(posedge clk) disable iff (rst) fb_cand_loses |-> !fb_cand_late)
+  else $error("feedback record lost bank %0d although a record would be late", fb_cand_bank);
+  fb_lost_issues :
   assert property (@(posedge clk) disable iff (rst)
-      fb_cand_ok && fb_cand_waited |-> fb_pick && !(m_issue && m_bank == fb_cand_bank))
-  else $error("feedback record left at issue after it had waited at bank %0d", fb_cand_bank);
+      fb_cand_ok && fb_cand_lost |->
+      fb_pick && !stand_in && !(m_issue && m_bank == fb_cand_bank))
+  else $error("feedback record left at issue after it had lost bank %0d", fb_cand_bank);
+
+  // A stand-in issues only in place of a candidate that gives its bank up,
+  // on a bank that grant work does not need and the maintenance op does not
+  // take, which is never the candidate's bank.
+  fb_stand_in_on_loss :
+  assert property (@(posedge clk) disable iff (rst)
+      stand_in |-> fb_cand_loses && fb_stand_in_found)
+  else $error("feedback record %0d issued past the candidate %0d that kept its bank",
+              fb_pick_sequence, fb_cand_sequence);
+  fb_stand_in_bank :
+  assert property (@(posedge clk) disable iff (rst)
+      stand_in |-> fb_pick_bank != fb_cand_bank && !grant_needs[fb_pick_bank] &&
+      !(m_ok && m_takes_fb && m_bank == fb_pick_bank))
+  else $error("stand-in took bank %0d that another client needs", fb_pick_bank);
+  fb_stand_in_used :
+  assert property (@(posedge clk) disable iff (rst)
+      fb_cand_loses && fb_stand_in_found |-> stand_in)
+  else $error("candidate gave bank %0d up and its stand-in did not issue", fb_cand_bank);
+
+  // The port stop follows, a cycle later, a candidate that kept a bank that
+  // grant work or the maintenance op would otherwise have taken.
+  wire owed_keep = fb_cand_ok && fb_cand_keeps &&
+      ((grant_needs[fb_cand_bank] && grant_lost[fb_cand_bank]) || maint_takes_cand);
+  fb_hold_after_owed :
+  assert property (@(posedge clk) disable iff (rst) fb_hold == $past(owed_keep))
+  else $error("feedback port stop does not follow a kept bank");
 
   // A command, a timeout operation or an urgent SCRUB takes its bank unless
   // the feedback candidate keeps it, and is kept from it in at most
@@ -191,6 +231,29 @@ module lcc_store_issue_checker #(
       .latency           (issue_latency)
   );
 
+  // No record passes its s_axis_fb handshake while the port is stopped. A
+  // record appears on s_fb or behind it in the cycle after its handshake.
+  int fb_visible_last;
+  bit fb_accepted_last;
+  bit fb_hold_last;
+  int fb_appeared;
+
+  always @(posedge clk) begin : l_port_stop
+    if (rst) begin
+      fb_visible_last <= 0;
+      fb_accepted_last <= 1'b0;
+      fb_hold_last <= 1'b0;
+    end else begin
+      fb_appeared = int'(s_fb_valid) + int'(s_fb_behind) - fb_visible_last + int'(fb_accepted_last);
+      fb_visible_last <= int'(s_fb_valid) + int'(s_fb_behind);
+      fb_accepted_last <= s_fb_valid && s_fb_ready;
+      fb_hold_last <= fb_hold;
+      fb_no_handshake_held :
+      assert (!(fb_hold_last && fb_appeared != 0))
+      else $error("feedback record passed its handshake while the port was stopped");
+    end
+  end
+
   fb_in_time :
   assert property (@(posedge clk) disable iff (rst) !issue_late)
   else $error("feedback record %0d issued %0d cycles after its handshake", issue_late_sequence,
@@ -226,15 +289,21 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .fb_sequence0(u_pick.fb_sequence[0]),
     .fb_sequence1(u_pick.fb_sequence[1]),
     .fb_sequence2(u_pick.fb_sequence[2]),
+    .fb_bank0(u_pick.fb_data[0][1:0]),
+    .fb_bank1(u_pick.fb_data[1][1:0]),
+    .fb_bank2(u_pick.fb_data[2][1:0]),
     .fb_cand_ok(u_pick.fb_cand_ok),
-    .fb_cand_waited(u_pick.fb_cand_waited),
-    .fb_cand_may_lose(u_pick.fb_cand_may_lose),
+    .fb_cand_lost(u_pick.fb_cand_lost),
+    .fb_cand_late(u_pick.fb_cand_late),
     .fb_cand_keeps(u_pick.fb_cand_keeps),
     .fb_cand_yields(u_pick.fb_cand_yields),
     .fb_cand_loses(u_pick.fb_cand_loses),
     .fb_cand_bank(u_pick.fb_cand_bank),
+    .fb_cand_sequence(u_pick.fb_sequence[u_pick.fb_first]),
+    .fb_stand_in_found(u_pick.fb_stand_in_found),
     .fb_pick(u_pick.fb_issue_next),
     .fb_pick_bank(u_pick.fb_bank_next),
+    .fb_pick_sequence(u_pick.fb_sequence[u_pick.fb_pick]),
     .enq_pick(u_pick.enq_pick),
     .enq_pick_bank(u_pick.enq_pick_bank),
     .rel_pick(u_pick.rel_pick),
@@ -244,7 +313,7 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .cmd_cand_conn(u_pick.cmd_cand_conn),
     .intake_earlier(intake_earlier),
     .grant_needs(u_pick.grant_needs),
-    .fb_wants(u_pick.fb_wants),
+    .grant_lost(u_pick.grant_lost_reg),
     .m_ok(u_pick.m_ok),
     .m_takes_fb(u_pick.m_takes_fb),
     .m_bank(u_pick.m_bank),
@@ -258,5 +327,6 @@ bind lcc_store_issue lcc_store_issue_checker #(
     .scrub_issue(scrub_issue),
     .fb_queue_count(u_pick.fb_count_reg),
     .fb_queue_conn0(u_pick.fb_queue_reg[0][$clog2(NUM_CONN)-1:0]),
-    .fb_queue_conn1(u_pick.fb_queue_reg[1][$clog2(NUM_CONN)-1:0])
+    .fb_queue_conn1(u_pick.fb_queue_reg[1][$clog2(NUM_CONN)-1:0]),
+    .fb_hold(s_fb_hold)
 );

@@ -201,7 +201,7 @@ bind lcc_store_issue lcc_store_issue_formal_checker #(
     .m_can_take       (u_pick.m_ok && m_takes_fb),
     .cmd_can          (u_maint.cmd_ok),
     .tmo_can          (u_maint.tmo_ok),
-    .contended        (u_pick.grant_needs & u_pick.fb_wants),
+    .contended        (u_pick.grant_needs & u_store_issue_checker.fb_wants),
     .enq_issue        (enq_issue),
     .enq_issue_bank   (enq_issue_bank),
     .rel_issue        (rel_issue),

@@ -722,6 +722,7 @@ module tb_store;
   logic [POOL_WIDTH-1:0] s_enq_node;
   logic s_fb_valid;
   wire s_fb_ready;
+  wire s_fb_hold;
   logic [159:0] s_fb_data;
   logic s_rel_valid;
   wire s_rel_ready;
@@ -802,6 +803,7 @@ module tb_store;
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),
       .s_fb_behind       (1'b0),
+      .s_fb_hold         (s_fb_hold),
       .s_rel_valid       (s_rel_valid),
       .s_rel_ready       (s_rel_ready),
       .s_rel_node        (s_rel_node),
@@ -1153,7 +1155,8 @@ module tb_store;
     // feedback client
     if (!feedback_held && (!s_fb_valid || s_fb_ready)) begin
       s_fb_valid <= 0;
-      if ((traffic || focus_feedback) && rnd(10) < 6) begin
+      // a record shown now passed its handshake in the cycle before
+      if ((traffic || focus_feedback) && !s_fb_hold && rnd(10) < 6) begin
         int c = focus_feedback ? focus : pick_conn();
         bit [127:0] r;
         int kind;
@@ -1379,6 +1382,11 @@ module tb_store;
     bit taken;
     feedback_held = 1;
     foreach (records[i]) begin
+      while (s_fb_hold) begin
+        s_fb_valid <= 0;
+        @(posedge clk);
+        drive(0, 0);
+      end
       s_fb_valid <= 1;
       s_fb_data  <= {now_ns[31:0] + 32'd1, records[i]};
       do begin

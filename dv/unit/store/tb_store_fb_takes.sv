@@ -33,10 +33,13 @@ module tb_store_fb_takes;
   localparam bit [1:0] OP_OPEN = 2'd1;
   localparam bit [1:0] OP_READ = 2'd3;
 
-  // every connection used is in bank 1
+  // every connection used is in bank 1, but for the feedback of +spread
   localparam CONN_COMMAND = 61;
   localparam CONN_SCRUB = 57;
   localparam int HOT_CONNS[6] = '{1, 5, 9, 13, 17, 21};
+  // With +spread some feedback goes to banks 2 and 3, which grant work does
+  // not use, so that a record there can stand in for one on bank 1.
+  localparam int SPREAD_CONNS[4] = '{2, 6, 3, 7};
 
   bit clk;
   bit rst;
@@ -50,6 +53,9 @@ module tb_store_fb_takes;
   logic [POOL_WIDTH-1:0] s_enq_node;
   logic s_axis_fb_valid;
   wire s_axis_fb_ready;
+  wire fb_skid_ready;
+  wire fb_behind;
+  wire fb_hold;
   logic [FB_ENTRY_WIDTH-1:0] s_axis_fb_data;
   wire fb_valid;
   wire fb_ready;
@@ -81,13 +87,16 @@ module tb_store_fb_takes;
       .clk    (clk),
       .rst    (rst),
       .enable (init_done),
-      .s_valid(s_axis_fb_valid),
-      .s_ready(s_axis_fb_ready),
+      .s_valid(s_axis_fb_valid && !fb_hold),
+      .s_ready(fb_skid_ready),
       .s_data (s_axis_fb_data),
       .m_valid(fb_valid),
       .m_ready(fb_ready),
-      .m_data (fb_data)
+      .m_data (fb_data),
+      .behind (fb_behind)
   );
+
+  assign s_axis_fb_ready = fb_skid_ready && !fb_hold;
 
   lcc_conn_store #(
       .NUM_CONN (NUM_CONN),
@@ -113,7 +122,8 @@ module tb_store_fb_takes;
       .s_fb_valid        (fb_valid),
       .s_fb_ready        (fb_ready),
       .s_fb_data         (fb_data),
-      .s_fb_behind       (fb_valid && !s_axis_fb_ready),
+      .s_fb_behind       (fb_behind),
+      .s_fb_hold         (fb_hold),
       .s_rel_valid       (s_rel_valid),
       .s_rel_ready       (s_rel_ready),
       .s_rel_node        (s_rel_node),
@@ -182,6 +192,14 @@ module tb_store_fb_takes;
   int command_at;
   int feedback_percent;
   bit command_busy;
+  bit spread;
+  // records held at issue, still waiting or ever, and the last cycle in
+  // which a held record issued
+  bit held_waiting[int];
+  bit ever_held[int];
+  int held_issue_cycle = -1;
+  int stand_ins;
+  int port_stops;
 
   function automatic void error(string text);
     errors++;
@@ -231,7 +249,8 @@ module tb_store_fb_takes;
     // cycles in a row in which grant work needs a bank that feedback wants
     // and does not get it, which the issue checker bounds at 2
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bit contended = dut.u_issue.u_pick.grant_needs[b] && dut.u_issue.u_pick.fb_wants[b];
+      bit contended = dut.u_issue.u_pick.grant_needs[b] &&
+          dut.u_issue.u_store_issue_checker.fb_wants[b];
       bit gets = (dut.u_issue.u_pick.enq_pick && dut.u_issue.u_pick.enq_pick_bank == b) ||
           (dut.u_issue.u_pick.rel_pick && dut.u_issue.u_pick.rel_pick_bank == b);
       if (contended && !gets) begin
@@ -242,6 +261,20 @@ module tb_store_fb_takes;
         grant_run[b] = 0;
       end
     end
+    for (int c = 0; c < 3; c++) begin
+      if (dut.u_issue.u_pick.fb_valid[c] && !dut.u_issue.u_pick.fb_ok[c]) begin
+        held_waiting[int'(dut.u_issue.u_pick.fb_sequence[c])] = 1'b1;
+        ever_held[int'(dut.u_issue.u_pick.fb_sequence[c])] = 1'b1;
+      end
+    end
+    if (dut.u_issue.fb_issue && held_waiting.exists(int'(dut.u_issue.fb_issue_sequence))) begin
+      held_issue_cycle = cycle;
+      held_waiting.delete(int'(dut.u_issue.fb_issue_sequence));
+    end
+    // a record that issues in place of a candidate that gave its bank up,
+    // and a record kept from its s_axis_fb handshake by the port stop
+    if (dut.u_issue.u_pick.fb_cand_loses && dut.u_issue.u_pick.fb_stand_in_found) stand_ins++;
+    if (fb_hold && s_axis_fb_valid) port_stops++;
     if (hit && dut.u_issue.u_pick.m_kind == 2'd2) timeout_hits++;
     if (hit) takes[int'(dut.u_issue.u_pick.fb_sequence[dut.u_issue.u_pick.fb_first])]++;
     if (dut.scrub_issue) scrubs_issued++;
@@ -256,24 +289,30 @@ module tb_store_fb_takes;
     if (fb_window_valid) begin
       int latency = -1;
       int sequence_number = fb_window_sequence;
+      bit held_older = 1'b0;
       if (!handshake_cycle.exists(sequence_number)) begin
         error($sformatf("window update of sequence %0d, which is not outstanding", sequence_number
               ));
       end else begin
         latency = cycle - handshake_cycle[sequence_number];
-        handshake_cycle.delete(sequence_number);
         // The specification leaves feedback held behind a command or a timeout
         // operation that has waited 64 cycles, and feedback behind such
-        // records, without the bound. The store checker marks both.
-        if (dut.u_conn_store_checker.record_held[sequence_number] ||
-            dut.u_conn_store_checker.ahead[sequence_number] != 0 ||
-            dut.u_conn_store_checker.held_issue_last >=
-            dut.u_conn_store_checker.handshake_of[sequence_number]) begin
+        // records, without the bound. The issue stage holds records for
+        // insert credit as well. A record is excused when it was held, or a
+        // held record no younger than it issued after its handshake or is
+        // still waiting.
+        foreach (held_waiting[other]) begin
+          if (16'(sequence_number - other) < 16'h8000) held_older = 1'b1;
+        end
+        if (ever_held.exists(sequence_number) || held_older ||
+            held_issue_cycle >= handshake_cycle[sequence_number]) begin
           held++;
           if (latency > worst_held) worst_held = latency;
           takes.delete(sequence_number);
           latency = -1;
         end
+        handshake_cycle.delete(sequence_number);
+        ever_held.delete(sequence_number);
       end
       if (latency >= 0) begin
         latency_count[latency]++;
@@ -328,7 +367,8 @@ module tb_store_fb_takes;
       s_axis_fb_valid <= 1'b0;
       if (trial_cycle >= 16 && trial_cycle < 100 && rnd(100) < feedback_percent) begin
         s_axis_fb_valid <= 1'b1;
-        s_axis_fb_data  <= feedback(HOT_CONNS[rnd(6)]);
+        s_axis_fb_data <= feedback(spread && rnd(3) == 0 ? SPREAD_CONNS[rnd(4)] :
+                                   HOT_CONNS[rnd(6)]);
       end
     end
     if (s_cmd_valid && s_cmd_ready) s_cmd_valid <= 1'b0;
@@ -365,6 +405,7 @@ module tb_store_fb_takes;
     int rto_min = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trials=%d", run_trials));
+    spread = $test$plusargs("spread");
     void'($urandom(seed));
     profile = lcc_store_tb_profile_pkg::store_test_profile(NUM_PATHS);
     // With a short timer period and time running fast the timeout operations
@@ -388,6 +429,7 @@ module tb_store_fb_takes;
     @(posedge clk);
     while (!init_done) @(posedge clk);
     foreach (HOT_CONNS[i]) command(OP_OPEN, HOT_CONNS[i]);
+    if (spread) foreach (SPREAD_CONNS[i]) command(OP_OPEN, SPREAD_CONNS[i]);
     command(OP_OPEN, CONN_COMMAND);
     repeat (30) @(posedge clk);
     for (trials = 0; trials < run_trials; trials++) begin
@@ -434,6 +476,8 @@ module tb_store_fb_takes;
              worst_cmd_run, worst_tmo_run);
     $display("grant work lost a bank it needed to feedback in %0d cycles, at most %0d in a row",
              grant_losses, worst_grant_run);
+    $display("%0d stand-ins for a candidate that gave its bank up, %0d cycles of port stop",
+             stand_ins, port_stops);
     foreach (latency_count[l]) $display("latency %0d: %0d", l, latency_count[l]);
     // the worst cases of both bounds are reached
     if (worst != LIMIT_CYCLES)
@@ -448,6 +492,10 @@ module tb_store_fb_takes;
     if ($test$plusargs("require_grant_run") && worst_grant_run != GRANT_LOSSES)
       error($sformatf("grant work lost a bank to feedback at most %0d cycles in a row, not %0d",
                       worst_grant_run, GRANT_LOSSES));
+    if ($test$plusargs("require_stand_in") && stand_ins == 0)
+      error("no record stood in for a candidate that gave its bank up");
+    if ($test$plusargs("require_port_stop") && port_stops == 0)
+      error("the port stop never kept a record from its handshake");
     if (rto_min != 0 && timeout_hits == 0)
       error("no timeout operation took the bank of a waiting record");
     if (errors == 0) $display("TEST PASSED");

@@ -39,6 +39,10 @@ module tb_store_scrub;
   logic [12:0] s_cmd_conn;
   logic s_fb_valid;
   wire s_fb_ready;
+  wire s_fb_hold;
+  logic s_fb_hold_last = 1'b0;
+
+  always @(posedge clk) s_fb_hold_last <= s_fb_hold;
   logic [159:0] s_fb_data;
   wire cmd_done;
   wire cmd_refused;
@@ -109,6 +113,7 @@ module tb_store_scrub;
       .s_fb_ready        (s_fb_ready),
       .s_fb_data         (s_fb_data),
       .s_fb_behind       (1'b0),
+      .s_fb_hold         (s_fb_hold),
       .s_rel_valid       (1'b0),
       .s_rel_ready       (),
       .s_rel_node        ('0),
@@ -187,6 +192,8 @@ module tb_store_scrub;
     s_fb_data[48+:8] = 8'd1;
     s_fb_data[64+:32] = now_ns[31:0] - 32'(rtt);
     s_fb_data[128+:32] = now_ns[31:0];
+    // a record shown now passed its handshake in the cycle before
+    while (s_fb_hold_last) @(negedge clk);
     s_fb_valid = 1'b1;
     do @(posedge clk); while (!s_fb_ready);
     @(negedge clk);
@@ -201,6 +208,8 @@ module tb_store_scrub;
     s_fb_data[13+:8] = 8'(generation);
     s_fb_data[25+:3] = 3'd2;
     s_fb_data[128+:32] = now_ns[31:0];
+    // a record shown now passed its handshake in the cycle before
+    while (s_fb_hold_last) @(negedge clk);
     s_fb_valid = 1'b1;
     do @(posedge clk); while (!s_fb_ready);
     @(negedge clk);

@@ -60,3 +60,9 @@ $(eval $(call lcc_test,store_fb_takes_timers,tb_store_fb_takes,$(STORE_TAKES_FIL
 $(eval $(call lcc_test,store_maint_takes,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=3 +rto_min=20 +time_step=16 +require_runs,))
 # grant work that loses a bank it needs to feedback in 2 cycles in a row
 $(eval $(call lcc_test,store_grant_share,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=4 +rto_min=20 +time_step=16 +require_grant_run,))
+# feedback spread over banks 1 to 3 while grant work needs bank 1, so that a
+# record of another bank stands in for a candidate that gives bank 1 up
+$(eval $(call lcc_test,store_stand_in,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=5 +spread +require_stand_in,))
+# feedback that keeps bank 1 from grant work or a maintenance op stops the
+# s_axis_fb handshake for a cycle
+$(eval $(call lcc_test,store_port_stop,tb_store_fb_takes,$(STORE_TAKES_FILES),+trials=400 +seed=6 +require_port_stop,))
