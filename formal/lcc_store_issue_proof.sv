@@ -103,20 +103,24 @@ INSERT_DEPTH
       INSERT_DEPTH
   ):0] : insert_free_in;
   // Feedback reaches the store through the intake skid buffer of lcc_top,
-  // and s_fb_behind says that the skid holds a second record. The top two
-  // bits of a record mark the tracked record and the records whose
-  // handshake came after its handshake, which the store carries unread.
+  // and s_fb_behind says that the skid holds a second record. The store
+  // stops the handshake in front of the skid with s_fb_hold, as in lcc_top.
+  // The top two bits of a record mark the tracked record and the records
+  // whose handshake came after its handshake, which the store carries
+  // unread.
   localparam TRACKED_BIT = 158;
   localparam LATER_BIT = 159;
   reg t_hs_seen_reg;
   wire track_tag = track_now && !t_hs_seen_reg;
   wire s_fb_valid;
   wire [CONN_BITS+1:0] s_fb_tagged;
-  wire s_axis_fb_ready;
+  wire s_fb_skid_ready;
+  wire s_fb_hold;
+  wire s_fb_behind;
+  wire s_axis_fb_ready = s_fb_skid_ready && !s_fb_hold;
   wire [159:0] s_fb_data = {
     s_fb_tagged[CONN_BITS+1:CONN_BITS], {(158 - CONN_BITS) {1'b0}}, s_fb_tagged[CONN_BITS-1:0]
   };
-  wire s_fb_behind = s_fb_valid && !s_axis_fb_ready;
 
   lcc_skid #(
       .WIDTH(CONN_BITS + 2)
@@ -124,12 +128,13 @@ INSERT_DEPTH
       .clk    (clk),
       .rst    (rst),
       .enable (init_done_reg),
-      .s_valid(s_axis_fb_valid),
-      .s_ready(s_axis_fb_ready),
+      .s_valid(s_axis_fb_valid && !s_fb_hold),
+      .s_ready(s_fb_skid_ready),
       .s_data ({t_hs_seen_reg, track_tag, s_axis_fb_conn}),
       .m_valid(s_fb_valid),
       .m_ready(s_fb_ready),
-      .m_data (s_fb_tagged)
+      .m_data (s_fb_tagged),
+      .behind (s_fb_behind)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -154,6 +159,7 @@ INSERT_DEPTH
       .s_fb_ready       (s_fb_ready),
       .s_fb_data        (s_fb_data),
       .s_fb_behind      (s_fb_behind),
+      .s_fb_hold        (s_fb_hold),
       .s_rel_valid      (s_rel_valid),
       .s_rel_ready      (s_rel_ready),
       .s_rel_node       (s_rel_node),
@@ -207,7 +213,17 @@ INSERT_DEPTH
   wire m_can_take = u_issue.u_pick.m_ok && u_issue.m_takes_fb;
   wire cmd_can = u_issue.u_maint.cmd_ok;
   wire tmo_can = u_issue.u_maint.tmo_ok;
-  wire [NUM_BANKS-1:0] contended = u_issue.u_pick.grant_needs & u_issue.u_pick.fb_wants;
+  reg [NUM_BANKS-1:0] fb_wants;
+  wire [NUM_BANKS-1:0] contended = u_issue.u_pick.grant_needs & fb_wants;
+
+  // banks of the records that could issue
+  always @* begin : l_wants
+    integer c;
+    fb_wants = {NUM_BANKS{1'b0}};
+    for (c = 0; c < 3; c = c + 1) begin
+      if (fb_ok[c]) fb_wants[u_issue.u_pick.fb_data[c][BANK_WIDTH-1:0]] = 1'b1;
+    end
+  end
 
   // The intake is one queue, so the requests it held when the command
   // started reach the store before any that it took later.
@@ -450,11 +466,15 @@ INSERT_DEPTH
   wire fb_skid_first_tracked = u_fb_skid.m_valid_reg && u_fb_skid.m_data_reg[CONN_BITS];
   wire fb_skid_second_tracked = u_fb_skid.skid_valid_reg && u_fb_skid.skid_data_reg[CONN_BITS];
   wire [1:0] fb_queue_tracked;
-  wire [1:0] fb_queue_waited = u_issue.u_pick.fb_queue_waited_reg;
+  wire [1:0] fb_queue_lost = u_issue.u_pick.fb_queue_lost_reg;
   wire [1:0] fb_count = u_issue.u_pick.fb_count_reg;
+  wire [1:0] fb_queue_age[0:1];
+  wire [1:0] fb_port_age = u_issue.u_pick.fb_port_age_reg;
+  wire [1:0] fb_skid_age = u_issue.u_pick.fb_skid_age_reg;
 
   for (genvar entry = 0; entry < 2; entry++) begin : g_fb_entry
     assign fb_queue_tracked[entry] = entry < fb_count && u_issue.u_pick.fb_queue_reg[entry][TRACKED_BIT];
+    assign fb_queue_age[entry] = u_issue.u_pick.fb_queue_age_reg[entry];
   end
 
   wire [2:0] tracked_count = fb_skid_first_tracked + fb_skid_second_tracked + fb_queue_tracked[0] +
@@ -483,10 +503,17 @@ INSERT_DEPTH
       assert (u_issue.u_maint.tmo_wait_reg <= CMD_FB_HOLD_WAIT);
       assert (u_issue.u_maint.cmd_valid_reg || u_issue.u_maint.cmd_wait_reg == 0);
       assert (u_issue.u_maint.tmo_valid_reg || u_issue.u_maint.tmo_wait_reg == 0);
-      // one tracked record, which has waited at issue once it lost its bank
+      // one tracked record, which is marked lost once it lost its bank
       assert (tracked_count <= 1);
       assert (t_hs_seen_reg || tracked_count == 0);
-      assert (!t_lost_reg || t_issues || (fb_queue_tracked & fb_queue_waited) != 2'b00);
+      assert (!t_lost_reg || t_issues || (fb_queue_tracked & fb_queue_lost) != 2'b00);
+      // ages of the waiting records, at least 1 and never rising from the
+      // oldest record to the youngest
+      assert (fb_count < 1 || fb_queue_age[0] != 0);
+      assert (fb_count < 2 || (fb_queue_age[1] != 0 && fb_queue_age[1] <= fb_queue_age[0]));
+      assert (!s_fb_valid || fb_port_age != 0);
+      assert (!s_fb_valid || fb_count < 1 || fb_port_age <= fb_queue_age[fb_count-1]);
+      assert (!s_fb_behind || (fb_skid_age != 0 && fb_skid_age <= fb_port_age));
     end
   end
 

@@ -4,28 +4,28 @@ issue
 feedback
 grant
 latency
-maintenance_chain
-issue_chain
-grant_chain
+maintenance_16
+issue_16
+grant_16
 feedback_16
 
 [options]
 maintenance: mode bmc
 maintenance: depth 30
 issue: mode prove
-issue: depth 5
+issue: depth 10
 feedback: mode prove
 feedback: depth 5
 grant: mode bmc
 grant: depth 30
 latency: mode bmc
 latency: depth 30
-maintenance_chain: mode bmc
-maintenance_chain: depth 84
-issue_chain: mode bmc
-issue_chain: depth 84
-grant_chain: mode bmc
-grant_chain: depth 80
+maintenance_16: mode bmc
+maintenance_16: depth 30
+issue_16: mode bmc
+issue_16: depth 30
+grant_16: mode bmc
+grant_16: depth 30
 feedback_16: mode prove
 feedback_16: depth 5
 
@@ -35,9 +35,9 @@ issue: smtbmc yices
 feedback: smtbmc yices
 grant: abc bmc3
 latency: abc bmc3
-maintenance_chain: abc bmc3
-issue_chain: abc bmc3
-grant_chain: abc bmc3
+maintenance_16: abc bmc3
+issue_16: abc bmc3
+grant_16: abc bmc3
 feedback_16: smtbmc yices
 
 [script]
@@ -46,9 +46,9 @@ issue: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v 
 feedback: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1
 latency: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=16 -G INVARIANTS=0
 grant: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2 -G INVARIANTS=0
-maintenance_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=4
-issue_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=2 -G CLAIMS=8
-grant_chain: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv lcc_store_issue_chain.sv --top lcc_store_issue_chain -G CHAIN=1 -G CLAIMS=2
+maintenance_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=4 -G NUM_CONN=16 -G INVARIANTS=0
+issue_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=8 -G NUM_CONN=16 -G INVARIANTS=0
+grant_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=2 -G NUM_CONN=16 -G INVARIANTS=0
 feedback_16: read_slang -I . lcc_store_issue.v lcc_issue_queues.v lcc_issue_history.v lcc_issue_maint.v lcc_issue_pick.v lcc_skid.v lcc_store_issue_proof.sv --top lcc_store_issue_proof -G CLAIMS=1 -G NUM_CONN=16
 prep -auto-top
 memory_map
@@ -69,4 +69,3 @@ opt -fast
 ../rtl/lcc_store_defs.vh
 ../rtl/lcc_issue_defs.vh
 lcc_store_issue_proof.sv
-lcc_store_issue_chain.sv

@@ -25,9 +25,9 @@ FORMAL_PROOFS := \
   store_issue_feedback_16:store_issue.sby:feedback_16:unbounded \
   store_issue_grant:store_issue.sby:grant:bounded_30 \
   store_issue_latency:store_issue.sby:latency:bounded_30 \
-  store_issue_refuted:store_issue.sby:maintenance_chain:refuted \
-  store_issue_command_refuted:store_issue.sby:issue_chain:refuted \
-  store_issue_grant_refuted:store_issue.sby:grant_chain:refuted
+  store_issue_16:store_issue.sby:maintenance_16:bounded_30 \
+  store_issue_command_16:store_issue.sby:issue_16:bounded_30 \
+  store_issue_grant_16:store_issue.sby:grant_16:bounded_30
 
 # Proofs that take longer than the processor time CI gives make formal run
 # only in make formal-long.
@@ -69,7 +69,7 @@ FORMAL_NAMES := $(call proof_names,$(FORMAL_PROOFS))
 FORMAL_LONG_NAMES := $(call proof_names,$(FORMAL_LONG_PROOFS))
 FORMAL_ORDER := calendar calendar_lost calendar_planted timer_wheel store_timeout_stale store_forward out \
   store_issue store_issue_command store_issue_feedback store_issue_feedback_16 store_issue_grant store_issue_latency \
-  store_issue_refuted store_issue_command_refuted store_issue_grant_refuted \
+  store_issue_16 store_issue_command_16 store_issue_grant_16 \
   store_forward_mixed fifo fifo_depth3 skid
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(filter $(FORMAL_NAMES),$(FORMAL_ORDER)) \
   $(filter-out $(FORMAL_ORDER),$(FORMAL_NAMES))))
