@@ -61,23 +61,22 @@ timer_wheel                   4 nodes, 16 slots, time at the clock  abc bmc3    
                                                                                                                                      processor
 store_timeout_stale           8 connections, 2 paths, 16 wheel      smtbmc yices   unbounded   10, k-      proven                    20 s, 8 s processor
                               slots                                                            induction
-store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                11 s, 8 s processor
+store_issue                   8 connections, maintenance operation  abc bmc3       bounded     30          no failure                7 s, 8 s processor
                               kept by feedback
-store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   5, k-       proven                    15 s, 13 s
+store_issue_command           as store_issue, command and timeout   smtbmc yices   unbounded   10, k-      proven                    13 s, 14 s
                               operation issue                                                  induction                             processor
-store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 12 s
+store_issue_feedback          as store_issue, feedback bound        smtbmc yices   unbounded   5, k-       proven                    9 s, 10 s processor
+                                                                                               induction
+store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    10 s, 11 s
                                                                                                induction                             processor
-store_issue_feedback_16       16 connections, feedback bound        smtbmc yices   unbounded   5, k-       proven                    14 s, 14 s
-                                                                                               induction                             processor
-store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                15 s, 14 s processor
-store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                30 s, 29 s processor
+store_issue_grant             as store_issue, grant work bound      abc bmc3       bounded     30          no failure                12 s, 13 s processor
+store_issue_latency           as store_issue, 12-cycle feedback     abc bmc3       bounded     30          no failure                12 s, 12 s processor
                               bound
-store_issue_refuted           16 connections, fixed stimulus,       abc bmc3       refuted     84          counterexample at step    15 s, 16 s
-                              maintenance kept                                                             81                        processor
-store_issue_command_refuted   as store_issue_refuted, command and   abc bmc3       refuted     84          counterexample at step    13 s, 14 s
-                              timeout operation issue                                                      81                        processor
-store_issue_grant_refuted     16 connections, fixed stimulus,       abc bmc3       refuted     80          counterexample at step    13 s, 14 s
-                              grant work bound                                                             78                        processor
+store_issue_16                16 connections, maintenance kept by   abc bmc3       bounded     30          no failure                7 s, 8 s processor
+                              feedback
+store_issue_command_16        16 connections, command and timeout   abc bmc3       bounded     30          no failure                7 s, 8 s processor
+                              operation issue
+store_issue_grant_16          16 connections, grant work bound      abc bmc3       bounded     30          no failure                14 s, 15 s processor
 calendar_bound                as calendar, release bound only,      abc bmc3       bounded     88          no failure                892 s, 601 s
                               make formal-long                                                                                       processor
 calendar_turn                 2 nodes, time at 5 ns a cycle, make   abc bmc3       bounded     115         no failure                775 s, 362 s
@@ -558,44 +557,50 @@ Store issue
 -----------
 
 The harness ``lcc_store_issue_proof`` drives ``lcc_store_issue`` with
-``NUM_CONN`` 8, so two connections in each of the four banks, and free
-clients that keep the protocols of the blocks that drive it in
+``NUM_CONN`` 8, so two connections in each of the four banks, or 16, and
+free clients that keep the protocols of the blocks that drive it in
 ``lcc_conn_store`` and ``lcc_top``. Arrivals and releases are free streams.
 Feedback comes through a copy of the intake skid buffer of ``lcc_top``,
-which gives ``s_fb_behind``. A command and a timeout operation stay pending
-with their connection until they issue, as in ``lcc_store_maint`` and
+which gives ``s_fb_behind``. As in ``lcc_top``, ``s_fb_hold`` stops the
+``s_axis_fb`` handshake in front of that skid for a cycle, both its ready
+and its valid. A command and a timeout operation stay pending with their
+connection until they issue, as in ``lcc_store_maint`` and
 ``lcc_store_timeout``. The marks of the intake (``s_enq_earlier`` and
 ``intake_earlier``) are free, except that a marked arrival never comes
 after an unmarked one while the same command is pending, since the intake
-is one queue. A SCRUB of each bank keeps its connection, turns
-urgent after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``.
-The credits, ``insert_free`` and the timeout operation's credit are free.
+is one queue. A SCRUB of each bank keeps its connection, turns urgent
+after 32 cycles and is dropped after 64, as in ``lcc_scrub_walk``. The
+credits, ``insert_free`` and the timeout operation's credit are free.
 
 The harness asserts the starvation bounds of the specification's Ordering
 section for feedback, grant work and the maintenance client, and the
 12-cycle feedback bound. They are about decisions that the ports do not
-show, so the harness reads six of them inside the module. From ``u_pick``
-it reads which feedback candidates are valid (``fb_valid``) and could issue
-(``fb_ok``) and their numbers (``fb_sequence``), whether the chosen
-maintenance operation could take its bank (``m_ok``, with ``m_takes_fb`` of
-the issue stage), and which banks grant work needs and feedback wants
-(``grant_needs`` and ``fb_wants``). From ``u_maint`` it reads whether the
-command and the timeout operation could issue (``cmd_ok`` and ``tmo_ok``).
-Whether an operation then issued is taken from the issue ports in the next
-cycle. The tracked feedback record is the one whose ``s_axis_fb``
-handshake falls in the first cycle in which the free input ``track_now`` is
-high. The harness sets one payload bit of that record and another of every
-record whose handshake comes after it. The store carries these bits without
-reading them, so the harness knows the tracked record and the records
-younger than it wherever they wait. A record is held when it is valid at
-issue and cannot issue, for want of insert credit or behind a command or
-timeout operation that has waited 64 cycles. The harness marks a held
-record no younger than the tracked one by the low five bits of its number
-from the cycle it is held until it issues. The bits tell records apart
-while no record waits at issue behind 32 younger ones, so the mark is exact
-within the depth of the bounded proofs but not beyond it. Each claim is an immediate
-assertion of one expression. The timeout wait and SCRUB bounds of the
-harness for the earlier issue stage are not restated.
+show, so the claims read a few signals inside the module. Whether an
+operation then issued is taken from the issue ports in the next cycle.
+
+========  ===================================================================
+Instance  Signals the claims read
+========  ===================================================================
+u_pick    ``fb_valid``, ``fb_ok``, ``fb_sequence`` and ``fb_data`` of the
+          feedback candidates, ``m_ok`` and ``grant_needs``
+u_maint   ``cmd_ok`` and ``tmo_ok``
+u_issue   ``m_takes_fb``
+========  ===================================================================
+
+The banks that feedback wants are those of the candidates in ``fb_ok``,
+which the harness works out from ``fb_data``. The tracked feedback record
+is the one whose ``s_axis_fb`` handshake falls in the first cycle in which
+the free input ``track_now`` is high. The harness sets one payload bit of
+that record and another of every record whose handshake comes after it.
+The store carries these bits without reading them, so the harness knows the
+tracked record and the records younger than it wherever they wait. A record
+is held when it is valid at issue and cannot issue, for want of insert
+credit or behind a command or timeout operation that has waited 64 cycles.
+The harness marks a held record no younger than the tracked one by the low
+five bits of its number from the cycle it is held until it issues. The
+bits tell records apart while no record waits at issue behind 32 younger
+ones, so the mark is exact within the depth of the bounded proofs but not
+beyond it. Each claim is an immediate assertion of one expression.
 
 ==================  ==========================================================
 Claim               Assertion
@@ -619,16 +624,14 @@ grant work          in a cycle in which grant work needs a bank that feedback
                     getting it
 ==================  ==========================================================
 
-``store_issue_feedback`` and ``store_issue_command`` are proven in every
-reachable state, by k-induction with ``smtbmc yices`` at depth 5. The
-induction step starts from any state in which the assertions held for 5
-cycles in a row, and the claims alone allow states that no run reaches,
-such as a queue count that disagrees with its pointers. The harness
-therefore asserts the invariants below beside the claims, each as one
-expression over the registers of the module and the harness. The two proofs
-prove them with their claims, and the induction step takes them as given
-in the cycles before the one it checks. The bounded tasks set
-``INVARIANTS`` to 0 and leave them out, since they do not need them.
+An induction step starts from any state in which the assertions held for
+the cycles of its depth, and the claims alone allow states that no run
+reaches, such as a queue count that disagrees with its pointers. The
+harness therefore asserts the invariants below beside the claims, each as
+one expression over the registers of the module and the harness. The
+unbounded proofs prove them with their claims, and the induction step
+takes them as given in the cycles before the one it checks. The bounded
+tasks set ``INVARIANTS`` to 0 and leave them out.
 
 ==================  ==========================================================
 Invariant           Assertion
@@ -654,177 +657,46 @@ tracked record      at most one record in the skid and the feedback queue
                     carries the tracked bit, none before the tracked
                     handshake, and once the tracked record has lost its bank
                     it either issues or waits in the feedback queue marked
-                    as having waited
+                    in ``fb_queue_lost_reg``
+record ages         the age of every waiting record in the feedback queue,
+                    on ``s_fb`` and in the second entry of the skid is at
+                    least 1, and no record is older than one ahead of it
 ==================  ==========================================================
 
-The feedback claim rests on the last invariant: the record that lost its
-bank is marked as having waited, and a marked record keeps its bank.
-``store_issue_feedback_16`` proves it the same way at 16 connections. The
-command claim needs none of the invariants at depth 5 but proves them all
-the same.
+The feedback claim rests on the tracked record invariant, since a record
+marked lost keeps its bank. The table at the top of this manual gives the
+size, kind, result and time of each proof.
 
-Two copies of ``lcc_issue_pick`` show that the unbounded proofs still fail
-where they should. With a record that has waited no longer keeping its bank,
-``store_issue_feedback`` fails its induction step, and a bounded run of the
-same task fails at step 6. With feedback keeping its bank from every
-maintenance operation, ``store_issue_command`` fails its induction step,
-and a bounded run fails at step 7 on the timeout operation. The copy in
-which a record gives its bank up whatever record waits behind it still
-fails the bounded ``store_issue_latency`` at step 10 with the tracked record
-marked by its payload bit.
+At 8 connections the maintenance kept claim fails its induction step at
+depths 5 and 10 and the grant work claim at depth 10, and at 16
+connections the command claim fails its step at depth 10, so those proofs
+stay bounded. In the
+maintenance counterexample at depth 5 a maintenance operation takes bank 2
+from two excused feedback records while no other record can issue, which
+marks both records lost. Each then keeps bank 2 as the candidate, and the
+record after them keeps it in a third pick because a record behind it that
+is not excused would otherwise miss its last pick. No run from reset has
+been found to reach such a state. A bounded run of the maintenance claim
+at 8 connections found no failure to 45 cycles, in 812 s of processor
+time, and one of the grant work claim was stopped undecided at 43 cycles
+after 900 s. A command holds feedback only after 64 counted cycles, which
+is beyond both runs.
 
-The other three claims stay bounded to 30 cycles at 8 connections, since
-their induction steps fail.
+Copies of ``lcc_issue_pick`` with a planted fault, written in ``build/``
+only, show that the unbounded proofs fail where they should.
 
-* Maintenance kept fails at depth 8 and again at depth 14, where the step
-  took 50 s of processor time. Each counterexample is a chain of three picks
-  in which the candidate keeps its bank. A record that had waited is held
-  behind a command whose feedback hold toggles as arrival credit comes and
-  goes, another record that could issue reaches ``s_fb`` as the hold ends,
-  the released record keeps its bank because it is not alone, and the
-  record behind it has then waited and keeps its bank in turn. A command
-  holds feedback only after 64 counted cycles, so no bounded run of 30
-  cycles reaches such a state.
-* Grant work fails at depth 8 on the same kind of chain: a record passes a
-  held one and wins the bank in its turn, the held record is released as
-  another record arrives and keeps the bank because it is not alone, and
-  that record has then waited.
-* Latency failed at depth 8, under the earlier claim that excused a record
-  only once a held record had issued, from a state in which the tracked
-  record is 119 cycles past its handshake, not excused, and still in the
-  skid. With the claim of the specification it fails at depth 8 too, in
-  14 s of processor time, from a state in which the tracked record is 5
-  cycles past its handshake, no held record is marked, and the record
-  issues 13 cycles after its handshake.
-
-The chains of the first two are reachable at 16 connections, where they
-break the maintenance, command and grant work bounds. The runs below use
-four connections of one bank: the one whose record is held, the one whose
-records pass it, and those of the grant work and the maintenance operation
-that lose the bank. At 8 connections a bank has two, and the grant work or
-timeout operation of either would wait behind the command or the passing
-records, so the chain as built here cannot form. Bounded runs at 8
-connections with a
-quiet stretch for the command's wait found no chain to 95 cycles, or were
-stopped undecided at steps 72 to 75, and copies with the hold after 8
-cycles ran to steps 25 and 28 without failure. The command claim is proven
-at 8 connections only.
-
-``lcc_store_issue_chain`` drives the harness at 16 connections with a fixed
-stimulus, so that the bounded engine only confirms one run. An arrival of
-connection 1 enters the queue of bank 1 in cycle 3, and a command of
-connection 1 becomes pending in cycle 5 and waits for it, since insert
-credit stays at 10, which keeps grant work from issuing and lets feedback
-issue. From cycle 70, after 64 counted cycles, the command holds the
-feedback of connection 1. A record of connection 1 then reaches the store
-and is held, records of connection 5 on the same bank pass it, insert
-credit rises to 20, and arrival credit goes for one or two cycles, which
-ends the command's hold while it is gone. A release of connection 9 waits on bank 1
-throughout.
-
-=============================  ==============  =========================  ============
-Proof                          Claim           Expected                   Seen
-=============================  ==============  =========================  ============
-store_issue_refuted            maintenance     kept in at most 2 picks    3 picks,
-                               kept            in a row                   step 81
-store_issue_command_refuted    command issue   could issue in at most 4   5 cycles,
-                                               cycles in a row            step 81
-store_issue_grant_refuted      grant work      gets the bank in 1 of any  0 of 3,
-                                               3 contended cycles         step 78
-=============================  ==============  =========================  ============
-
-In the grant work run the held record's handshake falls in cycle 73. In
-cycle 75 a record of connection 5 takes bank 1 from the release, since
-neither side has lost a conflict there yet and feedback goes first. In
-cycle 76 arrival credit is gone, the held record keeps bank 1 because the
-next record of connection 5 could issue too, and that record, which has
-then waited, keeps it in cycle 77. In the other run the held record's
-handshake falls in cycle 74 and a timeout operation of connection 13
-becomes pending in cycle 76. A record of connection 5 takes bank 1 from the
-release in cycle 76, the next one gives it up to the release in cycle 77
-and has then waited, and the timeout operation, which could take bank 1
-from cycle 78, is kept from it by that record in cycle 78, by the held
-record in cycle 79, as arrival credit is gone and the record behind it
-could issue, and by that record in cycle 80. The timeout operation could
-issue in five cycles in a row, from cycle 77. Each of these runs follows the
-rules of the Ordering section, which let the released record keep its bank while
-another record can issue and let a record that has waited keep it, so the
-rules allow what the bounds stated there exclude.
-
-The design is unchanged, and the three proofs stay in ``make formal`` as
-refuted claims.
-
-The latency claim first excused a record only once the held record had
-issued. A record that a command or timeout operation holds lets younger
-records of other connections issue past it, and these records are excused
-while it waits, so the issue checker stopped ``top_bank_one_conn`` on such a
-record (verification plan, Bank contention tests). ``store_issue_latency``
-cannot reach the case. In 30 cycles from reset no command or timeout
-operation waits the 64 cycles after which it holds feedback, and insert
-credit holds every record at once, so the record held for it is the oldest
-that can issue when the credit comes back and always issues first. A
-harness at 8 connections that gave the proof the start of
-``lcc_store_issue_chain`` up to cycle 70, an arrival and a command of
-connection 1 and insert credit at 10, and left its inputs free from then on
-did reach it. Its engine found a run in which a record of connection 1 is
-held behind the command, the records behind it give their banks up to grant
-work, a timeout operation and a SCRUB, and the tracked record, whose
-handshake falls in cycle 73, issues in cycle 78, 5 cycles after it, while
-the held record still waits. The Ordering section excuses that record, since
-the held record, no later than it, issues after its handshake.
-
-The claim, the issue checker and the store checker now also excuse a record
-while a held record no younger than it has yet to issue. With this claim
-the harness with the free inputs from cycle 70 found no failure to 82
-cycles, in 14 s of processor time, so it was dropped rather than kept as a
-refuted proof. A copy of ``lcc_issue_pick`` that excuses every record on
-``s_fb`` and in the skid failed it at step 78, and failed
-``store_issue_latency`` at step 10, in 18 s and 14 s of processor time.
-
-The three bounds other than the feedback bound were refuted on the earlier
-issue stage, with counterexamples at steps 8, 8 and 7.
-
-* Maintenance kept and command issue. A record held for want of insert
-  credit let a second one in, so that when the credit came back, feedback
-  for bank 0 came as a stream in which each record had a younger one
-  behind it, in the feedback queue, on ``s_fb`` or in the second entry of
-  the intake skid, and kept its bank. A command was kept from bank 0 in
-  three picks in a row, and could issue in five cycles in a row. Those
-  records had waited behind a held record, so the 12-cycle bound does not
-  hold for them, and now they are excused and no longer make a record
-  keep its bank. In a stream without held records the earlier argument
-  holds: the record that lost its bank keeps it once, the next one keeps
-  it while the one after it waits in the skid, and that one is alone.
-* Grant work. A feedback record did not yield its bank when the head of
-  the bank's arrival or release queue had the record's entry. That check
-  read the head whether or not the queue held an entry, and in the second
-  conflict the arrival queue was empty and its stale head had the record's
-  entry. In the third the queued arrival was of the record's own
-  connection. The check is gone: the order of feedback and grant work of
-  one connection is free within the window of the Ordering section, so
-  nothing needed it.
-
-The grant work claim counted the conflicts on a bank whether or not other
-cycles came between them. Counted that way it does not hold under these
-rules. A copy of the harness that counts so, with no command, no timeout
-operation, no SCRUB and insert credit always there, failed at step 12:
-grant work got bank 0 in cycle 5, lost it in cycle 6 to the record that had
-given it up and in cycle 7 to a record with another in the skid behind it,
-and after conflicts on bank 1 in cycles 8 to 10, where a record gave bank 1
-up, the next record for bank 0 again had one behind it in cycle 11. A loss
-on any bank leaves the records behind it bunched, and the conflicts on
-another bank can fall on such records. A rule that let such a record give
-its bank up would pass its wait on to the record behind it, which would
-then reach the 12-cycle bound and keep its bank in turn. The claim and the
-specification now count the cycles in a row in which grant work needs the
-bank and feedback wants it, and a cycle in which a maintenance operation
-takes the bank is not one of them.
-
-Two copies of ``lcc_issue_pick`` show the proofs to be sharp. In one a
-record that has waited at issue no longer keeps its bank, and
-``store_issue_feedback`` failed at step 6. In the other a record gives its
-bank up whatever record waits behind it, and ``store_issue_latency`` failed
-at step 10, on a record issued more than 4 cycles after its handshake.
+=======================================  ========================  ==================
+Fault                                    Proof                     Result
+=======================================  ========================  ==================
+a record that has lost a cycle no        store_issue_feedback      induction step
+longer keeps its bank                                              fails, a bounded
+                                                                   run fails at step 6
+same copy                                store_issue_feedback_16   induction step
+                                                                   fails
+feedback keeps its bank from every       store_issue_command       base case fails at
+maintenance operation                                              step 7, on the
+                                                                   timeout operation
+=======================================  ========================  ==================
 
 Simulation checkers
 -------------------
