@@ -588,7 +588,10 @@ u_issue   ``m_takes_fb``
 ========  ===================================================================
 
 The banks that feedback wants are those of the candidates in ``fb_ok``,
-which the harness works out from ``fb_data``. The tracked feedback record
+which the harness works out from ``fb_data``. The invariants below read
+registers of ``u_queues``, ``u_maint`` and ``u_pick`` and of the skid copy
+besides, the feedback queue, its count, ready, ``fb_queue_lost_reg`` and
+the age registers among them. The tracked feedback record
 is the one whose ``s_axis_fb`` handshake falls in the first cycle in which
 the free input ``track_now`` is high. The harness sets one payload bit of
 that record and another of every record whose handshake comes after it.
