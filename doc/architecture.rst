@@ -181,8 +181,12 @@ credit and with wheel insert credits in hand, and FB needs insert credits
 only, so a stalled output stops grant work and never feedback. The output
 merge keeps a FIFO of 16 records and a credit counter for each store source,
 and the intake's rejects enter it through valid and ready. The feedback
-client accepts a record only while fewer than two wait for their bank, which
-bounds the issue wait of any feedback event.
+client accepts a record only while fewer than two wait for their bank, and
+the store stops the ``s_axis_fb`` handshake for a cycle through a register
+(``s_fb_hold``) after a record kept a bank that grant work or a maintenance
+operation would otherwise have taken. Each record carries its age since
+the handshake, and the store gives no bank away that would delay a record
+past its last pick, which bounds the issue wait of any feedback event.
 
 RAM budget
 ----------

@@ -1476,25 +1476,26 @@ connection can reach it together, the outcome is stated here.
   operation or a scrub operation pending for 32 cycles takes its bank from
   grant work and feedback (see Scrub and Timer rate and RTO_MIN floor).
   Feedback records that have reached the store issue in their order,
-  passing held ones, and the oldest one that can issue gives its bank up,
-  to grant work or to a
-  maintenance operation, only while it has not waited at issue before, no
-  other record in the store can issue, and no later record whose
-  ``s_axis_fb`` handshake has passed waits behind it. While one such
-  record waits behind it, a record whose handshake may fall in the same
-  cycle counts too. Otherwise the record keeps its bank against every
-  client. A later record is excused, and does not count, when a feedback
-  record no later than it that was held at issue (the held cases of
-  Connection commands and Timer fires) issues after its handshake. A
-  feedback record therefore waits at issue at most one cycle for grant work
-  and maintenance operations together, and its window update comes within
-  the 12-cycle bound unless it is excused. A maintenance operation is kept
-  from its bank by feedback in at most two cycles in a row, so a command,
-  and a timeout operation while no command can issue, issues at the latest
-  in the fourth cycle in a row in which it can. Grant work gets a bank in
-  at least one of any three cycles in a row in which it needs the bank and
-  feedback wants it; a cycle in which a maintenance operation takes the
-  bank is not such a cycle.
+  passing held ones. The oldest one that can issue gives its bank up, to
+  grant work or to a maintenance operation, only when it has not lost a
+  cycle at issue before and no later record would then reach the store's
+  pick more than 3 cycles after its ``s_axis_fb`` handshake. Otherwise it
+  keeps its bank against every client. When it gives its bank up, the
+  oldest other record that can issue on a bank that grant work does not
+  need and the maintenance operation does not take issues in its place. A
+  record is excused from the bound when a feedback record no later than it
+  that was held at issue (the held cases of Connection commands and Timer
+  fires) issues after its handshake or has yet to issue. In the cycle after
+  a feedback record kept a bank that grant work or a maintenance operation
+  would otherwise have taken, ``s_axis_fb_tready`` is low. A feedback record
+  therefore gives its bank up at most once, and its window update comes
+  within the 12-cycle bound unless it is excused. A maintenance operation is kept from its bank
+  by feedback in at most two cycles in a row, so a command, and a timeout
+  operation while no command can issue, issues at the latest in the fourth
+  cycle in a row in which it can. Grant work gets a bank in at least one of
+  any three cycles in a row in which it needs the bank and feedback wants
+  it; a cycle in which a maintenance operation takes the bank is not such a
+  cycle.
 - Pacing lead. A pacing node is drained LEAD ns before the start of its
   16 ns slot. The release operation of a node due at next_release issues
   before ``next_release - 64`` when LEAD covers the decision latency of

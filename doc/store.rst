@@ -717,12 +717,10 @@ behind it, so a REL held behind feedback of its connection for up to 15
 cycles does not stop the releases of other connections in its bank. ENQ
 keeps its order, since the requests of one connection are queued in arrival
 order. FB has a two-entry queue for all banks and is also picked straight
-from ``s_fb``. ``s_fb_ready`` is low while two records wait, and also while
-one waits that could issue but did not, because it lost its bank or an older
-record issued first, so that the records behind it wait upstream rather than
-in the store. A record held behind a command, a TMO or insert credit lets
-one more record in, and records of other connections issue past it. The
-oldest record that can issue goes first.
+from ``s_fb``. ``s_fb_ready`` is low while two records are queued. A record
+held behind a command, a TMO or insert credit stays queued, and records of
+other connections issue past it. The oldest record that can issue goes
+first unless it gives its bank up.
 
 The maintenance client starts at most one operation a cycle. ``u_maint``
 chooses it a cycle before the pick from the candidates that can issue: a
@@ -743,59 +741,63 @@ FB and grant work alternate priority on a bank. Grant work needs a bank when
 taking that bank away would issue fewer ENQ and REL operations in the cycle,
 so a bank that grant work could replace by another is never a conflict. When
 the oldest FB record that can issue (the candidate) wants a bank that grant
-work needs, the side that lost the last conflict on that bank wins it, and
-no FB issues in a cycle in which the candidate gives its bank up. The
-candidate keeps its bank against every client (``fb_cand_keeps``), and the
-maintenance operation waits, in three cases.
+work needs, the side that lost the last conflict on that bank wins it. Only
+the candidate's bank counts as a conflict. When the candidate gives its bank
+up, to grant work or to a maintenance operation, the oldest other record
+that can issue on a bank that grant work does not need and the maintenance
+operation does not take issues in its place (the stand-in). Records of one
+connection share a bank, so the stand-in is always of another connection,
+and grant work loses nothing by it. Without a stand-in no FB issues in that
+cycle.
 
-- It has waited at issue before: it lost its bank, or it could issue while
-  an older record issued first. A record therefore loses its bank once at
-  most, and never after it waited behind an older record, so it waits at
-  issue at most one cycle for grant work, maintenance operations and older
-  records together (``fb_queue_waited_reg``).
-- Another record in the store could issue, and would wait behind it
-  (``fb_cand_alone``).
-- A younger record that has passed its ``s_axis_fb`` handshake waits behind
-  it, so that its wait does not pass on to that record: in the FB queue, on
-  ``s_fb``, or in the second entry of the intake skid, which the store sees
-  on ``s_fb_behind``. While one such record waits behind the candidate and
-  the second entry of the skid is empty, a record whose handshake may fall
-  in the cycle counts too, since it would be picked third after the
-  candidate's loss (``fb_may_lose``).
+The candidate keeps its bank against every client (``fb_cand_keeps``), and
+the maintenance operation waits, in two cases.
 
-A younger record does not count in the last case when it is excused: when a
-record no younger than it that was held at issue, by a command, a TMO or
-insert credit, issued after its handshake or has yet to issue. Such records
-are outside the 12-cycle bound (see Latency). Each queued record carries a
-mark that it was held (``fb_queue_held_reg``) and one that it is excused
+- It has lost a cycle before (``fb_queue_lost_reg``): it gave its bank up,
+  it could issue and stayed in a cycle in which no record issued, or it was
+  held at issue. It issues in its next pick therefore.
+- Giving the bank up would make a record late (``fb_cand_late``). Each
+  record carries the cycles since its ``s_axis_fb`` handshake
+  (``fb_queue_age_reg``, ``fb_port_age_reg`` and ``fb_skid_age_reg``), and
+  one that is not excused must be picked within 3 cycles of it. A loss with
+  a stand-in delays the candidate and the records between it and the
+  stand-in by a cycle, and a loss without one delays every record in the
+  queue, on ``s_fb`` and in the skid's second entry. A loss without a
+  stand-in is also refused while another record that could issue has lost
+  a cycle, and while a record whose handshake may fall in the cycle would
+  come third behind two records left at issue.
+
+A record is excused when a record no younger than it that was held at
+issue, by a command, a TMO or insert credit, issued after its handshake or
+has yet to issue. Such records are outside the 12-cycle bound (see
+Latency). Each queued record carries a mark that it was held
+(``fb_queue_held_reg``) and one that it is excused
 (``fb_queue_excused_reg``), and registers keep the excuse of the record on
-``s_fb`` and of the one in the skid's second entry, which the held mark of
-any queued record or of the record issuing now gives to every record behind
-it and to one whose handshake falls in the cycle.
+``s_fb`` and of the one in the skid's second entry.
 
-Without held records the rules come to this: a record loses its bank only
-while it is alone, with no record behind it. After a record loses its bank
-it keeps it in the next pick, and ``s_fb_ready`` is low in that pick. The
-record whose handshake fell in the loss cycle waits on ``s_fb`` and the
-next one enters the skid's second entry, which stops the handshake for two
-cycles. The first of the two keeps its bank as the second waits behind it,
-and the second is alone when it is picked, so a maintenance operation is
-kept from its bank in at most two picks in a row and grant work loses at
-most two conflicts in a row. Records that waited behind a held record are
-excused, so they do not make the candidate keep its bank when the hold ends
-and the records that queued up behind it issue together. These bounds do
-not hold when a command's hold of feedback ends, as arrival credit goes
-for a cycle, while a record that passed the held one can issue. The
-released record then keeps its bank because it is not alone, and the
-record behind it has waited and keeps the bank in the next pick, which
-makes a third pick or conflict in a row (formal proofs manual, Store
-issue). A record never
-keeps its bank from grant work because the grant work is of its own
-connection: the order of feedback and grant work of one connection is free
-within the window of the Ordering section. REL and ENQ alternate the first
-choice of the banks FB and the maintenance operation leave, rotate over
-banks, and the first one leaves the other its only free bank whenever it has
-another.
+The store stops the ``s_axis_fb`` handshake for a cycle through the
+register ``s_fb_hold``, which ``lcc_top`` uses to take ``s_axis_fb_tready``
+low and keep ``s_axis_fb_tvalid`` from the skid, so that no record passes
+its handshake and then waits in the skid. It does so in the cycle after the
+candidate kept a bank that grant work or the maintenance operation would
+otherwise have taken: grant work needed it and lost the last conflict
+there, or a command, a TMO or an urgent SCRUB could take it. Each stop
+costs one feedback cycle, since the port takes no record in it.
+
+Without held records the rules come to this. At most one record that
+passed its handshake in an earlier cycle is left at issue after a pick,
+beside the one whose handshake falls in it, since a third is refused. After
+a kept bank that is owed the handshake stops for a cycle, so the pick after
+the next one sees at most one record, which passed its handshake two
+cycles before, has not lost a cycle and may give its bank up. A maintenance
+operation is therefore kept from its bank in at most two picks in a row.
+Grant work loses at most two conflicts in a row, one won by feedback in its
+turn and one kept bank that is owed. A record never keeps its bank from
+grant work because the grant work is of its own connection: the order of
+feedback and grant work of one connection is free within the window of the
+Ordering section. REL and ENQ alternate the first choice of the banks FB and
+the maintenance operation leave, rotate over banks, and the first one
+leaves the other its only free bank whenever it has another.
 
 ==================  ===================================================
 Side                Longest wait for the other side on one bank
@@ -808,10 +810,7 @@ maintenance         2 picks in a row
 Under feedback that targets one bank in every cycle, grant work therefore
 still gets that bank in at least one cycle in three, counting the cycles in
 a row in which it needs the bank and feedback wants it. A cycle in which a
-maintenance operation takes the bank is not one of them. Counted over the
-conflicts on one bank with other cycles between them, grant work has no
-such bound: a loss on another bank delays the records behind it, which
-then keep their banks (doc/formal.rst, Store issue).
+maintenance operation takes the bank is not one of them.
 
 The walker offers one SCRUB every 16 cycles, so the scrub uses at most one
 cycle in 64 of each bank, and at the timer rate limit TMOs use at most one
@@ -836,62 +835,51 @@ Latency
 
 With no waiting, a record accepted on ``s_fb`` is picked in the same cycle
 and issues in the next, and ``fb_window_valid`` rises 9 cycles after the
-record is accepted, 10 cycles after the ``s_axis_fb`` handshake. The pick
-costs one cycle against the earlier issue logic, which issued a record in
-the cycle it was accepted. A record waits at issue only for a bank given to
-grant work or taken by a maintenance operation, behind an older record that
-issues first, behind a command or TMO of its connection that has waited 64
-cycles, or for insert credit. An older record issues first only when it was
-held in one of the last two ways or came after one that was. Such a record
-is excused from the bound when the held record issues after its handshake,
-which a held record that still waits when the record issues does too. The
+record is accepted, 10 cycles after the ``s_axis_fb`` handshake. A record
+waits at issue for a bank given to grant work or taken by a maintenance
+operation, behind an older record that issues first, while a stand-in
+issues in place of an older record, behind a command or TMO of its
+connection that has waited 64 cycles, or for insert credit. The
 specification's held cases are those behind a command or TMO, and the issue
-stage counts a record held for insert credit as well. The issue stage
-excuses a record once a held record no younger than it is queued or issues
-after its handshake, in ``fb_queue_excused_reg`` and the excuse registers
-of ``s_fb`` and the skid, and lets it give its bank up although records
-wait behind it. Such a record can issue more than 4 cycles after its
-handshake while the held record still waits, as the specification allows.
+stage counts a record held for insert credit as well. A record is excused
+from the bound once a held record no younger than it is queued or issues
+after its handshake, and such a record can issue more than 4 cycles after
+its handshake while the held record still waits, as the specification
+allows.
 
-Outside the held cases, a record loses its bank at most once and then is
-picked in the next cycle, so its window update comes at most 10 cycles after
-``s_fb``. Before ``s_fb`` it waits only while the port is stopped for a
-record ahead of it that lost its bank. Its handshake falls in a cycle in
-which the second entry of the intake skid is empty. If the record goes
-straight to ``s_fb``, the port is stopped in the next cycle at most, for a
-record that lost its bank in the handshake cycle, so the record is accepted
-at most 2 cycles after its handshake. If it goes to the second entry, the record on ``s_fb`` is stopped by one that lost its
-bank in the cycle before the handshake and issues in the handshake cycle.
-That record is accepted in the next cycle and keeps its bank, since the
-record waits behind it. The record reaches ``s_fb`` 2 cycles after its
-handshake and is accepted there, and it loses its bank at most once. It is
-picked at most 3 cycles after its handshake, and its window update comes at
-most 12 cycles after the handshake. Without the rule that a record with
-another behind it keeps its bank, the record on ``s_fb`` could lose its bank
-to a maintenance operation and stop the port once more, for 13 cycles: a
-copy of ``lcc_issue_pick`` without it failed ``store_issue_latency`` at
-step 10. Excused records do not count in that rule, but a record whose
-handshake may fall in the cycle does when another waits behind the
-candidate, so that a loss never takes a record that is not excused to a
-fourth pick after its handshake.
+Outside the held cases the issue stage picks every record at most 3 cycles
+after its handshake, so its window update comes at most 12 cycles after the
+handshake. Records wait in handshake order in the FB queue, on ``s_fb`` and
+in the skid's second entry, and each pick issues the oldest of them unless
+the candidate gives its bank up. The candidate does so only when the record
+ages show that no record that is not excused would then be picked more than
+3 cycles after its handshake. Since a third record left at issue is
+refused, a record meets at most one older record at issue, and it loses a
+cycle at most once. The port stop falls before the handshake, so a record
+that it keeps out has not started its count.
 
 The store checker holds every record to 10 cycles from ``s_fb`` to the
 window update, plus one cycle for each older record that issues while it
-waits at issue and the cycles it spends held. It tells each record's
-handshake from the records that appear on ``s_fb`` and ``s_fb_behind``, and
-holds every record to 12 cycles from the handshake unless it was held, or a
-held record no younger than it issued after its handshake or has yet to
-issue at its window update. The issue checker holds every
-record to 4 cycles from its handshake to its issue in the same way, unless
-it is excused. ``make test T=store_fb_takes`` crowds one bank with feedback
-and grant work while a command and a SCRUB wait to take it, and measured at
-most 12 cycles from the handshake, and a maintenance operation kept from
-its bank in at most 2 picks in a row, both bounds reached. ``make test
-T=store_fb_takes_timers`` runs the same with a timer period of about 1,300
-cycles, so that timeout operations take the bank as well, and
-``store_maint_takes`` and ``store_grant_share`` require the command and
-timeout operation runs of 4 cycles and the grant work run of 2 cycles to be
-reached (verification plan, Issue stage bounds).
+waits at issue, one for each stand-in that issues past it while its
+connection is not held, and the cycles it spends held. It tells each
+record's handshake from the records that appear on ``s_fb`` and
+``s_fb_behind``, and holds every record to 12 cycles from the handshake
+unless it was held, or a held record no younger than it issued after its
+handshake or has yet to issue at its window update. The issue checker
+holds every record to 4 cycles from its handshake to its issue in the same
+way, unless it is excused, and checks that no record passes its handshake
+while ``s_fb_hold`` is high. ``make test T=store_fb_takes`` crowds one bank
+with feedback and grant work while a command and a SCRUB wait to take it,
+and measured at most 12 cycles from the handshake, and a maintenance
+operation kept from its bank in at most 2 picks in a row, both bounds
+reached. ``make test T=store_fb_takes_timers`` runs the same with a timer
+period of about 1,300 cycles, so that timeout operations take the bank as
+well, and ``store_maint_takes`` and ``store_grant_share`` require the
+command and timeout operation runs of 4 cycles and the grant work run of 2
+cycles to be reached (verification plan, Issue stage bounds).
+``store_stand_in`` spreads the feedback over three banks and requires a
+stand-in, and ``store_port_stop`` requires a record kept from its handshake
+by the port stop.
 
 Reset
 -----
