@@ -1489,10 +1489,10 @@ connection can reach it together, the outcome is stated here.
   a feedback record kept a bank that grant work or a maintenance operation
   would otherwise have taken, ``s_axis_fb_tready`` is low. A feedback record
   therefore gives its bank up at most once, and its window update comes
-  within the 12-cycle bound unless it is excused. A maintenance operation is kept from its bank
-  by feedback in at most two cycles in a row, so a command, and a timeout
-  operation while no command can issue, issues at the latest in the fourth
-  cycle in a row in which it can. Grant work gets a bank in at least one of
+  within the 12-cycle bound unless it is excused. A maintenance operation is
+  kept from its bank by feedback in at most two cycles in a row, so a
+  command, and a timeout operation while no command can issue, issues at the
+  latest in the fourth cycle in a row in which it can. Grant work gets a bank in at least one of
   any three cycles in a row in which it needs the bank and feedback wants
   it; a cycle in which a maintenance operation takes the bank is not such a
   cycle.

@@ -31,11 +31,11 @@ feedback events a       0.95         0.982 (196,422 in 200,000)      yes   ``sys
 cycle
 feedback latency        12 cycles    12 cycles over 199,732 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.991 (198,134 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.990 (198,045 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.984 (196,828 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.995 (199,083 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 200,165 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 202,413 events   yes   ``system_throughput_full_size``
 size (maximum)
 grants a cycle, every   0.95         0.986 (197,264 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
@@ -48,11 +48,20 @@ floor (maximum)
 acknowledgement lag,    1 us, the    246 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
-grants a cycle, two     0.95         0.965 (193,031 in 200,000)      yes   ``system_throughput_banks``
+grants a cycle, two     0.95         0.956 (191,251 in 200,000)      yes   ``system_throughput_banks``
 heavy banks
-feedback events a       0.95         0.945 (188,935 in 200,000)      no    ``system_throughput_banks``
+feedback events a       0.95         0.974 (194,841 in 200,000)      yes   ``system_throughput_banks``
 cycle, two heavy banks
-feedback latency, two   12 cycles    12 cycles over 199,815 events   yes   ``system_throughput_banks``
+feedback latency, two   12 cycles    12 cycles over 206,060 events   yes   ``system_throughput_banks``
+heavy banks (maximum)
+grants a cycle, 256     0.95         0.943 (188,654 in 200,000)      no    ``system_throughput_skew``
+connections on two
+heavy banks
+feedback events a       0.95         0.977 (195,453 in 200,000)      yes   ``system_throughput_skew``
+cycle, 256 connections
+on two heavy banks
+feedback latency, 256   12 cycles    12 cycles over 209,080 events   yes   ``system_throughput_skew``
+connections on two
 heavy banks (maximum)
 paced releases within   99%          100% (48,041 of 48,041), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
@@ -575,6 +584,9 @@ full size           96fbfae       58 min       115.1           0.0
 full size           544d7e7       58 min       79.6            0.0
 full size           296a94d       62 min       79.6            0.0
 1,024 connections   296a94d       54 min       160.2           0.0
+full size           20d9efb       88 min       79.6            0.0
+full size           2a1cd74       52 min       139.6           0.0
+1,024 connections   2a1cd74       42 min       196.8           0.0
 ==================  ============  ===========  ==============  =========
 
 The runs before commit ab9588e left every path from ``rst`` untimed, by a
@@ -605,8 +617,7 @@ have 793.9 ps from ``reset_reg`` and 672.2 ps from ``rst``, which now
 reaches ``s_axil_wready`` through the write handshake. The estimate covers
 4,253 nets with 42,618 loads. No 1,024-connection run was made of it.
 
-Commit 296a94d drives the AXI4-Lite write readies from a register, and its
-RTL is that of the current tree. Its RTL differs from that of 544d7e7 (the
+Commit 296a94d drives the AXI4-Lite write readies from a register. Its RTL differs from that of 544d7e7 (the
 RTL of ac07d0d) only in that port, and both full-size runs give the same
 ten worst paths, from the control law's ``cwnd_reg[1]`` back to
 ``cwnd_reg``, at a logic depth of 44, with 79.6 to 82.6 ps of slack. The
@@ -622,6 +633,26 @@ loads at 1,024 connections. The block takes 1,268 macros at full size
 (calendar 320, store 948) and 264 at 1,024 connections (calendar 119,
 store 145). The full-size runs of 544d7e7 and 296a94d overlapped, and
 both runs of 296a94d ran beside the tests of other work.
+
+Commit 20d9efb has the RTL of 296a94d, and its full-size run gives the
+same worst paths and slack. The runs of 2a1cd74 are of the issue stage
+with the feedback stand-in and the port stop. Their RTL was taken from the
+work tree before the commit and differs from the commit's in one comment
+of ``lcc_issue_pick.v``. At full size the worst path starts at a read data
+output of a bank's record macro
+(``u_store/u_datapath.u_banks/g_bank[3].u_record``) and ends at the
+timeout operation's product register (``u_store/u_timeout/u_op/a_product_reg``),
+at a logic depth of 41, and the ten worst paths have 139.6 to 157.0 ps of
+slack. The control law's ``cwnd_reg`` loop is not among them, although
+the law is the same as in 296a94d, so that loop's margin moves by more
+than 60 ps from one run to another. At 1,024 connections the worst paths
+start at the release pipeline's stage address register and end at the
+window's ``live_reg`` and the control law's inflight operand, at a logic
+depth of 39 to 43, with 196.8 to 216.4 ps. The estimate of the reset tree
+covers 4,189 nets with 41,973 loads at full size and 3,811 nets with 38,198
+loads at 1,024 connections. The macros are those of 296a94d, 1,268 and
+264. Both runs of 2a1cd74 and the run of 20d9efb ran beside the tests of
+other work.
 
 Commit 087efde is the tree before the read stage of the RAM wrapper. In
 both of its runs the worst paths ran from the maintenance operation's

@@ -1531,8 +1531,9 @@ system_throughput_full_size, system_throughput_banks and
 system_throughput_skew (``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay
 within its processor-time budget. The first two need about 8.4 million
 cycles each, the third and the fifth simulate 8,192 connections against the
-model, and the last two are known failures. ``make test-long`` runs those
-five on the plain build, and the system results give their last figures.
+model, and the fourth runs 210,000 cycles with the timers at their largest
+rate. ``make test-long`` runs those five on the plain build, and the system
+results give their last figures.
 ``coverage-summary`` checks the coverage of the tests that CI ran.
 ``make coverage`` runs every top-level test, those five included, and the
 same check under ``build/coverage``, and ``make coverage T="..."`` runs a

@@ -85,8 +85,8 @@ the end.
 | `make formal-long` | the proofs that take longer than the ten minutes a proof has in `make formal`: `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan, and `calendar_bound`; an hour a proof; not run in CI; times and results in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
-| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the four tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
-| `make test-long` | the four tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, and `system_throughput_banks`, a known failure (known issues) |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the five tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
+| `make test-long` | the five tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, `system_throughput_banks`, and `system_throughput_skew`, a known failure (known issues) |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing or WNS is negative; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | OpenROAD-flow-scripts floorplan, placement, CTS, global and detailed route and final report on ASAP7 from `syn/` at 1,024 connections with 8 paths, both corners (WC, BC) and 2.2 ns, then `syn/pnr_report.py`, which prints for each stage (floorplan, place, cts, grt, route, finish) whether it was reached and, if so, setup WNS and TNS and hold slack at each corner, area, utilization, macro count, the DRC count of OpenROAD's own checks (the detailed router's at route and finish), the unrouted nets at route and finish and the worst path of each corner, and fails on a stage not reached or a figure missing, and when the last stage reached has negative setup or hold slack at either corner, global route overflow (at grt), DRC violations (at route or finish) or an unrouted net; from CTS on the port delays are taken from a register of the clock tree and widened to its earliest and latest register at each corner (`syn/pnr_port_reference.tcl`), and the report fails a later stage whose tree leaves that span; `make pnr PNR_TOP=<module>` lays out one module alone at full size, sharing the synthesis of `make synth SYNTH_TOP=<module>`; `NUM_CORES=n` sets the threads; not run in CI, and the whole block does not fit a 24 GB machine (results manual, Layout) |
@@ -106,9 +106,10 @@ packages none of these.
 | grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
 | feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
 | feedback handshake to new window, every event of that run | at most 12 cycles | 12 (194 of 199,732 events) | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.991, 0.984, 12, on the plain build | `make test-long` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.990, 0.995, 12, on the plain build | `make test-long` |
 | the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.986, 0.973, 12, with 9.9% of acknowledgements back-to-back and at most 246 ns late | `make test T=system_throughput_timers` |
-| the same three with 882 open connections, 29% of them on each of two store banks, timers at one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.965 grants and 0.945 feedback events a cycle (fails, known issues), 12 | `make test T=system_throughput_banks` |
+| the same three with 882 open connections, 29% of them on each of two store banks, timers at one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.956, 0.974, 12, with `s_axis_fb_tready` low in 5,159 of 200,000 cycles | `make test T=system_throughput_banks` |
+| the same three with 256 open connections, 75, 54, 74 and 53 of them on the four store banks, timers at one fire in 32 cycles, one acknowledgement in nine split however late | 0.95, 0.95, 12 cycles | 0.943 grants a cycle (fails, known issues), 0.977 feedback events, 12, at seed 1, and 0.943, 0.977 and 12 at seed 2 | `make test T=system_throughput_skew` |
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 28,510 events and 64 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,041 exact | `make test T=system_pacing` |
@@ -123,12 +124,12 @@ packages none of these.
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
-| top-level tests at random initial values of seeds 2 and 3 | every one passes | on e80ba5c, 68 of 68 at seed 2, two of them only when run again with a wall-clock limit of 5,400 s, and 66 of 68 at seed 3, where `top_release_beyond_horizon` and `top_timer_lossless_rates` hit their limits of 1,800 s and 900 s on a machine at a load of about 20, which is no result. Run again at seed 3 with the 5,400 s limit on f6a4cf0, both passed (3,304 s and 600 s) | `make test T=... SEED=2 TEST_DIR=build/seed2` |
+| top-level tests at random initial values of seeds 2 and 3 | every one passes | 88 of the 90 tests that CI runs at each seed on dbca03a, the tree before the feedback stand-in and the scoreboard's mend, the two failures the known `system_noisy` and `top_bank_long_stalls`, which passes since; the bound checkers start at their first reset, which seeds 2 and 3 had stopped at the first edge; not run again on this tree | `make test T=... SEED=2 TEST_DIR=build/seed2` |
 | RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (486 of 498) and 95.6% (897 of 938) over 89 tests, tree of bfb8711 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
-| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 79.6 ps and 1,024 connections 160.2 ps, TNS 0, on 296a94d, whose RTL is this tree's; full size 79.6 ps on 544d7e7, before the registered AXI4-Lite write readies, and 115.1 ps on 96fbfae, before the skids gave their second entry, on the same control law loop; on ab9588e, before the intake wait and the AXI4-Lite and backoff changes, full size 177.3 ps and 1,024 connections 194.6 ps (f6a4cf0, with the reset untimed, gave 2.7 ps and 190.4 ps) | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on 296a94d (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 259.6 ps (264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
+| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 139.6 ps and 1,024 connections 196.8 ps, TNS 0, on the RTL of 2a1cd74, which differs from this tree's in one comment; 79.6 ps and 160.2 ps on 296a94d, before the feedback stand-in, whose full-size worst path was the control law's `cwnd_reg` loop | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on the RTL of 2a1cd74 (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps before the feedback stand-in (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 108.0 ps (259.6 ps before the feedback stand-in, 264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
 The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of bfb8711 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed and the known failures `system_noisy` and `top_bank_long_stalls` ran and failed as listed, every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (486 of 498), 95.6% of branches (897 of 938) and 73 of 73 cover points. The run used 94.9 processor-minutes (5,352 s user and 343 s system) in 17 minutes on an 8-core machine shared with the tests of other work. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone. Later commits change only the README and the results manual.
 
@@ -136,12 +137,11 @@ The system results manual defines each measurement. In the last local run of `.c
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of 296a94d, whose RTL is this tree's, gives WNS 79.6 ps and TNS 0 at full size, on the control law's loop from `cwnd_reg` back to itself at a logic depth of 44, and `make synth SYNTH_VARIANT=pnr` gives 160.2 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The same loop had 115.1 ps in the run of 96fbfae, whose law is the same, so its margin moves by about 35 ps between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
-| Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, one cycle later than before its pipelining, so `s_fb` to the new window is 10 cycles. A record loses its bank at most once, never after it has waited at issue, and never while a younger record past its `s_axis_fb` handshake waits behind it, unless that record is excused because a held record no younger than it issues after its handshake. So the 12-cycle bound from the handshake holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` proves it to 30 cycles. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare (194 of 199,732 events in `system_throughput`, 303 of 197,850 in `system_throughput_timers`). |
-| Store issue starvation bounds | failing, specified | A record loses its bank at most once, proven in every reachable state by k-induction at depth 5 with invariants of the issue stage, at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`). The other three bounds of the specification's Ordering section fail at 16 connections, which `make formal` reports as known failures: a maintenance operation kept from its bank by feedback in at most two picks in a row (`store_issue_refuted`, three picks at step 81), a command, and a timeout operation while no command can issue, that could issue in at most four cycles in a row (`store_issue_command_refuted`, five cycles at step 81), and grant work that gets a bank in at least one of any three cycles in a row in which it needs the bank and feedback wants it (`store_issue_grant_refuted`, none of three at step 78). In each run a command has waited 64 counted cycles behind an arrival of its connection and holds that connection's feedback; records of another connection of the bank pass the held record, arrival credit goes for a cycle, which ends the hold, the released record keeps its bank because the record behind it could issue, and that record has then waited and keeps the bank in turn. The rules of the Ordering section allow each of these steps, so the rules and the bounds disagree, and the design is unchanged. Two changes of rule were tried on a copy and not kept: a record that was itself held keeps its bank only if it has waited or may not lose it, and a record that waited only behind a held record's issue is not marked as waited. Each makes the three chain runs pass, at depths 84, 84 and 80, with the other store issue proofs unchanged, but each fails `store`, whose feedback check allows 11 cycles from `s_fb` plus only the cycles in which the record's own connection was held, and so no cycle for a record behind another connection's held record, which the specification excuses (records of 20 and 14 cycles). The first form also mapped deeper in `lcc_issue_pick` (195.2 ps against 264.0 ps alone). At 8 connections a bank has too few connections for the chain: the command bound is proven there in every reachable state (`store_issue_command`), and the maintenance and grant work bounds hold to 30 cycles (`store_issue`, `store_issue_grant`), a depth that never reaches a feedback hold, while their induction steps fail on this chain. On the earlier issue stage the first three were refuted at steps 8, 8 and 7: records that queued up behind one held for insert credit each kept their bank for the one behind, and a record did not yield its bank to grant work whose queue head had its entry, read even when the queue was empty. Records behind a held record are now excused and do not make a record keep its bank, and the own-entry check is gone, since the order of feedback and grant work of one connection is free. The grant bound was stated as one cycle in three while no maintenance operation takes the bank, and its proof counted the conflicts on a bank with other cycles between them. Counted that way it cannot hold with the 12-cycle bound, since a loss on one bank leaves records on another keeping their banks, so it now counts cycles in a row, and a cycle in which a maintenance operation takes the bank is not one of them (formal proofs manual, Store issue). The unit tests that failed on the grant bound are renamed `formal_store_issue_bounds` and `formal_store_issue_takes_bounds` and pass, and `store_fb_takes`, `store_maint_takes` and `store_grant_share` reach each bound exactly. |
-| Feedback throughput on two heavy banks | failing test | `system_throughput_banks` opens 882 connections, 29% of them on each of store banks 0 and 2, runs the timers at one fire in 32 cycles and offers a request and a feedback record in every cycle. The port takes 0.945 feedback events a cycle against 0.95, with `s_axis_fb_tready` low in 11,065 of the 200,000 cycles, while grants reach 0.965 and every window update comes within 12 cycles. In runs on the tree before the registered AXI4-Lite write readies, the same number of connections spread evenly over the banks gave 0.974, and the skewed set with no timer fires 0.953. A feedback record has one cycle to spare against the 12-cycle bound, so the oldest record gives its bank up, to grant work that lost the last conflict there or to a maintenance operation, only when no other record can issue, and the port then stops for a cycle so that the wait stays ahead of the handshake. Each such loss is a cycle without a feedback issue, and two heavy banks make the conflicts frequent. The target is not met for such sets of open connections. |
+| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of the RTL of 2a1cd74, which differs from this tree's in one comment, gives WNS 139.6 ps and TNS 0 at full size, from a bank's record macro to the timeout operation's product register at a logic depth of 41, and `make synth SYNTH_VARIANT=pnr` gives 196.8 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The control law's `cwnd_reg` loop, the worst path of the runs before at 79.6 ps, is not among the ten worst of this run, so its margin moves by tens of picoseconds between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
+| Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, so `s_fb` to the new window is 10 cycles and a record has one cycle to spare against the 12-cycle bound. Each record carries its age since its `s_axis_fb` handshake, and the oldest record that can issue gives its bank up only when it has not lost a cycle before and no record that is not excused would then be picked more than 3 cycles after its handshake. So the 12-cycle bound holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` holds it to 30 cycles. The store checker credits a record with the cycles in which a younger record stands in for an older one, so its own bound is looser than 12 there, while the issue checker's bound from the handshake is not. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
+| Store issue starvation bounds | weakness, specified | A record gives its bank up at most once, proven in every reachable state by k-induction at depth 5 at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`), and a command, and a timeout operation while no command can issue, could issue in at most 4 cycles in a row, proven at 8 connections at depth 10 (`store_issue_command`). The maintenance bound (kept from its bank in at most two picks in a row), the grant work bound (a bank in one of any three cycles in a row in which it needs it and feedback wants it) and the latency claim hold to 30 cycles at 8 connections, and the maintenance, command and grant bounds to 30 cycles at 16 connections, in bounded runs only. The chain runs that refuted three of these bounds at 16 connections under the earlier rules no longer find a counterexample and are gone. The maintenance induction step fails at depths 5 and 10 from a state in which a maintenance operation takes a bank from two excused records, each of which then keeps it as candidate, and a third pick keeps it for a record that would otherwise be late. A bounded run from reset found no such state to 45 cycles, so whether a run reaches it is not known. The grant induction step fails at depth 10 and a bounded run to 43 cycles was stopped undecided, and the command induction step at 16 connections fails at depth 10. A command holds feedback only after 64 counted cycles, which no bounded run reaches, and with such holds the bounds are checked in simulation only, by the issue checker (formal proofs manual, Store issue). |
+| Grant throughput on two heavy banks with feedback saturated | failing test | `system_throughput_skew` opens 256 connections, 75, 54, 74 and 53 on store banks 0 to 3, runs the timers at one fire in 32 cycles, offers a request in every cycle and splits one acknowledgement in nine however late it is, so the offered feedback records outnumber what the port takes. The port now takes 0.977 feedback events a cycle, and grants fall to 0.943 against 0.95, with the intake refused by a full bank queue in about 9,000 of the 200,000 cycles. On the tree before the feedback stand-in the same test gave 0.962 grants and 0.949 feedback events, so the two figures have not yet been met together for such a set. A younger record now stands in for the oldest one when it gives its bank up, on a bank that grant work does not need, so feedback loses no cycle to the conflict, and feedback takes the bank capacity that its losses left to grant work before. Grant work needs a bank only when it cannot issue as many operations on the others, which does not see a bank's arrival queue filling, so the arrival queues of banks 0 and 2 fill and stop the intake. `system_throughput_banks`, with 29% of 882 connections on each of two banks and its acknowledgements unsplit when late, meets both at 0.956 and 0.974. |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
-| Bank contention with long output stalls | failing test | `top_bank_long_stalls` puts feedback, grant work, commands and timeout operations on one store bank and holds the output low for up to 300 cycles. Its scoreboard fails on this tree. A probe leaves ahead of a grant of its connection that was decided before the probe's fire, which the specification allows, since probes are not ordered with grants. The scoreboard applies that grant after the fire, so it finds the grant's path slot no longer in the draw ("entropy matches no used slot with a score") and asks for an FB_ACKED_CLAMP count of 7 where the design counted 0, since the design credits the grant's bytes to the old bucket. The registered AXI4-Lite write readies take each register write a cycle later, which moves the test's traffic onto this case. On the tree before that change the test passed and no grant left after the probe of a later fire of its connection. On this tree four do, and the scoreboard reports an error at the first of them and a counter mismatch when it reads the counters. The fault is in the scoreboard's order of a release and a fire, not in the design, and the test stays in `dv/known_fail.mk` until the scoreboard applies such a release before the fire. None of the contention tests sees a loss of a few cycles at the issue stage, since their grant count per window of 2,048 cycles has only 14% to 16% margin over the one-in-three rule. |
 | Feedback of one connection behind its timeout operations | weakness, specified | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. On the tree with the fix of the issue stage's starvation bounds the issue checker stopped it: record 10401 issued 5 cycles after its `s_axis_fb` handshake. The design was right. A record of connection 0 was held at issue behind its timeout operation, which had waited 64 cycles, and the records of other connections accepted behind it issued past it and, being excused, each gave its bank up once, as the specification's Ordering section allows. Record 10401 waited behind one such loss and made one of its own, and the held record issued 12 cycles after it. The issue checker and then the store checker excused a record only once the held record had issued, not while it had yet to issue, which the specification also excuses. Both checks and the proof's latency claim now count that case, the design is unchanged, and the test passes with its own latency check: 13 records held behind a timeout operation and 9 accepted behind them are final 13 to 31 cycles after their handshake, every other record within 12 (verification plan, Bank contention tests). `store_issue_latency` could not find the case, since in its 30 cycles no command or timeout operation waits the 64 cycles after which it holds feedback, and insert credit holds every record at once, so no record passes a held one. A harness at 8 connections that starts as the refuted chains do, with a command holding feedback from cycle 70, and leaves its inputs free from then on found the case under the earlier claim at step 78, and with the claim of the specification found no failure to 82 cycles, so it is not kept (formal proofs manual, Store issue). The issue stage and its checker also count a record that waits for insert credit as held, which the specification does not list among the held cases. The store checker does not, so such a record is still held to the 12-cycle bound from its handshake, and every test passes it. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
@@ -149,7 +149,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
-| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size` and the known failure `system_throughput_banks`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests. |
+| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks` and the known failure `system_throughput_skew`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
 | Planted faults | weakness | The table has 157 rows over every RTL file with logic, and every row ran against its unit tests on the RTL of f6a4cf0. M10 and M119 left it when their lines went, and M170 to M177 were drawn from the files changed since. 29 rows of those files, the rows that moved and the new ones, ran again on the RTL of 96fbfae, and 28 were killed. The other rows of those files last ran on f6a4cf0, except M21 and M160 of the AXI4-Lite port, which ran again on this tree and were killed. M173, which makes the issue queues miss a marked arrival of the command's connection in the cycle it enters the queue, is killed by `store_command_intake_own`, whose marked arrivals are of the command's own connection (verification plan, Planted faults). 151 rows are killed (96.2%, against 95%). M143, M145 and M136 survived their first tests. M143 is killed by `store_scrub`, the only store test that drives the scrub port, which its tests column now lists, and M145 and M136 by new tests (`store_last_live`, `store_release_turns`). M159 did not build and was dropped. M15, M59, M132 and M133 are waived on equivalence miters that ran on that tree, and M46 and M92 change only an order or a start-up cycle that the specification leaves free. Four kills came from top-level tests in the rows' tests columns: M34 and M35, whose file has no unit testbench, and M41 and M116, which survived `store` and `store_timers` and were killed by `top_timer_late_fire`, whose late fire's next due tick the store tests do not tell apart. Without them the unit benches killed 147 rows (93.6%). M38 to M41 were drawn before `store_timers` existed, and their columns now list it as `draw.py` does. M39 is killed by it. The rows of the connection store, the issue pick and the forwarding search moved with the split of the store and the tidy-up of those files, were re-pointed and ran again on fdc5df0, and all eleven were killed. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the thirty rows of `MUTANT_CI_ROWS`. |
