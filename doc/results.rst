@@ -26,10 +26,10 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.989 (197,718 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.982 (196,422 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.986 (197,235 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.995 (198,902 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 199,732 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 202,231 events   yes   ``system_throughput``
 (maximum)
 grants a cycle, full    0.95         0.990 (198,045 in 200,000)      yes   ``system_throughput_full_size``
 size
@@ -37,15 +37,15 @@ feedback events a       0.95         0.995 (199,083 in 200,000)      yes   ``sys
 cycle, full size
 feedback latency, full  12 cycles    12 cycles over 202,413 events   yes   ``system_throughput_full_size``
 size (maximum)
-grants a cycle, every   0.95         0.986 (197,264 in 200,000)      yes   ``system_throughput_timers``
+grants a cycle, every   0.95         0.986 (197,110 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
-feedback events a       0.95         0.973 (194,568 in 200,000)      yes   ``system_throughput_timers``
+feedback events a       0.95         0.992 (198,326 in 200,000)      yes   ``system_throughput_timers``
 cycle, every timer at
 the floor
-feedback latency,       12 cycles    12 cycles over 197,850 events   yes   ``system_throughput_timers``
+feedback latency,       12 cycles    12 cycles over 201,690 events   yes   ``system_throughput_timers``
 every timer at the
 floor (maximum)
-acknowledgement lag,    1 us, the    246 ns                          yes   ``system_throughput_timers``
+acknowledgement lag,    1 us, the    216 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
 grants a cycle, two     0.95         0.956 (191,251 in 200,000)      yes   ``system_throughput_banks``
@@ -63,9 +63,9 @@ on two heavy banks
 feedback latency, 256   12 cycles    12 cycles over 209,080 events   yes   ``system_throughput_skew``
 connections on two
 heavy banks (maximum)
-paced releases within   99%          100% (48,041 of 48,041), 99th   yes   ``system_pacing``
+paced releases within   99%          100% (48,009 of 48,009), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 48,041             yes   ``system_pacing``
+paced release time      every one    every one of 48,009             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9718 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs of the start

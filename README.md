@@ -103,35 +103,35 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.989 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.982 | `make test T=system_throughput` |
-| feedback handshake to new window, every event of that run | at most 12 cycles | 12 (194 of 199,732 events) | `make test T=system_throughput` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.986 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.995 | `make test T=system_throughput` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 12 (2,827 of 202,231 events) | `make test T=system_throughput` |
 | the same three at full size | 0.95, 0.95, 12 cycles | 0.990, 0.995, 12, on the plain build | `make test-long` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.986, 0.973, 12, with 9.9% of acknowledgements back-to-back and at most 246 ns late | `make test T=system_throughput_timers` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.986, 0.992, 12, with 9.8% of acknowledgements back-to-back and at most 216 ns late | `make test T=system_throughput_timers` |
 | the same three with 882 open connections, 29% of them on each of two store banks, timers at one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.956, 0.974, 12, with `s_axis_fb_tready` low in 5,159 of 200,000 cycles | `make test T=system_throughput_banks` |
 | the same three with 256 open connections, 75, 54, 74 and 53 of them on the four store banks, timers at one fire in 32 cycles, one acknowledgement in nine split however late | 0.95, 0.95, 12 cycles | 0.943 grants a cycle (fails, known issues), 0.977 feedback events, 12, at seed 1, and 0.943, 0.977 and 12 at seed 2 | `make test T=system_throughput_skew` |
-| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 28,510 events and 64 applies | `make test T=top_apply_latency` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 30,918 events and 64 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,041 exact | `make test T=system_pacing` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,009 exact | `make test T=system_pacing` |
 | lossless network, 16 slots on 8 paths, 1, 4, 16 and 64 grants a period, 100 periods | no slot timed out or recycled, no epoch change | none; probes 25, 62, 98 and 1; the 64-grant connection's busiest slot 1.20 times its quietest (bound 1.5) | `make test T=top_timer_lossless_rates` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 151 of 157 rows (96.2%): every row run on the RTL of f6a4cf0, and 29 rows of the files changed since, the moved rows and M170 to M177, run again on the RTL of 96fbfae, where 28 were killed, M173 is killed by `store_command_intake_own` on this tree, and the two rows of the AXI4-Lite port ran again on this tree and were killed; M15, M59, M132 and M133 waived on equivalence miters that held on f6a4cf0, M46 and M92 change only an order or a start-up cycle; four kills came from top-level tests of the rows' tests columns, without which 147 (93.6%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
-| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of bfb8711; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
+| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of 65eca10; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 88 of the 90 tests that CI runs at each seed on dbca03a, the tree before the feedback stand-in and the scoreboard's mend, the two failures the known `system_noisy` and `top_bank_long_stalls`, which passes since; the bound checkers start at their first reset, which seeds 2 and 3 had stopped at the first edge; not run again on this tree | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (486 of 498) and 95.6% (897 of 938) over 89 tests, tree of bfb8711 | `make ci` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.1% (902 of 948) over 89 tests, tree of 65eca10 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
 | WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 139.6 ps and 1,024 connections 196.8 ps, TNS 0, on the RTL of 2a1cd74, which differs from this tree's in one comment; 79.6 ps and 160.2 ps on 296a94d, before the feedback stand-in, whose full-size worst path was the control law's `cwnd_reg` loop | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on the RTL of 2a1cd74 (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps before the feedback stand-in (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 108.0 ps (259.6 ps before the feedback stand-in, 264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of bfb8711 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed and the known failures `system_noisy` and `top_bank_long_stalls` ran and failed as listed, every proof of `make formal` held and the three refuted store issue bounds were reported as known, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (486 of 498), 95.6% of branches (897 of 938) and 73 of 73 cover points. The run used 94.9 processor-minutes (5,352 s user and 343 s system) in 17 minutes on an 8-core machine shared with the tests of other work. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. CI now runs thirty of those rows, and the compiler cache compiles the Verilator runtime once for the plain models and once for the coverage models of a run, and lets a planted fault's copy reuse the compiled files that its change leaves alone. Later commits change only the README and the results manual.
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 65eca10 with an empty HOME, lint and elaboration were clean on every build, 193 tests passed and the known failure `system_noisy` ran and failed as listed, every proof of `make formal` held, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.1% of branches (902 of 948) and 73 of 73 cover points. The run used 105.6 processor-minutes (6,073 s user and 264 s system) in 23 minutes on an 8-core machine shared with the tests and syntheses of other work. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. Later commits change only the documents, the planted fault table and the list of known failures.
 
 ## Known issues
 
