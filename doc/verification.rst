@@ -1390,8 +1390,13 @@ File                        Rows and results on this tree
 ==========================  ===================================================
 ``lcc_conn_store``          M62 killed by ``store_timers``, M63 and M64 by
                             ``store``
-``lcc_issue_pick``          M06, M134 and M168 killed by ``store``, M136 by
-                            ``store_release_turns``
+``lcc_issue_pick``          M06 and M134 killed by ``store``, M136 by
+                            ``store_release_turns``, M178 by
+                            ``store_stand_in``, M180 by ``store_port_stop``.
+                            M168, the stand-in's lateness rule, and M179,
+                            the lateness threshold a cycle later, survived
+``lcc_store_issue``         M143 killed by ``store_scrub``
+``lcc_top``                 M120 killed by ``reset_ready``
 ``lcc_store_forward``       M03, M96, M97 and M169 killed by ``store``
 ==========================  ===================================================
 
