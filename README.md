@@ -152,7 +152,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks` and the known failure `system_throughput_skew`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
-| Planted faults | weakness | The table has 160 rows over every RTL file with logic, and every row ran against its unit tests on the RTL of f6a4cf0. M10 and M119 left it when their lines went, and M170 to M177 were drawn from the files changed since. 29 rows of those files, the rows that moved and the new ones, ran again on the RTL of 96fbfae, and 28 were killed. The other rows of those files last ran on f6a4cf0, except M21 and M160 of the AXI4-Lite port, which ran again on this tree and were killed. M173, which makes the issue queues miss a marked arrival of the command's connection in the cycle it enters the queue, is killed by `store_command_intake_own`, whose marked arrivals are of the command's own connection (verification plan, Planted faults). The issue stage's feedback stand-in moved the rows of `lcc_issue_pick`, `lcc_store_issue` and `lcc_conn_store`, removed the line of M168, and added the stand-in, the record ages and the port stop. M168 now plants a fault in the stand-in's lateness rule, and M178 to M180 drop the stand-in's grant work condition, move the lateness threshold a cycle on, and stop the port on any kept or owed bank. These rows and the moved ones, twelve in all, ran on this tree: ten were killed, and M168 and M179 survived their unit tests, since no store test makes a record late through the case each changes. Both stay in the table. 152 rows are killed (95.0%, against 95%). M143, M145 and M136 survived their first tests. M143 is killed by `store_scrub`, the only store test that drives the scrub port, which its tests column now lists, and M145 and M136 by new tests (`store_last_live`, `store_release_turns`). M159 did not build and was dropped. M15, M59, M132 and M133 are waived on equivalence miters that ran on that tree, and M46 and M92 change only an order or a start-up cycle that the specification leaves free. Four kills came from top-level tests in the rows' tests columns: M34 and M35, whose file has no unit testbench, and M41 and M116, which survived `store` and `store_timers` and were killed by `top_timer_late_fire`, whose late fire's next due tick the store tests do not tell apart. Without them the unit benches killed 148 rows (92.5%). M38 to M41 were drawn before `store_timers` existed, and their columns now list it as `draw.py` does. M39 is killed by it. The rows of the connection store, the issue pick and the forwarding search moved with the split of the store and the tidy-up of those files, were re-pointed and ran again on fdc5df0, and all eleven were killed. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the thirty rows of `MUTANT_CI_ROWS`. |
+| Planted faults | weakness | The table has 160 rows over every RTL file with logic, and every row ran against its unit tests on the RTL of f6a4cf0. M10 and M119 left it when their lines went, and M170 to M177 were drawn from the files changed since. 29 rows of those files, the rows that moved and the new ones, ran again on the RTL of 96fbfae, and 28 were killed. The other rows of those files last ran on f6a4cf0, except M21 and M160 of the AXI4-Lite port, which ran again on this tree and were killed. M173, which makes the issue queues miss a marked arrival of the command's connection in the cycle it enters the queue, is killed by `store_command_intake_own`, whose marked arrivals are of the command's own connection (verification plan, Planted faults). The issue stage's feedback stand-in moved the rows of `lcc_issue_pick`, `lcc_store_issue` and `lcc_conn_store`, removed the line of M168, and added the stand-in, the record ages and the port stop. M168 now plants a fault in the stand-in's lateness rule, and M178 to M180 drop the stand-in's grant work condition, move the lateness threshold a cycle on, and stop the port on any kept or owed bank. These rows and the moved ones, twelve in all, ran on this tree: ten were killed, and M168 and M179 survived their unit tests and `top_bank_contention`, `top_bank_stalls` and `top_apply_latency`. The issue checker's rule that a record gives its bank up only when none would be late reads the design's own lateness term, so only its separate 3-pick latency model can see these faults, and no test has pushed a record past it. M168 may be equivalent, if a head record that would be late has always lost a cycle already, but no equivalence proof has been run. Both stay in the table. 152 rows are killed (95.0%, against 95%). M143, M145 and M136 survived their first tests. M143 is killed by `store_scrub`, the only store test that drives the scrub port, which its tests column now lists, and M145 and M136 by new tests (`store_last_live`, `store_release_turns`). M159 did not build and was dropped. M15, M59, M132 and M133 are waived on equivalence miters that ran on that tree, and M46 and M92 change only an order or a start-up cycle that the specification leaves free. Four kills came from top-level tests in the rows' tests columns: M34 and M35, whose file has no unit testbench, and M41 and M116, which survived `store` and `store_timers` and were killed by `top_timer_late_fire`, whose late fire's next due tick the store tests do not tell apart. Without them the unit benches killed 148 rows (92.5%). M38 to M41 were drawn before `store_timers` existed, and their columns now list it as `draw.py` does. M39 is killed by it. The rows of the connection store, the issue pick and the forwarding search moved with the split of the store and the tidy-up of those files, were re-pointed and ran again on fdc5df0, and all eleven were killed. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the thirty rows of `MUTANT_CI_ROWS`. |
 | Planted fault waivers | weakness | The waivers of M15 and M59 rest on a SymbiYosys miter (`formal/cal_ready_planted.sby`) that assumes, as both users of the ready list guarantee, that a pop names a class that is not empty. The calendar checker asserts that in simulation, but no proof shows it at the top level. The waivers of M132 and M133 rest on a miter of the maintenance pick from a reset with free inputs (`formal/issue_maint_*_planted.sby`), which needs no assumption. All four proofs held on the RTL of f6a4cf0 under `make mutants`. CI does not run them. |
 | Reset in the test environment | weakness | `lcc_env::reset` marks the reset before it waits for the falling edge, so a reset called at a falling edge drops the stream valids a cycle before `rst` rises, which the stream checkers report. `top_reset_mid_traffic` waits for a clock edge first. |
 | RAM and record size | failing | The block's budget is 1,024 macros at full size and 256 at 1,024 connections. With wide lanes the two wheels take 532 and 184, down from 800 and 280, and the store's bank arrays 704 and 72 with 32 and 8 for the pool links, so the block is still over budget. The wheels need four node arrays each, because in one cycle the calendar makes three node writes and three node reads on 1R1W arrays, and the calendar's load copy of its head table (30 macros) stays, since diverting its inserts as the timer wheel now does would slow a cascade past its bound. The record is 308 bits against 256, five macro words where four are budgeted. The exposed and heard marks moved into bits 9 and 10 of each path slot and last_decrease is kept in ticks of 1,024 ns, which took it from 350 bits and the bank arrays from 768 and 80 macros (Yosys elaboration of `lcc_store_banks` at each size, not a make target). The carried marks stay in the record, because releases set them after the path array's write stage, and the boundary times are not narrowed to ticks. The store manual's Record layout lists every field and the three changes, with the rules of the specification each would change, that would bring the record to 256 bits. |
