@@ -819,20 +819,32 @@ endclass
 // on banks 0 to 3, with RTO_MIN at 20 ticks for one fire in 32 cycles.
 // About one random draw of 256 connections in a hundred is this uneven.
 // Connection 80 * j + 12 + b is the j-th one opened on bank b, so the set
-// needs NUM_CONN above 5,934.
+// needs NUM_CONN above 5,934. The plusarg +open_by_bank=a,b,c,d opens other
+// counts on banks 0 to 3. RTO_MIN stays at 20 ticks, so counts that do not
+// add up to 256 change the fire rate.
 class test_system_throughput_skew extends test_system_throughput_banks;
   localparam int RTO_MIN_TICKS = 20;
   localparam int BANK_STRIDE = 80;
   localparam int BANK_OFFSET = 12;
-  localparam int OPEN_BY_BANK[BANKS] = '{75, 54, 74, 53};
+  int open_by_bank[BANKS] = '{75, 54, 74, 53};
+  bit open_by_bank_valid = 1;
 
   function new(lcc_env env);
+    string counts;
+    int most = 0;
     super.new(env);
+    if ($value$plusargs("open_by_bank=%s", counts))
+      open_by_bank_valid = $sscanf(
+          counts, "%d,%d,%d,%d", open_by_bank[0], open_by_bank[1], open_by_bank[2], open_by_bank[3]
+      ) == BANKS;
+    foreach (open_by_bank[bank]) begin
+      if (open_by_bank[bank] < 0) open_by_bank_valid = 0;
+      if (open_by_bank[bank] > most) most = open_by_bank[bank];
+    end
     chosen.delete();
-    // bank 0 opens the most
-    for (int j = 0; j < OPEN_BY_BANK[0]; j++)
+    for (int j = 0; j < most; j++)
       for (int bank = 0; bank < BANKS; bank++)
-        if (j < OPEN_BY_BANK[bank]) chosen.push_back(BANK_STRIDE * j + BANK_OFFSET + bank);
+        if (j < open_by_bank[bank]) chosen.push_back(BANK_STRIDE * j + BANK_OFFSET + bank);
     connections = chosen.size();
     split_when_late = 1;
   endfunction
@@ -851,6 +863,10 @@ class test_system_throughput_skew extends test_system_throughput_banks;
   endfunction
 
   task body();
+    if (!open_by_bank_valid || chosen.size() == 0) begin
+      error("+open_by_bank takes four counts of zero or more, not all zero, as in 75,54,74,53");
+      return;
+    end
     if (chosen[$] >= NUM_CONN) begin
       error($sformatf("connection %0d of the set is beyond NUM_CONN %0d", chosen[$], NUM_CONN));
       return;
