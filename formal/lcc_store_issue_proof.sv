@@ -414,12 +414,14 @@ INSERT_DEPTH
   // and is asserted beside the claims, so that the induction step of an
   // unbounded proof may take it as given in the cycles before the one it
   // checks.
-  localparam CLIENT_DEPTH = 8;
+  localparam CLIENT_DEPTH = 16;
+  localparam CLIENT_INDEX_WIDTH = $clog2(CLIENT_DEPTH);
+  localparam CLIENT_COUNT_WIDTH = CLIENT_INDEX_WIDTH + 1;
   localparam CMD_FB_HOLD_WAIT = 64;
 
   wire [ADDR_WIDTH-1:0] enq_entry_addr[0:NUM_BANKS*CLIENT_DEPTH-1];
-  wire [2:0] enq_read[0:NUM_BANKS-1];
-  wire [3:0] enq_count[0:NUM_BANKS-1];
+  wire [CLIENT_INDEX_WIDTH-1:0] enq_read[0:NUM_BANKS-1];
+  wire [CLIENT_COUNT_WIDTH-1:0] enq_count[0:NUM_BANKS-1];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
     for (genvar index = 0; index < CLIENT_DEPTH; index++) begin : g_entry
@@ -428,17 +430,17 @@ INSERT_DEPTH
     end
     assign enq_read[bank]  = u_issue.u_queues.enq_read_reg[bank];
     assign enq_count[bank] = u_issue.u_queues.enq_count_reg[bank];
-    wire [2:0] enq_span = u_issue.u_queues.enq_write_reg[bank] - u_issue.u_queues.enq_read_reg[bank];
-    wire [3:0] rel_count = u_issue.u_queues.rel_count_reg[bank];
-    wire [2:0] rel_span = u_issue.u_queues.rel_write_reg[bank] - u_issue.u_queues.rel_read_reg[bank];
+    wire [CLIENT_INDEX_WIDTH-1:0] enq_span = u_issue.u_queues.enq_write_reg[bank] - u_issue.u_queues.enq_read_reg[bank];
+    wire [CLIENT_COUNT_WIDTH-1:0] rel_count = u_issue.u_queues.rel_count_reg[bank];
+    wire [CLIENT_INDEX_WIDTH-1:0] rel_span = u_issue.u_queues.rel_write_reg[bank] - u_issue.u_queues.rel_read_reg[bank];
 
     always @* begin
       if (started_reg && INVARIANTS) begin
         // queue occupancy within the depth and equal to the pointers' span
         assert (enq_count[bank] <= CLIENT_DEPTH);
-        assert (enq_span == enq_count[bank][2:0]);
+        assert (enq_span == enq_count[bank][CLIENT_INDEX_WIDTH-1:0]);
         assert (rel_count <= CLIENT_DEPTH);
-        assert (rel_span == rel_count[2:0]);
+        assert (rel_span == rel_count[CLIENT_INDEX_WIDTH-1:0]);
         // ready only with room in every queue
         assert (!u_issue.u_queues.enq_ready_reg || enq_count[bank] < CLIENT_DEPTH);
         assert (!u_issue.u_queues.rel_ready_reg || rel_count < CLIENT_DEPTH);
@@ -448,15 +450,15 @@ INSERT_DEPTH
 
   // an arrival of the command's connection among the arrivals it waits for
   wire [BANK_WIDTH-1:0] cmd_bank = cmd_conn_reg[BANK_WIDTH-1:0];
-  wire [3:0] cmd_older = u_issue.u_queues.cmd_enq_older_reg;
+  wire [CLIENT_COUNT_WIDTH-1:0] cmd_older = u_issue.u_queues.cmd_enq_older_reg;
   reg cmd_enq_found;
 
   always @* begin : l_cmd_enq
     integer k;
-    reg [2:0] index;
+    reg [CLIENT_INDEX_WIDTH-1:0] index;
     cmd_enq_found = 1'b0;
     for (k = 0; k < CLIENT_DEPTH; k = k + 1) begin
-      index = enq_read[cmd_bank] + k[2:0];
+      index = enq_read[cmd_bank] + k[CLIENT_INDEX_WIDTH-1:0];
       if (k < cmd_older && enq_entry_addr[{cmd_bank, index}] == cmd_conn_reg[CONN_BITS-1:BANK_WIDTH])
         cmd_enq_found = 1'b1;
     end

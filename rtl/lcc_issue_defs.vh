@@ -23,8 +23,8 @@ localparam GRANT_PROBE_AGE = 2;
 localparam MAINT_PROBE_AGE = 3;
 localparam HISTORY_DEPTH = HOLD_CMD - MAINT_PROBE_AGE;
 
-localparam CLIENT_DEPTH = 8;
-localparam CLIENT_INDEX_WIDTH = 3;
+localparam CLIENT_DEPTH = 16;
+localparam CLIENT_INDEX_WIDTH = 4;
 localparam CLIENT_COUNT_WIDTH = CLIENT_INDEX_WIDTH + 1;
 
 // maintenance op kinds

@@ -277,8 +277,8 @@ module lcc_store_issue_checker #(
 endmodule
 
 bind lcc_store_issue lcc_store_issue_checker #(
-    .CLIENT_DEPTH(8),
-    .COUNT_WIDTH (4),
+    .CLIENT_DEPTH(CLIENT_DEPTH),
+    .COUNT_WIDTH (CLIENT_COUNT_WIDTH),
     .CONN_BITS   ($clog2(NUM_CONN))
 ) u_store_issue_checker (
     .clk(clk),

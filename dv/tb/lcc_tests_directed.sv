@@ -980,7 +980,7 @@ class test_command_intake extends lcc_directed_test;
   localparam int PACE_SLOW = 1 << 23;
   localparam int STREAM_REQUESTS = 400;
   localparam int PACED_CYCLES = 6400;
-  localparam int CLIENT_DEPTH = 8;
+  localparam int CLIENT_DEPTH = 16;
   // the start bound and 32 cycles for the command's own run and the
   // polling read that sees it done
   localparam int COMMAND_CYCLES = 132;
