@@ -2,7 +2,4 @@
 # The README's known issues give the reason for each.
 # system_noisy: one window after the recovery from the black hole falls
 # below 0.9, at its own seed, 3, and at others.
-# system_throughput_skew takes fewer than 0.95 grants a cycle with 256 open
-# connections, 29% of them on each of banks 0 and 2, and more feedback
-# offered than the port takes.
-KNOWN_FAIL := system_noisy system_throughput_skew
+KNOWN_FAIL := system_noisy
