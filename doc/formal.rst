@@ -639,7 +639,7 @@ tasks set ``INVARIANTS`` to 0 and leave them out.
 ==================  ==========================================================
 Invariant           Assertion
 ==================  ==========================================================
-client queues       every arrival and release queue holds at most 8 entries,
+client queues       every arrival and release queue holds at most 16 entries,
                     its write pointer leads its read pointer by its count,
                     and ``s_enq_ready`` and ``s_rel_ready`` are high only
                     while every queue has room

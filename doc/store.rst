@@ -710,8 +710,11 @@ it does not enter the issue history, so no operation waits for it.
 Issue and credits
 -----------------
 
-ENQ and REL have an eight-entry queue per bank, so that each usually has
-work in more than one bank and can turn to another bank when it loses one. A
+ENQ and REL have a sixteen-entry queue per bank, so that each usually has
+work in more than one bank and can turn to another bank when it loses one.
+One full ENQ queue stops the intake for every bank, since the intake takes
+requests in order, so the depth also absorbs the runs in which a heavily
+loaded bank loses more cycles than it wins. A
 REL held at the front of its queue moves to the back when another REL waits
 behind it, so a REL held behind feedback of its connection for up to 15
 cycles does not stop the releases of other connections in its bank. ENQ
