@@ -624,8 +624,8 @@ figure measures the port and not the test's source.
 default parameters, 8,192 connections and 16 paths, with 256 open
 connections of which 75, 54, 74 and 53 sit on banks 0 to 3. The j-th
 connection of bank b is ``80 * j + 12 + b``. About one random set of 256
-connections in a hundred puts as many on banks 0 and 2 together, and one
-in 37 puts as many on some two banks. The plusarg
+connections in a hundred splits as unevenly between banks 0 and 2 and
+banks 1 and 3, and one in 37 puts as many on some two banks. The plusarg
 ``+open_by_bank=<a>,<b>,<c>,<d>`` replaces the four counts, so that the
 test can be run on other sets by hand. RTO_MIN is
 20 ticks, one fire in 32 cycles at 2.5 ns a cycle, and RTO_MULTIPLE,
