@@ -1108,7 +1108,7 @@ such a request waits for.
 Requests pass the intake one at a time in their order, and each request that
 the intake does not reject takes a free request pool node there. Requests of
 connections with the same ``conn[1:0]`` then share the queue of one bank,
-which holds eight requests, and are applied in their order. The store takes
+which holds sixteen requests, and are applied in their order. The store takes
 no request from the intake while the queue of any bank is full. A command
 waits for the earlier requests of its connection wherever they are between
 ``s_axis_txreq`` and the connection store, whether at the intake, waiting
