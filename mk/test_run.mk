@@ -9,7 +9,7 @@ LCC_LONG_TESTS := system_noisy top_timer_lossless_rates top_release_beyond_horiz
 # time step, the full-size throughput runs build a harness of their own, and
 # the bank-skew throughput runs take a few minutes each.
 LCC_CI_LEFT_OUT := top_release_beyond_horizon top_idle_stored_times system_throughput_full_size \
-  system_throughput_banks system_throughput_skew
+  system_throughput_banks system_throughput_skew system_throughput_one_bank
 LCC_ORDERED := $(foreach test,$(LCC_LONG_TESTS),$(filter $(test),$(LCC_SELECTED))) \
   $(filter system_%,$(filter-out $(LCC_LONG_TESTS),$(LCC_SELECTED))) \
   $(filter-out $(LCC_LONG_TESTS) system_%,$(LCC_SELECTED))
