@@ -26,46 +26,55 @@ Results
 ======================  ===========  ==============================  ====  ===============================
 Measurement             Target       Measured                        Met   Make target
 ======================  ===========  ==============================  ====  ===============================
-grants a cycle          0.95         0.986 (197,235 in 200,000)      yes   ``system_throughput``
-feedback events a       0.95         0.995 (198,902 in 200,000)      yes   ``system_throughput``
+grants a cycle          0.95         0.997 (199,333 in 200,000)      yes   ``system_throughput``
+feedback events a       0.95         0.999 (199,752 in 200,000)      yes   ``system_throughput``
 cycle
-feedback latency        12 cycles    12 cycles over 202,231 events   yes   ``system_throughput``
+feedback latency        12 cycles    12 cycles over 203,108 events   yes   ``system_throughput``
 (maximum)
-grants a cycle, full    0.95         0.990 (198,045 in 200,000)      yes   ``system_throughput_full_size``
+grants a cycle, full    0.95         0.998 (199,611 in 200,000)      yes   ``system_throughput_full_size``
 size
-feedback events a       0.95         0.995 (199,083 in 200,000)      yes   ``system_throughput_full_size``
+feedback events a       0.95         0.999 (199,835 in 200,000)      yes   ``system_throughput_full_size``
 cycle, full size
-feedback latency, full  12 cycles    12 cycles over 202,413 events   yes   ``system_throughput_full_size``
+feedback latency, full  12 cycles    12 cycles over 203,182 events   yes   ``system_throughput_full_size``
 size (maximum)
-grants a cycle, every   0.95         0.986 (197,110 in 200,000)      yes   ``system_throughput_timers``
+grants a cycle, every   0.95         0.991 (198,215 in 200,000)      yes   ``system_throughput_timers``
 timer at the floor
-feedback events a       0.95         0.992 (198,326 in 200,000)      yes   ``system_throughput_timers``
+feedback events a       0.95         0.998 (199,552 in 200,000)      yes   ``system_throughput_timers``
 cycle, every timer at
 the floor
-feedback latency,       12 cycles    12 cycles over 201,690 events   yes   ``system_throughput_timers``
+feedback latency,       12 cycles    12 cycles over 203,285 events   yes   ``system_throughput_timers``
 every timer at the
 floor (maximum)
-acknowledgement lag,    1 us, the    216 ns                          yes   ``system_throughput_timers``
+acknowledgement lag,    1 us, the    544 ns                          yes   ``system_throughput_timers``
 every timer at the      test's
 floor (maximum)         limit
-grants a cycle, two     0.95         0.956 (191,251 in 200,000)      yes   ``system_throughput_banks``
+grants a cycle, two     0.95         0.969 (193,757 in 200,000)      yes   ``system_throughput_banks``
 heavy banks
-feedback events a       0.95         0.974 (194,841 in 200,000)      yes   ``system_throughput_banks``
+feedback events a       0.95         0.980 (195,938 in 200,000)      yes   ``system_throughput_banks``
 cycle, two heavy banks
-feedback latency, two   12 cycles    12 cycles over 206,060 events   yes   ``system_throughput_banks``
+feedback latency, two   12 cycles    12 cycles over 207,159 events   yes   ``system_throughput_banks``
 heavy banks (maximum)
-grants a cycle, 256     0.95         0.943 (188,654 in 200,000)      no    ``system_throughput_skew``
+grants a cycle, 256     0.95         0.960 (191,966 in 200,000)      yes   ``system_throughput_skew``
 connections on two
 heavy banks
-feedback events a       0.95         0.977 (195,453 in 200,000)      yes   ``system_throughput_skew``
+feedback events a       0.95         0.985 (197,016 in 200,000)      yes   ``system_throughput_skew``
 cycle, 256 connections
 on two heavy banks
-feedback latency, 256   12 cycles    12 cycles over 209,080 events   yes   ``system_throughput_skew``
+feedback latency, 256   12 cycles    12 cycles over 211,018 events   yes   ``system_throughput_skew``
 connections on two
 heavy banks (maximum)
-paced releases within   99%          100% (48,009 of 48,009), 99th   yes   ``system_pacing``
+grants a cycle, 84 of   0.95         0.909 (181,726 in 200,000)      no    ``system_throughput_one_bank``
+256 connections on one
+bank
+feedback events a       0.95         0.964 (192,721 in 200,000)      yes   ``system_throughput_one_bank``
+cycle, 84 of 256
+connections on one bank
+feedback latency, 84 of 12 cycles    12 cycles over 206,528 events   yes   ``system_throughput_one_bank``
+256 connections on one
+bank (maximum)
+paced releases within   99%          100% (47,980 of 47,980), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
-paced release time      every one    every one of 48,009             yes   ``system_pacing``
+paced release time      every one    every one of 47,980             yes   ``system_pacing``
 equal to next_release
 Jain's index by         0.9          0.9718 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs of the start

@@ -85,8 +85,8 @@ the end.
 | `make formal-long` | the proofs that take longer than the ten minutes a proof has in `make formal`: `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan, and `calendar_bound`; an hour a proof; not run in CI; times and results in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
-| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the five tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
-| `make test-long` | the five tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, `system_throughput_banks`, and `system_throughput_skew`, a known failure (known issues) |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the six tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
+| `make test-long` | the six tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew`, and `system_throughput_one_bank`, a known failure (known issues) |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing or WNS is negative; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | layout of the whole block at 1,024 connections with 8 paths, unit by unit, since the block has about a million cells. It synthesizes the block as `make synth SYNTH_VARIANT=pnr` does, splits that netlist with `syn/pnr_units.py` into 40 units of at most 40,000 cells where the hierarchy allows (a module that alone has more is one unit), and runs OpenROAD-flow-scripts floorplan, placement, CTS, global and detailed route and final report on each unit alone, with the config and SDC of `syn/`, both corners (WC, BC) and 2.2 ns. A unit's ports, including those cut from the rest of the block, are timed with the SDC's port delays. `syn/pnr_report.py` reports each unit by stage (setup and hold at each corner, area, macros, DRC, unrouted nets, worst paths) and fails a unit on a stage not reached, a figure missing, negative slack, global route overflow, DRC violations or an unrouted net in its last stage; from CTS on the port delays are taken from a register of the tree (`syn/pnr_port_reference.tcl`). `syn/pnr_summary.py` prints one line per unit and fails unless every unit passes. `PNR_JOBS=n` lays out n units at once with `NUM_CORES` threads each, and `PNR_UNIT="<unit> ..."` lays out only those. `make pnr PNR_TOP=<module>` lays out one module alone at full size instead, sharing the synthesis of `make synth SYNTH_TOP=<module>`. Not run in CI, and not yet run to the end (Known issues, Layout) |
@@ -103,16 +103,17 @@ packages none of these.
 
 | Measurement | Target | Measured | Make target |
 |---|---|---|---|
-| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.986 | `make test T=system_throughput` |
-| feedback events a cycle, same run | 0.95 | 0.995 | `make test T=system_throughput` |
-| feedback handshake to new window, every event of that run | at most 12 cycles | 12 (2,827 of 202,231 events) | `make test T=system_throughput` |
-| the same three at full size | 0.95, 0.95, 12 cycles | 0.990, 0.995, 12, on the plain build | `make test-long` |
-| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.986, 0.992, 12, with 9.8% of acknowledgements back-to-back and at most 216 ns late | `make test T=system_throughput_timers` |
-| the same three with 882 open connections, 29% of them on each of two store banks, timers at one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.956, 0.974, 12, with `s_axis_fb_tready` low in 5,159 of 200,000 cycles | `make test T=system_throughput_banks` |
-| the same three with 256 open connections, 75, 54, 74 and 53 of them on the four store banks, timers at one fire in 32 cycles, one acknowledgement in nine split however late | 0.95, 0.95, 12 cycles | 0.943 grants a cycle (fails, known issues), 0.977 feedback events, 12, at seed 1, and 0.943, 0.977 and 12 at seed 2 | `make test T=system_throughput_skew` |
-| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 30,918 events and 64 applies | `make test T=top_apply_latency` |
+| grants a cycle, 200,000 cycles, random connections, 10% back-to-back | 0.95 | 0.997 | `make test T=system_throughput` |
+| feedback events a cycle, same run | 0.95 | 0.999 | `make test T=system_throughput` |
+| feedback handshake to new window, every event of that run | at most 12 cycles | 12 (751 of 203,108 events) | `make test T=system_throughput` |
+| the same three at full size | 0.95, 0.95, 12 cycles | 0.998, 0.999, 12, on the plain build | `make test-long` |
+| the same three with every timer armed at the RTO_MIN floor, one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.991, 0.998, 12, with 8.6% of acknowledgements back-to-back and at most 544 ns late | `make test T=system_throughput_timers` |
+| the same three with 882 open connections, 29% of them on each of two store banks, timers at one fire in 32 cycles | 0.95, 0.95, 12 cycles | 0.969, 0.980, 12, with `s_axis_fb_tready` low in 4,062 of 200,000 cycles | `make test T=system_throughput_banks` |
+| the same three with 256 open connections, 75, 54, 74 and 53 of them on the four store banks, timers at one fire in 32 cycles, one acknowledgement in nine split however late | 0.95, 0.95, 12 cycles | 0.960, 0.985, 12 at seed 1, 0.960, 0.986, 12 at seed 2 and 0.961, 0.986, 12 at seed 3, with `s_axis_fb_tready` low in 2,984 of 200,000 cycles at seed 1 | `make test T=system_throughput_skew` |
+| the same three with 84 of the 256 open connections on one bank and 57, 58 and 57 on the others | 0.95, 0.95, 12 cycles | 0.909 grants a cycle (fails, known issues), 0.964 feedback events, 12 | `make test T=system_throughput_one_bank` |
+| feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 30,944 events and 64 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
-| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 48,009 exact | `make test T=system_pacing` |
+| paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 47,980 exact | `make test T=system_pacing` |
 | lossless network, 16 slots on 8 paths, 1, 4, 16 and 64 grants a period, 100 periods | no slot timed out or recycled, no epoch change | none; probes 25, 62, 98 and 1; the 64-grant connection's busiest slot 1.20 times its quietest (bound 1.5) | `make test T=top_timer_lossless_rates` |
 | Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
 | data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
@@ -141,7 +142,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of the RTL of 2a1cd74, which differs from this tree's in one comment, gives WNS 139.6 ps and TNS 0 at full size, from a bank's record macro to the timeout operation's product register at a logic depth of 41, and `make synth SYNTH_VARIANT=pnr` gives 196.8 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The control law's `cwnd_reg` loop, the worst path of the runs before at 79.6 ps, is not among the ten worst of this run, so its margin moves by tens of picoseconds between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, so `s_fb` to the new window is 10 cycles and a record has one cycle to spare against the 12-cycle bound. Each record carries its age since its `s_axis_fb` handshake, and the oldest record that can issue gives its bank up only when it has not lost a cycle before and no record that is not excused would then be picked more than 3 cycles after its handshake. So the 12-cycle bound holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` holds it to 30 cycles. The store checker credits a record with the cycles in which a younger record stands in for an older one, so its own bound is looser than 12 there, while the issue checker's bound from the handshake is not. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
 | Store issue starvation bounds | weakness, specified | A record gives its bank up at most once, proven in every reachable state by k-induction at depth 5 at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`), and a command, and a timeout operation while no command can issue, could issue in at most 4 cycles in a row, proven at 8 connections at depth 10 (`store_issue_command`). The maintenance bound (kept from its bank in at most two picks in a row), the grant work bound (a bank in one of any three cycles in a row in which it needs it and feedback wants it) and the latency claim hold to 30 cycles at 8 connections, and the maintenance, command and grant bounds to 30 cycles at 16 connections, in bounded runs only. The chain runs that refuted three of these bounds at 16 connections under the earlier rules no longer find a counterexample and are gone. The maintenance induction step fails at depths 5 and 10 from a state in which a maintenance operation takes a bank from two excused records, each of which then keeps it as candidate, and a third pick keeps it for a record that would otherwise be late. A bounded run from reset found no such state to 45 cycles, so whether a run reaches it is not known. The grant induction step fails at depth 10 and a bounded run to 43 cycles was stopped undecided, and the command induction step at 16 connections fails at depth 10. A command holds feedback only after 64 counted cycles, which no bounded run reaches, and with such holds the bounds are checked in simulation only, by the issue checker (formal proofs manual, Store issue). |
-| Grant throughput on two heavy banks with feedback saturated | failing test | `system_throughput_skew` opens 256 connections, 75, 54, 74 and 53 on store banks 0 to 3, runs the timers at one fire in 32 cycles, offers a request in every cycle and splits one acknowledgement in nine however late it is, so the offered feedback records outnumber what the port takes. The port now takes 0.977 feedback events a cycle, and grants fall to 0.943 against 0.95, with the intake refused by a full bank queue in about 9,000 of the 200,000 cycles. On the tree before the feedback stand-in the same test gave 0.962 grants and 0.949 feedback events, so the two figures have not yet been met together for such a set. A younger record now stands in for the oldest one when it gives its bank up, on a bank that grant work does not need, so feedback loses no cycle to the conflict, and feedback takes the bank capacity that its losses left to grant work before. Grant work needs a bank only when it cannot issue as many operations on the others, which does not see a bank's arrival queue filling, so the arrival queues of banks 0 and 2 fill and stop the intake. `system_throughput_banks`, with 29% of 882 connections on each of two banks and its acknowledgements unsplit when late, meets both at 0.956 and 0.974. |
+| Grant throughput with one heavily loaded bank | failing test | A store bank carries one operation a cycle, and each grant costs its connection's bank an arrival and a release operation beside its feedback. `system_throughput_one_bank` opens 256 connections, 84 of them on bank 1 and 57, 58 and 57 on the others, as uneven by its largest bank as about one random set in a hundred, with the timers at one fire in 32 cycles and feedback offered in every cycle. At 0.95 grants and 0.95 feedback events a cycle bank 1 would be busy in about 96% of cycles. The test gives 0.909 grants and 0.964 feedback events a cycle, with every feedback event within 12 cycles and the intake refused by a full bank queue in 15,735 of the 200,000 cycles. Runs of the same test by hand with other counts (`+open_by_bank`) met both figures with 77 connections on one bank and the other three equal (0.954 grants), and missed the grant figure with 78 (0.948) and 79 (0.944), at seed 1. About one random set of 256 connections in ten puts 78 or more on some bank. Sets with 82 connections on one bank and unequal others gave 0.925. Feedback keeps its alternating share of a contended bank, so it takes 0.96 to 0.98 feedback events a cycle where grants fall short. The sets of `system_throughput_skew` and `system_throughput_banks`, with 29% of the connections on each of two banks, meet both figures (Measured results). |
 | Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
 | Feedback of one connection behind its timeout operations | weakness, specified | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. On the tree with the fix of the issue stage's starvation bounds the issue checker stopped it: record 10401 issued 5 cycles after its `s_axis_fb` handshake. The design was right. A record of connection 0 was held at issue behind its timeout operation, which had waited 64 cycles, and the records of other connections accepted behind it issued past it and, being excused, each gave its bank up once, as the specification's Ordering section allows. Record 10401 waited behind one such loss and made one of its own, and the held record issued 12 cycles after it. The issue checker and then the store checker excused a record only once the held record had issued, not while it had yet to issue, which the specification also excuses. Both checks and the proof's latency claim now count that case, the design is unchanged, and the test passes with its own latency check: 13 records held behind a timeout operation and 9 accepted behind them are final 13 to 31 cycles after their handshake, every other record within 12 (verification plan, Bank contention tests). `store_issue_latency` could not find the case, since in its 30 cycles no command or timeout operation waits the 64 cycles after which it holds feedback, and insert credit holds every record at once, so no record passes a held one. A harness at 8 connections that starts as the refuted chains do, with a command holding feedback from cycle 70, and leaves its inputs free from then on found the case under the earlier claim at step 78, and with the claim of the specification found no failure to 82 cycles, so it is not kept (formal proofs manual, Store issue). The issue stage and its checker also count a record that waits for insert credit as held, which the specification does not list among the held cases. The store checker does not, so such a record is still held to the 12-cycle bound from its handshake, and every test passes it. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
@@ -150,7 +151,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
-| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks` and the known failure `system_throughput_skew`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
+| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew` and the known failure `system_throughput_one_bank`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
 | Planted faults | weakness | The table has 160 rows over every RTL file with logic, and every row ran against its unit tests on the RTL of f6a4cf0. M10 and M119 left it when their lines went, and M170 to M177 were drawn from the files changed since. 29 rows of those files, the rows that moved and the new ones, ran again on the RTL of 96fbfae, and 28 were killed. The other rows of those files last ran on f6a4cf0, except M21 and M160 of the AXI4-Lite port, which ran again on this tree and were killed. M173, which makes the issue queues miss a marked arrival of the command's connection in the cycle it enters the queue, is killed by `store_command_intake_own`, whose marked arrivals are of the command's own connection (verification plan, Planted faults). The issue stage's feedback stand-in moved the rows of `lcc_issue_pick`, `lcc_store_issue` and `lcc_conn_store`, removed the line of M168, and added the stand-in, the record ages and the port stop. M168 now plants a fault in the stand-in's lateness rule, and M178 to M180 drop the stand-in's grant work condition, move the lateness threshold a cycle on, and stop the port on any kept or owed bank. These rows and the moved ones, twelve in all, ran on this tree: ten were killed, and M168 and M179 survived their unit tests and `top_bank_contention`, `top_bank_stalls` and `top_apply_latency`. The issue checker's rule that a record gives its bank up only when none would be late reads the design's own lateness term, so only its separate 3-pick latency model can see these faults, and no test has pushed a record past it. M168 may be equivalent, if a head record that would be late has always lost a cycle already, but no equivalence proof has been run. Both stay in the table. 152 rows are killed (95.0%, against 95%). M143, M145 and M136 survived their first tests. M143 is killed by `store_scrub`, the only store test that drives the scrub port, which its tests column now lists, and M145 and M136 by new tests (`store_last_live`, `store_release_turns`). M159 did not build and was dropped. M15, M59, M132 and M133 are waived on equivalence miters that ran on that tree, and M46 and M92 change only an order or a start-up cycle that the specification leaves free. Four kills came from top-level tests in the rows' tests columns: M34 and M35, whose file has no unit testbench, and M41 and M116, which survived `store` and `store_timers` and were killed by `top_timer_late_fire`, whose late fire's next due tick the store tests do not tell apart. Without them the unit benches killed 148 rows (92.5%). M38 to M41 were drawn before `store_timers` existed, and their columns now list it as `draw.py` does. M39 is killed by it. The rows of the connection store, the issue pick and the forwarding search moved with the split of the store and the tidy-up of those files, were re-pointed and ran again on fdc5df0, and all eleven were killed. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the thirty rows of `MUTANT_CI_ROWS`. |
