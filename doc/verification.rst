@@ -637,6 +637,9 @@ by design, and the test reports their lag without bounding it. The test
 offers a request and a feedback record in every cycle and otherwise has the
 targets and checks of ``system_throughput_banks``. ``SEED`` on the make command
 line sets its stimulus seed as well as the random initial values.
+``system_throughput_one_bank`` runs the same test with 57, 84, 58 and 57
+open connections on banks 0 to 3, as uneven by its largest bank as about
+one random set in a hundred.
 
 The throughput tests acknowledge every grant 3 us after its release. One
 record acknowledges every due grant of a connection, with the newest
@@ -1535,12 +1538,13 @@ The top-level tests, every test on the ``tb_top`` harness, measure the
 RTL's line and branch coverage and the test plan's cover points. CI runs
 each of them once, on a coverage build, in place of its plain run. CI
 leaves out top_release_beyond_horizon, top_idle_stored_times,
-system_throughput_full_size, system_throughput_banks and
-system_throughput_skew (``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay
-within its processor-time budget. The first two need about 8.4 million
-cycles each, the third and the fifth simulate 8,192 connections against the
-model, and the fourth runs 210,000 cycles with the timers at their largest
-rate. ``make test-long`` runs those five on the plain build, and the system
+system_throughput_full_size, system_throughput_banks,
+system_throughput_skew and system_throughput_one_bank
+(``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay within its
+processor-time budget. The first two need about 8.4 million cycles each,
+the third and the last two simulate 8,192 connections against the model,
+and the fourth runs 210,000 cycles with the timers at their largest rate.
+``make test-long`` runs those six on the plain build, and the system
 results give their last figures.
 ``coverage-summary`` checks the coverage of the tests that CI ran.
 ``make coverage`` runs every top-level test, those five included, and the
