@@ -68,10 +68,11 @@ grants a cycle, 84 of   0.95         0.909 (181,726 in 200,000)      no    ``sys
 bank
 feedback events a       0.95         0.964 (192,721 in 200,000)      yes   ``system_throughput_one_bank``
 cycle, 84 of 256
-connections on one bank
-feedback latency, 84 of 12 cycles    12 cycles over 206,528 events   yes   ``system_throughput_one_bank``
-256 connections on one
-bank (maximum)
+connections on one
+bank
+feedback latency, 84    12 cycles    12 cycles over 206,528 events   yes   ``system_throughput_one_bank``
+of 256 connections on
+one bank (maximum)
 paced releases within   99%          100% (47,980 of 47,980), 99th   yes   ``system_pacing``
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 47,980             yes   ``system_pacing``
@@ -120,96 +121,41 @@ after its oldest grant fell due is sent as one record and never split,
 because a receiver that falls behind coalesces its acknowledgements and a
 split pair would cost the port a record that it cannot spare. The test
 reports how many acknowledgements it split and how many it sent whole for
-that reason. When no grant is due, the test sends an ACK of
-0 bytes for a random open connection, which passes validation and changes
-no byte count. After 2,000 cycles of warm-up the test counts the grant and
-feedback handshakes over 200,000 cycles. It fails if an acknowledgement goes
-out more than 1 us after it fell due, since the stream would then no longer
+that reason. When no grant is due, the test sends an ACK of 0 bytes for a
+random open connection, which passes validation and changes no byte count.
+After 2,000 cycles of warm-up the test counts the grant and feedback
+handshakes over 200,000 cycles. It fails if an acknowledgement goes out
+more than 1 us after it fell due, since the stream would then no longer
 keep pace.
 
 The latency of a feedback event runs from the cycle of its handshake on
 ``s_axis_fb`` to the cycle in which the store probe ``fb_window_valid``
 pulses with the event's sequence number. Every event of the test is
-measured, and every accepted event must reach the probe exactly once.
+measured, from the warm-up to the drain, and every accepted event must
+reach the probe exactly once.
 
 The test also sorts every measured cycle by what the store's release issue
 did in it. A cycle in which a release issued counts as granted, parked or
-rejected, according to that release's outcome. Any other cycle counts under
-the first cause that applies, in the order of the table below. The test
-reads these signals through hierarchical references in the harness: the
-store's release issue, release queue counts, release candidates, output and
-insert credits, the bank each other client issued to and the release
-outcome at its record stage, the calendar's ready lists and node count, and
-the intake's free node count.
+rejected, according to that release's outcome at its record stage. Any
+other cycle counts under the first cause that applies, in the order of the
+grant cause table in Throughput figures, and under other when none does.
+The arrival issue is sorted in the same way, since every grant needs an
+arrival operation. The test reads these signals through hierarchical
+references in the harness: the store's release and arrival issue, its
+arrival and release queue counts, the candidates and output and insert
+credits of both clients, the bank each other client issued to, the release
+outcome at its record stage, the calendar's ready lists and node count,
+and the intake's free node count.
+
+In each measured cycle the test also counts whether the intake refused a
+request at ``s_axis_txreq`` and whether the store refused an arrival that
+the intake offered it, and it averages the request pool nodes in use and
+the calendar's nodes over the measured cycles. The store takes no request
+from the intake while the arrival queue of any bank is full, so one bank's
+full queue of sixteen entries stops the intake for all four banks.
 
 ``system_throughput_full_size`` runs the same test at NUM_CONN = 8192,
 NUM_PATHS = 16 and NUM_REQ = 4096, with 4,096 connections open.
-
-The table gives the cycles of the measured window by cause, before the
-change of the store's issue arbitration that this document ships with and
-after it, with the two-entry feedback queue of the current tree. Before it, feedback took its bank ahead of grant work, the arrival
-and release queues held four entries per bank, and either grant client
-could take the other's only free bank.
-
-============================================  ========  ========  ==========  ==========
-Cycle                                         Before    After     Before,     After,
-                                                                  full size   full size
-============================================  ========  ========  ==========  ==========
-release issued and granted                    180,579   197,850   182,402     198,661
-release ready, bank taken by feedback         13,808    1,745     13,096      1,182
-release ready, bank taken by arrival          4,510     213       4,026       125
-release waiting, held behind its connection   791       171       95          19
-no ready node, calendar nodes not yet due     312       18        381         11
-============================================  ========  ========  ==========  ==========
-
-Every other cause counted 0 cycles in all four runs. Before the change the
-intake refused a request in 19,434 cycles of the default run and 17,601 of
-the full-size run, because ``s_enq_ready`` falls while any one bank's
-arrival queue is full. After it the intake refused a request in 2,143 and
-1,333 cycles. The test sorts the arrival issue in the same way. After the
-change, arrival lost its bank to feedback in 1,675 cycles and to release in
-184 of the default run, and waited behind a release of its connection in
-282.
-
-Feedback now gives up a bank to grant work where grant work would otherwise
-issue fewer operations, so the feedback port takes slightly fewer records
-than one a cycle. The latency histograms of the two runs after the change
-were:
-
-=======  =================  ==========================
-Cycles   system_throughput  system_throughput_full_size
-=======  =================  ==========================
-9        189,471            193,585
-10       9,584              6,771
-11       626                420
-12       23                 17
-=======  =================  ==========================
-
-In the default run 197,857 requests were accepted and 197,851 granted in
-200,000 cycles, with no reject, and one acknowledging record in ten repeated
-the connection of the record before it (19,391 of 196,428). Acknowledgements
-went out at most 192 ns after they fell due.
-
-A record that gives up its bank stops ``s_fb`` for a cycle, but the intake
-skid has by then taken one more record past the ``s_axis_fb`` handshake.
-The store saw only its own queue when it checked for a record behind, so
-two records in a row could each give up their bank and the record behind
-them waited for both. In ``system_throughput_timers`` a record waited for
-two such records and then for a TMO that took its bank, and took 13
-cycles. A record now keeps its bank while a record past the handshake
-waits in the skid or on a stopped ``s_fb``. After that change the default
-run measured 197,879 grants and 196,711 feedback events, and the latency
-histogram was 190,170 events at 9 cycles, 9,594 at 10 and 231 at 11, with
-none at 12. Acknowledgements went out at most 200 ns after they fell due.
-The full-size run then measured 198,724 grants and 197,752 feedback
-events, with 194,324 events at 9 cycles, 6,623 at 10 and 125 at 11, and
-acknowledgements at most 327 ns late. No acknowledgement in either run was
-more than 500 ns late, so every acknowledgement drawn for a split was
-split.
-
-On a machine shared with other jobs, the default build took 114 s to build
-and 34 s to run the test, and the full-size build took 147 s to build and
-41 s to run. The default build is shared with the other system tests.
 
 Throughput with every timer armed
 ---------------------------------
@@ -217,55 +163,20 @@ Throughput with every timer armed
 ``system_throughput_timers`` runs the same measurement with RTO_MIN at the
 floor for its 512 open connections, 40 ticks at the harness's 2.5 ns of
 engine time a cycle, so that fires come at the specified rate of one in 32
-cycles. In the measured run the test counted 196,032 grants, 197,188
-feedback events and 2,884 probes in 200,000 cycles. No feedback event took
-more than 11 cycles to its final window, with 192,921 events at 9 cycles,
-8,278 at 10 and 193 at 11. A release waited for an output credit in 2,469
-cycles. The worst acknowledgement went out 649 ns after it fell due, within
-the test's limit of 1 us. The source split 11,097 acknowledgements and sent
-9,515 more whole because they were more than 500 ns late, so 11,098 of the
-197,188 acknowledging records (5.6%) repeated the connection of the record
-before them, against 9.8% in ``system_throughput``. The scoreboard checked
-every answer with at most 1,032 candidate states on one connection, and
-the run took 138 s on a machine shared with other jobs. Run once each with
-``+SEED=2`` and ``+SEED=3`` in place of 1, the test passed with the worst
-acknowledgement 648 ns and 649 ns late and 5.3% and 5.0% of the
-acknowledging records on the connection of the record before them.
+cycles. After the run it reads 16 of the connections back and requires
+their stored due tick to have advanced by the run's length within two
+timer periods.
 
-At the earlier rate of one fire in 16 cycles, with RTO_MIN at 20 ticks, the
-test counted 189,154 grants and 10,411 probes, which together took 199,565
-of the 200,000 cycles of the output. That output arithmetic sets the rate
-in the interface specification (Timer rate and RTO_MIN floor).
+The output carries one grant, probe or reject a cycle, and a fire sends at
+most one probe. At one fire in 32 cycles the probes therefore leave at
+least 31 output cycles in 32, 0.969 a cycle, for grants. This arithmetic
+sets the largest timer rate in the interface specification (Timer rate and
+RTO_MIN floor).
 
 The acknowledgement lag is the engine time from a grant's due time, 3 us
 after its release, to the cycle in which the test builds the record that
 acknowledges it. It measures the backlog of the test's feedback source, not
-the late answer of one grant. In all three throughput tests the feedback
-port limits that source, since the test sent no 0-byte ACK in the measured
-window, and the port took 0.984 to 0.989 records a cycle.
-
-The backlog depends on how many grants one record carries, and that
-depends on the engine's queue of requests. In ``system_throughput`` the
-pool held 79.2 requests and the calendar 28.9 nodes on average. A debug
-count of that run found 28% of the grants due within 300 ns of the previous
-grant of their connection and 1.12 grants an acknowledgement. In
-``system_throughput_timers`` the output also carried the probes, the intake
-accepted 941 more requests than were granted in the measured window, and
-the pool held 494.6 requests and the calendar 189.2 nodes on average. A
-debug count of its measured run at 4,000-cycle intervals found 1.09 to 1.13
-grants an acknowledgement up to cycle 100,000, with the lag between 119 and
-335 ns where it was sampled. The grants an acknowledgement then fell in
-each interval. From cycle 120,000 on no grant fell due within 300 ns of the
-previous grant of its connection, 69% fell due 300 ns to 1 us after it, and
-each acknowledgement covered exactly one grant. The port took about 0.986
-records a cycle against 0.980 grants, so a source that also split one
-acknowledgement in nine fell behind until its lag reached the gap between
-two grants of a connection. With every split made, the run at the same
-seed measured a worst lag of 1,097 ns. With late acknowledgements sent
-whole, the lag first passed 500 ns between cycles 104,000 and 108,000. The
-source then split few acknowledgements and kept the lag near 500 ns, and
-at most 649 ns, to the end of the run. The debug counts are not part of
-the tree.
+the late answer of one grant.
 
 Throughput with the connections on two banks
 --------------------------------------------
@@ -291,15 +202,209 @@ open connections of each bank.
 parameters, NUM_CONN = 8192, NUM_PATHS = 16 and NUM_REQ = 4096, on 256
 open connections, 75, 54, 74 and 53 of them on banks 0 to 3. The j-th
 connection of bank b is ``80 * j + 12 + b``, so 29% of the open connections
-sit on each of banks 0 and 2. About one random set of 256 connections in a
-hundred is this uneven. RTO_MIN is 20 ticks, which gives one fire in 32
-cycles, a record acknowledges the due grants of one connection and one
-slot, and one record in nine is split in two however late it is, so the
-acknowledgements fall behind and their lag is reported, not bounded. The
-test otherwise has the targets and the checks of
+sit on each of banks 0 and 2. RTO_MIN is 20 ticks, which gives one fire in
+32 cycles. A record acknowledges the due grants of one connection and one
+slot, and one record in nine is split in two however late it is. The
+acknowledgements therefore fall behind, and their lag is reported, not
+bounded. The test otherwise has the targets and the checks of
 ``system_throughput_banks`` and prints the same figures. ``SEED`` on the
 make command line, 1 by default, sets its stimulus seed as well as the
-random initial values.
+random initial values. The plusarg ``+open_by_bank=<a>,<b>,<c>,<d>``
+opens other counts on banks 0 to 3 with the same RTO_MIN.
+
+``system_throughput_one_bank`` runs the test of ``system_throughput_skew``
+with ``+open_by_bank=57,84,58,57``, so that 84 of the 256 open connections
+sit on bank 1. It is a known failure on its grant figure (Bank skew). Its
+log names the test it runs, ``system_throughput_skew``, in its error line.
+
+Throughput figures
+------------------
+
+The tables of this section are from one run of each throughput make
+target on this tree, each over 200,000 measured cycles. Their
+columns are the runs of ``make test T=system_throughput`` (default),
+``T=system_throughput_full_size`` (full size),
+``T=system_throughput_timers`` (timers), ``T=system_throughput_banks``
+(banks), ``T=system_throughput_skew`` (skew) and
+``T=system_throughput_one_bank`` (one bank). Grants, feedback events and
+the largest feedback latency of each run are in Results.
+
+=============================================  =======  =========  =======  =======  =======  ========
+Figure                                         default  full size  timers   banks    skew     one bank
+=============================================  =======  =========  =======  =======  =======  ========
+open connections                               512      4,096      512      882      256      256
+requests taken at ``s_axis_txreq``             199,339  199,613    198,555  193,789  194,566  184,265
+rejects                                        0        0          0        0        0        0
+probes                                         0        0          1,045    350      5,974    6,045
+cycles the intake refused a request            661      387        1,445    6,211    5,434    15,735
+cycles the store refused an arrival            661      387        1,445    6,211    5,433    15,735
+request pool nodes                             1,024    4,096      1,024    1,024    4,096    4,096
+pool nodes in use, average                     95.2     92.1       222.2    147.6    1,292.9  1,345.2
+calendar nodes, average                        28.6     29.0       97.6     67.9     167.2    181.5
+acknowledgements split in two                  19,665   19,765     17,153   19,287   19,342   18,868
+acknowledgements sent whole, over 500 ns late  0        0          2,793    0        0        0
+acknowledging records back to back             19,666   19,765     17,154   19,288   19,341   18,868
+their share of the acknowledging records       9.8%     9.9%       8.6%     9.8%     9.8%     9.8%
+acknowledgement lag, maximum (ns)              216      328        544      471      2,625    849
+``s_axis_fb_tready`` low, cycles               not      not        not      4,062    2,984    7,279
+                                               counted  counted    counted
+most scoreboard states of one connection       16       5          871      297      1,584    972
+processor time of the run (s)                  69.9     166.8      250.3    131.3    181.5    168.0
+=============================================  =======  =========  =======  =======  =======  ========
+
+Every feedback event took 10 to 12 cycles from its handshake to its final
+window. The events of each run, warm-up and drain included, fell as below.
+The last column is ``make test T=top_apply_latency``, which measures the
+same latency on 64 connections of class 2 at full load on both streams
+for 30,000 cycles while the class switches between two profiles every 100
+to 500 cycles. It made 64 applies.
+
+======  =======  =========  =======  =======  =======  ========  =================
+Cycles  default  full size  timers   banks    skew     one bank  top_apply_latency
+======  =======  =========  =======  =======  =======  ========  =================
+10      32,978   25,831     34,125   52,265   48,208   49,708    7,337
+11      169,379  176,882    167,344  148,137  157,098  142,402   20,985
+12      751      469        1,816    6,757    5,712    14,418    2,622
+======  =======  =========  =======  =======  =======  ========  =================
+
+The measured cycles fell by grant cause as below. A release parked on its
+window, a release rejected or stale, a command taking the bank of a ready
+release, a release waiting for an output credit, a full release queue
+under a ready calendar node, requests in the pool with no node in the
+calendar, intake backpressure and no request offered each counted 0
+cycles in every run. The table counts a release in the cycle in which it
+issued, and the grant count of Results counts the handshake at the
+output, so the two differ by a few grants at the edges of the window.
+
+===========================================  =======  =========  =======  =======  =======  ========
+Cycle                                        default  full size  timers   banks    skew     one bank
+===========================================  =======  =========  =======  =======  =======  ========
+release issued and granted                   199,333  199,611    198,215  193,757  191,968  181,729
+release ready, bank taken by feedback        608      364        1,603    5,407    6,781    12,993
+release ready, bank taken by arrival         39       24         72       672      1,057    4,362
+release waiting, no insert credit            0        0          9        1        0        0
+release waiting, held behind its connection  2        0          5        42       36       288
+no ready node, calendar nodes not yet due    0        0          0        2        0        0
+other                                        18       1          96       119      158      628
+===========================================  =======  =========  =======  =======  =======  ========
+
+The arrival issue fell by cause as below. A command taking the bank of a
+waiting arrival, an arrival waiting for an output credit and no arrival
+waiting in the store each counted 0 cycles in every run.
+
+===========================================  =======  =========  =======  =======  =======  ========
+Cycle                                        default  full size  timers   banks    skew     one bank
+===========================================  =======  =========  =======  =======  =======  ========
+arrival issued                               199,338  199,612    198,556  193,793  194,567  184,267
+arrival ready, bank taken by feedback        594      368        1,295    5,355    4,503    11,602
+arrival ready, bank taken by release         34       19         33       650      513      2,623
+arrival waiting, no insert credit            0        0          9        1        0        0
+arrival waiting, held behind its connection  20       1          12       62       233      884
+other                                        14       0          95       139      184      624
+===========================================  =======  =========  =======  =======  =======  ========
+
+In the default and full-size runs a release issued in all but 667 and 389
+of the measured cycles, and feedback took the bank of the ready release in
+most of the others. Every record that the port took in the measured window
+of any run acknowledged bytes, so the feedback source always had a due
+acknowledgement and the port, not the source, set the feedback figure.
+Acknowledged bytes kept pace with granted bytes, 924,778,516 of 924,894,654
+in the default run.
+
+With every timer armed the output also carried 1,045 probes, so grants and
+probes took 199,260 of the 200,000 output cycles. The pool held more than
+twice as many requests as in the default run and the calendar more than
+three times as many nodes. The source's lag passed 500 ns at times, so it
+sent 2,793 acknowledgements whole in place of splitting them, and 8.6% of
+the acknowledging records repeated the connection of the record before
+them. The worst acknowledgement went out 544 ns after it fell due, within
+the test's limit of 1 us. The scoreboard checked every answer, except that
+three of the READs of the sampled connections did not check ai_count,
+whose list of candidate values the scoreboard had dropped.
+
+On the crowded banks feedback and arrival took the bank of a ready release
+in 3.0% of the measured cycles of the banks run, 3.9% of the skew run and
+8.7% of the one-bank run, against 0.3% in the default run. The intake
+refused a request in 6,211, 5,434 and 15,735 cycles, about as many as
+those in which the store refused it an arrival, because a full arrival
+queue of a crowded bank stops the intake for every bank.
+``s_axis_fb_tvalid`` was high in every measured cycle, and
+``s_axis_fb_tready`` was low in 4,062, 2,984 and 7,279 of them. The port
+lowers it in the cycle after a feedback record kept a bank that grant work
+or a maintenance operation would otherwise have taken (interface
+specification, Ordering). In the skew and one-bank runs the intake took
+2,600 and 2,539 more requests than the output granted, and the pool held
+1,292.9 and 1,345.2 requests on average. Their acknowledgement lag, which
+these two tests report without a bound, reached 2,625 ns and 849 ns.
+
+Bank skew
+---------
+
+A store bank carries one operation a cycle, shared by feedback, the
+arrival and release operations and the maintenance operations (interface
+specification, Ordering). Each grant costs its connection's bank an arrival
+and a release operation beside its feedback, and the scrub takes one cycle
+in 64 of every bank. With requests and feedback spread over random open
+connections, a bank that holds a fraction f of the open connections
+therefore carries about
+
+``f * (0.95 + 0.95 + 0.95 + 1/32) + 1/64``
+
+operations a cycle at the targets of 0.95 grants and 0.95 feedback events a
+cycle and one fire in 32 cycles. The three terms of 0.95 are the arrival,
+the release and the feedback, and 1/32 is the timeout operations. The load
+reaches one operation a cycle at 87.5 of 256 connections on one bank.
+
+The set of ``system_throughput_skew`` splits 149 of its 256 connections
+onto banks 0 and 2 and 107 onto banks 1 and 3. About one random set of 256
+of the 8,192 connections in a hundred splits as unevenly between banks 0
+and 2 and banks 1 and 3, and one in 37 puts as many on some two banks. The
+set of ``system_throughput_one_bank`` is as uneven by its largest bank, 84
+connections, as about one random set in a hundred. These probabilities are
+exact tails of the multivariate hypergeometric draw of 256 connections,
+computed outside the make targets.
+
+The table gives the runs of the skew test on other sets. The heaviest-bank
+load is that of the formula above. The runs were made by hand, not by a
+make target, with the test's model run directly and ``+open_by_bank`` at
+seed 1. The default set ran at seeds 2 and 3 in the same way, without the
+plusarg. The row of the default set at seed 1 is the run of ``make test
+T=system_throughput_skew``, and the row with 84 connections on bank 1
+gives the figures of ``make test T=system_throughput_one_bank``, which runs
+the same set at the same seed.
+
+======================  ====  ===========  =========  ================  ================  ========  =======  ====
+Set                     Seed  Open by      Heaviest   Grants a cycle    Feedback events   Latency   Intake   Both
+                              bank         bank load                    a cycle           maximum   refused  met
+                              0/1/2/3                                                     (cycles)  cycles
+======================  ====  ===========  =========  ================  ================  ========  =======  ====
+default                 1     75/54/74/53  0.860      0.9598 (191,966)  0.9851 (197,016)  12        5,434    yes
+default                 2     75/54/74/53  0.860      0.9597 (191,941)  0.9863 (197,254)  12        5,104    yes
+default                 3     75/54/74/53  0.860      0.9605 (192,094)  0.9856 (197,119)  12        5,418    yes
+heavy banks 0 and 1     1     75/74/54/53  0.860      0.9596 (191,926)  0.9862 (197,239)  12        5,077    yes
+three heavy, one light  1     45/70/71/70  0.815      0.9682 (193,631)  0.9936 (198,726)  12        2,262    yes
+one heavy bank of 75    1     75/61/60/60  0.860      0.9628 (192,565)  0.9913 (198,255)  12        3,744    yes
+one heavy bank of 77    1     77/60/60/59  0.882      0.9536 (190,722)  0.9851 (197,026)  12        6,471    yes
+one heavy bank of 78    1     78/60/59/59  0.894      0.9479 (189,572)  0.9820 (196,396)  12        8,079    no
+one heavy bank of 79    1     79/59/59/59  0.905      0.9436 (188,711)  0.9799 (195,975)  12        9,256    no
+two heavy, unequal      1     53/82/69/52  0.939      0.9252 (185,035)  0.9678 (193,560)  12        12,926   no
+one heavy, one light    1     82/64/47/63  0.939      0.9247 (184,934)  0.9685 (193,707)  12        13,894   no
+one heavy bank of 84    1     57/84/58/57  0.961      0.9086 (181,726)  0.9636 (192,721)  12        15,735   no
+======================  ====  ===========  =========  ================  ================  ========  =======  ====
+
+Every run kept feedback above 0.95 events a cycle and every event within
+12 cycles, and every set that missed failed on grants alone. With one heavy
+bank and three equal ones, both figures are met with 77 connections on the
+heavy bank and the grant figure is missed with 78, at loads of 0.882 and
+0.894, below the one operation a cycle that the bank carries. The margin
+at 77 is 0.0036 grants a cycle, and the default set moved by at most
+0.0008 over seeds 1 to 3. Sets with 78 or more connections on one bank
+miss the grant figure, and every such set run here did. A random set of
+256 connections puts 78 or more on one bank with probability 0.102, so
+about one random set in ten has such a bank. Sets with a bank of 78 or
+more whose other banks are unequal were run only at 82 and 84
+connections. This limit is the known issue "Grant throughput with one
+heavily loaded bank" in Known issues of the README.
 
 Pacing accuracy
 ---------------
@@ -320,14 +425,26 @@ also requires the release time of every paced grant to equal its scheduled
 time, which the interface specification promises with the reset lead and
 the output unstalled.
 
-In the measured run, with LEAD at its reset value of 256 ns, all 48,047
-paced grants carried exactly their scheduled time, and every grant's
-handshake came 51 to 192 ns before it. Before the change of the store's
-issue arbitration, three grants carried a release time 2 to 5 ns late,
-because their release operation waited in its bank's release queue, first
-behind feedback of its own connection and then for banks that feedback took
-first. A release now waits at most one cycle in a row for feedback on its
-bank.
+In the run of ``make test T=system_pacing``, with LEAD at its reset value
+of 256 ns, the output carried 47,980 grants in 60,000 measured cycles,
+0.80 a cycle. Every one of them was paced, every one carried exactly its
+scheduled time, and the release error was 0 ns for each. Every grant's
+handshake came at least 60 and at most 191 ns before its scheduled time,
+as below in bins of 16 ns.
+
+============================  ======
+ns before the scheduled time  Grants
+============================  ======
+176 to 191                    3,277
+160 to 175                    22,830
+144 to 159                    15,606
+128 to 143                    2,561
+112 to 127                    1,003
+96 to 111                     1,867
+80 to 95                      751
+64 to 79                      82
+60 to 63                      3
+============================  ======
 
 Shared bottleneck
 -----------------
@@ -981,11 +1098,9 @@ mapped hierarchically as ``syn/config.mk`` now sets, it gave 442.7 ps in 10
 minutes, worst again in the drain's lane pick, at a logic depth of 35, and
 608 macros with 4,980,736 bits. The engine, the ready list and the drain meet 2.2 ns through the
 input stage of ``lcc_ram_1r1w``. The drain also has eight banks of lanes in
-place of four, since the stage keeps each bank busy a cycle longer. With the
-stage and four banks its WNS was 762.0 ps, but ``system_throughput`` fell to
-0.853 grants a cycle. The drain's worst path now runs from a lane's busy
-flag through the lane pick to an address register of the input stage, at a
-logic depth of 29.
+place of four, since the stage keeps each bank busy a cycle longer. The
+drain's worst path runs from a lane's busy flag through the lane pick to an
+address register of the input stage, at a logic depth of 29.
 
 The release pipeline is timed in the store, since its failing paths ran
 into the field modules and a module alone has ideal ports. In the

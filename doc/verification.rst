@@ -638,6 +638,11 @@ offers a request and a feedback record in every cycle and otherwise has the
 targets and checks of ``system_throughput_banks``. ``SEED`` on the make command
 line sets its stimulus seed as well as the random initial values.
 
+``system_throughput_one_bank`` runs ``system_throughput_skew`` with
+``+open_by_bank=57,84,58,57``, so that 84 of the 256 open connections sit
+on bank 1. It is a known failure on its grant figure (system results, Bank
+skew).
+
 The throughput tests acknowledge every grant 3 us after its release. One
 record acknowledges every due grant of a connection, with the newest
 release time as its echo, and one acknowledgement in nine is split into two
@@ -645,9 +650,10 @@ records back to back on the connection. An acknowledgement that goes out
 more than 500 ns after its oldest grant fell due is never split, so that a
 source that falls behind coalesces its records as a receiver would. Every
 acknowledgement must go out within 1 us of falling due. With every timer at
-the floor the engine's request pool grows, a record then carries one grant,
-and fewer records repeat their connection than in ``system_throughput``
-(system results, Throughput with every timer armed).
+the floor the engine's request pool grows, the source falls more than
+500 ns behind at times and sends some acknowledgements whole, and fewer
+records repeat their connection than in ``system_throughput`` (system
+results, Throughput figures).
 
 The timer wheel has a unit testbench, ``dv/unit/timer_wheel``, that drives
 ``lcc_timer_wheel`` through its ports against a model of held nodes. Every
@@ -1535,12 +1541,13 @@ The top-level tests, every test on the ``tb_top`` harness, measure the
 RTL's line and branch coverage and the test plan's cover points. CI runs
 each of them once, on a coverage build, in place of its plain run. CI
 leaves out top_release_beyond_horizon, top_idle_stored_times,
-system_throughput_full_size, system_throughput_banks and
-system_throughput_skew (``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay
-within its processor-time budget. The first two need about 8.4 million
-cycles each, the third and the fifth simulate 8,192 connections against the
+system_throughput_full_size, system_throughput_banks,
+system_throughput_skew and the known failure system_throughput_one_bank
+(``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay within its
+processor-time budget. The first two need about 8.4 million cycles each,
+the third, the fifth and the sixth simulate 8,192 connections against the
 model, and the fourth runs 210,000 cycles with the timers at their largest
-rate. ``make test-long`` runs those five on the plain build, and the system
+rate. ``make test-long`` runs those six on the plain build, and the system
 results give their last figures.
 ``coverage-summary`` checks the coverage of the tests that CI ran.
 ``make coverage`` runs every top-level test, those five included, and the
