@@ -120,26 +120,26 @@ packages none of these.
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 152 of 160 rows (95.0%): every row run on the RTL of f6a4cf0, and 29 rows of the files changed since, the moved rows and M170 to M177, run again on the RTL of 96fbfae, where 28 were killed, M173 is killed by `store_command_intake_own`, the two rows of the AXI4-Lite port ran again and were killed, and the twelve rows of the issue stage, the store and the top level, with M168 redrawn and M178 to M180 new, ran on this tree, where M168 and M179 survived; M15, M59, M132 and M133 waived on equivalence miters that held on f6a4cf0, M46 and M92 change only an order or a start-up cycle; four kills came from top-level tests of the rows' tests columns, without which 148 (92.5%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
-| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of 65eca10; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
+| planted faults of CI, the thirty rows of `MUTANT_CI_ROWS` | every one killed or waived | 29 killed and M15 waived in the local CI run of 7aff621; M15's equivalence miter runs under `make mutants`, not in CI | `make ci` |
 | calendar claims through turns of the coarse wheel, the cascade and the overflow rescan, 2 nodes, time at 5 ns a cycle | every node released once, not before its drain time, within 48 cycles plus 6 for each node released meanwhile | no failure to 115 cycles, bounded | `make formal-long` |
 | timer wheel claims through wheel turns and overflow rescans, 2 nodes, time at one tick a cycle | every node appended once, not before its tick, within 48 cycles plus 6 for each node appended meanwhile, fired once in order | no failure to 115 cycles, bounded | `make formal-long` |
 | calendar drain copy that drops the second sub-list of a slot | caught by a proof | caught at step 90 by `calendar_planted` | `make formal` |
 | stale timer node in `lcc_store_timeout` | dropped, linked flag cleared, nothing else changed | proven by k-induction (`store_timeout_stale`) | `make formal` |
 | top-level tests at random initial values of seeds 2 and 3 | every one passes | 88 of the 90 tests that CI runs at each seed on dbca03a, the tree before the feedback stand-in and the scoreboard's mend, the two failures the known `system_noisy` and `top_bank_long_stalls`, which passes since; the bound checkers start at their first reset, which seeds 2 and 3 had stopped at the first edge; not run again on this tree | `make test T=... SEED=2 TEST_DIR=build/seed2` |
-| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.1% (902 of 948) over 89 tests, tree of 65eca10 | `make ci` |
+| RTL line and branch points hit, the top-level tests of the CI check | 90% | 97.6% (488 of 500) and 95.3% (903 of 948) over 89 tests, tree of 7aff621 | `make ci` |
 | test plan cover points hit | every one | 73 of 73 | `make ci` |
-| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 139.6 ps and 1,024 connections 196.8 ps, TNS 0, on the RTL of 2a1cd74, which differs from this tree's in one comment, and 196.8 ps again at 1,024 connections on this tree's RTL in the synthesis step of `make pnr`; 79.6 ps and 160.2 ps on 296a94d, before the feedback stand-in, whose full-size worst path was the control law's `cwnd_reg` loop | `make synth`, `make synth SYNTH_VARIANT=pnr` |
-| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on the RTL of 2a1cd74 (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| WNS and TNS of the whole block at 2.2 ns, every path timed, the reset register's nets as an estimated buffer tree | 0 | full size 139.6 ps and 1,024 connections 201.5 ps, TNS 0, on this tree's RTL; 139.6 ps and 196.8 ps on the RTL before the sixteen-entry client queues; 79.6 ps and 160.2 ps on 296a94d, before the feedback stand-in, whose full-size worst path was the control law's `cwnd_reg` loop | `make synth`, `make synth SYNTH_VARIANT=pnr` |
+| macros of the whole block, full size and 1,024 connections | 1,024 and 256 | 1,268 and 264 on this tree's RTL (calendar 320 and 119, store 948 and 145), as on f6a4cf0 | `make synth`, `make synth SYNTH_VARIANT=pnr` |
 | units of the 1,024-connection block laid out, at both corners and 2.2 ns, with every net routed, no router DRC violation and no negative slack | all 40 | 3 pass (`csr`, `store_issue_queues`, `out`), 4 fail (`store_maint`, `calendar_drain` and `store_datapath_record_fields_timer_live` on setup, `calendar_ready` and `calendar_drain` on hold) and 33 not run, on this tree's RTL (Known issues, Layout) | `make pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps before the feedback stand-in (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 108.0 ps (259.6 ps before the feedback stand-in, 264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 71d385f with an empty HOME, lint and elaboration were clean on every build, 193 tests passed and the known failure `system_noisy` ran and failed as listed, every proof of `make formal` held, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.1% of branches (902 of 948) and 73 of 73 cover points. The run used 145.3 processor-minutes (8,356 s user and 361 s system) in 45 minutes on an 8-core machine that ran three to five unit layouts at the same time, against 105.6 processor-minutes for the same suite on 65eca10 beside two syntheses. Later commits change only the documents and the layout target's make rules. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does. 
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 7aff621 with an empty HOME, lint and elaboration were clean on every build, 193 tests passed and the known failure `system_noisy` ran and failed as listed, every proof of `make formal` held, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.3% of branches (903 of 948) and 73 of 73 cover points. The run used 138.6 processor-minutes (7,959 s user and 357 s system) in 34 minutes on an 8-core machine that ran two syntheses of the block and up to three other simulations at the same time. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does.
 
 ## Known issues
 
 | Issue | Kind | Reason |
 |---|---|---|
-| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of the RTL of 2a1cd74, which differs from this tree's in one comment, gives WNS 139.6 ps and TNS 0 at full size, from a bank's record macro to the timeout operation's product register at a logic depth of 41, and `make synth SYNTH_VARIANT=pnr` gives 196.8 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The control law's `cwnd_reg` loop, the worst path of the runs before at 79.6 ps, is not among the ten worst of this run, so its margin moves by tens of picoseconds between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
+| Timing margin | weakness | The whole block meets 2.2 ns with every path timed. `make synth` of this tree's RTL gives WNS 139.6 ps and TNS 0 at full size, from a bank's record macro to the timeout operation's product register at a logic depth of 41, and `make synth SYNTH_VARIANT=pnr` gives 201.5 ps and TNS 0 at 1,024 connections, from the release pipeline's stage address to the window. The second worst path at full size, 144.2 ps, runs from the calendar's ready list to a release hold register of the issue pick. The control law's `cwnd_reg` loop, the worst path of the runs before at 79.6 ps, is not among the ten worst of this run, so its margin moves by tens of picoseconds between runs. The reset register's nets are timed as an estimated tree of eight-way buffers (results manual, Synthesis), since no buffer tree exists before placement, so the reset paths' margin rests on that estimate. No whole-block layout has reached placement, so no figure after synthesis exists for the block (Layout). |
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, so `s_fb` to the new window is 10 cycles and a record has one cycle to spare against the 12-cycle bound. Each record carries its age since its `s_axis_fb` handshake, and the oldest record that can issue gives its bank up only when it has not lost a cycle before and no record that is not excused would then be picked more than 3 cycles after its handshake. So the 12-cycle bound holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` holds it to 30 cycles. The store checker credits a record with the cycles in which a younger record stands in for an older one, so its own bound is looser than 12 there, while the issue checker's bound from the handshake is not. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
 | Store issue starvation bounds | weakness, specified | A record gives its bank up at most once, proven in every reachable state by k-induction at depth 5 at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`), and a command, and a timeout operation while no command can issue, could issue in at most 4 cycles in a row, proven at 8 connections at depth 10 (`store_issue_command`). The maintenance bound (kept from its bank in at most two picks in a row), the grant work bound (a bank in one of any three cycles in a row in which it needs it and feedback wants it) and the latency claim hold to 30 cycles at 8 connections, and the maintenance, command and grant bounds to 30 cycles at 16 connections, in bounded runs only. The chain runs that refuted three of these bounds at 16 connections under the earlier rules no longer find a counterexample and are gone. The maintenance induction step fails at depths 5 and 10 from a state in which a maintenance operation takes a bank from two excused records, each of which then keeps it as candidate, and a third pick keeps it for a record that would otherwise be late. A bounded run from reset found no such state to 45 cycles, so whether a run reaches it is not known. The grant induction step fails at depth 10 and a bounded run to 43 cycles was stopped undecided, and the command induction step at 16 connections fails at depth 10. A command holds feedback only after 64 counted cycles, which no bounded run reaches, and with such holds the bounds are checked in simulation only, by the issue checker (formal proofs manual, Store issue). |
 | Grant throughput with one heavily loaded bank | failing test | A store bank carries one operation a cycle, and each grant costs its connection's bank an arrival and a release operation beside its feedback. `system_throughput_one_bank` opens 256 connections, 84 of them on bank 1 and 57, 58 and 57 on the others, as uneven by its largest bank as about one random set in a hundred, with the timers at one fire in 32 cycles and feedback offered in every cycle. At 0.95 grants and 0.95 feedback events a cycle bank 1 would be busy in about 96% of cycles. The test gives 0.909 grants and 0.964 feedback events a cycle, with every feedback event within 12 cycles and the intake refused by a full bank queue in 15,735 of the 200,000 cycles. Runs of the same test by hand with other counts (`+open_by_bank`) met both figures with 77 connections on one bank and the other three equal (0.954 grants), and missed the grant figure with 78 (0.948) and 79 (0.944), at seed 1. About one random set of 256 connections in ten puts 78 or more on some bank. Sets with 82 connections on one bank and unequal others gave 0.925. Feedback keeps its alternating share of a contended bank, so it takes 0.96 to 0.98 feedback events a cycle where grants fall short. The sets of `system_throughput_skew` and `system_throughput_banks`, with 29% of the connections on each of two banks, meet both figures (Measured results). |
