@@ -1542,15 +1542,17 @@ RTL's line and branch coverage and the test plan's cover points. CI runs
 each of them once, on a coverage build, in place of its plain run. CI
 leaves out top_release_beyond_horizon, top_idle_stored_times,
 system_throughput_full_size, system_throughput_banks,
-system_throughput_skew and the known failure system_throughput_one_bank
-(``LCC_CI_LEFT_OUT`` in ``mk/test_run.mk``) to stay within its
-processor-time budget. The first two need about 8.4 million cycles each,
-the third, the fifth and the sixth simulate 8,192 connections against the
-model, and the fourth runs 210,000 cycles with the timers at their largest
-rate. ``make test-long`` runs those six on the plain build, and the system
-results give their last figures.
+system_throughput_skew, system_throughput_timers,
+top_timer_lossless_rates, store_long and the known failures
+system_throughput_one_bank and system_noisy (``LCC_CI_LEFT_OUT`` in
+``mk/test_run.mk``) to stay within its processor-time budget. The first two
+need about 8.4 million cycles each, the full-size and bank-skew throughput
+tests simulate 8,192 connections against the model, and the others take
+two to seven minutes each on the coverage build. ``make test-long`` runs
+those ten on the plain build, and the system results give their last
+figures.
 ``coverage-summary`` checks the coverage of the tests that CI ran.
-``make coverage`` runs every top-level test, those six included, and the
+``make coverage`` runs every top-level test, those ten included, and the
 same check under ``build/coverage``, and ``make coverage T="..."`` runs a
 selection of them. ``make test``
 keeps the plain build and runs every test. A test that passes on an

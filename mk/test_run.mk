@@ -7,9 +7,10 @@ LCC_LONG_TESTS := system_noisy top_timer_lossless_rates top_release_beyond_horiz
 # CI leaves these out for its processor-time budget, and make test-long runs
 # them. The first two need about 8.4 million cycles each to follow a forward
 # time step, the full-size throughput runs build a harness of their own, and
-# the bank-skew throughput runs take a few minutes each.
+# the others take two to seven minutes each on the coverage build.
 LCC_CI_LEFT_OUT := top_release_beyond_horizon top_idle_stored_times system_throughput_full_size \
-  system_throughput_banks system_throughput_skew system_throughput_one_bank
+  system_throughput_banks system_throughput_skew system_throughput_one_bank \
+  system_throughput_timers top_timer_lossless_rates system_noisy store_long
 LCC_ORDERED := $(foreach test,$(LCC_LONG_TESTS),$(filter $(test),$(LCC_SELECTED))) \
   $(filter system_%,$(filter-out $(LCC_LONG_TESTS),$(LCC_SELECTED))) \
   $(filter-out $(LCC_LONG_TESTS) system_%,$(LCC_SELECTED))

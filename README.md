@@ -85,8 +85,8 @@ the end.
 | `make formal-long` | the proofs that take longer than the ten minutes a proof has in `make formal`: `calendar_turn` and `timer_wheel_turn`, which carry the calendar and the timer wheel through whole wheel turns, the cascade and the overflow rescan, and `calendar_bound`; an hour a proof; not run in CI; times and results in the formal proofs manual |
 | `make mutants` | applies each planted fault of `dv/mutants/table.tsv` (deliberate test bugs) to a copy of the tree and runs its unit tests, `MUTANT_JOBS` rows at a time (four unless set), with the equivalence proof of each waived row; the copy holds the files git tracks, so commit or add a new file first; the summary gives the kill rates of the unit tests and of the top-level suite |
 | `make mutants-top` | runs the same rows against the top-level tests that reach their units; not run in CI |
-| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the six tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
-| `make test-long` | the six tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew`, and `system_throughput_one_bank`, a known failure (known issues) |
+| `make ci` | lint, elaboration, tests, coverage check, proofs and the thirty planted faults of `MUTANT_CI_ROWS`, at least one in each of the 26 RTL files that the table's first forty rows reach, in one make, longest jobs first; the top-level tests run once, on the coverage build; the ten tests of `LCC_CI_LEFT_OUT` do not run; the other rows run under `make mutants`; run by `.ci/run`, which installs ccache, so that the model compiles share one cache in `build/ccache` |
+| `make test-long` | the ten tests that CI leaves out for its processor-time budget: `top_release_beyond_horizon` and `top_idle_stored_times`, which need about 8.4 million cycles each, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew`, `system_throughput_timers`, `top_timer_lossless_rates`, `store_long`, and the known failures `system_throughput_one_bank` and `system_noisy` (known issues) |
 | `make coverage` | every top-level test on the coverage build under `build/coverage`, then the coverage check: RTL line and branch points with the exclusions of `dv/coverage/exclusions.tsv` and the 73 cover points of `dv/checkers/lcc_top_cover.sv`; fails below 90% of line or branch points, on a stale exclusion, on a test without coverage data or on a cover point never hit; report in `build/coverage/coverage_report/`; `T=` selects tests |
 | `make synth` | OpenROAD-flow-scripts hierarchical synthesis on ASAP7 from `syn/` at full size, then OpenSTA at the slow corner and 2.2 ns through `syn/synth_timing.tcl`, which prints WNS, TNS, the ten worst paths, each unit's area, flops and macros, and the RAM wrappers left in flops, and fails if any of these is missing or WNS is negative; `make synth SYNTH_VARIANT=pnr` does the same at 1,024 connections with 8 paths, and `make synth SYNTH_TOP=<module>` maps one module alone at full size; not run in CI |
 | `make pnr` | layout of the whole block at 1,024 connections with 8 paths, unit by unit, since the block has about a million cells. It synthesizes the block as `make synth SYNTH_VARIANT=pnr` does, splits that netlist with `syn/pnr_units.py` into 40 units of at most 40,000 cells where the hierarchy allows (a module that alone has more is one unit), and runs OpenROAD-flow-scripts floorplan, placement, CTS, global and detailed route and final report on each unit alone, with the config and SDC of `syn/`, both corners (WC, BC) and 2.2 ns. A unit's ports, including those cut from the rest of the block, are timed with the SDC's port delays. `syn/pnr_report.py` reports each unit by stage (setup and hold at each corner, area, macros, DRC, unrouted nets, worst paths) and fails a unit on a stage not reached, a figure missing, negative slack, global route overflow, DRC violations or an unrouted net in its last stage; from CTS on the port delays are taken from a register of the tree (`syn/pnr_port_reference.tcl`). `syn/pnr_summary.py` prints one line per unit and fails unless every unit passes. `PNR_JOBS=n` lays out n units at once with `NUM_CORES` threads each, and `PNR_UNIT="<unit> ..."` lays out only those. `make pnr PNR_TOP=<module>` lays out one module alone at full size instead, sharing the synthesis of `make synth SYNTH_TOP=<module>`. Not run in CI, and not yet run to the end (Known issues, Layout) |
@@ -151,7 +151,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
-| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew` and the known failure `system_throughput_one_bank`, which `make test-long` runs. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
+| Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew`, `system_throughput_timers`, `top_timer_lossless_rates`, `store_long` and the known failures `system_throughput_one_bank` and `system_noisy`, which `make test-long` runs. With the last CI run's coverage data the coverage check gives the same line and branch figures and every cover point without `system_throughput_timers`, `top_timer_lossless_rates` and `system_noisy`, so CI no longer runs the timer rate limit, the lossless network or the black hole at the top level. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
 | Out-of-range feedback below full size | weakness | Feedback for a connection at or above NUM_CONN no longer waits behind, or holds, the connection that shares its low bits, but releases of that connection still wait while such a record is queued. |
 | Reference model | weakness | The model pins a fire's boundary only through a probe or a READ. A feedback event whose echo falls inside a boundary's range splits the candidate states, which are joined where their boundary ranges adjoin. Candidates that differ only in ai_count are kept as one with a list of its values. A list that would hold more than 2,048 values is dropped, and a READ then does not check that candidate's ai_count. `system_noisy` reaches the limit of 2,048 candidate states. `top_timer_lossless_rates` moves the 64-grant connection's requests out of the 1.4 us around each of its fires to stay below it, so grants right at a fire are covered by its other three connections only. A late fire's due tick is kept as a range, so only the explicit check of `top_timer_late_fire` and the later probe catch a wrong due tick. |
 | Planted faults | weakness | The table has 160 rows over every RTL file with logic, and every row ran against its unit tests on the RTL of f6a4cf0. M10 and M119 left it when their lines went, and M170 to M177 were drawn from the files changed since. 29 rows of those files, the rows that moved and the new ones, ran again on the RTL of 96fbfae, and 28 were killed. The other rows of those files last ran on f6a4cf0, except M21 and M160 of the AXI4-Lite port, which ran again on this tree and were killed. M173, which makes the issue queues miss a marked arrival of the command's connection in the cycle it enters the queue, is killed by `store_command_intake_own`, whose marked arrivals are of the command's own connection (verification plan, Planted faults). The issue stage's feedback stand-in moved the rows of `lcc_issue_pick`, `lcc_store_issue` and `lcc_conn_store`, removed the line of M168, and added the stand-in, the record ages and the port stop. M168 now plants a fault in the stand-in's lateness rule, and M178 to M180 drop the stand-in's grant work condition, move the lateness threshold a cycle on, and stop the port on any kept or owed bank. These rows and the moved ones, twelve in all, ran on this tree: ten were killed, and M168 and M179 survived their unit tests and `top_bank_contention`, `top_bank_stalls` and `top_apply_latency`. The issue checker's rule that a record gives its bank up only when none would be late reads the design's own lateness term, so only its separate 3-pick latency model can see these faults, and no test has pushed a record past it. M168 may be equivalent, if a head record that would be late has always lost a cycle already, but no equivalence proof has been run. Both stay in the table. 152 rows are killed (95.0%, against 95%). M143, M145 and M136 survived their first tests. M143 is killed by `store_scrub`, the only store test that drives the scrub port, which its tests column now lists, and M145 and M136 by new tests (`store_last_live`, `store_release_turns`). M159 did not build and was dropped. M15, M59, M132 and M133 are waived on equivalence miters that ran on that tree, and M46 and M92 change only an order or a start-up cycle that the specification leaves free. Four kills came from top-level tests in the rows' tests columns: M34 and M35, whose file has no unit testbench, and M41 and M116, which survived `store` and `store_timers` and were killed by `top_timer_late_fire`, whose late fire's next due tick the store tests do not tell apart. Without them the unit benches killed 148 rows (92.5%). M38 to M41 were drawn before `store_timers` existed, and their columns now list it as `draw.py` does. M39 is killed by it. The rows of the connection store, the issue pick and the forwarding search moved with the split of the store and the tidy-up of those files, were re-pointed and ran again on fdc5df0, and all eleven were killed. Against the top-level suite, every fifth row from the second (31 rows over 29 files) first lost 8 rows: M29 hung its test into the wall-clock limit, which the environment now cuts short by stopping at 200 errors, and M74, M113, M118 and M144 survived, since no top-level test of their rows saturated the pace, queued timer fires behind a held output, put a timer node on the wheel's overflow list or sent the NACKs of the last live slot to the path update. Each is killed by a test written or assigned for it, and so is M50, which only `top_release_beyond_horizon` reaches, a test that CI leaves out. M81 sets the release product's valid bits at reset, which no port shows, and M133 is waived as equivalent. The other 118 rows have not run against the top-level suite. CI runs the thirty rows of `MUTANT_CI_ROWS`. |
