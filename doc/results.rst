@@ -77,19 +77,19 @@ paced releases within   99%          100% (47,980 of 47,980), 99th   yes   ``sys
 32 ns                                percentile 0 ns
 paced release time      every one    every one of 47,980             yes   ``system_pacing``
 equal to next_release
-Jain's index by         0.9          0.9718 at RTTs 5 to 10          yes   ``system_noisy``
+Jain's index by         0.9          0.9681 at RTTs 5 to 10          yes   ``system_noisy``
 50 RTTs of the start
-Jain's index in every   0.9          0.9489 lowest                   yes   ``system_noisy``
+Jain's index in every   0.9          0.9229 lowest                   yes   ``system_noisy``
 later window to the
 black hole
-Jain's index by         0.9          0.9284 at RTTs 50 to 55         yes   ``system_noisy``
+Jain's index by         0.9          0.9001 at RTTs 50 to 55         yes   ``system_noisy``
 50 RTTs of the black
 hole
-Jain's index in every   0.9          0.8503 at RTTs 55 to 60, 1 of   no    ``system_noisy``
+Jain's index in every   0.9          0.8189 at RTTs 55 to 60, 1 of   no    ``system_noisy``
 later window                         11 windows below 0.9
-dead path left within   0 packets    0 packets, 6 probes             yes   ``system_noisy``
+dead path left within   0 packets    0 packets, 11 probes            yes   ``system_noisy``
 three timeouts
-bottleneck utilization  reported     74% to 98% by window, RTT 5     n/a   ``system_noisy``
+bottleneck utilization  reported     68% to 98% by window, RTT 5     n/a   ``system_noisy``
                                      to 110
 dead path left within   0 packets    0 packets, 7 probes             yes   ``system_dead_path``
 three timeouts
@@ -477,35 +477,36 @@ to the end of the run.
 ==========  ==========  ===========  ===========
 RTTs        Jain index  Throughput   Utilization
 ==========  ==========  ===========  ===========
-5 to 10     0.9718      729.6 Gb/s   91.2%
-10 to 15    0.9692      749.3 Gb/s   93.7%
-15 to 20    0.9819      679.4 Gb/s   84.9%
-20 to 25    0.9864      696.9 Gb/s   87.1%
-25 to 30    0.9537      737.3 Gb/s   92.2%
-30 to 35    0.9489      698.0 Gb/s   87.2%
-35 to 40    0.9683      781.0 Gb/s   97.6%
-40 to 45    0.9644      610.6 Gb/s   76.3%
-45 to 50    0.9714      779.9 Gb/s   97.5%
-50 to 55    0.9284      594.2 Gb/s   74.3%
-55 to 60    0.8503      676.1 Gb/s   84.5%
-60 to 65    0.9451      679.4 Gb/s   84.9%
-65 to 70    0.9642      755.8 Gb/s   94.5%
-70 to 75    0.9582      758.0 Gb/s   94.8%
-75 to 80    0.9684      738.4 Gb/s   92.3%
-80 to 85    0.9682      691.4 Gb/s   86.4%
-85 to 90    0.9634      778.8 Gb/s   97.3%
-90 to 95    0.9518      639.0 Gb/s   79.9%
-95 to 100   0.9567      781.0 Gb/s   97.6%
-100 to 105  0.9422      605.1 Gb/s   75.6%
-105 to 110  0.9629      749.3 Gb/s   93.7%
+5 to 10     0.9681      711.1 Gb/s   88.9%
+10 to 15    0.9657      783.2 Gb/s   97.9%
+15 to 20    0.9513      766.8 Gb/s   95.8%
+20 to 25    0.9229      641.2 Gb/s   80.1%
+25 to 30    0.9614      782.1 Gb/s   97.8%
+30 to 35    0.9566      642.3 Gb/s   80.3%
+35 to 40    0.9797      759.1 Gb/s   94.9%
+40 to 45    0.9602      685.9 Gb/s   85.7%
+45 to 50    0.9757      731.8 Gb/s   91.5%
+50 to 55    0.9001      540.7 Gb/s   67.6%
+55 to 60    0.8189      679.4 Gb/s   84.9%
+60 to 65    0.9141      701.2 Gb/s   87.7%
+65 to 70    0.9530      777.7 Gb/s   97.2%
+70 to 75    0.9513      634.6 Gb/s   79.3%
+75 to 80    0.9643      767.9 Gb/s   96.0%
+80 to 85    0.9638      680.5 Gb/s   85.1%
+85 to 90    0.9688      706.7 Gb/s   88.3%
+90 to 95    0.9558      711.1 Gb/s   88.9%
+95 to 100   0.9667      723.1 Gb/s   90.4%
+100 to 105  0.9683      747.1 Gb/s   93.4%
+105 to 110  0.9766      651.0 Gb/s   81.4%
 ==========  ==========  ===========  ===========
 
-The table is from a run of ``make test T=system_noisy`` on this tree. No
-data packet went to the dead path more than three timer periods after it
-died, and 6 probes did. The index reached 0.9 in the first window and
-stayed between 0.94 and 0.99 until the black hole. The window of RTTs 50 to
-55 after it was at 0.9284, so recovery took one window, but the next fell
-to 0.8503 when the bytes left on the dead path were written off, two fires
+The table is from the run of ``system_noisy`` at its seed, 3, in the local
+CI run of commit 7aff621, on the coverage build of ``make ci``. No data
+packet went to the dead path more than three timer periods after it died,
+and 11 probes did. The index reached 0.9 in the first window and stayed
+between 0.92 and 0.98 until the black hole. The window of RTTs 50 to 55
+after it was at 0.9001, so recovery took one window, but the next fell to
+0.8189 when the bytes left on the dead path were written off, two fires
 after they were sent, so the test fails. The reference model agreed with
 the RTL on every operation.
 

@@ -114,9 +114,9 @@ packages none of these.
 | feedback handshake to new window with profile applies every 100 to 500 cycles | at most 12 cycles | 12 over 30,944 events and 64 applies | `make test T=top_apply_latency` |
 | feedback handshake to new window with maintenance takes aimed at waiting records | at most 12 cycles | 12 | `make test T=store_fb_takes` |
 | paced releases within 32 ns at 80% grant load, release time exact | 99%, every one | every one of 47,980 exact | `make test T=system_pacing` |
-| lossless network, 16 slots on 8 paths, 1, 4, 16 and 64 grants a period, 100 periods | no slot timed out or recycled, no epoch change | none; probes 25, 62, 98 and 1; the 64-grant connection's busiest slot 1.20 times its quietest (bound 1.5) | `make test T=top_timer_lossless_rates` |
-| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9718 at RTTs 5 to 10, lowest later window 0.9489; after the black hole 0.9284 at RTTs 50 to 55, then 0.8503 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9422 | `make test T=system_noisy` |
-| data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 6 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
+| lossless network, 16 slots on 8 paths, 1, 4, 16 and 64 grants a period, 100 periods | no slot timed out or recycled, no epoch change | none; probes 18, 63, 99 and 2; the 64-grant connection's busiest slot 1.20 times its quietest (bound 1.5) | `make test T=top_timer_lossless_rates` |
+| Jain's index, 16 connections, 8 paths, shared 800 Gb/s bottleneck, 5% malformed feedback, one path blackholed at RTT 50 | 0.9 within 50 RTTs of the start and of the black hole, and in every later window | from the start 0.9681 at RTTs 5 to 10, lowest later window 0.9229; after the black hole 0.9001 at RTTs 50 to 55, then 0.8189 at RTTs 55 to 60 (known issues), lowest of the other later windows 0.9141 | `make test T=system_noisy` |
+| data packets on the blackholed path more than three timer periods after it died | 0 | 0 and 11 probes in `system_noisy`, 0 in `system_dead_path` | `make test T=system_dead_path`, `make test T=system_noisy` |
 | reciprocal relative error, every cwnd from 1 to 2^22 - 1 | 2^-12 | 6.1e-5 (2^-14) | `make test T=fbmath_recip_exhaustive` |
 | planted faults killed by their unit tests | 95% | 152 of 160 rows (95.0%): every row run on the RTL of f6a4cf0, and 29 rows of the files changed since, the moved rows and M170 to M177, run again on the RTL of 96fbfae, where 28 were killed, M173 is killed by `store_command_intake_own`, the two rows of the AXI4-Lite port ran again and were killed, and the twelve rows of the issue stage, the store and the top level, with M168 redrawn and M178 to M180 new, ran on this tree, where M168 and M179 survived; M15, M59, M132 and M133 waived on equivalence miters that held on f6a4cf0, M46 and M92 change only an order or a start-up cycle; four kills came from top-level tests of the rows' tests columns, without which 148 (92.5%) (known issues) | `make mutants` |
 | planted faults killed by the top-level suite alone | none | 23 of 31 rows (74.1%) at the first run of every fifth row of the table from the second (M02, M07 to M169, 29 of the 52 RTL files), tree of f6a4cf0; 29 of 31 (93.5%) with the survivors run again after the new tests `top_pace_ceiling`, `top_timer_held_fires` and `top_timer_far_due`, the stop at 200 errors and tests added to the rows of M144 and M50, M50's the long `top_release_beyond_horizon`; M133 waived as equivalent, M81 not visible at the ports; earlier 3 of 4, every thirtieth row | `make mutants-top` |
@@ -143,7 +143,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Feedback latency margin | weakness | The issue stage picks a record in the cycle it reaches `s_fb` and issues it in the next, so `s_fb` to the new window is 10 cycles and a record has one cycle to spare against the 12-cycle bound. Each record carries its age since its `s_axis_fb` handshake, and the oldest record that can issue gives its bank up only when it has not lost a cycle before and no record that is not excused would then be picked more than 3 cycles after its handshake. So the 12-cycle bound holds outside the held cases: the store checker and the issue checker assert it, and `store_issue_latency` holds it to 30 cycles. The store checker credits a record with the cycles in which a younger record stands in for an older one, so its own bound is looser than 12 there, while the issue checker's bound from the handshake is not. `store_fb_takes`, `top_apply_latency` and the throughput tests reach 12, with no cycle to spare. |
 | Store issue starvation bounds | weakness, specified | A record gives its bank up at most once, proven in every reachable state by k-induction at depth 5 at 8 and at 16 connections (`store_issue_feedback`, `store_issue_feedback_16`), and a command, and a timeout operation while no command can issue, could issue in at most 4 cycles in a row, proven at 8 connections at depth 10 (`store_issue_command`). The maintenance bound (kept from its bank in at most two picks in a row), the grant work bound (a bank in one of any three cycles in a row in which it needs it and feedback wants it) and the latency claim hold to 30 cycles at 8 connections, and the maintenance, command and grant bounds to 30 cycles at 16 connections, in bounded runs only. The chain runs that refuted three of these bounds at 16 connections under the earlier rules no longer find a counterexample and are gone. The maintenance induction step fails at depths 5 and 10 from a state in which a maintenance operation takes a bank from two excused records, each of which then keeps it as candidate, and a third pick keeps it for a record that would otherwise be late. A bounded run from reset found no such state to 45 cycles, so whether a run reaches it is not known. The grant induction step fails at depth 10 and a bounded run to 43 cycles was stopped undecided, and the command induction step at 16 connections fails at depth 10. A command holds feedback only after 64 counted cycles, which no bounded run reaches, and with such holds the bounds are checked in simulation only, by the issue checker (formal proofs manual, Store issue). |
 | Grant throughput with one heavily loaded bank | failing test | A store bank carries one operation a cycle, and each grant costs its connection's bank an arrival and a release operation beside its feedback. `system_throughput_one_bank` opens 256 connections, 84 of them on bank 1 and 57, 58 and 57 on the others, as uneven by its largest bank as about one random set in a hundred, with the timers at one fire in 32 cycles and feedback offered in every cycle. At 0.95 grants and 0.95 feedback events a cycle bank 1 would be busy in about 96% of cycles. The test gives 0.909 grants and 0.964 feedback events a cycle, with every feedback event within 12 cycles and the intake refused by a full bank queue in 15,735 of the 200,000 cycles. Runs of the same test by hand with other counts (`+open_by_bank`) met both figures with 77 connections on one bank and the other three equal (0.954 grants), and missed the grant figure with 78 (0.948) and 79 (0.944), at seed 1. About one random set of 256 connections in ten puts 78 or more on some bank. Sets with 82 connections on one bank and unequal others gave 0.925. Feedback keeps its alternating share of a contended bank, so it takes 0.96 to 0.98 feedback events a cycle where grants fall short. The sets of `system_throughput_skew` and `system_throughput_banks`, with 29% of the connections on each of two banks, meet both figures (Measured results). |
-| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8503 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
+| Fairness after a black hole | failing test | `system_noisy` sends no data packet on the blackholed path after three timer periods, and its index recovers within one window of the black hole, but one later window falls below 0.9: 0.8189 at RTTs 55 to 60 at its own seed, 3, on this tree. On the tree with the new path rules alone (before the issue-stage, feedback and wheel changes were merged) the five seeds 3 to 7 gave lowest later windows of 0.9090, 0.8752, 0.9377, 0.8484 and 0.9571, so seeds 4 and 6 failed. The dip comes when the bytes left on the dead path are written off, two fires after they were sent. The silent-slot rule, the path rules before it and the evidence rule of this tree have each missed the figure at some seeds. |
 | Feedback of one connection behind its timeout operations | weakness, specified | `top_bank_one_conn` sends runs of feedback for connection 0, on bank 0 with the other contention traffic, while that connection's timeout operations are due. On the tree with the fix of the issue stage's starvation bounds the issue checker stopped it: record 10401 issued 5 cycles after its `s_axis_fb` handshake. The design was right. A record of connection 0 was held at issue behind its timeout operation, which had waited 64 cycles, and the records of other connections accepted behind it issued past it and, being excused, each gave its bank up once, as the specification's Ordering section allows. Record 10401 waited behind one such loss and made one of its own, and the held record issued 12 cycles after it. The issue checker and then the store checker excused a record only once the held record had issued, not while it had yet to issue, which the specification also excuses. Both checks and the proof's latency claim now count that case, the design is unchanged, and the test passes with its own latency check: 13 records held behind a timeout operation and 9 accepted behind them are final 13 to 31 cycles after their handshake, every other record within 12 (verification plan, Bank contention tests). `store_issue_latency` could not find the case, since in its 30 cycles no command or timeout operation waits the 64 cycles after which it holds feedback, and insert credit holds every record at once, so no record passes a held one. A harness at 8 connections that starts as the refuted chains do, with a command holding feedback from cycle 70, and leaves its inputs free from then on found the case under the earlier claim at step 78, and with the claim of the specification found no failure to 82 cycles, so it is not kept (formal proofs manual, Store issue). The issue stage and its checker also count a record that waits for insert credit as held, which the specification does not list among the held cases. The store checker does not, so such a record is still held to the 12-cycle bound from its handshake, and every test passes it. |
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
