@@ -303,8 +303,9 @@ long_backpressure       output held low across a 300 us time step, records
                         intact, release field low bits
 command_intake          READ, OPEN and CLOSE written more than 16 cycles
                         after the last request of their connection, which
-                        waits in the intake behind eight arrival operations
-                        of its bank stopped by a stalled output: READ counts
+                        waits in the intake, full behind sixteen arrival
+                        operations of its bank stopped by a stalled output
+                        and with tready low at the write: READ counts
                         it pending, the OPEN follows its INACTIVE reject,
                         the CLOSE rejects it CLOSED; a READ whose request
                         waits for a pool node held by a paced connection;
@@ -388,9 +389,9 @@ close_flush_reopen      requests arriving while a CLOSE flushes 20 queued
                         requests under feedback load, and an OPEN as soon as
                         the close is done; none from more than 16 cycles
                         before the OPEN write may join the new connection
-read_behind_stall       a READ written 48 cycles after three requests of its
-                        connection, which wait for an output place with the
-                        output held, behind eight requests of another
+read_behind_stall       a READ written 50 cycles after three requests of its
+                        connection, which wait in the full intake with the
+                        output held, behind seventeen requests of another
                         connection of the bank, and the output back 40
                         cycles after the write; the READ shows all three
                         pending and the rest of CONN_DATA as the model does
@@ -400,13 +401,14 @@ open_behind_stall       an OPEN of a closed connection in the same place;
 close_behind_stall      a CLOSE of a connection with a full window in the
                         same place; the three requests are queued and then
                         flushed CLOSED
-read_behind_feedback    a READ written 28 cycles after ten requests of its
-                        connection, with the output always ready, which wait
-                        behind a request of another connection of the bank
-                        whose first timer fire waits 64 cycles for its
-                        feedback in nearly every cycle; the READ shows all
-                        ten pending
-read_behind_pool        a READ written 48 cycles after a request of its
+read_behind_feedback    a READ written 30 cycles after nineteen requests of
+                        its connection, with the output always ready, which
+                        wait in the bank's queue and the full intake behind
+                        a request of another connection of the bank whose
+                        first timer fire waits 64 cycles for its feedback in
+                        nearly every cycle; the READ shows all nineteen
+                        pending
+read_behind_pool        a READ written 50 cycles after a request of its
                         connection taken while the request pool has no free
                         node, and an acknowledgement after the write that
                         frees one; the READ shows the request pending

@@ -970,7 +970,7 @@ class test_command_intake extends lcc_directed_test;
   localparam int HOLDING_CONN = 831;
   localparam int FILL_CONN = 405;
   localparam int FILL_REQUESTS = 24;
-  localparam int OTHER_REQUESTS = 6;
+  localparam int OTHER_REQUESTS = 17;
   localparam int CONN_REQUESTS = 3;
   localparam int FILL_SETTLE = 120;
   localparam int COMMAND_DELAY = 40;
@@ -987,6 +987,9 @@ class test_command_intake extends lcc_directed_test;
   localparam int STREAM_LENGTH = 100;
 
   int request_cycles[int][$];
+  // s_axis_txreq_tready by cycle while a stalled case runs
+  bit request_ready[int];
+  bit watch_ready;
 
   function new(lcc_env env);
     super.new(env);
@@ -994,6 +997,14 @@ class test_command_intake extends lcc_directed_test;
 
   virtual function void on_request(lcc_request request);
     request_cycles[request.conn].push_back(request.cycle);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    if (watch_ready) request_ready[cycle] = env.txreq_vif.tready;
+  endfunction
+
+  function bit intake_full(int cycle);
+    return request_ready.exists(cycle) && !request_ready[cycle];
   endfunction
 
   function lcc_profile open_window(int pace, int pending_limit);
@@ -1024,14 +1035,17 @@ class test_command_intake extends lcc_directed_test;
     return request_cycles[conn][$];
   endfunction
 
-  // The last request of the connection waits in the intake behind eight
-  // arrival operations of its bank, which wait for the output.
+  // The requests of the connection wait in the intake behind sixteen
+  // arrival operations of its bank, which wait for the output. The intake
+  // holds four requests once a bank queue is full, so with one more request
+  // of the bank they fill it, and s_axis_txreq_tready is low at the write.
   task stalled_case(int conn, int op);
     lcc_conn_record record;
     int ready_cycle;
     int gap;
     int inactive;
     int closed;
+    watch_ready = 1;
     env.ready_mode = READY_LOW;
     for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(FILL_CONN, 100, OPEN_CLASS));
     env.wait_inputs_sent();
@@ -1053,9 +1067,12 @@ class test_command_intake extends lcc_directed_test;
         env.ready_mode = READY_ALWAYS;
       end
     join
+    watch_ready = 0;
     gap = write_cycle(conn, op) - last_taken(conn);
     check(gap > 16 && write_cycle(conn, op) < ready_cycle, $sformatf(
           "command %0d case not reached: request %0d cycles before the write", op, gap));
+    check(intake_full(write_cycle(conn, op)), $sformatf(
+          "command %0d case not reached: intake not full at the write", op));
     env.wait_answered();
     inactive = count_outputs(conn, KIND_REJECT, REJECT_INACTIVE);
     closed   = count_outputs(conn, KIND_REJECT, REJECT_CLOSED);

@@ -852,7 +852,7 @@ class lcc_command_order_test extends lcc_directed_test;
   localparam int OTHER = 202;
   localparam int CLOSED_CONN = 405;
   localparam int FILL_REQUESTS = 24;
-  localparam int OTHER_REQUESTS = 8;
+  localparam int OTHER_REQUESTS = 17;
   localparam int CONN_REQUESTS = 3;
   localparam int CONN_LENGTH = 100;
   localparam int OTHER_LENGTH = 200;
@@ -866,9 +866,15 @@ class lcc_command_order_test extends lcc_directed_test;
   int other_class = CLASS_ID;
   int last_request_cycle;
   int write_cycle;
+  // cycles in which s_axis_txreq_tready was low
+  bit intake_full[int];
 
   function new(lcc_env env);
     super.new(env);
+  endfunction
+
+  virtual function void on_cycle(int cycle);
+    if (!env.txreq_vif.tready) intake_full[cycle] = 1;
   endfunction
 
   virtual function void on_request(lcc_request request);
@@ -904,8 +910,10 @@ class lcc_command_order_test extends lcc_directed_test;
 
   // The INACTIVE rejects of CLOSED_CONN, in bank 1, fill the places that
   // arrival rejects have behind the held output, so that the arrival
-  // operations of every bank then wait for an output place. Requests of
-  // OTHER and then of CONN wait behind them in the queue of bank 2.
+  // operations of every bank then wait for an output place. Sixteen
+  // requests of OTHER fill the queue of bank 2. The intake holds four
+  // requests behind a full bank queue, so the next one of OTHER and those of
+  // CONN fill it and stay there, with s_axis_txreq_tready low.
   task queue_behind_held_output();
     env.ready_mode = READY_LOW;
     for (int i = 0; i < FILL_REQUESTS; i++) void'(env.send_request(CLOSED_CONN, 1000, 0));
@@ -946,6 +954,7 @@ class lcc_command_order_test extends lcc_directed_test;
              CONN, gap, op);
     check(gap > COMMAND_WINDOW_CYCLES, $sformatf(
           "case not reached: last request only %0d cycles before the write", gap));
+    check(intake_full.exists(write_cycle), "case not reached: intake not full at the write");
   endfunction
 
   // CONN_DATA against the model, with the pending count named apart
@@ -1062,14 +1071,15 @@ endclass
 // behind with the output always ready. OTHER, of class 3, gets feedback in
 // nearly every cycle, so its first timer fire waits 64 cycles for that
 // feedback, and a request of OTHER waits behind the fire at the head of the
-// queue of bank 2. The requests of CONN that follow it wait behind it, the
-// last of them outside the bank's queue. The request of OTHER is of the
+// queue of bank 2. The requests of CONN that follow it wait behind it,
+// fifteen in the bank's queue and the last four in the intake, which they
+// fill. The request of OTHER is of the
 // wrong class, so that it is rejected at arrival and the model of OTHER
 // stays small under the stream of feedback.
 class test_read_behind_feedback extends lcc_command_order_test;
   localparam int FEEDBACK_CLASS = 3;
   localparam int FIRE_TICKS = 4;
-  localparam int BURST = 10;
+  localparam int BURST = 19;
   // The request of OTHER follows the start of the fire's due tick by this
   // many cycles, so that it reaches the store while the fire waits.
   localparam int FIRE_DELAY = 40;
