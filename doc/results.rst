@@ -1512,7 +1512,7 @@ of the input stage.
 Layout
 ------
 
-The block at 1,024 connections and 8 paths has 997,250 cells in the
+The block at 1,024 connections and 8 paths has 1,011,879 cells in the
 netlist of ``make synth SYNTH_VARIANT=pnr``, far more than one layout on a
 24 GB machine can take, so ``make pnr`` lays it out unit by unit. It runs
 that synthesis first, and ``syn/pnr_units.py`` then splits the
@@ -1643,12 +1643,11 @@ change, and ``make synth SYNTH_TOP=lcc_ctrl_law NUM_CORES=2`` gives WNS
 Units of the block
 ~~~~~~~~~~~~~~~~~~
 
-The split of the netlist of this tree's RTL, which is that of commit
-044f288, gives the 40 units below, 997,250 cells in all. ``make synth
-SYNTH_VARIANT=pnr``, run as the first step of ``make pnr`` on commit
-819ffca with ``NUM_CORES=4``, gave WNS 196.8 ps and TNS 0 for the block,
-the figure in the README. The split took 4.4 minutes, most of it in
-Yosys, whose JSON copy of the netlist peaked at 9.3 GB. Util. is the core
+The split of the netlist of this tree's RTL gives the 40 units below,
+1,011,879 cells in all. ``make synth SYNTH_VARIANT=pnr`` gives WNS 201.5 ps
+and TNS 0 for this RTL, the figure in the README. On commit 819ffca the
+split took 4.4 minutes, most of it in Yosys, whose JSON copy of the
+netlist peaked at 9.3 GB. Util. is the core
 utilization the split gives the unit, and Layers the pin layers, 2 for M4
 and M5 and 4 with M6 and M7. A unit with macros gets a larger core from
 ``syn/pnr_floorplan.tcl`` at the floorplan, as described below.
@@ -1657,11 +1656,11 @@ and M5 and 4 with M6 and M7. A unit with macros gets a larger core from
 Unit                                       Module                       Cells   Macros  Port bits  Layers  Util.  Result
 =========================================  ===========================  ======  ======  =========  ======  =====  ============
 store_datapath_record_fields_window        ``lcc_store_forward``        58,971       0      1,311       2    30%  not run
-store_datapath_record_fields_delay         ``lcc_store_forward``        55,714       0        939       2    30%  not run
-store_datapath_record_fields_timer_fixed   ``lcc_store_forward``        24,401       0      1,518       2    30%  not run
+store_datapath_record_fields_delay         ``lcc_store_forward``        56,358       0        939       2    30%  not run
+store_datapath_record_fields_timer_fixed   ``lcc_store_forward``        25,831       0      1,518       2    30%  not run
 store_datapath_record_fields_timer_live    ``lcc_store_forward``        14,199       0        753       2    30%  fails, setup
-store_datapath_record_fields_min           ``lcc_store_forward``        11,653       0        663       2    30%  not run
-store_datapath_record_fields               ``lcc_store_record_fields``  33,679       0      2,935       2    30%  not run
+store_datapath_record_fields_min           ``lcc_store_forward``        11,731       0        663       2    30%  not run
+store_datapath_record_fields               ``lcc_store_record_fields``  33,057       0      2,935       2    30%  not run
 calendar_occupancy                         ``lcc_slot_occupancy``       35,822       0      8,247       4    15%  not run
 calendar_fine_find                         ``lcc_cal_find``             21,002       0      4,219       4    21%  not run
 calendar_coarse_find                       ``lcc_cal_find``             19,126       0      4,199       4    20%  not run
@@ -1679,11 +1678,11 @@ store_timeout_wheel_drain                  ``lcc_cal_drain``             6,927  
 store_timeout_wheel_insert_heads           ``lcc_cal_heads``             2,358      24        100       2    30%  not run
 store_timeout_wheel_rescan_heads           ``lcc_cal_heads``             2,358      24        100       2    30%  not run
 store_timeout_wheel_overflow_links         ``lcc_ram_1r1w``              1,207      11        113       2    30%  not run
-store_timeout_wheel                        ``lcc_timer_wheel``          50,369       0     12,753       4     5%  not run
+store_timeout_wheel                        ``lcc_timer_wheel``          48,695       0     12,753       4     5%  not run
 store_timeout                              ``lcc_store_timeout``        18,990       0      8,253       4     6%  not run
-store_datapath_queue_fields_pace_value     ``lcc_store_forward``        44,348       0        465       2    30%  not run
+store_datapath_queue_fields_pace_value     ``lcc_store_forward``        45,054       0        465       2    30%  not run
 store_datapath_queue_fields_release        ``lcc_store_forward``        18,633       0        517       2    30%  not run
-store_datapath_queue_fields                ``lcc_store_queue_fields``   38,780       0      2,820       2    30%  not run
+store_datapath_queue_fields                ``lcc_store_queue_fields``   38,940       0      2,820       2    30%  not run
 store_datapath_feedback_pipeline_profiles  ``lcc_store_profiles``       64,493       0      7,613       4    21%  not run
 store_datapath_feedback_pipeline           ``lcc_store_feedback``       28,790       0      3,187       4    30%  not run
 store_datapath_release_pipeline_profiles   ``lcc_store_profiles``       74,818       0      7,967       4    23%  not run
@@ -1693,45 +1692,59 @@ csr                                        ``lcc_csr``                  10,556  
 store_insert                               ``lcc_store_insert``         32,435       0        253       2    30%  not run
 out                                        ``lcc_out``                  21,698       0        341       2    30%  pass
 store_maint                                ``lcc_store_maint``          15,280       0      5,636       4     9%  fails, setup
-store_issue_queues                         ``lcc_issue_queues``         14,106       0        467       2    30%  pass
+store_issue_queues                         ``lcc_issue_queues``         27,794       0        468       2    30%  pass
 store_datapath_banks                       ``lcc_store_banks``          13,404      72      4,551       2    30%  not run
-top                                        ``lcc_top``                  29,694       0      1,657       2    30%  not run
+top                                        ``lcc_top``                  29,913       0      1,658       2    30%  pass
 =========================================  ===========================  ======  ======  =========  ======  =====  ============
 
 Eight units hold more than 40,000 cells each and cannot be split along the
 hierarchy. They are the calendar's own logic (83,599 cells), the two
 profile tables of the store's pipelines (74,818 and 64,493), the record
-field forwarding of the window and delay fields (58,971 and 55,714), the
-timer wheel's own logic (50,369), the pacing value forwarding (44,348) and
+field forwarding of the window and delay fields (58,971 and 56,358), the
+timer wheel's own logic (48,695), the pacing value forwarding (45,054) and
 the CSR profile table (40,619). Thirteen units need M6 and M7 for their
 pins, and eleven of them a core below 30 percent, the calendar's and the
 timer wheel's own logic at 6 and 5 percent, since their cuts from the
 occupancy bitmaps and the find trees carry thousands of port bits.
 
-Seven units were laid out with ``make pnr PNR_UNIT=<units> PNR_JOBS=<n>
+``store_issue_queues`` and ``top`` were laid out on this tree's RTL with
+``make pnr PNR_UNIT="store_issue_queues top" PNR_JOBS=2 NUM_CORES=3`` on a
+clean clone, two at a time on the 8-core machine. The other six units
+below were laid out with ``make pnr PNR_UNIT=<units> PNR_JOBS=<n>
 NUM_CORES=2`` on a clone of commit 819ffca, before the macro settings of
-commit 71d385f, three to five at a time beside other work on the 8-core
-machine. The settings change nothing in a unit without macros, so the
-five such units stand for this tree. ``calendar_ready`` and
+commit 71d385f, three to five at a time beside other work. Their modules
+and cell counts are the same on this tree, and they were not laid out
+again. The macro settings change nothing in a unit without macros, so
+the four such units stand for this tree. ``calendar_ready`` and
 ``calendar_drain`` have macros and were not laid out again with the
-settings. Slacks are in ps, from the
-report's last stage reached.
+settings. Seven units whose modules did not change have new cell counts
+from synthesis alone, the delay, fixed timer and minimum record field
+forwarding units and their parent ``store_datapath_record_fields``, the
+pacing value forwarding, ``store_timeout_wheel`` and
+``store_datapath_queue_fields``. None of them
+has been laid out. Slacks are in
+ps, from the report's last stage reached.
 
 ==================  =========  =========  ========  ========  =======  =======  ===  =================
 Unit                Last       Instances  Setup WC  Setup BC  Hold WC  Hold BC  DRC  Route time, peak
 ==================  =========  =========  ========  ========  =======  =======  ===  =================
 csr                 finish     11,496     600.7     739.7     23.0     17.1     0    30.1 min, 4.4 GB
-store_issue_queues  finish     14,653     75.9      473.0     44.6     24.4     0    43.0 min, 5.1 GB
+store_issue_queues  finish     28,071     29.1      440.2     65.8     29.2     0    56.6 min, 9.3 GB
 calendar_ready      finish     6,942      31.3      428.4     40.4     -2.1     0    33.2 min, 3.2 GB
 store_maint         grt        23,042     -521.6    121.5     6.1      9.6      n/a  stopped at 9.7 GB
 out                 finish     22,101     717.8     1,134.7   22.7     14.8     0    81.5 min, 8.2 GB
 calendar_drain      finish     8,546      -557.3    164.0     30.5     -1.6     0    32.1 min, 4.0 GB
 timer_live          finish     15,884     -2.6      413.7     19.5     11.9     0    55.7 min, 6.3 GB
+top                 finish     32,172     45.6      561.9     19.3     1.4      0    65.0 min, 11.0 GB
 ==================  =========  =========  ========  ========  =======  =======  ===  =================
 
 Here ``timer_live`` stands for ``store_datapath_record_fields_timer_live``.
-``csr``, ``store_issue_queues`` and ``out`` pass, with TNS 0 everywhere,
-no violation in the detailed router's DRC report and no unrouted net.
+``csr``, ``store_issue_queues``, ``out`` and ``top`` pass, with TNS 0
+everywhere, no violation in the detailed router's DRC report and no
+unrouted net. The worst WC setup path of ``store_issue_queues`` runs from
+the ``rel_pop_bank`` input to the ``rel_next`` output, from one cut to
+another, and that of ``top`` from the timeout unit's ``wheel_init_done``
+input to a valid register of the issue pick.
 ``calendar_ready`` fails on a BC hold WNS of -2.1 ps (TNS -10.6 ps), and
 its routed clock tree at WC reaches 146.1 ps, earlier than the 149.8 ps
 that its ports were referenced to at CTS, which the report also fails.
@@ -1750,7 +1763,7 @@ the ``search_data`` output, and ``calendar_drain`` by -557.3 ps (TNS
 stays in the calendar's own unit, with BC hold at -1.6 ps as well. So
 every setup failure so far is on a path from one cut to another, which has
 40 percent of the cycle in its unit, while ``make synth`` times the same
-paths whole from register to register with WNS 196.8 ps. The units
+paths whole from register to register with WNS 201.5 ps. The units
 ``store_datapath_record_fields_min`` and
 ``store_datapath_queue_fields_release`` were stopped in global route and
 CTS to free the machine for a CI run, and are counted as not run. No other unit has been
