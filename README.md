@@ -133,7 +133,7 @@ packages none of these.
 | units of the 1,024-connection block laid out, at both corners and 2.2 ns, with every net routed, no router DRC violation and no negative slack | all 40 | 4 pass (`csr`, `store_issue_queues`, `out`, `top`), 4 fail (`store_maint`, `calendar_drain` and `store_datapath_record_fields_timer_live` on setup, `calendar_ready` and `calendar_drain` on hold) and 32 not run, on this tree's RTL (Known issues, Layout) | `make pnr` |
 | WNS at 2.2 ns of modules mapped alone, full size, with 30% port delays | 0 | `lcc_store_issue` 346.1 ps before the feedback stand-in (351.7 ps before the command's intake wait, 163.9 ps before the fix of its starvation bounds, -1,223.3 ps before its pipelining), `lcc_issue_pick` 108.0 ps (259.6 ps before the feedback stand-in, 264.0 ps before the intake wait), `lcc_issue_queues` 369.5 ps, `lcc_issue_history` 429.4 ps, `lcc_issue_maint` 725.1 ps, `lcc_admit` 910.8 ps, `lcc_store_feedback` 139.8 ps (-310.7 ps), `lcc_store_window` 156.2 ps, `lcc_store_path_update` 73.6 ps, `lcc_store_release_records` 475.8 ps, `lcc_ctrl_law` 376.1 ps (-178.1 ps), `lcc_ecn_est` 297.2 ps (-203.3 ps), `lcc_timeout_op` 135.4 ps, `lcc_calendar` 386.7 ps, `lcc_timer_wheel` 255.3 ps, `lcc_delay_est` 120.6 ps, `lcc_recip` 693.4 ps, `lcc_pace` 671.0 ps, `lcc_store_release` 48.5 ps (-54.8 ps before commit 4bac20b), `lcc_release_time` 121.8 ps | `make synth SYNTH_TOP=<module>` |
 
-The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 7aff621 with an empty HOME, lint and elaboration were clean on every build, 193 tests passed and the known failure `system_noisy` ran and failed as listed, every proof of `make formal` held, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.3% of branches (903 of 948) and 73 of 73 cover points. The run used 138.6 processor-minutes (7,959 s user and 357 s system) in 34 minutes on an 8-core machine that ran two syntheses of the block and up to three other simulations at the same time. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and its machine has counted about 1.9 times what this one does.
+The system results manual defines each measurement. In the last local run of `.ci/run`, on a clean clone of 3409727 with an empty HOME, lint and elaboration were clean on every build, 190 tests passed and none failed, every proof of `make formal` held, 29 of the thirty CI planted faults were killed and M15 was waived, and the coverage check passed with 97.6% of lines (488 of 500), 95.3% of branches (903 of 948) and 73 of 73 cover points. The run used 117.3 processor-minutes (6,677 s user and 359 s system) in 25 minutes on an 8-core machine that ran other simulations at the same time. A run of ab9588e, with the forty CI rows of then and no compiler cache, used 116.4 processor-minutes: 42.8 for the planted faults, 36.3 for the 52 model builds, 21.4 for the test runs, 7.4 for elaboration, 7.3 for the proofs and 0.9 for lint. CI's limit is 200 processor-minutes, and on the last landing measured both ways its machine counted 216 for a local 145.3, about 1.5 times what this one does.
 
 ## Known issues
 
