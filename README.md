@@ -148,7 +148,7 @@ The system results manual defines each measurement. In the last local run of `.c
 | Path probing | weakness | A slot that carries no grant in a period in which its connection sent becomes dormant, and at the next active fire leaves the data draw and is probed on its current entropy, one probe a fire. A connection that makes fewer grants in two periods than it has slots therefore keeps some slots out of the draw and probes at every active fire. Below about N ln N / 2 grants a period (23 for 16 slots) slots leave the draw, on average, faster than one probe a fire brings them back, which is an expected value, not a bound. A slot recycled by NACKs or timed out while it carried a grant in the period is probed one fire later than an idle one. ECN marks lower a slot's score but never recycle it. READ does not return the `probed` and `dormant` marks. |
 | Timer edge cases | weakness | A probe's acknowledgement is matched by its echo, not its epoch, so if NACKs recycle a probing slot while its probe is out, the acknowledgement ends the probing of the new epoch. A grant issued just before a fire but released after its boundary is credited by its echo to the other bucket. A stalled output delays fires without bound, because a timeout operation waits for an output credit. Timeout operations issue at most once in 4 cycles, once in 6 when feedback keeps the bank, which the timer rate of one fire in 32 cycles allows. |
 | Feedback behind a long-waiting timeout operation or command | weakness, specified | Feedback of a connection whose command has waited 64 counted cycles, or whose timeout operation has waited 64 cycles, is held, and other connections' feedback can then wait at the port behind it, up to the bounds of the specification's Ordering section. The store checker allows 3 cycles for such a hold. |
-| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. |
+| Command behind a held request | weakness, specified | A command waits for every earlier request of its connection, wherever it waits between the port and the store, so it waits as long as the output holds back such a request's arrival operation, a full client queue of any bank keeps it in the intake, or a timeout operation holds it at the head of its bank's queue. A request that waits in the intake for a pool node held by parked connections keeps the command waiting until feedback or a timer fire lets one of them release. Those cycles do not count toward its 100-cycle start bound, and its connection's feedback is not held in them. The store also excuses the few cycles in which such a request passes through the intake without being held back, so its checker's start bound is slightly looser than the specification's there. No proof covers the intake's count of the requests taken before a command. The top-level checker `lcc_intake_order_checker` follows every request from the port and checks that count in simulation, and the store's checker takes its start-bound excuse from the intake's own flag. No test reaches a command that has waited 64 counted cycles and then has an earlier request held back. Since the bank queues hold sixteen requests, a command can wait in counted cycles behind up to sixteen requests of its connection in its bank's queue. The bank contention tests write commands under saturated traffic on one bank and pass their start-bound checks, but no test fills a bank's queue with the command's own requests under such traffic, and no measurement of that wait has been made. |
 | Scrub of a busy connection | weakness, specified | A SCRUB is dropped (SCRUB_SKIPPED) when operations of its connection keep it in flight through its window, and a non-urgent SCRUB waits until it is urgent when feedback floods its bank. After about 11 dropped visits in a row at 8,192 connections a stored time can be misjudged once, with the bounded effects given in the specification (Limits). A minimum window more than 2^16 - 2^8 units old (about 67 ms) is not cleared by a READ or the scrub, which at full size needs about 230 missed visits in a row. |
 | Lag after a forward time step | weakness, specified | Engine time follows a step beyond 2^17 ns at 8 ns a cycle, so a one-second step takes about 0.38 s to follow. Meanwhile RTT samples are dropped as FB_TS_FUTURE and the release time field lags the transport's clock. `top_release_beyond_horizon` therefore needs about 8.4 million cycles to reach a release 67.5 ms ahead, just beyond the coarse wheel, and `top_idle_stored_times` as many to idle past the 2^26 ns range of min_start. Each takes about ten minutes on the plain build and has its own time-out of 1,800 s, so CI leaves both out and `make test-long` runs them: on this tree `top_idle_stored_times` passed in 1,261 s and `top_release_beyond_horizon` in 1,389 s of wall time, on a machine loaded by a CI run. |
 | Tests left out of CI | weakness | CI's processor-time budget leaves out `top_release_beyond_horizon`, `top_idle_stored_times`, `system_throughput_full_size`, `system_throughput_banks`, `system_throughput_skew`, `system_throughput_timers`, `top_timer_lossless_rates`, `store_long` and the known failures `system_throughput_one_bank` and `system_noisy`, which `make test-long` runs. With the last CI run's coverage data the coverage check gives the same line and branch figures and every cover point without `system_throughput_timers`, `top_timer_lossless_rates` and `system_noisy`, so CI no longer runs the timer rate limit, the lossless network or the black hole at the top level. Without the first two the coverage check reaches the calendar's overflow list and cascade only through unit tests, and no test of CI crowds the open connections onto two banks. |
